@@ -1,0 +1,767 @@
+Darmstadt-ISP interface specification
+=====================================
+
+Darmstadt-ISP takes three line-interleaved RAW exposures on an AXI4-Stream
+port and writes 10-bit YUV 4:2:0 frames to DRAM through an AXI4 write master.
+A second AXI4 master is reserved for the temporal reference frame. Software
+programs the block through APB4 and is told of faults by one level interrupt.
+
+This document is what a verifier needs. It covers the ports, the word and
+beat formats, the register map, the commit, abort and reset rules, and the
+outcome wherever two requests meet on one resource. The pixel arithmetic of
+each unit is specified bit for bit in the unit chapters listed at the end,
+which are part of this specification.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk`` (600 MHz). ``rst_n`` is an active-low
+asynchronous reset. Its release is synchronized inside the block, so the
+first cycle after reset is the first rising edge of ``clk`` at which the
+synchronized reset is high. There is one clock domain, so a reset of the
+domain is a reset of the whole block.
+
+* While ``rst_n`` is low, and until its synchronized release, no port accepts
+  a transfer. ``s_axis_tready``, ``apb_pready``, every AXI ``*valid`` output
+  and ``irq`` are low.
+* The AXI and AXI4-Stream peers must be reset with the block, as those
+  protocols require, so no transaction is orphaned. To reset the block alone,
+  software first clears ``CTRL.enable`` and waits for ``STATUS.idle``.
+* Register accesses work from the first cycle after reset. Table-window
+  accesses are held with ``apb_pready`` low until ``STATUS.init_done`` is set,
+  then complete normally.
+* Every control register and counter takes its reset value. Tables are
+  written with their defaults by the init engine, which takes at most 4,096
+  cycles.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - pixel 0 (left) in [11:0], pixel 1 in [27:16]; [15:12] and [31:28]
+       are ignored
+   * - ``s_axis_tuser``
+     - in
+     - 3
+     - [0] frame start, [2:1] exposure index (0 longest, 2 shortest)
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a line
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - handshake
+   * - ``m_out_aw*``
+     - out/in
+     - see below
+     - AXI4 write address: ``awid`` 4, ``awaddr`` 40, ``awlen`` 8,
+       ``awsize`` 3, ``awburst`` 2, ``awlock`` 1, ``awcache`` 4,
+       ``awprot`` 3, ``awqos`` 4, ``awvalid``, ``awready``
+   * - ``m_out_w*``
+     - out/in
+     - see below
+     - ``wdata`` 128, ``wstrb`` 16, ``wlast``, ``wvalid``, ``wready``
+   * - ``m_out_b*``
+     - in/out
+     - see below
+     - ``bid`` 4, ``bresp`` 2, ``bvalid``, ``bready``
+   * - ``m_ref_*``
+     - both
+     - as ``m_out_*`` plus AR and R
+     - AXI4 read/write master for the reference frame: ``arid`` 4,
+       ``araddr`` 40, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``arlock``,
+       ``arcache`` 4, ``arprot`` 3, ``arqos`` 4, ``arvalid``, ``arready``,
+       ``rid`` 4, ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rvalid``,
+       ``rready``. No request is issued in this release: every ``valid``
+       output is low and every ``ready`` output is high out of reset.
+   * - ``apb_paddr``
+     - in
+     - 16
+     - byte address, bits [1:0] ignored
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data; ``pstrb`` and ``pprot`` are ignored, every write is a
+       whole word
+   * - ``apb_prdata``, ``apb_pready``, ``apb_pslverr``
+     - out
+     - 32, 1, 1
+     - read data, wait state, error
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``ERR_STATUS & IRQ_ENABLE`` not zero
+
+Both AXI masters use ID 0 on every channel, ``awsize``/``arsize`` 4
+(16 bytes), ``burst`` INCR, ``lock`` 0, ``cache`` 4'b0011, ``prot`` 0 and
+``qos`` 0. Bursts are at most 16 beats and never cross a 4 KB boundary.
+
+Input stream
+------------
+
+A frame is ``FRAME_SIZE.width`` pixels wide (a multiple of 16 from 64 to
+3840) and ``FRAME_SIZE.height`` lines high (even, 16 to 2160). Each line is
+``width / 2`` beats with ``tlast`` on the last one. The stagger registers
+give D1 (exposure 1's lag in lines) and D2 (exposure 2's lag), with
+0 <= D1 <= D2 <= 16.
+
+The lines of a frame arrive in line periods t = 0 to height - 1 + D2. Line
+period t carries, in this order and each only where the line exists:
+
+#. exposure 0 line t,
+#. exposure 1 line t - D1,
+#. exposure 2 line t - D2.
+
+The frame-start flag is set on the first beat of exposure 0 line 0 and on no
+other beat. Every line of the frame precedes the next frame start. Beats may
+have gaps of any length, and ``tvalid`` need not stay high within a line.
+
+The aligner holds the settings of the frame being received, which are those
+of the context that its frame start filled (see Configuration). It checks
+every beat and raises a fatal stream fault as soon as a beat breaks a rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Raised at
+   * - ``LINE_LENGTH``
+     - a beat with ``tlast`` before the last beat of its line (short line),
+       or the last beat of a line without ``tlast`` (long line)
+   * - ``LINE_ORDER``
+     - the first beat of a line whose exposure index is not the one the
+       sequence above expects next (a missing, repeated or swapped line)
+   * - ``EXPOSURE_INDEX``
+     - a beat with exposure index 3, or a beat whose exposure index differs
+       from the first beat of its line
+   * - ``FRAME_START``
+     - a frame-start flag on any beat other than the first beat of
+       exposure 0 line 0 of a new frame, or a beat without the flag where a
+       new frame must start (after the last line of a frame)
+   * - ``BEAT_GAP``
+     - ``GAP_LIMIT`` not zero and more than ``GAP_LIMIT`` consecutive idle
+       cycles inside a frame; an idle cycle has ``tready`` high and
+       ``tvalid`` low, and inside a frame means from the frame-start beat to
+       the last beat of the frame
+   * - ``POOL_OVERFLOW``
+     - the first beat of a line arrives, no line slot is free, and no
+       readout is running or ready to start
+
+The fault records the exposure and line number that the aligner expected at
+that beat. ``irq`` rises within 8 cycles of the faulting beat when the cause
+is enabled. A frame-start beat that raises a fault is not accepted and takes
+no commit.
+
+``tready`` is high whenever the block can take a beat. It is low in reset,
+while no line slot is free and a readout is running or ready, and while a
+new frame start is waiting because two frames are already in flight (see
+Frames in flight). While ``CTRL.enable`` is clear, and while an abort runs,
+``tready`` is high and every beat is discarded.
+
+After reset, after ``CTRL.enable`` is set and after an abort, the aligner
+discards beats until the next frame-start beat.
+
+Output frames
+-------------
+
+Samples are 10 bits, placed in the upper bits of a 16-bit little-endian
+container (sample << 6). The Y plane has ``height`` rows of ``width``
+samples; row r starts at ``Y_BASE + r * STRIDE.y``. The UV plane has
+``height / 2`` rows of ``width / 2`` pairs; row r starts at
+``UV_BASE + r * STRIDE.uv`` and pair x holds U at byte 4x and V at byte
+4x + 2. Bases and strides must be multiples of 16, and a stride must be at
+least the row's length in bytes. Bytes between the end of a row and the
+next row's start are never written.
+
+Every written beat has all strobes set, except the beats of a burst that an
+abort cut short, which have ``wstrb`` zero. The order of bursts, and the
+split of a row into bursts within the rules above, is free. Y and UV bursts
+interleave freely. A burst's first W beat is never presented before that
+burst's ``awvalid`` has been asserted. W beats do not wait for ``awready``,
+so a slave that waits for ``wvalid`` before ``awready`` does not deadlock.
+
+The address, data and strobes of a burst do not change while their ``valid``
+waits for ``ready``, through an abort too. An address counts as issued, and
+the burst as outstanding, from the cycle its ``awvalid`` rises. A ``bresp``
+of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault.
+
+A frame is done when every write of its Y and UV planes has its B response.
+
+Word formats
+------------
+
+HDR sample
+~~~~~~~~~~
+
+A merged sample is 17 bits: class (2), exponent e (4) and mantissa m (11).
+Its value is m * 2^-6 for e = 0 and (2048 + m) * 2^(e - 7) for e = 1 to 15.
+The largest value is 4095 * 2^8. Units compute on the exact linear value in
+units of 2^-6 (u20.6, 26 bits): m for e = 0, (2048 + m) << (e - 1) otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Code
+     - Meaning
+   * - valid
+     - 0
+     - ordinary sample
+   * - saturated
+     - 1
+     - clipped at the top of an exposure's range or of the sample's range
+   * - concealed
+     - 2
+     - replaced from neighbours after a storage fault
+   * - invalid
+     - 3
+     - lost, with no usable neighbour
+
+A unit that produces a sample rounds a u20.14 intermediate value v (34 bits)
+in one step: to the nearest representable sample, ties rounded up. A value
+that rounds above the largest sample becomes the largest sample (e = 15,
+m = 2047). The reference implementation is ``wide_lead`` and ``wide_round``
+in ``rtl/common/da_pkg.sv``; written out, with L the position of v's leading
+one but at least 19:
+
+#. add 2^(L - 12) to v,
+#. if that carried into bit L + 1, set L = L + 1,
+#. if L = 19 and bit 19 is clear, e = 0 and m = bits [18:8],
+#. otherwise e = L - 18 and m = the 11 bits below bit L (clamped as above
+   when L = 34).
+
+Below a value of 8 the step of 2^-6 is more than 0.2 % of the value, so the
+relative rounding error there can exceed 0.1 %. This is a property of the
+sample format.
+
+SEC-DED codes
+~~~~~~~~~~~~~
+
+Every SEC-DED code in the block is built the same way from k data bits. The
+codeword has n = k + r + 1 bits, with r the least number such that
+2^r >= k + r + 1. Codeword bit 0 is the overall parity. Bits 1 to k + r are
+Hamming positions. The check bits sit at the power-of-two positions, and
+data bit i sits at the i-th position, counting up, that is not a power of
+two. Check bit 2^j is the XOR of the data bits at positions with bit j set.
+Bit 0 makes the XOR of the whole codeword zero.
+
+On decode, the syndrome s is the XOR of the positions of every set bit, and
+p is the XOR of the whole codeword:
+
+* s = 0 and p = 0: clean.
+* p = 1 and s <= k + r: single error at position s (s = 0 is the parity bit
+  itself); it is corrected.
+* otherwise: uncorrectable; the data bits are passed on as read.
+
+The codes in use are (18,12) for RAW pixels and table entries, (11,6) for
+the head of the protected word and (8,4) for the history count.
+
+RAW pool and window word
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word of 36 bits holds two (18,12) codewords A and B, bit-interleaved:
+word bit 2i is A's bit i and word bit 2i + 1 is B's bit i. An adjacent double
+flip therefore lands in two codewords and is corrected. A beat is stored as
+A = pixel 0 and B = pixel 1. Table RAM words use the same layout.
+
+Protected word
+~~~~~~~~~~~~~~
+
+The 24-bit protected word holds a sample. Its head (exponent and class) is an
+(11,6) codeword S with data bits d[3:0] = exponent and d[5:4] = class. The
+mantissa has two even-parity bits: pe over m[0], m[2], ... m[10] and po over
+m[1], m[3], ... m[9], each set so that the XOR of its group is zero. The bits
+are placed as follows (word bit: content):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 0, 2, 4, ... 20
+     - S[0], S[1], ... S[10] (word bit 2i holds S[i])
+   * - 1, 5, 9, 13, 17, 21
+     - m[0], m[2], m[4], m[6], m[8], m[10]
+   * - 3, 7, 11, 15, 19
+     - m[1], m[3], m[5], m[7], m[9]
+   * - 22
+     - po
+   * - 23
+     - pe
+
+No two adjacent bits belong to S, and two adjacent mantissa-side bits always
+belong to different parity groups. Every single or adjacent double flip
+therefore decodes as written, corrected (a single flip in S) or flagged. The
+decoder reports ``corrected`` (S single error), ``head_fail`` (S
+uncorrectable) and ``mantissa_fail`` (either group's parity fails).
+
+Reference word
+~~~~~~~~~~~~~~
+
+The 32-bit reference word is the protected word in bits [23:0] and an (8,4)
+codeword of the history count in bits [31:24]. It is not used in this
+release.
+
+Configuration
+-------------
+
+Software writes a shadow set of scalar registers and the shadow banks of the
+tables, then writes ``CTRL.commit``. The request is taken by the next
+accepted frame start that comes at least one cycle after the commit write.
+
+The settings used by the pipeline are held in two contexts. Every accepted
+frame start alternates the context index, starting with context 0 after
+reset, and fills that context: from the shadow set if a commit is pending
+(which takes the request), or as a copy of the previous frame's context if
+not. Both contexts hold the reset values after reset, so frames that start
+before the first commit run on the reset values.
+
+Every table has two banks, and bank 0 is active after reset. Software writes
+and reads the shadow bank, which is the one not active in the newest
+context. A commit switches the active bank of exactly those tables that were
+written since the previous commit. A table that is written must be written
+whole, because the shadow bank keeps whatever it held before.
+
+The frame-start beat carries a stamp: the low 4 bits of the frame number,
+the context index, every table's active bank and the no-history flag. Units
+take their settings from the stamp alone.
+
+``STATUS.busy`` is set by a commit request and stays set until the frame
+that took the request has passed the last unit (its first output row has
+been handed to the output writer) or, if that frame was aborted, until the
+abort has completed. An abort does not clear busy while the request is still
+pending. While busy is set, writes to the shadow set and to the table
+windows are refused with ``pslverr`` and change nothing.
+
+The no-history flag is set in the stamp of the first accepted frame after
+reset, after ``CTRL.enable`` is set, and after an abort completes, and of a
+frame whose commit changed ``FRAME_SIZE``. It is used by the temporal
+denoiser, which is not part of this release.
+
+Frames in flight
+----------------
+
+A frame is in flight from its accepted frame start until its frame-done or
+frame-abort event. At most two frames are in flight. When the first beat of
+a frame start arrives while two frames are in flight, ``tready`` stays low
+until one of them ends.
+
+Faults, abort and restart
+-------------------------
+
+Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Source
+   * - 0
+     - ``LINE_LENGTH``
+     - aligner
+   * - 1
+     - ``LINE_ORDER``
+     - aligner
+   * - 2
+     - ``EXPOSURE_INDEX``
+     - aligner
+   * - 3
+     - ``FRAME_START``
+     - aligner
+   * - 4
+     - ``BEAT_GAP``
+     - aligner
+   * - 5
+     - ``POOL_OVERFLOW``
+     - aligner
+   * - 6
+     - ``OUT_WRITE``
+     - output writer, SLVERR or DECERR response
+   * - 7
+     - ``TABLE_FATAL``
+     - uncorrectable table word in a bank that a frame in flight uses
+   * - 12
+     - ``PIXEL_CORRECTED``
+     - any corrected pixel event (pool, window, line stores, chroma row)
+   * - 13
+     - ``PIXEL_LOST``
+     - any uncorrectable, concealed or invalid pixel event
+   * - 14
+     - ``TABLE_CORRECTED``
+     - the scrubber corrected a table word
+   * - 15
+     - ``TABLE_UNUSED_BANK``
+     - uncorrectable table word in a bank that no frame in flight uses
+
+Bits 8 to 11 are reserved and read as zero.
+
+A fatal fault while no abort runs starts an abort:
+
+#. Every unit drops its data and returns to idle. The aligner frees its
+   line slots, keeps ``tready`` high and discards beats.
+#. The output writer issues no new address. An address whose ``awvalid`` is
+   already high stays until ``awready``. Every burst whose address was issued
+   is completed, its remaining beats with ``wstrb`` zero. Every outstanding
+   response is collected.
+#. When every unit is idle and no AXI transaction is outstanding, every frame
+   in flight ends with one frame-abort event, in order.
+#. The aligner then waits for the next frame start. A frame-start beat that
+   arrives while the abort runs is dropped and ends with its own frame-abort
+   event, after those of the frames that were in flight.
+
+A fault during an abort sets its cause bit but starts nothing new. A write
+error response collected during an abort sets ``OUT_WRITE``. Clearing
+``CTRL.enable`` runs the same abort without logging a cause, and setting it
+again during that abort takes effect when the abort completes. ``STATUS.idle``
+is set when no frame is in flight and no abort runs.
+
+The first fatal fault after ``ERR_STATUS[7:0]`` was last all clear is logged
+in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_FRAME`` is the number
+of frame starts accepted since reset at the time of the fault.
+
+Frame events
+------------
+
+Every frame-start beat that the aligner sees while ``CTRL.enable`` is set
+counts in ``CNT_FRAME_START`` and ends in exactly one frame-done or
+frame-abort event, counted in ``CNT_FRAME_DONE`` and ``CNT_FRAME_ABORT``.
+This includes a frame-start beat that raises a fault and one that arrives
+during an abort. Frame events come in the order of the frame starts.
+
+Register map
+------------
+
+Every register is 32 bits. An access to an address not listed here reads
+zero, ignores writes, and completes without error.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0xDA150001
+     - block identifier and revision
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``enable``; [1] ``commit``, write 1 to request, reads 1 while the
+       request is pending
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] ``idle``; [1] ``busy``; [2] ``init_done``; [3] ``aborting``;
+       [5:4] frames in flight
+   * - 0x000C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00FF
+     - one bit per cause
+   * - 0x0010
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - sticky cause bits
+   * - 0x0014
+     - ``ERR_CAUSE``
+     - RO
+     - 0
+     - [3:0] cause, [9:8] exposure, [31] valid
+   * - 0x0018
+     - ``ERR_FRAME``
+     - RO
+     - 0
+     - frame number of the first fatal fault
+   * - 0x001C
+     - ``ERR_LINE``
+     - RO
+     - 0
+     - [11:0] line of the first fatal fault
+
+Clearing the last set bit of ``ERR_STATUS[7:0]`` clears ``ERR_CAUSE.valid``
+and rearms the first-fault log.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Counters are 32 bits, wrap, reset to zero, and are cleared by a write of any
+value. A clear in the cycle of an increment leaves the counter at the
+increment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x0040
+     - ``CNT_FRAME_START``
+     - frame-start beats seen while enabled
+   * - 0x0044
+     - ``CNT_FRAME_DONE``
+     - frame-done events
+   * - 0x0048
+     - ``CNT_FRAME_ABORT``
+     - frame-abort events
+   * - 0x004C
+     - ``CNT_ALIGN_CORRECTED``
+     - pool pixels corrected
+   * - 0x0050
+     - ``CNT_ALIGN_UNCORRECTABLE``
+     - pool pixels passed on flagged
+   * - 0x0054
+     - ``CNT_FE_CORRECTED``
+     - front-end window pixels corrected
+   * - 0x0058
+     - ``CNT_FE_UNCORRECTABLE``
+     - front-end window pixels uncorrectable
+   * - 0x005C
+     - ``CNT_DPC_REPLACED``
+     - pixels replaced by defective-pixel correction
+   * - 0x0060
+     - ``CNT_TABLE_CORRECTED``
+     - table words corrected by the scrubber or on use
+   * - 0x0064
+     - ``CNT_GHOST``
+     - merged pixels that took the ghost fallback
+   * - 0x0068
+     - ``CNT_SDN_CORRECTED``
+     - spatial-denoise store: corrected
+   * - 0x006C
+     - ``CNT_SDN_CONCEALED``
+     - spatial-denoise store: concealed
+   * - 0x0070
+     - ``CNT_SDN_INVALID``
+     - spatial-denoise store: invalid
+   * - 0x0074
+     - ``CNT_DMS_CORRECTED``
+     - demosaic store: corrected
+   * - 0x0078
+     - ``CNT_DMS_CONCEALED``
+     - demosaic store: concealed
+   * - 0x007C
+     - ``CNT_DMS_INVALID``
+     - demosaic store: invalid
+   * - 0x0080
+     - ``CNT_CHROMA_CORRECTED``
+     - chroma row pixels corrected
+   * - 0x0084
+     - ``CNT_CHROMA_UNCORRECTABLE``
+     - chroma row pixels uncorrectable
+
+Shadow set
+~~~~~~~~~~
+
+Word i sits at 0x0100 + 4i. Reads return the shadow value. Unlisted bits are
+reserved, read as zero and must be written as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Fields
+     - Reset
+   * - 0
+     - ``FRAME_SIZE``
+     - [11:0] width in pixels, [27:16] height in lines
+     - 3840, 2160
+   * - 1
+     - ``STAGGER``
+     - [4:0] D1, [12:8] D2, [17:16] CFA order (0 RGGB, 1 GRBG, 2 GBRG,
+       3 BGGR; the colours of the top-left 2x2, row by row)
+     - 0
+   * - 2
+     - ``GAP_LIMIT``
+     - [15:0] idle cycles allowed between beats of a frame, 0 disables
+     - 0
+   * - 3 to 8
+     - ``BLACK_e_01``, ``BLACK_e_23``
+     - black level of exposure e = (word - 3) / 2 for CFA phases 0 and 1
+       (``_01``) or 2 and 3 (``_23``), in [11:0] and [27:16]; the phase of
+       pixel (x, y) is 2 * (y mod 2) + (x mod 2)
+     - 0
+   * - 9
+     - ``WHITE_01``
+     - white level of exposure 0 in [11:0], exposure 1 in [27:16]
+     - 4095, 4095
+   * - 10
+     - ``WHITE_2``
+     - white level of exposure 2 in [11:0]
+     - 4095
+   * - 11
+     - ``DPC``
+     - [11:0] threshold, [31] enable
+     - 0
+   * - 12
+     - ``LSC``
+     - [2:0] log2 of the cell width, [10:8] log2 of the cell height, [31]
+       enable
+     - 0x0808 (cells of 256 x 256, disabled)
+   * - 13
+     - ``MERGE_RATIO``
+     - [15:0] exposure 1 ratio, [31:16] exposure 2 ratio, u8.8
+     - 0x0100, 0x0100
+   * - 14, 15
+     - ``MERGE_KNEE0``, ``MERGE_KNEE1``
+     - for exposure 0 and 1: [11:0] knee level, [31:16] slope
+     - 4095, 0
+   * - 16
+     - ``MERGE_CTRL``
+     - [0] ghost detection enable
+     - 0
+   * - 17
+     - ``SDN_CTRL``
+     - [0] enable
+     - 0
+   * - 18 to 22
+     - ``CCM_0`` to ``CCM_4``
+     - colour matrix coefficients c[0][0], c[0][1], c[0][2], c[1][0], ...
+       c[2][2] (row = output R, G, B; column = input R, G, B), two per word,
+       the even-numbered one in [15:0]; signed s3.12
+     - identity (0x1000 on the diagonal)
+   * - 23, 24
+     - ``CCM_OFF_0``, ``CCM_OFF_1``
+     - signed offsets for R [15:0] and G [31:16], and B [15:0], in integer
+       linear units
+     - 0
+   * - 25
+     - ``TONE_CTRL``
+     - [0] enable
+     - 0
+   * - 26 to 30
+     - ``YUV_0`` to ``YUV_4``
+     - RGB to YUV matrix, same layout as the colour matrix (row = Y, U, V;
+       column = R, G, B), signed s2.13
+     - see the output chapter
+   * - 31, 32
+     - ``YUV_OFF_0``, ``YUV_OFF_1``
+     - offsets for Y [9:0] and U [25:16], and V [9:0], 10-bit codes
+     - 0, 512, 512
+   * - 33, 34
+     - ``Y_BASE_LO``, ``Y_BASE_HI``
+     - Y plane base [31:0] and [39:32]
+     - 0
+   * - 35, 36
+     - ``UV_BASE_LO``, ``UV_BASE_HI``
+     - UV plane base [31:0] and [39:32]
+     - 0
+   * - 37
+     - ``STRIDE``
+     - [15:0] Y stride, [31:16] UV stride, bytes
+     - 7680, 7680
+
+Table windows
+~~~~~~~~~~~~~
+
+Entry i of a table sits at its base + 4i, in the low bits of the word.
+Accesses reach the shadow bank. A table access before ``STATUS.init_done``
+waits with ``pready`` low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Table
+     - Entries
+     - Entry
+     - Default
+   * - 0x8000
+     - ``LSC``
+     - 1156: entry 289c + 17j + i is node (i, j) of CFA channel c (0 R,
+       1 Gr, 2 Gb, 3 B)
+     - [11:0] gain u2.10
+     - 0x400 (unity)
+   * - 0xA000
+     - ``GHOST``
+     - 32
+     - [15:0] threshold
+     - see the merge chapter
+   * - 0xA100
+     - ``SDN``
+     - 16
+     - [7:0] strength
+     - see the spatial-denoise chapter
+   * - 0xA200
+     - ``TONE``
+     - 128
+     - [11:0] curve node
+     - see the tone chapter
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - commit written in the cycle of an accepted frame start
+     - that start does not take it; the next accepted start does
+   * - shadow or table write while a frame start takes a commit
+     - refused with ``pslverr``, because busy is already set
+   * - table access during init
+     - held with ``pready`` low, then performed (refused if busy)
+   * - second commit while one is pending
+     - no effect; one request is pending
+   * - fault during an abort
+     - cause bit set, no new abort, first-fault log unchanged unless empty
+   * - frame start during an abort
+     - dropped, counted, ends with its own frame-abort event
+   * - ``CTRL.enable`` cleared during an abort
+     - the running abort completes; the block then stays disabled
+   * - ``CTRL.enable`` cleared with no abort
+     - an abort without a cause
+   * - ``ERR_STATUS`` clear in the cycle a cause is raised
+     - the cause stays set
+   * - counter clear in the cycle of an increment
+     - the counter holds the increment
+   * - ``CTRL.enable`` set before ``STATUS.init_done``
+     - takes effect when init completes
+
+Unit chapters
+-------------
+
+The pixel arithmetic that decides every output bit is given in:
+
+* ``doc/units/align.rst``: stagger pool, merged line readout
+* ``doc/units/fe.rst``: black level, defective pixels, lens shading
+* ``doc/units/merge.rst``: normalization, weights, ghost fallback
+* ``doc/units/line_store.rst``: protected row buffer and concealment
+* ``doc/units/sdn.rst``: spatial denoise
+* ``doc/units/demosaic.rst``: demosaic and colour matrix
+* ``doc/units/tone.rst``: global tone curve
+* ``doc/units/out.rst``: YUV conversion, 4:2:0 and the output writer

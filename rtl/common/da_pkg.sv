@@ -1,0 +1,474 @@
+// Shared widths, word formats, beat formats and configuration layout.
+package da_pkg;
+
+  // FRAME GEOMETRY
+  localparam int unsigned MAX_WIDTH = 3840;
+  localparam int unsigned MAX_HEIGHT = 2160;
+  localparam int unsigned MIN_WIDTH = 64;
+  localparam int unsigned MIN_HEIGHT = 16;
+  localparam int unsigned LANES = 2;  // pixels per beat
+  localparam int unsigned MAX_BEATS = MAX_WIDTH / LANES;
+  localparam int unsigned COL_W = 12;
+  localparam int unsigned ROW_W = 12;
+  localparam int unsigned BEAT_W = 11;  // beat index within a row
+  localparam int unsigned EXPOSURES = 3;
+  localparam int unsigned EXP_IDX_W = 2;
+  localparam int unsigned MAX_STAGGER = 16;
+  localparam int unsigned STAGGER_W = 5;
+
+  typedef logic [COL_W-1:0] col_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
+
+  typedef enum logic [1:0] {
+    CFA_RGGB = 2'd0,
+    CFA_GRBG = 2'd1,
+    CFA_GBRG = 2'd2,
+    CFA_BGGR = 2'd3
+  } cfa_e;
+
+  // SEC-DED GEOMETRY
+  // Hamming code with check bits at power-of-two positions and the overall
+  // parity in bit 0 of the codeword.
+  function automatic int unsigned secded_checks(input int unsigned data_bits);
+    int unsigned checks;
+    checks = 1;
+    while ((1 << checks) < data_bits + checks + 1) checks++;
+    return checks;
+  endfunction
+
+  function automatic int unsigned secded_width(input int unsigned data_bits);
+    return data_bits + secded_checks(data_bits) + 1;
+  endfunction
+
+  typedef struct packed {
+    logic corrected;      // single error repaired
+    logic uncorrectable;  // double or worse
+  } ecc_status_t;
+
+  // RAW PIXELS
+  localparam int unsigned RAW_W = 12;
+  localparam int unsigned RAW_CODE_W = 18;  // SEC-DED (18,12)
+  localparam int unsigned POOL_WORD_W = 2 * RAW_CODE_W;
+
+  typedef logic [RAW_W-1:0] raw_t;
+
+  typedef struct packed {
+    logic flag;   // uncorrectable in storage
+    raw_t value;
+  } raw_px_t;
+
+  // HDR SAMPLE
+  localparam int unsigned EXPONENT_W = 4;
+  localparam int unsigned MANTISSA_W = 11;
+  localparam int unsigned LIN_W = 26;       // u20.6 linear value
+  localparam int unsigned LIN_FRAC_W = 6;
+  localparam int unsigned HDR_W = 2 + EXPONENT_W + MANTISSA_W;
+
+  typedef enum logic [1:0] {
+    CLS_VALID     = 2'd0,
+    CLS_SATURATED = 2'd1,
+    CLS_CONCEALED = 2'd2,
+    CLS_INVALID   = 2'd3
+  } px_class_e;
+
+  typedef struct packed {
+    px_class_e cls;
+    logic [EXPONENT_W-1:0] exponent;
+    logic [MANTISSA_W-1:0] mantissa;
+  } hdr_t;
+
+  typedef logic [LIN_W-1:0] lin_t;
+
+  localparam lin_t LIN_MAX = lin_t'(4095) << 14;
+
+  // Exact linear value of a sample in units of 2^-6.
+  function automatic lin_t hdr_to_lin(input hdr_t sample);
+    if (sample.exponent == '0) begin
+      return lin_t'(sample.mantissa);
+    end
+    return lin_t'({1'b1, sample.mantissa}) << (sample.exponent - 1);
+  endfunction
+
+  // Rounding to a sample takes a u20.14 value, so that no unit rounds twice.
+  // Split it across two stages: the leading-one search, then the round.
+  localparam int unsigned GUARD_W = 8;
+  localparam int unsigned WIDE_W = LIN_W + GUARD_W;
+  localparam int unsigned HIDDEN_POS = MANTISSA_W + GUARD_W;  // hidden one of e = 1
+
+  typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [$clog2(WIDE_W)-1:0] lead_t;
+
+  // Position of the leading one, never below the hidden one of e = 1.
+  function automatic lead_t wide_lead(input wide_t value);
+    lead_t lead;
+    lead = lead_t'(HIDDEN_POS);
+    for (int unsigned bit_index = HIDDEN_POS + 1; bit_index < WIDE_W; bit_index++) begin
+      if (value[bit_index]) lead = lead_t'(bit_index);
+    end
+    return lead;
+  endfunction
+
+  // Nearest sample, ties rounded up, clamped to the largest sample.
+  function automatic hdr_t wide_round(input wide_t value, input lead_t lead, input px_class_e cls);
+    hdr_t sample;
+    logic [WIDE_W:0] rounded;
+    int unsigned top;
+    int unsigned lead_pos;
+    sample.cls = cls;
+    lead_pos = 32'(lead);
+    rounded = {1'b0, value} + ((WIDE_W + 1)'(1) << (lead_pos - MANTISSA_W - 1));
+    top = lead_pos;
+    if (rounded[lead_pos+1]) top = lead_pos + 1;
+    if (top >= WIDE_W) begin
+      sample.exponent = '1;
+      sample.mantissa = '1;
+    end else if (top == HIDDEN_POS && !rounded[HIDDEN_POS]) begin
+      sample.exponent = '0;
+      sample.mantissa = MANTISSA_W'(rounded >> GUARD_W);
+    end else begin
+      sample.exponent = EXPONENT_W'(top - HIDDEN_POS + 1);
+      sample.mantissa = MANTISSA_W'(rounded >> (top - MANTISSA_W));
+    end
+    return sample;
+  endfunction
+
+  function automatic wide_t lin_to_wide(input lin_t value);
+    return {value, GUARD_W'(0)};
+  endfunction
+
+  // PROTECTED AND REFERENCE WORDS
+  localparam int unsigned PROT_W = 24;
+  localparam int unsigned HIST_W = 4;
+  localparam int unsigned HIST_CODE_W = 8;  // SEC-DED (8,4)
+  localparam int unsigned REF_W = PROT_W + HIST_CODE_W;
+
+  typedef logic [PROT_W-1:0] prot_word_t;
+  typedef logic [REF_W-1:0] ref_word_t;
+
+  typedef struct packed {
+    logic corrected;        // exponent or class repaired
+    logic head_fail;        // exponent or class uncorrectable
+    logic mantissa_fail;    // either mantissa parity failed
+  } prot_status_t;
+
+  // FRAME-START STAMP
+  typedef enum int unsigned {
+    TBL_LSC   = 0,
+    TBL_GHOST = 1,
+    TBL_SDN   = 2,
+    TBL_TONE  = 3
+  } table_e;
+
+  localparam int unsigned TABLES = 4;
+  localparam int unsigned FRAME_TAG_W = 4;
+
+  typedef struct packed {
+    logic [FRAME_TAG_W-1:0] tag;  // accepted frame count, low bits
+    logic ctx;                    // active scalar context
+    logic [TABLES-1:0] bank;      // active bank per table
+    logic no_history;             // temporal history unusable
+  } stamp_t;
+
+  typedef struct packed {
+    logic sof;  // first beat of the frame, stamp valid
+    logic eol;  // last beat of a row
+    logic eof;  // last beat of the frame
+  } mark_t;
+
+  // BEATS BETWEEN UNITS
+  typedef struct packed {
+    mark_t mark;
+    stamp_t stamp;
+    raw_px_t [EXPOSURES-1:0][LANES-1:0] px;  // [exposure][lane]
+  } raw3_beat_t;
+
+  typedef struct packed {
+    mark_t mark;
+    stamp_t stamp;
+    hdr_t [LANES-1:0] px;
+  } hdr_beat_t;
+
+  typedef struct packed {
+    lin_t r;
+    lin_t g;
+    lin_t b;
+  } rgb_lin_t;
+
+  typedef struct packed {
+    mark_t mark;
+    stamp_t stamp;
+    rgb_lin_t [LANES-1:0] px;
+  } rgb_beat_t;
+
+  localparam int unsigned DISP_W = 12;
+
+  typedef struct packed {
+    logic [DISP_W-1:0] r;
+    logic [DISP_W-1:0] g;
+    logic [DISP_W-1:0] b;
+  } rgb_disp_t;
+
+  typedef struct packed {
+    mark_t mark;
+    stamp_t stamp;
+    rgb_disp_t [LANES-1:0] px;
+  } disp_beat_t;
+
+  // FAULTS
+  typedef enum logic [3:0] {
+    CAUSE_LINE_LENGTH       = 4'd0,
+    CAUSE_LINE_ORDER        = 4'd1,
+    CAUSE_EXPOSURE_INDEX    = 4'd2,
+    CAUSE_FRAME_START       = 4'd3,
+    CAUSE_BEAT_GAP          = 4'd4,
+    CAUSE_POOL_OVERFLOW     = 4'd5,
+    CAUSE_OUT_WRITE         = 4'd6,
+    CAUSE_TABLE_FATAL       = 4'd7,
+    CAUSE_PIXEL_CORRECTED   = 4'd12,
+    CAUSE_PIXEL_LOST        = 4'd13,
+    CAUSE_TABLE_CORRECTED   = 4'd14,
+    CAUSE_TABLE_UNUSED_BANK = 4'd15
+  } cause_e;
+
+  localparam int unsigned CAUSES = 16;
+  localparam logic [CAUSES-1:0] FATAL_CAUSES = 16'h00ff;
+
+  typedef struct packed {
+    logic valid;
+    cause_e cause;
+    logic [EXP_IDX_W-1:0] exposure;
+    row_t line;
+  } fault_t;
+
+  // EVENT INCREMENTS, ONE CYCLE EACH
+  localparam int unsigned EVENT_W = 3;
+
+  typedef logic [EVENT_W-1:0] event_count_t;
+
+  typedef struct packed {
+    event_count_t corrected;
+    event_count_t concealed;
+    event_count_t invalid;
+  } store_events_t;
+
+  typedef struct packed {
+    event_count_t align_corrected;
+    event_count_t align_uncorrectable;
+    event_count_t fe_corrected;
+    event_count_t fe_uncorrectable;
+    event_count_t dpc_replaced;
+    event_count_t table_corrected;
+    event_count_t ghost;
+    store_events_t sdn_store;
+    store_events_t dms_store;
+    event_count_t chroma_corrected;
+    event_count_t chroma_uncorrectable;
+  } events_t;
+
+  // TABLE ACCESS FROM THE REGISTER FILE
+  localparam int unsigned TABLE_ADDR_W = 11;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic bank;
+    logic [TABLE_ADDR_W-1:0] index;
+    logic [31:0] wdata;
+  } table_req_t;
+
+  typedef struct packed {
+    logic ready;          // request taken, rdata valid for reads
+    logic [31:0] rdata;
+  } table_rsp_t;
+
+  // Lens-shading grid: per CFA channel, LSC_NODES x LSC_NODES nodes of u2.10.
+  localparam int unsigned LSC_NODES = 17;
+  localparam int unsigned LSC_ENTRIES = 4 * LSC_NODES * LSC_NODES;
+  localparam int unsigned LSC_GAIN_W = 12;
+  localparam int unsigned GHOST_ENTRIES = 32;
+  localparam int unsigned GHOST_W = 16;
+  localparam int unsigned SDN_ENTRIES = 16;
+  localparam int unsigned SDN_W = 8;
+  localparam int unsigned TONE_ENTRIES = 128;
+  localparam int unsigned TONE_W = 12;
+
+  typedef logic [GHOST_ENTRIES-1:0][GHOST_W-1:0] ghost_lut_t;
+  typedef logic [SDN_ENTRIES-1:0][SDN_W-1:0] sdn_lut_t;
+  typedef logic [TONE_ENTRIES-1:0][TONE_W-1:0] tone_lut_t;
+
+  // CONFIGURATION WORDS
+  // Word i of the shadow set sits at byte address CFG_BASE + 4 * i.
+  localparam logic [15:0] CFG_BASE = 16'h0100;
+  localparam int unsigned CFG_WORDS = 38;
+
+  typedef enum int unsigned {
+    CW_FRAME_SIZE = 0,
+    CW_STAGGER    = 1,
+    CW_GAP_LIMIT  = 2,
+    CW_BLACK_0_01 = 3,
+    CW_BLACK_0_23 = 4,
+    CW_BLACK_1_01 = 5,
+    CW_BLACK_1_23 = 6,
+    CW_BLACK_2_01 = 7,
+    CW_BLACK_2_23 = 8,
+    CW_WHITE_01   = 9,
+    CW_WHITE_2    = 10,
+    CW_DPC        = 11,
+    CW_LSC        = 12,
+    CW_MERGE_RATIO = 13,
+    CW_MERGE_KNEE0 = 14,
+    CW_MERGE_KNEE1 = 15,
+    CW_MERGE_CTRL  = 16,
+    CW_SDN_CTRL    = 17,
+    CW_CCM_0       = 18,
+    CW_CCM_1       = 19,
+    CW_CCM_2       = 20,
+    CW_CCM_3       = 21,
+    CW_CCM_4       = 22,
+    CW_CCM_OFF_0   = 23,
+    CW_CCM_OFF_1   = 24,
+    CW_TONE_CTRL   = 25,
+    CW_YUV_0       = 26,
+    CW_YUV_1       = 27,
+    CW_YUV_2       = 28,
+    CW_YUV_3       = 29,
+    CW_YUV_4       = 30,
+    CW_YUV_OFF_0   = 31,
+    CW_YUV_OFF_1   = 32,
+    CW_Y_BASE_LO   = 33,
+    CW_Y_BASE_HI   = 34,
+    CW_UV_BASE_LO  = 35,
+    CW_UV_BASE_HI  = 36,
+    CW_STRIDE      = 37
+  } cfg_word_e;
+
+  typedef logic [CFG_WORDS-1:0][31:0] cfg_words_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0] width;
+    logic [ROW_W-1:0] height;
+    cfa_e cfa;
+  } frame_cfg_t;
+
+  typedef struct packed {
+    logic [STAGGER_W-1:0] d1;
+    logic [STAGGER_W-1:0] d2;
+    logic [15:0] gap_limit;  // cycles, zero disables
+  } align_cfg_t;
+
+  typedef struct packed {
+    raw_t [EXPOSURES-1:0][3:0] black;  // [exposure][phase], phase = 2 * row[0] + col[0]
+    raw_t [EXPOSURES-1:0] white;
+    logic dpc_enable;
+    raw_t dpc_threshold;
+    logic lsc_enable;
+    logic [2:0] lsc_cell_log2_x;
+    logic [2:0] lsc_cell_log2_y;
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] ratio1;  // u8.8
+    logic [15:0] ratio2;  // u8.8
+    raw_t [1:0] knee;     // [exposure 0..1]
+    logic [1:0][15:0] slope;
+    logic ghost_enable;
+  } merge_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+  } sdn_cfg_t;
+
+  typedef struct packed {
+    logic [2:0][2:0][15:0] coef;  // [row][col], s3.12
+    logic [2:0][15:0] offset;     // signed, integer linear units
+  } ccm_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+  } tone_cfg_t;
+
+  typedef struct packed {
+    logic [2:0][2:0][15:0] coef;  // [Y, U, V][R, G, B], s2.13
+    logic [2:0][9:0] offset;      // [Y, U, V]
+    logic [39:0] y_base;
+    logic [39:0] uv_base;
+    logic [15:0] y_stride;
+    logic [15:0] uv_stride;
+  } out_cfg_t;
+
+  typedef struct packed {
+    frame_cfg_t frame;
+    align_cfg_t align;
+    fe_cfg_t fe;
+    merge_cfg_t merge;
+    sdn_cfg_t sdn;
+    ccm_cfg_t ccm;
+    tone_cfg_t tone;
+    out_cfg_t out;
+  } cfg_t;
+
+  function automatic logic [15:0] lo16(input logic [31:0] word);
+    return word[15:0];
+  endfunction
+
+  function automatic logic [15:0] hi16(input logic [31:0] word);
+    return word[31:16];
+  endfunction
+
+  function automatic cfg_t cfg_from_words(input cfg_words_t w);
+    cfg_t c;
+    c.frame.width = w[CW_FRAME_SIZE][11:0];
+    c.frame.height = w[CW_FRAME_SIZE][27:16];
+    c.frame.cfa = cfa_e'(w[CW_STAGGER][17:16]);
+
+    c.align.d1 = w[CW_STAGGER][4:0];
+    c.align.d2 = w[CW_STAGGER][12:8];
+    c.align.gap_limit = w[CW_GAP_LIMIT][15:0];
+
+    for (int unsigned e = 0; e < EXPOSURES; e++) begin
+      c.fe.black[e][0] = w[CW_BLACK_0_01+2*e][11:0];
+      c.fe.black[e][1] = w[CW_BLACK_0_01+2*e][27:16];
+      c.fe.black[e][2] = w[CW_BLACK_0_23+2*e][11:0];
+      c.fe.black[e][3] = w[CW_BLACK_0_23+2*e][27:16];
+    end
+    c.fe.white[0] = w[CW_WHITE_01][11:0];
+    c.fe.white[1] = w[CW_WHITE_01][27:16];
+    c.fe.white[2] = w[CW_WHITE_2][11:0];
+    c.fe.dpc_threshold = w[CW_DPC][11:0];
+    c.fe.dpc_enable = w[CW_DPC][31];
+    c.fe.lsc_cell_log2_x = w[CW_LSC][2:0];
+    c.fe.lsc_cell_log2_y = w[CW_LSC][10:8];
+    c.fe.lsc_enable = w[CW_LSC][31];
+
+    c.merge.ratio1 = lo16(w[CW_MERGE_RATIO]);
+    c.merge.ratio2 = hi16(w[CW_MERGE_RATIO]);
+    c.merge.knee[0] = w[CW_MERGE_KNEE0][11:0];
+    c.merge.slope[0] = hi16(w[CW_MERGE_KNEE0]);
+    c.merge.knee[1] = w[CW_MERGE_KNEE1][11:0];
+    c.merge.slope[1] = hi16(w[CW_MERGE_KNEE1]);
+    c.merge.ghost_enable = w[CW_MERGE_CTRL][0];
+
+    c.sdn.enable = w[CW_SDN_CTRL][0];
+
+    for (int unsigned k = 0; k < 9; k++) begin
+      c.ccm.coef[k/3][k%3] = k[0] ? hi16(w[CW_CCM_0+k/2]) : lo16(w[CW_CCM_0+k/2]);
+      c.out.coef[k/3][k%3] = k[0] ? hi16(w[CW_YUV_0+k/2]) : lo16(w[CW_YUV_0+k/2]);
+    end
+    c.ccm.offset[0] = lo16(w[CW_CCM_OFF_0]);
+    c.ccm.offset[1] = hi16(w[CW_CCM_OFF_0]);
+    c.ccm.offset[2] = lo16(w[CW_CCM_OFF_1]);
+
+    c.tone.enable = w[CW_TONE_CTRL][0];
+
+    c.out.offset[0] = w[CW_YUV_OFF_0][9:0];
+    c.out.offset[1] = w[CW_YUV_OFF_0][25:16];
+    c.out.offset[2] = w[CW_YUV_OFF_1][9:0];
+    c.out.y_base = {w[CW_Y_BASE_HI][7:0], w[CW_Y_BASE_LO]};
+    c.out.uv_base = {w[CW_UV_BASE_HI][7:0], w[CW_UV_BASE_LO]};
+    c.out.y_stride = lo16(w[CW_STRIDE]);
+    c.out.uv_stride = hi16(w[CW_STRIDE]);
+    return c;
+  endfunction
+
+endpackage

@@ -1,0 +1,146 @@
+// Frame accounting and abort checks on the frame sequencer.
+module da_frame_checker #(
+    parameter int unsigned UNITS = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             align_ctrl_frame_start,
+    input logic             align_ctrl_frame_accept,
+    input logic             out_ctrl_frame_done,
+    input logic [UNITS-1:0] all_ctrl_idle,
+    input logic             ctrl_all_abort,
+    input logic             ctrl_align_enable,
+    input logic             ctrl_align_hold_start,
+    input logic             ctrl_regs_start_event,
+    input logic             ctrl_regs_done_event,
+    input logic [     31:0] ctrl_regs_abort_events,
+    input logic [      1:0] ctrl_regs_in_flight,
+    input logic             ctrl_regs_pending,
+    input logic             ctrl_regs_take,
+    input logic             ctrl_regs_busy
+);
+
+  localparam int unsigned ABORT_MIN_CYCLES = 16;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // OPEN FRAMES
+  // Starts counted but not yet ended, from the event outputs, and the same
+  // split into accepted and dropped starts, from the aligner's pulses.
+  logic start_accepted;
+  logic start_dropped;
+  logic abort_before_q;
+  logic abort_fell;
+  logic [31:0] open_q;
+  logic [31:0] accepted_open_q;
+  logic [31:0] dropped_open_q;
+
+  assign start_accepted = align_ctrl_frame_start && align_ctrl_frame_accept;
+  assign start_dropped = ctrl_regs_start_event && !align_ctrl_frame_accept;
+  assign abort_fell = abort_before_q && !ctrl_all_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_before_q <= 1'b0;
+      open_q <= '0;
+      accepted_open_q <= '0;
+      dropped_open_q <= '0;
+    end else begin
+      abort_before_q <= ctrl_all_abort;
+      open_q <= open_q + 32'(ctrl_regs_start_event) - 32'(ctrl_regs_done_event) -
+          ctrl_regs_abort_events;
+      if (abort_fell) begin
+        accepted_open_q <= 32'(start_accepted);
+        dropped_open_q  <= 32'(start_dropped);
+      end else begin
+        accepted_open_q <= accepted_open_q + 32'(start_accepted) - 32'(ctrl_regs_done_event);
+        dropped_open_q  <= dropped_open_q + 32'(start_dropped);
+      end
+    end
+  end
+
+  // EVERY START ENDS ONCE, IN ORDER
+  a_all_ended_after_abort :
+  assert property (abort_fell |-> open_q == '0)
+  else $error("%0d frame starts still open after the abort", open_q);
+
+  a_open_matches :
+  assert property (!ctrl_all_abort && !abort_fell |-> open_q == accepted_open_q + dropped_open_q)
+  else $error("frame events out of step with frame starts");
+
+  a_abort_events_at_end :
+  assert property (ctrl_regs_abort_events != '0 |=> abort_fell)
+  else $error("frame-abort events outside the end of an abort");
+
+  a_done_needs_frame :
+  assert property (out_ctrl_frame_done |-> accepted_open_q != '0 && !abort_fell)
+  else $error("frame done with no accepted frame open");
+
+  a_accept_after_drop :
+  assert property (start_accepted && !abort_fell |-> dropped_open_q == '0)
+  else $error("frame accepted behind a dropped start");
+
+  a_drop_aborts :
+  assert property (start_dropped && !ctrl_all_abort |-> ##[1:4] ctrl_all_abort)
+  else $error("dropped frame start without an abort");
+
+  // FRAMES IN FLIGHT
+  a_in_flight_limit :
+  assert property (ctrl_regs_in_flight <= 2'd2)
+  else $error("%0d frames in flight", ctrl_regs_in_flight);
+
+  a_hold_at_limit :
+  assert property (ctrl_align_hold_start == (ctrl_regs_in_flight == 2'd2))
+  else $error("hold_start does not match the frames in flight");
+
+  a_no_accept_on_hold :
+  assert property (start_accepted |-> !ctrl_align_hold_start && ctrl_align_enable)
+  else $error("frame accepted while held or disabled");
+
+  // ABORT
+  a_abort_minimum :
+  assert property ($rose(ctrl_all_abort) |-> ctrl_all_abort [* ABORT_MIN_CYCLES])
+  else $error("abort shorter than %0d cycles", ABORT_MIN_CYCLES);
+
+  a_abort_until_idle :
+  assert property (abort_fell |-> $past(&all_ctrl_idle))
+  else $error("abort dropped before every unit was idle");
+
+  a_no_enable_in_abort :
+  assert property (ctrl_all_abort |-> !ctrl_align_enable)
+  else $error("aligner enabled during an abort");
+
+  // COMMIT
+  a_pending_until_taken :
+  assert property (ctrl_regs_pending && !ctrl_regs_take |=> ctrl_regs_pending)
+  else $error("pending commit lost without a frame start");
+
+  a_pending_is_busy :
+  assert property (ctrl_regs_pending |-> ctrl_regs_busy)
+  else $error("commit pending while not busy");
+
+endmodule
+
+bind da_ctrl da_frame_checker #(
+    .UNITS(UNITS)
+) u_frame_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .align_ctrl_frame_start (align_ctrl_frame_start),
+    .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .out_ctrl_frame_done    (out_ctrl_frame_done),
+    .all_ctrl_idle          (all_ctrl_idle),
+    .ctrl_all_abort         (ctrl_all_abort),
+    .ctrl_align_enable      (ctrl_align_enable),
+    .ctrl_align_hold_start  (ctrl_align_hold_start),
+    .ctrl_regs_start_event  (ctrl_regs_start_event),
+    .ctrl_regs_done_event   (ctrl_regs_done_event),
+    .ctrl_regs_abort_events (ctrl_regs_abort_events),
+    .ctrl_regs_in_flight    (ctrl_regs_in_flight),
+    .ctrl_regs_pending      (ctrl_regs_pending),
+    .ctrl_regs_take         (ctrl_regs_take),
+    .ctrl_regs_busy         (ctrl_regs_busy)
+);

@@ -1,0 +1,1580 @@
+`timescale 1ns / 1ps
+
+// Unit testbench of the register file and the frame sequencer.
+module tb_ctrl;
+
+  import da_pkg::*;
+
+  // REGISTER HEADER
+  import "DPI-C" function int tb_header_lookup(
+    input string name,
+    output int unsigned value
+  );
+  import "DPI-C" function int unsigned tb_cfg_addr(input int unsigned word);
+  import "DPI-C" function int unsigned tb_black_addr(
+    input int unsigned exposure,
+    input int unsigned phase
+  );
+  import "DPI-C" function int unsigned tb_black_shift(input int unsigned phase);
+  import "DPI-C" function int unsigned tb_ccm_coef_addr(
+    input int unsigned row,
+    input int unsigned col
+  );
+  import "DPI-C" function int unsigned tb_yuv_coef_addr(
+    input int unsigned row,
+    input int unsigned col
+  );
+  import "DPI-C" function int unsigned tb_coef_shift(
+    input int unsigned row,
+    input int unsigned col
+  );
+  import "DPI-C" function int unsigned tb_lsc_index(
+    input int unsigned channel,
+    input int unsigned j,
+    input int unsigned i
+  );
+  import "DPI-C" function int unsigned tb_table_addr(
+    input int unsigned base,
+    input int unsigned index
+  );
+
+  localparam int unsigned UNITS = 8;
+  localparam int unsigned TIMEOUT = 100_000;
+
+  int errors = 0;
+  int checks = 0;
+
+  function automatic int unsigned hdr(input string name);
+    int unsigned value;
+    if (tb_header_lookup(name, value) == 0) begin
+      errors++;
+      $display("ERROR: register header lacks %s", name);
+    end
+    return value;
+  endfunction
+
+  function automatic void expect_eq(input string what, input logic [63:0] got,
+                                    input logic [63:0] want);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      $display("ERROR %0t: %s is 0x%0h, expected 0x%0h", $time, what, got, want);
+    end
+  endfunction
+
+  function automatic void expect_true(input string what, input bit condition);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR %0t: %s", $time, what);
+    end
+  endfunction
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [15:0] apb_paddr;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  cfg_t [1:0] regs_all_cfg;
+  ghost_lut_t [1:0] regs_merge_ghost;
+  sdn_lut_t [1:0] regs_sdn_lut;
+  tone_lut_t [1:0] regs_tone_lut;
+  table_req_t regs_lsc_req;
+  table_rsp_t lsc_regs_rsp;
+  logic lsc_regs_init_done;
+  events_t all_regs_events;
+  logic ctrl_all_abort;
+  logic ctrl_align_enable;
+  logic ctrl_align_hold_start;
+  stamp_t ctrl_align_stamp;
+  logic [1:0] ctrl_lsc_bank_in_use;
+  logic align_ctrl_frame_start;
+  logic align_ctrl_frame_accept;
+  logic out_ctrl_sof_passed;
+  logic out_ctrl_frame_done;
+  fault_t align_ctrl_fault;
+  fault_t fe_ctrl_fault;
+  fault_t out_ctrl_fault;
+  logic [UNITS-1:0] all_ctrl_idle;
+  logic irq;
+
+  always #0.5 clk = !clk;
+
+  da_regs #(
+      .UNITS(UNITS)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_paddr              (apb_paddr),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_prdata             (apb_prdata),
+      .apb_pready             (apb_pready),
+      .apb_pslverr            (apb_pslverr),
+      .regs_all_cfg           (regs_all_cfg),
+      .regs_merge_ghost       (regs_merge_ghost),
+      .regs_sdn_lut           (regs_sdn_lut),
+      .regs_tone_lut          (regs_tone_lut),
+      .regs_lsc_req           (regs_lsc_req),
+      .lsc_regs_rsp           (lsc_regs_rsp),
+      .lsc_regs_init_done     (lsc_regs_init_done),
+      .all_regs_events        (all_regs_events),
+      .ctrl_all_abort         (ctrl_all_abort),
+      .ctrl_align_enable      (ctrl_align_enable),
+      .ctrl_align_hold_start  (ctrl_align_hold_start),
+      .ctrl_align_stamp       (ctrl_align_stamp),
+      .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
+      .align_ctrl_frame_start (align_ctrl_frame_start),
+      .align_ctrl_frame_accept(align_ctrl_frame_accept),
+      .out_ctrl_sof_passed    (out_ctrl_sof_passed),
+      .out_ctrl_frame_done    (out_ctrl_frame_done),
+      .align_ctrl_fault       (align_ctrl_fault),
+      .fe_ctrl_fault          (fe_ctrl_fault),
+      .out_ctrl_fault         (out_ctrl_fault),
+      .all_ctrl_idle          (all_ctrl_idle),
+      .irq                    (irq)
+  );
+
+  // LENS-SHADING TABLE MODEL
+  // Answers each request after lsc_delay cycles in place of the front end,
+  // and keeps the last request for the checks.
+  logic [11:0] lsc_memory[2][LSC_ENTRIES];
+  int lsc_delay = 3;
+  int lsc_count = 0;
+  int lsc_writes = 0;
+  int lsc_wait = -1;
+  table_req_t lsc_last;
+
+  always @(negedge clk) begin
+    lsc_regs_rsp <= '0;
+    if (!rst_n) begin
+      lsc_wait = -1;
+    end else if (regs_lsc_req.valid) begin
+      if (lsc_wait < 0) lsc_wait = lsc_delay;
+      if (lsc_wait == 0) begin
+        lsc_last = regs_lsc_req;
+        lsc_count++;
+        lsc_regs_rsp.ready <= 1'b1;
+        if (regs_lsc_req.write) begin
+          lsc_writes++;
+          lsc_memory[regs_lsc_req.bank][regs_lsc_req.index] = regs_lsc_req.wdata[11:0];
+          lsc_regs_rsp.rdata <= $urandom();
+        end else begin
+          lsc_regs_rsp.rdata <= {
+            $urandom_range(1048575, 0), lsc_memory[regs_lsc_req.bank][regs_lsc_req.index]
+          };
+        end
+      end
+      lsc_wait--;
+    end
+  end
+
+  // ABORT MONITOR
+  int abort_rises = 0;
+  int abort_length = 0;
+  int abort_length_last = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      abort_length = 0;
+    end else if (ctrl_all_abort) begin
+      if (abort_length == 0) abort_rises++;
+      abort_length++;
+    end else if (abort_length != 0) begin
+      abort_length_last = abort_length;
+      abort_length = 0;
+    end
+  end
+
+  // REGISTER MAP VALUES
+  typedef struct {
+    string name;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } shadow_spec_t;
+
+  shadow_spec_t shadow_spec[CFG_WORDS] = '{
+      '{"DA_ISP_FRAME_SIZE", 32'h0870_0F00, 32'h0FFF_0FFF},
+      '{"DA_ISP_STAGGER", 32'h0, 32'h0003_1F1F},
+      '{"DA_ISP_GAP_LIMIT", 32'h0, 32'h0000_FFFF},
+      '{"DA_ISP_BLACK_0_01", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_BLACK_0_23", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_BLACK_1_01", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_BLACK_1_23", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_BLACK_2_01", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_BLACK_2_23", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_WHITE_01", 32'h0FFF_0FFF, 32'h0FFF_0FFF},
+      '{"DA_ISP_WHITE_2", 32'h0000_0FFF, 32'h0000_0FFF},
+      '{"DA_ISP_DPC", 32'h0, 32'h8000_0FFF},
+      '{"DA_ISP_LSC", 32'h0000_0808, 32'h8000_0707},
+      '{"DA_ISP_MERGE_RATIO", 32'h0100_0100, 32'hFFFF_FFFF},
+      '{"DA_ISP_MERGE_KNEE0", 32'h0000_0FFF, 32'hFFFF_0FFF},
+      '{"DA_ISP_MERGE_KNEE1", 32'h0000_0FFF, 32'hFFFF_0FFF},
+      '{"DA_ISP_MERGE_CTRL", 32'h0, 32'h0000_0001},
+      '{"DA_ISP_SDN_CTRL", 32'h0, 32'h0000_0001},
+      '{"DA_ISP_CCM_0", 32'h0000_1000, 32'hFFFF_FFFF},
+      '{"DA_ISP_CCM_1", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_CCM_2", 32'h0000_1000, 32'hFFFF_FFFF},
+      '{"DA_ISP_CCM_3", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_CCM_4", 32'h0000_1000, 32'h0000_FFFF},
+      '{"DA_ISP_CCM_OFF_0", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_CCM_OFF_1", 32'h0, 32'h0000_FFFF},
+      '{"DA_ISP_TONE_CTRL", 32'h0, 32'h0000_0001},
+      '{"DA_ISP_YUV_0", 32'h16E3_06CE, 32'hFFFF_FFFF},
+      '{"DA_ISP_YUV_1", 32'hFC55_024F, 32'hFFFF_FFFF},
+      '{"DA_ISP_YUV_2", 32'h1000_F3AB, 32'hFFFF_FFFF},
+      '{"DA_ISP_YUV_3", 32'hF178_1000, 32'hFFFF_FFFF},
+      '{"DA_ISP_YUV_4", 32'h0000_FE88, 32'h0000_FFFF},
+      '{"DA_ISP_YUV_OFF_0", 32'h0200_0000, 32'h03FF_03FF},
+      '{"DA_ISP_YUV_OFF_1", 32'h0000_0200, 32'h0000_03FF},
+      '{"DA_ISP_Y_BASE_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_Y_BASE_HI", 32'h0, 32'h0000_00FF},
+      '{"DA_ISP_UV_BASE_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_UV_BASE_HI", 32'h0, 32'h0000_00FF},
+      '{"DA_ISP_STRIDE", 32'h1E00_1E00, 32'hFFFF_FFFF}
+  };
+
+  function automatic cfg_words_t spec_reset_words();
+    cfg_words_t words;
+    for (int unsigned word = 0; word < CFG_WORDS; word++) words[word] = shadow_spec[word].reset;
+    return words;
+  endfunction
+
+  // Default curves, computed from the formulas of the unit chapters.
+  function automatic logic [TONE_W-1:0] tone_node(input int unsigned s);
+    return TONE_W'($rtoi($floor(4095.0 * ((real'(s) / 127.0) ** 0.75) + 0.5)));
+  endfunction
+
+  function automatic logic [GHOST_W-1:0] ghost_node(input int unsigned k);
+    return GHOST_W'($rtoi($floor(12.0 * $sqrt(16.0 + 2.0 ** (real'(k) - 12.0)) + 0.5)));
+  endfunction
+
+  // SIGNAL DRIVERS
+  // The testbench drives and samples at the falling edge.
+  task automatic idle_inputs();
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '1;
+    apb_pprot = '0;
+    all_regs_events = '0;
+    align_ctrl_frame_start = 1'b0;
+    align_ctrl_frame_accept = 1'b0;
+    out_ctrl_sof_passed = 1'b0;
+    out_ctrl_frame_done = 1'b0;
+    align_ctrl_fault = '0;
+    fe_ctrl_fault = '0;
+    out_ctrl_fault = '0;
+    all_ctrl_idle = '1;
+  endtask
+
+  task automatic do_reset(input bit init_done);
+    rst_n = 1'b0;
+    idle_inputs();
+    lsc_regs_init_done = 1'b0;
+    lsc_delay = 3;
+    repeat (3) @(negedge clk);
+    lsc_regs_init_done = init_done;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // One APB transfer, started at a falling edge. Returns at the falling edge
+  // after the completing rising edge, with PSEL low.
+  task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit slverr, output int waits);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = wdata;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    waits = 0;
+    while (!apb_pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > TIMEOUT) $fatal(1, "APB transfer to 0x%0h never completed", addr);
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    @(negedge clk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    apb_xfer(1'b1, addr, data, rdata, slverr, waits);
+    expect_eq($sformatf("PSLVERR of write to 0x%0h", addr), slverr, 0);
+  endtask
+
+  task automatic reg_write_refused(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    apb_xfer(1'b1, addr, data, rdata, slverr, waits);
+    expect_eq($sformatf("PSLVERR of refused write to 0x%0h", addr), slverr, 1);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    bit slverr;
+    int waits;
+    apb_xfer(1'b0, addr, '0, data, slverr, waits);
+    expect_eq($sformatf("PSLVERR of read from 0x%0h", addr), slverr, 0);
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    expect_eq(what, data, want);
+  endtask
+
+  // Waits for the cycle in which an APB transfer completes, and returns a
+  // moment after its falling edge, so that a pulse driven now lands in it.
+  task automatic wait_completion();
+    do begin
+      @(negedge clk);
+      #0.1;
+    end while (!(apb_psel && apb_penable && apb_pready));
+  endtask
+
+  task automatic pulse_start(input bit accept);
+    align_ctrl_frame_start  = 1'b1;
+    align_ctrl_frame_accept = accept;
+    @(negedge clk);
+    align_ctrl_frame_start  = 1'b0;
+    align_ctrl_frame_accept = 1'b0;
+  endtask
+
+  task automatic pulse_sof_passed();
+    out_ctrl_sof_passed = 1'b1;
+    @(negedge clk);
+    out_ctrl_sof_passed = 1'b0;
+  endtask
+
+  task automatic pulse_done();
+    out_ctrl_frame_done = 1'b1;
+    @(negedge clk);
+    out_ctrl_frame_done = 1'b0;
+  endtask
+
+  function automatic fault_t make_fault(input cause_e cause, input int unsigned exposure,
+                                        input int unsigned line);
+    fault_t fault;
+    fault.valid = 1'b1;
+    fault.cause = cause;
+    fault.exposure = EXP_IDX_W'(exposure);
+    fault.line = ROW_W'(line);
+    return fault;
+  endfunction
+
+  task automatic pulse_fault(input int source, input fault_t fault);
+    case (source)
+      0: align_ctrl_fault = fault;
+      1: fe_ctrl_fault = fault;
+      default: out_ctrl_fault = fault;
+    endcase
+    @(negedge clk);
+    align_ctrl_fault = '0;
+    fe_ctrl_fault = '0;
+    out_ctrl_fault = '0;
+  endtask
+
+  task automatic enable_block();
+    reg_write(hdr("DA_ISP_CTRL"), hdr("DA_ISP_CTRL_ENABLE_MASK"));
+    cycles(1);
+    expect_eq("ctrl_align_enable after CTRL.enable", ctrl_align_enable, 1);
+  endtask
+
+  task automatic commit();
+    reg_write(hdr("DA_ISP_CTRL"), hdr("DA_ISP_CTRL_ENABLE_MASK") | hdr("DA_ISP_CTRL_COMMIT_MASK"));
+  endtask
+
+  task automatic wait_abort_end(output int length);
+    length = 0;
+    while (ctrl_all_abort) begin
+      @(negedge clk);
+      length++;
+      if (length > TIMEOUT) $fatal(1, "abort never ended");
+    end
+  endtask
+
+  function automatic logic [31:0] status_word(input bit idle, input bit busy, input bit init_done,
+                                              input bit aborting, input int in_flight);
+    return (idle ? hdr("DA_ISP_STATUS_IDLE_MASK") : 0) | (busy ? hdr("DA_ISP_STATUS_BUSY_MASK") : 0)
+        | (init_done ? hdr("DA_ISP_STATUS_INIT_DONE_MASK") : 0) |
+        (aborting ? hdr("DA_ISP_STATUS_ABORTING_MASK") : 0) |
+        (in_flight << hdr("DA_ISP_STATUS_IN_FLIGHT_SHIFT"));
+  endfunction
+
+  task automatic expect_busy(input bit busy, input string what);
+    logic [31:0] status;
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq({what, ": STATUS.busy"}, (status & hdr("DA_ISP_STATUS_BUSY_MASK")) != 0, busy);
+  endtask
+
+  task automatic expect_counter(input string name, input logic [31:0] want);
+    reg_expect(hdr(name), want, name);
+  endtask
+
+  // HEADER AGAINST THE RTL
+  task automatic test_header();
+    expect_eq("header CFG_BASE", hdr("DA_ISP_CFG_BASE"), CFG_BASE);
+    expect_eq("header CFG_WORDS", hdr("DA_ISP_CFG_WORDS"), CFG_WORDS);
+    expect_eq("header FRAME_SIZE", hdr("DA_ISP_FRAME_SIZE"), tb_cfg_addr(CW_FRAME_SIZE));
+    expect_eq("header LSC", hdr("DA_ISP_LSC"), tb_cfg_addr(CW_LSC));
+    expect_eq("header CCM_4", hdr("DA_ISP_CCM_4"), tb_cfg_addr(CW_CCM_4));
+    expect_eq("header STRIDE", hdr("DA_ISP_STRIDE"), tb_cfg_addr(CW_STRIDE));
+    for (int unsigned word = 0; word < CFG_WORDS; word++) begin
+      expect_eq({"header address of ", shadow_spec[word].name}, hdr(shadow_spec[word].name),
+                32'(CFG_BASE) + 4 * word);
+    end
+    expect_eq("header BLACK_2_23", tb_black_addr(2, 3), tb_cfg_addr(CW_BLACK_2_23));
+    expect_eq("header BLACK_1_01", tb_black_addr(1, 1), tb_cfg_addr(CW_BLACK_1_01));
+    expect_eq("header BLACK phase 3 shift", tb_black_shift(3), 16);
+    expect_eq("header CCM c[1][1]", tb_ccm_coef_addr(1, 1), tb_cfg_addr(CW_CCM_2));
+    expect_eq("header CCM c[1][1] shift", tb_coef_shift(1, 1), 0);
+    expect_eq("header YUV c[2][1]", tb_yuv_coef_addr(2, 1), tb_cfg_addr(CW_YUV_3));
+    expect_eq("header YUV c[2][1] shift", tb_coef_shift(2, 1), 16);
+    expect_eq("header LSC entries", hdr("DA_ISP_TBL_LSC_ENTRIES"), LSC_ENTRIES);
+    expect_eq("header LSC last node", tb_lsc_index(3, 16, 16), LSC_ENTRIES - 1);
+    expect_eq("header GHOST entries", hdr("DA_ISP_TBL_GHOST_ENTRIES"), GHOST_ENTRIES);
+    expect_eq("header SDN entries", hdr("DA_ISP_TBL_SDN_ENTRIES"), SDN_ENTRIES);
+    expect_eq("header TONE entries", hdr("DA_ISP_TBL_TONE_ENTRIES"), TONE_ENTRIES);
+    expect_eq("header TONE entry mask", hdr("DA_ISP_TBL_TONE_ENTRY_MASK"), (1 << TONE_W) - 1);
+    expect_eq("header GHOST entry mask", hdr("DA_ISP_TBL_GHOST_ENTRY_MASK"), (1 << GHOST_W) - 1);
+    expect_eq("header LSC entry mask", hdr("DA_ISP_TBL_LSC_ENTRY_MASK"), (1 << LSC_GAIN_W) - 1);
+    expect_eq("header cause LINE_ORDER", hdr("DA_ISP_CAUSE_LINE_ORDER"), CAUSE_LINE_ORDER);
+    expect_eq("header cause OUT_WRITE", hdr("DA_ISP_CAUSE_OUT_WRITE"), CAUSE_OUT_WRITE);
+    expect_eq("header cause TABLE_FATAL", hdr("DA_ISP_CAUSE_TABLE_FATAL"), CAUSE_TABLE_FATAL);
+    expect_eq("header cause TABLE_UNUSED_BANK", hdr("DA_ISP_CAUSE_TABLE_UNUSED_BANK"),
+              CAUSE_TABLE_UNUSED_BANK);
+    expect_eq("header fatal mask", hdr("DA_ISP_CAUSE_FATAL_MASK"), FATAL_CAUSES);
+    // Values of the register map
+    expect_eq("header ID value", hdr("DA_ISP_ID_VALUE"), 32'hDA15_0001);
+    expect_eq("header CTRL", hdr("DA_ISP_CTRL"), 32'h4);
+    expect_eq("header ERR_LINE", hdr("DA_ISP_ERR_LINE"), 32'h1C);
+    expect_eq("header CNT_FRAME_ABORT", hdr("DA_ISP_CNT_FRAME_ABORT"), 32'h48);
+    expect_eq("header CNT_CHROMA_UNCORRECTABLE", hdr("DA_ISP_CNT_CHROMA_UNCORRECTABLE"), 32'h84);
+    expect_eq("header TONE base", hdr("DA_ISP_TBL_TONE_BASE"), 32'hA200);
+  endtask
+
+  // RESET AND FIRST ACCESS
+  task automatic test_reset_values();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    logic [15:0] unlisted[11] = '{
+        16'h0020,
+        16'h003C,
+        16'h0088,
+        16'h00FC,
+        16'h0198,
+        16'h01FC,
+        16'h9210,
+        16'hA080,
+        16'hA140,
+        16'hA400,
+        16'hFFFC
+    };
+
+    $display("test: reset values and first access");
+    do_reset(1'b0);
+    apb_xfer(1'b0, hdr("DA_ISP_ID"), '0, rdata, slverr, waits);
+    expect_eq("ID in the first cycle after reset", rdata, 32'hDA15_0001);
+    expect_eq("PSLVERR of the first access", slverr, 0);
+    expect_eq("wait states of a register read", waits, 0);
+
+    reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL reset");
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS reset");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h00FF, "IRQ_ENABLE reset");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS reset");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE reset");
+    reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME reset");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "ERR_LINE reset");
+    for (int unsigned index = 0; index < hdr("DA_ISP_CNT_COUNT"); index++) begin
+      reg_expect(16'(hdr("DA_ISP_CNT_BASE") + 4 * index), 0, $sformatf("counter %0d reset", index));
+    end
+    for (int unsigned word = 0; word < CFG_WORDS; word++) begin
+      reg_expect(16'(hdr(shadow_spec[word].name)), shadow_spec[word].reset, {
+                 shadow_spec[word].name, " reset"});
+    end
+
+    // Unlisted addresses, even in table windows during init
+    foreach (unlisted[index]) begin
+      apb_xfer(1'b0, unlisted[index], '0, rdata, slverr, waits);
+      expect_eq($sformatf("read of unlisted 0x%0h", unlisted[index]), rdata, 0);
+      expect_eq($sformatf("PSLVERR of unlisted 0x%0h", unlisted[index]), slverr, 0);
+      expect_eq($sformatf("wait states of unlisted 0x%0h", unlisted[index]), waits, 0);
+      reg_write(unlisted[index], '1);
+      reg_expect(unlisted[index], 0, $sformatf("unlisted 0x%0h after a write", unlisted[index]));
+    end
+
+    // Address bits [1:0] are ignored
+    reg_expect(16'h0003, 32'hDA15_0001, "ID at byte address 3");
+    reg_write(16'h010A, 32'h0000_1234);
+    reg_expect(hdr("DA_ISP_GAP_LIMIT"), 32'h0000_1234, "GAP_LIMIT written at byte address 0x10A");
+
+    // Read-only registers ignore writes
+    reg_write(hdr("DA_ISP_ID"), 32'h1234_5678);
+    reg_write(hdr("DA_ISP_STATUS"), '1);
+    reg_write(hdr("DA_ISP_ERR_CAUSE"), '1);
+    reg_write(hdr("DA_ISP_ERR_FRAME"), '1);
+    reg_write(hdr("DA_ISP_ERR_LINE"), '1);
+    reg_expect(hdr("DA_ISP_ID"), 32'hDA15_0001, "ID after a write");
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS after a write");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE after a write");
+    reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME after a write");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "ERR_LINE after a write");
+
+    // Reserved bits of the shadow set read as zero
+    for (int unsigned word = 0; word < CFG_WORDS; word++) begin
+      reg_write(16'(hdr(shadow_spec[word].name)), '1);
+      reg_expect(16'(hdr(shadow_spec[word].name)), shadow_spec[word].mask, {
+                 shadow_spec[word].name, " implemented bits"});
+    end
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F0FF, "IRQ_ENABLE implemented bits");
+
+    // Outputs out of reset
+    expect_eq("ctrl_all_abort out of reset", ctrl_all_abort, 0);
+    expect_eq("ctrl_align_enable out of reset", ctrl_align_enable, 0);
+    expect_eq("ctrl_align_hold_start out of reset", ctrl_align_hold_start, 0);
+    expect_eq("ctrl_lsc_bank_in_use out of reset", ctrl_lsc_bank_in_use, 0);
+    expect_eq("irq out of reset", irq, 0);
+    expect_eq("LSC request out of reset", regs_lsc_req.valid, 0);
+    expect_eq("stamp tag out of reset", ctrl_align_stamp.tag, 0);
+    expect_eq("stamp ctx out of reset", ctrl_align_stamp.ctx, 0);
+    expect_eq("stamp banks out of reset", ctrl_align_stamp.bank, 0);
+    expect_eq("stamp no_history out of reset", ctrl_align_stamp.no_history, 1);
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      expect_true($sformatf("context %0d holds the reset values", ctx),
+                  regs_all_cfg[ctx] == cfg_from_words(spec_reset_words()));
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
+        expect_eq($sformatf("TONE bank %0d node %0d default", bank, s), regs_tone_lut[bank][s],
+                  tone_node(s));
+      end
+      for (int unsigned k = 0; k < GHOST_ENTRIES; k++) begin
+        expect_eq($sformatf("GHOST bank %0d entry %0d default", bank, k), regs_merge_ghost[bank][k],
+                  ghost_node(k));
+      end
+      expect_eq($sformatf("SDN bank %0d default", bank), regs_sdn_lut[bank], 0);
+    end
+  endtask
+
+  // TABLE ACCESS DURING INIT
+  task automatic test_init_wait();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    int unsigned lsc_before;
+
+    $display("test: table access during init");
+    do_reset(1'b0);
+    fork
+      apb_xfer(1'b0, 16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 5)), '0, rdata, slverr, waits);
+      begin
+        cycles(30);
+        lsc_regs_init_done = 1'b1;
+      end
+    join
+    expect_true($sformatf("TONE read held during init (%0d wait states)", waits), waits >= 29);
+    expect_eq("TONE node 5 after init", rdata, 32'(tone_node(5)));
+    expect_eq("PSLVERR of the held read", slverr, 0);
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 1, 0, 0), "STATUS after init");
+    apb_xfer(1'b0, 16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 127)), '0, rdata, slverr, waits);
+    expect_eq("TONE node 127", rdata, 32'(tone_node(127)));
+    expect_eq("wait states of a table read after init", waits, 1);
+    apb_xfer(1'b1, 16'(tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 2)), 32'h5A, rdata, slverr, waits);
+    expect_eq("wait states of a table write after init", waits, 0);
+    apb_xfer(1'b0, 16'(tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 2)), '0, rdata, slverr, waits);
+    expect_eq("SDN entry 2", rdata, 32'h5A);
+
+    // A held write is performed once init completes
+    do_reset(1'b0);
+    fork
+      reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 3)), 32'hABCD_1234);
+      begin
+        cycles(12);
+        expect_eq("GHOST entry 3 untouched during init", regs_merge_ghost[1][3], ghost_node(3));
+        lsc_regs_init_done = 1'b1;
+      end
+    join
+    expect_eq("GHOST shadow bank entry 3", regs_merge_ghost[1][3], 16'h1234);
+    expect_eq("GHOST active bank entry 3", regs_merge_ghost[0][3], ghost_node(3));
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 3)), 32'h1234, "GHOST entry 3");
+
+    // LSC requests wait for init and then for the table port
+    do_reset(1'b0);
+    lsc_memory[1][100] = 12'h5A5;
+    lsc_delay = 40;
+    lsc_before = lsc_count;
+    fork
+      apb_xfer(1'b0, 16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 100)), '0, rdata, slverr, waits);
+      begin
+        cycles(20);
+        expect_eq("LSC request during init", regs_lsc_req.valid, 0);
+        lsc_regs_init_done = 1'b1;
+      end
+    join
+    expect_true($sformatf("LSC read held for init and port (%0d wait states)", waits), waits >= 60);
+    expect_eq("LSC requests for one read", lsc_count - lsc_before, 1);
+    expect_eq("LSC read bank is the shadow bank", lsc_last.bank, 1);
+    expect_eq("LSC read index", lsc_last.index, 100);
+    expect_eq("LSC read write flag", lsc_last.write, 0);
+    expect_eq("LSC read data", rdata, 32'h5A5);
+
+    lsc_delay = 5;
+    reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), tb_lsc_index(3, 16, 16))),
+              32'hFFFF_FABC);
+    expect_eq("LSC write index", lsc_last.index, LSC_ENTRIES - 1);
+    expect_eq("LSC write data", lsc_last.wdata, 32'h0000_0ABC);
+    expect_eq("LSC write bank", lsc_last.bank, 1);
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), LSC_ENTRIES - 1)), 32'h0ABC,
+               "LSC entry read back");
+  endtask
+
+  // FRAMES, STAMPS AND FRAMES IN FLIGHT
+  task automatic test_frames();
+    int done = 0;
+    int accepted = 0;
+
+    $display("test: frames, stamps and frames in flight");
+    do_reset(1'b1);
+    enable_block();
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 1, 0, 0), "STATUS enabled and idle");
+
+    for (int frame = 0; frame < 20; frame++) begin
+      expect_eq($sformatf("frame %0d stamp tag", frame), ctrl_align_stamp.tag, frame % 16);
+      expect_eq($sformatf("frame %0d stamp ctx", frame), ctrl_align_stamp.ctx, frame % 2);
+      expect_eq($sformatf("frame %0d stamp banks", frame), ctrl_align_stamp.bank, 0);
+      expect_eq($sformatf("frame %0d stamp no_history", frame), ctrl_align_stamp.no_history,
+                frame == 0);
+      pulse_start(1'b1);
+      accepted++;
+      if (accepted - done == 2) begin
+        expect_eq("hold_start with two frames in flight", ctrl_align_hold_start, 1);
+        reg_expect(hdr("DA_ISP_STATUS"), status_word(0, 0, 1, 0, 2), "STATUS two in flight");
+        expect_eq("LSC bank 0 in use", ctrl_lsc_bank_in_use, 2'b01);
+        pulse_sof_passed();
+        pulse_done();
+        done++;
+        expect_eq("hold_start after a frame done", ctrl_align_hold_start, 0);
+      end else begin
+        expect_eq("hold_start with one frame in flight", ctrl_align_hold_start, 0);
+        pulse_sof_passed();
+      end
+    end
+    while (done < accepted) begin
+      pulse_done();
+      done++;
+    end
+    expect_eq("no LSC bank in use when idle", ctrl_lsc_bank_in_use, 0);
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 1, 0, 0), "STATUS after all frames");
+    expect_counter("DA_ISP_CNT_FRAME_START", 20);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 20);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 0);
+  endtask
+
+  // COMMITS ON ALTERNATE FRAMES
+  cfg_words_t model_shadow;
+  cfg_t model_context[2];
+  bit model_newest;
+
+  task automatic model_reset();
+    model_shadow = spec_reset_words();
+    model_context[0] = cfg_from_words(model_shadow);
+    model_context[1] = model_context[0];
+    model_newest = 1'b1;
+  endtask
+
+  task automatic shadow_write(input int unsigned word, input logic [31:0] data);
+    reg_write(16'(hdr(shadow_spec[word].name)), data);
+    model_shadow[word] = data & shadow_spec[word].mask;
+  endtask
+
+  // Accepts a frame and checks the context it filled.
+  task automatic accept_and_check(input bit takes, input string what);
+    bit   ctx;
+    cfg_t want;
+    ctx  = !model_newest;
+    want = takes ? cfg_from_words(model_shadow) : model_context[model_newest];
+    expect_eq({what, ": stamp ctx"}, ctrl_align_stamp.ctx, ctx);
+    pulse_start(1'b1);
+    expect_true({what, ": filled context"}, regs_all_cfg[ctx] == want);
+    expect_true({what, ": other context kept"},
+                regs_all_cfg[model_newest] == model_context[model_newest]);
+    model_context[ctx] = want;
+    model_newest = ctx;
+  endtask
+
+  task automatic test_commit_alternate();
+    int unsigned word;
+    logic [31:0] ctrl;
+
+    $display("test: commits on alternate frames");
+    do_reset(1'b1);
+    model_reset();
+    enable_block();
+    for (int frame = 0; frame < 10; frame++) begin
+      if (frame % 2 == 0) begin
+        for (int count = 0; count < 6; count++) begin
+          word = $urandom_range(CFG_WORDS - 1, 1);
+          shadow_write(word, $urandom());
+        end
+        if (frame == 2) shadow_write(CW_FRAME_SIZE, 32'h0438_0780);
+        if (frame == 4) shadow_write(CW_FRAME_SIZE, 32'h0438_0780);
+        commit();
+        reg_read(hdr("DA_ISP_CTRL"), ctrl);
+        expect_eq("CTRL reads the pending commit", ctrl, 32'h3);
+        expect_busy(1, "after the commit request");
+        expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp.no_history,
+                  frame == 0 || frame == 2);
+        accept_and_check(1'b1, $sformatf("frame %0d with a commit", frame));
+        reg_expect(hdr("DA_ISP_CTRL"), 32'h1, "CTRL after the commit was taken");
+        expect_busy(1, "before the frame passed");
+        reg_write_refused(hdr("DA_ISP_GAP_LIMIT"), 32'h2);
+        pulse_sof_passed();
+        expect_busy(0, "after the frame passed");
+      end else begin
+        expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp.no_history, 0);
+        accept_and_check(1'b0, $sformatf("frame %0d without a commit", frame));
+        pulse_sof_passed();
+      end
+      pulse_done();
+    end
+  endtask
+
+  // COMMIT IN THE CYCLE OF A FRAME START
+  task automatic test_commit_start_cycle();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: commit written in the cycle of an accepted start");
+    do_reset(1'b1);
+    model_reset();
+    enable_block();
+    accept_and_check(1'b0, "first frame");
+    pulse_sof_passed();
+    pulse_done();
+
+    shadow_write(CW_GAP_LIMIT, 32'h55);
+    fork
+      commit();
+      begin
+        wait_completion();
+        pulse_start(1'b1);
+      end
+    join
+    expect_true("start in the commit cycle copies the context",
+                regs_all_cfg[1] == model_context[0]);
+    model_context[1] = model_context[0];
+    model_newest = 1'b1;
+    reg_expect(hdr("DA_ISP_CTRL"), 32'h3, "commit still pending");
+    pulse_sof_passed();
+    expect_busy(1, "commit not yet taken");
+
+    // A shadow write while the start takes the commit
+    fork
+      apb_xfer(1'b1, hdr("DA_ISP_STAGGER"), 32'h0000_0303, rdata, slverr, waits);
+      begin
+        wait_completion();
+        pulse_start(1'b1);
+      end
+    join
+    expect_eq("shadow write as the commit is taken", slverr, 1);
+    reg_expect(hdr("DA_ISP_STAGGER"), 0, "STAGGER after the refused write");
+    expect_eq("next start takes the commit", regs_all_cfg[0].align.gap_limit, 16'h55);
+    model_context[0] = cfg_from_words(model_shadow);
+    model_newest = 1'b0;
+    expect_true("context 0 from the shadow set", regs_all_cfg[0] == model_context[0]);
+    reg_expect(hdr("DA_ISP_CTRL"), 32'h1, "commit taken");
+    pulse_done();
+    pulse_sof_passed();
+    expect_busy(0, "frame passed");
+  endtask
+
+  // PARTIAL TABLE COMMITS
+  task automatic test_partial_tables();
+    logic [3:0] banks;
+    int unsigned lsc_before;
+
+    $display("test: partial table commits");
+    do_reset(1'b1);
+    enable_block();
+
+    for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
+      reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), s)), 32'(4095 - 32 * s));
+    end
+    for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
+      expect_eq($sformatf("TONE shadow bank node %0d", s), regs_tone_lut[1][s], 4095 - 32 * s);
+      expect_eq($sformatf("TONE active bank node %0d", s), regs_tone_lut[0][s], tone_node(s));
+    end
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 7)), 4095 - 32 * 7,
+               "TONE node 7 reads the shadow bank");
+    expect_eq("stamp banks before the commit", ctrl_align_stamp.bank, 0);
+    commit();
+    banks = 0;
+    banks[TBL_TONE] = 1'b1;
+    expect_eq("stamp banks with a tone commit pending", ctrl_align_stamp.bank, banks);
+    pulse_start(1'b1);
+    expect_eq("stamp banks after the tone commit", ctrl_align_stamp.bank, banks);
+    pulse_sof_passed();
+    pulse_done();
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 7)), 32'(tone_node(7)),
+               "TONE node 7 reads the new shadow bank");
+
+    // A frame without a commit keeps the banks
+    pulse_start(1'b1);
+    expect_eq("stamp banks without a commit", ctrl_align_stamp.bank, banks);
+    expect_eq("LSC bank 0 in use", ctrl_lsc_bank_in_use, 2'b01);
+    pulse_sof_passed();
+    pulse_done();
+
+    // Ghost and lens shading together
+    lsc_before = lsc_writes;
+    for (int unsigned k = 0; k < GHOST_ENTRIES; k++) begin
+      reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), k)), 32'(100 + k));
+    end
+    for (int unsigned index = 0; index < 8; index++) begin
+      reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), index)), 32'(16'h400 + index));
+      expect_eq("LSC write goes to bank 1", lsc_last.bank, 1);
+    end
+    expect_eq("LSC writes forwarded", lsc_writes - lsc_before, 8);
+    commit();
+    banks[TBL_GHOST] = 1'b1;
+    banks[TBL_LSC]   = 1'b1;
+    expect_eq("stamp banks with ghost and LSC pending", ctrl_align_stamp.bank, banks);
+    pulse_start(1'b1);
+    expect_eq("LSC bank 1 in use", ctrl_lsc_bank_in_use, 2'b10);
+    pulse_sof_passed();
+    expect_eq("GHOST active bank after the commit", regs_merge_ghost[1][31], 131);
+    expect_eq("banks kept after ghost and LSC", ctrl_align_stamp.bank, banks);
+
+    // The next LSC write goes to bank 0, the shadow bank now
+    reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 3)), 32'h123);
+    expect_eq("LSC write after the switch goes to bank 0", lsc_last.bank, 0);
+    commit();
+    banks[TBL_LSC] = 1'b0;
+    pulse_start(1'b1);
+    expect_eq("both LSC banks in use", ctrl_lsc_bank_in_use, 2'b11);
+    pulse_sof_passed();
+    pulse_done();
+    expect_eq("LSC bank 0 in use by the second frame", ctrl_lsc_bank_in_use, 2'b01);
+    pulse_done();
+
+    // Tone back to bank 0, the others stay
+    for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
+      reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), s)), 32'(s));
+    end
+    commit();
+    banks[TBL_TONE] = 1'b0;
+    expect_eq("stamp banks with a tone commit pending", ctrl_align_stamp.bank, banks);
+    pulse_start(1'b1);
+    expect_eq("TONE bank 0 now holds the new curve", regs_tone_lut[0][100], 100);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
+  // BUSY REFUSAL
+  task automatic test_busy();
+    int unsigned lsc_before;
+    logic [31:0] rdata;
+
+    $display("test: busy refusal");
+    do_reset(1'b1);
+    enable_block();
+    commit();
+    commit();
+    lsc_before = lsc_count;
+    reg_write_refused(hdr("DA_ISP_STAGGER"), 32'h0000_0101);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 0)), 32'h7);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 15)), 32'h7);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 127)), 32'h7);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), 32'h7);
+    expect_eq("no LSC request for a refused write", lsc_count, lsc_before);
+    reg_expect(hdr("DA_ISP_STAGGER"), 0, "STAGGER unchanged");
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 0)), 32'(ghost_node(0)),
+               "GHOST unchanged");
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 15)), 0, "SDN unchanged");
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 127)), 32'(tone_node(127)),
+               "TONE unchanged");
+    reg_read(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), rdata);
+    expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_00FF);
+    reg_write(16'h0198, 32'h1);
+    expect_eq("refused writes left no table written", ctrl_align_stamp.bank, 0);
+
+    pulse_start(1'b1);
+    reg_expect(hdr("DA_ISP_CTRL"), 32'h1, "two commit requests taken by one start");
+    reg_write_refused(hdr("DA_ISP_STAGGER"), 32'h0000_0101);
+    pulse_sof_passed();
+    expect_busy(0, "after the frame passed");
+    reg_write(hdr("DA_ISP_STAGGER"), 32'h0000_0101);
+    reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 15)), 32'h1_0077);
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 15)), 32'h77, "SDN entry 15");
+    reg_expect(hdr("DA_ISP_STAGGER"), 32'h0000_0101, "STAGGER written after busy");
+    pulse_done();
+  endtask
+
+  // COMMIT MEETING AN ABORT
+  task automatic test_commit_abort();
+    int length;
+
+    $display("test: commit meeting an abort");
+
+    // Pending request survives the abort
+    do_reset(1'b1);
+    model_reset();
+    enable_block();
+    accept_and_check(1'b0, "frame before the abort");
+    shadow_write(CW_GAP_LIMIT, 32'h77);
+    commit();
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 3));
+    expect_eq("abort after a fatal fault", ctrl_all_abort, 1);
+    expect_busy(1, "during the abort with a commit pending");
+    reg_write_refused(hdr("DA_ISP_GAP_LIMIT"), 32'h99);
+    wait_abort_end(length);
+    reg_expect(hdr("DA_ISP_CTRL"), 32'h3, "commit still pending after the abort");
+    expect_busy(1, "after the abort with a commit pending");
+    reg_write_refused(hdr("DA_ISP_GAP_LIMIT"), 32'h99);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 0)), 32'h99);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
+    expect_eq("no_history after the abort", ctrl_align_stamp.no_history, 1);
+    accept_and_check(1'b1, "frame after the abort takes the commit");
+    expect_eq("GAP_LIMIT of the new frame", regs_all_cfg[model_newest].align.gap_limit, 16'h77);
+    expect_busy(1, "commit taken, frame not passed");
+    pulse_sof_passed();
+    expect_busy(0, "frame passed");
+    pulse_done();
+
+    // Taken request ends with the abort
+    commit();
+    accept_and_check(1'b1, "frame taking the commit");
+    pulse_fault(2, make_fault(CAUSE_OUT_WRITE, 0, 9));
+    cycles(5);
+    expect_busy(1, "during the abort of the taking frame");
+    wait_abort_end(length);
+    expect_busy(0, "after the abort of the taking frame");
+    shadow_write(CW_GAP_LIMIT, 32'h5);
+
+    // Busy waits for the taking frame, not for an older one
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    accept_and_check(1'b0, "older frame");
+    commit();
+    accept_and_check(1'b1, "taking frame behind an older one");
+    pulse_sof_passed();
+    expect_busy(1, "after the older frame passed");
+    pulse_done();
+    pulse_sof_passed();
+    expect_busy(0, "after the taking frame passed");
+    pulse_done();
+
+    // A stop does not release a pending request
+    commit();
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    cycles(1);
+    expect_eq("abort after the stop", ctrl_all_abort, 1);
+    wait_abort_end(length);
+    reg_expect(hdr("DA_ISP_CTRL"), 32'h2, "commit pending after the stop");
+    expect_busy(1, "after the stop with a commit pending");
+  endtask
+
+  // FAULT DURING AN ABORT
+  task automatic test_fault_during_abort();
+    int length;
+    int rises;
+    logic [31:0] status;
+
+    $display("test: fault during an abort");
+    do_reset(1'b1);
+    enable_block();
+    pulse_start(1'b1);
+    rises = abort_rises;
+    pulse_fault(0, make_fault(CAUSE_LINE_ORDER, 1, 10));
+    cycles(4);
+    pulse_fault(2, make_fault(CAUSE_OUT_WRITE, 0, 20));
+    pulse_fault(1, make_fault(CAUSE_TABLE_CORRECTED, 0, 0));
+    all_ctrl_idle[7] = 1'b0;
+    cycles(40);
+    expect_eq("abort waits for the output writer", ctrl_all_abort, 1);
+    all_ctrl_idle[7] = 1'b1;
+    wait_abort_end(length);
+    expect_true($sformatf("abort ends once idle (%0d cycles)", length), length <= 2);
+    cycles(1);
+    expect_eq("one abort for two faults", abort_rises - rises, 1);
+    reg_read(hdr("DA_ISP_ERR_STATUS"), status);
+    expect_eq("ERR_STATUS after a fault during an abort", status,
+              (1 << CAUSE_LINE_ORDER) | (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_TABLE_CORRECTED));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0101, "first fault kept");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 10, "line of the first fault");
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
+
+    // Minimum length with every unit idle
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_fault(0, make_fault(CAUSE_BEAT_GAP, 0, 0));
+    wait_abort_end(length);
+    cycles(1);
+    expect_eq("abort length with every unit idle", abort_length_last, 16);
+
+    // A fault during an abort is logged when the log is empty
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    cycles(3);
+    expect_eq("abort after the stop", ctrl_all_abort, 1);
+    pulse_fault(0, make_fault(CAUSE_POOL_OVERFLOW, 2, 44));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0205, "fault during a stop logged");
+    wait_abort_end(length);
+  endtask
+
+  // FRAME START DURING AN ABORT
+  task automatic test_start_during_abort();
+    int length;
+
+    $display("test: frame start during an abort");
+    do_reset(1'b1);
+    enable_block();
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 0, 0));
+    expect_eq("abort on TABLE_FATAL", ctrl_all_abort, 1);
+    all_ctrl_idle[3] = 1'b0;
+    for (int count = 0; count < 3; count++) begin
+      cycles(3);
+      pulse_start(1'b0);
+    end
+    expect_counter("DA_ISP_CNT_FRAME_START", 5);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 0);
+    expect_eq("hold_start during the abort", ctrl_align_hold_start, 1);
+    all_ctrl_idle[3] = 1'b1;
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 5);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 0);
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 1, 0, 0), "STATUS after the abort");
+    expect_eq("hold_start after the abort", ctrl_align_hold_start, 0);
+    expect_eq("LSC banks after the abort", ctrl_lsc_bank_in_use, 0);
+    expect_eq("aligner enabled after the abort", ctrl_align_enable, 1);
+    expect_eq("no_history after the abort", ctrl_align_stamp.no_history, 1);
+    expect_eq("tag after the abort", ctrl_align_stamp.tag, 2);
+
+    // A faulting start with no abort running starts one through its fault
+    pulse_start(1'b1);
+    expect_eq("no_history cleared by the frame", ctrl_align_stamp.no_history, 0);
+    align_ctrl_fault = make_fault(CAUSE_FRAME_START, 0, 0);
+    pulse_start(1'b0);
+    align_ctrl_fault = '0;
+    expect_eq("abort from a faulting start", ctrl_all_abort, 1);
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_START", 7);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 7);
+
+    // Its fault may follow a cycle later
+    pulse_start(1'b1);
+    pulse_sof_passed();
+    pulse_done();
+    pulse_start(1'b0);
+    pulse_fault(0, make_fault(CAUSE_FRAME_START, 0, 0));
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_START", 9);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 1);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 8);
+  endtask
+
+  // STOP AND ENABLE
+  task automatic test_stop();
+    int length;
+    int rises;
+    logic [31:0] status;
+
+    $display("test: stop with and during an abort");
+    do_reset(1'b1);
+    enable_block();
+    pulse_start(1'b1);
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    expect_eq("stop raises an abort", ctrl_all_abort, 1);
+    expect_eq("aligner disabled by the stop", ctrl_align_enable, 0);
+    wait_abort_end(length);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "stop logs no cause");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "stop leaves the log empty");
+    expect_eq("irq after a stop", irq, 0);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
+    reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 1, 0, 0), "STATUS after the stop");
+    cycles(5);
+    expect_eq("block stays disabled", ctrl_align_enable, 0);
+    pulse_start(1'b0);
+    expect_counter("DA_ISP_CNT_FRAME_START", 1);
+
+    // Stop during a running abort
+    enable_block();
+    expect_eq("no_history after enable", ctrl_align_stamp.no_history, 1);
+    pulse_start(1'b1);
+    rises = abort_rises;
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 1));
+    cycles(3);
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    pulse_start(1'b0);
+    wait_abort_end(length);
+    cycles(1);
+    expect_eq("stop does not lengthen a running abort", abort_length_last, 16);
+    expect_eq("stop during an abort starts no other", abort_rises - rises, 1);
+    expect_counter("DA_ISP_CNT_FRAME_START", 2);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 2);
+    cycles(3);
+    expect_eq("disabled after the abort", ctrl_align_enable, 0);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("STATUS after stop during abort", status, status_word(1, 0, 1, 0, 0));
+
+    // Enable during an abort takes effect at its end
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    enable_block();
+    pulse_fault(2, make_fault(CAUSE_OUT_WRITE, 0, 1));
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    reg_write(hdr("DA_ISP_CTRL"), 1);
+    expect_eq("enable waits for the abort", ctrl_align_enable, 0);
+    pulse_start(1'b0);
+    expect_counter("DA_ISP_CNT_FRAME_START", 3);
+    wait_abort_end(length);
+    expect_eq("enabled when the abort ends", ctrl_align_enable, 1);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 3);
+
+    // Enable before init
+    do_reset(1'b0);
+    reg_write(hdr("DA_ISP_CTRL"), 1);
+    cycles(20);
+    expect_eq("enable before init", ctrl_align_enable, 0);
+    lsc_regs_init_done = 1'b1;
+    cycles(2);
+    expect_eq("enable once init is done", ctrl_align_enable, 1);
+    expect_eq("no_history of the first frame", ctrl_align_stamp.no_history, 1);
+  endtask
+
+  // ERROR LOG
+  task automatic test_error_log();
+    int length;
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: first-fault log and rearm");
+    do_reset(1'b1);
+    enable_block();
+    for (int frame = 0; frame < 3; frame++) begin
+      pulse_start(1'b1);
+      pulse_sof_passed();
+      pulse_done();
+    end
+    pulse_fault(0, make_fault(CAUSE_LINE_ORDER, 2, 37));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0201, "ERR_CAUSE of the first fault");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 37, "ERR_LINE of the first fault");
+    reg_expect(hdr("DA_ISP_ERR_FRAME"), 3, "ERR_FRAME of the first fault");
+    wait_abort_end(length);
+
+    pulse_fault(2, make_fault(CAUSE_OUT_WRITE, 0, 99));
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h42, "two fatal causes");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0201, "log keeps the first fault");
+    wait_abort_end(length);
+
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h2);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h40, "W1C of one cause");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0201, "log kept while a fatal bit remains");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h40);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "W1C of the last cause");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0201, "valid cleared by the last clear");
+
+    pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 1, 5));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0107, "rearmed log");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 5, "rearmed log line");
+    wait_abort_end(length);
+
+    // A clear in the cycle a cause is raised leaves the cause set
+    fork
+      apb_xfer(1'b1, hdr("DA_ISP_ERR_STATUS"), 32'h80, rdata, slverr, waits);
+      begin
+        wait_completion();
+        pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 0, 6));
+      end
+    join
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h80, "cause raised during its clear");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0007, "fault raised during the clear logged");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 6, "line of the fault raised during the clear");
+    wait_abort_end(length);
+
+    // Two sources in one cycle log the aligner's fault
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    align_ctrl_fault = make_fault(CAUSE_BEAT_GAP, 1, 12);
+    out_ctrl_fault   = make_fault(CAUSE_OUT_WRITE, 0, 13);
+    cycles(1);
+    align_ctrl_fault = '0;
+    out_ctrl_fault   = '0;
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0104, "aligner first in one cycle");
+    wait_abort_end(length);
+
+    // Non-fatal causes neither log nor abort
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_fault(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0));
+    all_regs_events.sdn_store.concealed = 3'd1;
+    cycles(1);
+    all_regs_events = '0;
+    all_regs_events.chroma_corrected = 3'd2;
+    cycles(1);
+    all_regs_events = '0;
+    all_regs_events.table_corrected = 3'd1;
+    cycles(1);
+    all_regs_events = '0;
+    expect_eq("no abort for non-fatal causes", ctrl_all_abort, 0);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"),
+               (1 << CAUSE_TABLE_UNUSED_BANK) | (1 << CAUSE_PIXEL_LOST) |
+               (1 << CAUSE_PIXEL_CORRECTED) | (1 << CAUSE_TABLE_CORRECTED),
+               "non-fatal causes");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0104, "non-fatal causes not logged");
+    expect_eq("irq for non-fatal causes with the reset enables", irq, 0);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // Pixel events from the pool and the demosaic store
+    all_regs_events.align_uncorrectable = 3'd1;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_LOST, "PIXEL_LOST from the pool");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    all_regs_events.dms_store.corrected = 3'd7;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
+               "PIXEL_CORRECTED from the demosaic store");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+  endtask
+
+  // EVENT COUNTERS
+  task automatic test_counters();
+    string names[18] = '{
+        "DA_ISP_CNT_FRAME_START",
+        "DA_ISP_CNT_FRAME_DONE",
+        "DA_ISP_CNT_FRAME_ABORT",
+        "DA_ISP_CNT_ALIGN_CORRECTED",
+        "DA_ISP_CNT_ALIGN_UNCORRECTABLE",
+        "DA_ISP_CNT_FE_CORRECTED",
+        "DA_ISP_CNT_FE_UNCORRECTABLE",
+        "DA_ISP_CNT_DPC_REPLACED",
+        "DA_ISP_CNT_TABLE_CORRECTED",
+        "DA_ISP_CNT_GHOST",
+        "DA_ISP_CNT_SDN_CORRECTED",
+        "DA_ISP_CNT_SDN_CONCEALED",
+        "DA_ISP_CNT_SDN_INVALID",
+        "DA_ISP_CNT_DMS_CORRECTED",
+        "DA_ISP_CNT_DMS_CONCEALED",
+        "DA_ISP_CNT_DMS_INVALID",
+        "DA_ISP_CNT_CHROMA_CORRECTED",
+        "DA_ISP_CNT_CHROMA_UNCORRECTABLE"
+    };
+    logic [31:0] want[18];
+    logic [31:0] rdata;
+    event_count_t amount;
+
+    $display("test: event counters");
+    do_reset(1'b1);
+    foreach (want[index]) want[index] = 0;
+    for (int index = 3; index < 18; index++) begin
+      amount = event_count_t'(index % 7 + 1);
+      all_regs_events = '0;
+      case (index)
+        3: all_regs_events.align_corrected = amount;
+        4: all_regs_events.align_uncorrectable = amount;
+        5: all_regs_events.fe_corrected = amount;
+        6: all_regs_events.fe_uncorrectable = amount;
+        7: all_regs_events.dpc_replaced = amount;
+        8: all_regs_events.table_corrected = amount;
+        9: all_regs_events.ghost = amount;
+        10: all_regs_events.sdn_store.corrected = amount;
+        11: all_regs_events.sdn_store.concealed = amount;
+        12: all_regs_events.sdn_store.invalid = amount;
+        13: all_regs_events.dms_store.corrected = amount;
+        14: all_regs_events.dms_store.concealed = amount;
+        15: all_regs_events.dms_store.invalid = amount;
+        16: all_regs_events.chroma_corrected = amount;
+        default: all_regs_events.chroma_uncorrectable = amount;
+      endcase
+      cycles(2);
+      all_regs_events = '0;
+      want[index] += 2 * amount;
+      foreach (names[check_index]) begin
+        expect_counter(names[check_index], want[check_index]);
+      end
+    end
+
+    // Clear in the cycle of an increment
+    all_regs_events.ghost = 3'd5;
+    cycles(10);
+    all_regs_events = '0;
+    expect_counter("DA_ISP_CNT_GHOST", want[9] + 50);
+    fork
+      reg_write(hdr("DA_ISP_CNT_GHOST"), 32'hDEAD);
+      begin
+        wait_completion();
+        all_regs_events.ghost = 3'd3;
+        @(negedge clk);
+        all_regs_events = '0;
+      end
+    join
+    expect_counter("DA_ISP_CNT_GHOST", 3);
+    reg_write(hdr("DA_ISP_CNT_GHOST"), 0);
+    expect_counter("DA_ISP_CNT_GHOST", 0);
+    reg_read(hdr("DA_ISP_CNT_DPC_REPLACED"), rdata);
+    expect_eq("clear touches one counter", rdata, want[7]);
+
+    // Frame counters clear like the others
+    enable_block();
+    fork
+      reg_write(hdr("DA_ISP_CNT_FRAME_START"), 0);
+      begin
+        wait_completion();
+        pulse_start(1'b1);
+      end
+    join
+    expect_counter("DA_ISP_CNT_FRAME_START", 1);
+  endtask
+
+  // INTERRUPT LATENCY
+  int irq_latency_max = 0;
+
+  task automatic measure_irq(input int source, input fault_t fault, input string what);
+    int latency;
+    case (source)
+      0: align_ctrl_fault = fault;
+      1: fe_ctrl_fault = fault;
+      default: out_ctrl_fault = fault;
+    endcase
+    latency = 0;
+    @(negedge clk);
+    align_ctrl_fault = '0;
+    fe_ctrl_fault = '0;
+    out_ctrl_fault = '0;
+    latency = 1;
+    while (!irq && latency < 20) begin
+      @(negedge clk);
+      latency++;
+    end
+    if (latency > irq_latency_max) irq_latency_max = latency;
+    expect_true($sformatf("%s: irq after %0d cycles", what, latency), irq && latency <= 8);
+  endtask
+
+  task automatic test_irq();
+    int length;
+
+    $display("test: interrupt latency");
+    do_reset(1'b1);
+    enable_block();
+    for (int cause = 0; cause < 8; cause++) begin
+      measure_irq(cause == 6 ? 2 : cause == 7 ? 1 : 0, make_fault(cause_e'(cause), 0, 0), $sformatf(
+                  "cause %0d", cause));
+      wait_abort_end(length);
+      reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+      cycles(1);
+      expect_eq("irq cleared with ERR_STATUS", irq, 0);
+    end
+
+    // Non-fatal cause, enabled later
+    all_regs_events.fe_uncorrectable = 3'd1;
+    cycles(1);
+    all_regs_events = '0;
+    cycles(10);
+    expect_eq("irq for a disabled cause", irq, 0);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 1 << CAUSE_PIXEL_LOST);
+    cycles(1);
+    expect_eq("irq once the cause is enabled", irq, 1);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 0);
+    cycles(1);
+    expect_eq("irq once the cause is disabled", irq, 0);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F0FF);
+    cycles(1);
+    expect_eq("irq with every cause clear", irq, 0);
+    measure_irq(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0), "TABLE_UNUSED_BANK");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset_mid_traffic();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: reset in mid-traffic");
+    do_reset(1'b1);
+    enable_block();
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    commit();
+    all_ctrl_idle = '0;
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 0));
+    all_regs_events.ghost = 3'd7;
+    lsc_delay = 1000;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = 16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 1));
+    @(negedge clk);
+    apb_penable = 1'b1;
+    cycles(5);
+    expect_eq("LSC request outstanding", regs_lsc_req.valid, 1);
+    expect_eq("abort running", ctrl_all_abort, 1);
+
+    rst_n = 1'b0;
+    idle_inputs();
+    lsc_delay = 3;
+    #0.1;
+    expect_eq("PREADY in reset", apb_pready, 0);
+    expect_eq("irq in reset", irq, 0);
+    expect_eq("abort in reset", ctrl_all_abort, 0);
+    expect_eq("LSC request in reset", regs_lsc_req.valid, 0);
+    cycles(2);
+    rst_n = 1'b1;
+    apb_xfer(1'b0, hdr("DA_ISP_STATUS"), '0, rdata, slverr, waits);
+    expect_eq("STATUS in the first cycle after reset", rdata, status_word(1, 0, 1, 0, 0));
+    expect_eq("wait states after reset", waits, 0);
+    reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL after reset");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS after reset");
+    expect_counter("DA_ISP_CNT_GHOST", 0);
+    expect_counter("DA_ISP_CNT_FRAME_START", 0);
+    expect_eq("stamp tag after reset", ctrl_align_stamp.tag, 0);
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 1)), 32'(lsc_memory[1][1]),
+               "LSC read after reset");
+  endtask
+
+  // RANDOM FRAME TRAFFIC
+  // Random starts, ends, faults, stops and unit idle levels. The bound
+  // checkers watch the sequencer, and the frame counters are compared with
+  // the pulses driven here.
+  task automatic test_random(input int unsigned seed, input int cycles_total);
+    int starts = 0;
+    int dones = 0;
+    int accepted = 0;
+    int in_flight = 0;
+    int sof_pending = 0;
+    int length;
+    int waits;
+    bit enabled = 1'b1;
+    bit abort_before = 1'b0;
+    bit slverr;
+    logic [31:0] rdata;
+    logic [31:0] aborted;
+    logic [31:0] status;
+
+    $display("test: random frame traffic, seed %0d", seed);
+    void'($urandom(seed));
+    do_reset(1'b1);
+    enable_block();
+    for (int cycle = 0; cycle < cycles_total; cycle++) begin
+      idle_inputs();
+      if (ctrl_all_abort && $urandom_range(99, 0) < 70) all_ctrl_idle = UNITS'($urandom());
+      if ($urandom_range(99, 0) < 8 && !(ctrl_align_enable && ctrl_align_hold_start)) begin
+        align_ctrl_frame_start = 1'b1;
+        if (ctrl_align_enable && $urandom_range(99, 0) < 90) begin
+          align_ctrl_frame_accept = 1'b1;
+          accepted++;
+          in_flight++;
+          sof_pending++;
+        end else if (ctrl_align_enable) begin
+          align_ctrl_fault = make_fault(CAUSE_FRAME_START, 0, 0);
+        end
+        if (enabled && (ctrl_align_enable || ctrl_all_abort)) starts++;
+      end
+      if (in_flight > sof_pending && !ctrl_all_abort && $urandom_range(99, 0) < 6) begin
+        out_ctrl_frame_done = 1'b1;
+        in_flight--;
+        dones++;
+      end else if (sof_pending > 0 && !ctrl_all_abort && $urandom_range(99, 0) < 10) begin
+        out_ctrl_sof_passed = 1'b1;
+        sof_pending--;
+      end
+      if (!align_ctrl_fault.valid && $urandom_range(999, 0) < 3) begin
+        out_ctrl_fault = make_fault(cause_e'($urandom_range(15, 0)), 0, 0);
+      end
+      if (ctrl_all_abort) all_regs_events.ghost = 3'd1;
+      abort_before = ctrl_all_abort;
+      @(negedge clk);
+      if (abort_before && !ctrl_all_abort) begin
+        in_flight   = 0;
+        sof_pending = 0;
+      end
+      if (cycle % 997 == 996) begin
+        idle_inputs();
+        enabled = !enabled;
+        apb_xfer(1'b1, hdr("DA_ISP_CTRL"), 32'(enabled), rdata, slverr, waits);
+        if (!enabled) begin
+          wait_abort_end(length);
+          in_flight   = 0;
+          sof_pending = 0;
+        end
+      end
+    end
+    idle_inputs();
+    wait_abort_end(length);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_counter("DA_ISP_CNT_FRAME_START", starts);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", dones);
+    reg_read(hdr("DA_ISP_CNT_FRAME_ABORT"), aborted);
+    expect_eq("every start ends once", starts, dones + aborted + status[5:4]);
+    $display("  %0d starts, %0d accepted, %0d done, %0d aborted", starts, accepted, dones, aborted);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    idle_inputs();
+    rst_n = 1'b0;
+    lsc_regs_init_done = 1'b0;
+    lsc_regs_rsp = '0;
+    foreach (lsc_memory[bank, index]) lsc_memory[bank][index] = 12'(index + bank * 12'h800);
+    @(negedge clk);
+
+    test_header();
+    test_reset_values();
+    test_init_wait();
+    test_frames();
+    test_commit_alternate();
+    test_commit_start_cycle();
+    test_partial_tables();
+    test_busy();
+    test_commit_abort();
+    test_fault_during_abort();
+    test_start_during_abort();
+    test_stop();
+    test_error_log();
+    test_counters();
+    test_irq();
+    test_reset_mid_traffic();
+    test_random(1, 20000);
+    test_random(7, 20000);
+
+    $display("irq latency at most %0d cycles", irq_latency_max);
+    if (errors != 0) begin
+      $display("tb_ctrl: FAILED, %0d of %0d checks", errors, checks);
+      $fatal(1, "tb_ctrl failed");
+    end
+    $display("tb_ctrl: PASSED, %0d checks", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,238 @@
+#ifndef DA_ISP_REGS_H
+#define DA_ISP_REGS_H
+
+/* CONTROL AND STATUS */
+#define DA_ISP_ID                     0x0000u
+#define DA_ISP_CTRL                   0x0004u
+#define DA_ISP_STATUS                 0x0008u
+#define DA_ISP_IRQ_ENABLE             0x000Cu
+#define DA_ISP_ERR_STATUS             0x0010u
+#define DA_ISP_ERR_CAUSE              0x0014u
+#define DA_ISP_ERR_FRAME              0x0018u
+#define DA_ISP_ERR_LINE               0x001Cu
+
+#define DA_ISP_ID_VALUE               0xDA150001u
+
+/* Field masks are given in place, not shifted. */
+#define DA_ISP_CTRL_ENABLE_SHIFT      0u
+#define DA_ISP_CTRL_ENABLE_MASK       0x00000001u
+#define DA_ISP_CTRL_COMMIT_SHIFT      1u
+#define DA_ISP_CTRL_COMMIT_MASK       0x00000002u
+
+#define DA_ISP_STATUS_IDLE_SHIFT      0u
+#define DA_ISP_STATUS_IDLE_MASK       0x00000001u
+#define DA_ISP_STATUS_BUSY_SHIFT      1u
+#define DA_ISP_STATUS_BUSY_MASK       0x00000002u
+#define DA_ISP_STATUS_INIT_DONE_SHIFT 2u
+#define DA_ISP_STATUS_INIT_DONE_MASK  0x00000004u
+#define DA_ISP_STATUS_ABORTING_SHIFT  3u
+#define DA_ISP_STATUS_ABORTING_MASK   0x00000008u
+#define DA_ISP_STATUS_IN_FLIGHT_SHIFT 4u
+#define DA_ISP_STATUS_IN_FLIGHT_MASK  0x00000030u
+
+#define DA_ISP_ERR_CAUSE_CAUSE_SHIFT    0u
+#define DA_ISP_ERR_CAUSE_CAUSE_MASK     0x0000000Fu
+#define DA_ISP_ERR_CAUSE_EXPOSURE_SHIFT 8u
+#define DA_ISP_ERR_CAUSE_EXPOSURE_MASK  0x00000300u
+#define DA_ISP_ERR_CAUSE_VALID_SHIFT    31u
+#define DA_ISP_ERR_CAUSE_VALID_MASK     0x80000000u
+#define DA_ISP_ERR_LINE_LINE_SHIFT      0u
+#define DA_ISP_ERR_LINE_LINE_MASK       0x00000FFFu
+
+/* CAUSES, ONE BIT EACH IN ERR_STATUS AND IRQ_ENABLE */
+#define DA_ISP_CAUSE_LINE_LENGTH       0u
+#define DA_ISP_CAUSE_LINE_ORDER        1u
+#define DA_ISP_CAUSE_EXPOSURE_INDEX    2u
+#define DA_ISP_CAUSE_FRAME_START       3u
+#define DA_ISP_CAUSE_BEAT_GAP          4u
+#define DA_ISP_CAUSE_POOL_OVERFLOW     5u
+#define DA_ISP_CAUSE_OUT_WRITE         6u
+#define DA_ISP_CAUSE_TABLE_FATAL       7u
+#define DA_ISP_CAUSE_PIXEL_CORRECTED   12u
+#define DA_ISP_CAUSE_PIXEL_LOST        13u
+#define DA_ISP_CAUSE_TABLE_CORRECTED   14u
+#define DA_ISP_CAUSE_TABLE_UNUSED_BANK 15u
+
+#define DA_ISP_CAUSE_FATAL_MASK        0x000000FFu
+#define DA_ISP_CAUSE_ALL_MASK          0x0000F0FFu
+
+/* EVENT COUNTERS */
+#define DA_ISP_CNT_FRAME_START          0x0040u
+#define DA_ISP_CNT_FRAME_DONE           0x0044u
+#define DA_ISP_CNT_FRAME_ABORT          0x0048u
+#define DA_ISP_CNT_ALIGN_CORRECTED      0x004Cu
+#define DA_ISP_CNT_ALIGN_UNCORRECTABLE  0x0050u
+#define DA_ISP_CNT_FE_CORRECTED         0x0054u
+#define DA_ISP_CNT_FE_UNCORRECTABLE     0x0058u
+#define DA_ISP_CNT_DPC_REPLACED         0x005Cu
+#define DA_ISP_CNT_TABLE_CORRECTED      0x0060u
+#define DA_ISP_CNT_GHOST                0x0064u
+#define DA_ISP_CNT_SDN_CORRECTED        0x0068u
+#define DA_ISP_CNT_SDN_CONCEALED        0x006Cu
+#define DA_ISP_CNT_SDN_INVALID          0x0070u
+#define DA_ISP_CNT_DMS_CORRECTED        0x0074u
+#define DA_ISP_CNT_DMS_CONCEALED        0x0078u
+#define DA_ISP_CNT_DMS_INVALID          0x007Cu
+#define DA_ISP_CNT_CHROMA_CORRECTED     0x0080u
+#define DA_ISP_CNT_CHROMA_UNCORRECTABLE 0x0084u
+
+#define DA_ISP_CNT_BASE                 0x0040u
+#define DA_ISP_CNT_COUNT                18u
+
+/* SHADOW SET */
+#define DA_ISP_CFG_BASE               0x0100u
+#define DA_ISP_CFG_WORDS              38u
+#define DA_ISP_CFG_ADDR(word)         (DA_ISP_CFG_BASE + 4u * (word))
+
+#define DA_ISP_FRAME_SIZE             0x0100u
+#define DA_ISP_STAGGER                0x0104u
+#define DA_ISP_GAP_LIMIT              0x0108u
+#define DA_ISP_BLACK_0_01             0x010Cu
+#define DA_ISP_BLACK_0_23             0x0110u
+#define DA_ISP_BLACK_1_01             0x0114u
+#define DA_ISP_BLACK_1_23             0x0118u
+#define DA_ISP_BLACK_2_01             0x011Cu
+#define DA_ISP_BLACK_2_23             0x0120u
+#define DA_ISP_WHITE_01               0x0124u
+#define DA_ISP_WHITE_2                0x0128u
+#define DA_ISP_DPC                    0x012Cu
+#define DA_ISP_LSC                    0x0130u
+#define DA_ISP_MERGE_RATIO            0x0134u
+#define DA_ISP_MERGE_KNEE0            0x0138u
+#define DA_ISP_MERGE_KNEE1            0x013Cu
+#define DA_ISP_MERGE_CTRL             0x0140u
+#define DA_ISP_SDN_CTRL               0x0144u
+#define DA_ISP_CCM_0                  0x0148u
+#define DA_ISP_CCM_1                  0x014Cu
+#define DA_ISP_CCM_2                  0x0150u
+#define DA_ISP_CCM_3                  0x0154u
+#define DA_ISP_CCM_4                  0x0158u
+#define DA_ISP_CCM_OFF_0              0x015Cu
+#define DA_ISP_CCM_OFF_1              0x0160u
+#define DA_ISP_TONE_CTRL              0x0164u
+#define DA_ISP_YUV_0                  0x0168u
+#define DA_ISP_YUV_1                  0x016Cu
+#define DA_ISP_YUV_2                  0x0170u
+#define DA_ISP_YUV_3                  0x0174u
+#define DA_ISP_YUV_4                  0x0178u
+#define DA_ISP_YUV_OFF_0              0x017Cu
+#define DA_ISP_YUV_OFF_1              0x0180u
+#define DA_ISP_Y_BASE_LO              0x0184u
+#define DA_ISP_Y_BASE_HI              0x0188u
+#define DA_ISP_UV_BASE_LO             0x018Cu
+#define DA_ISP_UV_BASE_HI             0x0190u
+#define DA_ISP_STRIDE                 0x0194u
+
+/* BLACK_e_01 holds phases 0 and 1, BLACK_e_23 phases 2 and 3. */
+#define DA_ISP_BLACK_ADDR(exposure, phase) \
+  (DA_ISP_BLACK_0_01 + 8u * (exposure) + 4u * ((phase) >> 1))
+#define DA_ISP_BLACK_SHIFT(phase)     (16u * ((phase) & 1u))
+
+#define DA_ISP_FRAME_SIZE_WIDTH_SHIFT  0u
+#define DA_ISP_FRAME_SIZE_WIDTH_MASK   0x00000FFFu
+#define DA_ISP_FRAME_SIZE_HEIGHT_SHIFT 16u
+#define DA_ISP_FRAME_SIZE_HEIGHT_MASK  0x0FFF0000u
+
+#define DA_ISP_STAGGER_D1_SHIFT       0u
+#define DA_ISP_STAGGER_D1_MASK        0x0000001Fu
+#define DA_ISP_STAGGER_D2_SHIFT       8u
+#define DA_ISP_STAGGER_D2_MASK        0x00001F00u
+#define DA_ISP_STAGGER_CFA_SHIFT      16u
+#define DA_ISP_STAGGER_CFA_MASK       0x00030000u
+#define DA_ISP_CFA_RGGB               0u
+#define DA_ISP_CFA_GRBG               1u
+#define DA_ISP_CFA_GBRG               2u
+#define DA_ISP_CFA_BGGR               3u
+
+#define DA_ISP_GAP_LIMIT_CYCLES_SHIFT 0u
+#define DA_ISP_GAP_LIMIT_CYCLES_MASK  0x0000FFFFu
+
+#define DA_ISP_LEVEL_MASK             0x00000FFFu
+
+#define DA_ISP_WHITE_01_EXP0_SHIFT    0u
+#define DA_ISP_WHITE_01_EXP0_MASK     0x00000FFFu
+#define DA_ISP_WHITE_01_EXP1_SHIFT    16u
+#define DA_ISP_WHITE_01_EXP1_MASK     0x0FFF0000u
+#define DA_ISP_WHITE_2_EXP2_SHIFT     0u
+#define DA_ISP_WHITE_2_EXP2_MASK      0x00000FFFu
+
+#define DA_ISP_DPC_THRESHOLD_SHIFT    0u
+#define DA_ISP_DPC_THRESHOLD_MASK     0x00000FFFu
+#define DA_ISP_DPC_ENABLE_SHIFT       31u
+#define DA_ISP_DPC_ENABLE_MASK        0x80000000u
+
+#define DA_ISP_LSC_CELL_X_LOG2_SHIFT  0u
+#define DA_ISP_LSC_CELL_X_LOG2_MASK   0x00000007u
+#define DA_ISP_LSC_CELL_Y_LOG2_SHIFT  8u
+#define DA_ISP_LSC_CELL_Y_LOG2_MASK   0x00000700u
+#define DA_ISP_LSC_ENABLE_SHIFT       31u
+#define DA_ISP_LSC_ENABLE_MASK        0x80000000u
+
+#define DA_ISP_MERGE_RATIO_RATIO1_SHIFT 0u
+#define DA_ISP_MERGE_RATIO_RATIO1_MASK  0x0000FFFFu
+#define DA_ISP_MERGE_RATIO_RATIO2_SHIFT 16u
+#define DA_ISP_MERGE_RATIO_RATIO2_MASK  0xFFFF0000u
+
+#define DA_ISP_MERGE_KNEE_LEVEL_SHIFT 0u
+#define DA_ISP_MERGE_KNEE_LEVEL_MASK  0x00000FFFu
+#define DA_ISP_MERGE_KNEE_SLOPE_SHIFT 16u
+#define DA_ISP_MERGE_KNEE_SLOPE_MASK  0xFFFF0000u
+
+#define DA_ISP_MERGE_CTRL_GHOST_ENABLE_SHIFT 0u
+#define DA_ISP_MERGE_CTRL_GHOST_ENABLE_MASK  0x00000001u
+#define DA_ISP_SDN_CTRL_ENABLE_SHIFT  0u
+#define DA_ISP_SDN_CTRL_ENABLE_MASK   0x00000001u
+#define DA_ISP_TONE_CTRL_ENABLE_SHIFT 0u
+#define DA_ISP_TONE_CTRL_ENABLE_MASK  0x00000001u
+
+/* Matrix coefficient [row][col] is number 3 * row + col, two to a word,
+   the even-numbered one in the low half. */
+#define DA_ISP_COEF_MASK              0x0000FFFFu
+#define DA_ISP_CCM_COEF_ADDR(row, col) (DA_ISP_CCM_0 + 4u * ((3u * (row) + (col)) >> 1))
+#define DA_ISP_YUV_COEF_ADDR(row, col) (DA_ISP_YUV_0 + 4u * ((3u * (row) + (col)) >> 1))
+#define DA_ISP_COEF_SHIFT(row, col)   (16u * ((3u * (row) + (col)) & 1u))
+
+#define DA_ISP_CCM_OFF_0_R_SHIFT      0u
+#define DA_ISP_CCM_OFF_0_R_MASK       0x0000FFFFu
+#define DA_ISP_CCM_OFF_0_G_SHIFT      16u
+#define DA_ISP_CCM_OFF_0_G_MASK       0xFFFF0000u
+#define DA_ISP_CCM_OFF_1_B_SHIFT      0u
+#define DA_ISP_CCM_OFF_1_B_MASK       0x0000FFFFu
+
+#define DA_ISP_YUV_OFF_0_Y_SHIFT      0u
+#define DA_ISP_YUV_OFF_0_Y_MASK       0x000003FFu
+#define DA_ISP_YUV_OFF_0_U_SHIFT      16u
+#define DA_ISP_YUV_OFF_0_U_MASK       0x03FF0000u
+#define DA_ISP_YUV_OFF_1_V_SHIFT      0u
+#define DA_ISP_YUV_OFF_1_V_MASK       0x000003FFu
+
+#define DA_ISP_BASE_HI_MASK           0x000000FFu
+
+#define DA_ISP_STRIDE_Y_SHIFT         0u
+#define DA_ISP_STRIDE_Y_MASK          0x0000FFFFu
+#define DA_ISP_STRIDE_UV_SHIFT        16u
+#define DA_ISP_STRIDE_UV_MASK         0xFFFF0000u
+
+/* TABLE WINDOWS */
+#define DA_ISP_TBL_LSC_BASE           0x8000u
+#define DA_ISP_TBL_LSC_ENTRIES        1156u
+#define DA_ISP_TBL_LSC_ENTRY_MASK     0x00000FFFu
+#define DA_ISP_TBL_LSC_NODES          17u
+#define DA_ISP_TBL_LSC_INDEX(channel, j, i) \
+  (DA_ISP_TBL_LSC_NODES * DA_ISP_TBL_LSC_NODES * (channel) + DA_ISP_TBL_LSC_NODES * (j) + (i))
+
+#define DA_ISP_TBL_GHOST_BASE         0xA000u
+#define DA_ISP_TBL_GHOST_ENTRIES      32u
+#define DA_ISP_TBL_GHOST_ENTRY_MASK   0x0000FFFFu
+
+#define DA_ISP_TBL_SDN_BASE           0xA100u
+#define DA_ISP_TBL_SDN_ENTRIES        16u
+#define DA_ISP_TBL_SDN_ENTRY_MASK     0x000000FFu
+
+#define DA_ISP_TBL_TONE_BASE          0xA200u
+#define DA_ISP_TBL_TONE_ENTRIES       128u
+#define DA_ISP_TBL_TONE_ENTRY_MASK    0x00000FFFu
+
+#define DA_ISP_TBL_ADDR(base, index)  ((base) + 4u * (index))
+
+#endif

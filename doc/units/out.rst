@@ -1,0 +1,251 @@
+Output writer
+=============
+
+The output writer turns display RGB into 10-bit YUV 4:2:0 and writes the Y and
+UV planes to memory through the AXI4 write master. Every pixel is converted
+by a programmable matrix. Chroma is then averaged over 2 x 2 pixels with the
+help of one row buffer, and two writers pack Y rows and UV rows into bursts.
+The memory layout is the one of "Output frames" in the interface
+specification.
+
+The unit takes ``disp_beat_t`` beats, two pixels per beat. The frame's
+context is taken from ``stamp.ctx`` of the start-of-frame beat and holds for
+the whole frame. The frame size is not read from the registers, because the
+beat marks give every row and frame end.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - abort, see below
+   * - ``out_ctrl_idle``
+     - out
+     - logic
+     - no beat held and no write outstanding
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - frame settings per context (not read)
+   * - ``regs_out_cfg``
+     - in
+     - ``out_cfg_t [1:0]``
+     - matrix, offsets, bases and strides per context
+   * - ``tone_out_valid``, ``tone_out_beat``, ``out_tone_ready``
+     - in, in, out
+     - ``disp_beat_t``
+     - input beats
+   * - ``m_out_aw*``, ``m_out_w*``, ``m_out_b*``
+     - out/in
+     - AXI4
+     - write master, fields as in the interface specification
+   * - ``out_ctrl_sof_passed``
+     - out
+     - logic
+     - pulse in the cycle after a start-of-frame beat is taken from tone
+   * - ``out_ctrl_frame_done``
+     - out
+     - logic
+     - pulse when every write of the oldest open frame has its response
+   * - ``out_ctrl_fault``
+     - out
+     - ``fault_t``
+     - ``OUT_WRITE`` fault, one cycle per error response
+   * - ``out_regs_chroma_corrected``, ``out_regs_chroma_uncorrectable``
+     - out
+     - ``event_count_t``
+     - chroma row buffer events of this cycle
+
+Colour conversion
+-----------------
+
+For every pixel with display values R, G and B (12 bits each) the unit forms,
+for each output component i (0 Y, 1 U, 2 V),
+
+.. code-block:: text
+
+   acc[i] = c[i][0] * R + c[i][1] * G + c[i][2] * B
+   q[i]   = o[i] + ((acc[i] + 16384) >> 15)
+   out[i] = min(max(q[i], 0), 1023)
+
+where c are the signed s2.13 coefficients of ``YUV_0`` to ``YUV_4``, o are
+the 10-bit offsets of ``YUV_OFF_0`` and ``YUV_OFF_1``, the products and sums
+are exact signed integers, and ``>>`` is an arithmetic shift (floor), so the
+matrix product is rounded to nearest with ties up. The shift of 15 rather than
+13 takes the 12-bit display range to the 10-bit output range, so a coefficient
+of 0x2000 (1.0) maps a 12-bit level to the same level in 10 bits.
+
+The reset values give BT.709 full range, each coefficient rounded to the
+nearest 1/8192:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Reset
+     - Fields
+   * - 26
+     - ``YUV_0``
+     - 0x16E306CE
+     - c[0][0] = 1742, c[0][1] = 5859
+   * - 27
+     - ``YUV_1``
+     - 0xFC55024F
+     - c[0][2] = 591, c[1][0] = -939
+   * - 28
+     - ``YUV_2``
+     - 0x1000F3AB
+     - c[1][1] = -3157, c[1][2] = 4096
+   * - 29
+     - ``YUV_3``
+     - 0xF1781000
+     - c[2][0] = 4096, c[2][1] = -3720
+   * - 30
+     - ``YUV_4``
+     - 0x0000FE88
+     - c[2][2] = -376
+   * - 31
+     - ``YUV_OFF_0``
+     - 0x02000000
+     - Y offset 0, U offset 512
+   * - 32
+     - ``YUV_OFF_1``
+     - 0x00000200
+     - V offset 512
+
+Each row sums to 8192 for Y and to 0 for U and V, so grey input gives U and V
+of exactly 512. White (4095) gives Y = 1023 after the clamp.
+
+Chroma subsampling
+------------------
+
+Rows are taken in pairs 2r and 2r + 1, and the beat k of a row holds pixels
+2k and 2k + 1. For every beat the unit forms the horizontal sums
+
+.. code-block:: text
+
+   hu = U(2k) + U(2k + 1)
+   hv = V(2k) + V(2k + 1)
+
+of 11 bits. In an even row (2r) they are stored in the chroma row buffer. In
+the odd row (2r + 1) the stored sums of the same beat are read back and
+
+.. code-block:: text
+
+   U = (hu_even + hu_odd + 2) >> 2
+   V = (hv_even + hv_odd + 2) >> 2
+
+give UV pair k of UV row r, the mean of the 2 x 2 block rounded half up. The
+frame height is even, so the last UV row is complete with the frame's last
+beat.
+
+The row buffer is a single-port RAM of 960 words of 64 bits. Word j holds
+beats 2j (bits [31:0]) and 2j + 1 (bits [63:32]), and each beat's 32 bits are
+a pair of (16,11) SEC-DED codewords in the bit-interleaved layout of "RAW pool
+and window word", with A = hu and B = hv. Even rows write a word on every odd
+beat, odd rows read a word on every even beat, so the single port never has a
+read and a write in one cycle.
+
+A stored sum that decodes with a corrected error is used corrected. A stored
+sum that is uncorrectable is replaced by the odd row's own sum, so the
+component becomes ``(2 * hu_odd + 2) >> 2``, the mean of the odd row's two
+pixels. Each of the four codewords of a word read in an odd row counts once,
+in the cycle after the word is decoded, as corrected
+(``CNT_CHROMA_CORRECTED``) or uncorrectable (``CNT_CHROMA_UNCORRECTABLE``).
+A flip is therefore counted where the word is read, whether or not the beat
+that uses it is later dropped by an abort.
+
+Writers
+-------
+
+The Y writer takes two Y samples per beat and the UV writer one (U, V) pair
+per odd-row beat. Each packs eight samples into a 16-byte word in the order of
+the memory layout, so a Y word holds Y(x) to Y(x + 7) and a UV word holds
+pairs x to x + 3 as U, V, U, V. Row y of the Y plane starts at
+``Y_BASE + y * STRIDE.y`` and UV row r at ``UV_BASE + r * STRIDE.uv``.
+
+A row is split into bursts that end at the row end or at the next 256-byte
+boundary, whichever comes first. A burst therefore has 1 to 16 beats of
+16 bytes and never crosses a 4 KB boundary. Every burst uses ID 0, size 4
+(16 bytes), INCR, lock 0, cache 0b0011, prot 0 and qos 0.
+
+A writer holds up to 32 words. Its address goes out only once the whole burst
+is in its buffer, so the W beats of a burst follow each other without waiting
+for input. Within a plane bursts go out in address order. When both writers
+have a burst ready, they take turns on the address channel, and the W beats
+follow the order of the addresses. At most 16 bursts are outstanding, from
+the cycle their ``awvalid`` rises to their B response.
+
+The first W beat of a burst is presented no earlier than the cycle after its
+``awvalid`` rises, and W beats never wait for ``awready``. ``bready`` is high
+from the first cycle after reset.
+
+Responses and frame events
+--------------------------
+
+Responses return in address order, because every burst uses ID 0.
+
+* A response of SLVERR or DECERR raises one ``OUT_WRITE`` fault in the next
+  cycle, with exposure 0 and line y for a burst of Y row y, or line 2r + 1
+  for a burst of UV row r. It is raised during an abort too.
+* ``out_ctrl_frame_done`` pulses once the last Y burst and the last UV burst
+  of a frame both have their responses, whatever the response codes. Frames
+  complete in order.
+* ``out_ctrl_sof_passed`` pulses in the cycle after a start-of-frame beat is
+  taken from the tone unit outside an abort.
+
+Abort
+-----
+
+While ``ctrl_all_abort`` is high the unit:
+
+* takes no beat, clears its skid buffer, pipeline, chroma state and both
+  writers' buffers, and issues no new address,
+* keeps an address whose ``awvalid`` is high, with its payload, until
+  ``awready``,
+* keeps a W beat that is already presented until ``wready``, and sends every
+  other remaining beat of each issued burst with ``wstrb`` zero and
+  ``wdata`` zero,
+* collects every response and raises no ``out_ctrl_frame_done``. A frame whose
+  last response arrives during the abort ends aborted with the others.
+
+``out_ctrl_idle`` is high when the unit holds no beat or word and no burst is
+outstanding.
+
+Timing
+------
+
+The pipeline does not stall. A beat is taken from the input skid buffer only
+while both writers have room for it and every beat in flight. Each beat holds
+one of the 128 item places of the Y writer, and an odd-row beat one of the UV
+writer, until its word has left on W.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - input handshake to Y writer
+     - 6
+   * - input handshake to UV writer
+     - 11
+   * - last sample of a burst into its writer to ``awvalid``, idle channel
+     - 3
+
+At one beat per cycle on a 3840-wide frame, with ``wready`` low in 25 % of
+the cycles, ``awready`` low in 40 % and B responses delayed by up to 400
+cycles at random, the input never stalls. With delays of up to 800 cycles it
+stalls at times, because 16 bursts are then outstanding.

@@ -1,0 +1,326 @@
+Global tone curve
+=================
+
+The tone unit maps the linear RGB of the colour matrix to 12-bit display RGB
+through one global curve. The curve is a piecewise-linear table of 128 nodes
+indexed by a logarithmic segment number, so every octave of the HDR range
+above 64 linear units gets eight nodes. Each of the six channel values of a
+beat (R, G and B of both pixels) goes through its own lookup in the same
+cycle, and the table is held in flops by the register file.
+
+The unit takes ``rgb_beat_t`` beats (u20.6 linear values) and gives
+``disp_beat_t`` beats of the same frame, two pixels per beat. Marks pass
+through in place, and the start-of-frame beat leaves with the stamp it came in
+with. The frame's context is taken from ``stamp.ctx`` and the table bank from
+``stamp.bank[TBL_TONE]`` of the start-of-frame beat, and both hold for the
+whole frame.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop every beat and return to idle
+   * - ``tone_ctrl_idle``
+     - out
+     - logic
+     - no beat held
+   * - ``regs_tone_cfg``
+     - in
+     - ``tone_cfg_t [1:0]``
+     - ``TONE_CTRL`` per context
+   * - ``regs_tone_lut``
+     - in
+     - ``tone_lut_t [1:0]``
+     - curve nodes, both banks
+   * - ``ccm_tone_valid``, ``ccm_tone_beat``, ``tone_ccm_ready``
+     - in, in, out
+     - ``rgb_beat_t``
+     - input beats
+   * - ``tone_out_valid``, ``tone_out_beat``, ``out_tone_ready``
+     - out, out, in
+     - ``disp_beat_t``
+     - output beats
+
+Curve
+-----
+
+Let v be a 26-bit channel value and T[0] to T[127] the nodes of the frame's
+bank. The segment number s (7 bits) and the fraction f (8 bits) are found like
+a small floating-point number with a 3-bit mantissa:
+
+* If v < 2048, then E = 0 and w = v.
+* Otherwise let L be the position of the leading one of v (11 to 25). Then
+  E = L - 10 and w = v >> (E - 1), which lies in 2048 to 4095.
+* s = 8E + w[10:8] and f = w[7:0].
+
+Segment s starts at the linear value x(s) = 256 s for s < 16 and
+x(s) = (8 + (s mod 8)) * 2^(E + 7) for s = 8E + (s mod 8) >= 16. The first 16
+segments are therefore evenly spaced 4 linear units apart, and from 64 units
+up each octave is split into eight. Segment 127 starts at 983,040 linear units.
+A value of 0 has s = 0 and f = 0, so it gives T[0] exactly.
+
+The display value is
+
+.. code-block:: text
+
+   n0 = T[s]
+   n1 = T[s + 1], or T[127] when s = 127
+   y  = n0 + (((n1 - n0) * f + 128) >> 8)
+
+where the difference and product are signed and ``>>`` is an arithmetic shift
+(floor). Because f is at most 255, y always lies between n0 and n1, so it
+needs no clamp. The curve need not be monotonic. The last segment is flat at
+T[127].
+
+With the default table below, some values come out as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Linear units
+     - v
+     - s
+     - f
+     - y
+   * - 1
+     - 64
+     - 0
+     - 64
+     - 27
+   * - 64
+     - 4096
+     - 16
+     - 0
+     - 866
+   * - 737
+     - 47168
+     - 43
+     - 132
+     - 1834
+   * - 4095
+     - 262080
+     - 63
+     - 255
+     - 2449
+   * - 1048320
+     - 67092480
+     - 127
+     - 255
+     - 4095
+
+Bypass
+------
+
+When ``TONE_CTRL.enable`` of the frame's context is clear, the curve is not
+used and each channel gives ``y = min(v >> 6, 4095)``, the integer part of
+the linear value clipped to 12 bits. With the reset settings of the other
+units this passes the long exposure's 12-bit range straight to the display.
+
+Default table
+-------------
+
+Both banks of the TONE table reset to
+
+.. code-block:: text
+
+   T[s] = floor(4095 * (s / 127)^0.75 + 0.5)
+
+a power curve over the log index. It maps mid grey of the long exposure
+(737 linear units) to 1834 and the long exposure's clip level (4095 units) to
+2449, which leaves the top third of the display range for the highlights of
+the short exposures. The values, eight nodes a row, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - s
+     - +0
+     - +1
+     - +2
+     - +3
+     - +4
+     - +5
+     - +6
+     - +7
+   * - 0
+     - 0
+     - 108
+     - 182
+     - 247
+     - 306
+     - 362
+     - 415
+     - 466
+   * - 8
+     - 515
+     - 562
+     - 609
+     - 654
+     - 698
+     - 741
+     - 783
+     - 825
+   * - 16
+     - 866
+     - 906
+     - 946
+     - 985
+     - 1024
+     - 1062
+     - 1100
+     - 1137
+   * - 24
+     - 1174
+     - 1210
+     - 1246
+     - 1282
+     - 1318
+     - 1353
+     - 1388
+     - 1422
+   * - 32
+     - 1456
+     - 1490
+     - 1524
+     - 1558
+     - 1591
+     - 1624
+     - 1657
+     - 1689
+   * - 40
+     - 1722
+     - 1754
+     - 1786
+     - 1818
+     - 1849
+     - 1881
+     - 1912
+     - 1943
+   * - 48
+     - 1974
+     - 2005
+     - 2035
+     - 2066
+     - 2096
+     - 2126
+     - 2156
+     - 2186
+   * - 56
+     - 2216
+     - 2245
+     - 2275
+     - 2304
+     - 2334
+     - 2363
+     - 2392
+     - 2421
+   * - 64
+     - 2449
+     - 2478
+     - 2506
+     - 2535
+     - 2563
+     - 2591
+     - 2620
+     - 2648
+   * - 72
+     - 2675
+     - 2703
+     - 2731
+     - 2759
+     - 2786
+     - 2814
+     - 2841
+     - 2868
+   * - 80
+     - 2895
+     - 2923
+     - 2950
+     - 2977
+     - 3003
+     - 3030
+     - 3057
+     - 3083
+   * - 88
+     - 3110
+     - 3136
+     - 3163
+     - 3189
+     - 3215
+     - 3242
+     - 3268
+     - 3294
+   * - 96
+     - 3320
+     - 3346
+     - 3371
+     - 3397
+     - 3423
+     - 3449
+     - 3474
+     - 3500
+   * - 104
+     - 3525
+     - 3551
+     - 3576
+     - 3601
+     - 3626
+     - 3651
+     - 3677
+     - 3702
+   * - 112
+     - 3727
+     - 3752
+     - 3776
+     - 3801
+     - 3826
+     - 3851
+     - 3875
+     - 3900
+   * - 120
+     - 3925
+     - 3949
+     - 3973
+     - 3998
+     - 4022
+     - 4047
+     - 4071
+     - 4095
+
+Flow
+----
+
+The curve of one channel is its own module with a fixed latency, fed with any
+26-bit value. A local gain can later be placed in front of it by lengthening
+the pipeline ahead of the curve, and nothing else changes.
+
+The pipeline does not stall. The unit takes a beat from its input skid buffer
+only while the output FIFO has room for every beat in flight, so a full rate
+of one beat per cycle is sustained while the next unit takes beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - input handshake to output valid, empty FIFO
+     - 9
+   * - output FIFO
+     - 16 beats
+
+While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
+buffer, pipeline and FIFO, and takes nothing. ``tone_ctrl_idle`` is high in
+the cycle after the abort first sees it high.

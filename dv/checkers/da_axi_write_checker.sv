@@ -1,0 +1,172 @@
+// AXI4 write-master rules on the output port.
+module da_axi_write_checker #(
+    parameter int unsigned ADDR_W = 40,
+    parameter int unsigned DATA_W = 128,
+    parameter int unsigned MAX_OUTSTANDING = 16
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [         3:0] awid,
+    input logic [  ADDR_W-1:0] awaddr,
+    input logic [         7:0] awlen,
+    input logic [         2:0] awsize,
+    input logic [         1:0] awburst,
+    input logic                awlock,
+    input logic [         3:0] awcache,
+    input logic [         2:0] awprot,
+    input logic [         3:0] awqos,
+    input logic                awvalid,
+    input logic                awready,
+    input logic [  DATA_W-1:0] wdata,
+    input logic [DATA_W/8-1:0] wstrb,
+    input logic                wlast,
+    input logic                wvalid,
+    input logic                wready,
+    input logic [         3:0] bid,
+    input logic                bvalid,
+    input logic                bready
+);
+
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned LEN_SLOTS = 64;  // more than any legal number of open bursts
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // BOOKKEEPING
+  // An address counts as issued in the cycle it is first presented.
+  logic              aw_waiting;
+  logic              aw_new;
+  logic              w_open;
+  logic              w_start;
+  int unsigned       aw_issued;
+  int unsigned       w_started;
+  int unsigned       responses;
+  int unsigned       w_burst_index;
+  int unsigned       w_beat;
+  logic        [7:0] issued_len    [LEN_SLOTS];
+
+  assign aw_new  = awvalid && !aw_waiting;
+  assign w_start = wvalid && !w_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_waiting    <= 1'b0;
+      w_open        <= 1'b0;
+      aw_issued     <= 0;
+      w_started     <= 0;
+      responses     <= 0;
+      w_burst_index <= 0;
+      w_beat        <= 0;
+    end else begin
+      aw_waiting <= awvalid && !awready;
+      if (aw_new) begin
+        aw_issued <= aw_issued + 1;
+        issued_len[aw_issued%LEN_SLOTS] <= awlen;
+      end
+      if (w_start) w_started <= w_started + 1;
+      w_open <= (w_open || w_start) && !(wvalid && wready && wlast);
+      if (wvalid && wready) begin
+        if (wlast) begin
+          w_beat        <= 0;
+          w_burst_index <= w_burst_index + 1;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (bvalid && bready) responses <= responses + 1;
+    end
+  end
+
+  // ADDRESS CHANNEL
+  a_aw_held :
+  assert property (awvalid && !awready |=> awvalid)
+  else $error("awvalid dropped before awready");
+
+  a_aw_stable :
+  assert property (awvalid && !awready |=> $stable(
+      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
+  ))
+  else $error("address payload changed while waiting for awready");
+
+  a_aw_fields :
+  assert property (awvalid |-> awid == '0 && awsize == 3'($clog2(
+      BEAT_BYTES
+  )) && awburst == 2'b01 && awlock == 1'b0 && awcache == 4'b0011 && awprot == '0 && awqos == '0)
+  else $error("fixed address field wrong");
+
+  a_aw_aligned :
+  assert property (awvalid |-> awaddr[$clog2(BEAT_BYTES)-1:0] == '0 && awlen < 8'd16)
+  else $error("address 0x%0h not beat aligned or awlen %0d above 15", awaddr, awlen);
+
+  a_aw_page :
+  assert property (awvalid |-> 32'(awaddr[11:0]) + (32'(awlen) + 1) * BEAT_BYTES <= PAGE_BYTES)
+  else $error("burst at 0x%0h of %0d beats crosses 4 KB", awaddr, awlen + 1);
+
+  // DATA CHANNEL
+  a_w_held :
+  assert property (wvalid && !wready |=> wvalid)
+  else $error("wvalid dropped before wready");
+
+  a_w_stable :
+  assert property (wvalid && !wready |=> $stable({wdata, wstrb, wlast}))
+  else $error("write data changed while waiting for wready");
+
+  a_w_after_aw :
+  assert property (w_start |-> w_started < aw_issued + 32'(aw_new))
+  else $error("W burst %0d started before its address", w_started);
+
+  a_w_last :
+  assert property (wvalid && wready |->
+                   wlast == (w_beat == 32'(issued_len[w_burst_index%LEN_SLOTS])))
+  else $error("wlast wrong on beat %0d of burst %0d", w_beat, w_burst_index);
+
+  a_w_strobes :
+  assert property (wvalid |-> wstrb == '1 || wstrb == '0)
+  else $error("partial strobes 0x%0h", wstrb);
+
+  // RESPONSES AND OUTSTANDING WRITES
+  a_outstanding_bound :
+  assert property (aw_issued - responses <= MAX_OUTSTANDING)
+  else $error("%0d bursts outstanding", aw_issued - responses);
+
+  a_response_expected :
+  assert property (bvalid && bready |-> responses < w_burst_index)
+  else $error("B response with no completed burst");
+
+  a_response_id :
+  assert property (bvalid |-> bid == '0)
+  else $error("B response with ID %0d, only ID 0 is issued", bid);
+
+endmodule
+
+bind da_out da_axi_write_checker #(
+    .ADDR_W         (da_out_pkg::ADDR_W),
+    .DATA_W         (da_out_pkg::DATA_W),
+    .MAX_OUTSTANDING(da_out_pkg::MAX_OUTSTANDING)
+) u_axi_write_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awid   (m_out_awid),
+    .awaddr (m_out_awaddr),
+    .awlen  (m_out_awlen),
+    .awsize (m_out_awsize),
+    .awburst(m_out_awburst),
+    .awlock (m_out_awlock),
+    .awcache(m_out_awcache),
+    .awprot (m_out_awprot),
+    .awqos  (m_out_awqos),
+    .awvalid(m_out_awvalid),
+    .awready(m_out_awready),
+    .wdata  (m_out_wdata),
+    .wstrb  (m_out_wstrb),
+    .wlast  (m_out_wlast),
+    .wvalid (m_out_wvalid),
+    .wready (m_out_wready),
+    .bid    (m_out_bid),
+    .bvalid (m_out_bvalid),
+    .bready (m_out_bready)
+);

@@ -1,0 +1,551 @@
+// Output writer against the reference and a randomized AXI slave.
+module tb_out;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import da_pkg::*;
+  import tb_out_ref::*;
+
+  // SETTINGS FROM PLUSARGS
+  int unsigned     seed = 1;
+  int unsigned     gap_percent = 0;  // input cycles left idle
+  bit              throughput = 0;  // one wide strip at full rate instead of the scenarios
+  int unsigned     b_delay_limit = 40;
+
+  // CLOCK AND RESET
+  logic            clk = 1'b0;
+  logic            rst_n;
+  logic            ctrl_all_abort = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  // An edge on rst_n before the first clock resets every flop.
+  initial #0.5 rst_n = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DEVICE UNDER TEST
+  frame_cfg_t   [  1:0] regs_all_frame;
+  out_cfg_t     [  1:0] regs_out_cfg;
+  logic                 tone_out_valid = 1'b0;
+  disp_beat_t           tone_out_beat;
+  logic                 out_tone_ready;
+  logic                 out_ctrl_idle;
+
+  logic         [  3:0] m_out_awid;
+  logic         [ 39:0] m_out_awaddr;
+  logic         [  7:0] m_out_awlen;
+  logic         [  2:0] m_out_awsize;
+  logic         [  1:0] m_out_awburst;
+  logic                 m_out_awlock;
+  logic         [  3:0] m_out_awcache;
+  logic         [  2:0] m_out_awprot;
+  logic         [  3:0] m_out_awqos;
+  logic                 m_out_awvalid;
+  logic                 m_out_awready = 1'b0;
+  logic         [127:0] m_out_wdata;
+  logic         [ 15:0] m_out_wstrb;
+  logic                 m_out_wlast;
+  logic                 m_out_wvalid;
+  logic                 m_out_wready = 1'b0;
+  logic         [  3:0] m_out_bid = '0;
+  logic         [  1:0] m_out_bresp = '0;
+  logic                 m_out_bvalid = 1'b0;
+  logic                 m_out_bready;
+
+  logic                 out_ctrl_sof_passed;
+  logic                 out_ctrl_frame_done;
+  fault_t               out_ctrl_fault;
+  event_count_t         out_regs_chroma_corrected;
+  event_count_t         out_regs_chroma_uncorrectable;
+
+  da_out u_out (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ctrl_all_abort               (ctrl_all_abort),
+      .out_ctrl_idle                (out_ctrl_idle),
+      .regs_all_frame               (regs_all_frame),
+      .regs_out_cfg                 (regs_out_cfg),
+      .tone_out_valid               (tone_out_valid),
+      .tone_out_beat                (tone_out_beat),
+      .out_tone_ready               (out_tone_ready),
+      .m_out_awid                   (m_out_awid),
+      .m_out_awaddr                 (m_out_awaddr),
+      .m_out_awlen                  (m_out_awlen),
+      .m_out_awsize                 (m_out_awsize),
+      .m_out_awburst                (m_out_awburst),
+      .m_out_awlock                 (m_out_awlock),
+      .m_out_awcache                (m_out_awcache),
+      .m_out_awprot                 (m_out_awprot),
+      .m_out_awqos                  (m_out_awqos),
+      .m_out_awvalid                (m_out_awvalid),
+      .m_out_awready                (m_out_awready),
+      .m_out_wdata                  (m_out_wdata),
+      .m_out_wstrb                  (m_out_wstrb),
+      .m_out_wlast                  (m_out_wlast),
+      .m_out_wvalid                 (m_out_wvalid),
+      .m_out_wready                 (m_out_wready),
+      .m_out_bid                    (m_out_bid),
+      .m_out_bresp                  (m_out_bresp),
+      .m_out_bvalid                 (m_out_bvalid),
+      .m_out_bready                 (m_out_bready),
+      .out_ctrl_sof_passed          (out_ctrl_sof_passed),
+      .out_ctrl_frame_done          (out_ctrl_frame_done),
+      .out_ctrl_fault               (out_ctrl_fault),
+      .out_regs_chroma_corrected    (out_regs_chroma_corrected),
+      .out_regs_chroma_uncorrectable(out_regs_chroma_uncorrectable)
+  );
+
+  int unsigned errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("tb_out: ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  // AXI SLAVE
+  typedef struct {
+    addr_t addr;
+    int unsigned beats;
+  } aw_entry_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0]  strb;
+    logic         last;
+  } w_entry_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [1:0]      resp;
+  } b_entry_t;
+
+  int unsigned aw_ready_percent = 100;
+  int unsigned w_ready_percent = 100;
+  int unsigned b_delay_max = 0;
+  bit aw_waits_for_w = 0;  // awready only once the burst's first W beat was presented
+  bit aw_hold = 0;  // awready held low
+  int unsigned error_burst[int unsigned];  // burst number to response code
+
+  aw_entry_t aw_queue[$];
+  w_entry_t w_queue[$];
+  b_entry_t b_queue[$];
+  byte unsigned memory[addr_t];
+  int unsigned bursts_accepted = 0;
+  int unsigned bursts_written = 0;
+  int unsigned w_bursts_seen = 0;
+  bit w_mid_burst = 0;
+  int unsigned zero_strobe_beats = 0;
+  addr_t error_addr[$];
+
+  always @(negedge clk) begin
+    bit aw_allowed;
+    aw_allowed = !aw_hold && ($urandom_range(99) < aw_ready_percent);
+    if (aw_waits_for_w) aw_allowed = aw_allowed && (w_bursts_seen > bursts_accepted);
+    m_out_awready <= rst_n && aw_allowed;
+    m_out_wready  <= rst_n && ($urandom_range(99) < w_ready_percent);
+    if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+      m_out_bvalid <= 1'b1;
+      m_out_bresp  <= b_queue[0].resp;
+    end else begin
+      m_out_bvalid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_out_wvalid && !w_mid_burst) w_bursts_seen++;
+      if (m_out_wvalid) w_mid_burst = !(m_out_wready && m_out_wlast);
+
+      if (m_out_awvalid && m_out_awready) begin
+        aw_queue.push_back('{addr: addr_t'(m_out_awaddr), beats: int'(m_out_awlen) + 1});
+        bursts_accepted++;
+      end
+      if (m_out_wvalid && m_out_wready) begin
+        w_queue.push_back('{data: m_out_wdata, strb: m_out_wstrb, last: m_out_wlast});
+      end
+      if (m_out_bvalid && m_out_bready) void'(b_queue.pop_front());
+
+      // A burst is written once its address and all its beats are in.
+      while (aw_queue.size() != 0 && w_queue.size() >= aw_queue[0].beats) begin
+        aw_entry_t burst;
+        b_entry_t  response;
+        burst = aw_queue.pop_front();
+        for (int unsigned beat = 0; beat < burst.beats; beat++) begin
+          w_entry_t word;
+          word = w_queue.pop_front();
+          if (word.last != (beat == burst.beats - 1)) fail("wlast on the wrong beat");
+          if (word.strb == '0) zero_strobe_beats++;
+          for (int unsigned lane = 0; lane < 16; lane++) begin
+            if (word.strb[lane]) memory[burst.addr+16*beat+lane] = word.data[8*lane+:8];
+          end
+        end
+        response.due  = cycle + $urandom_range(b_delay_max);
+        response.resp = 2'b00;
+        if (error_burst.exists(bursts_written)) begin
+          response.resp = 2'(error_burst[bursts_written]);
+          error_addr.push_back(burst.addr);
+        end
+        b_queue.push_back(response);
+        bursts_written++;
+      end
+    end
+  end
+
+  // FRAME BOOKKEEPING
+  frame_image  pending           [$];
+  int unsigned frames_done = 0;
+  int unsigned sof_passed = 0;
+  int unsigned corrected = 0;
+  int unsigned uncorrectable = 0;
+  fault_t      faults            [$];
+  int unsigned input_stalls = 0;
+
+  function automatic void check_image(frame_image image, input bit partial);
+    int unsigned missing;
+    int unsigned wrong;
+    missing = 0;
+    wrong   = 0;
+    foreach (image.bytes[addr]) begin
+      if (!memory.exists(addr)) begin
+        missing++;
+      end else begin
+        if (memory[addr] != image.bytes[addr]) begin
+          wrong++;
+          if (wrong <= 4) begin
+            fail($sformatf(
+                 "byte 0x%0h is 0x%02h, expected 0x%02h", addr, memory[addr], image.bytes[addr]));
+          end
+        end
+        memory.delete(addr);
+      end
+    end
+    if (!partial && missing != 0) fail($sformatf("%0d bytes of the frame never written", missing));
+    if (wrong != 0) fail($sformatf("%0d bytes wrong", wrong));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_ctrl_frame_done) begin
+        frames_done++;
+        if (pending.size() == 0) fail("frame done with no frame open");
+        else check_image(pending.pop_front(), 1'b0);
+      end
+      if (out_ctrl_sof_passed) sof_passed++;
+      corrected += out_regs_chroma_corrected;
+      uncorrectable += out_regs_chroma_uncorrectable;
+      if (out_ctrl_fault.valid) faults.push_back(out_ctrl_fault);
+      if (tone_out_valid && !out_tone_ready) input_stalls++;
+    end
+  end
+
+  // STIMULUS
+  function automatic out_cfg_t default_cfg(input addr_t y_base, input addr_t uv_base,
+                                           input int unsigned y_stride,
+                                           input int unsigned uv_stride);
+    out_cfg_t cfg;
+    cfg.coef[0] = {16'sd591, 16'sd5859, 16'sd1742};
+    cfg.coef[1] = {16'sd4096, -16'sd3157, -16'sd939};
+    cfg.coef[2] = {-16'sd376, -16'sd3720, 16'sd4096};
+    cfg.offset = {10'd512, 10'd512, 10'd0};
+    cfg.y_base = 40'(y_base);
+    cfg.uv_base = 40'(uv_base);
+    cfg.y_stride = 16'(y_stride);
+    cfg.uv_stride = 16'(uv_stride);
+    return cfg;
+  endfunction
+
+  function automatic out_cfg_t random_cfg(input addr_t y_base, input addr_t uv_base,
+                                          input int unsigned y_stride,
+                                          input int unsigned uv_stride);
+    out_cfg_t cfg;
+    cfg = default_cfg(y_base, uv_base, y_stride, uv_stride);
+    for (int row = 0; row < 3; row++) begin
+      for (int column = 0; column < 3; column++) begin
+        if ($urandom_range(3) == 0) cfg.coef[row][column] = 16'($urandom);
+        else cfg.coef[row][column] = 16'(int'($urandom_range(16384)) - 8192);
+      end
+      cfg.offset[row] = 10'($urandom);
+    end
+    return cfg;
+  endfunction
+
+  function automatic rgb_disp_t random_pixel();
+    rgb_disp_t px;
+    case ($urandom_range(
+        7
+    ))
+      0: px = '{r: 12'd4095, g: 12'd4095, b: 12'd4095};
+      1: px = '{r: 12'd0, g: 12'd0, b: 12'd0};
+      default: px = rgb_disp_t'($urandom);
+    endcase
+    return px;
+  endfunction
+
+  // Sends one frame. abort_at >= 0 starts an abort with that beat instead.
+  task automatic send_frame(input logic ctx, input int unsigned width, input int unsigned height,
+                            input lost_t lost, input int abort_at, input bit full_rate);
+    rgb_disp_t   pixels[][];
+    frame_image  image;
+    int unsigned index;
+    pixels = new[height];
+    for (int unsigned row = 0; row < height; row++) begin
+      pixels[row] = new[width];
+      for (int unsigned column = 0; column < width; column++) pixels[row][column] = random_pixel();
+    end
+    image = build_image(regs_out_cfg[ctx], pixels, width, height, lost);
+    pending.push_back(image);
+    index = 0;
+    for (int unsigned row = 0; row < height; row++) begin
+      for (int unsigned beat = 0; beat < width / 2; beat++) begin
+        disp_beat_t data;
+        if (index == 0 && abort_at >= 0) begin
+          aw_hold = 1'b1;
+          w_ready_percent = 0;
+        end
+        if (int'(index) == abort_at) begin
+          tone_out_valid = 1'b0;
+          abort_with_held_address(image);
+          return;
+        end
+        while (!full_rate && $urandom_range(
+            99
+        ) < gap_percent) begin
+          tone_out_valid = 1'b0;
+          @(negedge clk);
+        end
+        data.mark.sof = (index == 0);
+        data.mark.eol = (beat == width / 2 - 1);
+        data.mark.eof = (row == height - 1) && data.mark.eol;
+        data.stamp = stamp_t'($urandom);
+        data.stamp.ctx = ctx;
+        data.px[0] = pixels[row][2*beat];
+        data.px[1] = pixels[row][2*beat+1];
+        tone_out_valid = 1'b1;
+        tone_out_beat = data;
+        while (!out_tone_ready) @(negedge clk);
+        @(negedge clk);
+        index++;
+      end
+    end
+    tone_out_valid = 1'b0;
+  endtask
+
+  // The abort lands while an address waits for awready, which stays low a
+  // while into the abort. Both ready signals are low from the frame start,
+  // so the held burst still has beats to send.
+  task automatic abort_with_held_address(frame_image image);
+    int unsigned waited;
+    int unsigned issued_before;
+    waited = 0;
+    while (!m_out_awvalid && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!m_out_awvalid) fail("no address came out before the abort");
+    repeat (3) @(negedge clk);
+    issued_before  = bursts_accepted + 1;
+    ctrl_all_abort = 1'b1;
+    repeat (12) @(negedge clk);
+    if (!m_out_awvalid) fail("held address dropped during the abort");
+    aw_hold = 1'b0;
+    w_ready_percent = 75;
+    waited = 0;
+    while ((!out_ctrl_idle || waited < 16) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!out_ctrl_idle) fail("not idle after the abort drained");
+    if (bursts_accepted != issued_before) begin
+      fail($sformatf("%0d addresses after the abort began", bursts_accepted - issued_before));
+    end
+    if (b_queue.size() != 0 || aw_queue.size() != 0 || w_queue.size() != 0) begin
+      fail("slave still holds work after the abort");
+    end
+    ctrl_all_abort = 1'b0;
+    @(negedge clk);
+    if (pending.size() != 0 && pending[$] == image) void'(pending.pop_back());
+    check_image(image, 1'b1);
+  endtask
+
+  task automatic wait_done(input int unsigned frames);
+    int unsigned waited;
+    waited = 0;
+    while ((frames_done < frames || !out_ctrl_idle) && waited < 200000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (frames_done < frames) fail($sformatf("only %0d of %0d frames done", frames_done, frames));
+    if (!out_ctrl_idle) fail("not idle after the frames");
+  endtask
+
+  function automatic void random_slave(input int unsigned w_percent);
+    aw_ready_percent = 60;
+    w_ready_percent = w_percent;
+    b_delay_max = b_delay_limit;
+  endfunction
+
+  // FLIPS IN THE CHROMA ROW BUFFER
+  int ram_handle = -1;
+
+  // The first tile holds words 0 and up in its low bits.
+  function automatic void find_row_ram();
+    string key;
+    key = "u_row_ram.gen_macros.gen_row[0].gen_column[0]";
+    for (int handle = 0; handle < dv_ram_pkg::dv_ram_count(); handle++) begin
+      string path;
+      path = dv_ram_pkg::dv_ram_path(handle);
+      for (int start = 0; start + key.len() <= path.len(); start++) begin
+        if (path.substr(start, start + key.len() - 1) == key) ram_handle = handle;
+      end
+    end
+  endfunction
+
+  // Flips bit `bit_index` of row-buffer word `word`, which must sit in the first macro.
+  function automatic void flip(input int word, input int bit_index);
+    if (word >= dv_ram_pkg::dv_ram_depth(
+            ram_handle
+        ) || bit_index >= dv_ram_pkg::dv_ram_width(
+            ram_handle
+        )) begin
+      fail("flip outside the first macro of the row buffer");
+    end else if (dv_ram_pkg::dv_ram_inject(
+            dv_ram_pkg::dv_ram_path(ram_handle), word, bit_index
+        ) != 1) begin
+      fail("flip not armed");
+    end
+  endfunction
+
+  initial begin
+    lost_t none;
+    lost_t lost;
+    int unsigned expected_faults;
+    int unsigned frames;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("gap=%d", gap_percent));
+    void'($value$plusargs("bdelay=%d", b_delay_limit));
+    throughput = $test$plusargs("throughput");
+    void'($urandom(seed));
+
+    regs_all_frame  = '0;
+    regs_out_cfg[0] = default_cfg(40'h12_3456_7000, 40'h12_3460_0000, 128, 128);
+    regs_out_cfg[1] = default_cfg(40'h00_0000_0000, 40'h00_0100_0000, 128, 128);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    frames = 0;
+
+    if (throughput) begin
+      // WIDE STRIP AT FULL RATE
+      regs_out_cfg[0] = default_cfg(40'h40_0000_0000, 40'h40_1000_0000, 7680, 7680);
+      random_slave(75);
+      send_frame(1'b0, 3840, 64, none, -1, 1'b1);
+      frames++;
+      wait_done(frames);
+      if (input_stalls != 0) fail($sformatf("input stalled in %0d cycles", input_stalls));
+    end else begin
+      // DEFAULT MATRIX, SMALLEST FRAME, IDEAL SLAVE
+      send_frame(1'b0, 64, 16, none, -1, 1'b0);
+      frames++;
+      wait_done(frames);
+
+      // RANDOM MATRICES, ROWS ACROSS 4 KB, TWO FRAMES IN FLIGHT
+      regs_out_cfg[0] = random_cfg(40'hA0_0000_0FC0, 40'hA0_0004_0F00, 496, 304);
+      regs_out_cfg[1] = random_cfg(40'h01_2345_6FF0, 40'h01_2346_0FE0, 272, 1040);
+      random_slave(75);
+      send_frame(1'b0, 128, 16, none, -1, 1'b0);
+      send_frame(1'b1, 64, 20, none, -1, 1'b0);
+      send_frame(1'b0, 256, 16, none, -1, 1'b0);
+      frames += 3;
+      wait_done(frames);
+
+      // SLAVE THAT WAITS FOR WVALID BEFORE AWREADY
+      aw_waits_for_w = 1'b1;
+      send_frame(1'b1, 64, 16, none, -1, 1'b0);
+      send_frame(1'b0, 192, 18, none, -1, 1'b0);
+      frames += 2;
+      wait_done(frames);
+      aw_waits_for_w = 1'b0;
+
+      // ERROR RESPONSES
+      error_burst[bursts_written+3] = 2;
+      error_burst[bursts_written+8] = 3;
+      send_frame(1'b1, 64, 16, none, -1, 1'b0);
+      frames++;
+      wait_done(frames);
+      expected_faults = 2;
+      if (faults.size() != expected_faults) begin
+        fail($sformatf("%0d faults for %0d error responses", faults.size(), expected_faults));
+      end
+      foreach (faults[index]) begin
+        addr_t addr;
+        int unsigned line;
+        addr = (index < error_addr.size()) ? error_addr[index] : 0;
+        if (addr >= addr_t'(regs_out_cfg[1].uv_base)) begin
+          line = 2 * int'((addr - addr_t'(regs_out_cfg[1].uv_base)) / regs_out_cfg[1].uv_stride) + 1;
+        end else begin
+          line = int'((addr - addr_t'(regs_out_cfg[1].y_base)) / regs_out_cfg[1].y_stride);
+        end
+        if (faults[index].cause != CAUSE_OUT_WRITE || faults[index].line != row_t'(line) ||
+            faults[index].exposure != '0) begin
+          fail($sformatf(
+               "fault %0d is cause %0d line %0d, expected line %0d",
+               index,
+               faults[index].cause,
+               faults[index].line,
+               line
+               ));
+        end
+      end
+      error_burst.delete();
+
+      // CHROMA ROW BUFFER FLIPS
+      // Word 1: one flip in beat 2's U sum. Word 2: two flips in beat 5's V sum.
+      find_row_ram();
+      if (ram_handle < 0) begin
+        fail("chroma row buffer macro not found");
+      end else begin
+        flip(1, 2 * 3);
+        flip(2, 32 + 2 * 3 + 1);
+        flip(2, 32 + 2 * 5 + 1);
+        lost[0][5] = 2'b10;
+        send_frame(1'b0, 64, 16, lost, -1, 1'b0);
+        frames++;
+        wait_done(frames);
+        if (corrected != 1 || uncorrectable != 1) begin
+          fail($sformatf(
+               "chroma events %0d corrected %0d uncorrectable, expected 1 and 1",
+               corrected,
+               uncorrectable
+               ));
+        end
+      end
+
+      // ABORT WITH AN ADDRESS HELD BY AWREADY, THEN A CLEAN FRAME
+      regs_out_cfg[1] = random_cfg(40'h00_7700_0000, 40'h00_7780_0000, 256, 256);
+      send_frame(1'b1, 128, 16, none, 100, 1'b0);
+      if (zero_strobe_beats == 0) fail("no beat went out with zero strobes during the abort");
+      send_frame(1'b0, 64, 16, none, -1, 1'b0);
+      frames++;
+      wait_done(frames);
+    end
+
+    if (sof_passed != frames + (throughput ? 0 : 1)) begin
+      fail($sformatf("%0d start-of-frame pulses", sof_passed));
+    end
+    if (memory.size() != 0) fail($sformatf("%0d bytes written outside every frame", memory.size()));
+    $display("tb_out: seed %0d gap %0d frames %0d bursts %0d zero-strobe beats %0d errors %0d",
+             seed, gap_percent, frames_done, bursts_written, zero_strobe_beats, errors);
+    if (errors != 0) $fatal(1, "tb_out: FAILED");
+    $display("tb_out: PASSED");
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "tb_out: timeout");
+  end
+
+endmodule

@@ -1,0 +1,106 @@
+// Reference of the output writer, written from the output chapter.
+package tb_out_ref;
+
+  import da_pkg::*;
+
+  typedef longint unsigned addr_t;
+
+  // Expected bytes of one frame, by address.
+  class frame_image;
+    byte unsigned bytes[addr_t];
+    addr_t y_base;
+    addr_t uv_base;
+    int unsigned y_stride;
+    int unsigned uv_stride;
+    int unsigned width;
+    int unsigned height;
+  endclass
+
+  function automatic int signed coef_value(input logic [15:0] coef);
+    return int'(shortint'(coef));
+  endfunction
+
+  // One component of the colour conversion.
+  function automatic int unsigned convert(input out_cfg_t cfg, input int component,
+                                          input rgb_disp_t px);
+    longint acc;
+    longint level;
+    acc = longint'(coef_value(cfg.coef[component][0])) * longint'(px.r) +
+        longint'(coef_value(cfg.coef[component][1])) * longint'(px.g) +
+        longint'(coef_value(cfg.coef[component][2])) * longint'(px.b);
+    level = longint'(cfg.offset[component]) + ((acc + 16384) >>> 15);
+    if (level < 0) return 0;
+    if (level > 1023) return 1023;
+    return 32'(level);
+  endfunction
+
+  function automatic void put_sample(frame_image image, input addr_t addr,
+                                     input int unsigned sample);
+    logic [15:0] container;
+    container = 16'(sample) << 6;
+    image.bytes[addr] = container[7:0];
+    image.bytes[addr+1] = container[15:8];
+  endfunction
+
+  // Lost stored sums, by UV row and beat: bit 0 for U, bit 1 for V.
+  typedef bit [1:0] lost_t[int unsigned][int unsigned];
+
+  function automatic frame_image build_image(input out_cfg_t cfg, input rgb_disp_t pixels[][],
+                                             input int unsigned width, input int unsigned height,
+                                             input lost_t lost);
+    frame_image image;
+    int unsigned yuv[][][];
+    image = new();
+    image.y_base = addr_t'(cfg.y_base);
+    image.uv_base = addr_t'(cfg.uv_base);
+    image.y_stride = cfg.y_stride;
+    image.uv_stride = cfg.uv_stride;
+    image.width = width;
+    image.height = height;
+
+    yuv = new[height];
+    for (int unsigned row = 0; row < height; row++) begin
+      yuv[row] = new[width];
+      for (int unsigned column = 0; column < width; column++) begin
+        yuv[row][column] = new[3];
+        for (int component = 0; component < 3; component++) begin
+          yuv[row][column][component] = convert(cfg, component, pixels[row][column]);
+        end
+      end
+    end
+
+    // LUMA
+    for (int unsigned row = 0; row < height; row++) begin
+      for (int unsigned column = 0; column < width; column++) begin
+        put_sample(image, image.y_base + addr_t'(row) * image.y_stride + 2 * column,
+                   yuv[row][column][0]);
+      end
+    end
+
+    // CHROMA
+    for (int unsigned pair_row = 0; pair_row < height / 2; pair_row++) begin
+      for (int unsigned beat = 0; beat < width / 2; beat++) begin
+        int unsigned upper;
+        int unsigned lower;
+        int unsigned quad;
+        addr_t addr;
+        addr = image.uv_base + addr_t'(pair_row) * image.uv_stride + 4 * beat;
+        for (int component = 1; component < 3; component++) begin
+          upper = yuv[2*pair_row][2*beat][component] + yuv[2*pair_row][2*beat+1][component];
+          lower = yuv[2*pair_row+1][2*beat][component] + yuv[2*pair_row+1][2*beat+1][component];
+          if (lost.exists(
+                  pair_row
+              ) && lost[pair_row].exists(
+                  beat
+              ) && lost[pair_row][beat][component-1]) begin
+            upper = lower;
+          end
+          quad = (upper + lower + 2) >> 2;
+          put_sample(image, addr + 2 * addr_t'(component - 1), quad);
+        end
+      end
+    end
+    return image;
+  endfunction
+
+endpackage

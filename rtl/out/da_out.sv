@@ -1,0 +1,311 @@
+// Output writer: RGB to YUV 4:2:0 and the AXI4 write master.
+module da_out
+  import da_pkg::*;
+  import da_out_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    input  logic ctrl_all_abort,
+    output logic out_ctrl_idle,
+
+    // SETTINGS
+    input frame_cfg_t [1:0] regs_all_frame,
+    input out_cfg_t   [1:0] regs_out_cfg,
+
+    // BEATS
+    input  logic       tone_out_valid,
+    input  disp_beat_t tone_out_beat,
+    output logic       out_tone_ready,
+
+    // WRITE MASTER
+    output logic [       3:0] m_out_awid,
+    output logic [ADDR_W-1:0] m_out_awaddr,
+    output logic [       7:0] m_out_awlen,
+    output logic [       2:0] m_out_awsize,
+    output logic [       1:0] m_out_awburst,
+    output logic              m_out_awlock,
+    output logic [       3:0] m_out_awcache,
+    output logic [       2:0] m_out_awprot,
+    output logic [       3:0] m_out_awqos,
+    output logic              m_out_awvalid,
+    input  logic              m_out_awready,
+    output logic [DATA_W-1:0] m_out_wdata,
+    output logic [STRB_W-1:0] m_out_wstrb,
+    output logic              m_out_wlast,
+    output logic              m_out_wvalid,
+    input  logic              m_out_wready,
+    input  logic [       3:0] m_out_bid,
+    input  logic [       1:0] m_out_bresp,
+    input  logic              m_out_bvalid,
+    output logic              m_out_bready,
+
+    // CONTROL AND EVENTS
+    output logic         out_ctrl_sof_passed,
+    output logic         out_ctrl_frame_done,
+    output fault_t       out_ctrl_fault,
+    output event_count_t out_regs_chroma_corrected,
+    output event_count_t out_regs_chroma_uncorrectable
+);
+
+  localparam int unsigned WORD_DEPTH = 32;
+  localparam int unsigned CREDITS = WORD_DEPTH * ITEMS_PER_WORD;
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  typedef struct packed {
+    mark_t mark;
+    logic  ctx;
+    logic  odd;
+  } side_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  frame_cfg_t [      1:0]       frame_unused;  // rows and frames end at the beat marks
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                         skid_valid;
+  disp_beat_t                   skid_beat;
+  logic                         accept;
+  logic                         beat_ctx;
+  logic                         beat_odd;
+  logic                         frame_ctx;
+  logic                         row_odd;
+  credit_t                      y_used;
+  credit_t                      uv_used;
+
+  logic                         valid_s1;
+  rgb_disp_t  [LANES-1:0]       px_s1;
+  side_t                        side_s1;
+
+  logic                         csc_valid;
+  yuv_t       [LANES-1:0][ 2:0] csc_yuv;
+  side_t                        csc_side;
+  item_t                        y_item;
+  yuv_t       [LANES-1:0]       csc_u;
+  yuv_t       [LANES-1:0]       csc_v;
+
+  logic                         uv_valid;
+  item_t                        uv_item;
+  mark_t                        uv_mark;
+  logic                         uv_ctx;
+
+  addr_t      [      1:0]       y_base;
+  addr_t      [      1:0]       uv_base;
+  logic       [      1:0][15:0] y_stride;
+  logic       [      1:0][15:0] uv_stride;
+
+  logic       [      1:0]       burst_valid;
+  burst_t     [      1:0]       burst;
+  logic       [      1:0]       burst_ready;
+  logic       [      1:0]       word_valid;
+  word_t      [      1:0]       word;
+  logic       [      1:0]       word_ready;
+  logic                         axi_idle;
+
+  assign frame_unused = regs_all_frame;
+
+  // INPUT SKID
+  da_skid #(
+      .WIDTH($bits(disp_beat_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (tone_out_valid),
+      .in_ready (out_tone_ready),
+      .in_data  (tone_out_beat),
+      .out_valid(skid_valid),
+      .out_ready(accept),
+      .out_data (skid_beat)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ctrl_sof_passed <= 1'b0;
+    end else begin
+      out_ctrl_sof_passed <= tone_out_valid && out_tone_ready && tone_out_beat.mark.sof &&
+                             !ctrl_all_abort;
+    end
+  end
+
+  // CREDITS
+  // Every beat holds one item of room in the Y writer, and every odd-row beat
+  // one in the UV writer, until the word it lands in leaves on W.
+  assign beat_ctx = skid_beat.mark.sof ? skid_beat.stamp.ctx : frame_ctx;
+  assign beat_odd = skid_beat.mark.sof ? 1'b0 : row_odd;
+  assign accept   = skid_valid && !ctrl_all_abort &&
+                    (y_used != credit_t'(CREDITS)) && (uv_used != credit_t'(CREDITS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_ctx <= 1'b0;
+      row_odd   <= 1'b0;
+    end else if (accept) begin
+      frame_ctx <= beat_ctx;
+      row_odd   <= skid_beat.mark.eol ? !beat_odd : beat_odd;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_used  <= '0;
+      uv_used <= '0;
+    end else if (ctrl_all_abort) begin
+      y_used  <= '0;
+      uv_used <= '0;
+    end else begin
+      y_used <= y_used + credit_t'(accept) - (word_ready[PLANE_Y] ? credit_t'(ITEMS_PER_WORD) : '0);
+      uv_used <= uv_used + credit_t'(accept && beat_odd) -
+                 (word_ready[PLANE_UV] ? credit_t'(ITEMS_PER_WORD) : '0);
+    end
+  end
+
+  // INPUT STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      px_s1   <= skid_beat.px;
+      side_s1 <= '{mark: skid_beat.mark, ctx: beat_ctx, odd: beat_odd};
+    end
+  end
+
+  // COLOUR CONVERSION
+  da_out_csc #(
+      .SIDE_W($bits(side_t))
+  ) u_csc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (ctrl_all_abort),
+      .in_valid    (valid_s1),
+      .in_px       (px_s1),
+      .in_ctx      (side_s1.ctx),
+      .in_side     (side_s1),
+      .regs_out_cfg(regs_out_cfg),
+      .out_valid   (csc_valid),
+      .out_yuv     (csc_yuv),
+      .out_side    (csc_side)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign y_item[lane] = csc_yuv[lane][0];
+    assign csc_u[lane]  = csc_yuv[lane][1];
+    assign csc_v[lane]  = csc_yuv[lane][2];
+  end
+
+  // CHROMA
+  da_out_chroma u_chroma (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .clear                        (ctrl_all_abort),
+      .in_valid                     (csc_valid),
+      .in_u                         (csc_u),
+      .in_v                         (csc_v),
+      .in_mark                      (csc_side.mark),
+      .in_ctx                       (csc_side.ctx),
+      .in_odd                       (csc_side.odd),
+      .out_valid                    (uv_valid),
+      .out_item                     (uv_item),
+      .out_mark                     (uv_mark),
+      .out_ctx                      (uv_ctx),
+      .out_regs_chroma_corrected    (out_regs_chroma_corrected),
+      .out_regs_chroma_uncorrectable(out_regs_chroma_uncorrectable)
+  );
+
+  // WRITERS
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_ctx
+    assign y_base[ctx]    = regs_out_cfg[ctx].y_base;
+    assign uv_base[ctx]   = regs_out_cfg[ctx].uv_base;
+    assign y_stride[ctx]  = regs_out_cfg[ctx].y_stride;
+    assign uv_stride[ctx] = regs_out_cfg[ctx].uv_stride;
+  end
+
+  da_out_writer #(
+      .LINE_FIRST(0),
+      .LINE_STEP (1),
+      .WORD_DEPTH(WORD_DEPTH)
+  ) u_y_writer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_abort),
+      .in_valid   (csc_valid),
+      .in_item    (y_item),
+      .in_mark    (csc_side.mark),
+      .in_ctx     (csc_side.ctx),
+      .cfg_base   (y_base),
+      .cfg_stride (y_stride),
+      .burst_valid(burst_valid[PLANE_Y]),
+      .burst      (burst[PLANE_Y]),
+      .burst_ready(burst_ready[PLANE_Y]),
+      .word_valid (word_valid[PLANE_Y]),
+      .word       (word[PLANE_Y]),
+      .word_ready (word_ready[PLANE_Y])
+  );
+
+  da_out_writer #(
+      .LINE_FIRST(1),
+      .LINE_STEP (2),
+      .WORD_DEPTH(WORD_DEPTH)
+  ) u_uv_writer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_abort),
+      .in_valid   (uv_valid),
+      .in_item    (uv_item),
+      .in_mark    (uv_mark),
+      .in_ctx     (uv_ctx),
+      .cfg_base   (uv_base),
+      .cfg_stride (uv_stride),
+      .burst_valid(burst_valid[PLANE_UV]),
+      .burst      (burst[PLANE_UV]),
+      .burst_ready(burst_ready[PLANE_UV]),
+      .word_valid (word_valid[PLANE_UV]),
+      .word       (word[PLANE_UV]),
+      .word_ready (word_ready[PLANE_UV])
+  );
+
+  // WRITE MASTER
+  da_out_axi u_axi (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctrl_all_abort     (ctrl_all_abort),
+      .burst_valid        (burst_valid),
+      .burst              (burst),
+      .burst_ready        (burst_ready),
+      .word_valid         (word_valid),
+      .word               (word),
+      .word_ready         (word_ready),
+      .m_out_awid         (m_out_awid),
+      .m_out_awaddr       (m_out_awaddr),
+      .m_out_awlen        (m_out_awlen),
+      .m_out_awsize       (m_out_awsize),
+      .m_out_awburst      (m_out_awburst),
+      .m_out_awlock       (m_out_awlock),
+      .m_out_awcache      (m_out_awcache),
+      .m_out_awprot       (m_out_awprot),
+      .m_out_awqos        (m_out_awqos),
+      .m_out_awvalid      (m_out_awvalid),
+      .m_out_awready      (m_out_awready),
+      .m_out_wdata        (m_out_wdata),
+      .m_out_wstrb        (m_out_wstrb),
+      .m_out_wlast        (m_out_wlast),
+      .m_out_wvalid       (m_out_wvalid),
+      .m_out_wready       (m_out_wready),
+      .m_out_bid          (m_out_bid),
+      .m_out_bresp        (m_out_bresp),
+      .m_out_bvalid       (m_out_bvalid),
+      .m_out_bready       (m_out_bready),
+      .out_ctrl_frame_done(out_ctrl_frame_done),
+      .out_ctrl_fault     (out_ctrl_fault),
+      .axi_idle           (axi_idle)
+  );
+
+  assign out_ctrl_idle = !skid_valid && (y_used == '0) && (uv_used == '0) && axi_idle;
+
+endmodule

@@ -1,0 +1,300 @@
+// AXI4 write master shared by the Y and UV writers.
+module da_out_axi
+  import da_pkg::*;
+  import da_out_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_abort,
+
+    // WRITERS, INDEXED BY PLANE
+    input  logic   [1:0] burst_valid,
+    input  burst_t [1:0] burst,
+    output logic   [1:0] burst_ready,
+    input  logic   [1:0] word_valid,
+    input  word_t  [1:0] word,
+    output logic   [1:0] word_ready,
+
+    // WRITE ADDRESS
+    output logic  [3:0] m_out_awid,
+    output addr_t       m_out_awaddr,
+    output logic  [7:0] m_out_awlen,
+    output logic  [2:0] m_out_awsize,
+    output logic  [1:0] m_out_awburst,
+    output logic        m_out_awlock,
+    output logic  [3:0] m_out_awcache,
+    output logic  [2:0] m_out_awprot,
+    output logic  [3:0] m_out_awqos,
+    output logic        m_out_awvalid,
+    input  logic        m_out_awready,
+
+    // WRITE DATA
+    output logic [DATA_W-1:0] m_out_wdata,
+    output logic [STRB_W-1:0] m_out_wstrb,
+    output logic              m_out_wlast,
+    output logic              m_out_wvalid,
+    input  logic              m_out_wready,
+
+    // WRITE RESPONSE
+    input  logic [3:0] m_out_bid,
+    input  logic [1:0] m_out_bresp,
+    input  logic       m_out_bvalid,
+    output logic       m_out_bready,
+
+    // FRAME EVENTS
+    output logic   out_ctrl_frame_done,
+    output fault_t out_ctrl_fault,
+    output logic   axi_idle
+);
+
+  localparam int unsigned OUT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int unsigned CONTAINER_W = DATA_W / SAMPLES_PER_WORD;
+  localparam int unsigned FINAL_W = 2;  // at most two frames in flight
+
+  typedef logic [OUT_W-1:0] out_count_t;
+  typedef logic [FINAL_W-1:0] final_count_t;
+
+  typedef struct packed {
+    plane_e plane;
+    logic [BURST_LEN_W-1:0] len;
+  } data_job_t;
+
+  typedef struct packed {
+    plane_e plane;
+    row_t   line;
+    logic   frame_last;
+  } response_job_t;
+
+  out_count_t outstanding;
+  logic issue;
+  plane_e grant;
+  plane_e last_grant;
+  logic response;
+
+  data_job_t data_job;
+  data_job_t data_head;
+  logic data_head_valid;
+  logic data_pop;
+  response_job_t response_job;
+  response_job_t response_head;
+  logic response_head_valid;
+
+  logic beat_load;
+  logic beat_ready;
+  logic beat_last;
+  plane_e beat_plane;
+  logic burst_open;
+  plane_e open_plane;
+  logic [BURST_LEN_W-1:0] beats_left;
+  logic [DATA_W-1:0] beat_data;
+
+  final_count_t y_final;
+  final_count_t uv_final;
+  logic y_final_seen;
+  logic uv_final_seen;
+  logic frame_complete;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic data_in_ready;  // the outstanding limit keeps both queues from filling
+  logic response_in_ready;
+  logic [$clog2(MAX_OUTSTANDING+1)-1:0] data_count;
+  logic [$clog2(MAX_OUTSTANDING+1)-1:0] response_count;
+  logic [3:0] bid_unused;  // every burst uses ID 0
+  logic okay_bit_unused;  // SLVERR and DECERR both have bit 1 set
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign bid_unused      = m_out_bid;
+  assign okay_bit_unused = m_out_bresp[0];
+
+  // FIXED ADDRESS FIELDS
+  assign m_out_awid      = '0;
+  assign m_out_awsize    = 3'($clog2(DATA_W / 8));
+  assign m_out_awburst   = 2'b01;
+  assign m_out_awlock    = 1'b0;
+  assign m_out_awcache   = 4'b0011;
+  assign m_out_awprot    = '0;
+  assign m_out_awqos     = '0;
+
+  // ADDRESS ISSUE
+  // An address goes out only when its burst is whole in the writer, and an
+  // address already presented stays through an abort until awready.
+  always_comb begin
+    if (burst_valid[PLANE_Y] && burst_valid[PLANE_UV]) begin
+      grant = (last_grant == PLANE_Y) ? PLANE_UV : PLANE_Y;
+    end else if (burst_valid[PLANE_UV]) begin
+      grant = PLANE_UV;
+    end else begin
+      grant = PLANE_Y;
+    end
+  end
+
+  assign issue = !ctrl_all_abort && (|burst_valid) &&
+                 (!m_out_awvalid || m_out_awready) &&
+                 (outstanding != out_count_t'(MAX_OUTSTANDING));
+
+  assign burst_ready[PLANE_Y] = issue && (grant == PLANE_Y);
+  assign burst_ready[PLANE_UV] = issue && (grant == PLANE_UV);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_out_awvalid <= 1'b0;
+      last_grant    <= PLANE_UV;
+    end else if (issue) begin
+      m_out_awvalid <= 1'b1;
+      last_grant    <= grant;
+    end else if (m_out_awready) begin
+      m_out_awvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      m_out_awaddr <= burst[grant].addr;
+      m_out_awlen  <= 8'(burst[grant].len);
+    end
+  end
+
+  // QUEUES OF ISSUED BURSTS
+  assign data_job.plane          = grant;
+  assign data_job.len            = burst[grant].len;
+  assign response_job.plane      = grant;
+  assign response_job.line       = burst[grant].line;
+  assign response_job.frame_last = burst[grant].frame_last;
+
+  da_fifo #(
+      .WIDTH($bits(data_job_t)),
+      .DEPTH(MAX_OUTSTANDING)
+  ) u_data_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (issue),
+      .in_ready (data_in_ready),
+      .in_data  (data_job),
+      .out_valid(data_head_valid),
+      .out_ready(data_pop),
+      .out_data (data_head),
+      .count    (data_count)
+  );
+
+  da_fifo #(
+      .WIDTH($bits(response_job_t)),
+      .DEPTH(MAX_OUTSTANDING)
+  ) u_response_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (issue),
+      .in_ready (response_in_ready),
+      .in_data  (response_job),
+      .out_valid(response_head_valid),
+      .out_ready(response),
+      .out_data (response_head),
+      .count    (response_count)
+  );
+
+  // WRITE DATA
+  // During an abort the words are gone, so the remaining beats of every
+  // issued burst go out with zero strobes. A beat already presented keeps
+  // its payload until wready.
+  assign beat_plane = burst_open ? open_plane : data_head.plane;
+  assign beat_last = burst_open ? (beats_left == '0) : (data_head.len == '0);
+  assign beat_ready = (burst_open || data_head_valid) && (ctrl_all_abort || word_valid[beat_plane]);
+  assign beat_load = beat_ready && (!m_out_wvalid || m_out_wready);
+  assign data_pop = beat_load && !burst_open;
+
+  assign word_ready[PLANE_Y] = beat_load && !ctrl_all_abort && (beat_plane == PLANE_Y);
+  assign word_ready[PLANE_UV] = beat_load && !ctrl_all_abort && (beat_plane == PLANE_UV);
+
+  always_comb begin
+    for (int unsigned sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      beat_data[sample*CONTAINER_W+:CONTAINER_W] = {
+        word[beat_plane].sample[sample], (CONTAINER_W - YUV_W)'(0)
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_out_wvalid <= 1'b0;
+      burst_open   <= 1'b0;
+      open_plane   <= PLANE_Y;
+      beats_left   <= '0;
+    end else begin
+      if (beat_load) begin
+        m_out_wvalid <= 1'b1;
+        burst_open   <= !beat_last;
+        open_plane   <= beat_plane;
+        beats_left   <= burst_open ? beats_left - 1'b1 : data_head.len - 1'b1;
+      end else if (m_out_wready) begin
+        m_out_wvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_load) begin
+      m_out_wdata <= ctrl_all_abort ? '0 : beat_data;
+      m_out_wstrb <= ctrl_all_abort ? '0 : '1;
+      m_out_wlast <= beat_last;
+    end
+  end
+
+  // RESPONSES
+  assign response = m_out_bvalid && m_out_bready && response_head_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_out_bready <= 1'b0;
+    end else begin
+      m_out_bready <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (issue && !response) begin
+      outstanding <= outstanding + 1'b1;
+    end else if (response && !issue) begin
+      outstanding <= outstanding - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ctrl_fault <= '0;
+    end else begin
+      out_ctrl_fault.valid    <= response && m_out_bresp[1];
+      out_ctrl_fault.cause    <= CAUSE_OUT_WRITE;
+      out_ctrl_fault.exposure <= '0;
+      out_ctrl_fault.line     <= response_head.line;
+    end
+  end
+
+  // FRAME COMPLETION
+  // Y and UV end their frames in either order, so each plane counts its
+  // final responses and a frame is done once both planes have one.
+  assign y_final_seen   = response && response_head.frame_last && (response_head.plane == PLANE_Y);
+  assign uv_final_seen  = response && response_head.frame_last && (response_head.plane == PLANE_UV);
+  assign frame_complete = (y_final != '0) && (uv_final != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_final             <= '0;
+      uv_final            <= '0;
+      out_ctrl_frame_done <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      y_final             <= '0;
+      uv_final            <= '0;
+      out_ctrl_frame_done <= 1'b0;
+    end else begin
+      y_final <= y_final + final_count_t'(y_final_seen) - final_count_t'(frame_complete);
+      uv_final <= uv_final + final_count_t'(uv_final_seen) - final_count_t'(frame_complete);
+      out_ctrl_frame_done <= frame_complete;
+    end
+  end
+
+  assign axi_idle = (outstanding == '0) && !m_out_wvalid;
+
+endmodule

@@ -1,0 +1,34 @@
+// Types shared by the output writer's submodules.
+package da_out_pkg;
+
+  localparam int unsigned YUV_W = 10;
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned SAMPLES_PER_WORD = 8;
+  localparam int unsigned ITEMS_PER_WORD = 4;  // two samples per item
+  localparam int unsigned BURST_LEN_W = 4;  // awlen of up to 16 beats
+  localparam int unsigned MAX_OUTSTANDING = 16;
+
+  typedef logic [YUV_W-1:0] yuv_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // Two samples of one beat: Y of both pixels, or the (U, V) pair.
+  typedef yuv_t [1:0] item_t;
+
+  // Eight samples of one 16-byte write beat, sample 0 at the lowest address.
+  typedef struct packed {yuv_t [SAMPLES_PER_WORD-1:0] sample;} word_t;
+
+  typedef struct packed {
+    addr_t                  addr;
+    logic [BURST_LEN_W-1:0] len;         // beats minus one
+    da_pkg::row_t           line;        // line reported with a write fault
+    logic                   frame_last;  // last burst of its plane in the frame
+  } burst_t;
+
+  typedef enum logic {
+    PLANE_Y  = 1'b0,
+    PLANE_UV = 1'b1
+  } plane_e;
+
+endpackage

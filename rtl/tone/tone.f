@@ -1,0 +1,2 @@
+rtl/tone/da_tone_curve.sv
+rtl/tone/da_tone.sv

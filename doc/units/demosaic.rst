@@ -1,0 +1,197 @@
+Demosaic and colour matrix
+==========================
+
+The demosaic turns the Bayer frame into full linear RGB with the 5 x 5
+gradient-corrected bilinear filters of Malvar, He and Cutler. Each missing
+colour is the bilinear estimate plus a fraction of the Laplacian of the
+centre's own colour, which sharpens the estimate along edges. The filters are
+fixed. The colour matrix that follows is a programmable signed 3 x 3 matrix
+with an offset per channel.
+
+Both units work on u20.6 linear values (``lin_t``, 26 bits, units of 2^-6) and
+keep the frame as it came, with the same size, two pixels per beat, marks in
+place and the stamp on the start-of-frame beat. Each takes its context from
+``stamp.ctx`` of the start-of-frame beat and keeps it for the frame.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``, ``ctrl_all_abort``
+     - in
+     - logic
+     - clock, synchronized reset, abort
+   * - ``dms_ctrl_idle``
+     - out
+     - logic
+     - demosaic holds no beat and no frame is open
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - CFA order (``STAGGER.cfa``) and frame width per context
+   * - ``sdn_dms_valid``, ``sdn_dms_beat``, ``dms_sdn_ready``
+     - in, in, out
+     - ``hdr_beat_t``
+     - samples from the spatial denoiser
+   * - ``dms_ccm_valid``, ``dms_ccm_beat``, ``ccm_dms_ready``
+     - out, out, in
+     - ``rgb_beat_t``
+     - demosaic RGB to the colour matrix
+   * - ``dms_regs_store``
+     - out
+     - ``store_events_t``
+     - line store events, counted in ``CNT_DMS_CORRECTED``,
+       ``CNT_DMS_CONCEALED`` and ``CNT_DMS_INVALID``
+   * - ``ccm_ctrl_idle``
+     - out
+     - logic
+     - colour matrix holds no beat
+   * - ``regs_ccm_cfg``
+     - in
+     - ``ccm_cfg_t [1:0]``
+     - matrix and offsets per context
+   * - ``ccm_tone_valid``, ``ccm_tone_beat``, ``tone_ccm_ready``
+     - out, out, in
+     - ``rgb_beat_t``
+     - corrected RGB to the tone curve
+
+Demosaic
+--------
+
+The window, its mirroring at the four frame edges and the line store are
+those of the spatial denoiser, as given in "Window and frame edges" of the
+spatial denoise chapter. P(dy, dx) is the sample dy rows below and dx columns
+right of the centre, after mirroring. Every tap enters at its exact linear
+value lin(P), and the class is ignored, so a concealed or invalid sample is
+used at the value it carries. No class leaves the demosaic.
+
+The colour of pixel (x, y) is entry 2 * (y mod 2) + (x mod 2) of the CFA
+order of the frame's context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``STAGGER.cfa``
+     - Entries 0, 1, 2, 3
+   * - 0
+     - R, G, G, B
+   * - 1
+     - G, R, B, G
+   * - 2
+     - G, B, R, G
+   * - 3
+     - B, G, G, R
+
+A green pixel whose row holds red pixels is Gr, and one whose row holds blue
+pixels is Gb.
+
+From the window we form six sums, with c = lin(P(0, 0)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Taps
+   * - h1
+     - P(0, -1) + P(0, 1)
+   * - v1
+     - P(-1, 0) + P(1, 0)
+   * - h2
+     - P(0, -2) + P(0, 2)
+   * - v2
+     - P(-2, 0) + P(2, 0)
+   * - d1
+     - P(-1, -1) + P(-1, 1) + P(1, -1) + P(1, 1)
+
+The four filters, in sixteenths, are:
+
+.. code-block:: text
+
+   F_G    =  8 * c + 4 * (h1 + v1) - 2 * (h2 + v2)
+   F_ROW  = 10 * c + 8 * h1 - 2 * h2 - 2 * d1 + v2
+   F_COL  = 10 * c + 8 * v1 - 2 * v2 - 2 * d1 + h2
+   F_DIAG = 12 * c + 4 * d1 - 3 * (h2 + v2)
+
+F_G gives green at a red or blue pixel. F_ROW gives the colour of the
+horizontal neighbours at a green pixel, F_COL the colour of the vertical
+neighbours, and F_DIAG the colour of the diagonal neighbours at a red or blue
+pixel. Each is the published filter with its weights multiplied by two, so
+the weights of every filter sum to 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Centre
+     - R
+     - G
+     - B
+   * - R
+     - c
+     - F_G
+     - F_DIAG
+   * - B
+     - F_DIAG
+     - F_G
+     - c
+   * - Gr
+     - F_ROW
+     - c
+     - F_COL
+   * - Gb
+     - F_COL
+     - c
+     - F_ROW
+
+A filter result F becomes the channel value
+
+.. code-block:: text
+
+   floor((F + 8) / 16), clamped to [0, LIN_MAX]
+
+with floor toward minus infinity, so a tie rounds up. LIN_MAX is 4095 * 2^14,
+the largest sample value. The centre's own channel is c, which never exceeds
+LIN_MAX.
+
+Colour matrix
+-------------
+
+The matrix takes the demosaic's R, G and B as x0, x1 and x2. Coefficient
+c[i][j] (output i, input j) is a signed s3.12 value and the offset o[i] a
+signed integer in linear units, both from ``CCM_0`` to ``CCM_4``,
+``CCM_OFF_0`` and ``CCM_OFF_1`` of the frame's context. Output i is
+
+.. code-block:: text
+
+   T = c[i][0] * x0 + c[i][1] * x1 + c[i][2] * x2 + o[i] * 2^18
+   y[i] = floor((T + 2^11) / 2^12), clamped to [0, LIN_MAX]
+
+T is exact in units of 2^-18. Rounding is to the nearest u20.6 value, ties up,
+in one step. With the reset values (identity, zero offsets) the output equals
+the input.
+
+Each product of a 26-bit value and a 16-bit coefficient is built from two
+partial products of the value's upper and lower 13 bits, which are added one
+stage later.
+
+Flow and latency
+----------------
+
+The demosaic moves beats exactly as the spatial denoiser does (see "Flow and
+latency" in the spatial denoise chapter), with a filter of 8 stages in place
+of 11 and an output FIFO of 24 entries. A credit comes back 22 cycles after
+it was taken. Its latency from an input beat to the output beat that it
+completes is 23 cycles.
+
+The colour matrix has no window. It takes a beat on every cycle in which its
+FIFO of 12 entries has room for every beat in flight, and a beat leaves 9
+cycles after it was taken: one in the input skid buffer, six in the matrix
+and two in the output FIFO and skid buffer.
+
+While ``ctrl_all_abort`` is high both units drop every beat and clear their
+buffers, and each raises its idle output in the cycle after.

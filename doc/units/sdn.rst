@@ -1,0 +1,210 @@
+Spatial denoise
+===============
+
+The spatial denoiser is a 5 x 5 edge-preserving filter in the Bayer domain. It
+looks only at the same-colour taps of the window, the centre and its eight
+neighbours two rows or two columns away. For every pixel it finds the
+direction of least gradient, takes the mean of the two neighbours along that
+direction and moves the centre toward that mean by a strength that depends on
+the centre's level. Because the taps share one colour, the filter needs no
+knowledge of the CFA order.
+
+The unit takes merged HDR samples and gives HDR samples of the same frame, two
+pixels per beat. Marks pass through in place, and the start-of-frame beat
+leaves with the stamp it came in with. The frame's context is taken from
+``stamp.ctx`` and the table bank from ``stamp.bank[TBL_SDN]`` of the
+start-of-frame beat, and both hold for the whole frame.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop every beat and return to idle
+   * - ``sdn_ctrl_idle``
+     - out
+     - logic
+     - no beat held and no frame open
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - frame width per context, which sets the length of the generated rows
+   * - ``regs_sdn_cfg``
+     - in
+     - ``sdn_cfg_t [1:0]``
+     - ``SDN_CTRL`` per context
+   * - ``regs_sdn_lut``
+     - in
+     - ``sdn_lut_t [1:0]``
+     - strength table, both banks
+   * - ``merge_sdn_valid``, ``merge_sdn_beat``, ``sdn_merge_ready``
+     - in, in, out
+     - ``hdr_beat_t``
+     - input beats
+   * - ``sdn_dms_valid``, ``sdn_dms_beat``, ``dms_sdn_ready``
+     - out, out, in
+     - ``hdr_beat_t``
+     - output beats
+   * - ``sdn_regs_store``
+     - out
+     - ``store_events_t``
+     - line store events, counted in ``CNT_SDN_CORRECTED``,
+       ``CNT_SDN_CONCEALED`` and ``CNT_SDN_INVALID``
+
+Window and frame edges
+----------------------
+
+We write P(dy, dx) for the sample dy rows below and dx columns right of the
+centre at column x and row y of a frame W pixels wide and H rows high. A
+coordinate outside the frame is mirrored about the edge pixel, without
+repeating it:
+
+* a column x + dx < 0 becomes -(x + dx), and a column x + dx >= W becomes
+  2W - 2 - (x + dx),
+* rows follow the same rule with H.
+
+Row -1 therefore reads row 1, row -2 reads row 2, row H reads row H - 2 and
+row H + 1 reads row H - 3. An offset of two keeps the parity of the
+coordinate. A same-colour tap therefore always mirrors to a pixel of the same
+colour.
+
+Rows taken from the line store hold the corrected or concealed samples that
+the line store chapter describes. The row of the incoming beat is used as it
+arrived.
+
+Filter
+------
+
+Let lin(p) be the exact linear value of a sample p in units of 2^-6, as
+defined in "HDR sample" of the interface specification, and let C = P(0, 0).
+
+The filter is bypassed, and the output sample equals C in all 17 bits, when
+any of these holds:
+
+* ``SDN_CTRL.enable`` of the frame's context is clear,
+* C has class saturated, because a clipped level says nothing about the true
+  level and must stay clipped,
+* C has class invalid, because it carries no level to filter.
+
+Otherwise, with c = lin(C), each of the eight neighbours P(dy, dx) with dy and
+dx in {-2, 0, 2}, not both zero, gives a tap value t(dy, dx). It is
+lin(P(dy, dx)), or c if that neighbour has class invalid. Saturated and
+concealed neighbours are used at their value.
+
+The four directions and their tap pairs (a, b) are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Direction
+     - a
+     - b
+   * - 0
+     - horizontal
+     - t(0, -2)
+     - t(0, 2)
+   * - 1
+     - vertical
+     - t(-2, 0)
+     - t(2, 0)
+   * - 2
+     - diagonal down-right
+     - t(-2, -2)
+     - t(2, 2)
+   * - 3
+     - diagonal up-right
+     - t(-2, 2)
+     - t(2, -2)
+
+The gradient of a direction is ``g = |a - c| + |b - c|``, an exact integer.
+The chosen direction has the smallest g. Among equal gradients the one with
+the lower order wins. Let s = a + b of the chosen direction.
+
+The strength w is the entry of the SDN table indexed by the exponent of C
+(4 bits, 16 entries), taken from the frame's bank. The exponent is the log2
+binade of the level, so entry 0 covers levels below 32 and entry e covers
+2^(e + 4) to 2^(e + 5). An entry is a blend weight in units of 1/128. Entries
+above 128 act as 128.
+
+The result in units of 2^-14 is
+
+.. code-block:: text
+
+   v = 256 * c + w * (s - 2 * c)
+
+which is exact. v is a convex combination of 256 * c and 128 * s, so it is
+never negative and fits the 34-bit u20.14 range. The output sample is
+``wide_round(v)`` with the rounding of "HDR sample" (nearest, ties up,
+clamped to the largest sample), and it keeps the class of C, which is valid
+or concealed here.
+
+With w = 0 the output equals C, because every sample value is exact in
+u20.14. With w = 128 the centre is replaced by the mean of the two neighbours,
+and w = 64 gives the [1 2 1] / 4 average along the direction.
+
+Strength table
+--------------
+
+The table has 16 entries of 8 bits at ``0xA100``, one per exponent of the
+centre. Its reset and init contents are 0 in every entry of both banks, so
+enabling the filter has no effect until software loads strengths. A table
+suited to the sensor falls with the exponent, because shot noise relative to
+the level falls with the level.
+
+Flow and latency
+----------------
+
+A frame passes through a four-row line store. The output of row y leaves
+once the beats of row y + 2 are in. After the end-of-frame beat the unit
+generates two rows of its own, ``FRAME_SIZE.width / 2`` beats each, which
+are not stored, to emit rows H - 2 and H - 1. The unit takes no beat while
+it generates them, which holds the next frame back for W + 2 cycles.
+Within a row the unit takes one beat per cycle. It leaves one idle cycle
+after every end-of-line beat, in which the last beat of the row leaves.
+
+The unit takes a beat only while its output FIFO has room for every beat in
+flight. The FIFO has 32 entries and a credit comes back 25 cycles after it
+was taken. A free output therefore never slows the input.
+
+The latency from the cycle in which an input beat is taken to the cycle in
+which the output beat that it completes is valid, with the output ready, is
+26 cycles. Output beat (y, b) is completed by input beat (y + 2, b + 1), and
+the last beat of a row by the last beat of row y + 2, one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - input skid buffer
+     - 1
+   * - issue register
+     - 1
+   * - line store
+     - 9
+   * - vertical mirror
+     - 1
+   * - horizontal window
+     - 1
+   * - filter
+     - 11
+   * - output FIFO and skid buffer
+     - 2
+
+While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
+buffers, FIFO, window and line store, and takes nothing. ``sdn_ctrl_idle``
+is high in the cycle after the abort has been high for one cycle, and
+otherwise whenever no frame is open and no beat is held.

@@ -1,0 +1,257 @@
+// Reference arithmetic of the spatial denoiser, demosaic and colour matrix.
+package tb_spatial_ref;
+
+  import da_pkg::*;
+
+  localparam longint LEVEL_MAX = 64'd4095 << 14;
+
+  // FRAMES
+  class hdr_frame;
+    int unsigned width;
+    int unsigned height;
+    stamp_t      stamp;
+    hdr_t        px     [];
+
+    function new(int unsigned width, int unsigned height);
+      this.width = width;
+      this.height = height;
+      px = new[width * height];
+    endfunction
+
+    function hdr_t at(int x, int y);
+      return px[mirror(y, height)*width+mirror(x, width)];
+    endfunction
+  endclass
+
+  class rgb_frame;
+    int unsigned width;
+    int unsigned height;
+    stamp_t      stamp;
+    longint      r      [];
+    longint      g      [];
+    longint      b      [];
+
+    function new(int unsigned width, int unsigned height);
+      this.width = width;
+      this.height = height;
+      r = new[width * height];
+      g = new[width * height];
+      b = new[width * height];
+    endfunction
+  endclass
+
+  // Settings that a frame was sent with.
+  class frame_settings;
+    int unsigned width;
+    int unsigned height;
+    int unsigned cfa;
+    stamp_t      stamp;
+    bit          sdn_enable;
+    int unsigned strength   [16];
+    int          coef       [ 3] [3];
+    int          offset     [ 3];
+  endclass
+
+  // EDGES
+  function automatic int mirror(int k, int unsigned n);
+    if (k < 0) return -k;
+    if (k >= int'(n)) return 2 * int'(n) - 2 - k;
+    return k;
+  endfunction
+
+  // SAMPLE FORMAT
+  function automatic longint level(hdr_t sample);
+    longint mantissa;
+    mantissa = longint'(sample.mantissa);
+    if (sample.exponent == 0) return mantissa;
+    return (2048 + mantissa) << (sample.exponent - 1);
+  endfunction
+
+  // Rounding of a u20.14 value as the four written-out steps give it.
+  function automatic hdr_t to_sample(longint value, px_class_e cls);
+    hdr_t   sample;
+    int     lead;
+    longint sum;
+    lead = 19;
+    for (int bit_index = 20; bit_index < 34; bit_index++) begin
+      if (value[bit_index]) lead = bit_index;
+    end
+    sum = value + (64'd1 << (lead - 12));
+    if (sum[lead+1]) lead = lead + 1;
+    sample.cls = cls;
+    if (lead == 19 && !sum[19]) begin
+      sample.exponent = 0;
+      sample.mantissa = 11'((sum >> 8) & 2047);
+    end else if (lead >= 34) begin
+      sample.exponent = 4'd15;
+      sample.mantissa = 11'd2047;
+    end else begin
+      sample.exponent = 4'(lead - 18);
+      sample.mantissa = 11'((sum >> (lead - 11)) & 2047);
+    end
+    return sample;
+  endfunction
+
+  function automatic longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // SPATIAL DENOISE
+  function automatic hdr_frame denoise(hdr_frame in, frame_settings settings);
+    hdr_frame out;
+    out = new(in.width, in.height);
+    out.stamp = in.stamp;
+    for (int y = 0; y < int'(in.height); y++) begin
+      for (int x = 0; x < int'(in.width); x++) begin
+        out.px[y*in.width+x] = denoise_pixel(in, settings, x, y);
+      end
+    end
+    return out;
+  endfunction
+
+  function automatic hdr_t denoise_pixel(hdr_frame in, frame_settings settings, int x, int y);
+    hdr_t centre;
+    longint c;
+    longint tap[3][3];
+    longint a[4];
+    longint b[4];
+    longint grad;
+    longint best_grad;
+    longint pair;
+    longint weight;
+    longint value;
+    centre = in.at(x, y);
+    if (!settings.sdn_enable || centre.cls == CLS_SATURATED || centre.cls == CLS_INVALID) begin
+      return centre;
+    end
+    c = level(centre);
+    for (int row = 0; row < 3; row++) begin
+      for (int col = 0; col < 3; col++) begin
+        hdr_t neighbour;
+        neighbour = in.at(x + 2 * col - 2, y + 2 * row - 2);
+        tap[row][col] = (neighbour.cls == CLS_INVALID) ? c : level(neighbour);
+      end
+    end
+    a[0] = tap[1][0];
+    b[0] = tap[1][2];
+    a[1] = tap[0][1];
+    b[1] = tap[2][1];
+    a[2] = tap[0][0];
+    b[2] = tap[2][2];
+    a[3] = tap[0][2];
+    b[3] = tap[2][0];
+    best_grad = -1;
+    pair = 0;
+    for (int dir = 0; dir < 4; dir++) begin
+      grad = magnitude(a[dir] - c) + magnitude(b[dir] - c);
+      if (best_grad < 0 || grad < best_grad) begin
+        best_grad = grad;
+        pair = a[dir] + b[dir];
+      end
+    end
+    weight = longint'(settings.strength[centre.exponent]);
+    if (weight > 128) weight = 128;
+    value = 256 * c + weight * (pair - 2 * c);
+    return to_sample(value, centre.cls);
+  endfunction
+
+  // DEMOSAIC
+  // Colour letters of the four CFA phases, row by row.
+  function automatic byte colour_of(int unsigned cfa, int x, int y);
+    string order[4] = '{"RGGB", "GRBG", "GBRG", "BGGR"};
+    return order[cfa][2*(y%2)+(x%2)];
+  endfunction
+
+  function automatic longint to_level(longint sum);
+    longint value;
+    value = (sum + 8) >>> 4;
+    if (value < 0) return 0;
+    if (value > LEVEL_MAX) return LEVEL_MAX;
+    return value;
+  endfunction
+
+  function automatic rgb_frame demosaic(hdr_frame in, frame_settings settings);
+    rgb_frame out;
+    out = new(in.width, in.height);
+    out.stamp = in.stamp;
+    for (int y = 0; y < int'(in.height); y++) begin
+      for (int x = 0; x < int'(in.width); x++) begin
+        longint c, h1, v1, h2, v2, d1;
+        longint f_g, f_row, f_col, f_diag;
+        longint red, green, blue;
+        byte own;
+        byte beside;
+        int  index;
+        c = level(in.at(x, y));
+        h1 = level(in.at(x - 1, y)) + level(in.at(x + 1, y));
+        v1 = level(in.at(x, y - 1)) + level(in.at(x, y + 1));
+        h2 = level(in.at(x - 2, y)) + level(in.at(x + 2, y));
+        v2 = level(in.at(x, y - 2)) + level(in.at(x, y + 2));
+        d1 = level(in.at(x - 1, y - 1)) + level(in.at(x + 1, y - 1)) + level(in.at(x - 1, y + 1)) +
+            level(in.at(x + 1, y + 1));
+        f_g = 8 * c + 4 * (h1 + v1) - 2 * (h2 + v2);
+        f_row = 10 * c + 8 * h1 - 2 * h2 - 2 * d1 + v2;
+        f_col = 10 * c + 8 * v1 - 2 * v2 - 2 * d1 + h2;
+        f_diag = 12 * c + 4 * d1 - 3 * (h2 + v2);
+        own = colour_of(settings.cfa, x, y);
+        beside = colour_of(settings.cfa, x + 1, y);
+        case (own)
+          "R": begin
+            red   = c;
+            green = to_level(f_g);
+            blue  = to_level(f_diag);
+          end
+          "B": begin
+            red   = to_level(f_diag);
+            green = to_level(f_g);
+            blue  = c;
+          end
+          default: begin
+            green = c;
+            if (beside == "R") begin
+              red  = to_level(f_row);
+              blue = to_level(f_col);
+            end else begin
+              red  = to_level(f_col);
+              blue = to_level(f_row);
+            end
+          end
+        endcase
+        index = y * int'(in.width) + x;
+        out.r[index] = red;
+        out.g[index] = green;
+        out.b[index] = blue;
+      end
+    end
+    return out;
+  endfunction
+
+  // COLOUR MATRIX
+  function automatic rgb_frame colour_matrix(rgb_frame in, frame_settings settings);
+    rgb_frame out;
+    longint x[3];
+    longint y[3];
+    out = new(in.width, in.height);
+    out.stamp = in.stamp;
+    for (int index = 0; index < int'(in.width * in.height); index++) begin
+      x[0] = in.r[index];
+      x[1] = in.g[index];
+      x[2] = in.b[index];
+      for (int row = 0; row < 3; row++) begin
+        longint total;
+        total = longint'(settings.offset[row]) * (64'sd1 << 18);
+        for (int col = 0; col < 3; col++) begin
+          total += longint'(settings.coef[row][col]) * x[col];
+        end
+        y[row] = (total + 2048) >>> 12;
+        if (y[row] < 0) y[row] = 0;
+        if (y[row] > LEVEL_MAX) y[row] = LEVEL_MAX;
+      end
+      out.r[index] = y[0];
+      out.g[index] = y[1];
+      out.b[index] = y[2];
+    end
+    return out;
+  endfunction
+
+endpackage

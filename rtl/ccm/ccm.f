@@ -1,0 +1,1 @@
+rtl/ccm/da_ccm.sv

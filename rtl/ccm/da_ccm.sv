@@ -1,0 +1,273 @@
+// Colour matrix: signed 3 x 3 matrix with offsets on linear RGB.
+module da_ccm
+  import da_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 12
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic ctrl_all_abort,
+    output logic ccm_ctrl_idle,
+
+    // SETTINGS
+    input ccm_cfg_t [1:0] regs_ccm_cfg,
+
+    // BEATS
+    input  logic      dms_ccm_valid,
+    input  rgb_beat_t dms_ccm_beat,
+    output logic      ccm_dms_ready,
+    output logic      ccm_tone_valid,
+    output rgb_beat_t ccm_tone_beat,
+    input  logic      tone_ccm_ready
+);
+
+  localparam int unsigned STAGES = 6;
+  localparam int unsigned CHANNELS = 3;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned COEF_FRAC_W = 12;
+  localparam int unsigned PART_W = 13;  // each half of a 26-bit value
+  localparam int unsigned PARTIAL_W = COEF_W + PART_W + 1;
+  localparam int unsigned PROD_W = COEF_W + LIN_W + 2;
+  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned OFFSET_SHIFT = LIN_FRAC_W + COEF_FRAC_W;
+  localparam int unsigned CREDIT_W = unsigned'($clog2(FIFO_DEPTH + 1));
+
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef lin_t [CHANNELS-1:0] channels_t;  // [0] R, [1] G, [2] B
+
+  typedef struct packed {
+    mark_t  mark;
+    stamp_t stamp;
+  } info_t;
+
+  function automatic channels_t unpack_rgb(input rgb_lin_t px);
+    channels_t value;
+    value[0] = px.r;
+    value[1] = px.g;
+    value[2] = px.b;
+    return value;
+  endfunction
+
+  function automatic partial_t times(input coef_t coef, input logic [PART_W-1:0] part);
+    logic signed [PART_W:0] part_signed;
+    part_signed = $signed({1'b0, part});
+    return partial_t'(coef) * partial_t'(part_signed);
+  endfunction
+
+  // INPUT SKID
+  logic      skid_valid;
+  logic      skid_ready;
+  rgb_beat_t skid_beat;
+
+  da_skid #(
+      .WIDTH($bits(rgb_beat_t))
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (dms_ccm_valid),
+      .in_ready (ccm_dms_ready),
+      .in_data  (dms_ccm_beat),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data (skid_beat)
+  );
+
+  // CREDITS AND CONTEXT
+  credit_t reserved;
+  logic    frame_ctx;
+  logic    beat_ctx;
+  logic    take;
+  logic    fifo_release;
+
+  assign skid_ready = !ctrl_all_abort && (reserved < credit_t'(FIFO_DEPTH));
+  assign take = skid_valid && skid_ready;
+  assign beat_ctx = skid_beat.mark.sof ? skid_beat.stamp.ctx : frame_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved  <= '0;
+      frame_ctx <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      reserved <= '0;
+    end else begin
+      if (take != fifo_release) begin
+        reserved <= take ? reserved + 1'b1 : reserved - 1'b1;
+      end
+      if (take) frame_ctx <= beat_ctx;
+    end
+  end
+
+  // PIPELINE CONTROL
+  logic  [STAGES:0] stage_valid;
+  info_t [STAGES:0] stage_info;
+
+  assign stage_valid[0] = take;
+  assign stage_info[0]  = '{mark: skid_beat.mark, stamp: skid_beat.stamp};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid[STAGES:1] <= '0;
+    end else if (ctrl_all_abort) begin
+      stage_valid[STAGES:1] <= '0;
+    end else begin
+      stage_valid[STAGES:1] <= stage_valid[STAGES-1:0];
+    end
+  end
+
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_info
+    always_ff @(posedge clk) begin
+      if (stage_valid[stage-1]) stage_info[stage] <= stage_info[stage-1];
+    end
+  end
+
+  // S1: SETTINGS OF THE BEAT'S FRAME
+  ccm_cfg_t                            cfg_s1;
+  logic     [CHANNELS-1:0][COEF_W-1:0] offset_s2;
+  logic     [CHANNELS-1:0][COEF_W-1:0] offset_s3;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) cfg_s1 <= regs_ccm_cfg[beat_ctx];
+    if (stage_valid[1]) offset_s2 <= cfg_s1.offset;
+    if (stage_valid[2]) offset_s3 <= offset_s2;
+  end
+
+  // MATRIX PER LANE
+  rgb_lin_t [LANES-1:0] lane_out;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    channels_t                              pixel_s1;
+    partial_t  [CHANNELS-1:0][CHANNELS-1:0] high_s2;
+    partial_t  [CHANNELS-1:0][CHANNELS-1:0] low_s2;
+    prod_t     [CHANNELS-1:0][CHANNELS-1:0] prod_s3;
+    sum_t      [CHANNELS-1:0]               first_s4;
+    sum_t      [CHANNELS-1:0]               second_s4;
+    sum_t      [CHANNELS-1:0]               total_s5;
+    channels_t                              out_s6;
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[0]) pixel_s1 <= unpack_rgb(skid_beat.px[lane]);
+    end
+
+    // S2: PARTIAL PRODUCTS
+    always_ff @(posedge clk) begin
+      if (stage_valid[1]) begin
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          for (int unsigned col = 0; col < CHANNELS; col++) begin
+            high_s2[row][col] <= times(
+                $signed(cfg_s1.coef[row][col]), pixel_s1[col][LIN_W-1:PART_W]
+            );
+            low_s2[row][col] <= times($signed(cfg_s1.coef[row][col]), pixel_s1[col][PART_W-1:0]);
+          end
+        end
+      end
+    end
+
+    // S3: PRODUCTS
+    always_ff @(posedge clk) begin
+      if (stage_valid[2]) begin
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          for (int unsigned col = 0; col < CHANNELS; col++) begin
+            prod_s3[row][col] <= (prod_t'(high_s2[row][col]) <<< PART_W) + prod_t'(low_s2[row][col]);
+          end
+        end
+      end
+    end
+
+    // S4: PAIR SUMS, OFFSET AND ROUNDING BIAS
+    // The offset and the half-step bias share no bits, so they join without an adder.
+    always_ff @(posedge clk) begin
+      if (stage_valid[3]) begin
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          first_s4[row] <= sum_t'(prod_s3[row][0]) + sum_t'(prod_s3[row][1]);
+          second_s4[row] <= sum_t'(prod_s3[row][2]) + sum_t'($signed(
+              {offset_s3[row], OFFSET_SHIFT'(1) << (COEF_FRAC_W - 1)}
+          ));
+        end
+      end
+    end
+
+    // S5: TOTAL
+    always_ff @(posedge clk) begin
+      if (stage_valid[4]) begin
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          total_s5[row] <= first_s4[row] + second_s4[row];
+        end
+      end
+    end
+
+    // S6: SCALE AND CLAMP
+    function automatic lin_t clamp(input sum_t total);
+      sum_t scaled;
+      scaled = total >>> COEF_FRAC_W;
+      if (scaled < 0) return '0;
+      if (scaled > sum_t'(LIN_MAX)) return LIN_MAX;
+      return lin_t'(scaled);
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[5]) begin
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          out_s6[row] <= clamp(total_s5[row]);
+        end
+      end
+    end
+
+    assign lane_out[lane] = '{r: out_s6[0], g: out_s6[1], b: out_s6[2]};
+  end
+
+  // OUTPUT FIFO AND SKID
+  rgb_beat_t                            fifo_in_beat;
+  logic                                 fifo_out_valid;
+  rgb_beat_t                            fifo_out_beat;
+  logic                                 skid_in_ready;
+  logic                                 skid_out_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // credits keep the FIFO from filling, so its ready and count go unread
+  logic                                 fifo_in_ready;
+  logic      [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fifo_in_beat.mark  = stage_info[STAGES].mark;
+  assign fifo_in_beat.stamp = stage_info[STAGES].stamp;
+  assign fifo_in_beat.px    = lane_out;
+  assign fifo_release       = fifo_out_valid && skid_in_ready;
+
+  da_fifo #(
+      .WIDTH($bits(rgb_beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (stage_valid[STAGES]),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in_beat),
+      .out_valid(fifo_out_valid),
+      .out_ready(skid_in_ready),
+      .out_data (fifo_out_beat),
+      .count    (fifo_count)
+  );
+
+  da_skid #(
+      .WIDTH($bits(rgb_beat_t))
+  ) u_out_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (fifo_out_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (fifo_out_beat),
+      .out_valid(skid_out_valid),
+      .out_ready(tone_ccm_ready),
+      .out_data (ccm_tone_beat)
+  );
+
+  assign ccm_tone_valid = skid_out_valid;
+  assign ccm_ctrl_idle  = (reserved == '0) && !skid_valid && !skid_out_valid;
+
+endmodule

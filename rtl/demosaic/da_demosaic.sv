@@ -1,0 +1,396 @@
+// Gradient-corrected bilinear demosaic from Bayer samples to linear RGB.
+module da_demosaic
+  import da_pkg::*;
+  import da_window_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 24
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic ctrl_all_abort,
+    output logic dms_ctrl_idle,
+
+    // SETTINGS
+    input frame_cfg_t [1:0] regs_all_frame,
+
+    // BEATS
+    input  logic      sdn_dms_valid,
+    input  hdr_beat_t sdn_dms_beat,
+    output logic      dms_sdn_ready,
+    output logic      dms_ccm_valid,
+    output rgb_beat_t dms_ccm_beat,
+    input  logic      ccm_dms_ready,
+
+    output store_events_t dms_regs_store
+);
+
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned ACC_W = LIN_W + 8;  // filter sums in sixteenths, signed
+  localparam int unsigned FRAC_W = 4;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  typedef enum logic [1:0] {
+    COLOUR_R = 2'd0,
+    COLOUR_G = 2'd1,
+    COLOUR_B = 2'd2
+  } colour_e;
+
+  typedef enum logic [1:0] {
+    CENTRE_R  = 2'd0,
+    CENTRE_GR = 2'd1,  // green in a row of red
+    CENTRE_GB = 2'd2,  // green in a row of blue
+    CENTRE_B  = 2'd3
+  } centre_e;
+
+  // Colours of the four CFA phases, 2 * (y mod 2) + (x mod 2), per CFA order.
+  localparam colour_e CFA_COLOURS[4][4] = '{
+      '{COLOUR_R, COLOUR_G, COLOUR_G, COLOUR_B},
+      '{COLOUR_G, COLOUR_R, COLOUR_B, COLOUR_G},
+      '{COLOUR_G, COLOUR_B, COLOUR_R, COLOUR_G},
+      '{COLOUR_B, COLOUR_G, COLOUR_G, COLOUR_R}
+  };
+
+  function automatic centre_e centre_kind(input cfa_e cfa, input logic odd_row,
+                                          input logic odd_col);
+    colour_e own;
+    colour_e beside;
+    own    = CFA_COLOURS[cfa][{odd_row, odd_col}];
+    beside = CFA_COLOURS[cfa][{odd_row, !odd_col}];
+    if (own == COLOUR_R) return CENTRE_R;
+    if (own == COLOUR_B) return CENTRE_B;
+    return (beside == COLOUR_R) ? CENTRE_GR : CENTRE_GB;
+  endfunction
+
+  function automatic acc_t widen(input logic [LIN_W+1:0] value);
+    return acc_t'(value);
+  endfunction
+
+  // WINDOW
+  logic      win_valid;
+  window_t   win_window;
+  win_info_t win_info;
+  logic      fifo_release;
+  logic      window_idle;
+
+  da_window5 #(
+      .CREDITS(FIFO_DEPTH)
+  ) u_window (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ctrl_all_abort),
+      .frame_cfg  (regs_all_frame),
+      .in_valid   (sdn_dms_valid),
+      .in_ready   (dms_sdn_ready),
+      .in_beat    (sdn_dms_beat),
+      .out_release(fifo_release),
+      .out_valid  (win_valid),
+      .out_window (win_window),
+      .out_info   (win_info),
+      .out_events (dms_regs_store),
+      .idle       (window_idle)
+  );
+
+  // PIPELINE CONTROL
+  logic      [STAGES:0] stage_valid;
+  win_info_t [STAGES:0] stage_info;
+
+  assign stage_valid[0] = win_valid;
+  assign stage_info[0]  = win_info;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid[STAGES:1] <= '0;
+    end else if (ctrl_all_abort) begin
+      stage_valid[STAGES:1] <= '0;
+    end else begin
+      stage_valid[STAGES:1] <= stage_valid[STAGES-1:0];
+    end
+  end
+
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_info
+    always_ff @(posedge clk) begin
+      if (stage_valid[stage-1]) stage_info[stage] <= stage_info[stage-1];
+    end
+  end
+
+  cfa_e frame_cfa;
+
+  assign frame_cfa = regs_all_frame[win_info.stamp.ctx].cfa;
+
+  // FILTERS PER LANE
+  rgb_lin_t [LANES-1:0] lane_out;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned COL = lane + 2;
+
+    centre_e              kind_s1;
+    lin_t                 centre_s1;
+    lin_t                 left1_s1;
+    lin_t                 right1_s1;
+    lin_t                 up1_s1;
+    lin_t                 down1_s1;
+    lin_t                 left2_s1;
+    lin_t                 right2_s1;
+    lin_t                 up2_s1;
+    lin_t                 down2_s1;
+    lin_t                 up_left_s1;
+    lin_t                 up_right_s1;
+    lin_t                 down_left_s1;
+    lin_t                 down_right_s1;
+
+    centre_e              kind_s2;
+    lin_t                 centre_s2;
+    logic     [  LIN_W:0] h1_s2;
+    logic     [  LIN_W:0] v1_s2;
+    logic     [  LIN_W:0] h2_s2;
+    logic     [  LIN_W:0] v2_s2;
+    logic     [  LIN_W:0] diag_a_s2;
+    logic     [  LIN_W:0] diag_b_s2;
+
+    centre_e              kind_s3;
+    lin_t                 centre_s3;
+    logic     [  LIN_W:0] h1_s3;
+    logic     [  LIN_W:0] v1_s3;
+    logic     [  LIN_W:0] h2_s3;
+    logic     [  LIN_W:0] v2_s3;
+    logic     [LIN_W+1:0] d1_s3;
+    logic     [LIN_W+1:0] hv1_s3;
+    logic     [LIN_W+1:0] hv2_s3;
+
+    centre_e              kind_s4;
+    lin_t                 centre_s4;
+    acc_t                 green_a_s4;
+    acc_t                 green_b_s4;
+    acc_t                 centre10_s4;
+    acc_t                 centre12_s4;
+    acc_t                 row_a_s4;
+    acc_t                 row_b_s4;
+    acc_t                 col_a_s4;
+    acc_t                 col_b_s4;
+    acc_t                 diag_a_s4;
+    acc_t                 diag_b_s4;
+
+    centre_e              kind_s5;
+    lin_t                 centre_s5;
+    acc_t                 green_s5;
+    acc_t                 centre10_s5;
+    acc_t                 centre12_s5;
+    acc_t                 row_s5;
+    acc_t                 col_s5;
+    acc_t                 diag_s5;
+
+    centre_e              kind_s6;
+    lin_t                 centre_s6;
+    acc_t                 green_s6;
+    acc_t                 row_s6;
+    acc_t                 col_s6;
+    acc_t                 diag_s6;
+
+    acc_t                 red_s7;
+    acc_t                 green_s7;
+    acc_t                 blue_s7;
+
+    rgb_lin_t             out_s8;
+
+    // S1: LINEAR TAPS AND CFA PHASE
+    always_ff @(posedge clk) begin
+      if (stage_valid[0]) begin
+        kind_s1       <= centre_kind(frame_cfa, win_info.odd_row, lane == 1);
+        centre_s1     <= hdr_to_lin(win_window[2][COL]);
+        left1_s1      <= hdr_to_lin(win_window[2][COL-1]);
+        right1_s1     <= hdr_to_lin(win_window[2][COL+1]);
+        up1_s1        <= hdr_to_lin(win_window[1][COL]);
+        down1_s1      <= hdr_to_lin(win_window[3][COL]);
+        left2_s1      <= hdr_to_lin(win_window[2][COL-2]);
+        right2_s1     <= hdr_to_lin(win_window[2][COL+2]);
+        up2_s1        <= hdr_to_lin(win_window[0][COL]);
+        down2_s1      <= hdr_to_lin(win_window[4][COL]);
+        up_left_s1    <= hdr_to_lin(win_window[1][COL-1]);
+        up_right_s1   <= hdr_to_lin(win_window[1][COL+1]);
+        down_left_s1  <= hdr_to_lin(win_window[3][COL-1]);
+        down_right_s1 <= hdr_to_lin(win_window[3][COL+1]);
+      end
+    end
+
+    // S2: PAIR SUMS
+    always_ff @(posedge clk) begin
+      if (stage_valid[1]) begin
+        kind_s2   <= kind_s1;
+        centre_s2 <= centre_s1;
+        h1_s2     <= left1_s1 + right1_s1;
+        v1_s2     <= up1_s1 + down1_s1;
+        h2_s2     <= left2_s1 + right2_s1;
+        v2_s2     <= up2_s1 + down2_s1;
+        diag_a_s2 <= up_left_s1 + down_right_s1;
+        diag_b_s2 <= up_right_s1 + down_left_s1;
+      end
+    end
+
+    // S3: GROUP SUMS
+    always_ff @(posedge clk) begin
+      if (stage_valid[2]) begin
+        kind_s3   <= kind_s2;
+        centre_s3 <= centre_s2;
+        h1_s3     <= h1_s2;
+        v1_s3     <= v1_s2;
+        h2_s3     <= h2_s2;
+        v2_s3     <= v2_s2;
+        d1_s3     <= diag_a_s2 + diag_b_s2;
+        hv1_s3    <= h1_s2 + v1_s2;
+        hv2_s3    <= h2_s2 + v2_s2;
+      end
+    end
+
+    // S4: WEIGHTED TERMS
+    acc_t centre_acc;
+    acc_t h1_acc;
+    acc_t v1_acc;
+    acc_t h2_acc;
+    acc_t v2_acc;
+    acc_t d1_acc;
+    acc_t hv1_acc;
+    acc_t hv2_acc;
+
+    assign centre_acc = widen({2'b00, centre_s3});
+    assign h1_acc     = widen({1'b0, h1_s3});
+    assign v1_acc     = widen({1'b0, v1_s3});
+    assign h2_acc     = widen({1'b0, h2_s3});
+    assign v2_acc     = widen({1'b0, v2_s3});
+    assign d1_acc     = widen(d1_s3);
+    assign hv1_acc    = widen(hv1_s3);
+    assign hv2_acc    = widen(hv2_s3);
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[3]) begin
+        kind_s4     <= kind_s3;
+        centre_s4   <= centre_s3;
+        green_a_s4  <= (centre_acc <<< 3) + (hv1_acc <<< 2);
+        green_b_s4  <= hv2_acc <<< 1;
+        centre10_s4 <= (centre_acc <<< 3) + (centre_acc <<< 1);
+        centre12_s4 <= (centre_acc <<< 3) + (centre_acc <<< 2);
+        row_a_s4    <= (h1_acc <<< 3) - (h2_acc <<< 1);
+        row_b_s4    <= v2_acc - (d1_acc <<< 1);
+        col_a_s4    <= (v1_acc <<< 3) - (v2_acc <<< 1);
+        col_b_s4    <= h2_acc - (d1_acc <<< 1);
+        diag_a_s4   <= d1_acc <<< 2;
+        diag_b_s4   <= (hv2_acc <<< 1) + hv2_acc;
+      end
+    end
+
+    // S5: PARTIAL FILTERS
+    always_ff @(posedge clk) begin
+      if (stage_valid[4]) begin
+        kind_s5     <= kind_s4;
+        centre_s5   <= centre_s4;
+        green_s5    <= green_a_s4 - green_b_s4;
+        centre10_s5 <= centre10_s4;
+        centre12_s5 <= centre12_s4;
+        row_s5      <= row_a_s4 + row_b_s4;
+        col_s5      <= col_a_s4 + col_b_s4;
+        diag_s5     <= diag_a_s4 - diag_b_s4;
+      end
+    end
+
+    // S6: FILTERS
+    always_ff @(posedge clk) begin
+      if (stage_valid[5]) begin
+        kind_s6   <= kind_s5;
+        centre_s6 <= centre_s5;
+        green_s6  <= green_s5;
+        row_s6    <= centre10_s5 + row_s5;
+        col_s6    <= centre10_s5 + col_s5;
+        diag_s6   <= centre12_s5 + diag_s5;
+      end
+    end
+
+    // S7: CHANNEL SELECT AND ROUNDING BIAS
+    acc_t own;
+    acc_t bias;
+
+    assign own  = widen({2'b00, centre_s6}) <<< FRAC_W;
+    assign bias = acc_t'(1) <<< (FRAC_W - 1);
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[6]) begin
+        red_s7   <= ((kind_s6 == CENTRE_R) ? own
+                   : (kind_s6 == CENTRE_B) ? diag_s6
+                   : (kind_s6 == CENTRE_GR) ? row_s6 : col_s6) + bias;
+        green_s7 <= ((kind_s6 == CENTRE_GR || kind_s6 == CENTRE_GB) ? own : green_s6) + bias;
+        blue_s7  <= ((kind_s6 == CENTRE_B) ? own
+                   : (kind_s6 == CENTRE_R) ? diag_s6
+                   : (kind_s6 == CENTRE_GB) ? row_s6 : col_s6) + bias;
+      end
+    end
+
+    // S8: SCALE AND CLAMP
+    function automatic lin_t clamp(input acc_t sum);
+      acc_t scaled;
+      scaled = sum >>> FRAC_W;
+      if (scaled < 0) return '0;
+      if (scaled > acc_t'(LIN_MAX)) return LIN_MAX;
+      return lin_t'(scaled);
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[7]) begin
+        out_s8.r <= clamp(red_s7);
+        out_s8.g <= clamp(green_s7);
+        out_s8.b <= clamp(blue_s7);
+      end
+    end
+
+    assign lane_out[lane] = out_s8;
+  end
+
+  // OUTPUT FIFO AND SKID
+  rgb_beat_t                            fifo_in_beat;
+  logic                                 fifo_out_valid;
+  rgb_beat_t                            fifo_out_beat;
+  logic                                 skid_in_ready;
+  logic                                 skid_out_valid;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // credits keep the FIFO from filling, so its ready and count go unread
+  logic                                 fifo_in_ready;
+  logic      [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fifo_in_beat.mark  = stage_info[STAGES].mark;
+  assign fifo_in_beat.stamp = stage_info[STAGES].stamp;
+  assign fifo_in_beat.px    = lane_out;
+  assign fifo_release       = fifo_out_valid && skid_in_ready;
+
+  da_fifo #(
+      .WIDTH($bits(rgb_beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (stage_valid[STAGES]),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in_beat),
+      .out_valid(fifo_out_valid),
+      .out_ready(skid_in_ready),
+      .out_data (fifo_out_beat),
+      .count    (fifo_count)
+  );
+
+  da_skid #(
+      .WIDTH($bits(rgb_beat_t))
+  ) u_out_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (fifo_out_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (fifo_out_beat),
+      .out_valid(skid_out_valid),
+      .out_ready(ccm_dms_ready),
+      .out_data (dms_ccm_beat)
+  );
+
+  assign dms_ccm_valid = skid_out_valid;
+  assign dms_ctrl_idle = window_idle && !skid_out_valid;
+
+endmodule

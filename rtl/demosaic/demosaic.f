@@ -1,0 +1,1 @@
+rtl/demosaic/da_demosaic.sv

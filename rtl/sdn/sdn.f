@@ -1,0 +1,1 @@
+rtl/sdn/da_sdn.sv

@@ -1,0 +1,2 @@
+rtl/window/da_window_pkg.sv
+rtl/window/da_window5.sv

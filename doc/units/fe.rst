@@ -1,0 +1,357 @@
+RAW front end
+=============
+
+The front end cleans the three exposures of the merged RAW line and applies
+the lens-shading gain. One datapath handles all three exposures in lockstep,
+two pixels per beat. For every pixel it replaces a defective or lost code from
+its same-colour neighbours, subtracts the black level, notes whether the raw
+code was clipped, and multiplies by a gain interpolated from a grid. The grid
+describes the optics, which all exposures share, so one gain is computed per
+pixel position and applied to all three.
+
+The unit hands merge both the level before the gain and the value after it.
+Merge weighs and saturates on the first, so a clipped pixel does not move with
+its place in the lens, and blends the second.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop every beat and return to idle
+   * - ``fe_ctrl_idle``
+     - out
+     - logic
+     - no frame open and no beat held
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - frame settings per context (height and CFA order)
+   * - ``regs_fe_cfg``
+     - in
+     - ``fe_cfg_t [1:0]``
+     - black, white, DPC and LSC settings per context
+   * - ``regs_lsc_req``, ``lsc_regs_rsp``
+     - in, out
+     - ``table_req_t``, ``table_rsp_t``
+     - LSC table access from the register file
+   * - ``lsc_regs_init_done``
+     - out
+     - logic
+     - both LSC banks hold their defaults
+   * - ``ctrl_lsc_bank_in_use``
+     - in
+     - ``logic [1:0]``
+     - LSC banks that a frame in flight uses
+   * - ``align_fe_valid``, ``align_fe_beat``, ``fe_align_ready``
+     - in, in, out
+     - ``raw3_beat_t``
+     - input beats
+   * - ``fe_merge_valid``, ``fe_merge_beat``, ``merge_fe_ready``
+     - out, out, in
+     - ``da_fe_pkg::fe_beat_t``
+     - output beats
+   * - ``fe_regs_corrected``, ``fe_regs_uncorrectable``
+     - out
+     - ``event_count_t``
+     - window pixels corrected or uncorrectable, per cycle
+   * - ``fe_regs_dpc_replaced``
+     - out
+     - ``event_count_t``
+     - pixels replaced by defective-pixel correction, per cycle
+   * - ``lsc_regs_table_corrected``
+     - out
+     - ``event_count_t``
+     - LSC table words repaired by the scrubber, per cycle
+   * - ``fe_ctrl_fault``
+     - out
+     - ``fault_t``
+     - uncorrectable LSC table word
+
+Output beat
+-----------
+
+``fe_beat_t`` is defined in package ``da_fe_pkg``. It carries the marks and
+the stamp as they arrived, and one ``fe_px_t`` per exposure and lane
+(``px[exposure][lane]``, lane 0 on the left).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``mark``
+     - 3
+     - sof, eol, eof
+   * - ``stamp``
+     - 10
+     - frame stamp, valid on the sof beat
+   * - ``px[e][l].sat``
+     - 1
+     - corrected raw code at or above the exposure's white level
+   * - ``px[e][l].level``
+     - 12
+     - level after the black level, before the gain (integer)
+   * - ``px[e][l].gained``
+     - 30
+     - level times the shading gain, u14.16, exact
+
+The beat is 13 + 6 x 43 = 271 bits wide.
+
+Pixel arithmetic
+----------------
+
+A frame is W pixels wide and H rows high. The context is ``stamp.ctx`` of
+the frame's sof beat, and cfg below is ``regs_fe_cfg`` of that context. The
+CFA phase of pixel (x, y) is p = 2 (y mod 2) + (x mod 2). Every step below
+runs once per exposure e on that exposure's own codes, except the gain, which
+depends on the position alone.
+
+Window and frame edges
+~~~~~~~~~~~~~~~~~~~~~~
+
+R(dy, dx) is the raw code dy rows below and dx columns right of the centre.
+A coordinate outside the frame is mirrored about the edge pixel without
+repeating it: column -1 reads column 1, column -2 reads column 2, column W
+reads column W - 2 and column W + 1 reads column W - 3, and rows follow the
+same rule with H. An offset of two keeps the parity, so a same-colour
+neighbour mirrors to a pixel of the same colour, which may be the centre
+itself.
+
+A pixel is lost when the aligner passed it on flagged (``raw_px_t.flag``) or
+when its window word is uncorrectable when it is read as the centre (see
+Window storage). A lost pixel enters the sums below with the code as read.
+
+Defective pixels
+~~~~~~~~~~~~~~~~
+
+Let C = R(0, 0). The eight neighbours are R(dy, dx) with dy and dx in
+{-2, 0, 2}, not both zero. Let max8 and min8 be their largest and smallest
+codes, and t = ``cfg.dpc_threshold``. The pixel is an outlier when
+
+.. code-block:: text
+
+   C > max8 + t   or   C + t < min8
+
+with the sums taken wide enough not to wrap. The pixel is replaced when it is
+lost, or when ``cfg.dpc_enable`` is set and it is an outlier. A lost pixel is
+replaced with DPC disabled too. The replacement is the rounded mean of the
+four axial neighbours:
+
+.. code-block:: text
+
+   D = (R(-2, 0) + R(2, 0) + R(0, -2) + R(0, 2) + 2) >> 2
+
+and otherwise D = C. Each replaced pixel counts once in
+``fe_regs_dpc_replaced``.
+
+Black and white level
+~~~~~~~~~~~~~~~~~~~~~
+
+With b = ``cfg.black[e][p]`` and w = ``cfg.white[e]``:
+
+.. code-block:: text
+
+   sat   = (D >= w)
+   level = (D > b) ? D - b : 0
+
+The saturation flag is judged on the corrected code, before the offset, so a
+replaced hot pixel does not count as clipped.
+
+Shading gain
+~~~~~~~~~~~~
+
+The gain channel of a pixel is c = p XOR ``frame.cfa`` (0 R, 1 Gr, 2 Gb,
+3 B), which follows from the CFA order codes of ``STAGGER``. G(c, i, j) is
+the u2.10 entry 289c + 17j + i of the frame's LSC bank
+(``stamp.bank[TBL_LSC]``).
+
+The cell size is 2^kx by 2^ky pixels. kx is ``cfg.lsc_cell_log2_x``, except
+that a field value of 0 stands for 8. The same holds for ky. The field is
+three bits wide, so this is how cells of 256 pixels, the reset setting, are
+expressed. Cells of one pixel do not exist.
+
+.. code-block:: text
+
+   j  = y >> ky          fy = y - (j << ky)
+   j0 = min(j, 16)       j1 = min(j + 1, 16)
+   i  = x >> kx          fx = x - (i << kx)
+   i0 = min(i, 16)       i1 = min(i + 1, 16)
+
+The gain is interpolated first down the column of nodes, exactly, and then
+along the row, rounded once to u2.16 (half up):
+
+.. code-block:: text
+
+   V(i) = (G(c, i, j0) * (2^ky - fy) + G(c, i, j1) * fy) * 2^(8 - ky)
+   H    = V(i0) * (2^kx - fx) + V(i1) * fx
+   g    = (H * 2^(8 - kx) + 512) >> 10
+
+V is u2.18 and at most 1,048,320, and g is u2.16 and at most 262,080. Past
+the last node (i or j at least 16) the last node's value is used unchanged.
+When ``cfg.lsc_enable`` is clear, g = 65,536 (exactly 1.0) and the table is
+not read.
+
+The output value is the exact product
+
+.. code-block:: text
+
+   gained = level * g            (u14.16, at most 1,073,217,600)
+
+Window storage
+--------------
+
+Each exposure keeps the last four rows in four single-port RAMs of
+960 x 72 bits, one row each, row y in RAM y mod 4. A word holds two beats,
+beat 2k in bits [35:0] and beat 2k + 1 in bits [71:36], each in the RAW pool
+word layout of the interface specification (two interleaved (18,12)
+codewords, pixel 0 in A). The unit reads a word at the even beat and writes it
+after the odd beat, so reads and writes alternate and never meet on a RAM in
+one cycle.
+
+A pixel that arrives flagged is written with its five check bits (codeword
+positions 1, 2, 4, 8 and 16) inverted. That gives syndrome 31 with odd
+parity, which decodes as uncorrectable and stays uncorrectable under any
+further single or adjacent double flip, so the flag survives the row buffer
+without a bit of its own.
+
+Every stored pixel is decoded once as a centre, and only that decode counts:
+
+* ``fe_regs_corrected`` counts centre pixels with a corrected single error,
+* ``fe_regs_uncorrectable`` counts centre pixels that decode uncorrectable.
+  A pixel that arrived flagged counts here as well, because it was stored
+  poisoned.
+
+Neighbour decodes are used with their correction but are not counted. The
+input row (dy = +2) is taken from the beat as it arrived.
+
+Lens-shading table
+------------------
+
+Layout
+~~~~~~
+
+The table holds 2 banks x 1,156 entries. A row of pixels uses two channels,
+R and Gr or Gb and B, so a RAM word holds one node of such a channel pair.
+Codeword A is channel 2h and codeword B is channel 2h + 1, with h = 0 for R
+and Gr and h = 1 for Gb and B. The rows of nodes are split by parity over
+two single-port RAMs, so that node rows j and j + 1 are read in the same
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Nodes
+     - Words
+     - Address of node (i, j), bank b, pair h
+   * - even rows
+     - j = 2m, m = 0 to 8
+     - 612 x 36
+     - ((2b + h) * 9 + m) * 17 + i
+   * - odd rows
+     - j = 2m + 1, m = 0 to 7
+     - 544 x 36
+     - ((2b + h) * 8 + m) * 17 + i
+
+Per-row fetch
+~~~~~~~~~~~~~
+
+For each output row the unit reads the 17 node pairs (i, j0) and (i, j1) of
+the row's two channels, one node per cycle from both RAMs at once, and keeps
+the 17 values V(i) per lane in a flop buffer. Two buffers alternate, so row
+y + 1 is fetched while row y runs. When j0 = j1 = 16 only the even RAM is
+read. A row is not started before its buffer is full, which at widths of 64
+and more never holds up a row. The fetch has every RAM cycle it asks for, and
+it stops after row H - 1 of the frame.
+
+A fetch read that decodes uncorrectable raises a fault (see Faults), and its
+codes are used as read. A corrected fetch read is used corrected and is not
+counted, because every row reads the same words again. The scrubber counts
+and repairs it.
+
+Register access
+~~~~~~~~~~~~~~~
+
+A request on ``regs_lsc_req`` names the bank and the entry index. The unit
+splits the index into c, j and i (j = floor(n * 241 / 4096) for the node
+index n = i + 17j, which is exact below 289), reads the word and answers a read with the
+entry's corrected value in ``rdata[11:0]`` and zeros above. A write replaces
+the entry's codeword with a freshly encoded ``wdata[11:0]`` and writes the
+word back with the other codeword exactly as it was read, so that a write
+never hides an error in its neighbour entry. ``lsc_regs_rsp.ready`` is high
+for one cycle when the request is done, at the earliest 7 cycles after it
+was raised for a read and 8 for a write. Indices of 1,156 and more read zero
+and ignore writes.
+
+Init and scrub
+~~~~~~~~~~~~~~
+
+After reset an init engine writes every word of both RAMs with two encoded
+0x400 entries, one word of each RAM per cycle, in 612 cycles.
+``lsc_regs_init_done`` is then set, and until then the unit takes no beat and
+holds register requests.
+
+The scrubber starts a sweep at every frame start that it sees while idle. It
+reads every word of both banks, even RAM first in address order, in cycles
+that the fetch and the register port leave free. A step takes at least 4
+cycles, so a sweep of the 1,156 words takes some 4,700 cycles or more, and
+in shorter frames a sweep covers several frames. A word with a corrected codeword is written
+back with that codeword re-encoded and the other one as read, and counts once
+in ``lsc_regs_table_corrected``. Register accesses and scrub steps are taken
+one at a time, so a register write never meets a scrub write-back of the
+same word.
+
+Faults
+~~~~~~
+
+A read that finds an uncorrectable LSC word gives one ``fe_ctrl_fault``
+pulse. A fetch cycle that finds two, one in each RAM, gives one pulse for
+the word of the even RAM. The cause is ``TABLE_FATAL`` when
+``ctrl_lsc_bank_in_use`` marks the word's bank and ``TABLE_UNUSED_BANK``
+otherwise. ``exposure`` is 0 and ``line`` holds the entry index of the
+uncorrectable codeword, that of A when both are. The fetch raises the fault
+again on every row that reads the word, and the scrubber on every sweep.
+
+Flow
+----
+
+A frame's output row y leaves once input row y + 2 is in. After the
+end-of-frame beat the unit generates rows H - 2 and H - 1 itself from the
+stored rows, and takes no beat of the next frame until they have left the
+window. After every end-of-line beat it leaves one idle cycle to emit the
+row's last beat, so a row of B beats takes B + 1 cycles at full rate. A beat
+of a frame that has not started is dropped.
+
+The unit takes a beat only while its output FIFO of 12 beats has room for
+every beat in flight. Inside, the pipeline does not stall, and beats leave
+for merge through a registered skid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - step that completes a window to the output FIFO
+     - 9
+   * - FIFO and skid, with merge ready
+     - 2
+
+While ``ctrl_all_abort`` is high the unit drops every beat, clears its
+pipeline, FIFO and skid buffer and the row-fetch state, and takes nothing.
+The LSC table, the init engine and the scrubber are not affected.
+``fe_ctrl_idle`` is high when no frame is open and no beat is held, and
+always in the cycle after an abort.

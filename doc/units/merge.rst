@@ -1,0 +1,231 @@
+HDR merge
+=========
+
+Merge turns the three exposures of a pixel into one HDR sample. It scales
+exposures 1 and 2 to the scale of exposure 0 by their exposure ratios, blends
+the three with weights that fall off as each exposure nears its clipping
+level, and falls back to a single exposure where the exposures disagree by
+more than the noise allows, which is where something moved between them.
+The weights sum to a power of two, so the blend needs no divide.
+
+The unit takes ``fe_beat_t`` beats from the front end and gives
+``hdr_beat_t`` beats with the same marks, and the stamp on the sof beat. The
+frame's context is ``stamp.ctx`` and the ghost table bank is
+``stamp.bank[TBL_GHOST]`` of the sof beat. Both hold for the whole frame.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop every beat and return to idle
+   * - ``merge_ctrl_idle``
+     - out
+     - logic
+     - no beat held
+   * - ``regs_merge_cfg``
+     - in
+     - ``merge_cfg_t [1:0]``
+     - ratios, knees, slopes and ghost enable per context
+   * - ``regs_merge_ghost``
+     - in
+     - ``ghost_lut_t [1:0]``
+     - ghost threshold table, both banks
+   * - ``fe_merge_valid``, ``fe_merge_beat``, ``merge_fe_ready``
+     - in, in, out
+     - ``da_fe_pkg::fe_beat_t``
+     - input beats
+   * - ``merge_sdn_valid``, ``merge_sdn_beat``, ``sdn_merge_ready``
+     - out, out, in
+     - ``hdr_beat_t``
+     - output beats
+   * - ``merge_regs_ghost``
+     - out
+     - ``event_count_t``
+     - pixels that took the ghost fallback, per cycle
+
+Arithmetic
+----------
+
+Each lane is merged on its own. For exposure e the input gives sat_e,
+level_e and gained_e, as defined in the RAW front end chapter. cfg is
+``regs_merge_cfg`` of the frame's context. All quantities are unsigned
+integers and every division by a power of two below is a floor.
+
+Normalization
+~~~~~~~~~~~~~
+
+The ratios are r_0 = 256, r_1 = ``cfg.ratio1`` and r_2 = ``cfg.ratio2``
+(u8.8). The normalized value n_e is u20.14, 34 bits:
+
+.. code-block:: text
+
+   p_e    = (gained_e * r_e) >> 10
+   n_e    = min(p_e, NMAX)        NMAX = 4095 * 2^22
+   clip_e = (p_e > NMAX)
+
+NMAX is the largest sample value in u20.14. Software keeps every ratio times
+the largest gain at or below 256, so clip_e is set only by a setting that
+breaks that rule.
+
+Weights
+~~~~~~~
+
+Weights are in units of 2^-12 and always sum to exactly 4096. For exposures
+0 and 1, the ramp falls from 4096 at the knee at a slope given in units of
+2^-20 per level code (u8.8 weight units per code):
+
+.. code-block:: text
+
+   d_e    = (level_e > knee_e) ? level_e - knee_e : 0
+   drop_e = (d_e * slope_e) >> 8
+   ramp_e = 4096 - min(drop_e, 4096)
+
+with knee_e = ``cfg.knee[e]`` and slope_e = ``cfg.slope[e]``. The ramp reaches
+zero d = 2^20 / slope codes above the knee. A slope of 0 keeps the weight at
+4096 up to the clipping level, which is the reset setting.
+
+A saturated exposure gets no weight, and the shortest unsaturated exposure
+takes what the longer ones leave. With u_e = not sat_e:
+
+.. code-block:: text
+
+   f_0 = !u_0 ? 0 : (!u_1 && !u_2) ? 4096 : ramp_0
+   f_1 = !u_1 ? 0 : !u_2 ? 4096 : ramp_1
+   w_0 = f_0
+   w_1 = ((4096 - w_0) * f_1) >> 12
+   w_2 = 4096 - w_0 - w_1
+
+An exposure therefore has a weight above zero only when it is unsaturated,
+or when all three are saturated. In that last case w = (0, 0, 4096).
+
+Ghost fallback
+~~~~~~~~~~~~~~
+
+When ``cfg.ghost_enable`` is set, the exposure with the largest weight is the
+reference, the lower index winning a tie. Its normalized value n_ref sets
+the threshold
+
+.. code-block:: text
+
+   k = position of the leading one of (n_ref >> 2), 0 when that is 0
+   T = GHOST[k] * 2^12
+
+GHOST[k] is the 16-bit entry k of the frame's ghost bank, in units of 1/4 of
+a linear unit, and T is in u20.14 like n. Entry k thus covers normalized
+values from 2^(k - 12) up to 2^(k - 11). The pixel is a ghost when any other
+exposure with w_e > 0 has
+
+.. code-block:: text
+
+   |n_e - n_ref| > T
+
+A ghost pixel takes the reference exposure alone: its weight becomes 4096
+and the others 0. Each ghost pixel counts once in ``merge_regs_ghost``. With
+ghost detection disabled, or with only one weight above zero, nothing
+changes and nothing is counted.
+
+Blend and rounding
+~~~~~~~~~~~~~~~~~~
+
+With the weights after the ghost check:
+
+.. code-block:: text
+
+   v = (w_0 * n_0 + w_1 * n_1 + w_2 * n_2) >> 12        (u20.14, 34 bits)
+
+v never exceeds the largest sample value. The output sample is
+``wide_round(v, wide_lead(v), class)`` as defined in "HDR sample" of the
+interface specification. The class is saturated when all three exposures are
+saturated, or when an exposure with a final weight above zero has clip_e
+set, and valid otherwise. A fully saturated pixel thus carries the value of
+exposure 2, the best estimate of a level beyond its range.
+
+A pixel whose long exposure is saturated while the short ones read zero
+blends the short exposures only and leaves as a valid zero. The saturated
+exposure has no weight, so the ghost check does not see it.
+
+Ghost table defaults
+--------------------
+
+The default table, written by the init engine into both banks, models
+exposure 0 with a read noise of 4 codes and shot noise of one code per code,
+at three sigma: entry k is round(12 * sqrt(16 + 2^(k - 12))), in quarter
+units. With the unity ratios of the reset settings it fits exposure 0.
+Software reloads it for the ratios in use, because the noise of a normalized
+short exposure grows with its ratio.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entries
+     - Values
+   * - 0 to 10
+     - 48
+   * - 11 to 15
+     - 49, 49, 51, 54, 59
+   * - 16 to 23
+     - 68, 83, 107, 144, 198, 276, 387, 545
+   * - 24 to 31
+     - 769, 1087, 1537, 2173, 3072, 4345, 6144, 8689
+
+Accuracy
+--------
+
+The double-precision model of this chapter runs the same algorithm with the
+same integer decisions: the weights w_e, the saturation and clip flags and
+the ghost choice are taken as defined above. Only the values are computed in
+double: the gain g as the exact bilinear interpolation of the grid, the
+product level * g * r_e / 256 and the blend (w_0 n_0 + w_1 n_1 + w_2 n_2) /
+4096, with no floor anywhere. The fixed-point result is the sample value of
+the output.
+
+The relative error of a pixel is |a - r| / r, with a the output value and r
+the double-precision value. A pixel with r = 0 counts with error 0 when
+a = 0, and with error 1 otherwise. A zero in double comes only from zero
+levels or ratios, which the fixed-point path gives as exactly zero too.
+Saturated pixels are left out, and nothing else. MRED is the mean of the
+relative errors and MaxRED their largest value, with targets of 0.05 % and
+0.1 %.
+
+The gain is off by at most 2^-17 in absolute value, and the floors of the
+normalization and the blend each lose less than 2^-14 of a linear unit. The
+final rounding to 12 significant bits adds at most 2^-12 of relative error
+from a value of 32 up. Below a value of 8 the sample's step of 2^-6 alone can
+exceed 0.1 %, as the interface specification notes, so MaxRED there is a
+limit of the format. Just above 8 the sum of all these stays below 0.1 % for
+gains of 1 and more.
+
+Flow
+----
+
+The unit takes a beat only while its output FIFO of 32 beats has room for
+every beat in flight, and beats leave through a registered skid. Inside, the
+pipeline does not stall, so with the next unit ready the merge takes a beat
+in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - input beat to the output FIFO
+     - 17
+   * - FIFO and skid, with the next unit ready
+     - 2
+
+While ``ctrl_all_abort`` is high the unit drops every beat, clears its
+pipeline, FIFO and skid buffer, and takes nothing. ``merge_ctrl_idle`` is
+high when no beat is held.

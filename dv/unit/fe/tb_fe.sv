@@ -1,0 +1,727 @@
+// Unit test of the RAW front end against a frame-level reference model.
+module tb_fe;
+  import da_pkg::*;
+  import da_fe_pkg::*;
+
+  localparam int MAX_W = 128;
+  localparam int MAX_H = 48;
+  localparam int NODES = 17;
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ctrl_all_abort = 1'b0;
+  logic fe_ctrl_idle;
+  frame_cfg_t [1:0] regs_all_frame;
+  fe_cfg_t [1:0] regs_fe_cfg;
+  table_req_t regs_lsc_req;
+  table_rsp_t lsc_regs_rsp;
+  logic lsc_regs_init_done;
+  logic [1:0] ctrl_lsc_bank_in_use;
+  logic align_fe_valid = 1'b0;
+  raw3_beat_t align_fe_beat;
+  logic fe_align_ready;
+  logic fe_merge_valid;
+  fe_beat_t fe_merge_beat;
+  logic merge_fe_ready = 1'b1;
+  event_count_t fe_regs_corrected;
+  event_count_t fe_regs_uncorrectable;
+  event_count_t fe_regs_dpc_replaced;
+  event_count_t lsc_regs_table_corrected;
+  fault_t fe_ctrl_fault;
+
+  always #1 clk = !clk;
+
+  da_fe u_dut (.*);
+
+  // STIMULUS STATE
+  int unsigned seed;
+  int gap_percent;
+  int stall_percent;
+  int errors;
+  int checked_beats;
+
+  logic [11:0] raw[3][MAX_H][MAX_W];
+  bit flag[3][MAX_H][MAX_W];
+  bit lost_extra[3][MAX_H][MAX_W];  // uncorrectable in the window by injection
+  int lsc_table[2][LSC_ENTRIES];
+
+  fe_beat_t expected[$];
+  longint count_corrected;
+  longint count_uncorrectable;
+  longint count_replaced;
+  longint count_table_corrected;
+  longint expect_replaced;
+  longint expect_corrected;
+  longint expect_uncorrectable;
+  fault_t faults[$];
+  longint refused_cycles;  // a beat waiting while the unit is not ready
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int minimum(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // REFERENCE MODEL
+  function automatic int mirror(int coordinate, int size);
+    if (coordinate < 0) return -coordinate;
+    if (coordinate >= size) return 2 * size - 2 - coordinate;
+    return coordinate;
+  endfunction
+
+  function automatic int tap(int exposure, int y, int x, int width, int height);
+    return int'(raw[exposure][mirror(y, height)][mirror(x, width)]);
+  endfunction
+
+  function automatic int cell_log2(logic [2:0] field);
+    return (field == 0) ? 8 : int'(field);
+  endfunction
+
+  function automatic longint node_gain(int bank, int channel, int i, int j);
+    return longint'(lsc_table[bank][289*channel+17*j+i]);
+  endfunction
+
+  function automatic longint shading_gain(fe_cfg_t cfg, cfa_e cfa, int bank, int x, int y);
+    int kx;
+    int ky;
+    int channel;
+    int i;
+    int j;
+    int fx;
+    int fy;
+    int i0;
+    int i1;
+    int j0;
+    int j1;
+    longint v0;
+    longint v1;
+    longint h;
+    if (!cfg.lsc_enable) return 65536;
+    kx = cell_log2(cfg.lsc_cell_log2_x);
+    ky = cell_log2(cfg.lsc_cell_log2_y);
+    channel = (2 * (y % 2) + (x % 2)) ^ int'(cfa);
+    j = y >> ky;
+    fy = y - (j << ky);
+    i = x >> kx;
+    fx = x - (i << kx);
+    j0 = minimum(j, 16);
+    j1 = minimum(j + 1, 16);
+    i0 = minimum(i, 16);
+    i1 = minimum(i + 1, 16);
+    v0 = (node_gain(bank, channel, i0, j0) * ((1 << ky) - fy) +
+          node_gain(bank, channel, i0, j1) * fy) << (8 - ky);
+    v1 = (node_gain(bank, channel, i1, j0) * ((1 << ky) - fy) +
+          node_gain(bank, channel, i1, j1) * fy) << (8 - ky);
+    h = v0 * ((1 << kx) - fx) + v1 * fx;
+    return (h * (1 << (8 - kx)) + 512) >> 10;
+  endfunction
+
+  task automatic build_expected(int width, int height, fe_cfg_t cfg, cfa_e cfa, int bank,
+                                stamp_t stamp);
+    for (int y = 0; y < height; y++) begin
+      for (int beat = 0; beat < width / 2; beat++) begin
+        fe_beat_t out;
+        out.mark.sof = y == 0 && beat == 0;
+        out.mark.eol = beat == width / 2 - 1;
+        out.mark.eof = out.mark.eol && y == height - 1;
+        out.stamp = stamp;
+        for (int exposure = 0; exposure < 3; exposure++) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            int x;
+            int centre;
+            int neighbour_max;
+            int neighbour_min;
+            int corrected;
+            int black;
+            int level;
+            bit lost;
+            bit outlier;
+            x = 2 * beat + lane;
+            centre = tap(exposure, y, x, width, height);
+            neighbour_max = -1;
+            neighbour_min = 1 << 20;
+            for (int dy = -2; dy <= 2; dy += 2) begin
+              for (int dx = -2; dx <= 2; dx += 2) begin
+                int value;
+                if (dy == 0 && dx == 0) continue;
+                value = tap(exposure, y + dy, x + dx, width, height);
+                if (value > neighbour_max) neighbour_max = value;
+                if (value < neighbour_min) neighbour_min = value;
+              end
+            end
+            lost = flag[exposure][y][x] || lost_extra[exposure][y][x];
+            outlier = centre > neighbour_max + int'(cfg.dpc_threshold) ||
+                centre + int'(cfg.dpc_threshold) < neighbour_min;
+            corrected = centre;
+            if (lost || (cfg.dpc_enable && outlier)) begin
+              corrected =
+                  (tap(exposure, y - 2, x, width, height) + tap(exposure, y + 2, x, width, height) +
+                   tap(exposure, y, x - 2, width, height) + tap(exposure, y, x + 2, width, height) +
+                   2) >> 2;
+              expect_replaced++;
+            end
+            black = int'(cfg.black[exposure][2*(y%2)+(x%2)]);
+            level = (corrected > black) ? corrected - black : 0;
+            out.px[exposure][lane].sat = corrected >= int'(cfg.white[exposure]);
+            out.px[exposure][lane].level = level_t'(level);
+            out.px[exposure][lane].gained =
+                gained_t'(longint'(level) * shading_gain(cfg, cfa, bank, x, y));
+            if (lost) expect_uncorrectable++;
+          end
+        end
+        expected.push_back(out);
+      end
+    end
+  endtask
+
+  // REGISTER PORT
+  task automatic table_access(input bit write, input bit bank, input int index, input int wdata,
+                              output int rdata);
+    regs_lsc_req.valid <= 1'b1;
+    regs_lsc_req.write <= write;
+    regs_lsc_req.bank  <= bank;
+    regs_lsc_req.index <= TABLE_ADDR_W'(index);
+    regs_lsc_req.wdata <= 32'(wdata);
+    do @(posedge clk); while (!lsc_regs_rsp.ready);
+    rdata = int'(lsc_regs_rsp.rdata);
+    regs_lsc_req.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic table_write(bit bank, int index, int value);
+    int unused;
+    table_access(1'b1, bank, index, value, unused);
+    if (index < LSC_ENTRIES) lsc_table[bank][index] = value & 12'hfff;
+  endtask
+
+  task automatic table_check(bit bank, int index);
+    int value;
+    int want;
+    table_access(1'b0, bank, index, 0, value);
+    want = (index < LSC_ENTRIES) ? lsc_table[bank][index] : 0;
+    if (value != want) begin
+      $error("tb_fe: table bank %0d entry %0d reads %03x, expected %03x", bank, index, value, want);
+      errors++;
+    end
+  endtask
+
+  // FRAME SOURCE
+  raw3_beat_t send_queue[$];
+
+  always @(posedge clk) begin
+    if (!align_fe_valid || fe_align_ready) begin
+      if (send_queue.size() != 0 && rand_range(1, 100) > gap_percent) begin
+        align_fe_beat  <= send_queue.pop_front();
+        align_fe_valid <= 1'b1;
+      end else begin
+        align_fe_valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic send_frame(int width, int height, bit ctx, bit bank);
+    for (int y = 0; y < height; y++) begin
+      for (int beat = 0; beat < width / 2; beat++) begin
+        raw3_beat_t in;
+        in.mark.sof = y == 0 && beat == 0;
+        in.mark.eol = beat == width / 2 - 1;
+        in.mark.eof = in.mark.eol && y == height - 1;
+        in.stamp = '0;
+        in.stamp.tag = 4'(y);
+        in.stamp.ctx = ctx;
+        in.stamp.bank[TBL_LSC] = bank;
+        for (int exposure = 0; exposure < 3; exposure++) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            in.px[exposure][lane].value = raw[exposure][y][2*beat+lane];
+            in.px[exposure][lane].flag  = flag[exposure][y][2*beat+lane];
+          end
+        end
+        send_queue.push_back(in);
+      end
+      // Flips must land between the write of a row and its first read.
+      if (window_flips.size() != 0) begin
+        do @(posedge clk); while (send_queue.size() != 0 || align_fe_valid);
+        inject_after_row(y, height);
+      end
+    end
+    do @(posedge clk); while (send_queue.size() != 0 || align_fe_valid);
+  endtask
+
+  // Window flips planned by a test, applied once row `row` is stored.
+  typedef struct {
+    int row;
+    int exposure;
+    int x;
+    int code_bits[$];
+  } window_flip_t;
+
+  window_flip_t window_flips[$];
+
+  task automatic inject_after_row(int sent_row, int height);
+    foreach (window_flips[index]) begin
+      if (minimum(window_flips[index].row + 1, height - 1) == sent_row) begin
+        foreach (window_flips[index].code_bits[flip]) begin
+          inject_window(window_flips[index].exposure, window_flips[index].row,
+                        window_flips[index].x, window_flips[index].code_bits[flip]);
+        end
+      end
+    end
+  endtask
+
+  // Word bit of pixel x's codeword bit in its row RAM, then the macro tile that holds it.
+  task automatic inject_window(int exposure, int row, int x, int code_bit);
+    int word;
+    int word_bit;
+    int armed;
+    string path;
+    word = x / 4;
+    word_bit = 36 * ((x / 2) % 2) + 2 * code_bit + (x % 2);
+    path = $sformatf(
+        "g_store[%0d].u_store.g_row[%0d].u_ram.gen_macros.gen_row[%0d].gen_column[%0d]",
+        exposure,
+        row % 4,
+        word / WINDOW_MACRO_D,
+        word_bit / WINDOW_MACRO_W
+    );
+    armed = dv_ram_pkg::dv_ram_inject(path, word % WINDOW_MACRO_D, word_bit % WINDOW_MACRO_W);
+    if (armed != 1) begin
+      $error("tb_fe: window flip armed %0d macros at %s", armed, path);
+      errors++;
+    end
+  endtask
+
+  // Macro tiling that the RAM wrapper chose, for mapping flips onto tiles.
+  int WINDOW_MACRO_W;
+  int WINDOW_MACRO_D;
+  int TABLE_MACRO_W;
+  int TABLE_MACRO_D;
+
+  initial begin
+    WINDOW_MACRO_W = u_dut.g_store[0].u_store.g_row[0].u_ram.gen_macros.MACRO_W;
+    WINDOW_MACRO_D = u_dut.g_store[0].u_store.g_row[0].u_ram.gen_macros.MACRO_D;
+    TABLE_MACRO_W  = u_dut.u_lsc.u_table.u_ram_even.gen_macros.MACRO_W;
+    TABLE_MACRO_D  = u_dut.u_lsc.u_table.u_ram_even.gen_macros.MACRO_D;
+  end
+
+  // Flip one codeword bit of a word in the even-row LSC RAM.
+  task automatic inject_table(int address, int word_bit);
+    string path;
+    int armed;
+    path = $sformatf(
+        "u_ram_even.gen_macros.gen_row[%0d].gen_column[%0d]",
+        address / TABLE_MACRO_D,
+        word_bit / TABLE_MACRO_W
+    );
+    armed = dv_ram_pkg::dv_ram_inject(path, address % TABLE_MACRO_D, word_bit % TABLE_MACRO_W);
+    if (armed != 1) begin
+      $error("tb_fe: table flip armed %0d macros at %s", armed, path);
+      errors++;
+    end
+  endtask
+
+  // OUTPUT CHECK
+  always @(posedge clk) begin
+    if (rst_n) begin
+      merge_fe_ready <= rand_range(1, 100) > stall_percent;
+      if (fe_merge_valid && merge_fe_ready && !ctrl_all_abort) begin
+        if (expected.size() == 0) begin
+          $error("tb_fe: unexpected beat");
+          errors++;
+        end else begin
+          fe_beat_t want;
+          want = expected.pop_front();
+          if (!want.mark.sof) begin
+            want.stamp = fe_merge_beat.stamp;
+          end
+          if (fe_merge_beat !== want) begin
+            if (errors < 20) begin
+              $display("tb_fe: ERROR beat %0d differs: marks %b/%b", checked_beats,
+                       fe_merge_beat.mark, want.mark);
+              for (int exposure = 0; exposure < 3; exposure++) begin
+                for (int lane = 0; lane < 2; lane++) begin
+                  if (fe_merge_beat.px[exposure][lane] !== want.px[exposure][lane]) begin
+                    $display(
+                        "  exposure %0d lane %0d: got sat %0d level %0d gained %0d, want %0d %0d %0d",
+                        exposure, lane, fe_merge_beat.px[exposure][lane].sat,
+                        fe_merge_beat.px[exposure][lane].level,
+                        fe_merge_beat.px[exposure][lane].gained, want.px[exposure][lane].sat,
+                        want.px[exposure][lane].level, want.px[exposure][lane].gained);
+                  end
+                end
+              end
+            end
+            errors++;
+          end
+          checked_beats++;
+        end
+      end
+      count_corrected += longint'(fe_regs_corrected);
+      count_uncorrectable += longint'(fe_regs_uncorrectable);
+      count_replaced += longint'(fe_regs_dpc_replaced);
+      count_table_corrected += longint'(lsc_regs_table_corrected);
+      if (fe_ctrl_fault.valid) faults.push_back(fe_ctrl_fault);
+      if (align_fe_valid && !fe_align_ready) refused_cycles++;
+    end
+  end
+
+  // FRAME CONTENTS
+  task automatic fill_frame(int width, int height, int base_level, int spread);
+    for (int exposure = 0; exposure < 3; exposure++) begin
+      for (int y = 0; y < MAX_H; y++) begin
+        for (int x = 0; x < MAX_W; x++) begin
+          int value;
+          value = base_level + rand_range(-spread, spread) + 8 * ((x + y) % 7);
+          raw[exposure][y][x] = 12'(value < 0 ? 0 : (value > 4095 ? 4095 : value));
+          flag[exposure][y][x] = 1'b0;
+          lost_extra[exposure][y][x] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int cycles;
+    cycles = 0;
+    while ((!fe_ctrl_idle || expected.size() != 0) && cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= limit) begin
+      $error("tb_fe: no idle after %0d cycles, %0d beats outstanding", limit, expected.size());
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_frame(string name, int width, int height, bit ctx, bit bank);
+    stamp_t stamp;
+    regs_all_frame[ctx].width = 12'(width);
+    regs_all_frame[ctx].height = 12'(height);
+    stamp = '0;
+    stamp.tag = 4'(0);
+    stamp.ctx = ctx;
+    stamp.bank[TBL_LSC] = bank;
+    build_expected(width, height, regs_fe_cfg[ctx], regs_all_frame[ctx].cfa, bank, stamp);
+    refused_cycles = 0;
+    send_frame(width, height, ctx, bank);
+    // At full rate the unit refuses a beat only in the cycle after each end of line.
+    if (stall_percent == 0 && gap_percent == 0 && window_flips.size() == 0 &&
+        refused_cycles > height) begin
+      $error("tb_fe: %s: %0d refused cycles in %0d rows", name, refused_cycles, height);
+      errors++;
+    end
+    wait_idle(200000);
+    check_counts(name);
+  endtask
+
+  task automatic check_counts(string name);
+    if (count_replaced != expect_replaced) begin
+      $error("tb_fe: %s: %0d replaced, expected %0d", name, count_replaced, expect_replaced);
+      errors++;
+    end
+    if (count_uncorrectable != expect_uncorrectable) begin
+      $error("tb_fe: %s: %0d uncorrectable, expected %0d", name, count_uncorrectable,
+             expect_uncorrectable);
+      errors++;
+    end
+    if (count_corrected != expect_corrected) begin
+      $error("tb_fe: %s: %0d corrected, expected %0d", name, count_corrected, expect_corrected);
+      errors++;
+    end
+    $display("tb_fe: %s: %0d beats checked, %0d replaced, %0d corrected, %0d uncorrectable", name,
+             checked_beats, count_replaced, count_corrected, count_uncorrectable);
+  endtask
+
+  function automatic fe_cfg_t random_cfg(bit dpc_enable, bit lsc_enable);
+    fe_cfg_t cfg;
+    for (int exposure = 0; exposure < 3; exposure++) begin
+      for (int phase = 0; phase < 4; phase++) begin
+        cfg.black[exposure][phase] = raw_t'(rand_range(0, 300));
+      end
+      cfg.white[exposure] = raw_t'(rand_range(3000, 4095));
+    end
+    cfg.dpc_enable = dpc_enable;
+    cfg.dpc_threshold = raw_t'(rand_range(16, 200));
+    cfg.lsc_enable = lsc_enable;
+    cfg.lsc_cell_log2_x = 3'(rand_range(1, 3));
+    cfg.lsc_cell_log2_y = 3'(rand_range(1, 3));
+    return cfg;
+  endfunction
+
+  // DEFECTS
+  task automatic plant_defects(int width, int height);
+    int spots[10][2] = '{
+        '{0, 0},
+        '{0, 1},
+        '{1, 0},
+        '{height - 1, width - 1},
+        '{height - 2, width - 1},
+        '{height - 1, 0},
+        '{0, width - 1},
+        '{height / 2, width / 2},
+        '{5, 9},
+        '{height - 3, 4}
+    };
+    foreach (spots[index]) begin
+      int exposure;
+      exposure = index % 3;
+      raw[exposure][spots[index][0]][spots[index][1]] = (index % 2) ? 12'd4095 : 12'd0;
+    end
+    flag[0][1][1] = 1'b1;
+    flag[1][0][width-1] = 1'b1;
+    flag[2][height-1][width-2] = 1'b1;
+    flag[2][height/2][7] = 1'b1;
+    flag[0][height-1][0] = 1'b1;
+  endtask
+
+  // TESTS
+  initial begin
+    int init_cycles;
+    int width;
+    int height;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    void'($urandom(seed));
+    errors = 0;
+    checked_beats = 0;
+    regs_lsc_req = '0;
+    ctrl_lsc_bank_in_use = 2'b01;
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
+    regs_all_frame[1] = '{width: 12'd64, height: 12'd16, cfa: CFA_GBRG};
+    regs_fe_cfg[0] = random_cfg(1'b1, 1'b0);
+    regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < LSC_ENTRIES; index++) lsc_table[bank][index] = 'h400;
+    end
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Init engine
+    init_cycles = 0;
+    while (!lsc_regs_init_done) begin
+      @(posedge clk);
+      init_cycles++;
+    end
+    if (init_cycles > 4096) begin
+      $error("tb_fe: init took %0d cycles", init_cycles);
+      errors++;
+    end
+    $display("tb_fe: init done after %0d cycles", init_cycles);
+    for (int index = 0; index < LSC_ENTRIES; index += 97) begin
+      table_check(1'b0, index);
+      table_check(1'b1, LSC_ENTRIES - 1 - index);
+    end
+
+    // Table port, whole bank 1 and a few of bank 0, then every entry read back
+    for (int index = 0; index < LSC_ENTRIES; index++)
+    table_write(1'b1, index, rand_range(256, 4095));
+    for (int index = 0; index < LSC_ENTRIES; index += 13)
+    table_write(1'b0, index, rand_range(512, 2048));
+    table_write(1'b1, LSC_ENTRIES + 3, 'h123);
+    for (int index = 0; index < LSC_ENTRIES; index++) begin
+      table_check(1'b0, index);
+      table_check(1'b1, index);
+    end
+    table_check(1'b1, LSC_ENTRIES + 3);
+    $display("tb_fe: table port checked");
+
+    // Black level, white level and DPC with planted defects and flagged pixels
+    width  = 64;
+    height = 16;
+    fill_frame(width, height, 1200, 40);
+    plant_defects(width, height);
+    run_frame("dpc on", width, height, 1'b0, 1'b0);
+
+    fill_frame(width, height, 600, 30);
+    plant_defects(width, height);
+    regs_fe_cfg[1] = random_cfg(1'b0, 1'b0);
+    run_frame("dpc off, flagged pixels", width, height, 1'b1, 1'b0);
+
+    // Lens shading on bank 1 with every node row of the grid in reach
+    regs_fe_cfg[0] = random_cfg(1'b1, 1'b1);
+    fill_frame(width, height, 2000, 400);
+    run_frame("lsc bank 1", width, height, 1'b0, 1'b1);
+
+    // Largest gain on the corner pixel: past node 16 in both directions
+    width = 64;
+    height = 40;
+    regs_all_frame[1] = '{width: 12'(width), height: 12'(height), cfa: CFA_BGGR};
+    regs_fe_cfg[1] = random_cfg(1'b0, 1'b1);
+    regs_fe_cfg[1].lsc_cell_log2_x = 3'd1;
+    regs_fe_cfg[1].lsc_cell_log2_y = 3'd1;
+    for (int exposure = 0; exposure < 3; exposure++) begin
+      regs_fe_cfg[1].black[exposure] = '0;
+      regs_fe_cfg[1].white[exposure] = 12'd4095;
+    end
+    for (int channel = 0; channel < 4; channel++)
+    table_write(1'b0, 289 * channel + 17 * 16 + 16, 'hfff);
+    fill_frame(width, height, 4095, 0);
+    run_frame("largest gain corner", width, height, 1'b1, 1'b0);
+    if (longint'(u_dut.u_lsc.row_gain[1][1][16]) != 64'd4095 * 256) begin
+      $error("tb_fe: last node row gain %0d", u_dut.u_lsc.row_gain[1][1][16]);
+      errors++;
+    end
+
+    // Window flips: a single flip is corrected, a double flip in one codeword is lost
+    width = 64;
+    height = 16;
+    regs_fe_cfg[0] = random_cfg(1'b0, 1'b0);
+    fill_frame(width, height, 900, 50);
+    window_flips.push_back('{row: 3, exposure: 1, x: 10, code_bits: '{5}});
+    window_flips.push_back('{row: 6, exposure: 2, x: 33, code_bits: '{1, 2}});
+    window_flips.push_back('{row: 15, exposure: 0, x: 63, code_bits: '{4}});
+    lost_extra[2][6][33] = 1'b1;
+    expect_corrected += 2;
+    run_frame("window flips", width, height, 1'b0, 1'b0);
+    window_flips.delete();
+
+    // Back-to-back frames in both contexts with gaps and stalls
+    for (int frame = 0; frame < 4; frame++) begin
+      bit ctx;
+      ctx = frame[0];
+      width = 16 * rand_range(4, 8);
+      height = 2 * rand_range(8, 20);
+      regs_all_frame[ctx] = '{
+          width: 12'(width),
+          height: 12'(height),
+          cfa: cfa_e'(rand_range(0, 3))
+      };
+      regs_fe_cfg[ctx] = random_cfg(1'($urandom), 1'($urandom));
+      fill_frame(width, height, rand_range(100, 3800), rand_range(0, 300));
+      plant_defects(width, height);
+      run_frame($sformatf("random frame %0d", frame), width, height, ctx, frame[1]);
+    end
+
+    // Scrubber: a single flip in bank 0 is repaired and counted once. Even-RAM
+    // word 40 is node (6, 4) of pair 0, so codeword A is entry 74.
+    inject_table(40, 14);
+    fill_frame(64, 16, 700, 20);
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
+    regs_fe_cfg[0] = random_cfg(1'b0, 1'b0);
+    scrub_frames("scrub single flip", 1'b0);
+    if (count_table_corrected != 1) begin
+      $error("tb_fe: scrubber corrected %0d words, expected 1", count_table_corrected);
+      errors++;
+    end
+    table_check(1'b0, 74);
+    table_check(1'b0, 74 + 289);
+
+    // Uncorrectable words. Word 308 is node (2, 0) of pair 0 in bank 1, which
+    // is not in use; two check bits of codeword A fail, so entry 2 is named.
+    faults.delete();
+    inject_table(308, 2);
+    inject_table(308, 4);
+    scrub_frames("scrub unused bank", 1'b0);
+    check_fault(CAUSE_TABLE_UNUSED_BANK, 2, "unused bank");
+    table_write(1'b1, 2, lsc_table[1][2]);
+    table_check(1'b1, 2 + 289);
+
+    // Word 22 is node (5, 2) of pair 0 in bank 0, in use; codeword B is entry 328.
+    faults.delete();
+    regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
+    inject_table(22, 7);
+    inject_table(22, 9);
+    scrub_frames("scrub bank in use", 1'b1);
+    check_fault(CAUSE_TABLE_FATAL, 328, "bank in use");
+    table_write(1'b0, 328, lsc_table[0][328]);
+    table_check(1'b0, 39);
+    faults.delete();
+
+    // The fetch reports a bad word of the frame's own bank on every row that
+    // reads it. Word 18 is node (1, 2) of pair 0, entry 35, read by rows 4, 6, 8
+    // and 10, and once more by the scrubber.
+    inject_table(18, 0);
+    inject_table(18, 4);
+    regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
+    regs_fe_cfg[0].lsc_cell_log2_y = 3'd2;
+    fill_frame(64, 16, 300, 0);
+    run_frame("fetch bad word", 64, 16, 1'b0, 1'b0);
+    check_fault(CAUSE_TABLE_FATAL, 35, "fetch");
+    if (faults.size() < 4) begin
+      $error("tb_fe: fetch raised %0d faults, expected one per row that reads the word",
+             faults.size());
+      errors++;
+    end
+    table_write(1'b0, 35, lsc_table[0][35]);
+    faults.delete();
+
+    // Abort in mid-frame, then a clean frame
+    fill_frame(64, 16, 1500, 100);
+    regs_all_frame[0].width  = 12'd64;
+    regs_all_frame[0].height = 12'd16;
+    build_expected(64, 16, regs_fe_cfg[0], regs_all_frame[0].cfa, 0, '0);
+    fork
+      send_frame(64, 16, 1'b0, 1'b0);
+      begin
+        repeat (300) @(posedge clk);
+        ctrl_all_abort <= 1'b1;
+        @(posedge clk);
+        ctrl_all_abort <= 1'b0;
+        @(posedge clk);
+        if (!fe_ctrl_idle) begin
+          $error("tb_fe: not idle after abort");
+          errors++;
+        end
+      end
+    join_any
+    disable fork;
+    send_queue.delete();
+    expected.delete();
+    repeat (20) @(posedge clk);
+    count_replaced = 0;
+    expect_replaced = 0;
+    count_uncorrectable = 0;
+    expect_uncorrectable = 0;
+    count_corrected = 0;
+    expect_corrected = 0;
+    plant_defects(64, 16);
+    run_frame("after abort", 64, 16, 1'b0, 1'b0);
+
+    if (errors == 0) begin
+      $display("tb_fe: PASS, %0d beats", checked_beats);
+    end else begin
+      $display("tb_fe: FAIL, %0d errors", errors);
+    end
+    $finish(errors != 0);
+  end
+
+  // A sweep starts at a frame start only once the previous one is done, so
+  // two frames with a pause after each make sure one full sweep ran.
+  task automatic scrub_frames(string name, bit ctx);
+    for (int frame = 0; frame < 2; frame++) begin
+      run_frame(name, 64, 16, ctx, 1'b0);
+      repeat (6000) @(posedge clk);
+    end
+  endtask
+
+  task automatic check_fault(cause_e cause, int entry, string name);
+    bit found;
+    found = 1'b0;
+    foreach (faults[index]) begin
+      if (faults[index].cause == cause && int'(faults[index].line) == entry) found = 1'b1;
+      else if (faults[index].cause != cause) begin
+        $error("tb_fe: %s: fault cause %s line %0d", name, faults[index].cause.name(),
+               faults[index].line);
+        errors++;
+      end
+    end
+    if (!found) begin
+      $error("tb_fe: %s: no %s fault for entry %0d (%0d faults)", name, cause.name(), entry,
+             faults.size());
+      errors++;
+    end
+    $display("tb_fe: %s: %0d fault pulses", name, faults.size());
+  endtask
+
+  initial begin
+    #20000000;
+    $error("tb_fe: timeout");
+    $finish(1);
+  end
+
+endmodule

@@ -1,0 +1,522 @@
+// Unit test of the HDR merge against a per-pixel reference model.
+module tb_merge;
+  import da_pkg::*;
+  import da_fe_pkg::*;
+
+  localparam longint NMAX = 64'd4095 << 22;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ctrl_all_abort = 1'b0;
+  logic merge_ctrl_idle;
+  merge_cfg_t [1:0] regs_merge_cfg;
+  ghost_lut_t [1:0] regs_merge_ghost;
+  logic fe_merge_valid = 1'b0;
+  fe_beat_t fe_merge_beat;
+  logic merge_fe_ready;
+  logic merge_sdn_valid;
+  hdr_beat_t merge_sdn_beat;
+  logic sdn_merge_ready = 1'b1;
+  event_count_t merge_regs_ghost;
+
+  always #1 clk = !clk;
+
+  da_merge u_dut (.*);
+
+  int unsigned seed;
+  int gap_percent;
+  int stall_percent;
+  int errors;
+  int checked;
+  longint ghost_seen;
+  longint ghost_expected;
+  longint refused_cycles;  // a beat waiting while the unit is not ready
+
+  // Relative error against the same blend in double precision
+  real error_sum;
+  real error_max;
+  longint error_pixels;
+  bit measure;
+
+  fe_beat_t send_queue[$];
+  hdr_beat_t expected[$];
+
+  // Default ghost table of the merge chapter.
+  localparam int GHOST_DEFAULT[32] = '{
+      48,
+      48,
+      48,
+      48,
+      48,
+      48,
+      48,
+      48,
+      48,
+      48,
+      48,
+      49,
+      49,
+      51,
+      54,
+      59,
+      68,
+      83,
+      107,
+      144,
+      198,
+      276,
+      387,
+      545,
+      769,
+      1087,
+      1537,
+      2173,
+      3072,
+      4345,
+      6144,
+      8689
+  };
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // ROUNDING AS WRITTEN OUT IN THE SPECIFICATION
+  function automatic hdr_t round_sample(longint value, px_class_e cls);
+    hdr_t sample;
+    int lead;
+    longint rounded;
+    lead = 19;
+    for (int position = 20; position < 34; position++) begin
+      if (value[position]) lead = position;
+    end
+    rounded = value + (64'd1 << (lead - 12));
+    if (rounded[lead+1]) lead++;
+    sample.cls = cls;
+    if (lead >= 34) begin
+      sample.exponent = 4'd15;
+      sample.mantissa = 11'd2047;
+    end else if (lead == 19 && !rounded[19]) begin
+      sample.exponent = 4'd0;
+      sample.mantissa = 11'(rounded >> 8);
+    end else begin
+      sample.exponent = 4'(lead - 18);
+      sample.mantissa = 11'(rounded >> (lead - 11));
+    end
+    return sample;
+  endfunction
+
+  // REFERENCE MODEL OF ONE PIXEL
+  function automatic hdr_t merge_pixel(fe_px_t px[3], merge_cfg_t cfg, ghost_lut_t lut,
+                                       output bit ghost);
+    longint ratio[3];
+    longint norm[3];
+    bit clip[3];
+    longint weight[3];
+    longint factor[2];
+    longint ramp[2];
+    longint value;
+    bit all_sat;
+    bit clipped;
+    hdr_t sample;
+    ratio[0] = 256;
+    ratio[1] = longint'(cfg.ratio1);
+    ratio[2] = longint'(cfg.ratio2);
+    for (int e = 0; e < 3; e++) begin
+      longint product;
+      product = (longint'(px[e].gained) * ratio[e]) >> 10;
+      clip[e] = product > NMAX;
+      norm[e] = clip[e] ? NMAX : product;
+    end
+    for (int e = 0; e < 2; e++) begin
+      longint excess;
+      longint drop;
+      excess = (px[e].level > cfg.knee[e]) ? longint'(px[e].level) - longint'(cfg.knee[e]) : 0;
+      drop = (excess * longint'(cfg.slope[e])) >> 8;
+      ramp[e] = 4096 - ((drop < 4096) ? drop : 4096);
+    end
+    factor[0] = px[0].sat ? 0 : (px[1].sat && px[2].sat) ? 4096 : ramp[0];
+    factor[1] = px[1].sat ? 0 : px[2].sat ? 4096 : ramp[1];
+    weight[0] = factor[0];
+    weight[1] = ((4096 - weight[0]) * factor[1]) >> 12;
+    weight[2] = 4096 - weight[0] - weight[1];
+    all_sat = px[0].sat && px[1].sat && px[2].sat;
+
+    ghost = 1'b0;
+    if (cfg.ghost_enable) begin
+      int reference;
+      int index;
+      longint threshold;
+      reference = 0;
+      for (int e = 1; e < 3; e++) if (weight[e] > weight[reference]) reference = e;
+      index = 0;
+      for (int position = 0; position < 32; position++) begin
+        if (((norm[reference] >> 2) >> position) & 1) index = position;
+      end
+      threshold = longint'(lut[index]) << 12;
+      for (int e = 0; e < 3; e++) begin
+        longint difference;
+        difference = (norm[e] > norm[reference]) ? norm[e] - norm[reference] : norm[reference] - norm[e];
+        if (e != reference && weight[e] > 0 && difference > threshold) ghost = 1'b1;
+      end
+      if (ghost) for (int e = 0; e < 3; e++) weight[e] = (e == reference) ? 4096 : 0;
+    end
+
+    clipped = 1'b0;
+    for (int e = 0; e < 3; e++) if (weight[e] > 0 && clip[e]) clipped = 1'b1;
+    value  = (weight[0] * norm[0] + weight[1] * norm[1] + weight[2] * norm[2]) >> 12;
+    sample = round_sample(value, (all_sat || clipped) ? CLS_SATURATED : CLS_VALID);
+
+    // The gained value is exact, so the double blend starts from it too.
+    if (measure && sample.cls == CLS_VALID) begin
+      real exact;
+      real got;
+      real error;
+      exact = 0.0;
+      for (int e = 0; e < 3; e++) begin
+        exact += real'(weight[e]) / 4096.0 * real'(px[e].gained) / 65536.0 * real'(ratio[e]) / 256.0;
+      end
+      got = (sample.exponent == 0) ? real'(sample.mantissa) / 64.0 :
+          real'((64'd2048 + 64'(sample.mantissa)) << sample.exponent) / 128.0;
+      if (exact == 0.0) begin
+        error = (got == 0.0) ? 0.0 : 1.0;
+      end else begin
+        error = ((got > exact) ? got - exact : exact - got) / exact;
+      end
+      if (exact >= 8.0 || exact == 0.0) begin
+        error_sum += error;
+        if (error > error_max) error_max = error;
+        error_pixels++;
+      end
+    end
+    return sample;
+  endfunction
+
+  // SOURCE AND SINK
+  bit source_off = 1'b0;
+
+  always @(posedge clk) begin
+    if (source_off) begin
+      fe_merge_valid <= 1'b0;
+    end else if (!fe_merge_valid || merge_fe_ready) begin
+      if (send_queue.size() != 0 && rand_range(1, 100) > gap_percent) begin
+        fe_merge_beat  <= send_queue.pop_front();
+        fe_merge_valid <= 1'b1;
+      end else begin
+        fe_merge_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sdn_merge_ready <= rand_range(1, 100) > stall_percent;
+      ghost_seen += longint'(merge_regs_ghost);
+      if (fe_merge_valid && !merge_fe_ready && !ctrl_all_abort) refused_cycles++;
+      if (merge_sdn_valid && sdn_merge_ready && !ctrl_all_abort) begin
+        if (expected.size() == 0) begin
+          $display("tb_merge: ERROR unexpected beat");
+          errors++;
+        end else begin
+          hdr_beat_t want;
+          want = expected.pop_front();
+          if (!want.mark.sof) want.stamp = merge_sdn_beat.stamp;
+          if (merge_sdn_beat !== want) begin
+            if (errors < 20) begin
+              $display("tb_merge: ERROR beat %0d: marks %b/%b, lane 0 %h/%h, lane 1 %h/%h",
+                       checked, merge_sdn_beat.mark, want.mark, merge_sdn_beat.px[0], want.px[0],
+                       merge_sdn_beat.px[1], want.px[1]);
+            end
+            errors++;
+          end
+          checked++;
+        end
+      end
+    end
+  end
+
+  // Frame state of the model: context and bank from the last sof.
+  bit model_ctx;
+  bit model_bank;
+
+  task automatic push_beat(fe_beat_t beat);
+    hdr_beat_t out;
+    if (beat.mark.sof) begin
+      model_ctx  = beat.stamp.ctx;
+      model_bank = beat.stamp.bank[TBL_GHOST];
+    end
+    out.mark  = beat.mark;
+    out.stamp = beat.stamp;
+    for (int lane = 0; lane < 2; lane++) begin
+      fe_px_t px[3];
+      bit ghost;
+      for (int e = 0; e < 3; e++) px[e] = beat.px[e][lane];
+      out.px[lane] =
+          merge_pixel(px, regs_merge_cfg[model_ctx], regs_merge_ghost[model_bank], ghost);
+      ghost_expected += longint'(ghost);
+    end
+    expected.push_back(out);
+    send_queue.push_back(beat);
+  endtask
+
+  // A pixel whose exposures see the same scene level, with noise and clipping.
+  function automatic fe_px_t [2:0] scene_pixel(merge_cfg_t cfg, int level0);
+    fe_px_t [2:0] px;
+    longint ratio[3];
+    ratio[0] = 256;
+    ratio[1] = longint'(cfg.ratio1);
+    ratio[2] = longint'(cfg.ratio2);
+    for (int e = 0; e < 3; e++) begin
+      longint level;
+      longint gain;
+      level = (longint'(level0) * 256) / ((ratio[e] == 0) ? 1 : ratio[e]) + rand_range(-3, 3);
+      if (level < 0) level = 0;
+      px[e].sat = level >= 4000;
+      if (level > 4095) level = 4095;
+      gain = 65536 + rand_range(-2000, 60000);
+      px[e].level = level_t'(level);
+      px[e].gained = gained_t'(level * gain);
+    end
+    return px;
+  endfunction
+
+  function automatic fe_beat_t blank_beat(bit sof, bit eol, bit eof, bit ctx, bit bank);
+    fe_beat_t beat;
+    beat = '0;
+    beat.mark.sof = sof;
+    beat.mark.eol = eol;
+    beat.mark.eof = eof;
+    beat.stamp.ctx = ctx;
+    beat.stamp.bank[TBL_GHOST] = bank;
+    beat.stamp.tag = 4'($urandom);
+    return beat;
+  endfunction
+
+  task automatic wait_drained(string name);
+    int cycles;
+    cycles = 0;
+    while ((send_queue.size() != 0 || expected.size() != 0 || !merge_ctrl_idle) && cycles < 100000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= 100000) begin
+      $display("tb_merge: ERROR %s: %0d beats outstanding", name, expected.size());
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+    if (ghost_seen != ghost_expected) begin
+      $display("tb_merge: ERROR %s: %0d ghost pixels counted, expected %0d", name, ghost_seen,
+               ghost_expected);
+      errors++;
+    end
+    $display("tb_merge: %s: %0d beats checked, %0d ghost pixels", name, checked, ghost_seen);
+  endtask
+
+  function automatic merge_cfg_t reset_cfg();
+    merge_cfg_t cfg;
+    cfg.ratio1 = 16'h0100;
+    cfg.ratio2 = 16'h0100;
+    cfg.knee[0] = 12'd4095;
+    cfg.knee[1] = 12'd4095;
+    cfg.slope[0] = '0;
+    cfg.slope[1] = '0;
+    cfg.ghost_enable = 1'b0;
+    return cfg;
+  endfunction
+
+  initial begin
+    fe_beat_t beat;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    void'($urandom(seed));
+    errors = 0;
+    checked = 0;
+    ghost_seen = 0;
+    ghost_expected = 0;
+    refused_cycles = 0;
+    error_sum = 0.0;
+    error_max = 0.0;
+    error_pixels = 0;
+    measure = 1'b0;
+    regs_merge_cfg[0] = reset_cfg();
+    regs_merge_cfg[1] = reset_cfg();
+    for (int index = 0; index < 32; index++) begin
+      regs_merge_ghost[0][index] = 16'(GHOST_DEFAULT[index]);
+      regs_merge_ghost[1][index] = 16'(rand_range(0, 4000));
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Long exposure saturated while the short ones read zero
+    regs_merge_cfg[0] = reset_cfg();
+    regs_merge_cfg[0].ratio1 = 16'h0800;
+    regs_merge_cfg[0].ratio2 = 16'h4000;
+    regs_merge_cfg[0].ghost_enable = 1'b1;
+    beat = blank_beat(1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+    for (int lane = 0; lane < 2; lane++) begin
+      beat.px[0][lane] = '{sat: 1'b1, level: 12'd4095, gained: gained_t'(64'd4095 * 65536)};
+    end
+    push_beat(beat);
+    beat = blank_beat(1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    beat.px[0][0] = '{sat: 1'b1, level: 12'd4095, gained: gained_t'(64'd4095 * 70000)};
+    beat.px[0][1] = '{sat: 1'b1, level: 12'd3000, gained: gained_t'(64'd3000 * 70000)};
+    beat.px[1][1] = '{sat: 1'b1, level: 12'd4095, gained: gained_t'(64'd4095 * 70000)};
+    push_beat(beat);
+    wait_drained("long saturated, short zero");
+    if (u_dut.merge_sdn_beat.px[0] !== '0) begin
+      $display("tb_merge: ERROR zero short exposures gave %h", u_dut.merge_sdn_beat.px[0]);
+      errors++;
+    end
+
+    // Every exposure saturated, and a clipped normalization
+    beat = blank_beat(1'b1, 1'b1, 1'b1, 1'b0, 1'b0);
+    for (int e = 0; e < 3; e++) begin
+      beat.px[e][0] = '{sat: 1'b1, level: 12'd4095, gained: gained_t'(64'd4095 * 262080)};
+      beat.px[e][1] = '{sat: e == 0, level: 12'd4095, gained: gained_t'(64'd4095 * 262080)};
+    end
+    regs_merge_cfg[0].ratio2 = 16'hffff;
+    push_beat(beat);
+    wait_drained("all saturated and clipped");
+
+    // Rounding: every exponent, ties and the values on either side. Below 2^28
+    // exposure 0 carries the value exactly; above, exposure 1 at a ratio of 64.
+    regs_merge_cfg[1] = reset_cfg();
+    regs_merge_cfg[1].ratio1 = 16'h4000;
+    for (int lead = 19; lead < 34; lead++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        longint value;
+        longint step;
+        step = (lead < 28) ? 1 : 16;
+        value = (64'd1 << lead) + (64'd1 << (lead - 12)) * (2 * rand_range(0, 2047) + 1) +
+            offset * step;
+        if (lead == 19) value = (64'd1 << (lead - 12)) * (2 * rand_range(0, 4095) + 1) + offset;
+        beat = blank_beat(lead == 19 && offset == -2, offset == 2, lead == 33 && offset == 2, 1'b1,
+                          1'b1);
+        for (int lane = 0; lane < 2; lane++) begin
+          if (lead < 28) begin
+            beat.px[0][lane] = '{
+                sat: 1'b0,
+                level: 12'd100,
+                gained: gained_t'((value + lane) << 2)
+            };
+          end else begin
+            beat.px[0][lane] = '{sat: 1'b1, level: 12'd4095, gained: gained_t'(64'd4095 << 16)};
+            beat.px[1][lane] = '{
+                sat: 1'b0,
+                level: 12'd100,
+                gained: gained_t'((value >> 4) + lane)
+            };
+          end
+        end
+        push_beat(beat);
+      end
+    end
+    wait_drained("rounding");
+
+    // Ghost fallback: two exposures share the weight and disagree
+    regs_merge_cfg[0] = reset_cfg();
+    regs_merge_cfg[0].ratio1 = 16'h0400;
+    regs_merge_cfg[0].ratio2 = 16'h1000;
+    regs_merge_cfg[0].knee[0] = 12'd2000;
+    regs_merge_cfg[0].slope[0] = 16'd512;
+    regs_merge_cfg[0].knee[1] = 12'd2500;
+    regs_merge_cfg[0].slope[1] = 16'd300;
+    regs_merge_cfg[0].ghost_enable = 1'b1;
+    for (int index = 0; index < 64; index++) begin
+      beat = blank_beat(index == 0, index % 8 == 7, index == 63, 1'b0, 1'b0);
+      for (int lane = 0; lane < 2; lane++) begin
+        fe_px_t [2:0] px;
+        px = scene_pixel(regs_merge_cfg[0], rand_range(2000, 3900));
+        if (index % 3 == 0) begin
+          px[1].gained =
+              gained_t'(longint'(px[1].gained) * rand_range(2, 3));  // moved between exposures
+        end
+        for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+      end
+      push_beat(beat);
+    end
+    wait_drained("ghost fallback");
+    if (ghost_seen == 0) begin
+      $display("tb_merge: ERROR no ghost pixel in the ghost test");
+      errors++;
+    end
+
+    // Random frames in both contexts with random settings, with the error
+    // against double precision measured on valid pixels of value 8 and above
+    measure = 1'b1;
+    for (int frame = 0; frame < 6; frame++) begin
+      bit ctx;
+      ctx = frame[0];
+      regs_merge_cfg[ctx].ratio1 = 16'(rand_range(256, 4096));
+      regs_merge_cfg[ctx].ratio2 = 16'(rand_range(int'(regs_merge_cfg[ctx].ratio1), 65535));
+      regs_merge_cfg[ctx].knee[0] = 12'(rand_range(0, 4095));
+      regs_merge_cfg[ctx].knee[1] = 12'(rand_range(0, 4095));
+      regs_merge_cfg[ctx].slope[0] = 16'($urandom);
+      regs_merge_cfg[ctx].slope[1] = 16'(rand_range(0, 2000));
+      regs_merge_cfg[ctx].ghost_enable = 1'($urandom);
+      for (int index = 0; index < 400; index++) begin
+        beat = blank_beat(index == 0, index % 20 == 19, index == 399, ctx, frame[1]);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [2:0] px;
+          px = scene_pixel(regs_merge_cfg[ctx], rand_range(0, 4095 * 64));
+          if (rand_range(1, 10) == 1) px[rand_range(0, 2)].gained = gained_t'($urandom);
+          for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+        end
+        push_beat(beat);
+      end
+      wait_drained($sformatf("random frame %0d", frame));
+    end
+
+    measure = 1'b0;
+    $display("tb_merge: MRED %.5f %%, MaxRED %.5f %% over %0d valid pixels of 8 and above",
+             100.0 * error_sum / real'(error_pixels), 100.0 * error_max, error_pixels);
+    if (error_sum / real'(error_pixels) > 0.0005 || error_max > 0.001) begin
+      $display("tb_merge: ERROR accuracy target missed");
+      errors++;
+    end
+
+    // Abort with beats in flight
+    for (int index = 0; index < 100; index++) begin
+      beat = blank_beat(index == 0, 1'b0, 1'b0, 1'b0, 1'b0);
+      push_beat(beat);
+    end
+    repeat (30) @(posedge clk);
+    ctrl_all_abort <= 1'b1;
+    source_off = 1'b1;
+    @(posedge clk);
+    ctrl_all_abort <= 1'b0;
+    send_queue.delete();
+    expected.delete();
+    @(posedge clk);
+    if (!merge_ctrl_idle) begin
+      $display("tb_merge: ERROR not idle after abort");
+      errors++;
+    end
+    repeat (40) @(posedge clk);
+    if (merge_sdn_valid) begin
+      $display("tb_merge: ERROR beat after abort");
+      errors++;
+    end
+
+    if (stall_percent == 0 && refused_cycles != 0) begin
+      $display("tb_merge: ERROR %0d refused cycles without stalls", refused_cycles);
+      errors++;
+    end
+    $display("tb_merge: %0d cycles with a beat refused", refused_cycles);
+    if (errors == 0) begin
+      $display("tb_merge: PASS, %0d beats", checked);
+    end else begin
+      $display("tb_merge: FAIL, %0d errors", errors);
+    end
+    $finish(errors != 0);
+  end
+
+  initial begin
+    #10000000;
+    $display("tb_merge: ERROR timeout");
+    $finish(1);
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Defective-pixel replacement, black level and white level of one pixel.
+module da_fe_dpc
+  import da_pkg::*;
+  import da_fe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // WINDOW, REGISTERED BY THE CALLER
+    input logic pixel_valid_s4,
+    input raw_t pixel_centre_s4,
+    input raw_t pixel_up_s4,
+    input raw_t pixel_down_s4,
+    input raw_t pixel_left_s4,
+    input raw_t pixel_right_s4,
+    input raw_t pixel_up_left_s4,
+    input raw_t pixel_up_right_s4,
+    input raw_t pixel_down_left_s4,
+    input raw_t pixel_down_right_s4,
+    input logic pixel_lost_s4,
+
+    // SETTINGS OF THE BEAT IN EACH STAGE
+    input logic cfg_dpc_enable_s5,
+    input raw_t cfg_dpc_threshold_s5,
+    input raw_t cfg_black_s6,
+    input raw_t cfg_white_s6,
+
+    output logic   dpc_replaced_s6,
+    output level_t dpc_level_s7,
+    output logic   dpc_sat_s7
+);
+
+  localparam int unsigned SUM_W = RAW_W + 2;
+  localparam int unsigned WIDE_RAW_W = RAW_W + 1;
+
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [WIDE_RAW_W-1:0] wide_raw_t;
+
+  raw_t neighbour_max_s4;
+  raw_t neighbour_min_s4;
+  sum_t axial_sum_s4;
+
+  logic pixel_valid_s5;
+  raw_t centre_s5;
+  raw_t neighbour_max_s5;
+  raw_t neighbour_min_s5;
+  sum_t axial_sum_s5;
+  logic lost_s5;
+  logic outlier_s5;
+  logic replace_s5;
+
+  logic pixel_valid_s6;
+  raw_t corrected_s6;
+
+  // NEIGHBOUR RANGE AND AXIAL MEAN
+  always_comb begin
+    raw_t neighbours[8];
+    neighbours[0] = pixel_up_left_s4;
+    neighbours[1] = pixel_up_s4;
+    neighbours[2] = pixel_up_right_s4;
+    neighbours[3] = pixel_left_s4;
+    neighbours[4] = pixel_right_s4;
+    neighbours[5] = pixel_down_left_s4;
+    neighbours[6] = pixel_down_s4;
+    neighbours[7] = pixel_down_right_s4;
+    neighbour_max_s4 = neighbours[0];
+    neighbour_min_s4 = neighbours[0];
+    for (int unsigned index = 1; index < 8; index++) begin
+      if (neighbours[index] > neighbour_max_s4) neighbour_max_s4 = neighbours[index];
+      if (neighbours[index] < neighbour_min_s4) neighbour_min_s4 = neighbours[index];
+    end
+  end
+
+  assign axial_sum_s4 = sum_t'(pixel_up_s4) + sum_t'(pixel_down_s4) + sum_t'(pixel_left_s4) +
+      sum_t'(pixel_right_s4) + sum_t'(2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_valid_s5 <= 1'b0;
+      pixel_valid_s6 <= 1'b0;
+    end else begin
+      pixel_valid_s5 <= pixel_valid_s4;
+      pixel_valid_s6 <= pixel_valid_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pixel_valid_s4) begin
+      centre_s5 <= pixel_centre_s4;
+      neighbour_max_s5 <= neighbour_max_s4;
+      neighbour_min_s5 <= neighbour_min_s4;
+      axial_sum_s5 <= axial_sum_s4;
+      lost_s5 <= pixel_lost_s4;
+    end
+  end
+
+  // OUTLIER TEST
+  assign outlier_s5 =
+      (wide_raw_t'(centre_s5) > wide_raw_t'(neighbour_max_s5) + wide_raw_t'(cfg_dpc_threshold_s5)) ||
+      (wide_raw_t'(centre_s5) + wide_raw_t'(cfg_dpc_threshold_s5) < wide_raw_t'(neighbour_min_s5));
+  assign replace_s5 = lost_s5 || (cfg_dpc_enable_s5 && outlier_s5);
+
+  always_ff @(posedge clk) begin
+    if (pixel_valid_s5) begin
+      dpc_replaced_s6 <= replace_s5;
+      corrected_s6 <= replace_s5 ? raw_t'(axial_sum_s5 >> 2) : centre_s5;
+    end
+  end
+
+  // BLACK AND WHITE LEVEL
+  always_ff @(posedge clk) begin
+    if (pixel_valid_s6) begin
+      dpc_sat_s7   <= corrected_s6 >= cfg_white_s6;
+      dpc_level_s7 <= (corrected_s6 > cfg_black_s6) ? corrected_s6 - cfg_black_s6 : '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,188 @@
+// HDR merge: ratio normalization, saturation-aware weights, ghost fallback.
+module da_merge
+  import da_pkg::*;
+  import da_fe_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    input  logic ctrl_all_abort,
+    output logic merge_ctrl_idle,
+
+    input merge_cfg_t [1:0] regs_merge_cfg,
+    input ghost_lut_t [1:0] regs_merge_ghost,
+
+    // BEATS
+    input  logic      fe_merge_valid,
+    input  fe_beat_t  fe_merge_beat,
+    output logic      merge_fe_ready,
+    output logic      merge_sdn_valid,
+    output hdr_beat_t merge_sdn_beat,
+    input  logic      sdn_merge_ready,
+
+    output event_count_t merge_regs_ghost
+);
+
+  localparam int unsigned OUT_STAGE = 17;  // stage of the lane's sample register
+  localparam int unsigned GHOST_STAGE = 10;
+  localparam int unsigned FIFO_DEPTH = 32;  // covers the 17 stages in flight at full rate
+  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    mark_t  mark;
+    stamp_t stamp;
+  } beat_info_t;
+
+  logic take_beat;
+  logic frame_ctx;
+  logic frame_bank;
+  logic beat_ctx;
+  logic beat_bank;
+  logic [CREDIT_W-1:0] credits_used;
+  logic fifo_pop;
+
+  logic valid_m1;
+  fe_beat_t beat_m1;
+  logic ctx_m1;
+  logic bank_m1;
+  logic [OUT_STAGE:2] info_valid;
+  beat_info_t info[OUT_STAGE:2];
+  logic [LANES-1:0] lane_ghost;
+  hdr_t [LANES-1:0] lane_sample;
+  hdr_beat_t beat_out;
+
+  logic fifo_out_valid;
+  hdr_beat_t fifo_out_beat;
+  logic skid_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fifo_in_ready;  // credits keep the FIFO from filling; the checker watches it
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACCEPTANCE
+  assign merge_fe_ready = !ctrl_all_abort && credits_used < CREDIT_W'(FIFO_DEPTH);
+  assign take_beat = fe_merge_valid && merge_fe_ready;
+  assign fifo_pop = fifo_out_valid && skid_in_ready;
+
+  // The frame's context and ghost bank come from its sof beat.
+  assign beat_ctx = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.ctx : frame_ctx;
+  assign beat_bank = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.bank[TBL_GHOST] : frame_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_ctx <= 1'b0;
+      frame_bank <= 1'b0;
+      credits_used <= '0;
+      valid_m1 <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      credits_used <= '0;
+      valid_m1 <= 1'b0;
+    end else begin
+      if (take_beat) begin
+        frame_ctx  <= beat_ctx;
+        frame_bank <= beat_bank;
+      end
+      credits_used <= credits_used + CREDIT_W'(take_beat) - CREDIT_W'(fifo_pop);
+      valid_m1 <= take_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_beat) begin
+      beat_m1 <= fe_merge_beat;
+      ctx_m1  <= beat_ctx;
+      bank_m1 <= beat_bank;
+    end
+  end
+
+  // LANES
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    fe_px_t [EXPOSURES-1:0] lane_px;
+
+    for (genvar exposure = 0; exposure < EXPOSURES; exposure++) begin : g_exposure
+      assign lane_px[exposure] = beat_m1.px[exposure][lane];
+    end
+
+    da_merge_lane u_lane (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ctrl_all_abort  (ctrl_all_abort),
+        .regs_merge_cfg  (regs_merge_cfg),
+        .regs_merge_ghost(regs_merge_ghost),
+        .lane_valid_m1   (valid_m1),
+        .lane_px_m1      (lane_px),
+        .lane_ctx_m1     (ctx_m1),
+        .lane_bank_m1    (bank_m1),
+        .lane_ghost_m10  (lane_ghost[lane]),
+        .lane_sample_m17 (lane_sample[lane])
+    );
+  end
+
+  // MARKS AND STAMP BESIDE THE LANES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_valid <= '0;
+    end else if (ctrl_all_abort) begin
+      info_valid <= '0;
+    end else begin
+      info_valid <= {info_valid[OUT_STAGE-1:2], valid_m1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m1) begin
+      info[2].mark  <= beat_m1.mark;
+      info[2].stamp <= beat_m1.stamp;
+    end
+    for (int unsigned stage = 3; stage <= OUT_STAGE; stage++) begin
+      if (info_valid[stage-1]) info[stage] <= info[stage-1];
+    end
+  end
+
+  assign beat_out.mark = info[OUT_STAGE].mark;
+  assign beat_out.stamp = info[OUT_STAGE].stamp;
+  assign beat_out.px = lane_sample;
+
+  // GHOST EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_regs_ghost <= '0;
+    end else begin
+      merge_regs_ghost <= (info_valid[GHOST_STAGE] && !ctrl_all_abort) ?
+          event_count_t'(lane_ghost[0]) + event_count_t'(lane_ghost[1]) : '0;
+    end
+  end
+
+  // OUTPUT
+  da_fifo #(
+      .WIDTH($bits(hdr_beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (info_valid[OUT_STAGE]),
+      .in_ready (fifo_in_ready),
+      .in_data  (beat_out),
+      .out_valid(fifo_out_valid),
+      .out_ready(skid_in_ready),
+      .out_data (fifo_out_beat),
+      .count    (fifo_count)
+  );
+
+  da_skid #(
+      .WIDTH($bits(hdr_beat_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (fifo_out_valid),
+      .in_ready (skid_in_ready),
+      .in_data  (fifo_out_beat),
+      .out_valid(merge_sdn_valid),
+      .out_ready(sdn_merge_ready),
+      .out_data (merge_sdn_beat)
+  );
+
+  assign merge_ctrl_idle = credits_used == '0 && !merge_sdn_valid;
+
+endmodule

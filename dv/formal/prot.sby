@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 1
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL --top prot_proof da_pkg.sv da_secded_enc.sv da_secded_dec.sv da_prot_enc.sv da_prot_dec.sv secded_reference.sv prot_proof.sv
+prep -top prot_proof
+
+[files]
+../../rtl/common/da_pkg.sv
+../../rtl/common/da_secded_enc.sv
+../../rtl/common/da_secded_dec.sv
+../../rtl/common/da_prot_enc.sv
+../../rtl/common/da_prot_dec.sv
+secded_reference.sv
+prot_proof.sv

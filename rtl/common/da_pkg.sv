@@ -83,12 +83,14 @@ package da_pkg;
   localparam lin_t LIN_MAX = lin_t'(4095) << 14;
 
   // Exact linear value of a sample in units of 2^-6.
+  /* verilator lint_off UNUSEDSIGNAL */  // the class does not enter the value
   function automatic lin_t hdr_to_lin(input hdr_t sample);
     if (sample.exponent == '0) begin
       return lin_t'(sample.mantissa);
     end
     return lin_t'({1'b1, sample.mantissa}) << (sample.exponent - 1);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rounding to a sample takes a u20.14 value, so that no unit rounds twice.
   // Split it across two stages: the leading-one search, then the round.
@@ -408,14 +410,6 @@ package da_pkg;
     out_cfg_t out;
   } cfg_t;
 
-  function automatic logic [15:0] lo16(input logic [31:0] word);
-    return word[15:0];
-  endfunction
-
-  function automatic logic [15:0] hi16(input logic [31:0] word);
-    return word[31:16];
-  endfunction
-
   function automatic cfg_t cfg_from_words(input cfg_words_t w);
     cfg_t c;
     c.frame.width = w[CW_FRAME_SIZE][11:0];
@@ -441,23 +435,23 @@ package da_pkg;
     c.fe.lsc_cell_log2_y = w[CW_LSC][10:8];
     c.fe.lsc_enable = w[CW_LSC][31];
 
-    c.merge.ratio1 = lo16(w[CW_MERGE_RATIO]);
-    c.merge.ratio2 = hi16(w[CW_MERGE_RATIO]);
+    c.merge.ratio1 = w[CW_MERGE_RATIO][15:0];
+    c.merge.ratio2 = w[CW_MERGE_RATIO][31:16];
     c.merge.knee[0] = w[CW_MERGE_KNEE0][11:0];
-    c.merge.slope[0] = hi16(w[CW_MERGE_KNEE0]);
+    c.merge.slope[0] = w[CW_MERGE_KNEE0][31:16];
     c.merge.knee[1] = w[CW_MERGE_KNEE1][11:0];
-    c.merge.slope[1] = hi16(w[CW_MERGE_KNEE1]);
+    c.merge.slope[1] = w[CW_MERGE_KNEE1][31:16];
     c.merge.ghost_enable = w[CW_MERGE_CTRL][0];
 
     c.sdn.enable = w[CW_SDN_CTRL][0];
 
     for (int unsigned k = 0; k < 9; k++) begin
-      c.ccm.coef[k/3][k%3] = k[0] ? hi16(w[CW_CCM_0+k/2]) : lo16(w[CW_CCM_0+k/2]);
-      c.out.coef[k/3][k%3] = k[0] ? hi16(w[CW_YUV_0+k/2]) : lo16(w[CW_YUV_0+k/2]);
+      c.ccm.coef[k/3][k%3] = k[0] ? w[CW_CCM_0+k/2][31:16] : w[CW_CCM_0+k/2][15:0];
+      c.out.coef[k/3][k%3] = k[0] ? w[CW_YUV_0+k/2][31:16] : w[CW_YUV_0+k/2][15:0];
     end
-    c.ccm.offset[0] = lo16(w[CW_CCM_OFF_0]);
-    c.ccm.offset[1] = hi16(w[CW_CCM_OFF_0]);
-    c.ccm.offset[2] = lo16(w[CW_CCM_OFF_1]);
+    c.ccm.offset[0] = w[CW_CCM_OFF_0][15:0];
+    c.ccm.offset[1] = w[CW_CCM_OFF_0][31:16];
+    c.ccm.offset[2] = w[CW_CCM_OFF_1][15:0];
 
     c.tone.enable = w[CW_TONE_CTRL][0];
 
@@ -466,8 +460,8 @@ package da_pkg;
     c.out.offset[2] = w[CW_YUV_OFF_1][9:0];
     c.out.y_base = {w[CW_Y_BASE_HI][7:0], w[CW_Y_BASE_LO]};
     c.out.uv_base = {w[CW_UV_BASE_HI][7:0], w[CW_UV_BASE_LO]};
-    c.out.y_stride = lo16(w[CW_STRIDE]);
-    c.out.uv_stride = hi16(w[CW_STRIDE]);
+    c.out.y_stride = w[CW_STRIDE][15:0];
+    c.out.uv_stride = w[CW_STRIDE][31:16];
     return c;
   endfunction
 

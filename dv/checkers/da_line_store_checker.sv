@@ -1,0 +1,47 @@
+// Assertions bound into every da_line_store.
+module da_line_store_checker #(
+  parameter int unsigned ROWS = 4
+) (
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic                         clear,
+  input logic                         in_valid,
+  input logic                         in_sof,
+  input logic                         in_eol,
+  input logic                         in_store,
+  input da_pkg::beat_idx_t            beat_now,
+  input logic              [ROWS-1:0] ram_read_s1,
+  input logic              [ROWS-1:0] ram_write_s1
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || clear);
+
+  // ONE ACCESS PER RAM AND CYCLE
+  for (genvar ram = 0; ram < ROWS; ram++) begin : gen_ram
+    assert property (disable iff (!rst_n) !(ram_read_s1[ram] && ram_write_s1[ram]))
+    else $error("da_line_store %m: RAM %0d read and written in one cycle", ram);
+  end
+
+  // ROWS OF AN EVEN NUMBER OF BEATS
+  assert property (in_valid && in_eol |-> beat_now[0])
+  else $error("da_line_store %m: row of odd length %0d", beat_now + 1);
+
+  assert property (in_valid && !in_eol |-> 32'(beat_now) + 1 < da_pkg::MAX_BEATS)
+  else $error("da_line_store %m: row longer than %0d beats", da_pkg::MAX_BEATS);
+
+  // ONE STORE FLAG PER ROW
+  logic row_store;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) row_store <= in_store;
+  end
+
+  assert property (in_valid && !in_sof && beat_now != '0 |-> in_store == row_store)
+  else $error("da_line_store %m: store flag changed within a row");
+
+endmodule
+
+bind da_line_store da_line_store_checker #(.ROWS(ROWS)) u_store_checker (.*);

@@ -1,0 +1,16 @@
+// Simulation model of the ASAP7 fakeram7_256x34 macro with flip injection.
+module fakeram7_256x34 (
+  output logic [33:0] rd_out,
+  input  logic [ 7:0] addr_in,
+  input  logic        we_in,
+  input  logic [33:0] wd_in,
+  input  logic        clk,
+  input  logic        ce_in
+);
+
+  localparam int BITS = 34;
+  localparam int WORDS = 256;
+
+  `include "dv_ram_body.svh"
+
+endmodule

@@ -1,0 +1,622 @@
+// da_line_store against a row-level reference, with flips injected into the RAM macros.
+module tb_line_store #(
+  parameter int unsigned ROWS = 4
+);
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import da_pkg::*;
+  import dv_ram_pkg::*;
+
+  localparam int unsigned SIDE_W = 32;
+  localparam int unsigned LATENCY = 9;
+  localparam int unsigned RAM_WORDS = 960;
+  localparam int unsigned PX_PER_WORD = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DEVICE UNDER TEST
+  logic                                  clear = 1'b0;
+  logic                                  in_valid = 1'b0;
+  hdr_t          [ LANES-1:0]            in_px = '0;
+  logic          [SIDE_W-1:0]            in_side = '0;
+  logic                                  in_sof = 1'b0;
+  logic                                  in_eol = 1'b0;
+  logic                                  in_store = 1'b0;
+  logic                                  out_valid;
+  hdr_t          [    ROWS:0][LANES-1:0] out_px;
+  logic          [    ROWS:0]            out_row_valid;
+  logic          [SIDE_W-1:0]            out_side;
+  store_events_t                         out_events;
+
+  da_line_store #(
+    .ROWS  (ROWS),
+    .SIDE_W(SIDE_W)
+  ) u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .in_valid     (in_valid),
+    .in_px        (in_px),
+    .in_side      (in_side),
+    .in_sof       (in_sof),
+    .in_eol       (in_eol),
+    .in_store     (in_store),
+    .out_valid    (out_valid),
+    .out_px       (out_px),
+    .out_row_valid(out_row_valid),
+    .out_side     (out_side),
+    .out_events   (out_events)
+  );
+
+  // REFERENCE CODEC, FROM THE WORD FORMAT
+  function automatic prot_word_t ref_encode(input hdr_t value);
+    logic [10:0] head;
+    logic [5:0] head_data;
+    prot_word_t result;
+    int unsigned next_data;
+    head_data = {value.cls, value.exponent};
+    head = '0;
+    next_data = 0;
+    for (int unsigned position = 3; position < 11; position++) begin
+      if ($countones(position) != 1) begin
+        head[position] = head_data[next_data];
+        next_data++;
+      end
+    end
+    for (int unsigned position = 3; position < 11; position++) begin
+      if ($countones(position) != 1) begin
+        for (int unsigned check = 1; check < 11; check <<= 1) begin
+          if ((position & check) != 0) head[check] ^= head[position];
+        end
+      end
+    end
+    head[0] = ^head;
+    result  = '0;
+    for (int unsigned i = 0; i < 11; i++) result[2*i] = head[i];
+    for (int unsigned i = 0; i < 11; i++) result[2*i+1] = value.mantissa[i];
+    result[22] = ^(value.mantissa & 11'b010_1010_1010);
+    result[23] = ^(value.mantissa & 11'b101_0101_0101);
+    return result;
+  endfunction
+
+  typedef struct {
+    hdr_t sample;
+    logic corrected;
+    logic good;
+  } decoded_t;
+
+  function automatic decoded_t ref_decode(input prot_word_t word);
+    decoded_t           result;
+    logic        [10:0] head;
+    logic        [10:0] mantissa;
+    logic        [ 5:0] head_data;
+    int unsigned        syndrome;
+    logic               parity;
+    logic               head_fail;
+    logic               mantissa_fail;
+    int unsigned        next_data;
+    for (int unsigned i = 0; i < 11; i++) head[i] = word[2*i];
+    for (int unsigned i = 0; i < 11; i++) mantissa[i] = word[2*i+1];
+    syndrome = 0;
+    for (int unsigned position = 1; position < 11; position++) begin
+      if (head[position]) syndrome ^= position;
+    end
+    parity = ^head;
+    result.corrected = 1'b0;
+    head_fail = 1'b0;
+    if (parity && syndrome <= 10) begin
+      head[syndrome] ^= 1'b1;
+      result.corrected = 1'b1;
+    end else if (parity || syndrome != 0) begin
+      head_fail = 1'b1;
+    end
+    next_data = 0;
+    for (int unsigned position = 3; position < 11; position++) begin
+      if ($countones(position) != 1) begin
+        head_data[next_data] = head[position];
+        next_data++;
+      end
+    end
+    mantissa_fail = (^(mantissa & 11'b010_1010_1010) != word[22])
+                 || (^(mantissa & 11'b101_0101_0101) != word[23]);
+    result.sample = '{
+        cls: px_class_e'(head_data[5:4]),
+        exponent: head_data[3:0],
+        mantissa: mantissa
+    };
+    result.good = !head_fail && !mantissa_fail;
+    return result;
+  endfunction
+
+  // REFERENCE STORE
+  class stored_row;
+    int unsigned beats;
+    prot_word_t  word  [$];  // [beat * LANES + lane]
+    prot_word_t  flips [$];
+  endclass
+
+  typedef struct {
+    int unsigned row;
+    int unsigned index;
+    prot_word_t  mask;
+    int unsigned effective_row;
+  } pending_flip_t;
+
+  stored_row     frame_rows                                                         [$];
+  pending_flip_t pending_flips                                                      [$];
+  int unsigned   frame_row;  // row of the frame now being sent, flush rows included
+  int unsigned   frame_beats;
+  int unsigned   ram_next;  // RAM that the next row is written to
+  int unsigned   ram_of_row                                                         [$];
+
+  typedef struct {
+    longint unsigned          cycle;
+    hdr_t [ROWS:0][LANES-1:0] px;
+    logic [ROWS:0]            row_valid;
+    logic [SIDE_W-1:0]        side;
+  } expected_t;
+
+  expected_t                    expected_beats         [$];
+  longint unsigned              cycle = 0;
+  int unsigned                  errors = 0;
+  int unsigned                  beats_checked = 0;
+  logic            [SIDE_W-1:0] sequence_number = '0;
+
+  // Expected counts
+  longint unsigned              expected_corrected = 0;
+  longint unsigned              expected_concealed = 0;
+  longint unsigned              expected_invalid = 0;
+  longint unsigned              seen_corrected = 0;
+  longint unsigned              seen_concealed = 0;
+  longint unsigned              seen_invalid = 0;
+  longint unsigned              total_corrected = 0;
+  longint unsigned              total_concealed = 0;
+  longint unsigned              total_invalid = 0;
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    errors++;
+    if (errors > 30) $fatal(1, "too many errors");
+  endtask
+
+  function automatic decoded_t stored_px(input int unsigned row, input int unsigned beat,
+                                         input int unsigned lane);
+    stored_row record;
+    record = frame_rows[row];
+    return ref_decode(record.word[beat*LANES+lane] ^ record.flips[beat*LANES+lane]);
+  endfunction
+
+  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2.
+  function automatic hdr_t delivered(input int unsigned row, input int unsigned beat,
+                                     input int unsigned lane, inout int unsigned corrected,
+                                     inout int unsigned concealed, inout int unsigned invalid);
+    decoded_t    self;
+    decoded_t    left;
+    decoded_t    right;
+    int unsigned beats;
+    hdr_t        result;
+    beats = frame_rows[row].beats;
+    self  = stored_px(row, beat, lane);
+    if (self.good) begin
+      if (self.corrected) corrected++;
+      return self.sample;
+    end
+    left  = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
+    right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
+    if (left.good && right.good) begin
+      wide_t mean;
+      mean   = wide_t'(hdr_to_lin(left.sample)) + wide_t'(hdr_to_lin(right.sample));
+      mean   = mean << (GUARD_W - 1);
+      result = wide_round(mean, wide_lead(mean), CLS_CONCEALED);
+      concealed++;
+    end else if (left.good || right.good) begin
+      result = left.good ? left.sample : right.sample;
+      result.cls = CLS_CONCEALED;
+      concealed++;
+    end else begin
+      result = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
+      invalid++;
+    end
+    return result;
+  endfunction
+
+  // DRIVER
+  function automatic hdr_t random_sample();
+    hdr_t sample;
+    sample = hdr_t'($urandom);
+    case ($urandom_range(
+        0, 7
+    ))
+      0: sample.exponent = '0;
+      1: sample.exponent = '1;
+      default: ;
+    endcase
+    return sample;
+  endfunction
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #0.5;
+      in_valid = 1'b0;
+    end
+  endtask
+
+  // Sends one beat after `gap` idle cycles and records what must come out.
+  task automatic send_beat(input int unsigned beat, input logic sof, input logic store,
+                           input int unsigned gap);
+    expected_t               expected;
+    hdr_t        [LANES-1:0] px;
+    int unsigned             corrected;
+    int unsigned             concealed;
+    int unsigned             invalid;
+    logic                    eol;
+
+    idle(gap);
+    eol = (beat == frame_beats - 1);
+    for (int unsigned lane = 0; lane < LANES; lane++) px[lane] = random_sample();
+
+    // Rows above this one
+    corrected = 0;
+    concealed = 0;
+    invalid = 0;
+    expected.px = '0;
+    expected.px[0] = px;
+    expected.row_valid = '0;
+    expected.row_valid[0] = 1'b1;
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
+        expected.row_valid[distance] = 1'b1;
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          expected.px[distance][lane] =
+              delivered(frame_row - distance, beat, lane, corrected, concealed, invalid);
+        end
+      end
+    end
+    expected_corrected += 64'(corrected);
+    expected_concealed += 64'(concealed);
+    expected_invalid += 64'(invalid);
+    expected.side = sequence_number;
+
+    // Store the beat
+    if (store) begin
+      if (beat == 0) begin
+        stored_row record;
+        record = new();
+        record.beats = frame_beats;
+        frame_rows.push_back(record);
+      end
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        frame_rows[frame_row].word.push_back(ref_encode(px[lane]));
+        frame_rows[frame_row].flips.push_back('0);
+      end
+    end
+
+    @(posedge clk);
+    #0.5;
+    in_valid = 1'b1;
+    in_px = px;
+    in_side = sequence_number;
+    in_sof = sof;
+    in_eol = eol;
+    in_store = store;
+    expected.cycle = cycle;
+    expected_beats.push_back(expected);
+    sequence_number++;
+  endtask
+
+  // INJECTION
+  int unsigned macro_width;
+  int unsigned macro_depth;
+
+  function automatic void find_macro_shape();
+    for (int handle = 0; handle < dv_ram_count(); handle++) begin
+      string path;
+      path = dv_ram_path(handle);
+      for (int i = 0; i + 15 <= path.len(); i++) begin
+        if (path.substr(i, i + 14) == "u_dut.gen_ram[0") begin
+          macro_width = dv_ram_width(handle);
+          macro_depth = dv_ram_depth(handle);
+          return;
+        end
+      end
+    end
+    $fatal(1, "no macro of the line store registered");
+  endfunction
+
+  // Flips bit `bit_index` of the protected word of (row, beat, lane) in its RAM.
+  task automatic inject(input int unsigned row, input int unsigned beat, input int unsigned lane,
+                        input int unsigned bit_index);
+    int unsigned   word;
+    int unsigned   ram_bit;
+    string         path;
+    pending_flip_t flip;
+    word = beat / 2;
+    ram_bit = ((beat % 2) * LANES + lane) * PROT_W + bit_index;
+    path = $sformatf(
+        "u_dut.gen_ram[%0d].u_ram.gen_macros.gen_row[%0d].gen_column[%0d].",
+        ram_of_row[row],
+        word / macro_depth,
+        ram_bit / macro_width
+    );
+    if (dv_ram_inject(path, int'(word % macro_depth), int'(ram_bit % macro_width)) != 1) begin
+      fail($sformatf("injection into %s matched no single macro", path));
+    end
+
+    // Word 0 for the next row was read at the end of the last one, so its flips show a row later.
+    flip.row = row;
+    flip.index = beat * LANES + lane;
+    flip.mask = prot_word_t'(1) << bit_index;
+    flip.effective_row = frame_row + ((word == 0) ? 1 : 0);
+    pending_flips.push_back(flip);
+  endtask
+
+  task automatic apply_pending_flips();
+    pending_flip_t waiting[$];
+    foreach (pending_flips[i]) begin
+      if (pending_flips[i].effective_row <= frame_row) begin
+        frame_rows[pending_flips[i].row].flips[pending_flips[i].index] ^= pending_flips[i].mask;
+      end else begin
+        waiting.push_back(pending_flips[i]);
+      end
+    end
+    pending_flips = waiting;
+  endtask
+
+  // Flips in rows that the next row reads but does not overwrite.
+  int unsigned directed_case = 0;
+
+  task automatic inject_between_rows();
+    int unsigned stored;
+    int unsigned lowest;
+    stored = frame_rows.size();
+    if (stored == 0) return;
+    lowest = (frame_row >= ROWS - 1) ? frame_row - (ROWS - 1) : 0;
+    if (lowest >= stored) return;
+
+    repeat ($urandom_range(
+        0, 3
+    )) begin
+      int unsigned row;
+      int unsigned beat;
+      int unsigned lane;
+      int unsigned bit_index;
+      row = $urandom_range(lowest, stored - 1);
+      beat = $urandom_range(0, frame_beats - 1);
+      lane = $urandom_range(0, LANES - 1);
+      bit_index = $urandom_range(0, PROT_W - 1);
+      inject(row, beat, lane, bit_index);
+      if ($urandom_range(0, 2) == 0) begin
+        // Adjacent double, across protected words when the first bit is the last one of a word
+        if (bit_index == PROT_W - 1 && lane + 1 < LANES) inject(row, beat, lane + 1, 0);
+        else if (bit_index + 1 < PROT_W) inject(row, beat, lane, bit_index + 1);
+      end
+    end
+
+    // Directed cases
+    begin
+      int unsigned row;
+      int unsigned lane;
+      row  = $urandom_range(lowest, stored - 1);
+      lane = $urandom_range(0, LANES - 1);
+      case (directed_case % 6)
+        0: inject(row, 0, lane, 1);  // both neighbours of the first beat bad
+        1: inject(row, frame_beats - 1, lane, 1);
+        2: begin  // first beat and its only neighbour bad
+          inject(row, 0, lane, 3);
+          inject(row, 1, lane, 5);
+        end
+        3: begin  // last beat and its only neighbour bad
+          inject(row, frame_beats - 1, lane, 23);
+          inject(row, frame_beats - 2, lane, 22);
+        end
+        4: begin  // uncorrectable head
+          inject(row, frame_beats / 2, lane, 0);
+          inject(row, frame_beats / 2, lane, 4);
+        end
+        default: inject(row, frame_beats / 2, lane, 2 * $urandom_range(0, 10));  // head corrected
+      endcase
+      directed_case++;
+    end
+  endtask
+
+  // MONITOR
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      seen_corrected += longint'(out_events.corrected);
+      seen_concealed += longint'(out_events.concealed);
+      seen_invalid += longint'(out_events.invalid);
+      if (out_valid) begin
+        if (expected_beats.size() == 0) begin
+          fail($sformatf("output beat %0d with nothing expected", out_side));
+        end else begin
+          expected_t expected;
+          expected = expected_beats.pop_front();
+          if (cycle - expected.cycle != 64'(LATENCY)) begin
+            fail($sformatf(
+                 "beat %0d came out after %0d cycles", expected.side, cycle - expected.cycle));
+          end
+          if (out_side !== expected.side) begin
+            fail($sformatf("beat %0d: side %0d", expected.side, out_side));
+          end
+          if (out_row_valid !== expected.row_valid) begin
+            fail($sformatf(
+                 "beat %0d: row valid %b, expected %b",
+                 expected.side,
+                 out_row_valid,
+                 expected.row_valid
+                 ));
+          end
+          for (int unsigned distance = 0; distance <= ROWS; distance++) begin
+            if (out_px[distance] !== expected.px[distance]) begin
+              fail($sformatf(
+                   "beat %0d row -%0d: %h, expected %h",
+                   expected.side,
+                   distance,
+                   out_px[distance],
+                   expected.px[distance]
+                   ));
+            end
+          end
+          beats_checked++;
+        end
+      end
+    end
+  end
+
+  task automatic check_events(input string where);
+    if (seen_corrected != expected_corrected || seen_concealed != expected_concealed
+        || seen_invalid != expected_invalid) begin
+      fail($sformatf(
+           "%s: events %0d/%0d/%0d, expected %0d/%0d/%0d (corrected/concealed/invalid)",
+           where,
+           seen_corrected,
+           seen_concealed,
+           seen_invalid,
+           expected_corrected,
+           expected_concealed,
+           expected_invalid
+           ));
+    end
+    total_corrected += seen_corrected;
+    total_concealed += seen_concealed;
+    total_invalid += seen_invalid;
+    seen_corrected = 0;
+    seen_concealed = 0;
+    seen_invalid = 0;
+    expected_corrected = 0;
+    expected_concealed = 0;
+    expected_invalid = 0;
+  endtask
+
+  // FRAMES
+  task automatic run_frame(input int unsigned beats, input int unsigned rows,
+                           input int unsigned flush_rows, input int unsigned abort_row,
+                           input int unsigned gap_percent, input logic faults);
+    frame_rows.delete();
+    pending_flips.delete();
+    ram_of_row.delete();
+    frame_beats = beats;
+    for (frame_row = 0; frame_row < rows + flush_rows; frame_row++) begin
+      logic store;
+      store = frame_row < rows;
+      ram_of_row.push_back(ram_next);
+      apply_pending_flips();
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        int unsigned gap;
+        gap = 0;
+        if ($urandom_range(1, 100) <= gap_percent) begin
+          gap = ($urandom_range(0, 9) == 0) ? $urandom_range(4, 30) : $urandom_range(1, 3);
+        end
+
+        // Abort in the middle of a row
+        if (frame_row == abort_row && beat == beats / 2) begin
+          abort();
+          return;
+        end
+        send_beat(beat, frame_row == 0 && beat == 0, store, gap);
+      end
+      ram_next = (ram_next + 1) % ROWS;
+
+      // Between rows of one frame, flips for the next row
+      if (faults && frame_row + 1 < rows + flush_rows && $urandom_range(0, 1) == 0) begin
+        idle(2);
+        frame_row++;
+        inject_between_rows();
+        frame_row--;
+        idle($urandom_range(0, 3));
+      end
+    end
+    idle(LATENCY + 4);
+    if (dv_ram_active() != 0) fail("a flip was armed but no read took it");
+    wait_for_events();
+    check_events($sformatf("frame %0dx%0d", beats, rows));
+  endtask
+
+  task automatic wait_for_events();
+    // Wait until every increment has left the backlog
+    repeat (64) begin
+      idle(1);
+    end
+  endtask
+
+  task automatic abort();
+    longint unsigned abort_cycle;
+    expected_t kept[$];
+    idle($urandom_range(0, 2));
+    @(posedge clk);
+    #0.5;
+    in_valid = ($urandom_range(0, 1) == 0);
+    clear = 1'b1;
+    abort_cycle = cycle;
+    repeat ($urandom_range(
+        1, 3
+    )) begin
+      @(posedge clk);
+      #0.5;
+    end
+    clear = 1'b0;
+    in_valid = 1'b0;
+
+    // Beats that had not come out when the clear was first seen are dropped
+    foreach (expected_beats[i]) begin
+      if (expected_beats[i].cycle + 64'(LATENCY) <= abort_cycle) kept.push_back(expected_beats[i]);
+    end
+    expected_beats = kept;
+    ram_next = 0;
+    idle(LATENCY + 80);
+    dv_ram_clear();
+    seen_corrected = 0;
+    seen_concealed = 0;
+    seen_invalid = 0;
+    expected_corrected = 0;
+    expected_concealed = 0;
+    expected_invalid = 0;
+  endtask
+
+  initial begin
+    idle(4);
+    rst_n = 1'b1;
+    idle(2);
+    find_macro_shape();
+    $display("line store RAM tiles: %0d words x %0d bits", macro_depth, macro_width);
+
+    // Rows of the first frame read nothing of an earlier frame
+    run_frame(8, 6, 2, 1000, 0, 1'b0);
+
+    // Random frames
+    for (int unsigned frame = 0; frame < 120; frame++) begin
+      int unsigned beats;
+      int unsigned rows;
+      beats = 2 * $urandom_range(1, 24);
+      if (frame % 10 == 9) beats = 2 * $urandom_range(25, 80);
+      rows = $urandom_range(1, 9);
+      run_frame(beats, rows, $urandom_range(0, 2), (frame % 17 == 5) ? $urandom_range(0, rows
+                ) : 1000, (frame % 3) * 30, 1'b1);
+    end
+
+    // Widest row, back to back
+    run_frame(MAX_BEATS, 6, 2, 1000, 0, 1'b1);
+    run_frame(MAX_BEATS, 3, 0, 1000, 20, 1'b1);
+
+    idle(20);
+    if (expected_beats.size() != 0)
+      fail($sformatf("%0d beats never came out", expected_beats.size()));
+    dv_ram_print();
+    $display("%0d beats checked, events %0d corrected, %0d concealed, %0d invalid", beats_checked,
+             total_corrected, total_concealed, total_invalid);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -275,8 +275,9 @@ p is the XOR of the whole codeword:
   itself); it is corrected.
 * otherwise: uncorrectable; the data bits are passed on as read.
 
-The codes in use are (18,12) for RAW pixels and table entries, (11,6) for
-the head of the protected word and (8,4) for the history count.
+The codes in use are (18,12) for RAW pixels and table entries, (16,11) for
+the chroma row sums, (11,6) for the head of the protected word and (8,4) for
+the history count.
 
 RAW pool and window word
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -440,7 +441,8 @@ is set when no frame is in flight and no abort runs.
 
 The first fatal fault after ``ERR_STATUS[7:0]`` was last all clear is logged
 in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_FRAME`` is the number
-of frame starts accepted since reset at the time of the fault.
+of frame starts accepted since reset at the time of the fault. For a table
+fault ``ERR_LINE`` holds the table entry and the exposure field is zero.
 
 Frame events
 ------------
@@ -547,13 +549,14 @@ increment.
      - front-end window pixels corrected
    * - 0x0058
      - ``CNT_FE_UNCORRECTABLE``
-     - front-end window pixels uncorrectable
+     - front-end window pixels uncorrectable, including pool pixels that
+       arrived flagged
    * - 0x005C
      - ``CNT_DPC_REPLACED``
      - pixels replaced by defective-pixel correction
    * - 0x0060
      - ``CNT_TABLE_CORRECTED``
-     - table words corrected by the scrubber or on use
+     - table words corrected by the scrubber
    * - 0x0064
      - ``CNT_GHOST``
      - merged pixels that took the ghost fallback
@@ -628,9 +631,9 @@ reserved, read as zero and must be written as zero.
      - 0
    * - 12
      - ``LSC``
-     - [2:0] log2 of the cell width, [10:8] log2 of the cell height, [31]
-       enable
-     - 0x0808 (cells of 256 x 256, disabled)
+     - [2:0] log2 of the cell width, [10:8] log2 of the cell height, where
+       0 stands for 8; [31] enable
+     - 0 (cells of 256 x 256, disabled)
    * - 13
      - ``MERGE_RATIO``
      - [15:0] exposure 1 ratio, [31:16] exposure 2 ratio, u8.8

@@ -135,7 +135,7 @@ package da_regs_pkg;
     32'h0000_0FFF,  // MERGE_KNEE1
     32'h0000_0FFF,  // MERGE_KNEE0
     32'h0100_0100,  // MERGE_RATIO
-    32'h0000_0808,  // LSC
+    32'h0000_0000,  // LSC
     32'h0000_0000,  // DPC
     32'h0000_0FFF,  // WHITE_2
     32'h0FFF_0FFF,  // WHITE_01

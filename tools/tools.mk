@@ -1,0 +1,47 @@
+# Commands of the team's synthesis, layout, simulation and equivalence tools.
+# The Makefile includes this file; nothing outside tools/ names these tools.
+
+SYNTH_TOOL ?= gatesyn
+SIM_TOOL   ?= poppy
+EQ_TOOL    ?= eqcheck
+PNR_TOOL   ?= laypnr
+
+ASAP7_DIR  ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB  := $(ASAP7_DIR)/lib/NLDM
+SLOW_LIBS  := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+              $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+              $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+              $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+              $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB)/fakeram7_*.lib))
+MACRO_NAMES  := $(sort $(basename $(notdir $(wildcard $(ASAP7_DIR)/verilog/fakeram7_*))))
+MACRO_MODELS := $(foreach m,$(MACRO_NAMES),$(firstword $(wildcard $(ASAP7_DIR)/verilog/$(m).sv) $(ASAP7_DIR)/verilog/$(m).v))
+
+# ELABORATION: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	cd $(REPO) && $(SYNTH_TOOL) lint --top $(TOP) --rules chip --no-latches --empty-blackboxes \
+	  $(addprefix --ours ,$(MACRO_MODELS)) -f $(RTL_F) \
+	  --lists $(BUILD)/elab/ > $(BUILD)/elab/elab.log 2>&1 \
+	  || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/elab.log
+
+# SYNTHESIS at the slow corner
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth:
+	@mkdir -p $(BUILD)/syn
+	cd $(REPO) && $(SYNTH_TOOL) --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  --sdc $(REPO)/syn/$(TOP).sdc --same-polarity --threads $(JOBS) \
+	  $(foreach p,$(DONT_USE),--dont-use '$(p)') \
+	  -o $(BUILD)/syn/$(TOP).v --stat $(BUILD)/syn/stat.txt -f $(RTL_F) \
+	  > $(BUILD)/syn/synth.log 2>&1 || { tail -n 40 $(BUILD)/syn/synth.log; exit 1; }
+	bash $(REPO)/tools/synth_summary.sh $(BUILD)/syn/synth.log
+
+.PHONY: elab synth
+
+# SECOND SIMULATOR: the same testbenches through its Verilator-compatible front end
+test-sim:
+	$(MAKE) -f $(REPO)/Makefile test VERILATOR="$(SIM_TOOL) verilate" BUILD=$(BUILD)/sim
+
+.PHONY: test-sim

@@ -29,7 +29,7 @@ OUT_RUNS := +seed=1 \
   +seed=4+throughput \
   +seed=5+throughput+bdelay=400
 
-OUTPUT_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 2
+OUTPUT_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 
 $(TONE_BIN): $(TONE_SOURCES)
 	@mkdir -p $(OUTPUT_BUILD)/tone

@@ -22,7 +22,7 @@ SPATIAL_ARGS_flips := +seed=3 +gap=10 +stall=70 +flips
 
 $(SPATIAL_BIN): $(SPATIAL_SOURCES)
 	@mkdir -p $(SPATIAL_BUILD)
-	cd $(REPO) && verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
+	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --top-module tb_spatial -Mdir $(SPATIAL_BUILD)/obj -o Vtb_spatial \
 	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(SPATIAL_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(SPATIAL_BUILD)/build.log 2>&1 || { tail -n 40 $(SPATIAL_BUILD)/build.log; exit 1; }

@@ -1,0 +1,193 @@
+Darmstadt-ISP architecture
+==========================
+
+Darmstadt-ISP sits between a CSI-2 receiver and DRAM in an ADAS domain
+controller. It takes three RAW exposures of a 3840 x 2160 front camera at 30
+frames per second, merges them into one HDR frame, filters it and writes 10-bit
+YUV 4:2:0 to memory. One 600 MHz clock runs the whole block, and the datapath
+moves two horizontally adjacent pixels per clock.
+
+A stuck frame or a silently corrupted frame is a safety event, while a dropped
+frame with an interrupt is not. Two rules follow from that and shape every
+unit. Every stored pixel carries a code that corrects or flags a flip, and
+every frame start ends in exactly one frame-done or frame-abort event.
+
+Pipeline
+--------
+
+.. code-block:: text
+
+   s_axis (3 exposures, line interleaved)
+     |
+   align ------ stream checks, 40-slot stagger pool, merged line readout
+     |
+   fe --------- black level, DPC 5x5, lens shading (one gain for all three)
+     |
+   merge ------ ratio normalization, weights, ghost fallback, HDR sample
+     |
+   sdn -------- 5x5 Bayer edge-preserving filter        [line store, 4 rows]
+     |
+   demosaic --- 5x5 gradient-corrected bilinear         [line store, 4 rows]
+     |
+   ccm -------- 3x3 colour matrix with offsets
+     |
+   tone ------- global tone curve, log-indexed
+     |
+   out -------- RGB to YUV, 4:2:0, Y and UV writers -> m_out (AXI4)
+
+   regs + ctrl: APB4, shadow set, two contexts, tables, counters,
+                error log, abort, irq
+
+The temporal denoiser and its reference DMA go between merge and sdn in a
+later release, and use the ``m_ref`` port. Local tone mapping and the
+statistics go in front of the tone curve. Until then ``m_ref`` is idle.
+
+Every unit after the aligner sees one frame in raster order. A beat carries
+start-of-frame, end-of-line and end-of-frame markers, so no unit counts lines
+to find an edge. The start-of-frame beat also carries the frame's stamp: its
+context index, the active bank of every table and a no-history flag. A unit
+takes its settings from the stamp and toggles nothing by counting frames.
+Windowed units mirror at all four edges and emit their last rows after the
+end-of-frame beat without further input.
+
+Units
+-----
+
+* **align** checks the stream against the exact line sequence that height,
+  D1 and D2 imply, so a missing, repeated or swapped line fails at the next
+  line start. It stores every line in one of 40 slots, each its own
+  single-port RAM, and reads merged line n once all three exposures of that
+  line are in. Reads of three slots and the write of a fourth never meet on
+  one RAM. The pool holds 2 * D2 - D1 + 4 lines at peak, 36 at D1 = 0 and
+  D2 = 16, so 32 slots would not do.
+* **fe** runs three exposures in lockstep. DPC replaces outliers and pixels
+  that the pool could not correct. Lens shading interpolates one gain per
+  pixel from a grid table and applies it to all three exposures. The level
+  before the gain goes on to merge for weights and saturation.
+* **merge** brings exposures 1 and 2 to exposure 0's scale, blends the three
+  with weights that sum to a power of two, falls back to one exposure where
+  they disagree beyond the noise model, and rounds to the HDR sample.
+* **line store** is the protected row buffer that sdn and demosaic share. It
+  encodes the protected word, corrects the head and conceals a pixel whose
+  mantissa or head is lost from its same-colour neighbours.
+* **sdn** averages along the direction of least gradient and blends toward
+  the centre by a strength from a noise table.
+* **demosaic** interpolates full RGB, and **ccm** applies the colour matrix.
+* **tone** maps linear RGB to 12-bit display values through a piecewise-linear
+  curve indexed by the logarithm of the value.
+* **out** converts to YUV, averages chroma over 2 x 2, and writes Y and UV
+  rows in bursts of up to 256 bytes that never cross 4 KB.
+* **regs and ctrl** hold the shadow set, the two contexts and the tables, run
+  the frame sequencer and the abort, keep the error log and drive ``irq``.
+
+HDR sample
+----------
+
+The sample has a 4-bit exponent, an 11-bit mantissa with a hidden one and a
+2-bit class. Binades 1 to 15 cover 32 to 2^20 with 12 significant bits. The
+exponent-0 range spends its 2,048 codes on 0 to 32 in steps of 2^-6, because
+an integer step would give up to 50 % error on a level of one. In storage the
+head (exponent and class) sits under a 5-bit SEC-DED code and the mantissa
+under two interleaved parity bits, placed so that no two adjacent bits share
+a code. An adjacent double flip therefore always ends corrected or flagged.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Organization
+     - Protection
+   * - stagger pool
+     - 40 single-port RAMs, 1920 x 36
+     - two (18,12) SEC-DED codewords per word, bit interleaved
+   * - fe window
+     - 3 x 4 rows, single-port RAMs, 960 x 72
+     - as the pool
+   * - sdn and demosaic line stores
+     - 4 + 4 rows, single-port RAMs, 960 x 96
+     - protected word
+   * - chroma row
+     - one row of U and V sums, single-port RAM
+     - two SEC-DED codewords per word, interleaved
+   * - LSC grid
+     - two banks, single-port RAM
+     - two SEC-DED codewords per word, scrubbed every frame
+   * - ghost, sdn and tone tables
+     - two banks each, flops
+     - none
+
+Every RAM goes through ``da_ram_sp``, which maps an array of more than 4,096
+bits onto ASAP7 fakeram macros and a smaller one onto flops. A line buffer
+packs two beats into a word and alternates reads with writes, so one
+single-port RAM sustains one beat per clock and never sees a read and a write
+in the same cycle. RAM tables are read every frame but never rewritten by the
+pipeline, so flips would pile up. The scrubber sweeps both banks once a frame
+and writes corrected words back. An uncorrectable word is fatal only in a bank
+that a frame in flight uses, because a bank that no frame uses is written
+whole before its next use.
+
+Flow control and rates
+----------------------
+
+Units pass beats on valid and ready through registered skid buffers, so no
+ready path crosses a unit. Inside a unit the pipeline does not stall. A unit
+takes a beat only while its output FIFO has room for every beat in flight, so
+a line-buffer read is never held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Load at full input rate
+     - Capacity
+   * - input
+     - 1 beat per clock during a line
+     - 1 beat per clock
+   * - after align
+     - 1 merged beat per 3 clocks on average, bursts at 1 per clock
+     - 1 beat per clock
+   * - output write
+     - 720 beats per input line time (5,760 clocks)
+     - 128-bit W channel at 75 % availability
+
+The input never stalls while the pool's four spare slots cover every delay in
+starting a readout and the stall behind it.
+
+Configuration
+-------------
+
+Software writes a shadow set and the shadow banks of the tables and then
+requests a commit. The next accepted frame start fills the next of two
+contexts from the shadow set and switches the banks of the tables written
+since the last commit. A frame without a commit copies the previous context,
+so frame N keeps its settings while frame N + 1 starts. The shadow set stays
+locked from the commit request until the frame that took it has passed the
+last unit, and an abort unlocks it only if the request was already taken. At
+most two frames are in flight, because a third would need a third context.
+
+Faults and abort
+----------------
+
+Stream faults, output write errors and uncorrectable words in a table in use
+are fatal. A fatal fault raises ``irq`` within a few cycles and starts an
+abort. Units drop their data, the writers finish every burst whose address
+was issued with empty strobes and collect every response, and then every frame
+in flight ends with a frame-abort event. The aligner resumes at the next clean
+frame start, without a reset.
+
+On both AXI masters an address counts as issued from the cycle its valid
+rises, and valid and payload stay until ready, through an abort too. Write
+data may go with or after its address but never waits for the address
+handshake, because AXI lets a slave wait for write data before it accepts the
+address.
+
+Timing rules
+------------
+
+The target is 600 MHz at the slow ASAP7 corner. Every multiply has its own
+stage, no adder follows a multiplier in the same stage, and a multiply wider
+than 16 x 16 is split across stages. No divide operator is used on signals.
+RAM outputs are registered before deep logic.

@@ -1,0 +1,411 @@
+// Darmstadt-ISP top level: RAW exposures in, YUV 4:2:0 frames out.
+module da_top
+  import da_pkg::*;
+#(
+  parameter int unsigned AXI_ID_W = 4,
+  parameter int unsigned AXI_ADDR_W = 40,
+  parameter int unsigned AXI_DATA_W = 128,
+  parameter int unsigned APB_ADDR_W = 16
+) (
+  input  logic                    clk,
+  input  logic                    rst_n,
+
+  // RAW INPUT STREAM
+  input  logic [31:0]             s_axis_tdata,
+  input  logic [2:0]              s_axis_tuser,
+  input  logic                    s_axis_tlast,
+  input  logic                    s_axis_tvalid,
+  output logic                    s_axis_tready,
+
+  // OUTPUT WRITE MASTER
+  output logic [AXI_ID_W-1:0]     m_out_awid,
+  output logic [AXI_ADDR_W-1:0]   m_out_awaddr,
+  output logic [7:0]              m_out_awlen,
+  output logic [2:0]              m_out_awsize,
+  output logic [1:0]              m_out_awburst,
+  output logic                    m_out_awlock,
+  output logic [3:0]              m_out_awcache,
+  output logic [2:0]              m_out_awprot,
+  output logic [3:0]              m_out_awqos,
+  output logic                    m_out_awvalid,
+  input  logic                    m_out_awready,
+  output logic [AXI_DATA_W-1:0]   m_out_wdata,
+  output logic [AXI_DATA_W/8-1:0] m_out_wstrb,
+  output logic                    m_out_wlast,
+  output logic                    m_out_wvalid,
+  input  logic                    m_out_wready,
+  input  logic [AXI_ID_W-1:0]     m_out_bid,
+  input  logic [1:0]              m_out_bresp,
+  input  logic                    m_out_bvalid,
+  output logic                    m_out_bready,
+
+  // REFERENCE MASTER
+  output logic [AXI_ID_W-1:0]     m_ref_awid,
+  output logic [AXI_ADDR_W-1:0]   m_ref_awaddr,
+  output logic [7:0]              m_ref_awlen,
+  output logic [2:0]              m_ref_awsize,
+  output logic [1:0]              m_ref_awburst,
+  output logic                    m_ref_awlock,
+  output logic [3:0]              m_ref_awcache,
+  output logic [2:0]              m_ref_awprot,
+  output logic [3:0]              m_ref_awqos,
+  output logic                    m_ref_awvalid,
+  input  logic                    m_ref_awready,
+  output logic [AXI_DATA_W-1:0]   m_ref_wdata,
+  output logic [AXI_DATA_W/8-1:0] m_ref_wstrb,
+  output logic                    m_ref_wlast,
+  output logic                    m_ref_wvalid,
+  input  logic                    m_ref_wready,
+  input  logic [AXI_ID_W-1:0]     m_ref_bid,
+  input  logic [1:0]              m_ref_bresp,
+  input  logic                    m_ref_bvalid,
+  output logic                    m_ref_bready,
+  output logic [AXI_ID_W-1:0]     m_ref_arid,
+  output logic [AXI_ADDR_W-1:0]   m_ref_araddr,
+  output logic [7:0]              m_ref_arlen,
+  output logic [2:0]              m_ref_arsize,
+  output logic [1:0]              m_ref_arburst,
+  output logic                    m_ref_arlock,
+  output logic [3:0]              m_ref_arcache,
+  output logic [2:0]              m_ref_arprot,
+  output logic [3:0]              m_ref_arqos,
+  output logic                    m_ref_arvalid,
+  input  logic                    m_ref_arready,
+  input  logic [AXI_ID_W-1:0]     m_ref_rid,
+  input  logic [AXI_DATA_W-1:0]   m_ref_rdata,
+  input  logic [1:0]              m_ref_rresp,
+  input  logic                    m_ref_rlast,
+  input  logic                    m_ref_rvalid,
+  output logic                    m_ref_rready,
+
+  // REGISTER PORT
+  input  logic [APB_ADDR_W-1:0]   apb_paddr,
+  input  logic                    apb_psel,
+  input  logic                    apb_penable,
+  input  logic                    apb_pwrite,
+  input  logic [31:0]             apb_pwdata,
+  input  logic [3:0]              apb_pstrb,
+  input  logic [2:0]              apb_pprot,
+  output logic [31:0]             apb_prdata,
+  output logic                    apb_pready,
+  output logic                    apb_pslverr,
+
+  output logic                    irq
+);
+
+  localparam int unsigned UNITS = 8;
+
+  logic rst_sync_n;
+
+  // CONFIGURATION AND CONTROL
+  cfg_t [1:0] regs_all_cfg;
+  frame_cfg_t [1:0] regs_all_frame;
+  align_cfg_t [1:0] regs_align_cfg;
+  fe_cfg_t [1:0] regs_fe_cfg;
+  merge_cfg_t [1:0] regs_merge_cfg;
+  sdn_cfg_t [1:0] regs_sdn_cfg;
+  ccm_cfg_t [1:0] regs_ccm_cfg;
+  tone_cfg_t [1:0] regs_tone_cfg;
+  out_cfg_t [1:0] regs_out_cfg;
+  ghost_lut_t [1:0] regs_merge_ghost;
+  sdn_lut_t [1:0] regs_sdn_lut;
+  tone_lut_t [1:0] regs_tone_lut;
+  table_req_t regs_lsc_req;
+  table_rsp_t lsc_regs_rsp;
+  logic lsc_regs_init_done;
+  logic [1:0] ctrl_lsc_bank_in_use;
+  events_t all_regs_events;
+
+  logic ctrl_all_abort;
+  logic ctrl_align_enable;
+  logic ctrl_align_hold_start;
+  stamp_t ctrl_align_stamp;
+  logic align_ctrl_frame_start;
+  logic align_ctrl_frame_accept;
+  logic out_ctrl_sof_passed;
+  logic out_ctrl_frame_done;
+  fault_t align_ctrl_fault;
+  fault_t fe_ctrl_fault;
+  fault_t out_ctrl_fault;
+  logic [UNITS-1:0] all_ctrl_idle;
+
+  // BEATS BETWEEN UNITS
+  logic align_fe_valid;
+  raw3_beat_t align_fe_beat;
+  logic fe_align_ready;
+  logic fe_merge_valid;
+  da_fe_pkg::fe_beat_t fe_merge_beat;
+  logic merge_fe_ready;
+  logic merge_sdn_valid;
+  hdr_beat_t merge_sdn_beat;
+  logic sdn_merge_ready;
+  logic sdn_dms_valid;
+  hdr_beat_t sdn_dms_beat;
+  logic dms_sdn_ready;
+  logic dms_ccm_valid;
+  rgb_beat_t dms_ccm_beat;
+  logic ccm_dms_ready;
+  logic ccm_tone_valid;
+  rgb_beat_t ccm_tone_beat;
+  logic tone_ccm_ready;
+  logic tone_out_valid;
+  disp_beat_t tone_out_beat;
+  logic out_tone_ready;
+
+  // RESET
+  da_reset_sync u_reset_sync (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n)
+  );
+
+  // SETTINGS PER UNIT
+  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_ctx
+    assign regs_all_frame[ctx] = regs_all_cfg[ctx].frame;
+    assign regs_align_cfg[ctx] = regs_all_cfg[ctx].align;
+    assign regs_fe_cfg[ctx] = regs_all_cfg[ctx].fe;
+    assign regs_merge_cfg[ctx] = regs_all_cfg[ctx].merge;
+    assign regs_sdn_cfg[ctx] = regs_all_cfg[ctx].sdn;
+    assign regs_ccm_cfg[ctx] = regs_all_cfg[ctx].ccm;
+    assign regs_tone_cfg[ctx] = regs_all_cfg[ctx].tone;
+    assign regs_out_cfg[ctx] = regs_all_cfg[ctx].out;
+  end
+
+  // REGISTERS
+  da_regs u_regs (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .apb_paddr              (apb_paddr),
+    .apb_psel               (apb_psel),
+    .apb_penable            (apb_penable),
+    .apb_pwrite             (apb_pwrite),
+    .apb_pwdata             (apb_pwdata),
+    .apb_pstrb              (apb_pstrb),
+    .apb_pprot              (apb_pprot),
+    .apb_prdata             (apb_prdata),
+    .apb_pready             (apb_pready),
+    .apb_pslverr            (apb_pslverr),
+    .regs_all_cfg           (regs_all_cfg),
+    .regs_merge_ghost       (regs_merge_ghost),
+    .regs_sdn_lut           (regs_sdn_lut),
+    .regs_tone_lut          (regs_tone_lut),
+    .regs_lsc_req           (regs_lsc_req),
+    .lsc_regs_rsp           (lsc_regs_rsp),
+    .lsc_regs_init_done     (lsc_regs_init_done),
+    .all_regs_events        (all_regs_events),
+    .ctrl_all_abort         (ctrl_all_abort),
+    .ctrl_align_enable      (ctrl_align_enable),
+    .ctrl_align_hold_start  (ctrl_align_hold_start),
+    .ctrl_align_stamp       (ctrl_align_stamp),
+    .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
+    .align_ctrl_frame_start (align_ctrl_frame_start),
+    .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .out_ctrl_sof_passed    (out_ctrl_sof_passed),
+    .out_ctrl_frame_done    (out_ctrl_frame_done),
+    .align_ctrl_fault       (align_ctrl_fault),
+    .fe_ctrl_fault          (fe_ctrl_fault),
+    .out_ctrl_fault         (out_ctrl_fault),
+    .all_ctrl_idle          (all_ctrl_idle),
+    .irq                    (irq)
+  );
+
+  // EXPOSURE ALIGNER
+  da_align u_align (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .s_axis_tdata           (s_axis_tdata),
+    .s_axis_tuser           (s_axis_tuser),
+    .s_axis_tlast           (s_axis_tlast),
+    .s_axis_tvalid          (s_axis_tvalid),
+    .s_axis_tready          (s_axis_tready),
+    .regs_all_frame         (regs_all_frame),
+    .regs_align_cfg         (regs_align_cfg),
+    .ctrl_align_stamp       (ctrl_align_stamp),
+    .ctrl_align_enable      (ctrl_align_enable),
+    .ctrl_align_hold_start  (ctrl_align_hold_start),
+    .ctrl_all_abort         (ctrl_all_abort),
+    .align_ctrl_frame_start (align_ctrl_frame_start),
+    .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .align_ctrl_fault       (align_ctrl_fault),
+    .align_ctrl_idle        (all_ctrl_idle[0]),
+    .align_fe_valid         (align_fe_valid),
+    .align_fe_beat          (align_fe_beat),
+    .fe_align_ready         (fe_align_ready),
+    .align_regs_corrected   (all_regs_events.align_corrected),
+    .align_regs_uncorrectable(all_regs_events.align_uncorrectable)
+  );
+
+  // RAW FRONT END
+  da_fe u_fe (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .ctrl_all_abort        (ctrl_all_abort),
+    .fe_ctrl_idle          (all_ctrl_idle[1]),
+    .regs_all_frame        (regs_all_frame),
+    .regs_fe_cfg           (regs_fe_cfg),
+    .regs_lsc_req          (regs_lsc_req),
+    .lsc_regs_rsp          (lsc_regs_rsp),
+    .lsc_regs_init_done    (lsc_regs_init_done),
+    .ctrl_lsc_bank_in_use  (ctrl_lsc_bank_in_use),
+    .align_fe_valid        (align_fe_valid),
+    .align_fe_beat         (align_fe_beat),
+    .fe_align_ready        (fe_align_ready),
+    .fe_merge_valid        (fe_merge_valid),
+    .fe_merge_beat         (fe_merge_beat),
+    .merge_fe_ready        (merge_fe_ready),
+    .fe_regs_corrected     (all_regs_events.fe_corrected),
+    .fe_regs_uncorrectable (all_regs_events.fe_uncorrectable),
+    .fe_regs_dpc_replaced  (all_regs_events.dpc_replaced),
+    .lsc_regs_table_corrected(all_regs_events.table_corrected),
+    .fe_ctrl_fault         (fe_ctrl_fault)
+  );
+
+  // HDR MERGE
+  da_merge u_merge (
+    .clk             (clk),
+    .rst_n           (rst_sync_n),
+    .ctrl_all_abort  (ctrl_all_abort),
+    .merge_ctrl_idle (all_ctrl_idle[2]),
+    .regs_merge_cfg  (regs_merge_cfg),
+    .regs_merge_ghost(regs_merge_ghost),
+    .fe_merge_valid  (fe_merge_valid),
+    .fe_merge_beat   (fe_merge_beat),
+    .merge_fe_ready  (merge_fe_ready),
+    .merge_sdn_valid (merge_sdn_valid),
+    .merge_sdn_beat  (merge_sdn_beat),
+    .sdn_merge_ready (sdn_merge_ready),
+    .merge_regs_ghost(all_regs_events.ghost)
+  );
+
+  // SPATIAL DENOISE
+  da_sdn u_sdn (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .ctrl_all_abort (ctrl_all_abort),
+    .sdn_ctrl_idle  (all_ctrl_idle[3]),
+    .regs_all_frame (regs_all_frame),
+    .regs_sdn_cfg   (regs_sdn_cfg),
+    .regs_sdn_lut   (regs_sdn_lut),
+    .merge_sdn_valid(merge_sdn_valid),
+    .merge_sdn_beat (merge_sdn_beat),
+    .sdn_merge_ready(sdn_merge_ready),
+    .sdn_dms_valid  (sdn_dms_valid),
+    .sdn_dms_beat   (sdn_dms_beat),
+    .dms_sdn_ready  (dms_sdn_ready),
+    .sdn_regs_store (all_regs_events.sdn_store)
+  );
+
+  // DEMOSAIC
+  da_demosaic u_demosaic (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .ctrl_all_abort(ctrl_all_abort),
+    .dms_ctrl_idle (all_ctrl_idle[4]),
+    .regs_all_frame(regs_all_frame),
+    .sdn_dms_valid (sdn_dms_valid),
+    .sdn_dms_beat  (sdn_dms_beat),
+    .dms_sdn_ready (dms_sdn_ready),
+    .dms_ccm_valid (dms_ccm_valid),
+    .dms_ccm_beat  (dms_ccm_beat),
+    .ccm_dms_ready (ccm_dms_ready),
+    .dms_regs_store(all_regs_events.dms_store)
+  );
+
+  // COLOUR MATRIX
+  da_ccm u_ccm (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .ctrl_all_abort(ctrl_all_abort),
+    .ccm_ctrl_idle (all_ctrl_idle[5]),
+    .regs_ccm_cfg  (regs_ccm_cfg),
+    .dms_ccm_valid (dms_ccm_valid),
+    .dms_ccm_beat  (dms_ccm_beat),
+    .ccm_dms_ready (ccm_dms_ready),
+    .ccm_tone_valid(ccm_tone_valid),
+    .ccm_tone_beat (ccm_tone_beat),
+    .tone_ccm_ready(tone_ccm_ready)
+  );
+
+  // TONE CURVE
+  da_tone u_tone (
+    .clk           (clk),
+    .rst_n         (rst_sync_n),
+    .ctrl_all_abort(ctrl_all_abort),
+    .tone_ctrl_idle(all_ctrl_idle[6]),
+    .regs_tone_cfg (regs_tone_cfg),
+    .regs_tone_lut (regs_tone_lut),
+    .ccm_tone_valid(ccm_tone_valid),
+    .ccm_tone_beat (ccm_tone_beat),
+    .tone_ccm_ready(tone_ccm_ready),
+    .tone_out_valid(tone_out_valid),
+    .tone_out_beat (tone_out_beat),
+    .out_tone_ready(out_tone_ready)
+  );
+
+  // OUTPUT WRITER
+  da_out u_out (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .ctrl_all_abort          (ctrl_all_abort),
+    .out_ctrl_idle           (all_ctrl_idle[7]),
+    .regs_all_frame          (regs_all_frame),
+    .regs_out_cfg            (regs_out_cfg),
+    .tone_out_valid          (tone_out_valid),
+    .tone_out_beat           (tone_out_beat),
+    .out_tone_ready          (out_tone_ready),
+    .m_out_awid              (m_out_awid),
+    .m_out_awaddr            (m_out_awaddr),
+    .m_out_awlen             (m_out_awlen),
+    .m_out_awsize            (m_out_awsize),
+    .m_out_awburst           (m_out_awburst),
+    .m_out_awlock            (m_out_awlock),
+    .m_out_awcache           (m_out_awcache),
+    .m_out_awprot            (m_out_awprot),
+    .m_out_awqos             (m_out_awqos),
+    .m_out_awvalid           (m_out_awvalid),
+    .m_out_awready           (m_out_awready),
+    .m_out_wdata             (m_out_wdata),
+    .m_out_wstrb             (m_out_wstrb),
+    .m_out_wlast             (m_out_wlast),
+    .m_out_wvalid            (m_out_wvalid),
+    .m_out_wready            (m_out_wready),
+    .m_out_bid               (m_out_bid),
+    .m_out_bresp             (m_out_bresp),
+    .m_out_bvalid            (m_out_bvalid),
+    .m_out_bready            (m_out_bready),
+    .out_ctrl_sof_passed     (out_ctrl_sof_passed),
+    .out_ctrl_frame_done     (out_ctrl_frame_done),
+    .out_ctrl_fault          (out_ctrl_fault),
+    .out_regs_chroma_corrected    (all_regs_events.chroma_corrected),
+    .out_regs_chroma_uncorrectable(all_regs_events.chroma_uncorrectable)
+  );
+
+  // REFERENCE MASTER, IDLE IN THIS RELEASE
+  assign m_ref_awid = '0;
+  assign m_ref_awaddr = '0;
+  assign m_ref_awlen = '0;
+  assign m_ref_awsize = 3'd4;
+  assign m_ref_awburst = 2'b01;
+  assign m_ref_awlock = 1'b0;
+  assign m_ref_awcache = 4'b0011;
+  assign m_ref_awprot = '0;
+  assign m_ref_awqos = '0;
+  assign m_ref_awvalid = 1'b0;
+  assign m_ref_wdata = '0;
+  assign m_ref_wstrb = '0;
+  assign m_ref_wlast = 1'b0;
+  assign m_ref_wvalid = 1'b0;
+  assign m_ref_bready = rst_sync_n;
+  assign m_ref_arid = '0;
+  assign m_ref_araddr = '0;
+  assign m_ref_arlen = '0;
+  assign m_ref_arsize = 3'd4;
+  assign m_ref_arburst = 2'b01;
+  assign m_ref_arlock = 1'b0;
+  assign m_ref_arcache = 4'b0011;
+  assign m_ref_arprot = '0;
+  assign m_ref_arqos = '0;
+  assign m_ref_arvalid = 1'b0;
+  assign m_ref_rready = rst_sync_n;
+
+endmodule

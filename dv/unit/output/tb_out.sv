@@ -387,31 +387,34 @@ module tb_out;
   endfunction
 
   // FLIPS IN THE CHROMA ROW BUFFER
-  int ram_handle = -1;
+  int ram_handle[2] = '{-1, -1};
 
-  // The first tile holds words 0 and up in its low bits.
+  // Words 0 and up sit in the first row of tiles, split over its columns.
   function automatic void find_row_ram();
-    string key;
-    key = "u_row_ram.gen_macros.gen_row[0].gen_column[0]";
-    for (int handle = 0; handle < dv_ram_pkg::dv_ram_count(); handle++) begin
-      string path;
-      path = dv_ram_pkg::dv_ram_path(handle);
-      for (int start = 0; start + key.len() <= path.len(); start++) begin
-        if (path.substr(start, start + key.len() - 1) == key) ram_handle = handle;
+    for (int column = 0; column < 2; column++) begin
+      string key;
+      key = $sformatf("u_row_ram.gen_macros.gen_row[0].gen_column[%0d]", column);
+      for (int handle = 0; handle < dv_ram_pkg::dv_ram_count(); handle++) begin
+        string path;
+        path = dv_ram_pkg::dv_ram_path(handle);
+        for (int start = 0; start + key.len() <= path.len(); start++) begin
+          if (path.substr(start, start + key.len() - 1) == key) ram_handle[column] = handle;
+        end
       end
     end
   endfunction
 
-  // Flips bit `bit_index` of row-buffer word `word`, which must sit in the first macro.
+  // Flips bit `bit_index` of row-buffer word `word`, which must sit in the first row of tiles.
   function automatic void flip(input int word, input int bit_index);
-    if (word >= dv_ram_pkg::dv_ram_depth(
-            ram_handle
-        ) || bit_index >= dv_ram_pkg::dv_ram_width(
-            ram_handle
-        )) begin
-      fail("flip outside the first macro of the row buffer");
+    int width;
+    int column;
+    width = dv_ram_pkg::dv_ram_width(ram_handle[0]);
+    column = bit_index / width;
+    if (column > 1 || ram_handle[column] < 0 ||
+        word >= dv_ram_pkg::dv_ram_depth(ram_handle[column])) begin
+      fail("flip outside the first row of tiles of the row buffer");
     end else if (dv_ram_pkg::dv_ram_inject(
-            dv_ram_pkg::dv_ram_path(ram_handle), word, bit_index
+            dv_ram_pkg::dv_ram_path(ram_handle[column]), word, bit_index % width
         ) != 1) begin
       fail("flip not armed");
     end
@@ -504,7 +507,7 @@ module tb_out;
       // CHROMA ROW BUFFER FLIPS
       // Word 1: one flip in beat 2's U sum. Word 2: two flips in beat 5's V sum.
       find_row_ram();
-      if (ram_handle < 0) begin
+      if (ram_handle[0] < 0) begin
         fail("chroma row buffer macro not found");
       end else begin
         flip(1, 2 * 3);

@@ -1,0 +1,42 @@
+TB_DIR    := $(BUILD)/tb
+TB_OBJ    := $(TB_DIR)/obj
+TB_BIN    := $(TB_OBJ)/tb
+TB_KNOWN  := $(REPO)/dv/tests/known_failures.txt
+TB_JOBS   ?= $(shell nproc)
+TB_RTL_F  ?= rtl/da_top.f
+TB_TESTS  := $(shell sed -e 's/\#.*//' $(REPO)/dv/tb/tb_tests.txt)
+
+TB_SV := $(wildcard $(REPO)/dv/tb/*.sv) $(wildcard $(REPO)/dv/checkers/*.sv)
+TB_CPP := $(wildcard $(REPO)/dv/tb/*.cpp) $(wildcard $(REPO)/dv/tests/cases/*.cpp) \
+          $(wildcard $(REPO)/dv/model/*.cpp) $(REPO)/dv/ram/dv_ram_dpi.cpp
+TB_INCLUDES := -I$(REPO)/dv/tb -I$(REPO)/dv/model -I$(REPO)/dv/tests/cases -I$(REPO)/dv/ram -I$(REPO)/sw
+
+# Random start state and assertions on. Warnings belong to lint, not here.
+# TB_EXTRA_VFLAGS takes --coverage, and each test then writes coverage_TEST.dat.
+TB_EXTRA_VFLAGS ?=
+TB_VFLAGS := $(TB_EXTRA_VFLAGS) --cc --exe --build -j $(TB_JOBS) --top-module da_top --assert \
+             --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+             -CFLAGS "-std=c++17 -O2 $(TB_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O2" \
+             --Mdir $(TB_OBJ) -o tb
+
+.PHONY: tb-build tb-test tb-force
+TOP_TESTS += tb-test
+
+# Verilator skips the run when no input changed, so the build is always invoked.
+tb-build:
+	@mkdir -p $(TB_OBJ)
+	@echo "building $(TB_BIN), log in $(TB_DIR)/build.log"
+	@cd $(REPO) && $(VERILATOR) $(TB_VFLAGS) -f $(TB_RTL_F) -f dv/ram/dv_ram.f $(TB_SV) $(TB_CPP) \
+	  > $(TB_DIR)/build.log 2>&1 || { tail -n 60 $(TB_DIR)/build.log; exit 1; }
+
+$(TB_BIN): tb-build
+
+tb-force: ;
+
+$(TB_DIR)/results/%.log: $(TB_BIN) tb-force
+	@mkdir -p $(TB_DIR)/results
+	@cd $(TB_DIR) && { timeout 900 $(TB_BIN) $* || true; } > $@.part 2>&1; mv $@.part $@
+	@grep -h -E '^(PASS|FAIL) ' $@ || echo "FAIL $*: no result line, see $@"
+
+tb-test: $(addprefix $(TB_DIR)/results/,$(addsuffix .log,$(TB_TESTS)))
+	@sh $(REPO)/dv/tb/tb_summary.sh $(TB_DIR) $(TB_KNOWN) $(TB_TESTS)

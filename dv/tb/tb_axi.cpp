@@ -1,0 +1,341 @@
+#include "tb_axi.h"
+
+#include <cstdio>
+#include <cstring>
+
+namespace tb {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+}  // namespace
+
+// SPARSE MEMORY
+void SparseMemory::write_beat(uint64_t address, const uint8_t* data, uint16_t strobes) {
+  if (strobes == 0) return;
+  Line& line = lines_[address & ~uint64_t{15}];
+  for (int byte = 0; byte < 16; byte++) {
+    if (strobes & (1u << byte)) {
+      line.data[byte] = data[byte];
+      line.valid |= static_cast<uint16_t>(1u << byte);
+    }
+  }
+}
+
+void SparseMemory::read_beat(uint64_t address, uint8_t* data) const {
+  auto found = lines_.find(address & ~uint64_t{15});
+  for (int byte = 0; byte < 16; byte++) {
+    bool valid = found != lines_.end() && (found->second.valid & (1u << byte));
+    data[byte] = valid ? found->second.data[byte] : static_cast<uint8_t>(0xa5 ^ byte);
+  }
+}
+
+bool SparseMemory::read_byte(uint64_t address, uint8_t* value) const {
+  auto found = lines_.find(address & ~uint64_t{15});
+  if (found == lines_.end()) return false;
+  int byte = static_cast<int>(address & 15);
+  if (!(found->second.valid & (1u << byte))) return false;
+  *value = found->second.data[byte];
+  return true;
+}
+
+void SparseMemory::flip(uint64_t address, int bit) {
+  auto found = lines_.find(address & ~uint64_t{15});
+  if (found == lines_.end()) return;
+  found->second.data[(address & 15) + bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+}
+
+size_t SparseMemory::written_bytes() const {
+  size_t count = 0;
+  for (const auto& entry : lines_) count += __builtin_popcount(entry.second.valid);
+  return count;
+}
+
+// WRITE SLAVE
+void AxiWriteSlave::configure(const AxiSlaveSettings& settings, uint64_t seed) {
+  settings_ = settings;
+  random_.reseed(seed);
+}
+
+void AxiWriteSlave::reset() {
+  response_ = AxiWriteResponse{};
+  previous_ = AxiWritePins{};
+  previous_valid_ = false;
+  bursts_.clear();
+  address_count_ = 0;
+  data_burst_count_ = 0;
+  responses_.clear();
+  aw_issued_ = aw_accepted_ = b_sent_ = w_beats_ = 0;
+  w_bursts_presented_ = 0;
+  w_in_burst_ = false;
+  w_first_seen_ = false;
+}
+
+bool AxiWriteSlave::quiet() const {
+  return bursts_.empty() && responses_.empty() && !response_.bvalid && aw_issued_ == aw_accepted_;
+}
+
+void AxiWriteSlave::check_address(const AxiWritePins& pins) {
+  std::string where = name_ + " burst at " + hex(pins.awaddr) + ": ";
+  if (pins.awburst != 1) fail_(where + "AWBURST is not INCR");
+  if (pins.awsize != 4) fail_(where + "AWSIZE is not 16 bytes");
+  if (pins.awlen > 15) fail_(where + "longer than 16 beats");
+  if (pins.awaddr & 15) fail_(where + "address not aligned to 16 bytes");
+  if ((pins.awaddr & 0xfff) + (uint64_t{pins.awlen} + 1) * 16 > 0x1000) fail_(where + "crosses 4 KB");
+  if (pins.awid != 0 || pins.awlock != 0 || pins.awcache != 3 || pins.awprot != 0 || pins.awqos != 0) {
+    fail_(where + "AWID, AWLOCK, AWCACHE, AWPROT or AWQOS differs from the fixed values");
+  }
+}
+
+// Bursts are numbered in AW order. An empty queue means both counters point at the next burst.
+AxiWriteSlave::PendingBurst& AxiWriteSlave::burst_at(uint64_t number) {
+  while (bursts_.empty() || bursts_.back().number < number) {
+    PendingBurst fresh;
+    fresh.number = bursts_.empty() ? number : bursts_.back().number + 1;
+    bursts_.push_back(fresh);
+  }
+  return bursts_[number - bursts_.front().number];
+}
+
+void AxiWriteSlave::accept_beat(uint64_t cycle, const AxiWritePins& pins) {
+  (void)cycle;
+  PendingBurst& burst = burst_at(data_burst_count_);
+  int index = burst.data_beats++;
+  burst.data.emplace_back(pins.wdata, pins.wdata + 16);
+  burst.strobes.push_back(pins.wstrb);
+  w_beats_++;
+  if (pins.wstrb != 0xffff && pins.wstrb != 0) {
+    fail_(name_ + ": W beat with partial strobes " + hex(pins.wstrb));
+  }
+  if (pins.wstrb == 0) burst.zero_strobe_beats++;
+  if (burst.has_address) {
+    bool last_expected = index == burst.beats - 1;
+    if (pins.wlast != last_expected) {
+      fail_(name_ + " burst at " + hex(burst.address) + ": WLAST on beat " + std::to_string(index) +
+            " of " + std::to_string(burst.beats) + " is " + (pins.wlast ? "set" : "clear"));
+    }
+  }
+  if (pins.wlast || (burst.has_address && index == burst.beats - 1)) data_burst_count_++;
+}
+
+void AxiWriteSlave::retire_complete(uint64_t cycle) {
+  while (!bursts_.empty()) {
+    PendingBurst& burst = bursts_.front();
+    if (!burst.has_address || burst.data_beats < burst.beats) break;
+    if (data_burst_count_ <= burst.number) break;
+    if (burst.data_beats != burst.beats) {
+      fail_(name_ + " burst at " + hex(burst.address) + ": " + std::to_string(burst.data_beats) +
+            " W beats for AWLEN + 1 = " + std::to_string(burst.beats));
+    }
+    for (int beat = 0; beat < burst.data_beats; beat++) {
+      memory_.write_beat(burst.address + 16 * static_cast<uint64_t>(beat), burst.data[beat].data(),
+                         burst.strobes[beat]);
+    }
+    Response answer;
+    answer.number = burst.number;
+    answer.ready_cycle = cycle + static_cast<uint64_t>(settings_.write_latency);
+    answer.record.address = burst.address;
+    answer.record.beats = burst.beats;
+    answer.record.zero_strobe_beats = burst.zero_strobe_beats;
+    responses_.push_back(answer);
+    bursts_.pop_front();
+  }
+}
+
+void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
+  bool aw_fire = pins.awvalid && response_.awready;
+  bool w_fire = pins.wvalid && response_.wready;
+  bool b_fire = response_.bvalid && pins.bready;
+
+  // Stability while waiting for ready
+  bool aw_waiting = previous_valid_ && previous_.awvalid;
+  bool w_waiting = previous_valid_ && previous_.wvalid;
+  if (aw_waiting) {
+    if (!pins.awvalid) {
+      fail_(name_ + ": AWVALID dropped before AWREADY");
+    } else if (pins.awaddr != previous_.awaddr || pins.awlen != previous_.awlen ||
+               pins.awsize != previous_.awsize || pins.awburst != previous_.awburst) {
+      fail_(name_ + ": AW payload changed while waiting for AWREADY");
+    }
+  }
+  if (w_waiting) {
+    if (!pins.wvalid) {
+      fail_(name_ + ": WVALID dropped before WREADY");
+    } else if (std::memcmp(pins.wdata, previous_.wdata, 16) != 0 || pins.wstrb != previous_.wstrb ||
+               pins.wlast != previous_.wlast) {
+      fail_(name_ + ": W payload changed while waiting for WREADY");
+    }
+  }
+
+  // Addresses issued and W ordering
+  if (pins.awvalid && !aw_waiting) aw_issued_++;
+  if (pins.awvalid && !response_.awready) awvalid_wait_cycles_++;
+  if (pins.wvalid && !w_in_burst_ && !w_first_seen_) {
+    w_first_seen_ = true;
+    w_bursts_presented_++;
+    if (w_bursts_presented_ > aw_issued_) fail_(name_ + ": W beat presented before its address");
+  }
+
+  if (aw_fire) {
+    check_address(pins);
+    PendingBurst& burst = burst_at(address_count_++);
+    burst.has_address = true;
+    burst.address = pins.awaddr;
+    burst.beats = pins.awlen + 1;
+    bool data_done = data_burst_count_ > burst.number;
+    if (burst.data_beats > burst.beats || (data_done && burst.data_beats != burst.beats)) {
+      fail_(name_ + " burst at " + hex(burst.address) + ": WLAST does not match AWLEN");
+    }
+    aw_accepted_++;
+  }
+  if (w_fire) {
+    accept_beat(cycle, pins);
+    w_in_burst_ = !pins.wlast;
+    if (pins.wlast) w_first_seen_ = false;
+  }
+  retire_complete(cycle);
+
+  if (b_fire) {
+    Response& answer = responses_.front();
+    answer.record.resp = response_.bresp;
+    if (response_.bresp != RESP_OKAY) {
+      if (error_responses_ == 0) first_error_cycle_ = cycle;
+      error_responses_++;
+    }
+    completed_.push_back(answer.record);
+    responses_.pop_front();
+    b_sent_++;
+  }
+
+  // Drive the next cycle
+  if (!response_.bvalid || b_fire) {
+    response_.bvalid = false;
+    if (!responses_.empty() && responses_.front().ready_cycle <= cycle && !settings_.b_hold &&
+        !random_.chance(settings_.b_stall)) {
+      // The response code is chosen when BVALID rises, so a test can set it late.
+      auto error = settings_.write_errors.find(responses_.front().number);
+      response_.bvalid = true;
+      response_.bresp = error == settings_.write_errors.end() ? RESP_OKAY : error->second;
+      response_.bid = 0;
+    }
+  }
+  bool aw_ready = !random_.chance(settings_.aw_stall);
+  if (settings_.aw_waits_for_w) aw_ready = aw_ready && w_bursts_presented_ > aw_accepted_;
+  if (settings_.aw_hold) aw_ready = false;
+  response_.awready = aw_ready;
+  response_.wready = !settings_.w_hold && !random_.chance(settings_.w_stall);
+
+  previous_ = pins;
+  previous_.awvalid = pins.awvalid && !aw_fire;
+  previous_.wvalid = pins.wvalid && !w_fire;
+  previous_valid_ = true;
+}
+
+// READ SLAVE
+void AxiReadSlave::configure(const AxiSlaveSettings& settings, uint64_t seed) {
+  settings_ = settings;
+  random_.reseed(seed);
+}
+
+void AxiReadSlave::set_flip_rate(uint64_t seed, double rate_per_word) {
+  flip_random_.reseed(seed);
+  flip_rate_ = rate_per_word;
+}
+
+void AxiReadSlave::reset() {
+  response_ = AxiReadResponse{};
+  previous_ = AxiReadPins{};
+  previous_valid_ = false;
+  reads_.clear();
+  ar_issued_ = ar_accepted_ = r_bursts_done_ = r_beats_ = 0;
+}
+
+void AxiReadSlave::load_beat(ReadBurst& burst) {
+  uint64_t address = burst.address + 16 * static_cast<uint64_t>(burst.sent);
+  for (auto flip = flip_log_.begin(); flip != flip_log_.end();) {
+    if ((flip->address & ~uint64_t{15}) == address) {
+      memory_.flip(flip->address, flip->bit);
+      flips_applied_++;
+      flip = flip_log_.erase(flip);
+    } else {
+      ++flip;
+    }
+  }
+  if (flip_rate_ > 0.0) {
+    for (int word = 0; word < 4; word++) {
+      if (flip_random_.chance(flip_rate_)) {
+        memory_.flip(address + 4 * word, static_cast<int>(flip_random_.below(32)));
+        flips_applied_++;
+      }
+    }
+  }
+  memory_.read_beat(address, response_.rdata);
+  response_.rresp = burst.resp;
+  response_.rlast = burst.sent == burst.beats - 1;
+  response_.rid = 0;
+}
+
+void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
+  bool ar_fire = pins.arvalid && response_.arready;
+  bool r_fire = response_.rvalid && pins.rready;
+  bool ar_waiting = previous_valid_ && previous_.arvalid;
+
+  if (ar_waiting) {
+    if (!pins.arvalid) {
+      fail_(name_ + ": ARVALID dropped before ARREADY");
+    } else if (pins.araddr != previous_.araddr || pins.arlen != previous_.arlen) {
+      fail_(name_ + ": AR payload changed while waiting for ARREADY");
+    }
+  }
+  if (pins.arvalid && !ar_waiting) ar_issued_++;
+
+  if (ar_fire) {
+    std::string where = name_ + " read at " + hex(pins.araddr) + ": ";
+    if (pins.arburst != 1 || pins.arsize != 4) fail_(where + "not an INCR burst of 16-byte beats");
+    if (pins.araddr & 15) fail_(where + "address not aligned to 16 bytes");
+    if (pins.arlen > 15) fail_(where + "longer than 16 beats");
+    if ((pins.araddr & 0xfff) + (uint64_t{pins.arlen} + 1) * 16 > 0x1000) fail_(where + "crosses 4 KB");
+    if (pins.arid != 0 || pins.arlock != 0 || pins.arcache != 3 || pins.arprot != 0 || pins.arqos != 0) {
+      fail_(where + "ARID, ARLOCK, ARCACHE, ARPROT or ARQOS differs from the fixed values");
+    }
+    ReadBurst burst;
+    burst.address = pins.araddr;
+    burst.beats = pins.arlen + 1;
+    burst.ready_cycle = cycle + static_cast<uint64_t>(settings_.read_latency);
+    auto error = settings_.read_errors.find(ar_accepted_);
+    burst.resp = error == settings_.read_errors.end() ? RESP_OKAY : error->second;
+    reads_.push_back(burst);
+    ar_accepted_++;
+  }
+
+  if (r_fire) {
+    r_beats_++;
+    ReadBurst& burst = reads_.front();
+    burst.sent++;
+    if (burst.sent == burst.beats) {
+      reads_.pop_front();
+      r_bursts_done_++;
+    }
+  }
+
+  if (!response_.rvalid || r_fire) {
+    response_.rvalid = false;
+    if (!reads_.empty() && reads_.front().ready_cycle <= cycle && !random_.chance(settings_.r_stall)) {
+      response_.rvalid = true;
+      load_beat(reads_.front());
+    }
+  }
+  response_.arready = outstanding() < static_cast<uint64_t>(settings_.max_reads) &&
+                      !random_.chance(settings_.ar_stall);
+
+  previous_ = pins;
+  previous_.arvalid = pins.arvalid && !ar_fire;
+  previous_valid_ = true;
+}
+
+}  // namespace tb

@@ -1,0 +1,239 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "tb_random.h"
+
+namespace tb {
+
+using FailFunction = std::function<void(const std::string&)>;
+
+constexpr uint8_t RESP_OKAY = 0;
+constexpr uint8_t RESP_SLVERR = 2;
+constexpr uint8_t RESP_DECERR = 3;
+
+// DRAM CONTENTS
+class SparseMemory {
+ public:
+  void write_beat(uint64_t address, const uint8_t* data, uint16_t strobes);
+  void read_beat(uint64_t address, uint8_t* data) const;
+  bool read_byte(uint64_t address, uint8_t* value) const;
+  void flip(uint64_t address, int bit);
+  void clear() { lines_.clear(); }
+  size_t written_bytes() const;
+
+  template <class Visit>
+  void for_each_written(Visit visit) const {
+    for (const auto& [line_address, line] : lines_) {
+      for (int byte = 0; byte < 16; byte++) {
+        if (line.valid & (1u << byte)) visit(line_address + byte, line.data[byte]);
+      }
+    }
+  }
+
+ private:
+  struct Line {
+    uint8_t data[16] = {};
+    uint16_t valid = 0;
+  };
+  std::unordered_map<uint64_t, Line> lines_;
+};
+
+// SLAVE BEHAVIOUR
+struct AxiSlaveSettings {
+  double aw_stall = 0.0;        // probability of AWREADY low in a cycle
+  double w_stall = 0.0;
+  double b_stall = 0.0;         // probability of holding BVALID back in a cycle
+  double ar_stall = 0.0;
+  double r_stall = 0.0;
+  bool aw_waits_for_w = false;  // AWREADY only after a W beat of that burst was seen
+  bool aw_hold = false;         // AWREADY forced low
+  bool w_hold = false;          // WREADY forced low
+  bool b_hold = false;          // no new BVALID
+  int write_latency = 8;        // cycles from the last W beat to BVALID
+  int read_latency = 256;       // cycles from AR to the first R beat
+  int max_reads = 16;           // read bursts outstanding
+  std::map<uint64_t, uint8_t> write_errors;  // burst number (AW order) to BRESP
+  std::map<uint64_t, uint8_t> read_errors;   // burst number (AR order) to RRESP
+};
+
+// PORT SIGNALS
+struct AxiWritePins {
+  bool awvalid = false;
+  uint64_t awaddr = 0;
+  uint8_t awid = 0, awlen = 0, awsize = 0, awburst = 0, awlock = 0, awcache = 0, awprot = 0,
+          awqos = 0;
+  bool wvalid = false;
+  uint8_t wdata[16] = {};
+  uint16_t wstrb = 0;
+  bool wlast = false;
+  bool bready = false;
+};
+
+struct AxiWriteResponse {
+  bool awready = false;
+  bool wready = false;
+  bool bvalid = false;
+  uint8_t bid = 0;
+  uint8_t bresp = 0;
+};
+
+struct AxiReadPins {
+  bool arvalid = false;
+  uint64_t araddr = 0;
+  uint8_t arid = 0, arlen = 0, arsize = 0, arburst = 0, arlock = 0, arcache = 0, arprot = 0,
+          arqos = 0;
+  bool rready = false;
+};
+
+struct AxiReadResponse {
+  bool arready = false;
+  bool rvalid = false;
+  uint8_t rid = 0;
+  uint8_t rdata[16] = {};
+  uint8_t rresp = 0;
+  bool rlast = false;
+};
+
+struct BurstRecord {
+  uint64_t address = 0;
+  int beats = 0;
+  int zero_strobe_beats = 0;
+  uint8_t resp = 0;
+};
+
+// WRITE SLAVE
+class AxiWriteSlave {
+ public:
+  AxiWriteSlave(const std::string& name, SparseMemory& memory, FailFunction fail)
+      : name_(name), memory_(memory), fail_(std::move(fail)) {}
+
+  void configure(const AxiSlaveSettings& settings, uint64_t seed);
+  AxiSlaveSettings& settings() { return settings_; }
+  void reset();
+  void tick(uint64_t cycle, const AxiWritePins& pins);
+  const AxiWriteResponse& response() const { return response_; }
+
+  // Addresses issued (AWVALID rose) but not yet answered on B.
+  uint64_t outstanding() const { return aw_issued_ - b_sent_; }
+  bool quiet() const;
+  uint64_t aw_issued() const { return aw_issued_; }
+  uint64_t aw_accepted() const { return aw_accepted_; }
+  uint64_t bursts_done() const { return b_sent_; }
+  uint64_t w_beats() const { return w_beats_; }
+  uint64_t error_responses() const { return error_responses_; }
+  uint64_t first_error_cycle() const { return first_error_cycle_; }
+  uint64_t awvalid_wait_cycles() const { return awvalid_wait_cycles_; }
+  const std::vector<BurstRecord>& bursts() const { return completed_; }
+  // Address of the burst whose B response comes next, 0 when none waits.
+  uint64_t next_response_address() const { return responses_.empty() ? 0 : responses_.front().record.address; }
+
+ private:
+  struct PendingBurst {
+    uint64_t number = 0;
+    uint64_t address = 0;
+    int beats = 0;
+    bool has_address = false;
+    int data_beats = 0;
+    int zero_strobe_beats = 0;
+    std::vector<std::vector<uint8_t>> data;
+    std::vector<uint16_t> strobes;
+  };
+  struct Response {
+    uint64_t number = 0;
+    uint64_t ready_cycle = 0;
+    BurstRecord record;
+  };
+
+  PendingBurst& burst_at(uint64_t number);
+  void check_address(const AxiWritePins& pins);
+  void accept_beat(uint64_t cycle, const AxiWritePins& pins);
+  void retire_complete(uint64_t cycle);
+
+  std::string name_;
+  SparseMemory& memory_;
+  FailFunction fail_;
+  AxiSlaveSettings settings_;
+  Random random_;
+  AxiWriteResponse response_;
+  AxiWritePins previous_;
+  bool previous_valid_ = false;
+
+  std::deque<PendingBurst> bursts_;  // in AW order, W beats may lead their address
+  uint64_t address_count_ = 0;       // addresses accepted into bursts_
+  uint64_t data_burst_count_ = 0;    // bursts whose W beats have started
+  std::deque<Response> responses_;
+  std::vector<BurstRecord> completed_;
+  uint64_t aw_issued_ = 0;
+  uint64_t aw_accepted_ = 0;
+  uint64_t b_sent_ = 0;
+  uint64_t w_beats_ = 0;
+  uint64_t w_bursts_presented_ = 0;  // bursts whose first W beat has been presented
+  bool w_in_burst_ = false;          // a W burst has started and not yet seen WLAST
+  bool w_first_seen_ = false;        // first beat of the current W burst was presented
+  uint64_t error_responses_ = 0;
+  uint64_t first_error_cycle_ = 0;
+  uint64_t awvalid_wait_cycles_ = 0;
+};
+
+// READ SLAVE
+class AxiReadSlave {
+ public:
+  AxiReadSlave(const std::string& name, SparseMemory& memory, FailFunction fail)
+      : name_(name), memory_(memory), fail_(std::move(fail)) {}
+
+  void configure(const AxiSlaveSettings& settings, uint64_t seed);
+  AxiSlaveSettings& settings() { return settings_; }
+  void reset();
+  void tick(uint64_t cycle, const AxiReadPins& pins);
+  const AxiReadResponse& response() const { return response_; }
+
+  void add_flip(uint64_t address, int bit) { flip_log_.push_back({address, bit}); }
+  void set_flip_rate(uint64_t seed, double rate_per_word);
+
+  uint64_t outstanding() const { return ar_accepted_ - r_bursts_done_; }
+  uint64_t ar_issued() const { return ar_issued_; }
+  uint64_t r_beats() const { return r_beats_; }
+  uint64_t flips_applied() const { return flips_applied_; }
+
+ private:
+  struct ReadBurst {
+    uint64_t address = 0;
+    int beats = 0;
+    int sent = 0;
+    uint64_t ready_cycle = 0;
+    uint8_t resp = 0;
+  };
+  struct Flip {
+    uint64_t address;
+    int bit;
+  };
+
+  void load_beat(ReadBurst& burst);
+
+  std::string name_;
+  SparseMemory& memory_;
+  FailFunction fail_;
+  AxiSlaveSettings settings_;
+  Random random_;
+  Random flip_random_;
+  double flip_rate_ = 0.0;
+  AxiReadResponse response_;
+  AxiReadPins previous_;
+  bool previous_valid_ = false;
+  std::deque<ReadBurst> reads_;
+  std::vector<Flip> flip_log_;
+  uint64_t ar_issued_ = 0;
+  uint64_t ar_accepted_ = 0;
+  uint64_t r_bursts_done_ = 0;
+  uint64_t r_beats_ = 0;
+  uint64_t flips_applied_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,378 @@
+#include "tb_bench.h"
+
+#include <cstdio>
+#include <set>
+
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+EnvOptions env_options(const TestArgs& args) {
+  EnvOptions options;
+  options.name = args.name;
+  options.seed = args.seed;
+  options.watchdog = args.watchdog;
+  options.plusargs = args.plusargs;
+  return options;
+}
+
+}  // namespace
+
+Traffic quiet_traffic() { return Traffic{}; }
+
+Traffic busy_traffic() {
+  Traffic traffic;
+  traffic.aw_stall = 0.25;
+  traffic.w_stall = 0.25;
+  traffic.b_stall = 0.25;
+  traffic.write_latency = 24;
+  traffic.gaps.mode = GapMode::kRandom;
+  traffic.gaps.probability = 0.1;
+  traffic.gaps.max_gap = 3;
+  return traffic;
+}
+
+Bench::Bench(const TestArgs& args) : args_(args), env_(env_options(args)), random_(args.seed) {}
+
+void Bench::report(const std::string& key, const std::string& value) {
+  std::printf("INFO %s %s=%s\n", args_.name.c_str(), key.c_str(), value.c_str());
+  std::fflush(stdout);
+}
+
+void Bench::report(const std::string& key, double value) {
+  char text[64];
+  std::snprintf(text, sizeof text, "%.6g", value);
+  report(key, std::string(text));
+}
+
+void Bench::check(bool condition, const std::string& message) {
+  if (!condition) env_.fail(message);
+}
+
+// BRING-UP
+void Bench::reset_both() {
+  env_.reset(8);
+  model_.reset();
+  frames_done_ = 0;
+  env_.merge_frames().clear();
+  env_.fe_frames().clear();
+}
+
+void Bench::wait_init() {
+  env_.wait_until([this] { return (env_.read(reg::kStatus) & reg::kStatusInitDone) != 0; }, 20000,
+                  "STATUS.init_done");
+  model_.finish_init();
+}
+
+void Bench::power_up() {
+  reset_both();
+  wait_init();
+}
+
+void Bench::apply_traffic(const Traffic& traffic) {
+  AxiSlaveSettings& settings = env_.out_write.settings();
+  settings.aw_stall = traffic.aw_stall;
+  settings.w_stall = traffic.w_stall;
+  settings.b_stall = traffic.b_stall;
+  settings.write_latency = traffic.write_latency;
+  settings.read_latency = traffic.read_latency;
+  env_.out_write.configure(settings, args_.seed * 7 + 3);
+  AxiSlaveSettings& read_settings = env_.ref_read.settings();
+  read_settings.read_latency = traffic.read_latency;
+  read_settings.ar_stall = traffic.aw_stall;
+  read_settings.r_stall = traffic.w_stall;
+}
+
+// REGISTERS
+void Bench::write(uint32_t address, uint32_t data) {
+  bool model_ok = model_.apb_write(address, data);
+  bool dut_ok = env_.write(address, data);
+  if (dut_ok != model_ok) {
+    env_.fail("write " + hex32(data) + " to " + hex32(address) + ": PSLVERR " +
+              (dut_ok ? "clear" : "set") + ", model expects it " + (model_ok ? "clear" : "set"));
+  }
+}
+
+void Bench::write_refused(uint32_t address, uint32_t data) {
+  bool model_ok = model_.apb_write(address, data);
+  bool dut_ok = env_.write(address, data);
+  if (model_ok) env_.fail("test error: the model accepts the write to " + hex32(address));
+  if (dut_ok) env_.fail("write to " + hex32(address) + " while busy completed without PSLVERR");
+}
+
+void Bench::expect_register(uint32_t address, const std::string& name) {
+  uint32_t got = env_.read(address);
+  uint32_t expected = model_.apb_read(address);
+  if (got != expected) {
+    env_.fail(name + " (" + hex32(address) + ") reads " + hex32(got) + ", model " + hex32(expected) + "; " +
+              env_.flow_report());
+  }
+}
+
+// The pixel events of an aborted frame depend on how far it got, which the
+// model does not know. After an abort they need only be at least the model's
+// count, and are then cleared on both sides.
+void Bench::expect_state_after_abort() {
+  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+    uint32_t got = env_.read(reg::counter(index));
+    uint32_t expected = model_.counter(static_cast<da::Counter>(index));
+    if (got < expected) {
+      env_.fail(std::string(reg::counter_name(index)) + " reads " + std::to_string(got) + ", below the model's " +
+                std::to_string(expected));
+    }
+    write(reg::counter(index), 0);
+  }
+  expect_state();
+}
+
+void Bench::expect_state() {
+  expect_register(reg::kCtrl, "CTRL");
+  expect_register(reg::kStatus, "STATUS");
+  expect_register(reg::kErrStatus, "ERR_STATUS");
+  expect_register(reg::kErrCause, "ERR_CAUSE");
+  expect_register(reg::kErrFrame, "ERR_FRAME");
+  expect_register(reg::kErrLine, "ERR_LINE");
+  for (int index = 0; index < reg::kCounters; index++) {
+    expect_register(reg::counter(index), reg::counter_name(index));
+  }
+  if (env_.irq() != model_.irq()) {
+    env_.fail(std::string("irq is ") + (env_.irq() ? "high" : "low") + ", model " +
+              (model_.irq() ? "high" : "low"));
+  }
+}
+
+void Bench::load_config(const da::Config& config) {
+  for (int word = 0; word < da::kCfgWords; word++) write(reg::shadow(word), config.word[word]);
+}
+
+void Bench::load_table(int table, const std::vector<uint16_t>& values) {
+  for (size_t entry = 0; entry < values.size(); entry++) {
+    write(reg::table(table, static_cast<int>(entry)), values[entry]);
+  }
+}
+
+void Bench::commit() {
+  write(reg::kCtrl, (model_.apb_read(reg::kCtrl) & reg::kCtrlEnable) | reg::kCtrlCommit);
+}
+
+void Bench::enable(bool on) {
+  uint32_t value = on ? reg::kCtrlEnable : 0;
+  write(reg::kCtrl, value);
+}
+
+void Bench::clear_errors() { write(reg::kErrStatus, 0xffffffffu); }
+
+uint32_t Bench::counter(int index) { return env_.read(reg::counter(index)); }
+
+uint32_t Bench::status() { return env_.read(reg::kStatus); }
+
+// Where the traffic stands, for a timeout message
+std::string Bench::progress() {
+  size_t merged_rows = 0;
+  for (const MergeCapture& frame : env_.merge_frames()) merged_rows += static_cast<size_t>(frame.rows);
+  char text[320];
+  std::snprintf(text, sizeof text,
+                "stream beats left %zu, merged frames %zu rows %zu, bursts issued %llu done %llu, "
+                "STATUS 0x%x ERR_STATUS 0x%x starts %u done %u aborts %u",
+                env_.stream.pending(), env_.merge_frames().size(), merged_rows,
+                static_cast<unsigned long long>(env_.out_write.aw_issued()),
+                static_cast<unsigned long long>(env_.out_write.bursts_done()), env_.read(reg::kStatus),
+                env_.read(reg::kErrStatus), env_.read(reg::counter(reg::kCounterFrameStart)),
+                env_.read(reg::counter(reg::kCounterFrameDone)), env_.read(reg::counter(reg::kCounterFrameAbort)));
+  return std::string(text) + "; " + env_.flow_report();
+}
+
+// WAITS
+void Bench::wait_counter(int index, uint32_t value, uint64_t limit) {
+  uint64_t end = env_.cycle() + limit;
+  while (counter(index) < value) {
+    if (env_.cycle() >= end) {
+      env_.fail(std::string("timeout waiting for ") + reg::counter_name(index) + " to reach " +
+                std::to_string(value) + "; " + progress());
+    }
+    env_.step(64);
+  }
+}
+
+void Bench::wait_idle(uint64_t limit) {
+  uint64_t end = env_.cycle() + limit;
+  while ((status() & reg::kStatusIdle) == 0) {
+    if (env_.cycle() >= end) env_.fail("timeout waiting for STATUS.idle; " + progress());
+    env_.step(32);
+  }
+}
+
+void Bench::wait_bus_quiet(uint64_t limit) {
+  env_.wait_until([this] { return env_.out_write.quiet(); }, limit, "every AXI write to retire");
+}
+
+// FRAMES
+da::FrameResult Bench::run_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
+                                 bool compare) {
+  uint32_t done_before = model_.counter(da::kCntFrameDone);
+  size_t capture = env_.merge_frames().size();
+  size_t fe_capture = env_.fe_frames().size();
+  da::FrameResult expected = model_.run_frame(frame);
+  env_.out_memory.clear();
+  int frame_id = env_.stream.last_frame_id() + 1;
+  env_.stream.push_frame(frame, d1, d2, gaps, {}, frame_id);
+  uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(frame.width) * (frame.height + d2) * 2;
+  wait_counter(reg::kCounterFrameDone, done_before + 1, budget);
+  wait_bus_quiet(10000);
+  if (!compare) return expected;
+  compare_merge(expected, capture, fe_capture);
+  FrameCompare result = compare_memory(expected);
+  report("frame" + std::to_string(frame_id) + "_bytes_compared", static_cast<double>(result.expected_bytes));
+  return expected;
+}
+
+// Front-end levels and saturation against the model, checked first to name
+// the unit where a merged sample differs. The gained value is only printed,
+// because the model keeps it in a unit of its own.
+void Bench::compare_fe(const da::FrameResult& expected, size_t capture) {
+  std::vector<FeCapture>& frames = env_.fe_frames();
+  if (capture >= frames.size()) return;
+  const FeCapture& got = frames[capture];
+  size_t pixels = static_cast<size_t>(expected.width) * expected.height;
+  for (int exposure = 0; exposure < 3; exposure++) {
+    if (got.level[exposure].size() < pixels || expected.fe_level[exposure].size() < pixels) return;
+    for (size_t index = 0; index < pixels; index++) {
+      bool sat = expected.fe_saturated[exposure][index] != 0;
+      if (got.level[exposure][index] != expected.fe_level[exposure][index] ||
+          (got.sat[exposure][index] != 0) != sat) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "front-end output of exposure %d at (x %zu, y %zu): sat %u level %u, model sat %d level %u",
+                      exposure, index % expected.width, index / expected.width, got.sat[exposure][index],
+                      got.level[exposure][index], sat ? 1 : 0, expected.fe_level[exposure][index]);
+        env_.fail(text);
+      }
+    }
+  }
+}
+
+std::string Bench::fe_gained_note(const da::FrameResult& expected, size_t capture, size_t index) {
+  std::vector<FeCapture>& frames = env_.fe_frames();
+  if (capture >= frames.size()) return "";
+  std::string note = "; front-end gained (block/model)";
+  for (int exposure = 0; exposure < 3; exposure++) {
+    if (index >= frames[capture].gained[exposure].size() || index >= expected.fe_value[exposure].size()) return "";
+    note += " " + std::to_string(frames[capture].gained[exposure][index]) + "/" +
+            std::to_string(expected.fe_value[exposure][index]);
+  }
+  return note;
+}
+
+void Bench::compare_merge(const da::FrameResult& expected, size_t capture, size_t fe_capture) {
+  if (fe_capture == SIZE_MAX) fe_capture = capture;
+  compare_fe(expected, fe_capture);
+  std::vector<MergeCapture>& frames = env_.merge_frames();
+  if (capture >= frames.size()) env_.fail("no merged frame seen at the merge output");
+  const MergeCapture& got = frames[capture];
+  size_t pixels = static_cast<size_t>(expected.width) * expected.height;
+  if (got.samples.size() != pixels) {
+    env_.fail("merge output carried " + std::to_string(got.samples.size()) + " samples, expected " +
+              std::to_string(pixels));
+  }
+  for (size_t index = 0; index < pixels; index++) {
+    uint32_t want = expected.merged[index].bits();
+    if (got.samples[index] != want) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "merged sample (x %zu, y %zu) is 0x%05x, model 0x%05x (class/exponent/mantissa)",
+                    index % expected.width, index / expected.width, got.samples[index], want);
+      env_.fail(text + fe_gained_note(expected, fe_capture, index));
+    }
+  }
+}
+
+FrameCompare Bench::compare_memory(const da::FrameResult& expected, bool must_match) {
+  FrameCompare result;
+  std::set<uint64_t> inside;
+  std::string first;
+  auto check_rows = [&](const std::vector<da::ByteRow>& rows, const char* plane) {
+    for (size_t row = 0; row < rows.size(); row++) {
+      for (size_t byte = 0; byte < rows[row].bytes.size(); byte++) {
+        uint64_t address = rows[row].addr + byte;
+        inside.insert(address);
+        result.expected_bytes++;
+        uint8_t got = 0;
+        if (!env_.out_memory.read_byte(address, &got)) {
+          result.missing_bytes++;
+          if (first.empty()) {
+            first = std::string(plane) + " row " + std::to_string(row) + " byte " +
+                    std::to_string(byte) + " was never written";
+          }
+        } else if (got != rows[row].bytes[byte]) {
+          result.wrong_bytes++;
+          if (first.empty()) {
+            size_t pair = byte & ~size_t{1};
+            uint8_t other = 0;
+            env_.out_memory.read_byte(rows[row].addr + (byte ^ 1), &other);
+            uint16_t got_sample = static_cast<uint16_t>((byte & 1 ? (got << 8) | other : (other << 8) | got) >> 6);
+            uint16_t want_sample = static_cast<uint16_t>(
+                (rows[row].bytes[pair] | (rows[row].bytes[pair + 1] << 8)) >> 6);
+            char text[200];
+            std::snprintf(text, sizeof text, "%s row %zu sample %zu is %u, model %u", plane, row,
+                          byte / 2, got_sample, want_sample);
+            first = text;
+          }
+        }
+      }
+    }
+  };
+  check_rows(expected.y_rows(), "Y");
+  check_rows(expected.uv_rows(), "UV");
+  env_.out_memory.for_each_written([&](uint64_t address, uint8_t) {
+    if (!inside.count(address)) {
+      result.stray_bytes++;
+      if (first.empty()) {
+        char text[96];
+        std::snprintf(text, sizeof text, "byte 0x%llx outside both planes was written",
+                      static_cast<unsigned long long>(address));
+        first = text;
+      }
+    }
+  });
+  if (must_match && (result.wrong_bytes || result.missing_bytes || result.stray_bytes)) {
+    env_.fail("DRAM differs from the model: " + std::to_string(result.wrong_bytes) + " wrong, " +
+              std::to_string(result.missing_bytes) + " missing, " + std::to_string(result.stray_bytes) +
+              " stray bytes of " + std::to_string(result.expected_bytes) + "; first: " + first);
+  }
+  return result;
+}
+
+std::vector<uint16_t> Bench::dut_plane(const da::FrameResult& layout, bool luma, int component) {
+  std::vector<uint16_t> plane;
+  std::vector<da::ByteRow> rows = luma ? layout.y_rows() : layout.uv_rows();
+  for (const da::ByteRow& row : rows) {
+    for (size_t byte = luma ? 0 : 2 * static_cast<size_t>(component); byte + 1 < row.bytes.size();
+         byte += luma ? 2 : 4) {
+      uint8_t low = 0, high = 0;
+      env_.out_memory.read_byte(row.addr + byte, &low);
+      env_.out_memory.read_byte(row.addr + byte + 1, &high);
+      plane.push_back(static_cast<uint16_t>(((high << 8) | low) >> 6));
+    }
+  }
+  return plane;
+}
+
+// REGISTRY
+std::vector<TestEntry>& test_registry() {
+  static std::vector<TestEntry> registry;
+  return registry;
+}
+
+void add_test(const std::string& name, TestBody body, uint64_t watchdog) {
+  test_registry().push_back({name, std::move(body), watchdog});
+}
+
+}  // namespace tb

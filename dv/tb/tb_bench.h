@@ -1,0 +1,121 @@
+#pragma once
+
+#include <cstdint>
+#include <cstddef>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "da_cases.h"
+#include "da_model.h"
+#include "tb_env.h"
+
+namespace tb {
+
+struct TestArgs {
+  std::string name;
+  uint64_t seed = 1;
+  uint64_t watchdog = 3'000'000;
+  std::vector<std::string> plusargs;
+};
+
+// Backpressure and gaps on every channel
+struct Traffic {
+  double aw_stall = 0.0;
+  double w_stall = 0.0;
+  double b_stall = 0.0;
+  int write_latency = 8;
+  int read_latency = 256;
+  GapSettings gaps;
+};
+
+Traffic quiet_traffic();
+Traffic busy_traffic();
+
+// Frame written to DRAM compared byte for byte with the model.
+struct FrameCompare {
+  long expected_bytes = 0;
+  long wrong_bytes = 0;
+  long missing_bytes = 0;
+  long stray_bytes = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(const TestArgs& args);
+
+  const TestArgs& args() const { return args_; }
+  Env& env() { return env_; }
+  da::Model& model() { return model_; }
+  Random& random() { return random_; }
+
+  // Figures printed with the result
+  void report(const std::string& key, const std::string& value);
+  void report(const std::string& key, double value);
+  void check(bool condition, const std::string& message);
+
+  // BRING-UP
+  void power_up();
+  void reset_both();
+  void wait_init();
+  void apply_traffic(const Traffic& traffic);
+
+  // REGISTERS, MIRRORED INTO THE MODEL
+  void write(uint32_t address, uint32_t data);
+  void write_refused(uint32_t address, uint32_t data);
+  uint32_t read(uint32_t address) { return env_.read(address); }
+  void expect_register(uint32_t address, const std::string& name);
+  void expect_state();
+  void expect_state_after_abort();
+  void load_config(const da::Config& config);
+  void load_table(int table, const std::vector<uint16_t>& values);
+  void commit();
+  void enable(bool on);
+  void clear_errors();
+  uint32_t counter(int index);
+  uint32_t status();
+
+  // WAITS
+  std::string progress();
+  void wait_counter(int index, uint32_t value, uint64_t limit);
+  void wait_idle(uint64_t limit);
+  void wait_bus_quiet(uint64_t limit);
+
+  // FRAMES
+  // Streams a frame that the model says completes, waits for its done
+  // event and compares DRAM and the merged samples with the model.
+  da::FrameResult run_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
+                            bool compare = true);
+  FrameCompare compare_memory(const da::FrameResult& expected, bool must_match = true);
+  // Captures are numbered separately at each tap, because an aborted frame
+  // can reach the front-end tap and not the merge tap.
+  void compare_merge(const da::FrameResult& expected, size_t capture, size_t fe_capture = SIZE_MAX);
+  void compare_fe(const da::FrameResult& expected, size_t capture);
+  std::string fe_gained_note(const da::FrameResult& expected, size_t capture, size_t index);
+  std::vector<uint16_t> dut_plane(const da::FrameResult& layout, bool luma, int component);
+
+ private:
+  TestArgs args_;
+  Env env_;
+  da::Model model_;
+  Random random_;
+  uint32_t frames_done_ = 0;
+};
+
+// TEST REGISTRY
+using TestBody = std::function<void(Bench&)>;
+
+struct TestEntry {
+  std::string name;
+  TestBody body;
+  uint64_t watchdog = 3'000'000;
+};
+
+std::vector<TestEntry>& test_registry();
+void add_test(const std::string& name, TestBody body, uint64_t watchdog = 3'000'000);
+
+struct Registrar {
+  explicit Registrar(const std::function<void()>& enroll) { enroll(); }
+};
+
+}  // namespace tb

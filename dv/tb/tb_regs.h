@@ -1,0 +1,75 @@
+#pragma once
+
+#include <cstdint>
+
+#include "da_isp_regs.h"
+
+namespace tb::reg {
+
+constexpr uint32_t kId = DA_ISP_ID;
+constexpr uint32_t kIdValue = DA_ISP_ID_VALUE;
+constexpr uint32_t kCtrl = DA_ISP_CTRL;
+constexpr uint32_t kStatus = DA_ISP_STATUS;
+constexpr uint32_t kIrqEnable = DA_ISP_IRQ_ENABLE;
+constexpr uint32_t kErrStatus = DA_ISP_ERR_STATUS;
+constexpr uint32_t kErrCause = DA_ISP_ERR_CAUSE;
+constexpr uint32_t kErrFrame = DA_ISP_ERR_FRAME;
+constexpr uint32_t kErrLine = DA_ISP_ERR_LINE;
+
+constexpr uint32_t kCtrlEnable = DA_ISP_CTRL_ENABLE_MASK;
+constexpr uint32_t kCtrlCommit = DA_ISP_CTRL_COMMIT_MASK;
+constexpr uint32_t kStatusIdle = DA_ISP_STATUS_IDLE_MASK;
+constexpr uint32_t kStatusBusy = DA_ISP_STATUS_BUSY_MASK;
+constexpr uint32_t kStatusInitDone = DA_ISP_STATUS_INIT_DONE_MASK;
+constexpr uint32_t kStatusAborting = DA_ISP_STATUS_ABORTING_MASK;
+constexpr uint32_t kStatusInFlightMask = DA_ISP_STATUS_IN_FLIGHT_MASK;
+constexpr uint32_t kStatusInFlightShift = DA_ISP_STATUS_IN_FLIGHT_SHIFT;
+constexpr uint32_t kErrCauseValid = DA_ISP_ERR_CAUSE_VALID_MASK;
+
+constexpr int kCounters = DA_ISP_CNT_COUNT;
+constexpr int kCounterFrameStart = (DA_ISP_CNT_FRAME_START - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterFrameDone = (DA_ISP_CNT_FRAME_DONE - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterFrameAbort = (DA_ISP_CNT_FRAME_ABORT - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterAlignCorrected = (DA_ISP_CNT_ALIGN_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterAlignUncorrectable = (DA_ISP_CNT_ALIGN_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterFeCorrected = (DA_ISP_CNT_FE_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterFeUncorrectable = (DA_ISP_CNT_FE_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterDpcReplaced = (DA_ISP_CNT_DPC_REPLACED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterGhost = (DA_ISP_CNT_GHOST - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterChromaCorrected = (DA_ISP_CNT_CHROMA_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterChromaUncorrectable = (DA_ISP_CNT_CHROMA_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTableCorrected = (DA_ISP_CNT_TABLE_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterSdnCorrected = (DA_ISP_CNT_SDN_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterSdnConcealed = (DA_ISP_CNT_SDN_CONCEALED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterSdnInvalid = (DA_ISP_CNT_SDN_INVALID - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterDmsCorrected = (DA_ISP_CNT_DMS_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterDmsConcealed = (DA_ISP_CNT_DMS_CONCEALED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterDmsInvalid = (DA_ISP_CNT_DMS_INVALID - DA_ISP_CNT_BASE) / 4;
+
+inline uint32_t counter(int index) { return DA_ISP_CNT_BASE + 4u * static_cast<uint32_t>(index); }
+
+inline const char* counter_name(int index) {
+  static const char* const names[] = {
+      "CNT_FRAME_START",      "CNT_FRAME_DONE",        "CNT_FRAME_ABORT",
+      "CNT_ALIGN_CORRECTED",  "CNT_ALIGN_UNCORRECTABLE", "CNT_FE_CORRECTED",
+      "CNT_FE_UNCORRECTABLE", "CNT_DPC_REPLACED",      "CNT_TABLE_CORRECTED",
+      "CNT_GHOST",            "CNT_SDN_CORRECTED",     "CNT_SDN_CONCEALED",
+      "CNT_SDN_INVALID",      "CNT_DMS_CORRECTED",     "CNT_DMS_CONCEALED",
+      "CNT_DMS_INVALID",      "CNT_CHROMA_CORRECTED",  "CNT_CHROMA_UNCORRECTABLE"};
+  return index >= 0 && index < kCounters ? names[index] : "counter";
+}
+
+inline uint32_t shadow(int word) { return DA_ISP_CFG_ADDR(static_cast<uint32_t>(word)); }
+
+constexpr uint32_t kTableBase[4] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
+                                    DA_ISP_TBL_TONE_BASE};
+constexpr uint32_t kTableEntries[4] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
+                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES};
+
+inline uint32_t table(int table_index, int entry) {
+  return DA_ISP_TBL_ADDR(kTableBase[table_index], static_cast<uint32_t>(entry));
+}
+
+inline uint32_t cause_bit(int cause) { return 1u << cause; }
+
+}  // namespace tb::reg

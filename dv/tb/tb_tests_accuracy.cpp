@@ -1,0 +1,294 @@
+#include <cstdio>
+
+#include "dv_ram_dpi.h"
+#include "tb_bench.h"
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double kMredLimit = 0.05;   // percent
+constexpr double kMaxRedLimit = 0.1;  // percent
+constexpr double kPsnrLimit = 48.0;   // dB
+
+std::vector<uint16_t> smooth_lsc_table(Random& random) {
+  std::vector<uint16_t> table(4 * 17 * 17);
+  for (int channel = 0; channel < 4; channel++) {
+    double tilt = 0.2 * random.uniform();
+    for (int j = 0; j < 17; j++) {
+      for (int i = 0; i < 17; i++) {
+        double dx = (i - 8) / 8.0;
+        double dy = (j - 8) / 8.0;
+        double gain = 1.0 + 0.4 * (dx * dx + dy * dy) / 2.0 + tilt * dx;
+        table[289 * channel + 17 * j + i] = static_cast<uint16_t>(gain * 1024 + 0.5);
+      }
+    }
+  }
+  return table;
+}
+
+// Merged values and YUV against the double-precision model.
+void accuracy(Bench& bench, const cases::SceneSettings& scene) {
+  cases::Geometry geometry{256, 64, 2, 6, bench.random().range(0, 3)};
+  da::Config config = cases::scene_config(geometry, scene);
+  config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
+  Traffic traffic = busy_traffic();
+  bench.power_up();
+  bench.apply_traffic(traffic);
+  bench.load_config(config);
+  bench.load_table(da::kTableLsc, smooth_lsc_table(bench.random()));
+  if (scene.motion > 0) bench.load_table(da::kTableGhost, cases::random_ghost_table(bench.random(), scene.ratio2));
+  bench.commit();
+  bench.enable(true);
+
+  da::RawFrame frame = cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
+  size_t capture = bench.env().merge_frames().size();
+  // Accuracy is measured against the double-precision model alone. Bit
+  // exactness against the fixed-point model is the frame tests' business.
+  da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false);
+  da::DoubleResult reference = bench.model().run_double(frame);
+
+  bench.check(capture < bench.env().merge_frames().size(), "no merged frame was captured");
+  const MergeCapture& merged = bench.env().merge_frames()[capture];
+  bench.check(merged.samples.size() == reference.merged.size(), "the merged frame has the wrong size");
+  std::vector<double> measured;
+  std::vector<uint8_t> mask;
+  for (size_t index = 0; index < merged.samples.size(); index++) {
+    measured.push_back(da::Sample::from_bits(merged.samples[index]).value());
+    mask.push_back(reference.saturated[index] ? 0 : 1);
+  }
+  da::RedStats stats = da::red(reference.merged, measured, mask);
+  bench.report("mred_percent", stats.mred);
+  bench.report("maxred_percent", stats.max_red);
+  bench.report("unsaturated_pixels", static_cast<double>(stats.count));
+
+  // The same figures from a value of 8 up, where the sample step is below 0.1 %
+  std::vector<uint8_t> above_eight = mask;
+  for (size_t index = 0; index < above_eight.size(); index++) {
+    if (reference.merged[index] < 8.0) above_eight[index] = 0;
+  }
+  da::RedStats upper = da::red(reference.merged, measured, above_eight);
+  bench.report("mred_from_8_percent", upper.mred);
+  bench.report("maxred_from_8_percent", upper.max_red);
+  bench.report("ghost_pixels", bench.counter(reg::kCounterGhost));
+
+  double psnr_y = da::psnr10(reference.y, bench.dut_plane(expected, true, 0));
+  double psnr_u = da::psnr10(reference.u, bench.dut_plane(expected, false, 0));
+  double psnr_v = da::psnr10(reference.v, bench.dut_plane(expected, false, 1));
+  bench.report("psnr_y_db", psnr_y);
+  bench.report("psnr_u_db", psnr_u);
+  bench.report("psnr_v_db", psnr_v);
+
+  std::string misses;
+  if (stats.mred > kMredLimit) misses += " MRED " + std::to_string(stats.mred) + " %";
+  if (stats.max_red > kMaxRedLimit) misses += " MaxRED " + std::to_string(stats.max_red) + " %";
+  if (psnr_y < kPsnrLimit) misses += " PSNR Y " + std::to_string(psnr_y) + " dB";
+  if (psnr_u < kPsnrLimit) misses += " PSNR U " + std::to_string(psnr_u) + " dB";
+  if (psnr_v < kPsnrLimit) misses += " PSNR V " + std::to_string(psnr_v) + " dB";
+  bench.check(misses.empty(), "accuracy target missed:" + misses);
+}
+
+// RAM flips through the macro models. Outputs are compared with the
+// fault-free model where the storage corrects every flip.
+struct FlipRun {
+  const char* path;
+  double single_rate;
+  double double_rate;
+  bool exact;
+};
+
+void ram_flips(Bench& bench, const FlipRun& run) {
+  cases::Geometry geometry{128, 32, 2, 5, bench.random().range(0, 3)};
+  da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
+  config.word[cases::kSdnCtrl] = 1;
+  Traffic traffic = busy_traffic();
+  bench.power_up();
+  bench.apply_traffic(traffic);
+  bench.load_config(config);
+  bench.load_table(da::kTableSdn, cases::random_sdn_table(bench.random()));
+  bench.commit();
+  bench.enable(true);
+
+  dv_ram_clear();
+  dv_ram_select(run.path);
+  dv_ram_inject_random(bench.args().seed, run.single_rate, run.double_rate);
+  dv_ram_next_frame();
+
+  da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
+  size_t capture = bench.env().merge_frames().size();
+  da::FrameResult expected = bench.model().run_frame(frame);
+  bench.env().out_memory.clear();
+  bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
+  bench.wait_counter(reg::kCounterFrameDone, 1, 400000);
+  bench.wait_bus_quiet(10000);
+  dv_ram_inject_random(0, 0.0, 0.0);
+
+  uint64_t singles = dv_ram_single_flips();
+  uint64_t doubles = dv_ram_double_flips();
+  bench.report("single_flips", static_cast<double>(singles));
+  bench.report("double_flips", static_cast<double>(doubles));
+  bench.check(singles + doubles > 0, std::string("no flip reached a macro matching ") + run.path);
+
+  uint32_t counts[reg::kCounters];
+  for (int index = 0; index < reg::kCounters; index++) {
+    counts[index] = bench.counter(index);
+    if (index >= reg::kCounterAlignCorrected && counts[index] != 0) {
+      bench.report(reg::counter_name(index), counts[index]);
+    }
+  }
+  bench.check(counts[reg::kCounterFrameAbort] == 0, "the frame aborted");
+  uint32_t status = bench.read(reg::kErrStatus);
+  bench.report("err_status", status);
+  bench.check((status & 0xff) == 0, "a fatal cause was raised by RAM flips");
+
+  if (run.exact) {
+    if (capture < bench.env().merge_frames().size()) bench.compare_merge(expected, capture);
+    bench.compare_memory(expected);
+    uint32_t corrected = counts[reg::kCounterAlignCorrected] + counts[reg::kCounterFeCorrected] +
+                         counts[reg::kCounterTableCorrected] + counts[reg::kCounterChromaCorrected];
+    uint32_t lost = counts[reg::kCounterAlignUncorrectable] + counts[reg::kCounterFeUncorrectable] +
+                    counts[reg::kCounterChromaUncorrectable];
+    bench.check(corrected > 0, "no corrected event was counted");
+    bench.check(corrected <= singles + 2 * doubles, "more corrected events than flipped bits");
+    bench.check(lost == 0, "a corrected flip was counted as uncorrectable");
+    bench.check((status & reg::cause_bit(DA_ISP_CAUSE_PIXEL_CORRECTED)) != 0, "PIXEL_CORRECTED is clear after corrected events");
+  } else {
+    FrameCompare compare = bench.compare_memory(expected, false);
+    bench.report("differing_bytes", static_cast<double>(compare.wrong_bytes));
+    bench.check(compare.missing_bytes == 0 && compare.stray_bytes == 0,
+                "the output layout broke under line-store flips");
+    uint32_t store_events = counts[reg::kCounterSdnCorrected] + counts[reg::kCounterSdnConcealed] +
+                            counts[reg::kCounterSdnInvalid] + counts[reg::kCounterDmsCorrected] +
+                            counts[reg::kCounterDmsConcealed] + counts[reg::kCounterDmsInvalid];
+    bench.check(store_events > 0, "no line-store event was counted");
+  }
+  bench.wait_idle(20000);
+}
+
+// Line stores read a row slot before they overwrite it, and that read would
+// take a flip armed at the frame start. Flips are therefore armed in the
+// slot of a row that has just been stored, before the next row reads it, and
+// the model sees them from that next row on. Words 0, 1 and the last two are
+// left alone, because their reads lie too close to the row change.
+void line_store_flips(Bench& bench, const char* store, int input_stage, bool adjacent) {
+  cases::Geometry geometry{64, 24, 0, 0, bench.random().range(0, 3)};
+  da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
+  config.word[cases::kSdnCtrl] = 1;
+  bench.power_up();
+  bench.apply_traffic(busy_traffic());
+  bench.load_config(config);
+  bench.load_table(da::kTableSdn, cases::random_sdn_table(bench.random()));
+  bench.commit();
+  bench.enable(true);
+  dv_ram_clear();
+
+  // Row r of the first frame after reset is stored in RAM r mod 4. A word
+  // holds four protected words, and macro column c holds word bits 32c up.
+  bool sdn = std::string(store) == "u_sdn";
+  da::Injection injection;
+  std::vector<da::WordFlip>& flips = sdn ? injection.sdn_store : injection.dms_store;
+  struct Armed {
+    int row;
+    int word;
+    int column;
+    int bit;
+  };
+  std::vector<Armed> plan;
+  int words = geometry.width / 4;
+  for (int row = 2; row < geometry.height - 1; row++) {
+    Armed armed{row, bench.random().range(2, words - 3), bench.random().range(0, 2),
+                bench.random().range(0, adjacent ? 30 : 31)};
+    plan.push_back(armed);
+    for (int extra = 0; extra <= (adjacent ? 1 : 0); extra++) {
+      int bit = 32 * armed.column + armed.bit + extra;
+      da::WordFlip flip;
+      flip.row = row;
+      flip.col = 4 * armed.word + bit / 24;
+      flip.mask = uint64_t{1} << (bit % 24);
+      flip.from_row = row + 1;
+      flips.push_back(flip);
+    }
+  }
+
+  da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
+  size_t capture = bench.env().merge_frames().size();
+  da::FrameResult expected = bench.model().run_frame(frame, injection);
+  bench.env().out_memory.clear();
+  bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, {});
+
+  int armed_macros = 0;
+  for (const Armed& armed : plan) {
+    bench.env().wait_until([&] { return bench.env().flow_rows(input_stage) >= static_cast<uint64_t>(armed.row + 1); },
+                           100000, std::string("row ") + std::to_string(armed.row) + " into " + store);
+    char path[160];
+    std::snprintf(path, sizeof path,
+                  "%s.u_window.u_line_store.gen_ram[%d].u_ram.gen_macros.gen_row[0].gen_column[%d]", store,
+                  armed.row % 4, armed.column);
+    for (int extra = 0; extra <= (adjacent ? 1 : 0); extra++) {
+      armed_macros += dv_ram_inject(path, armed.word, armed.bit + extra);
+    }
+  }
+  bench.wait_counter(reg::kCounterFrameDone, 1, 400000);
+  bench.wait_bus_quiet(10000);
+
+  bench.report("flips", static_cast<double>(flips.size()));
+  bench.report("flipped_bits", static_cast<double>(dv_ram_flipped_bits()));
+  for (int index : {reg::kCounterSdnCorrected, reg::kCounterSdnConcealed, reg::kCounterSdnInvalid,
+                    reg::kCounterDmsCorrected, reg::kCounterDmsConcealed, reg::kCounterDmsInvalid}) {
+    bench.report(reg::counter_name(index), bench.counter(index));
+  }
+  bench.check(armed_macros == static_cast<int>(flips.size()), std::string("line-store macros missing under ") + store);
+  bench.check(dv_ram_flipped_bits() == flips.size(), "not every armed flip reached a read");
+  bench.compare_merge(expected, capture);
+  bench.compare_memory(expected);
+  bench.wait_idle(20000);
+  bench.expect_state();
+}
+
+Registrar accuracy_tests([] {
+  add_test("accuracy_mixed", [](Bench& bench) {
+    cases::SceneSettings scene;
+    accuracy(bench, scene);
+  });
+  add_test("accuracy_dark", [](Bench& bench) {
+    cases::SceneSettings scene;
+    scene.kind = 1;
+    accuracy(bench, scene);
+  });
+  add_test("accuracy_bright", [](Bench& bench) {
+    cases::SceneSettings scene;
+    scene.kind = 2;
+    accuracy(bench, scene);
+  });
+  add_test("accuracy_ghost", [](Bench& bench) {
+    cases::SceneSettings scene;
+    scene.motion = 3;
+    accuracy(bench, scene);
+  });
+
+  // Lists the macro models and their paths, for choosing injection targets.
+  add_test("ram_macros", [](Bench& bench) {
+    bench.power_up();
+    bench.report("macros", static_cast<double>(dv_ram_count()));
+    for (int handle = 0; handle < dv_ram_count(); handle++) {
+      bench.report(dv_ram_path(handle), std::to_string(dv_ram_depth(handle)) + "x" +
+                                            std::to_string(dv_ram_width(handle)));
+    }
+    bench.check(dv_ram_count() > 0, "no RAM macro model registered");
+  });
+
+  add_test("ram_pool_single", [](Bench& bench) { ram_flips(bench, {"u_align", 0.02, 0.0, true}); });
+  add_test("ram_pool_adjacent_double", [](Bench& bench) { ram_flips(bench, {"u_align", 0.0, 0.02, true}); });
+  add_test("ram_fe_single", [](Bench& bench) { ram_flips(bench, {"u_fe", 0.02, 0.0, true}); });
+  add_test("ram_fe_adjacent_double", [](Bench& bench) { ram_flips(bench, {"u_fe", 0.0, 0.02, true}); });
+  add_test("ram_sdn_store_single", [](Bench& bench) { line_store_flips(bench, "u_sdn", 2, false); });
+  add_test("ram_sdn_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_sdn", 2, true); });
+  add_test("ram_dms_store_single", [](Bench& bench) { line_store_flips(bench, "u_demosaic", 3, false); });
+  add_test("ram_dms_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_demosaic", 3, true); });
+  add_test("ram_chroma_single", [](Bench& bench) { ram_flips(bench, {"u_out", 0.02, 0.0, true}); });
+});
+
+}  // namespace
+
+}  // namespace tb

@@ -1,0 +1,230 @@
+#include "da_model.h"
+
+namespace da {
+
+// SAMPLE
+uint32_t Sample::lin() const {
+  if (exponent == 0) return mantissa;
+  return (2048u + mantissa) << (exponent - 1);
+}
+
+double Sample::value() const { return lin() / 64.0; }
+
+uint32_t Sample::bits() const {
+  return (uint32_t(cls & 3) << 15) | (uint32_t(exponent & 15) << 11) | (mantissa & 0x7FF);
+}
+
+Sample Sample::from_bits(uint32_t bits) {
+  Sample sample;
+  sample.cls = (bits >> 15) & 3;
+  sample.exponent = (bits >> 11) & 15;
+  sample.mantissa = bits & 0x7FF;
+  return sample;
+}
+
+Sample round_wide(uint64_t wide, uint8_t cls) {
+  wide &= (uint64_t(1) << 34) - 1;
+
+  int lead = 19;
+  for (int bit = 20; bit < 34; ++bit) {
+    if ((wide >> bit) & 1) lead = bit;
+  }
+
+  uint64_t rounded = wide + (uint64_t(1) << (lead - 12));
+  int top = ((rounded >> (lead + 1)) & 1) ? lead + 1 : lead;
+
+  Sample sample;
+  sample.cls = cls;
+  if (top >= 34) {
+    sample.exponent = 15;
+    sample.mantissa = 2047;
+  } else if (top == 19 && !((rounded >> 19) & 1)) {
+    sample.exponent = 0;
+    sample.mantissa = (rounded >> 8) & 0x7FF;
+  } else {
+    sample.exponent = top - 18;
+    sample.mantissa = (rounded >> (top - 11)) & 0x7FF;
+  }
+  return sample;
+}
+
+Sample round_lin(uint32_t lin, uint8_t cls) { return round_wide(uint64_t(lin) << 8, cls); }
+
+// SEC-DED
+uint32_t secded_checks(int data_bits) {
+  uint32_t checks = 1;
+  while ((1u << checks) < data_bits + checks + 1) ++checks;
+  return checks;
+}
+
+namespace {
+
+bool is_power_of_two(uint32_t value) { return value && !(value & (value - 1)); }
+
+// Hamming position of every data bit
+struct Layout {
+  int data_bits;
+  int positions;  // k + r
+  int position[32];
+};
+
+Layout make_layout(int data_bits) {
+  Layout result{};
+  result.data_bits = data_bits;
+  result.positions = data_bits + secded_checks(data_bits);
+  int index = 0;
+  for (int position = 1; position <= result.positions; ++position) {
+    if (!is_power_of_two(position)) result.position[index++] = position;
+  }
+  return result;
+}
+
+const Layout& layout(int data_bits) {
+  static const struct Cache {
+    Layout entry[27];
+    Cache() {
+      for (int k = 1; k < 27; ++k) entry[k] = make_layout(k);
+    }
+  } cache;
+  return cache.entry[data_bits];
+}
+
+int parity(uint64_t value) { return __builtin_popcountll(value) & 1; }
+
+}  // namespace
+
+uint32_t secded_encode(uint32_t data, int data_bits) {
+  const Layout& map = layout(data_bits);
+  uint32_t code = 0;
+  for (int i = 0; i < data_bits; ++i) {
+    if ((data >> i) & 1) code |= 1u << map.position[i];
+  }
+
+  for (int j = 0; (1 << j) <= map.positions; ++j) {
+    int check = 0;
+    for (int i = 0; i < data_bits; ++i) {
+      if (((data >> i) & 1) && (map.position[i] & (1 << j))) check ^= 1;
+    }
+    if (check) code |= 1u << (1 << j);
+  }
+
+  if (parity(code)) code |= 1;
+  return code;
+}
+
+SecdedDecode secded_decode(uint32_t codeword, int data_bits) {
+  const Layout& map = layout(data_bits);
+  uint32_t syndrome = 0;
+  for (int position = 1; position <= map.positions; ++position) {
+    if ((codeword >> position) & 1) syndrome ^= position;
+  }
+  int overall = parity(codeword & ((uint64_t(1) << (map.positions + 1)) - 1));
+
+  SecdedDecode result;
+  if (syndrome == 0 && overall == 0) {
+  } else if (overall == 1 && syndrome <= uint32_t(map.positions)) {
+    codeword ^= 1u << syndrome;
+    result.corrected = true;
+  } else {
+    result.uncorrectable = true;
+  }
+
+  for (int i = 0; i < data_bits; ++i) {
+    if ((codeword >> map.position[i]) & 1) result.data |= 1u << i;
+  }
+  return result;
+}
+
+// INTERLEAVED PAIR
+uint64_t pair_encode(uint16_t data0, uint16_t data1) {
+  uint32_t a = secded_encode(data0 & 0xFFF, 12);
+  uint32_t b = secded_encode(data1 & 0xFFF, 12);
+  uint64_t word = 0;
+  for (int i = 0; i < 18; ++i) {
+    word |= uint64_t((a >> i) & 1) << (2 * i);
+    word |= uint64_t((b >> i) & 1) << (2 * i + 1);
+  }
+  return word;
+}
+
+std::array<SecdedDecode, 2> pair_decode(uint64_t word) {
+  uint32_t a = 0, b = 0;
+  for (int i = 0; i < 18; ++i) {
+    a |= uint32_t((word >> (2 * i)) & 1) << i;
+    b |= uint32_t((word >> (2 * i + 1)) & 1) << i;
+  }
+  return {secded_decode(a, 12), secded_decode(b, 12)};
+}
+
+// PROTECTED WORD
+namespace {
+
+constexpr int kEvenMantissaBit[6] = {1, 5, 9, 13, 17, 21};  // m0, m2, ... m10
+constexpr int kOddMantissaBit[5] = {3, 7, 11, 15, 19};      // m1, m3, ... m9
+constexpr int kParityOddBit = 22;
+constexpr int kParityEvenBit = 23;
+
+}  // namespace
+
+uint32_t prot_encode(const Sample& sample) {
+  uint32_t head = secded_encode((sample.exponent & 15) | ((sample.cls & 3) << 4), 6);
+  uint32_t word = 0;
+  for (int i = 0; i < 11; ++i) word |= ((head >> i) & 1) << (2 * i);
+
+  int even = 0, odd = 0;
+  for (int i = 0; i < 6; ++i) {
+    uint32_t bit = (sample.mantissa >> (2 * i)) & 1;
+    word |= bit << kEvenMantissaBit[i];
+    even ^= bit;
+  }
+  for (int i = 0; i < 5; ++i) {
+    uint32_t bit = (sample.mantissa >> (2 * i + 1)) & 1;
+    word |= bit << kOddMantissaBit[i];
+    odd ^= bit;
+  }
+  word |= uint32_t(odd) << kParityOddBit;
+  word |= uint32_t(even) << kParityEvenBit;
+  return word;
+}
+
+ProtDecode prot_decode(uint32_t word) {
+  uint32_t head = 0;
+  for (int i = 0; i < 11; ++i) head |= ((word >> (2 * i)) & 1) << i;
+  SecdedDecode head_code = secded_decode(head, 6);
+
+  uint16_t mantissa = 0;
+  int even = (word >> kParityEvenBit) & 1;
+  int odd = (word >> kParityOddBit) & 1;
+  for (int i = 0; i < 6; ++i) {
+    uint32_t bit = (word >> kEvenMantissaBit[i]) & 1;
+    mantissa |= bit << (2 * i);
+    even ^= bit;
+  }
+  for (int i = 0; i < 5; ++i) {
+    uint32_t bit = (word >> kOddMantissaBit[i]) & 1;
+    mantissa |= bit << (2 * i + 1);
+    odd ^= bit;
+  }
+
+  ProtDecode result;
+  result.sample.exponent = head_code.data & 15;
+  result.sample.cls = (head_code.data >> 4) & 3;
+  result.sample.mantissa = mantissa;
+  result.corrected = head_code.corrected;
+  result.head_fail = head_code.uncorrectable;
+  result.mantissa_fail = even || odd;
+  return result;
+}
+
+uint32_t ref_encode(const Sample& sample, uint8_t history) {
+  return prot_encode(sample) | (secded_encode(history & 15, 4) << 24);
+}
+
+RefDecode ref_decode(uint32_t word) {
+  RefDecode result;
+  result.prot = prot_decode(word & 0xFFFFFF);
+  result.history = secded_decode(word >> 24, 4);
+  return result;
+}
+
+}  // namespace da

@@ -1,0 +1,96 @@
+#include "da_model_internal.h"
+
+namespace da {
+
+Cfg decode_config(const Config& config) {
+  const uint32_t* w = config.word;
+  Cfg c{};
+  c.width = w[kCwFrameSize] & 0xFFF;
+  c.height = (w[kCwFrameSize] >> 16) & 0xFFF;
+  c.cfa = (w[kCwStagger] >> 16) & 3;
+  c.d1 = w[kCwStagger] & 0x1F;
+  c.d2 = (w[kCwStagger] >> 8) & 0x1F;
+  c.gap_limit = w[kCwGapLimit] & 0xFFFF;
+
+  for (int e = 0; e < kExposures; ++e) {
+    c.black[e][0] = w[kCwBlack0_01 + 2 * e] & 0xFFF;
+    c.black[e][1] = (w[kCwBlack0_01 + 2 * e] >> 16) & 0xFFF;
+    c.black[e][2] = w[kCwBlack0_01 + 2 * e + 1] & 0xFFF;
+    c.black[e][3] = (w[kCwBlack0_01 + 2 * e + 1] >> 16) & 0xFFF;
+  }
+  c.white[0] = w[kCwWhite01] & 0xFFF;
+  c.white[1] = (w[kCwWhite01] >> 16) & 0xFFF;
+  c.white[2] = w[kCwWhite2] & 0xFFF;
+  c.dpc_threshold = w[kCwDpc] & 0xFFF;
+  c.dpc_enable = (w[kCwDpc] >> 31) & 1;
+  c.lsc_cell_log2_x = w[kCwLsc] & 7;
+  c.lsc_cell_log2_y = (w[kCwLsc] >> 8) & 7;
+  c.lsc_enable = (w[kCwLsc] >> 31) & 1;
+
+  c.ratio[0] = 0x100;
+  c.ratio[1] = w[kCwMergeRatio] & 0xFFFF;
+  c.ratio[2] = (w[kCwMergeRatio] >> 16) & 0xFFFF;
+  c.knee[0] = w[kCwMergeKnee0] & 0xFFF;
+  c.slope[0] = (w[kCwMergeKnee0] >> 16) & 0xFFFF;
+  c.knee[1] = w[kCwMergeKnee1] & 0xFFF;
+  c.slope[1] = (w[kCwMergeKnee1] >> 16) & 0xFFFF;
+  c.ghost_enable = w[kCwMergeCtrl] & 1;
+  c.sdn_enable = w[kCwSdnCtrl] & 1;
+
+  for (int k = 0; k < 9; ++k) {
+    uint32_t ccm_word = w[kCwCcm0 + k / 2];
+    uint32_t yuv_word = w[kCwYuv0 + k / 2];
+    c.ccm[k / 3][k % 3] = s16((k & 1) ? ccm_word >> 16 : ccm_word);
+    c.yuv[k / 3][k % 3] = s16((k & 1) ? yuv_word >> 16 : yuv_word);
+  }
+  c.ccm_offset[0] = s16(w[kCwCcmOff0]);
+  c.ccm_offset[1] = s16(w[kCwCcmOff0] >> 16);
+  c.ccm_offset[2] = s16(w[kCwCcmOff1]);
+  c.tone_enable = w[kCwToneCtrl] & 1;
+
+  c.yuv_offset[0] = w[kCwYuvOff0] & 0x3FF;
+  c.yuv_offset[1] = (w[kCwYuvOff0] >> 16) & 0x3FF;
+  c.yuv_offset[2] = w[kCwYuvOff1] & 0x3FF;
+  c.y_base = (uint64_t(w[kCwYBaseHi] & 0xFF) << 32) | w[kCwYBaseLo];
+  c.uv_base = (uint64_t(w[kCwUvBaseHi] & 0xFF) << 32) | w[kCwUvBaseLo];
+  c.y_stride = w[kCwStride] & 0xFFFF;
+  c.uv_stride = w[kCwStride] >> 16;
+  return c;
+}
+
+// OUTPUT ROWS
+namespace {
+
+void put_sample(std::vector<uint8_t>& bytes, uint16_t sample) {
+  uint16_t container = uint16_t((sample & 0x3FF) << 6);
+  bytes.push_back(container & 0xFF);
+  bytes.push_back(container >> 8);
+}
+
+}  // namespace
+
+std::vector<ByteRow> FrameResult::y_rows() const {
+  std::vector<ByteRow> rows(height);
+  for (int r = 0; r < height; ++r) {
+    rows[r].addr = y_base + uint64_t(r) * y_stride;
+    rows[r].bytes.reserve(2 * width);
+    for (int x = 0; x < width; ++x) put_sample(rows[r].bytes, y[size_t(r) * width + x]);
+  }
+  return rows;
+}
+
+std::vector<ByteRow> FrameResult::uv_rows() const {
+  int pairs = width / 2;
+  std::vector<ByteRow> rows(height / 2);
+  for (int r = 0; r < height / 2; ++r) {
+    rows[r].addr = uv_base + uint64_t(r) * uv_stride;
+    rows[r].bytes.reserve(4 * pairs);
+    for (int x = 0; x < pairs; ++x) {
+      put_sample(rows[r].bytes, u[size_t(r) * pairs + x]);
+      put_sample(rows[r].bytes, v[size_t(r) * pairs + x]);
+    }
+  }
+  return rows;
+}
+
+}  // namespace da

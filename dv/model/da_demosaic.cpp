@@ -1,0 +1,94 @@
+#include <algorithm>
+
+#include "da_model_internal.h"
+#include "da_stages.h"
+
+namespace da {
+
+namespace {
+
+enum Colour { kRed, kGreenRed, kGreenBlue, kBlue };
+
+// Bayer colour of a pixel, greens split by the colour of their row
+Colour colour_at(int cfa, int x, int y) {
+  static const char kOrder[4][4] = {
+      {'R', 'G', 'G', 'B'}, {'G', 'R', 'B', 'G'}, {'G', 'B', 'R', 'G'}, {'B', 'G', 'G', 'R'}};
+  char colour = kOrder[cfa & 3][2 * (y & 1) + (x & 1)];
+  if (colour == 'R') return kRed;
+  if (colour == 'B') return kBlue;
+  char row_other = kOrder[cfa & 3][2 * (y & 1) + ((x + 1) & 1)];
+  return row_other == 'R' ? kGreenRed : kGreenBlue;
+}
+
+int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (int64_t(1) << shift) - 1) >> shift);
+}
+
+uint32_t clamp_lin(int64_t value) {
+  if (value < 0) return 0;
+  if (value > int64_t(kLinMax)) return kLinMax;
+  return uint32_t(value);
+}
+
+}  // namespace
+
+int bayer_colour(int cfa, int x, int y) { return colour_at(cfa, x, y); }
+
+std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored) {
+  const int width = input.width;
+  const int height = input.height;
+  std::vector<Rgb> output(input.data.size());
+
+  for (int y = 0; y < height; ++y) {
+    // Rows of the window after mirroring, row y + 2 as it arrived
+    int rows[5];
+    for (int dy = -2; dy <= 2; ++dy) rows[dy + 2] = mirror(y + dy, height);
+    auto tap = [&](int dy, int col) -> int64_t {
+      int row = rows[dy + 2];
+      int c = mirror(col, width);
+      return (row == y + 2 ? input.at(row, c) : stored.at(y + 2, row, c)).lin();
+    };
+
+    for (int x = 0; x < width; ++x) {
+      int64_t c = tap(0, x);
+      int64_t h1 = tap(0, x - 1) + tap(0, x + 1);
+      int64_t v1 = tap(-1, x) + tap(1, x);
+      int64_t h2 = tap(0, x - 2) + tap(0, x + 2);
+      int64_t v2 = tap(-2, x) + tap(2, x);
+      int64_t d1 = tap(-1, x - 1) + tap(-1, x + 1) + tap(1, x - 1) + tap(1, x + 1);
+
+      auto channel = [](int64_t filter) { return clamp_lin(floor_shift(filter + 8, 4)); };
+      uint32_t centre = uint32_t(c);
+      uint32_t f_g = channel(8 * c + 4 * (h1 + v1) - 2 * (h2 + v2));
+      uint32_t f_row = channel(10 * c + 8 * h1 - 2 * h2 - 2 * d1 + v2);
+      uint32_t f_col = channel(10 * c + 8 * v1 - 2 * v2 - 2 * d1 + h2);
+      uint32_t f_diag = channel(12 * c + 4 * d1 - 3 * (h2 + v2));
+
+      Rgb& out = output[size_t(y) * width + x];
+      switch (colour_at(cfg.cfa, x, y)) {
+        case kRed: out = {centre, f_g, f_diag}; break;
+        case kBlue: out = {f_diag, f_g, centre}; break;
+        case kGreenRed: out = {f_row, centre, f_col}; break;
+        case kGreenBlue: out = {f_col, centre, f_row}; break;
+      }
+    }
+  }
+  return output;
+}
+
+std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input) {
+  std::vector<Rgb> output(input.size());
+  for (size_t i = 0; i < input.size(); ++i) {
+    const int64_t x[3] = {input[i].r, input[i].g, input[i].b};
+    uint32_t y[3];
+    for (int row = 0; row < 3; ++row) {
+      int64_t total = int64_t(cfg.ccm_offset[row]) * (int64_t(1) << 18);
+      for (int col = 0; col < 3; ++col) total += int64_t(cfg.ccm[row][col]) * x[col];
+      y[row] = clamp_lin(floor_shift(total + (1 << 11), 12));
+    }
+    output[i] = {y[0], y[1], y[2]};
+  }
+  return output;
+}
+
+}  // namespace da

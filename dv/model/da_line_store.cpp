@@ -1,0 +1,97 @@
+#include <algorithm>
+#include <map>
+
+#include "da_model_internal.h"
+#include "da_stages.h"
+
+namespace da {
+
+namespace {
+
+constexpr int kStoreRows = 4;
+constexpr int kWordPixels = 4;  // two beats per RAM word
+
+struct Flip {
+  uint32_t mask;
+  int from_row;
+};
+
+}  // namespace
+
+const Sample& StoreView::at(int reading_row, int row, int col) const {
+  if (!affected.data.empty() && affected.at(row, col)) {
+    auto found = overrides.find({reading_row, row, col});
+    if (found != overrides.end()) return found->second;
+  }
+  return base->at(row, col);
+}
+
+StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
+                     Events& events, int first_counter) {
+  StoreView view;
+  view.base = &input;
+  if (flips.empty()) return view;
+
+  const int width = input.width;
+  const int height = input.height;
+  view.affected = Plane<uint8_t>(width, height);
+
+  std::map<std::pair<int, int>, std::vector<Flip>> flips_of;
+  for (const WordFlip& flip : flips) {
+    if (flip.row < 0 || flip.row >= height || flip.col < 0 || flip.col >= width) continue;
+    flips_of[{flip.row, flip.col}].push_back({uint32_t(flip.mask) & 0xFFFFFF, flip.from_row});
+    view.affected.at(flip.row, flip.col) = 1;
+  }
+
+  // Pixel as decoded by one reading row. Word 0 of the row directly above
+  // comes from the flop copy taken at the write, so no RAM flip reaches it.
+  auto decode = [&](int reading_row, int row, int col) -> ProtDecode {
+    const Sample& stored = input.at(row, col);
+    auto found = flips_of.find({row, col});
+    uint32_t mask = 0;
+    if (found != flips_of.end() && !(reading_row == row + 1 && col < kWordPixels)) {
+      for (const Flip& flip : found->second) {
+        if (reading_row >= flip.from_row) mask ^= flip.mask;
+      }
+    }
+    if (!mask) return ProtDecode{stored, false, false, false};
+    return prot_decode(prot_encode(stored) ^ mask);
+  };
+  auto good = [](const ProtDecode& decoded) {
+    return !decoded.head_fail && !decoded.mantissa_fail;
+  };
+
+  // Every reading row counts the pixel again, the two generated rows included
+  for (const auto& [where, unused] : flips_of) {
+    auto [row, col] = where;
+    int last_reader = std::min(row + kStoreRows, height + 1);
+    for (int reader = row + 1; reader <= last_reader; ++reader) {
+      ProtDecode own = decode(reader, row, col);
+      Sample output;
+      if (good(own)) {
+        output = own.sample;
+        if (own.corrected) ++events.count[first_counter];
+      } else {
+        int left_col = col - 2, right_col = col + 2;
+        if (left_col < 0) left_col = right_col;
+        if (right_col >= width) right_col = left_col;
+        ProtDecode left = decode(reader, row, left_col);
+        ProtDecode right = decode(reader, row, right_col);
+        if (good(left) && good(right)) {
+          uint64_t sum = uint64_t(left.sample.lin()) + right.sample.lin();
+          output = round_wide(sum << 7, kClassConcealed);
+        } else if (good(left) || good(right)) {
+          output = good(left) ? left.sample : right.sample;
+          output.cls = kClassConcealed;
+        } else {
+          output = Sample{kClassInvalid, 0, 0};
+        }
+        ++events.count[first_counter + (output.cls == kClassInvalid ? 2 : 1)];
+      }
+      view.overrides[{reader, row, col}] = output;
+    }
+  }
+  return view;
+}
+
+}  // namespace da

@@ -1,0 +1,365 @@
+#pragma once
+
+#include <array>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace da {
+
+// GEOMETRY AND FORMATS
+constexpr int kExposures = 3;
+constexpr int kTables = 4;
+constexpr int kCfgWords = 38;
+constexpr int kRawMax = 4095;
+constexpr uint32_t kLinMax = 4095u << 14;  // largest sample, u20.6
+
+enum Table { kTableLsc = 0, kTableGhost = 1, kTableSdn = 2, kTableTone = 3 };
+
+enum SampleClass : uint8_t {
+  kClassValid = 0,
+  kClassSaturated = 1,
+  kClassConcealed = 2,
+  kClassInvalid = 3
+};
+
+enum Cause : uint8_t {
+  kCauseLineLength = 0,
+  kCauseLineOrder = 1,
+  kCauseExposureIndex = 2,
+  kCauseFrameStart = 3,
+  kCauseBeatGap = 4,
+  kCausePoolOverflow = 5,
+  kCauseOutWrite = 6,
+  kCauseTableFatal = 7,
+  kCausePixelCorrected = 12,
+  kCausePixelLost = 13,
+  kCauseTableCorrected = 14,
+  kCauseTableUnusedBank = 15
+};
+
+// Register addresses
+namespace reg {
+constexpr uint32_t kId = 0x0000;
+constexpr uint32_t kCtrl = 0x0004;
+constexpr uint32_t kStatus = 0x0008;
+constexpr uint32_t kIrqEnable = 0x000C;
+constexpr uint32_t kErrStatus = 0x0010;
+constexpr uint32_t kErrCause = 0x0014;
+constexpr uint32_t kErrFrame = 0x0018;
+constexpr uint32_t kErrLine = 0x001C;
+constexpr uint32_t kCounterBase = 0x0040;
+constexpr int kCounters = 18;
+constexpr uint32_t kShadowBase = 0x0100;
+constexpr uint32_t kTableLscBase = 0x8000;
+constexpr uint32_t kTableGhostBase = 0xA000;
+constexpr uint32_t kTableSdnBase = 0xA100;
+constexpr uint32_t kTableToneBase = 0xA200;
+}  // namespace reg
+
+// Counter index, address kCounterBase + 4 * index
+enum Counter {
+  kCntFrameStart = 0,
+  kCntFrameDone,
+  kCntFrameAbort,
+  kCntAlignCorrected,
+  kCntAlignUncorrectable,
+  kCntFeCorrected,
+  kCntFeUncorrectable,
+  kCntDpcReplaced,
+  kCntTableCorrected,
+  kCntGhost,
+  kCntSdnCorrected,
+  kCntSdnConcealed,
+  kCntSdnInvalid,
+  kCntDmsCorrected,
+  kCntDmsConcealed,
+  kCntDmsInvalid,
+  kCntChromaCorrected,
+  kCntChromaUncorrectable
+};
+
+// HDR SAMPLE
+struct Sample {
+  uint8_t cls = kClassValid;
+  uint8_t exponent = 0;
+  uint16_t mantissa = 0;
+
+  uint32_t lin() const;   // exact value in units of 2^-6
+  double value() const;   // lin() / 64
+  uint32_t bits() const;  // hdr_t packing {cls, exponent, mantissa}
+  static Sample from_bits(uint32_t bits);
+  bool operator==(const Sample& other) const {
+    return cls == other.cls && exponent == other.exponent && mantissa == other.mantissa;
+  }
+  bool operator!=(const Sample& other) const { return !(*this == other); }
+};
+
+// Rounds a u20.14 value to the nearest sample, ties up, clamped
+Sample round_wide(uint64_t wide, uint8_t cls);
+Sample round_lin(uint32_t lin, uint8_t cls);
+
+// CODES
+struct SecdedDecode {
+  uint32_t data = 0;
+  bool corrected = false;
+  bool uncorrectable = false;
+};
+
+uint32_t secded_checks(int data_bits);
+uint32_t secded_encode(uint32_t data, int data_bits);
+SecdedDecode secded_decode(uint32_t codeword, int data_bits);
+
+// 36-bit pool, window and table RAM word: two (18,12) codewords interleaved
+uint64_t pair_encode(uint16_t data0, uint16_t data1);
+std::array<SecdedDecode, 2> pair_decode(uint64_t word);
+
+struct ProtDecode {
+  Sample sample;  // head as corrected, mantissa as read
+  bool corrected = false;
+  bool head_fail = false;
+  bool mantissa_fail = false;
+};
+
+uint32_t prot_encode(const Sample& sample);
+ProtDecode prot_decode(uint32_t word);
+
+struct RefDecode {
+  ProtDecode prot;
+  SecdedDecode history;
+};
+
+uint32_t ref_encode(const Sample& sample, uint8_t history);
+RefDecode ref_decode(uint32_t word);
+
+// INPUT FRAME
+// The three exposures as the sensor saw them, 12-bit codes in raster order.
+struct RawFrame {
+  int width = 0;
+  int height = 0;
+  std::vector<uint16_t> raw[kExposures];
+};
+
+// FAULT INJECTION
+// Flips applied to a stored word for as long as the pixel is held. Rows and
+// columns are frame coordinates of the pixel (or of the beat's left pixel).
+// In the line stores a flip is seen by reading rows from from_row on, the
+// two rows generated after the frame being rows H and H + 1.
+struct WordFlip {
+  int exposure = 0;  // pool and fe window only
+  int row = 0;
+  int col = 0;
+  uint64_t mask = 0;  // XOR on the stored word
+  int from_row = 0;   // line stores only
+};
+
+struct Injection {
+  std::vector<WordFlip> pool;       // 36-bit beat word, col even
+  std::vector<WordFlip> fe_window;  // 36-bit beat word, col even
+  std::vector<WordFlip> sdn_store;  // 24-bit protected word
+  std::vector<WordFlip> dms_store;  // 24-bit protected word
+  std::vector<WordFlip> chroma;     // 32-bit beat word, row = UV row, col = beat
+  bool empty() const {
+    return pool.empty() && fe_window.empty() && sdn_store.empty() && dms_store.empty() &&
+           chroma.empty();
+  }
+};
+
+// FRAME RESULT
+struct Rgb {
+  uint32_t r = 0, g = 0, b = 0;
+};
+
+struct Stamp {
+  uint8_t tag = 0;
+  uint8_t ctx = 0;
+  uint8_t bank[kTables] = {0, 0, 0, 0};
+  bool no_history = false;
+};
+
+struct Events {
+  uint32_t count[reg::kCounters] = {};  // indexed by Counter, pixel events only
+};
+
+struct ByteRow {
+  uint64_t addr = 0;
+  std::vector<uint8_t> bytes;
+};
+
+struct FrameResult {
+  int width = 0;
+  int height = 0;
+  Stamp stamp;
+
+  // Planes in raster order, width * height unless noted
+  std::vector<uint16_t> align[kExposures];       // RAW as the aligner hands it on
+  std::vector<uint8_t> align_flag[kExposures];   // passed on flagged
+  std::vector<uint32_t> fe_level[kExposures];    // after black level, before the gain
+  std::vector<uint32_t> fe_value[kExposures];    // level * gain, u14.16
+  std::vector<uint8_t> fe_saturated[kExposures];
+  std::vector<uint32_t> lsc_gain;                // u2.16 per pixel
+  std::vector<Sample> merged;
+  std::vector<Sample> sdn;
+  std::vector<Rgb> demosaic;
+  std::vector<Rgb> ccm;
+  std::vector<Rgb> display;                      // 12-bit codes
+  std::vector<uint16_t> y;                       // 10-bit
+  std::vector<uint16_t> u_full;                  // 10-bit, before 4:2:0
+  std::vector<uint16_t> v_full;
+  std::vector<uint16_t> u;                       // (width / 2) * (height / 2)
+  std::vector<uint16_t> v;
+
+  Events events;
+
+  // Output layout taken from the frame's context
+  uint64_t y_base = 0;
+  uint64_t uv_base = 0;
+  uint32_t y_stride = 0;
+  uint32_t uv_stride = 0;
+
+  // Rows exactly as written to memory: sample << 6, little endian
+  std::vector<ByteRow> y_rows() const;
+  std::vector<ByteRow> uv_rows() const;
+};
+
+// DOUBLE-PRECISION RESULT
+struct DoubleResult {
+  int width = 0;
+  int height = 0;
+  std::vector<double> merged;       // linear, integer RAW scale, before rounding
+  std::vector<uint8_t> saturated;   // merged sample has class saturated
+  std::vector<double> y;            // 10-bit scale
+  std::vector<double> u;            // (width / 2) * (height / 2)
+  std::vector<double> v;
+};
+
+// METRICS
+// Relative errors in percent over pixels with mask set (all when empty). A
+// zero reference counts 0 where the measured value is zero too, else 100 %.
+struct RedStats {
+  double mred = 0;
+  double max_red = 0;
+  long count = 0;
+  long zero_ref = 0;
+};
+
+RedStats red(const std::vector<double>& reference, const std::vector<double>& measured,
+             const std::vector<uint8_t>& mask = {});
+RedStats merge_accuracy(const DoubleResult& reference, const FrameResult& fixed);
+double psnr10(const std::vector<double>& reference, const std::vector<uint16_t>& measured);
+double psnr10(const std::vector<uint16_t>& reference, const std::vector<uint16_t>& measured);
+
+// CONFIGURATION SNAPSHOT
+struct Tables {
+  std::vector<uint16_t> lsc;    // 1156
+  std::vector<uint16_t> ghost;  // 32
+  std::vector<uint16_t> sdn;    // 16
+  std::vector<uint16_t> tone;   // 128
+};
+
+struct Config {
+  uint32_t word[kCfgWords] = {};
+};
+
+// MODEL
+class Model {
+ public:
+  Model();
+
+  // Reset, then the init engine. Table windows wait until finish_init().
+  void reset();
+  void finish_init();
+
+  // APB. apb_write returns false where the block answers pslverr.
+  bool apb_write(uint32_t addr, uint32_t data);
+  uint32_t apb_read(uint32_t addr) const;
+  bool irq() const;
+
+  // Frame sequence as seen at the aligner. A frame start while disabled is
+  // ignored, during an abort it is dropped. frame_start() returns false
+  // where the start is not accepted.
+  // process() computes a frame on the context and banks its stamp names,
+  // which stay fixed while the frame is in flight. The events of
+  // frame_passed_last_unit() and frame_done() apply to the oldest frame.
+  bool frame_start(Stamp* stamp = nullptr);
+  FrameResult process(const Stamp& stamp, const RawFrame& frame,
+                      const Injection& injection = {});
+  void frame_passed_last_unit();
+  void frame_done();
+
+  // Accepted start, every stage, done: the usual case
+  FrameResult run_frame(const RawFrame& frame, const Injection& injection = {});
+
+  // Faults and abort. A frame-start beat that raises a fault is counted and
+  // not accepted. abort_complete() ends every frame in flight and every
+  // dropped start with one frame-abort event, in order.
+  void fault(Cause cause, int exposure = 0, int line = 0);
+  void frame_start_fault(Cause cause, int exposure = 0, int line = 0);
+  void abort_complete();
+  void set_enable(bool enable);
+
+  // State for checks
+  bool enabled() const { return enable_ && !aborting_; }
+  bool aborting() const { return aborting_; }
+  bool busy() const;
+  int frames_in_flight() const { return static_cast<int>(in_flight_.size()); }
+  const Config& context(int index) const { return context_[index]; }
+  const Config& shadow() const { return shadow_; }
+  const Tables& table_bank(int bank) const { return bank_[bank]; }
+  uint32_t counter(Counter index) const { return counter_[index]; }
+
+  // Pipeline alone, on a given configuration
+  static FrameResult compute(const Config& config, const Tables& tables, const Stamp& stamp,
+                             const RawFrame& frame, const Injection& injection = {});
+  static DoubleResult compute_double(const Config& config, const Tables& tables,
+                                     const RawFrame& frame);
+  DoubleResult run_double(const RawFrame& frame) const;  // newest context
+  DoubleResult run_double(const Stamp& stamp, const RawFrame& frame) const;
+  Tables tables_for(const Stamp& stamp) const;
+  const Stamp& newest_stamp() const { return newest_stamp_; }
+
+  static Config reset_config();
+  static Tables default_tables();
+
+ private:
+  struct Flight {
+    Stamp stamp;
+    bool took_commit = false;
+    bool passed = false;
+    bool dropped = false;  // start that was never accepted
+  };
+
+  void count(Counter index, uint32_t amount = 1);
+  void log_fault(Cause cause, int exposure, int line);
+  void start_abort();
+  bool shadow_writable() const;
+
+  Config shadow_;
+  Config context_[2];
+  Tables bank_[2];  // table t of bank b is bank_[b] field t
+  uint8_t active_bank_[kTables] = {};
+  bool table_written_[kTables] = {};
+  uint8_t context_index_ = 1;
+  uint32_t frames_accepted_ = 0;
+  bool no_history_next_ = true;
+
+  bool init_done_ = false;
+  bool enable_ = false;
+  bool ctrl_enable_bit_ = false;
+  bool commit_pending_ = false;
+  bool aborting_ = false;
+  bool wait_start_ = true;
+  std::deque<Flight> in_flight_;
+  std::deque<Flight> dropped_;
+  Stamp newest_stamp_;
+
+  uint32_t irq_enable_ = 0xFF;
+  uint32_t err_status_ = 0;
+  uint32_t err_cause_ = 0;
+  uint32_t err_frame_ = 0;
+  uint32_t err_line_ = 0;
+  uint32_t counter_[reg::kCounters] = {};
+};
+
+}  // namespace da

@@ -1,0 +1,76 @@
+#pragma once
+
+#include <cstdint>
+
+#include "da_model.h"
+
+namespace da {
+
+// CONFIGURATION WORDS
+enum CfgWord {
+  kCwFrameSize = 0,
+  kCwStagger = 1,
+  kCwGapLimit = 2,
+  kCwBlack0_01 = 3,
+  kCwWhite01 = 9,
+  kCwWhite2 = 10,
+  kCwDpc = 11,
+  kCwLsc = 12,
+  kCwMergeRatio = 13,
+  kCwMergeKnee0 = 14,
+  kCwMergeKnee1 = 15,
+  kCwMergeCtrl = 16,
+  kCwSdnCtrl = 17,
+  kCwCcm0 = 18,
+  kCwCcmOff0 = 23,
+  kCwCcmOff1 = 24,
+  kCwToneCtrl = 25,
+  kCwYuv0 = 26,
+  kCwYuvOff0 = 31,
+  kCwYuvOff1 = 32,
+  kCwYBaseLo = 33,
+  kCwYBaseHi = 34,
+  kCwUvBaseLo = 35,
+  kCwUvBaseHi = 36,
+  kCwStride = 37
+};
+
+constexpr int kLscNodes = 17;
+constexpr int kLscEntries = 4 * kLscNodes * kLscNodes;
+constexpr int kGhostEntries = 32;
+constexpr int kSdnEntries = 16;
+constexpr int kToneEntries = 128;
+
+extern const uint32_t kYuvReset[5];
+
+uint32_t shadow_field_mask(int word);
+
+// Decoded fields of one context
+struct Cfg {
+  int width, height, cfa;
+  int d1, d2, gap_limit;
+  int black[kExposures][4];  // [exposure][phase], phase = 2 * (y & 1) + (x & 1)
+  int white[kExposures];
+  bool dpc_enable;
+  int dpc_threshold;
+  bool lsc_enable;
+  int lsc_cell_log2_x, lsc_cell_log2_y;
+  int ratio[3];  // u8.8, ratio[0] unused
+  int knee[2];
+  int slope[2];
+  bool ghost_enable;
+  bool sdn_enable;
+  int ccm[3][3];  // s3.12
+  int ccm_offset[3];
+  bool tone_enable;
+  int yuv[3][3];  // s2.13
+  int yuv_offset[3];
+  uint64_t y_base, uv_base;
+  uint32_t y_stride, uv_stride;
+};
+
+Cfg decode_config(const Config& config);
+
+inline int16_t s16(uint32_t value) { return static_cast<int16_t>(value & 0xFFFF); }
+
+}  // namespace da

@@ -1,0 +1,98 @@
+#include <map>
+#include <stdexcept>
+#include <tuple>
+
+#include "da_model_internal.h"
+#include "da_stages.h"
+
+namespace da {
+
+Tables Model::default_tables() {
+  Tables tables;
+  tables.lsc.assign(kLscEntries, 0x400);
+  tables.ghost.assign(kGhostDefault, kGhostDefault + kGhostEntries);
+  tables.sdn.assign(kSdnEntries, 0);
+  tables.tone.assign(kToneDefault, kToneDefault + kToneEntries);
+  return tables;
+}
+
+// ALIGNER
+// The pool hands every pixel on as read, flagged where it is uncorrectable.
+void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
+                Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],
+                FrameResult& result) {
+  const int width = frame.width;
+  const int height = frame.height;
+  for (int e = 0; e < kExposures; ++e) {
+    code[e] = Plane<uint16_t>(width, height, frame.raw[e]);
+    for (uint16_t& value : code[e].data) value &= 0xFFF;
+    flag[e] = Plane<uint8_t>(width, height);
+  }
+
+  std::map<std::tuple<int, int, int>, uint64_t> merged_flips;
+  for (const WordFlip& flip : flips) {
+    merged_flips[{flip.exposure, flip.row, flip.col & ~1}] ^= flip.mask;
+  }
+  for (const auto& [where, mask] : merged_flips) {
+    auto [e, row, col] = where;
+    if (e < 0 || e >= kExposures || row < 0 || row >= height || col < 0 || col >= width) continue;
+    uint64_t word = pair_encode(code[e].at(row, col), code[e].at(row, col + 1)) ^ mask;
+    auto decoded = pair_decode(word);
+    for (int lane = 0; lane < 2; ++lane) {
+      code[e].at(row, col + lane) = decoded[lane].data;
+      flag[e].at(row, col + lane) = decoded[lane].uncorrectable;
+      if (decoded[lane].corrected) ++result.events.count[kCntAlignCorrected];
+      if (decoded[lane].uncorrectable) ++result.events.count[kCntAlignUncorrectable];
+    }
+  }
+
+  for (int e = 0; e < kExposures; ++e) {
+    result.align[e] = code[e].data;
+    result.align_flag[e] = flag[e].data;
+  }
+}
+
+// PIPELINE
+FrameResult Model::compute(const Config& config, const Tables& tables, const Stamp& stamp,
+                           const RawFrame& frame, const Injection& injection) {
+  Cfg cfg = decode_config(config);
+  if (frame.width != cfg.width || frame.height != cfg.height) {
+    throw std::invalid_argument("frame size differs from FRAME_SIZE of the context");
+  }
+  for (int e = 0; e < kExposures; ++e) {
+    if (frame.raw[e].size() != size_t(frame.width) * frame.height) {
+      throw std::invalid_argument("exposure plane size differs from width * height");
+    }
+  }
+
+  FrameResult result;
+  result.width = frame.width;
+  result.height = frame.height;
+  result.stamp = stamp;
+  result.y_base = cfg.y_base;
+  result.uv_base = cfg.uv_base;
+  result.y_stride = cfg.y_stride;
+  result.uv_stride = cfg.uv_stride;
+
+  Plane<uint16_t> code[kExposures];
+  Plane<uint8_t> flag[kExposures];
+  align_pool(frame, injection.pool, code, flag, result);
+  front_end(cfg, tables.lsc, code, flag, injection.fe_window, result);
+  result.merged = merge(cfg, tables.ghost, result);
+
+  Plane<Sample> merged(frame.width, frame.height, result.merged);
+  StoreView sdn_stored = line_store(merged, injection.sdn_store, result.events, kCntSdnCorrected);
+  result.sdn = sdn_filter(cfg, tables.sdn, merged, sdn_stored);
+
+  Plane<Sample> filtered(frame.width, frame.height, result.sdn);
+  StoreView dms_stored =
+      line_store(filtered, injection.dms_store, result.events, kCntDmsCorrected);
+  result.demosaic = demosaic(cfg, filtered, dms_stored);
+  result.ccm = colour_matrix(cfg, result.demosaic);
+  result.display = tone_map(cfg, tables.tone, result.ccm);
+  yuv_convert(cfg, result.display, result);
+  chroma_subsample(injection.chroma, result);
+  return result;
+}
+
+}  // namespace da

@@ -1,0 +1,128 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <tuple>
+#include <utility>
+#include <vector>
+
+#include "da_model_internal.h"
+
+namespace da {
+
+template <typename T>
+struct Plane {
+  int width = 0;
+  int height = 0;
+  std::vector<T> data;
+
+  Plane() = default;
+  Plane(int w, int h) : width(w), height(h), data(size_t(w) * h) {}
+  Plane(int w, int h, std::vector<T> values) : width(w), height(h), data(std::move(values)) {}
+  T& at(int row, int col) { return data[size_t(row) * width + col]; }
+  const T& at(int row, int col) const { return data[size_t(row) * width + col]; }
+};
+
+// Reflection about the edge pixel, without repeating it
+inline int mirror(int index, int size) {
+  if (index < 0) return -index;
+  if (index >= size) return 2 * size - 2 - index;
+  return index;
+}
+
+// Direction and strength of a filtered pixel, direction -1 where bypassed
+struct SdnChoice {
+  int direction = -1;
+  int strength = 0;
+};
+
+extern const int kSdnPair[4][4];  // dy, dx of tap a, then of tap b
+struct StoreView;
+std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& table,
+                               const Plane<Sample>& input, const StoreView& stored,
+                               std::vector<SdnChoice>* choices = nullptr);
+
+}  // namespace da
+
+namespace da {
+
+int bayer_colour(int cfa, int x, int y);  // 0 R, 1 Gr, 2 Gb, 3 B
+std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored);
+std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input);
+
+}  // namespace da
+
+namespace da {
+
+extern const uint16_t kToneDefault[kToneEntries];
+void tone_segment(uint32_t value, int* segment, int* fraction);
+uint16_t tone_curve(const std::vector<uint16_t>& table, uint32_t value);
+std::vector<Rgb> tone_map(const Cfg& cfg, const std::vector<uint16_t>& table,
+                          const std::vector<Rgb>& input);
+
+}  // namespace da
+
+namespace da {
+
+std::vector<uint32_t> lsc_gain(const Cfg& cfg, const std::vector<uint16_t>& table, int width,
+                               int height);
+void front_end(const Cfg& cfg, const std::vector<uint16_t>& lsc_table,
+               const Plane<uint16_t> (&code)[kExposures], const Plane<uint8_t> (&flag)[kExposures],
+               const std::vector<WordFlip>& window_flips, FrameResult& result);
+
+}  // namespace da
+
+namespace da {
+
+extern const uint16_t kGhostDefault[kGhostEntries];
+
+struct MergeInput {
+  bool sat[kExposures];
+  uint32_t level[kExposures];
+  uint32_t gained[kExposures];
+};
+
+struct MergeDecision {
+  uint64_t normalized[kExposures];  // u20.14
+  bool clip[kExposures];
+  uint32_t weight[kExposures];      // after the ghost check
+  bool ghost = false;
+  uint8_t cls = kClassValid;
+};
+
+MergeDecision merge_decide(const Cfg& cfg, const std::vector<uint16_t>& ghost_table,
+                           const MergeInput& in);
+Sample merge_pixel(const MergeDecision& decision);
+std::vector<Sample> merge(const Cfg& cfg, const std::vector<uint16_t>& ghost_table,
+                          FrameResult& result);
+
+}  // namespace da
+
+namespace da {
+
+void yuv_convert(const Cfg& cfg, const std::vector<Rgb>& display, FrameResult& result);
+void chroma_subsample(const std::vector<WordFlip>& flips, FrameResult& result);
+
+}  // namespace da
+
+namespace da {
+
+// Stored rows as each reading row sees them through a protected line store.
+// Only pixels with flips differ from the input plane.
+struct StoreView {
+  const Plane<Sample>* base = nullptr;
+  Plane<uint8_t> affected;
+  std::map<std::tuple<int, int, int>, Sample> overrides;  // reading row, row, col
+
+  const Sample& at(int reading_row, int row, int col) const;
+};
+
+// Counts go to first_counter (corrected), + 1 (concealed) and + 2 (invalid)
+StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
+                     Events& events, int first_counter);
+
+void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
+                Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],
+                FrameResult& result);
+
+}  // namespace da

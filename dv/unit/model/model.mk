@@ -1,0 +1,47 @@
+MODEL_SRC_DIR := $(REPO)/dv/model
+MODEL_TEST_DIR := $(REPO)/dv/unit/model
+MODEL_BUILD := $(BUILD)/model
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_SRC_DIR)
+MODEL_VERILATOR ?= verilator
+
+MODEL_SOURCES := $(wildcard $(MODEL_SRC_DIR)/*.cpp)
+MODEL_OBJECTS := $(patsubst $(MODEL_SRC_DIR)/%.cpp,$(MODEL_BUILD)/obj/%.o,$(MODEL_SOURCES))
+MODEL_HEADERS := $(wildcard $(MODEL_SRC_DIR)/*.h)
+
+# Library for the harness
+DA_MODEL_LIB := $(MODEL_BUILD)/libda_model.a
+DA_MODEL_INC := $(MODEL_SRC_DIR)
+
+$(MODEL_BUILD)/obj/%.o: $(MODEL_SRC_DIR)/%.cpp $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(MODEL_CXXFLAGS) -c $< -o $@
+
+$(DA_MODEL_LIB): $(MODEL_OBJECTS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(MODEL_BUILD)/model_selftest: $(MODEL_TEST_DIR)/model_selftest.cpp $(DA_MODEL_LIB) $(MODEL_HEADERS)
+	$(CXX) $(MODEL_CXXFLAGS) $< $(DA_MODEL_LIB) -o $@
+
+$(MODEL_BUILD)/pkg_round_check: $(MODEL_TEST_DIR)/pkg_round_check.cpp $(DA_MODEL_LIB) $(MODEL_HEADERS)
+	$(CXX) $(MODEL_CXXFLAGS) $< $(DA_MODEL_LIB) -o $@
+
+# Rounding of the package, run by the simulator. The testbench reads a few
+# package functions only, so unused package parameters are not reported.
+$(MODEL_BUILD)/pkg/Vtb_pkg_round: $(REPO)/rtl/common/da_pkg.sv $(MODEL_TEST_DIR)/tb_pkg_round.sv
+	$(MODEL_VERILATOR) --binary -Wall -Wno-UNUSEDPARAM --top-module tb_pkg_round \
+	  --Mdir $(MODEL_BUILD)/pkg $^ -o Vtb_pkg_round
+
+.PHONY: model_lib test_model test_model_pkg
+model_lib: $(DA_MODEL_LIB)
+
+test_model: $(MODEL_BUILD)/model_selftest
+	$(MODEL_BUILD)/model_selftest
+
+test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round
+	$(MODEL_BUILD)/pkg_round_check vectors > $(MODEL_BUILD)/pkg/vectors.txt
+	$(MODEL_BUILD)/pkg/Vtb_pkg_round +vectors=$(MODEL_BUILD)/pkg/vectors.txt \
+	  > $(MODEL_BUILD)/pkg/package.txt
+	$(MODEL_BUILD)/pkg_round_check check < $(MODEL_BUILD)/pkg/package.txt
+
+UNIT_TESTS += test_model test_model_pkg

@@ -1,0 +1,799 @@
+#include <algorithm>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "da_model.h"
+#include "da_stages.h"
+
+using namespace da;
+
+// CHECK HARNESS
+namespace {
+
+int passed = 0;
+int failed = 0;
+int group_failures = 0;
+
+void check(bool condition, const std::string& what) {
+  if (condition) return;
+  ++group_failures;
+  if (group_failures <= 10) std::printf("  FAIL %s\n", what.c_str());
+}
+
+void run(const char* name, const std::function<void()>& body) {
+  group_failures = 0;
+  body();
+  if (group_failures) {
+    ++failed;
+    std::printf("FAIL %s (%d checks)\n", name, group_failures);
+  } else {
+    ++passed;
+    std::printf("ok   %s\n", name);
+  }
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+RawFrame flat_frame(int width, int height, uint16_t level) {
+  RawFrame frame;
+  frame.width = width;
+  frame.height = height;
+  for (auto& plane : frame.raw) plane.assign(size_t(width) * height, level);
+  return frame;
+}
+
+void write_frame_size(Model& model, int width, int height) {
+  model.apb_write(reg::kShadowBase, width | (uint32_t(height) << 16));
+}
+
+// Every sample value in order, for a nearest search independent of round_wide
+std::vector<uint64_t> all_sample_values() {
+  std::vector<uint64_t> values;
+  for (int e = 0; e < 16; ++e) {
+    for (int m = 0; m < 2048; ++m) {
+      Sample sample{kClassValid, uint8_t(e), uint16_t(m)};
+      values.push_back(uint64_t(sample.lin()) << 8);
+    }
+  }
+  return values;
+}
+
+Sample nearest_sample(const std::vector<uint64_t>& values, uint64_t wide) {
+  auto upper = std::lower_bound(values.begin(), values.end(), wide);
+  size_t index;
+  if (upper == values.end()) {
+    index = values.size() - 1;
+  } else if (upper == values.begin() || *upper == wide) {
+    index = upper - values.begin();
+  } else {
+    uint64_t above = *upper - wide;
+    uint64_t below = wide - *(upper - 1);
+    index = (above <= below) ? upper - values.begin() : upper - values.begin() - 1;
+  }
+  return Sample{kClassValid, uint8_t(index / 2048), uint16_t(index % 2048)};
+}
+
+}  // namespace
+
+// HDR SAMPLE
+static void test_rounding() {
+  for (int e = 0; e < 16; ++e) {
+    for (int m = 0; m < 2048; ++m) {
+      Sample sample{kClassValid, uint8_t(e), uint16_t(m)};
+      check(round_lin(sample.lin(), kClassValid) == sample,
+            "exact sample e=" + std::to_string(e) + " m=" + std::to_string(m));
+    }
+  }
+
+  // Worked cases
+  check(round_wide(0x7F, 0) == Sample{0, 0, 0}, "below half of the first step");
+  check(round_wide(0x80, 0) == Sample{0, 0, 1}, "half of the first step rounds up");
+  check(round_lin(2 * (2048 + 5) + 1, 0) == Sample{0, 2, 6}, "tie in binade 2 rounds up");
+  check(round_lin(8191, 0) == Sample{0, 3, 0}, "tie at the top of a binade carries");
+  check(round_wide((uint64_t(4095) << 22) + (1u << 21), 0) == Sample{0, 15, 2047},
+        "tie above the largest sample clamps");
+  check(round_wide((uint64_t(1) << 34) - 1, 1) == Sample{1, 15, 2047}, "34-bit maximum clamps");
+  check(round_wide((uint64_t(2047) << 8) + 0x80, 0) == Sample{0, 1, 0},
+        "carry out of exponent 0 gives the hidden one");
+  check(Sample{0, 15, 2047}.lin() == kLinMax, "largest sample is LIN_MAX");
+  check(Sample{0, 15, 2047}.value() == 4095.0 * 256, "largest value 4095 * 2^8");
+
+  std::vector<uint64_t> values = all_sample_values();
+  std::mt19937_64 random(1);
+  for (int i = 0; i < 400000; ++i) {
+    int bits = 1 + random() % 34;
+    uint64_t wide = random() & ((uint64_t(1) << bits) - 1);
+    Sample expected = nearest_sample(values, wide);
+    Sample got = round_wide(wide, kClassValid);
+    check(got == expected, "nearest for " + hex(wide));
+  }
+}
+
+// CODES
+static void test_secded() {
+  check(secded_encode(1, 12) == 0xF, "data bit 0 at position 3");
+  check(secded_encode(1u << 11, 12) == 0x30003, "data bit 11 at position 17");
+  check(secded_checks(12) == 5 && secded_checks(6) == 4 && secded_checks(4) == 3 &&
+            secded_checks(11) == 4,
+        "check bit counts");
+
+  for (int data_bits : {4, 6, 11, 12}) {
+    int width = data_bits + secded_checks(data_bits) + 1;
+    for (uint32_t data = 0; data < (1u << data_bits); ++data) {
+      uint32_t code = secded_encode(data, data_bits);
+      check((code >> width) == 0, "codeword width");
+      check(__builtin_popcount(code) % 2 == 0, "overall parity even");
+      SecdedDecode clean = secded_decode(code, data_bits);
+      check(clean.data == data && !clean.corrected && !clean.uncorrectable, "clean decode");
+      for (int bit = 0; bit < width; ++bit) {
+        SecdedDecode single = secded_decode(code ^ (1u << bit), data_bits);
+        check(single.data == data && single.corrected && !single.uncorrectable,
+              "single flip k=" + std::to_string(data_bits) + " bit " + std::to_string(bit));
+        for (int other = bit + 1; other < width; ++other) {
+          SecdedDecode twice = secded_decode(code ^ (1u << bit) ^ (1u << other), data_bits);
+          check(twice.uncorrectable && !twice.corrected, "double flip detected");
+        }
+      }
+    }
+  }
+}
+
+static void test_pair_word() {
+  std::mt19937 random(2);
+  for (int trial = 0; trial < 2000; ++trial) {
+    uint16_t a = random() & 0xFFF, b = random() & 0xFFF;
+    uint64_t word = pair_encode(a, b);
+    check((word >> 36) == 0, "36-bit word");
+    check(((word >> 0) & 1) == (secded_encode(a, 12) & 1), "bit 0 is A bit 0");
+    check(((word >> 1) & 1) == (secded_encode(b, 12) & 1), "bit 1 is B bit 0");
+    for (int bit = 0; bit < 36; ++bit) {
+      auto single = pair_decode(word ^ (uint64_t(1) << bit));
+      check(single[0].data == a && single[1].data == b, "pair single flip");
+      if (bit < 35) {
+        auto adjacent = pair_decode(word ^ (uint64_t(3) << bit));
+        check(adjacent[0].data == a && adjacent[1].data == b && adjacent[0].corrected &&
+                  adjacent[1].corrected,
+              "pair adjacent double flip corrected");
+      }
+    }
+  }
+}
+
+static void test_protected_word() {
+  check(prot_encode(Sample{0, 0, 1}) == ((1u << 1) | (1u << 23)), "m0 and pe placement");
+  check(prot_encode(Sample{0, 0, 2}) == ((1u << 3) | (1u << 22)), "m1 and po placement");
+  check(prot_encode(Sample{0, 0, 1u << 10}) == ((1u << 21) | (1u << 23)), "m10 placement");
+  uint32_t head = secded_encode(5 | (2 << 4), 6);
+  uint32_t head_bits = 0;
+  for (int i = 0; i < 11; ++i) head_bits |= ((head >> i) & 1) << (2 * i);
+  check(prot_encode(Sample{2, 5, 0}) == head_bits, "head on even bits");
+
+  for (uint32_t bits = 0; bits < (1u << 17); ++bits) {
+    Sample sample = Sample::from_bits(bits);
+    uint32_t word = prot_encode(sample);
+    ProtDecode clean = prot_decode(word);
+    check(clean.sample == sample && !clean.corrected && !clean.head_fail && !clean.mantissa_fail,
+          "clean protected word");
+
+    for (int bit = 0; bit < 24; ++bit) {
+      for (uint32_t mask : {1u << bit, bit < 23 ? 3u << bit : 0u}) {
+        if (!mask) continue;
+        ProtDecode got = prot_decode(word ^ mask);
+        bool head_ok = got.sample.exponent == sample.exponent && got.sample.cls == sample.cls;
+        bool mantissa_ok = got.sample.mantissa == sample.mantissa;
+        check(got.head_fail || head_ok, "head never silently wrong " + hex(mask));
+        check(got.mantissa_fail || mantissa_ok, "mantissa never silently wrong " + hex(mask));
+        check(!got.head_fail, "single or adjacent flips never fail the head");
+        bool head_hit = false;
+        for (int i = 0; i < 11; ++i) head_hit |= (mask >> (2 * i)) & 1;
+        check(got.corrected == head_hit, "head flip reported corrected " + hex(mask));
+        check(got.mantissa_fail == ((mask & (0xAAAAAAu | (1u << 22))) != 0),
+              "mantissa flip flagged " + hex(mask));
+      }
+    }
+  }
+
+  uint32_t reference = ref_encode(Sample{1, 7, 100}, 9);
+  RefDecode decoded = ref_decode(reference);
+  check((reference >> 24) == secded_encode(9, 4), "history code in [31:24]");
+  check(decoded.prot.sample == (Sample{1, 7, 100}) && decoded.history.data == 9,
+        "reference word round trip");
+}
+
+// PIPELINE
+static void test_identity() {
+  for (int level : {0, 1, 1000, 2000, 4094}) {
+    Model model;
+    model.finish_init();
+    write_frame_size(model, 64, 16);
+    model.apb_write(reg::kCtrl, 3);
+    FrameResult result = model.run_frame(flat_frame(64, 16, level));
+    bool merged_ok = true, rgb_ok = true, yuv_ok = true;
+    for (size_t i = 0; i < result.merged.size(); ++i) {
+      merged_ok &= result.merged[i].value() == level && result.merged[i].cls == kClassValid;
+      merged_ok &= result.sdn[i] == result.merged[i];
+      uint32_t lin = uint32_t(level) << 6;
+      rgb_ok &= result.demosaic[i].r == lin && result.demosaic[i].g == lin &&
+                result.demosaic[i].b == lin;
+      rgb_ok &= result.ccm[i].r == lin && result.display[i].g == uint32_t(level);
+      yuv_ok &= result.y[i] == std::min((level + 2) / 4, 1023);
+    }
+    for (size_t i = 0; i < result.u.size(); ++i) yuv_ok &= result.u[i] == 512 && result.v[i] == 512;
+    check(merged_ok, "merged equals exposure 0 at level " + std::to_string(level));
+    check(rgb_ok, "grey RGB at level " + std::to_string(level));
+    check(yuv_ok, "grey YUV at level " + std::to_string(level));
+    check(result.y.size() == 64 * 16 && result.u.size() == 32 * 8, "plane sizes");
+  }
+
+  // Saturated long exposure falls back to exposure 1
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kShadowBase + 4 * 13, 0x0100 | (0x0100u << 16));
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame frame = flat_frame(64, 16, 4095);
+  frame.raw[1].assign(64 * 16, 700);
+  frame.raw[2].assign(64 * 16, 100);
+  FrameResult result = model.run_frame(frame);
+  check(result.merged[0].value() == 700 && result.merged[0].cls == kClassValid,
+        "exposure 0 saturated takes exposure 1");
+
+  // All saturated takes exposure 2 and is marked
+  frame = flat_frame(64, 16, 4095);
+  model.apb_write(reg::kShadowBase + 4 * 10, 4000);
+  model.apb_write(reg::kCtrl, 3);
+  result = model.run_frame(frame);
+  check(result.merged[5].cls == kClassSaturated && result.merged[5].value() == 4095,
+        "all saturated takes exposure 2");
+}
+
+static void test_colour_flat() {
+  const uint16_t level_of[4] = {400, 1200, 1200, 2500};  // R, Gr, Gb, B
+  for (int cfa = 0; cfa < 4; ++cfa) {
+    Model model;
+    model.finish_init();
+    write_frame_size(model, 64, 16);
+    model.apb_write(reg::kShadowBase + 4 * 1, uint32_t(cfa) << 16);
+    model.apb_write(reg::kCtrl, 3);
+    RawFrame frame = flat_frame(64, 16, 0);
+    static const int kChannel[4][4] = {{0, 1, 2, 3}, {1, 0, 3, 2}, {2, 3, 0, 1}, {3, 2, 1, 0}};
+    for (int y = 0; y < 16; ++y) {
+      for (int x = 0; x < 64; ++x) {
+        frame.raw[0][y * 64 + x] = level_of[kChannel[cfa][2 * (y & 1) + (x & 1)]];
+      }
+    }
+    FrameResult result = model.run_frame(frame);
+    bool ok = true;
+    for (int y = 0; y < 16; ++y) {
+      for (int x = 0; x < 64; ++x) {
+        const Rgb& rgb = result.demosaic[y * 64 + x];
+        ok &= rgb.r == uint32_t(level_of[0]) << 6 && rgb.g == uint32_t(level_of[1]) << 6 &&
+              rgb.b == uint32_t(level_of[3]) << 6;
+      }
+    }
+    check(ok, "colour-flat Bayer demosaics exactly, cfa " + std::to_string(cfa));
+  }
+}
+
+static void test_tables_and_tone() {
+  Tables defaults = Model::default_tables();
+  for (int s = 0; s < 128; ++s) {
+    int expected = int(std::floor(4095.0 * std::pow(s / 127.0, 0.75) + 0.5));
+    check(defaults.tone[s] == expected, "tone default " + std::to_string(s) + " formula " +
+                                            std::to_string(expected) + " table " +
+                                            std::to_string(defaults.tone[s]));
+  }
+  for (int k = 0; k < 32; ++k) {
+    int expected = int(std::lround(12.0 * std::sqrt(16.0 + std::ldexp(1.0, k - 12))));
+    check(defaults.ghost[k] == expected, "ghost default " + std::to_string(k));
+  }
+  check(defaults.lsc.size() == 1156 && defaults.lsc[0] == 0x400, "LSC default unity");
+  check(defaults.sdn.size() == 16 && defaults.sdn[3] == 0, "SDN default zero");
+
+  // Worked values of the default curve
+  const uint32_t kWorked[5][4] = {{64, 0, 64, 27},
+                                  {4096, 16, 0, 866},
+                                  {47168, 43, 132, 1834},
+                                  {262080, 63, 255, 2449},
+                                  {67092480, 127, 255, 4095}};
+  for (const auto& row : kWorked) {
+    int segment = 0, fraction = 0;
+    tone_segment(row[0], &segment, &fraction);
+    check(uint32_t(segment) == row[1] && uint32_t(fraction) == row[2],
+          "segment of " + std::to_string(row[0]));
+    check(tone_curve(defaults.tone, row[0]) == row[3], "curve at " + std::to_string(row[0]));
+  }
+  int segment = 0, fraction = 0;
+  tone_segment(983040u * 64, &segment, &fraction);
+  check(segment == 127 && fraction == 0, "segment 127 starts at 983,040");
+
+  // Tone curve through the model on a flat frame, curve enabled
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kShadowBase + 4 * 25, 1);
+  model.apb_write(reg::kCtrl, 3);
+  FrameResult result = model.run_frame(flat_frame(64, 16, 704));
+  check(result.display[0].r == 1818, "segment 43 start gives node 43");
+  result = model.run_frame(flat_frame(64, 16, 4));
+  check(result.display[0].g == 108, "segment 1 start gives node 1");
+  result = model.run_frame(flat_frame(64, 16, 737));
+  check(result.display[0].g == 1834, "mid grey interpolates in segment 43");
+}
+
+static void test_output_layout() {
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kShadowBase + 4 * 33, 0x1000);
+  model.apb_write(reg::kShadowBase + 4 * 34, 0x12);
+  model.apb_write(reg::kShadowBase + 4 * 35, 0x20000);
+  model.apb_write(reg::kShadowBase + 4 * 37, 256 | (192u << 16));
+  model.apb_write(reg::kCtrl, 3);
+  FrameResult result = model.run_frame(flat_frame(64, 16, 2000));
+  std::vector<ByteRow> y_rows = result.y_rows();
+  std::vector<ByteRow> uv_rows = result.uv_rows();
+  check(y_rows.size() == 16 && uv_rows.size() == 8, "row counts");
+  check(y_rows[3].addr == 0x1200001000ull + 3 * 256, "Y row address");
+  check(uv_rows[2].addr == 0x20000ull + 2 * 192, "UV row address");
+  check(y_rows[0].bytes.size() == 128 && uv_rows[0].bytes.size() == 128, "row lengths");
+  uint16_t y_container = uint16_t(500 << 6), uv_container = uint16_t(512 << 6);
+  check(y_rows[0].bytes[0] == (y_container & 0xFF) && y_rows[0].bytes[1] == (y_container >> 8),
+        "Y little endian, sample << 6");
+  check(uv_rows[0].bytes[0] == (uv_container & 0xFF) && uv_rows[0].bytes[3] == (uv_container >> 8),
+        "U then V");
+}
+
+static void test_chroma_and_stores() {
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kCtrl, 3);
+  Stamp stamp;
+  model.frame_start(&stamp);
+  RawFrame frame = flat_frame(64, 16, 1000);
+  Injection injection;
+  injection.chroma.push_back({0, 1, 3, 1});       // corrected in hu
+  injection.chroma.push_back({0, 2, 4, 0x3 << 4});  // adjacent pair, both lanes corrected
+  injection.chroma.push_back({0, 3, 5, 0x5});     // double in hu, uncorrectable
+  FrameResult result = model.process(stamp, frame, injection);
+  check(result.events.count[kCntChromaCorrected] == 3, "chroma corrected count");
+  check(result.events.count[kCntChromaUncorrectable] == 1, "chroma uncorrectable count");
+  check(result.u[3 * 32 + 5] == 512 && result.v[3 * 32 + 5] == 512, "uncorrectable chroma replaced");
+
+  Injection pool;
+  pool.pool.push_back({1, 4, 10, 1});        // corrected
+  pool.pool.push_back({0, 6, 20, 0x5});      // A double: flagged
+  result = model.process(stamp, frame, pool);
+  check(result.events.count[kCntAlignCorrected] == 1, "pool corrected");
+  check(result.events.count[kCntAlignUncorrectable] == 1, "pool uncorrectable");
+  check(result.align_flag[0][6 * 64 + 20] == 1, "flagged pixel");
+  check(result.events.count[kCntFeUncorrectable] == 1, "flag survives the window");
+  check(result.events.count[kCntDpcReplaced] == 1, "lost pixel replaced");
+  check(result.fe_level[0][6 * 64 + 20] == 1000, "replacement from neighbours");
+  model.frame_passed_last_unit();
+  model.frame_done();
+  check(model.apb_read(reg::kErrStatus) == ((1u << 12) | (1u << 13)), "pixel causes logged");
+}
+
+static void test_front_end_and_merge() {
+  // Linear LSC grid: the bilinear gain is exact, and clamps past node 16
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 128, 16);
+  model.apb_write(reg::kShadowBase + 4 * 12, (1u << 31) | (4u << 8) | 2u);
+  for (int c = 0; c < 4; ++c) {
+    for (int j = 0; j < 17; ++j) {
+      for (int i = 0; i < 17; ++i) {
+        model.apb_write(reg::kTableLscBase + 4 * (289 * c + 17 * j + i), 0x400 + 8 * i + 32 * j);
+      }
+    }
+  }
+  model.apb_write(reg::kCtrl, 3);
+  FrameResult result = model.run_frame(flat_frame(128, 16, 100));
+  bool gain_ok = true, gained_ok = true;
+  for (int y = 0; y < 16; ++y) {
+    for (int x = 0; x < 128; ++x) {
+      uint32_t expected = 65536 + 128 * std::min(x, 64) + 128 * y;
+      gain_ok &= result.lsc_gain[y * 128 + x] == expected;
+      gained_ok &= result.fe_value[1][y * 128 + x] == 100 * expected;
+    }
+  }
+  check(gain_ok, "linear grid interpolates exactly");
+  check(gained_ok, "gained is level times gain");
+
+  // Black level per phase, DPC on a hot and a cold pixel
+  model.apb_write(reg::kShadowBase + 4 * 12, 0);
+  model.apb_write(reg::kShadowBase + 4 * 3, 10 | (20u << 16));
+  model.apb_write(reg::kShadowBase + 4 * 4, 30 | (2000u << 16));
+  model.apb_write(reg::kShadowBase + 4 * 11, (1u << 31) | 100);
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame frame = flat_frame(128, 16, 1000);
+  frame.raw[0][5 * 128 + 40] = 3000;
+  frame.raw[0][8 * 128 + 41] = 10;
+  frame.raw[0][9 * 128 + 60] = 1100;
+  result = model.run_frame(frame);
+  check(result.fe_level[0][4 * 128 + 4] == 990 && result.fe_level[0][4 * 128 + 5] == 980,
+        "black level phases 0 and 1");
+  check(result.fe_level[0][5 * 128 + 4] == 970 && result.fe_level[0][5 * 128 + 5] == 0,
+        "black level phase 2, phase 3 clipped at zero");
+  check(result.fe_level[0][5 * 128 + 40] == 970 && result.fe_level[0][8 * 128 + 41] == 980,
+        "hot and cold pixels replaced");
+  check(result.fe_level[0][9 * 128 + 60] == 1100 - 30, "within threshold kept");
+  check(result.events.count[kCntDpcReplaced] == 2, "two replaced");
+  check(!result.fe_saturated[0][5 * 128 + 40], "replaced hot pixel not saturated");
+
+  // Ghost fallback
+  Model ghost;
+  ghost.finish_init();
+  write_frame_size(ghost, 64, 16);
+  ghost.apb_write(reg::kShadowBase + 4 * 13, 0x0400 | (0x1000u << 16));
+  ghost.apb_write(reg::kShadowBase + 4 * 14, 500 | (0x100u << 16));
+  ghost.apb_write(reg::kCtrl, 3);
+  frame = flat_frame(64, 16, 1000);
+  frame.raw[1].assign(64 * 16, 400);
+  frame.raw[2].assign(64 * 16, 50);
+  result = ghost.run_frame(frame);
+  double blend = (3596.0 * 1000 + 500.0 * 1600) / 4096;
+  check(std::fabs(result.merged[0].value() - blend) <= 0.25, "blend without ghost check");
+  check(result.events.count[kCntGhost] == 0, "no ghost counted when disabled");
+  ghost.apb_write(reg::kShadowBase + 4 * 16, 1);
+  ghost.apb_write(reg::kCtrl, 3);
+  result = ghost.run_frame(frame);
+  check(result.merged[0].value() == 1000, "ghost takes the reference exposure");
+  check(result.events.count[kCntGhost] == 64 * 16, "every pixel counted");
+  check(ghost.counter(kCntGhost) == 64 * 16, "ghost counter");
+}
+
+static void test_line_store() {
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kCtrl, 3);
+  Stamp stamp;
+  model.frame_start(&stamp);
+  RawFrame frame = flat_frame(64, 16, 1000);
+
+  Injection injection;
+  injection.sdn_store = {
+      {0, 5, 10, 1u << 0, 0},    // head, corrected on every read
+      {0, 5, 20, 1u << 1, 0},    // mantissa, concealed
+      {0, 5, 2, 1u << 1, 0},     // word 0, not seen by row 6
+      {0, 15, 30, 1u << 3, 0},   // last row, read by the two generated rows
+      {0, 8, 38, 1u << 5, 0},    // three in a row, the middle one invalid
+      {0, 8, 40, 1u << 5, 0},
+      {0, 8, 42, 1u << 5, 0},
+      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on
+  };
+  injection.dms_store = injection.sdn_store;
+  FrameResult result = model.process(stamp, frame, injection);
+
+  for (int first : {kCntSdnCorrected, kCntDmsCorrected}) {
+    check(result.events.count[first] == 4, "corrected on four reads");
+    check(result.events.count[first + 1] == 4 + 3 + 2 + 8 + 2, "concealed reads");
+    check(result.events.count[first + 2] == 4, "invalid reads");
+  }
+  check(result.sdn[5 * 64 + 10] == result.merged[5 * 64 + 10], "corrected head");
+  check(result.sdn[5 * 64 + 20].cls == kClassConcealed &&
+            result.sdn[5 * 64 + 20].lin() == result.merged[5 * 64 + 20].lin(),
+        "concealed from equal neighbours");
+  check(result.sdn[8 * 64 + 40] == (Sample{kClassInvalid, 0, 0}), "no good neighbour");
+  check(result.sdn[8 * 64 + 38].cls == kClassConcealed, "one good neighbour");
+  check(result.demosaic[8 * 64 + 40].g < (1000u << 6), "invalid zero enters the demosaic");
+
+  // Mean of two different neighbours
+  frame.raw[0][3 * 64 + 8] = 1001;
+  frame.raw[0][3 * 64 + 12] = 1003;
+  Injection single;
+  single.sdn_store = {{0, 3, 10, 1u << 9, 0}};
+  result = model.process(stamp, frame, single);
+  Sample left = result.merged[3 * 64 + 8], right = result.merged[3 * 64 + 12];
+  Sample expected = round_wide((uint64_t(left.lin()) + right.lin()) << 7, kClassConcealed);
+  check(result.sdn[3 * 64 + 10] == expected, "concealed mean of two neighbours");
+  model.frame_passed_last_unit();
+  model.frame_done();
+}
+
+static void test_random_configurations() {
+  std::mt19937 random(11);
+  auto pick = [&](uint32_t limit) { return uint32_t(random() % limit); };
+  for (int trial = 0; trial < 40; ++trial) {
+    int width = 64 + 16 * pick(5), height = 16 + 2 * pick(9);
+    Model model;
+    model.finish_init();
+    write_frame_size(model, width, height);
+    uint32_t word[38];
+    for (int i = 1; i < 38; ++i) word[i] = random();
+    word[1] = (pick(4) << 16);
+    word[9] |= 0x0F000F00;
+    word[10] |= 0xF00;
+    word[13] = (0x100 + pick(0x1000)) | ((0x100 + pick(0x4000)) << 16);
+    for (int i = 1; i < 38; ++i) model.apb_write(reg::kShadowBase + 4 * i, word[i]);
+    for (int i = 0; i < 1156; ++i) model.apb_write(reg::kTableLscBase + 4 * i, 0x300 + pick(0x200));
+    for (int i = 0; i < 16; ++i) model.apb_write(reg::kTableSdnBase + 4 * i, pick(200));
+    model.apb_write(reg::kCtrl, 3);
+
+    RawFrame frame;
+    frame.width = width;
+    frame.height = height;
+    for (auto& plane : frame.raw) {
+      plane.resize(size_t(width) * height);
+      for (auto& code : plane) code = pick(4096);
+    }
+    FrameResult result = model.run_frame(frame);
+    DoubleResult reference = model.run_double(frame);
+
+    bool ok = true;
+    for (size_t i = 0; i < result.merged.size(); ++i) {
+      ok &= result.merged[i].lin() <= kLinMax && result.merged[i].cls <= kClassSaturated;
+      ok &= result.sdn[i].cls == result.merged[i].cls;
+      ok &= result.display[i].r <= 4095 && result.display[i].g <= 4095 && result.display[i].b <= 4095;
+      ok &= result.ccm[i].r <= kLinMax && result.demosaic[i].b <= kLinMax;
+      ok &= result.y[i] <= 1023 && std::isfinite(reference.y[i]);
+      ok &= reference.merged[i] >= 0 && reference.merged[i] <= 4095.0 * 256;
+    }
+    for (size_t i = 0; i < result.u.size(); ++i) ok &= result.u[i] <= 1023 && result.v[i] <= 1023;
+    check(ok, "ranges in trial " + std::to_string(trial));
+    check(result.u.size() == size_t(width / 2) * (height / 2), "chroma size");
+    check(result.events.count[kCntSdnConcealed] == 0 && result.events.count[kCntAlignCorrected] == 0,
+          "fault-free frame has no store events");
+    check(result.y_rows().size() == size_t(height) && result.uv_rows().size() == size_t(height / 2),
+          "row lists");
+  }
+}
+
+// REGISTERS
+static void test_registers() {
+  Model model;
+  check(model.apb_read(reg::kId) == 0xDA150001, "ID");
+  check(model.apb_read(reg::kStatus) == 0x1, "STATUS reset");
+  check(model.apb_read(reg::kIrqEnable) == 0xFF, "IRQ_ENABLE reset");
+  check(model.apb_read(reg::kShadowBase) == (3840 | (2160u << 16)), "FRAME_SIZE reset");
+  check(model.apb_read(reg::kShadowBase + 4 * 26) == 0x16E306CE, "YUV_0 reset");
+  check(model.apb_read(reg::kShadowBase + 4 * 12) == 0, "LSC reset");
+  uint32_t expected_reset[38] = {3840 | (2160u << 16), 0, 0, 0, 0, 0, 0, 0, 0,
+                                 4095 | (4095u << 16), 4095, 0, 0, 0x01000100, 4095, 4095,
+                                 0, 0, 0x1000, 0, 0x1000, 0, 0x1000, 0, 0, 0,
+                                 0x16E306CE, 0xFC55024F, 0x1000F3AB, 0xF1781000, 0x0000FE88,
+                                 0x02000000, 0x200, 0, 0, 0, 0, 7680 | (7680u << 16)};
+  for (int i = 0; i < 38; ++i) {
+    check(model.apb_read(reg::kShadowBase + 4 * i) == expected_reset[i],
+          "shadow word " + std::to_string(i) + " reset");
+  }
+  check(model.apb_read(reg::kShadowBase + 4 * 31) == 0x02000000, "YUV_OFF_0 reset");
+  check(model.apb_read(reg::kShadowBase + 4 * 37) == (7680 | (7680u << 16)), "STRIDE reset");
+  check(model.apb_read(0x0200) == 0 && model.apb_write(0x0200, 5), "unlisted address");
+  model.finish_init();
+  check(model.apb_read(reg::kStatus) == 0x5, "init done");
+
+  // Reserved bits read zero
+  model.apb_write(reg::kShadowBase + 4 * 16, 0xFFFFFFFF);
+  check(model.apb_read(reg::kShadowBase + 4 * 16) == 1, "MERGE_CTRL reserved bits");
+  model.apb_write(reg::kTableLscBase + 4 * 7, 0xFFFF);
+  check(model.apb_read(reg::kTableLscBase + 4 * 7) == 0xFFF, "LSC entry width");
+  check(model.apb_read(reg::kTableLscBase + 4 * 1156) == 0, "past the LSC table");
+
+  // Enable, frames before any commit run on reset values
+  model.apb_write(reg::kCtrl, 1);
+  Stamp stamp;
+  check(model.frame_start(&stamp), "accepted");
+  check(stamp.ctx == 0 && stamp.no_history && stamp.bank[0] == 0, "first frame stamp");
+  check(model.apb_read(reg::kStatus) == (0x4 | (1u << 4)), "one in flight, not idle");
+  model.frame_passed_last_unit();
+  model.frame_done();
+
+  // Commit with LSC and TONE written
+  check(model.apb_write(reg::kShadowBase + 4 * 17, 1), "shadow write");
+  model.apb_write(reg::kTableToneBase, 9);
+  model.apb_write(reg::kCtrl, 3);
+  check(model.apb_read(reg::kCtrl) == 3 && model.busy(), "commit pending, busy");
+  check(!model.apb_write(reg::kShadowBase + 4 * 17, 0), "shadow refused while busy");
+  check(!model.apb_write(reg::kTableToneBase + 4, 1), "table refused while busy");
+  check(model.apb_read(reg::kShadowBase + 4 * 17) == 1, "refused write changed nothing");
+  model.frame_start(&stamp);
+  check(stamp.ctx == 1 && !stamp.no_history, "second frame context 1");
+  check(stamp.bank[kTableLsc] == 1 && stamp.bank[kTableTone] == 1 && stamp.bank[kTableGhost] == 0 &&
+            stamp.bank[kTableSdn] == 0,
+        "only written tables switch");
+  check(model.context(1).word[17] == 1 && model.context(0).word[17] == 0, "context filled");
+  check(model.apb_read(reg::kCtrl) == 1 && model.busy(), "request taken, still busy");
+  check(model.apb_read(reg::kTableToneBase) == 0, "shadow is the old bank");
+  check(model.apb_read(reg::kTableLscBase + 4 * 7) == 0x400, "old LSC bank readable");
+  model.frame_passed_last_unit();
+  check(!model.busy(), "busy clears when the frame passes the last unit");
+  model.frame_done();
+
+  // Without commit the context is copied and banks stay
+  model.frame_start(&stamp);
+  check(stamp.ctx == 0 && stamp.bank[kTableLsc] == 1, "copy of the previous context");
+  check(model.context(0).word[17] == 1, "copied SDN_CTRL");
+  model.frame_done();
+
+  // Second commit while pending has no effect, FRAME_SIZE change sets no_history
+  write_frame_size(model, 128, 32);
+  model.apb_write(reg::kCtrl, 3);
+  model.apb_write(reg::kCtrl, 3);
+  model.frame_start(&stamp);
+  check(stamp.no_history, "FRAME_SIZE change sets no_history");
+  check(!((model.apb_read(reg::kCtrl) >> 1) & 1), "one request taken");
+  model.frame_start(&stamp);
+  check(!stamp.no_history, "next frame has history");
+  check(model.apb_read(reg::kStatus) >> 4 == 2, "two in flight");
+
+  // Counters
+  check(model.counter(kCntFrameStart) == 5 && model.counter(kCntFrameDone) == 3, "frame counters");
+  model.apb_write(reg::kCounterBase + 4 * kCntFrameDone, 0);
+  check(model.apb_read(reg::kCounterBase + 4 * kCntFrameDone) == 0, "counter cleared");
+
+  // Fault with two frames in flight, a start during the abort
+  model.fault(kCauseLineOrder, 2, 17);
+  check(model.apb_read(reg::kErrStatus) == 0x2, "cause bit");
+  check(model.apb_read(reg::kErrCause) == ((1u << 31) | (2u << 8) | 1), "first fault cause");
+  check(model.apb_read(reg::kErrFrame) == 5 && model.apb_read(reg::kErrLine) == 17, "frame, line");
+  check(model.irq(), "irq on enabled cause");
+  check(model.apb_read(reg::kStatus) & 0x8, "aborting");
+  model.fault(kCauseBeatGap, 0, 3);
+  check(model.apb_read(reg::kErrCause) == ((1u << 31) | (2u << 8) | 1), "log keeps first");
+  check(!model.frame_start(&stamp), "start during abort dropped");
+  check(model.counter(kCntFrameStart) == 6, "dropped start counted");
+  model.abort_complete();
+  check(model.counter(kCntFrameAbort) == 3, "two in flight and one dropped aborted");
+  check(model.apb_read(reg::kStatus) == 0x5, "idle after abort");
+  model.frame_start(&stamp);
+  check(stamp.no_history, "first frame after abort has no history");
+  model.frame_done();
+
+  // ERR_STATUS clear rearms the log
+  model.apb_write(reg::kErrStatus, 0x2);
+  check(model.apb_read(reg::kErrCause) >> 31, "one fatal bit left, log kept");
+  model.apb_write(reg::kErrStatus, 0x10);
+  check(!(model.apb_read(reg::kErrCause) >> 31) && !model.irq(), "log rearmed");
+
+  // Commit taken by an aborted frame, busy clears with the abort
+  model.apb_write(reg::kCtrl, 3);
+  model.frame_start(&stamp);
+  check(model.busy(), "busy while the frame runs");
+  model.fault(kCauseOutWrite);
+  model.apb_write(reg::kCtrl, 3);
+  model.abort_complete();
+  check(model.busy(), "abort keeps busy while a request is pending");
+  model.frame_start(&stamp);
+  model.frame_passed_last_unit();
+  check(!model.busy(), "busy clears");
+  model.frame_done();
+
+  // Enable cleared: abort without cause, start while disabled not counted
+  uint32_t starts = model.counter(kCntFrameStart);
+  uint32_t aborts_before = 0;
+  uint32_t errors = model.apb_read(reg::kErrStatus);
+  model.frame_start(&stamp);
+  model.apb_write(reg::kCtrl, 0);
+  check(model.aborting() && model.apb_read(reg::kErrStatus) == errors, "disable aborts, no cause");
+  check(!model.frame_start(&stamp) && model.counter(kCntFrameStart) == starts + 1,
+        "start during a stop not counted");
+  model.apb_write(reg::kCtrl, 1);
+  check(!model.enabled(), "enable during abort waits");
+  check(!model.frame_start(&stamp) && model.counter(kCntFrameStart) == starts + 2,
+        "start during the abort counted once enable is set again");
+  aborts_before = model.counter(kCntFrameAbort);
+  model.abort_complete();
+  check(model.counter(kCntFrameAbort) == aborts_before + 2, "in flight and dropped aborted");
+  check(model.enabled(), "enable after the abort");
+  model.apb_write(reg::kCtrl, 0);
+  model.abort_complete();
+  check(!model.frame_start(&stamp) && model.counter(kCntFrameStart) == starts + 2,
+        "disabled start ignored");
+
+  // Frame-start beat with a fault
+  model.apb_write(reg::kCtrl, 1);
+  model.frame_start_fault(kCauseFrameStart, 0, 0);
+  check(model.counter(kCntFrameStart) == starts + 3 && model.aborting(), "faulty start counted");
+  uint32_t aborts = model.counter(kCntFrameAbort);
+  model.abort_complete();
+  check(model.counter(kCntFrameAbort) == aborts + 1, "faulty start aborts");
+
+  // Enable before init takes effect at init
+  Model early;
+  early.apb_write(reg::kCtrl, 1);
+  check(!early.frame_start(), "not enabled before init");
+  early.finish_init();
+  check(early.frame_start(), "enabled at init");
+}
+
+// ACCURACY AND SPEED
+static void test_accuracy_and_speed() {
+  const int width = 3840, height = 64;
+  Model model;
+  model.finish_init();
+  write_frame_size(model, width, height);
+  model.apb_write(reg::kShadowBase + 4 * 13, 0x0400 | (0x1000u << 16));  // 4x and 16x
+  model.apb_write(reg::kShadowBase + 4 * 14, 3000 | (0x0040u << 16));
+  model.apb_write(reg::kShadowBase + 4 * 15, 3000 | (0x0040u << 16));
+  model.apb_write(reg::kShadowBase + 4 * 12, 0x80000707);                // cells of 128
+  model.apb_write(reg::kShadowBase + 4 * 17, 1);
+  model.apb_write(reg::kShadowBase + 4 * 25, 1);
+  for (int i = 0; i < 1156; ++i) {
+    model.apb_write(reg::kTableLscBase + 4 * i, 0x400 + (i * 37) % 200);
+  }
+  for (int i = 0; i < 16; ++i) model.apb_write(reg::kTableSdnBase + 4 * i, 64);
+  model.apb_write(reg::kCtrl, 3);
+
+  RawFrame frame;
+  frame.width = width;
+  frame.height = height;
+  std::mt19937 random(5);
+  for (auto& plane : frame.raw) plane.resize(size_t(width) * height);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      double scene = 2.0 + 60000.0 * std::pow((x + 1.0) / width, 3.0) * (1 + 0.3 * std::sin(y));
+      const double ratio[3] = {1, 4, 16};
+      for (int e = 0; e < 3; ++e) {
+        double code = scene / ratio[e] + (random() % 5) - 2.0;
+        frame.raw[e][y * width + x] = uint16_t(std::clamp(code, 0.0, 4095.0));
+      }
+    }
+  }
+
+  auto start = std::chrono::steady_clock::now();
+  FrameResult result = model.run_frame(frame);
+  double fixed_seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  start = std::chrono::steady_clock::now();
+  DoubleResult reference = model.run_double(frame);
+  double double_seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+
+  RedStats stats = merge_accuracy(reference, result);
+  std::vector<double> measured(result.merged.size());
+  std::vector<uint8_t> above8(measured.size()), above32(measured.size());
+  for (size_t i = 0; i < measured.size(); ++i) {
+    measured[i] = result.merged[i].value();
+    above8[i] = !reference.saturated[i] && reference.merged[i] >= 8;
+    above32[i] = !reference.saturated[i] && reference.merged[i] >= 32;
+  }
+  RedStats stats8 = red(reference.merged, measured, above8);
+  RedStats stats32 = red(reference.merged, measured, above32);
+  double psnr_y = psnr10(reference.y, result.y);
+  double psnr_u = psnr10(reference.u, result.u);
+  double psnr_v = psnr10(reference.v, result.v);
+  std::printf("     3840x64: fixed %.3f s, double %.3f s\n", fixed_seconds, double_seconds);
+  std::printf("     merged MRED %.4f %%, MaxRED %.4f %% over %ld pixels (%ld zero)\n", stats.mred,
+              stats.max_red, stats.count, stats.zero_ref);
+  std::printf("     from 8: MRED %.4f %%, MaxRED %.4f %%; from 32: MRED %.4f %%, MaxRED %.4f %%\n",
+              stats8.mred, stats8.max_red, stats32.mred, stats32.max_red);
+  std::printf("     PSNR Y %.2f dB, U %.2f dB, V %.2f dB\n", psnr_y, psnr_u, psnr_v);
+
+  check(fixed_seconds < 1.0, "fixed model under a second");
+  check(stats.count > width * height / 2, "most pixels unsaturated");
+  check(stats.mred <= 0.05, "MRED target");
+  check(stats32.max_red <= 0.1, "MaxRED target from 32 up");
+  check(psnr_y >= 48 && psnr_u >= 48 && psnr_v >= 48, "PSNR target");
+}
+
+int main() {
+  run("hdr rounding", test_rounding);
+  run("sec-ded codes", test_secded);
+  run("pool word", test_pair_word);
+  run("protected word", test_protected_word);
+  run("identity configuration", test_identity);
+  run("colour-flat demosaic", test_colour_flat);
+  run("tables and tone curve", test_tables_and_tone);
+  run("front end and merge", test_front_end_and_merge);
+  run("output layout", test_output_layout);
+  run("chroma and stores", test_chroma_and_stores);
+  run("line store", test_line_store);
+  run("random configurations", test_random_configurations);
+  run("register model", test_registers);
+  run("accuracy and speed", test_accuracy_and_speed);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -359,7 +359,9 @@ windows are refused with ``pslverr`` and change nothing.
 The no-history flag is set in the stamp of the first accepted frame after
 reset, after ``CTRL.enable`` is set, and after an abort completes, and of a
 frame whose commit changed ``FRAME_SIZE``. It is used by the temporal
-denoiser, which is not part of this release.
+denoiser, which is not part of this release. When the temporal path is added,
+a commit that changes a reference base sets the flag too, because the words
+at the new base were never written by the previous frame.
 
 Frames in flight
 ----------------

@@ -1,0 +1,388 @@
+Exposure aligner
+================
+
+The aligner is the first unit. It takes the three line-interleaved exposures
+from the input stream, checks every beat against the line sequence that the
+frame's height, D1 and D2 imply, stores every line in a pool of 40 line
+slots, and reads merged line n once all three exposures of line n are
+complete. A merged beat carries the same two pixel positions of all three
+exposures, and every unit after the aligner sees one frame in raster order.
+
+The stream checker works on the input port itself and raises a fault in the
+cycle after the offending beat. The pool is store and forward. Three slots
+are read per clock while the writer fills a fourth, and no slot RAM is ever
+read and written in the same cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``s_axis_tdata``, ``s_axis_tuser``, ``s_axis_tlast``
+     - in
+     - 32, 3, 1 bits
+     - input beat, as in the interface specification, section Ports
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - logic
+     - input handshake, ``tready`` from a register
+   * - ``regs_all_frame``, ``regs_align_cfg``
+     - in
+     - ``frame_cfg_t [1:0]``, ``align_cfg_t [1:0]``
+     - width, height, D1, D2 and ``GAP_LIMIT`` per context
+   * - ``ctrl_align_stamp``
+     - in
+     - ``stamp_t``
+     - stamp of the next accepted frame start
+   * - ``ctrl_align_enable``
+     - in
+     - logic
+     - block enabled, init done and no abort running
+   * - ``ctrl_align_hold_start``
+     - in
+     - logic
+     - two frames in flight
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop every beat, free every slot and return to idle
+   * - ``align_ctrl_frame_start``, ``align_ctrl_frame_accept``
+     - out
+     - logic
+     - a frame-start beat was seen, and whether it started a frame
+   * - ``align_ctrl_fault``
+     - out
+     - ``fault_t``
+     - stream fault, valid for one cycle
+   * - ``align_ctrl_idle``
+     - out
+     - logic
+     - no line held, no read in progress and no beat buffered
+   * - ``align_fe_valid``, ``align_fe_beat``, ``fe_align_ready``
+     - out, out, in
+     - ``raw3_beat_t``
+     - merged beats
+   * - ``align_regs_corrected``, ``align_regs_uncorrectable``
+     - out
+     - ``event_count_t``
+     - pool pixels corrected or passed on flagged, per cycle
+
+Line sequence
+-------------
+
+We track the stream with a line period t and a count of lines begun per
+exposure. The line of exposure e that may come next is the count of that
+exposure, and it exists in period t when t is at least the exposure's lag
+(0, D1 or D2) and the count is below the height. At every line start the
+aligner looks for the next line, first among the later exposures of the same
+period and then among the exposures of period t + 1. It needs the fourth and
+fifth cycle after the line start for this, which is well inside the 32 beats
+of the shortest line. When no line is left, the line in progress is the
+frame's last, and its last beat ends the frame.
+
+The stream carries exposure indices but no line numbers. A dropped or repeated
+line is therefore seen at the first line start whose exposure differs from
+the expected one. Where several lines of one exposure follow each other (the
+first D1 periods, or the end of a frame with D1 below D2), that can be a few
+lines later than the error itself.
+
+Stagger pool
+------------
+
+The pool has 40 slots. Each slot is its own single-port RAM of 1920 words of
+36 bits. Word b of a slot holds beat b of its line as two (18,12) SEC-DED
+codewords, pixel 0 in codeword A and pixel 1 in codeword B, in the layout of
+the interface specification, section RAW pool and window word.
+
+Slots are handed out as follows.
+
+* A 40-bit free mask holds the free slots. One slot is reserved ahead for
+  the next line start, and a line start never searches the mask. After reset
+  and after an abort, slot 0 is reserved and the other 39 are free.
+  Once the reserved slot is taken, the lowest-numbered free slot is reserved
+  in the following cycle.
+* A line start takes the reserved slot and pushes it onto the queue of its
+  exposure. Each exposure has a queue of up to 40 slot numbers in line order.
+  The heads of the three queues are always lines of the same number.
+* A line counts as complete from the third cycle after its last beat is
+  taken. Each exposure counts its complete lines that have not been read.
+
+A merged line is ready when all three counts are above zero. The reader then
+pops the three queue heads, reads the three slots at one word per clock from
+word 0 to word width / 2 - 1, and returns the three slots to the free mask in
+the cycle of the last read. It starts the next merged line at the earliest
+one cycle later. Every slot is written in full before it is read again, and a
+flipped bit never outlives its line.
+
+Merged beats
+------------
+
+Beat b of merged line n carries, for every exposure e and lane l,
+``px[e][l]`` with the decoded pixel 2b + l of line n of exposure e. A single
+error in a codeword is corrected. An uncorrectable codeword gives its data
+bits as read, with ``flag`` set. The marks are ``sof`` on beat 0 of merged
+line 0, ``eol`` on the last beat of every merged line, and ``eof`` on the last
+beat of merged line height - 1. Every beat of a frame carries the frame's
+stamp.
+
+``align_regs_corrected`` and ``align_regs_uncorrectable`` count the pixels of
+one beat, 0 to 6, four cycles after its words are read. This is a cycle
+before the beat can first reach the output. Note that the few beats an abort
+drops from the output buffer have been counted.
+
+The reader issues a read only while the output buffer has room for it and
+for every read still in the pipeline. The buffer holds 8 beats and feeds a
+registered skid buffer, and ``fe_align_ready`` reaches no other path.
+
+Frame starts and settings
+-------------------------
+
+A frame starts at a beat with the frame-start flag that arrives after reset,
+after ``ctrl_align_enable`` rises, after an abort, or after the last beat of
+the previous frame. Until such a beat, beats are discarded without a check.
+The frame-start beat is checked as the first beat of exposure 0 line 0.
+
+``align_ctrl_frame_start`` is high for one cycle, the cycle after the
+handshake of every beat with the frame-start flag that is taken while
+``ctrl_align_enable`` or ``ctrl_all_abort`` is high. ``align_ctrl_frame_accept``
+is high with it when the beat started a frame cleanly. A frame-start beat
+that raises a fault, arrives inside a frame, or arrives while the aligner is
+halted or aborting is reported with accept low.
+
+The stamp is taken from ``ctrl_align_stamp`` in the cycle of the accept
+pulse. Its ``ctx`` bit selects the context, which is read from the following
+cycle on. The checker uses its own copy of width, height, D1, D2 and
+``GAP_LIMIT`` from the second cycle after the pulse. Until then it treats
+beats 0 to 2 of the first line as not last, which holds for every legal
+width. Idle cycles are counted from the frame-start beat on, and a run that
+begins before the copy is still caught. The reader reads width and height
+from the frame's context at the start of every merged line. The context must
+therefore stay as it is until the frame's last merged beat has left, which
+the interface specification guarantees in its section Configuration.
+
+The aligner keeps a record of at most two frames between their accept and
+their last merged line.
+
+Input ready
+-----------
+
+``s_axis_tready`` is a register. It is high in a cycle when, in the cycle
+before,
+
+* ``ctrl_align_enable`` was low or ``ctrl_all_abort`` was high, or
+* the aligner was halted after a fault, or
+* the next beat continues a line.
+
+Otherwise the next beat starts a line or a frame, and ``tready`` is high only
+when a slot is reserved or the pool is settled. Where the next beat must start
+a frame, ``ctrl_align_hold_start`` must also be low and fewer than two frame
+records held.
+
+A readout is running from the cycle that pops the queue heads to the cycle of
+its last read. A readout is ready when all three exposures have a complete
+line at the head of their queue. The pool is settled when no slot is free or
+reserved, no readout is running or ready, and no line end is on its way into
+the pool (from the handshake of the last beat of a line until the line is
+complete). A line start that waits for a slot keeps waiting while a readout
+is running or ready. When the pool settles instead, ``tready`` rises and the
+waiting beat raises ``POOL_OVERFLOW``. The last line end must reach the pool
+first, and ``tready`` is low for three cycles before the overflowing beat is
+taken.
+
+Stream faults
+-------------
+
+Every fault is raised in the cycle after the handshake of the offending beat.
+The fault records the exposure and line that the aligner expected at that
+beat: the line in progress for a beat inside a line, the expected next line
+for the first beat of a line, and exposure 0 line 0 where a frame must start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Raised at
+   * - ``FRAME_START``
+     - a beat with the frame-start flag inside a frame, or a beat without it
+       after the last beat of a frame
+   * - ``EXPOSURE_INDEX``
+     - the first beat of a line with exposure index 3, or a later beat whose
+       index differs from that of its line
+   * - ``LINE_ORDER``
+     - the first beat of a line whose exposure is not the expected one
+   * - ``LINE_LENGTH``
+     - ``tlast`` on a beat before beat width / 2 - 1 of its line, or no
+       ``tlast`` on that beat
+   * - ``POOL_OVERFLOW``
+     - the first beat of a line, taken with no slot reserved after the pool
+       settled
+   * - ``BEAT_GAP``
+     - more than ``GAP_LIMIT`` consecutive idle cycles inside a frame
+
+A beat that breaks several rules raises the first cause in the order of the
+table. An idle cycle has ``tready`` high and ``tvalid`` low. Any other cycle
+ends the idle run, and a run of exactly ``GAP_LIMIT`` cycles is legal. Idle
+cycles count from the cycle after the frame-start beat until the frame's last
+beat. ``BEAT_GAP`` is raised in the second cycle after the idle cycle that
+exceeds the limit. If a beat arrives in that same cycle, the gap fault is
+reported and the beat is dropped.
+
+After a fault the aligner is halted. It keeps ``tready`` high, discards every
+beat and raises no further fault until ``ctrl_all_abort`` rises.
+
+Abort, disable and restart
+--------------------------
+
+While ``ctrl_all_abort`` is high, the aligner discards every beat, empties
+the queues, the read pipeline, the output buffer and the skid buffer, and
+returns every slot to the free mask with slot 0 reserved. ``tready`` is high
+from the second cycle of the abort and ``align_ctrl_idle`` from the third.
+While ``ctrl_align_enable`` is low without an abort, beats are discarded and
+nothing is reported, but the pool is left as it is. The control unit follows
+every loss of enable inside a frame with an abort. In both cases the aligner
+then waits for the next frame-start beat.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - handshake of an offending beat
+     - ``align_ctrl_fault``
+     - 1
+   * - idle cycle that exceeds ``GAP_LIMIT``
+     - ``align_ctrl_fault``
+     - 2
+   * - handshake of a frame-start beat
+     - ``align_ctrl_frame_start`` and ``align_ctrl_frame_accept``
+     - 1
+   * - accept pulse
+     - the checker's copy of the settings in use
+     - 2
+   * - handshake of the last beat of the last exposure line n
+     - first beat of merged line n valid at the output, with nothing else
+       being read and the output ready
+     - 9
+   * - read of a pool word
+     - its events on ``align_regs_*``
+     - 4
+   * - first cycle of ``ctrl_all_abort``
+     - ``align_ctrl_idle`` high
+     - 2
+
+Slot budget
+-----------
+
+At full rate a line takes B = width / 2 cycles and a period 3B. Merged line
+m is ready when exposure 2 line m ends, at the end of period m + D2. Its read
+starts four cycles later and lasts B cycles, so it overlaps the exposure 0
+line of the next period.
+
+We count the lines held at the line starts of period t, with merged line
+t - 1 - D2 being read and every earlier one freed.
+
+* At the exposure 0 line start there are D2 + 2 lines of exposure 0 (t - 1 - D2
+  to t), D2 - D1 + 1 of exposure 1 and one of exposure 2, which gives
+  2 * D2 - D1 + 4. This is the figure for a read that ends within the
+  exposure 0 line.
+* The read ends a few cycles after the exposure 1 line has started. That line
+  needs one slot more, 2 * D2 - D1 + 5.
+* One more slot is reserved for the next line start.
+
+At D1 = 0 and D2 = 16 that is 38 of the 40 slots. The measured peaks match.
+
+.. list-table::
+   :header-rows: 1
+
+   * - D1
+     - D2
+     - Lines held at peak (2 * D2 - D1 + 5)
+     - With the reserved slot
+   * - 0
+     - 16
+     - 37
+     - 38
+   * - 8
+     - 16
+     - 29
+     - 30
+   * - 16
+     - 16
+     - 21
+     - 22
+
+The slots left over absorb a downstream stall. At D1 = 0, D2 = 16 and 3840
+pixels wide, a stall of ``fe_align_ready`` that starts with the first beat of
+a merged line, the worst point, may last 7,600 cycles (about four line times)
+without a cycle of ``tready`` low. A stall of 7,700 cycles costs 22 cycles.
+
+With D2 above 16 the pool can fill with lines that wait for exposure 2, and
+no merged line can be read. The line start that needs the 41st slot then
+raises ``POOL_OVERFLOW``.
+
+Verification
+------------
+
+The unit testbench drives the aligner alone. Its expected merged beats are the
+three exposure images it generated, put together per merged line, and its
+expected faults come from its own walk of the fault table over the stream it
+sent. The bound checkers assert that no slot RAM is read and written in one
+cycle, that the output beat holds until taken, that every slot is free,
+reserved, queued or being read exactly once, and that the input source holds
+each beat until ``tready``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it covers
+     - Result
+   * - ``stagger``
+     - every D2 from 0 to 16 with D1 at 0, D2 / 2 and D2, widths 64 to 96,
+       full rate, 48 frames
+     - all beats match, ``tready`` never low
+   * - ``stagger_random``
+     - the same with random idle cycles and 70 % output ready
+     - all beats match
+   * - ``throughput``
+     - 3840 wide, D2 = 16, D1 at 0, 8 and 16, two frames each, full rate
+     - 1,382,400 beats in as many cycles, ``tready`` never low
+   * - ``backpressure``
+     - output held low for 6,000 cycles, then 20 % ready
+     - ``tready`` low while the pool is full, all beats match, no fault
+   * - ``stall``
+     - a 7,600-cycle output stall at full rate, 3840 wide
+     - ``tready`` never low
+   * - ``hold``
+     - a third frame start while two frames are in flight
+     - taken only after the first frame is done
+   * - ``faults``
+     - every cause on every exposure, idle runs of exactly the limit, faults
+       in the first line
+     - cause, exposure and line as expected, latency 1, or 2 for
+       ``BEAT_GAP``
+   * - ``deep_stagger``
+     - D2 of 20 and 24, the overflow on each exposure, and a full pool whose
+       last line completes a merged line
+     - overflow at the 41st line, latency 1, no overflow in the last case
+   * - ``flips``
+     - single and adjacent double flips in pool words, and two flips in one
+       codeword
+     - corrected and counted, or flagged with the data as read
+   * - ``abort``
+     - abort in mid-frame, frame starts during an abort, a disabled stream
+     - idle after the abort, starts reported and never accepted, clean
+       restart

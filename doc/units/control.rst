@@ -46,7 +46,9 @@ Commit and busy
 A commit request is pending from the edge that ends the ``CTRL`` write. An
 accepted frame start takes it only if it was pending before that start's
 cycle. A commit written in the cycle in which a start takes the earlier request
-is a new request and stays pending for the next start.
+is a new request and stays pending for the next start. The aligner reports a
+start one cycle after the start beat is transferred, so at the ports a commit
+write that completes in the cycle of the start beat is taken by that start.
 
 Busy ends at the ``out_ctrl_sof_passed`` pulse of the frame that took the
 request. Because an older frame may still be on its way to the output writer,
@@ -60,10 +62,13 @@ Frame events
 The sequencer relies on these rules at its ports:
 
 * ``align_ctrl_frame_start`` pulses once for each frame-start beat, in the
-  cycle the beat is taken, with ``align_ctrl_frame_accept`` in the same cycle.
-  A start that waits on ``ctrl_align_hold_start`` pulses only when it is taken.
-* A start is counted while ``ctrl_align_enable`` is high, and during an abort
-  while ``CTRL.enable`` is set. Other pulses are ignored.
+  cycle after the beat is taken, with ``align_ctrl_frame_accept`` in the same
+  cycle. A start that waits on ``ctrl_align_hold_start`` pulses only when it is
+  taken.
+* A start is counted when, in the cycle its beat was taken,
+  ``ctrl_align_enable`` was high, or an abort was running while ``CTRL.enable``
+  was set. Other pulses are ignored. Judging the beat's own cycle keeps a
+  start that meets a stop from being aborted without being counted.
 * A start that is not accepted outside an abort comes with its stream fault,
   or the fault follows within a few cycles. The dropped start is counted as an
   abort event when that abort ends.
@@ -77,9 +82,10 @@ A fatal fault or a ``CTRL.enable`` write from 1 to 0 with no abort running
 raises ``ctrl_all_abort`` at the next edge. ``ctrl_align_enable`` falls at the
 same edge. The abort is high for at least 16 cycles and ends at the first edge
 at which 16 cycles have passed and every bit of ``all_ctrl_idle`` is high. At
-that edge ``CNT_FRAME_ABORT`` grows by the frames in flight plus the dropped
-starts, the frames in flight go to zero, and ``ctrl_align_enable`` rises again
-if ``CTRL.enable`` is set. A frame done that arrives during the abort ends its
+that edge the frames in flight go to zero and ``ctrl_align_enable`` rises
+again if ``CTRL.enable`` is set. One edge later ``CNT_FRAME_ABORT`` grows by
+those frames plus the dropped starts, including a start beat dropped in the
+abort's last cycle, which the aligner reports only then. A frame done that arrives during the abort ends its
 frame normally, before the remaining frames are aborted.
 
 Error log

@@ -54,7 +54,7 @@ module da_frame_checker #(
           ctrl_regs_abort_events;
       if (abort_fell) begin
         accepted_open_q <= 32'(start_accepted);
-        dropped_open_q  <= 32'(start_dropped);
+        dropped_open_q  <= '0;
       end else begin
         accepted_open_q <= accepted_open_q + 32'(start_accepted) - 32'(ctrl_regs_done_event);
         dropped_open_q  <= dropped_open_q + 32'(start_dropped);
@@ -64,7 +64,7 @@ module da_frame_checker #(
 
   // EVERY START ENDS ONCE, IN ORDER
   a_all_ended_after_abort :
-  assert property (abort_fell |-> open_q == '0)
+  assert property (abort_fell |=> open_q == '0)
   else $error("%0d frame starts still open after the abort", open_q);
 
   a_open_matches :
@@ -72,7 +72,7 @@ module da_frame_checker #(
   else $error("frame events out of step with frame starts");
 
   a_abort_events_at_end :
-  assert property (ctrl_regs_abort_events != '0 |=> abort_fell)
+  assert property (ctrl_regs_abort_events != '0 |-> abort_fell)
   else $error("frame-abort events outside the end of an abort");
 
   a_done_needs_frame :
@@ -83,8 +83,9 @@ module da_frame_checker #(
   assert property (start_accepted && !abort_fell |-> dropped_open_q == '0)
   else $error("frame accepted behind a dropped start");
 
+  // A start dropped in the last cycle of an abort is reported as it ends.
   a_drop_aborts :
-  assert property (start_dropped && !ctrl_all_abort |-> ##[1:4] ctrl_all_abort)
+  assert property (start_dropped && !ctrl_all_abort && !abort_fell |-> ##[1:4] ctrl_all_abort)
   else $error("dropped frame start without an abort");
 
   // FRAMES IN FLIGHT
@@ -96,8 +97,9 @@ module da_frame_checker #(
   assert property (ctrl_align_hold_start == (ctrl_regs_in_flight == 2'd2))
   else $error("hold_start does not match the frames in flight");
 
+  // The aligner reports a start in the cycle after its beat.
   a_no_accept_on_hold :
-  assert property (start_accepted |-> !ctrl_align_hold_start && ctrl_align_enable)
+  assert property (start_accepted |-> $past(!ctrl_align_hold_start && ctrl_align_enable))
   else $error("frame accepted while held or disabled");
 
   // ABORT

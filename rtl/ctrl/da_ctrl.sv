@@ -98,13 +98,23 @@ module da_ctrl
 
   // FRAME STARTS
   // A start during an abort is counted only while CTRL.enable is set, so
-  // starts seen after a stop are neither counted nor aborted.
+  // starts seen after a stop are neither counted nor aborted. The aligner
+  // reports a start one cycle after its beat, so the gate is taken from that
+  // cycle; a stop landing in between must not lose the start's count.
   logic start_seen;
   logic start_accepted;
   logic start_dropped;
+  logic start_gate_q;
 
-  assign start_seen = align_ctrl_frame_start &&
-      (ctrl_align_enable || (abort_q && enable_q && lsc_regs_init_done));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_gate_q <= 1'b0;
+    end else begin
+      start_gate_q <= ctrl_align_enable || (abort_q && enable_q && lsc_regs_init_done);
+    end
+  end
+
+  assign start_seen = align_ctrl_frame_start && start_gate_q;
   assign start_accepted = align_ctrl_frame_start && align_ctrl_frame_accept;
   assign start_dropped = start_seen && !align_ctrl_frame_accept;
 
@@ -145,24 +155,40 @@ module da_ctrl
 
   // DROPPED STARTS
   // Dropped starts end after the frames in flight, so they wait for the end
-  // of the abort. The count wraps like the counter it feeds.
+  // of the abort. The aligner reports a start beat of the abort's last cycle
+  // one cycle later, so the abort events go out in the cycle after the abort
+  // ends. The count wraps like the counter it feeds.
   logic [31:0] dropped_q;
+  logic abort_ended_q;
+  frame_count_t abort_in_flight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropped_q <= '0;
-    end else if (abort_done) begin
+    end else if (abort_ended_q) begin
       dropped_q <= '0;
     end else if (start_dropped) begin
       dropped_q <= dropped_q + 1'b1;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_ended_q <= 1'b0;
+      abort_in_flight_q <= '0;
+    end else begin
+      abort_ended_q <= abort_done;
+      if (abort_done) begin
+        abort_in_flight_q <= in_flight_kept;
+      end
+    end
+  end
+
   // FRAME EVENTS
   assign ctrl_regs_start_event = start_seen;
   assign ctrl_regs_done_event = frame_done;
-  assign ctrl_regs_abort_events = abort_done ?
-      32'(in_flight_kept) + dropped_q + 32'(start_dropped) : '0;
+  assign ctrl_regs_abort_events = abort_ended_q ?
+      32'(abort_in_flight_q) + dropped_q + 32'(start_dropped) : '0;
 
   // COMMIT
   logic pending_q;

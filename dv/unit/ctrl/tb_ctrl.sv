@@ -359,7 +359,14 @@ module tb_ctrl;
     end while (!(apb_psel && apb_penable && apb_pready));
   endtask
 
+  // The aligner reports a start one cycle after its beat, so an accepted
+  // start needs the aligner enabled and not held in the cycle before.
+  logic start_allowed_q;
+
+  always @(posedge clk) start_allowed_q <= ctrl_align_enable && !ctrl_align_hold_start;
+
   task automatic pulse_start(input bit accept);
+    if (accept && !start_allowed_q) @(negedge clk);
     align_ctrl_frame_start  = 1'b1;
     align_ctrl_frame_accept = accept;
     @(negedge clk);
@@ -411,6 +418,7 @@ module tb_ctrl;
     reg_write(hdr("DA_ISP_CTRL"), hdr("DA_ISP_CTRL_ENABLE_MASK") | hdr("DA_ISP_CTRL_COMMIT_MASK"));
   endtask
 
+  // The frame-abort events are counted in the cycle after the abort ends.
   task automatic wait_abort_end(output int length);
     length = 0;
     while (ctrl_all_abort) begin
@@ -418,6 +426,7 @@ module tb_ctrl;
       length++;
       if (length > TIMEOUT) $fatal(1, "abort never ended");
     end
+    @(negedge clk);
   endtask
 
   function automatic logic [31:0] status_word(input bit idle, input bit busy, input bit init_done,
@@ -1136,6 +1145,7 @@ module tb_ctrl;
     pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 1));
     cycles(3);
     reg_write(hdr("DA_ISP_CTRL"), 0);
+    cycles(1);
     pulse_start(1'b0);
     wait_abort_end(length);
     cycles(1);
@@ -1155,11 +1165,20 @@ module tb_ctrl;
     reg_write(hdr("DA_ISP_CTRL"), 0);
     reg_write(hdr("DA_ISP_CTRL"), 1);
     expect_eq("enable waits for the abort", ctrl_align_enable, 0);
+    cycles(1);
     pulse_start(1'b0);
     expect_counter("DA_ISP_CNT_FRAME_START", 3);
     wait_abort_end(length);
     expect_eq("enabled when the abort ends", ctrl_align_enable, 1);
     expect_counter("DA_ISP_CNT_FRAME_ABORT", 3);
+
+    // A start beat taken in the cycle of the stop is counted and aborted
+    cycles(3);
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    pulse_start(1'b1);
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_START", 4);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 4);
 
     // Enable before init
     do_reset(1'b0);
@@ -1482,6 +1501,12 @@ module tb_ctrl;
     logic [31:0] aborted;
     logic [31:0] status;
 
+    logic enable_prev = 1'b0;
+    logic hold_prev = 1'b0;
+    logic abort_prev = 1'b0;
+    bit enabled_prev = 1'b0;
+    int quiet = 0;
+
     $display("test: random frame traffic, seed %0d", seed);
     void'($urandom(seed));
     do_reset(1'b1);
@@ -1489,17 +1514,23 @@ module tb_ctrl;
     for (int cycle = 0; cycle < cycles_total; cycle++) begin
       idle_inputs();
       if (ctrl_all_abort && $urandom_range(99, 0) < 70) all_ctrl_idle = UNITS'($urandom());
-      if ($urandom_range(99, 0) < 8 && !(ctrl_align_enable && ctrl_align_hold_start)) begin
+      // The aligner reports a start one cycle after its beat, so it decides
+      // on the enable and hold of the cycle before.
+      // After a faulting start the aligner discards beats until the abort.
+      if (quiet > 0) quiet--;
+      else if ($urandom_range(99, 0) < 8 && !(enable_prev && hold_prev)) begin
         align_ctrl_frame_start = 1'b1;
-        if (ctrl_align_enable && $urandom_range(99, 0) < 90) begin
+        if (enable_prev && $urandom_range(99, 0) < 90) begin
           align_ctrl_frame_accept = 1'b1;
+          quiet = 2;
           accepted++;
           in_flight++;
           sof_pending++;
-        end else if (ctrl_align_enable) begin
+        end else if (enable_prev) begin
           align_ctrl_fault = make_fault(CAUSE_FRAME_START, 0, 0);
+          quiet = 4;
         end
-        if (enabled && (ctrl_align_enable || ctrl_all_abort)) starts++;
+        if (enabled_prev && (enable_prev || abort_prev)) starts++;
       end
       if (in_flight > sof_pending && !ctrl_all_abort && $urandom_range(99, 0) < 6) begin
         out_ctrl_frame_done = 1'b1;
@@ -1514,6 +1545,10 @@ module tb_ctrl;
       end
       if (ctrl_all_abort) all_regs_events.ghost = 3'd1;
       abort_before = ctrl_all_abort;
+      enable_prev = ctrl_align_enable;
+      hold_prev = ctrl_align_hold_start;
+      abort_prev = ctrl_all_abort;
+      enabled_prev = enabled;
       @(negedge clk);
       if (abort_before && !ctrl_all_abort) begin
         in_flight   = 0;
@@ -1528,6 +1563,12 @@ module tb_ctrl;
           in_flight   = 0;
           sof_pending = 0;
         end
+        idle_inputs();
+        enable_prev = ctrl_align_enable;
+        hold_prev = ctrl_align_hold_start;
+        abort_prev = ctrl_all_abort;
+        enabled_prev = enabled;
+        @(negedge clk);
       end
     end
     idle_inputs();

@@ -330,7 +330,9 @@ Configuration
 
 Software writes a shadow set of scalar registers and the shadow banks of the
 tables, then writes ``CTRL.commit``. The request is taken by the next
-accepted frame start that comes at least one cycle after the commit write.
+accepted frame start whose beat is transferred in the cycle in which the
+commit write completes or later. ``CTRL.commit`` reads 0 from a few cycles
+after the taking start.
 
 The settings used by the pipeline are held in two contexts. Every accepted
 frame start alternates the context index, starting with context 0 after
@@ -734,8 +736,9 @@ Where requests meet
 
    * - Case
      - Outcome
-   * - commit written in the cycle of an accepted frame start
-     - that start does not take it; the next accepted start does
+   * - commit write completing in the cycle of an accepted frame-start beat
+     - that start takes it; a write completing one cycle later waits for the
+       next accepted start
    * - shadow or table write while a frame start takes a commit
      - refused with ``pslverr``, because busy is already set
    * - table access during init

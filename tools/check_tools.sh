@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Fails when a tool that the build calls is missing.
 set -u
 status=0
 for tool in gatesyn poppy eqcheck laypnr; do

@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Prints the cell count, the clock margin and the latest path of a synthesis log; fails if any is missing.
 set -u
 log="$1"
 size=$(grep -o 'FLOW-040\] [0-9]* cells, [0-9]* of them registers, area [0-9.]*' "$log")

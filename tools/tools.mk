@@ -1,6 +1,3 @@
-# Commands of the team's synthesis, layout, simulation and equivalence tools.
-# The Makefile includes this file; nothing outside tools/ names these tools.
-
 SYNTH_TOOL ?= gatesyn
 SIM_TOOL   ?= poppy
 EQ_TOOL    ?= eqcheck

@@ -1,4 +1,3 @@
-# Darmstadt-ISP build and test entry points
 REPO  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD ?= $(REPO)/build
 JOBS  ?= $(shell nproc)

@@ -1,0 +1,138 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it and reported faults that they
+could show. A second reading of the plan added six cases. The table keeps
+every case that held, with its fix and the test or run that covers it. Test
+names are those of ``make test`` (unit tests by their make target, top-level
+tests by their name in ``dv/tb/tb_tests.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 32-slot pool cannot hold D1 = 0, D2 = 16, whose peak is
+       2 * D2 - D1 + 4 = 36 lines, so every frame overflows at its start. At
+       D1 = 4 the input stalls once a line period when readout starts late.
+     - high
+     - 40 slots.
+     - ``throughput_d1_0``, ``throughput_d1_8``, ``throughput_d1_16``;
+       ``test_align``
+   * - A dropped or repeated line was only caught at the frame end, and
+       misregistered rows reached DRAM as a good frame.
+     - high
+     - D1 and D2 are frame settings, the checker knows the exact line
+       sequence and fails at the next line start, and a beat-gap limit
+       catches a stalled source.
+     - ``recovery_*`` (every fault kind on every exposure, irq latency
+       checked against 5,760 cycles); ``test_align``
+   * - Frames without a commit picked a context by parity and went back to
+       old settings. Banks switched at every frame start. A commit taken by a
+       frame that was then aborted left busy set or units on different banks.
+     - high
+     - Every accepted start fills the next context from the shadow set or as
+       a copy, tables switch only when written, the start carries context and
+       banks, busy clears when an abort completes, and a faulty start takes
+       no commit.
+     - ``reg_commit_alternate``, ``reg_partial_commit``,
+       ``reg_commit_abort``, ``commit_meets_abort_each_unit``; ``test_ctrl``
+   * - Swapping the reference buffers at the input frame start made the
+       bottom rows of frame N read stale data.
+     - high
+     - The read and write sides switch separately. The temporal path is not
+       part of this release, so the rule stands in the architecture only.
+     - not built yet
+   * - A line store with one beat per single-port word runs at half a beat
+       per clock.
+     - medium
+     - Two beats per word, reads and writes alternate.
+     - ``throughput_*``; the line-store checker asserts that no RAM is read
+       and written in one cycle
+   * - Shading gain times exposure ratio overflows the 20-bit range, and
+       saturation judged after the gain moves with the lens position.
+     - medium
+     - Software keeps ratio times gain at or below 256, an out-of-range value
+       is clamped and marked saturated, and weights and saturation come from
+       the level before the gain.
+     - ``test_fe``, ``test_merge`` (corner pixel at the largest gain and
+       ratio)
+   * - An abort with AWVALID waiting for AWREADY, or with W ahead of AW,
+       left stray write data. A pending ARVALID returned data into the next
+       frame.
+     - high
+     - An address is issued when its valid rises and is held until ready,
+       through an abort too. The burst is completed with empty strobes.
+     - ``abort_awvalid_held``; ``test_out``; AXI write checker
+   * - Tables under parity or plain SEC-DED made flips fatal at the
+       required rates, and flips piled up in tables that are never
+       rewritten.
+     - high
+     - Two interleaved SEC-DED codewords per RAM word and a scrubber that
+       sweeps both banks of the LSC table every frame.
+     - ``test_fe`` (scrubber corrects a flip, reports an uncorrectable word)
+   * - A reset of the block alone orphaned AXI transactions, and a table
+       write in the first cycle after reset raced the init engine.
+     - high
+     - The AXI peers are reset with the block, or software stops it first.
+       Table windows wait with PREADY low until init ends.
+     - ``reset_mid_traffic``, ``reg_first_cycle``, ``reg_table_during_init``
+   * - An integer LSB gave up to 50 % relative error on dark pixels.
+     - high
+     - Exponent 0 covers 0 to 32 in steps of 2^-6.
+     - ``accuracy_*``
+   * - Flagging a whole reference tile for one bad mantissa would reset
+       about 23 % of the tiles per frame at 4 % flips.
+     - high
+     - Per-word fallback for mantissa flags, tile fallback only for bus
+       errors and uncorrectable heads. Not part of this release.
+     - not built yet
+   * - The AE histogram on a single-port RAM needs two read-modify-writes
+       per clock.
+     - medium
+     - Live histogram in flops, copied at frame end. Not part of this
+       release.
+     - not built yet
+   * - Both AXI masters waited for AWREADY before sending write data, which
+       deadlocks with a slave that waits for WVALID before AWREADY.
+     - high
+     - Write data goes with or after its address valid and never waits for
+       the address handshake. An abort completes a burst whose address is
+       still waiting.
+     - ``aw_waits_for_w``; ``test_out``
+   * - An abort reopened the shadow set while a commit was still pending, so
+       a half-written set could be committed by the next frame.
+     - high
+     - Busy holds from the commit request until the frame that takes it has
+       passed the last unit. An abort ends busy only if the request was
+       already taken.
+     - ``reg_commit_abort``, ``commit_meets_abort_each_unit``; ``test_ctrl``
+   * - Temporal history survived a change of frame size or reference base.
+     - high
+     - A commit that changes the frame size stamps the frame with no
+       history. The reference bases come with the temporal path.
+     - ``test_ctrl`` (no-history flag); temporal use not built yet
+   * - Below a value of 8 the exponent-0 step of 2^-6 gives more than 0.1 %
+       rounding error, so MaxRED on dark pixels can miss its target.
+     - high
+     - None in this release. The format is the one the requirements fix,
+       and a log-spaced exponent-0 range would change every unit that
+       decodes samples. The miss is listed as a known issue.
+     - ``accuracy_dark``
+   * - A third frame could start while the oldest still used one of the two
+       contexts, so a late burst of frame N took frame N + 2's settings.
+     - high
+     - At most two frames are in flight. A frame start waits with TREADY low
+       until one ends.
+     - ``frames_in_flight``; ``test_ctrl``
+   * - After an uncorrectable table word, rewriting the table and committing
+       did not stop the aborts, because the scrubber still found the word in
+       the now unused bank.
+     - high
+     - An uncorrectable word is fatal only in a bank that a frame in flight
+       uses, and only logged in an unused bank.
+     - ``test_fe`` (in-use and unused bank)

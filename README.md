@@ -1,0 +1,119 @@
+# Darmstadt-ISP
+
+Darmstadt-ISP is a camera pipeline for automotive front cameras. It takes
+three line-interleaved RAW exposures over AXI4-Stream, merges them into one
+HDR frame, filters it and writes 10-bit YUV 4:2:0 to DRAM. It is sized for
+3840 x 2160 at 30 frames per second, moves two pixels per clock and runs on
+one 600 MHz clock. Every stored pixel carries a code that corrects or flags a
+bit flip, and every frame either completes or aborts cleanly with an
+interrupt.
+
+```
+ s_axis (32 bit, 3 exposures)                        apb ──> regs + ctrl ──> irq
+   │
+ align ─ fe ─ merge ─ sdn ─ demosaic ─ ccm ─ tone ─ out ──> m_out (AXI4 128 bit)
+ stagger  DPC  HDR     5x5    5x5       3x3   global  YUV 4:2:0
+ pool     LSC  sample  denoise                 curve   Y and UV writers
+                                                       m_ref (AXI4, idle)
+```
+
+## Features
+
+- AXI4-Stream input of two 12-bit pixels per beat, three exposures staggered
+  by up to 16 lines, with every stream rule checked at the beat that breaks it
+  (line length, line order, exposure index, frame start, beat gap, pool
+  overflow).
+- Stagger pool of 40 line slots under interleaved SEC-DED, sized so that the
+  input never stalls at D2 = 16.
+- Black level, white level, 5x5 defective-pixel correction and a bilinear
+  lens-shading grid shared by the three exposures.
+- HDR merge with exposure-ratio normalization, cascaded weights that sum to a
+  power of two, and ghost fallback against a noise table, into a 17-bit HDR
+  sample.
+- Protected line stores: exponent and class under SEC-DED, mantissa under two
+  interleaved parity bits, concealment from same-colour neighbours.
+- 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
+  CFA orders, 3x3 colour matrix, log-indexed global tone curve.
+- RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with up
+  to 16 bursts outstanding and no burst across 4 KB.
+- APB4 registers with a shadow set, two contexts, double-banked tables
+  switched only when written, event counters, an error log and one interrupt.
+- Clean abort and restart at the next frame start without reset.
+
+The temporal denoiser and its reference DMA, local tone mapping, AE and AWB
+statistics, the frame watchdog and the CRC signatures are not part of this
+release. The `m_ref_*` port issues no request, and its ready outputs are high
+out of reset.
+
+## Build and test
+
+The CI command is
+
+```
+make -j$(nproc) lint elab formal test
+```
+
+It needs Verilator 5.052, slang, SymbiYosys, g++ and the synthesis tool.
+`tools/README.rst` lists the tools, their versions and which one runs each
+step. Further targets:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make elab` | synthesis-tool read of the design: no latch, loop, undriven or multiply driven net |
+| `make formal` | exhaustive proofs of the storage codes under single and adjacent double flips |
+| `make test` | unit tests and the top-level C++ testbench against the reference model |
+| `make test-sim` | the same tests in the second simulator |
+| `make synth` | synthesis and timing estimate at the slow ASAP7 corner |
+| `make mutants` | planted RTL faults run against their tests |
+
+The specification is `doc/interface.rst` with the unit chapters in
+`doc/units/`. `doc/architecture.rst` describes the design, and
+`doc/design_review.rst` lists the cases found in review and what covers them.
+Software uses `sw/da_isp_regs.h`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, 3840 x 64 strip, D2 = 16, D1 = 0, 8, 16, 25 % W backpressure | TREADY never low | 0 low cycles in each | `make test` (`throughput_d1_*`) |
+| Interrupt after a stream or output bus fault | within 5,760 cycles | 1 to 2 cycles | `make test` (`recovery_*`) |
+| First frame after the next clean start | bit exact | bit exact in every recovery test | `make test` (`recovery_*`) |
+| Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.040 % | `make test` (`accuracy_*`) |
+| Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.66 % to 0.75 % (missed, see known issues); 0.097 % or less on values of 8 and above | `make test` (`accuracy_*`) |
+| 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 10 ps to spare, 302,116 cells, 64,096 registers | `make synth` |
+
+Layout (`make pnr`), the equivalence check of a routed netlist, line and
+branch coverage and the gate-level test were not run for this release.
+
+## Known issues
+
+- MaxRED of merged values misses its 0.1 % target on dark pixels (figures
+  above). Below a value of 8 the exponent-0 step of 2^-6 is more than 0.2 % of
+  the value, so rounding alone can exceed 0.1 %. The three `accuracy_*` tests
+  fail for this reason and are listed in `dv/tests/known_failures.txt`.
+- `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
+  the other checks, so it is covered by the aligner's unit test only.
+- Before the beat that raises `POOL_OVERFLOW` is taken, `tready` is low for
+  three cycles while the pool settles.
+- A non-start beat that arrives while two frames are in flight waits with
+  `tready` low and raises `FRAME_START` only once a frame ends.
+- A frame-start flag on a beat of exposure 1 or 2 is reported as
+  `LINE_ORDER`, not `FRAME_START`.
+- The output writers' burst buffers are flops without a code, so a flip there
+  reaches DRAM undetected.
+- The line stores count an event on every read of a bad pixel, so one bad
+  pixel counts up to four times.
+- Synthesis meets the clock by an estimate only, with 10 ps to spare.
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | the design, one folder per unit, file list `rtl/da_top.f` |
+| `dv/` | testbenches, bound checkers, reference model, RAM models, proofs, mutants |
+| `doc/` | specification, architecture and review |
+| `sw/` | register header |
+| `syn/` | timing constraints |
+| `tools/` | commands of the synthesis, simulation, layout and equivalence tools |

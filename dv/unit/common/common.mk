@@ -52,7 +52,7 @@ COMMON_MODULES := da_reset_sync da_skid da_fifo da_ram_sp da_secded_enc da_secde
 common_lint:
 	@mkdir -p $(COMMON_BUILD)/lint
 	cd $(REPO) && for module in $(COMMON_MODULES); do \
-	  $(or $(VERILATOR),verilator) --lint-only --quiet -Wall --top-module $$module $(COMMON_RTL) \
+	  verilator --lint-only --quiet -Wall --top-module $$module $(COMMON_RTL) \
 	    -f $(REPO)/dv/ram/dv_ram.f $(COMMON_TB)/lint.vlt || exit 1; \
 	  $(or $(SLANG),slang) --top $$module $(COMMON_RTL) -f $(REPO)/dv/ram/dv_ram.f -q || exit 1; \
 	done

@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+repo=${REPO:-$(cd "$here/../.." && pwd)}
+build=${BUILD:-$repo/build}
+table=$here/mutants.tsv
+
+id=${1:?usage: equiv.sh ID}
+row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "equiv.sh: no row $id" >&2
+  exit 2
+fi
+IFS=$'\t' read -r _ file line _ old new _ <<< "$row"
+module=$(basename "$file" .sv)
+
+# GOLD AND GATE SOURCES
+work=$build/mutants/equiv/$id
+rm -rf "$work"
+mkdir -p "$work"
+cp "$repo/$file" "$work/$module.sv"
+if ! python3 "$here/mutate.py" apply "$work/$module.sv" "$line" "$old" "$new"; then
+  echo "equiv.sh: $id: line gone" >&2
+  exit 1
+fi
+python3 "$here/mutate.py" sources "$repo" > "$work/gold.f"
+
+# RAM macros enter as empty modules, which the reader turns into black boxes.
+for model in "$repo"/dv/ram/fakeram7_*.sv; do
+  awk '/^module/ { open = 1 } open { print } open && /\);/ { print "endmodule"; exit }' "$model"
+done > "$work/macros.sv"
+echo "$work/macros.sv" >> "$work/gold.f"
+
+awk -v original="$(cd "$repo" && pwd)/$file" -v mutant="$work/$module.sv" \
+  '{ print ($0 == original) ? mutant : $0 }' "$work/gold.f" > "$work/gate.f"
+
+# Registers are matched by name, so the proof covers the logic between them.
+cat > "$work/$id.eqy" << JOB
+[gold]
+read_slang --empty-blackboxes -f $work/gold.f --top $module
+prep -top $module
+
+[gate]
+read_slang --empty-blackboxes -f $work/gate.f --top $module
+prep -top $module
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+JOB
+
+# STOP AT THE FIRST DIFFERENCE
+# The remaining partitions cannot make the proof succeed, so eqy is stopped
+# as soon as one of them is shown to differ.
+cd "$work"
+setsid eqy -f "$id.eqy" > eqy.log 2>&1 &
+job=$!
+trap 'kill -- -"$job" 2> /dev/null || true' EXIT
+trap 'exit 1' TERM INT
+while kill -0 "$job" 2> /dev/null; do
+  if grep -q 'partitions not equivalent' eqy.log; then
+    kill -- -"$job" 2> /dev/null || true
+    break
+  fi
+  sleep 5
+done
+status=0
+wait "$job" || status=$?
+
+if [ "$status" -eq 0 ] && grep -q 'DONE (PASS' eqy.log; then
+  echo "$id: equivalent to the unmodified $module"
+else
+  grep -m 1 -E 'not equivalent|ERROR' eqy.log || tail -n 3 eqy.log
+  echo "$id: not proved equivalent"
+  exit 1
+fi

@@ -119,9 +119,13 @@ tests by their name in ``dv/tb/tb_tests.txt``).
    * - Below a value of 8 the exponent-0 step of 2^-6 gives more than 0.1 %
        rounding error, so MaxRED on dark pixels can miss its target.
      - high
-     - None in this release. The format is the one the requirements fix,
-       and a log-spaced exponent-0 range would change every unit that
-       decodes samples. The miss is listed as a known issue.
+     - None. Exponent 0 has 2,048 codes. With steps of at most 0.19 % of
+       the value, even an ideal log spacing reaches down to 0.65 only, and
+       power-of-two steps, which keep the decode a shift, reach down to 2.
+       Values between 1 and 2 (a level of 1 under a gain near 1) would
+       still miss, so the target cannot hold on every unsaturated pixel
+       with the sample format of the requirements. The miss is listed as a
+       known issue.
      - ``accuracy_dark``
    * - A third frame could start while the oldest still used one of the two
        contexts, so a late burst of frame N took frame N + 2's settings.

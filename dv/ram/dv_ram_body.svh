@@ -10,6 +10,10 @@
     input int addr,
     input int chunk
   );
+  import "DPI-C" function void dv_ram_write(
+    input int handle,
+    input int addr
+  );
   import "DPI-C" function int dv_ram_active();
 
   localparam int CHUNKS = (BITS + 31) / 32;
@@ -26,6 +30,7 @@
       if (we_in) begin
         cells[addr_in] <= wd_in;
         rd_out <= 'x;
+        if (dv_ram_active() != 0) dv_ram_write(handle, int'(addr_in));
       end else begin
         logic [BITS-1:0] mask;
         logic [31:0] chunk_mask;

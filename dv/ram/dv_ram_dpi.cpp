@@ -1,6 +1,7 @@
 #include "dv_ram_dpi.h"
 
 #include <algorithm>
+#include <deque>
 #include <cstdint>
 #include <cstdio>
 #include <map>
@@ -10,15 +11,31 @@
 
 namespace {
 
+struct LiveFlip {
+  uint64_t armed_cycle = 0;
+  uint64_t mask = 0;
+  bool adjacent_double = false;
+  int period = 0;
+  bool written = false;
+  int write_pass = -1;
+};
+
 struct Ram {
   std::string path;
   int width = 0;
   int depth = 0;
   uint64_t path_hash = 0;
   bool selected = true;
+  bool hold_until_read = false;
+  int bit_limit = 0;
   std::vector<uint32_t> drawn_frame;      // frame + 1 of the last random draw per word
   std::multimap<int, int> armed;          // addr -> bit, one-shot
   std::vector<uint32_t> mask;             // mask of the read in progress
+  std::vector<uint8_t> in_use;
+  std::vector<int> word_pass;             // pass of the last write per word
+  std::vector<uint64_t> pass_order;       // order number of each pass start
+  int last_write_addr = -1;
+  std::multimap<int, LiveFlip> live;
 };
 
 struct Injector {
@@ -34,6 +51,18 @@ struct Injector {
   uint64_t flipped_bits = 0;
   uint64_t single_flips = 0;
   uint64_t double_flips = 0;
+
+  // Live injection
+  bool tracking = false;
+  bool live_on = false;
+  uint64_t live_seed = 0;
+  double live_single_rate = 0.0;
+  double live_double_rate = 0.0;
+  uint64_t cycle = 0;
+  int period = 0;
+  uint64_t write_order = 0;
+  uint64_t live_pending = 0;
+  std::deque<dv_ram_landed_flip> landed;
 };
 
 Injector &injector() {
@@ -64,6 +93,39 @@ void flip_bit(Ram &ram, int bit) {
   ram.mask[bit / 32] ^= 1u << (bit % 32);
 }
 
+void land_live(Injector &inj, Ram &ram, int addr) {
+  auto range = ram.live.equal_range(addr);
+  for (auto it = range.first; it != range.second;) {
+    LiveFlip &flip = it->second;
+    bool due = flip.written || (ram.hold_until_read && flip.armed_cycle <= inj.cycle);
+    if (!due) {
+      ++it;
+      continue;
+    }
+    for (int bit = 0; bit < ram.width && bit < 64; bit++) {
+      if ((flip.mask >> bit) & 1u) flip_bit(ram, bit);
+    }
+    inj.flipped_bits += flip.adjacent_double ? 2 : 1;
+    if (flip.adjacent_double) {
+      inj.double_flips++;
+    } else {
+      inj.single_flips++;
+    }
+    dv_ram_landed_flip record;
+    record.handle = int(&ram - inj.rams.data());
+    record.addr = addr;
+    record.mask = flip.mask;
+    record.adjacent_double = flip.adjacent_double ? 1 : 0;
+    record.period = flip.period;
+    record.write_pass = flip.written ? flip.write_pass : ram.word_pass[size_t(addr)];
+    record.armed_cycle = flip.armed_cycle;
+    record.landed_cycle = inj.cycle;
+    inj.landed.push_back(record);
+    inj.live_pending--;
+    it = ram.live.erase(it);
+  }
+}
+
 // The whole mask of a read is built at its first chunk, and the model collects the rest.
 void build_mask(Injector &inj, Ram &ram, int addr) {
   std::fill(ram.mask.begin(), ram.mask.end(), 0u);
@@ -77,7 +139,11 @@ void build_mask(Injector &inj, Ram &ram, int addr) {
   }
   ram.armed.erase(range.first, range.second);
 
-  if (!inj.random_on || !ram.selected || addr < 0 || addr >= ram.depth) return;
+  if (addr < 0 || addr >= ram.depth) return;
+  if (inj.tracking) ram.in_use[size_t(addr)] = 1;
+  if (!ram.live.empty()) land_live(inj, ram, addr);
+
+  if (!inj.random_on || !ram.selected) return;
   if (ram.drawn_frame[addr] == inj.frame + 1) return;
   ram.drawn_frame[addr] = inj.frame + 1;
 
@@ -97,6 +163,16 @@ void build_mask(Injector &inj, Ram &ram, int addr) {
   }
 }
 
+void reset_tracking(Ram &ram) {
+  std::fill(ram.in_use.begin(), ram.in_use.end(), uint8_t{0});
+  std::fill(ram.word_pass.begin(), ram.word_pass.end(), -1);
+  ram.pass_order.clear();
+  ram.last_write_addr = -1;
+  ram.live.clear();
+  ram.hold_until_read = false;
+  ram.bit_limit = ram.width;
+}
+
 }  // namespace
 
 extern "C" {
@@ -112,6 +188,9 @@ int dv_ram_register(const char *path, int width, int depth) {
   ram.selected = inj.selection.empty() || matches(ram.path, inj.selection.c_str());
   ram.drawn_frame.assign(size_t(depth), 0u);
   ram.mask.assign(size_t((width + 31) / 32), 0u);
+  ram.in_use.assign(size_t(depth), 0u);
+  ram.word_pass.assign(size_t(depth), -1);
+  ram.bit_limit = width;
   inj.rams.push_back(ram);
   return int(inj.rams.size()) - 1;
 }
@@ -126,10 +205,43 @@ unsigned int dv_ram_flip(int handle, int addr, int chunk) {
   return ram.mask[size_t(chunk)];
 }
 
+void dv_ram_write(int handle, int addr) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (!inj.tracking || handle < 0 || size_t(handle) >= inj.rams.size()) return;
+  Ram &ram = inj.rams[size_t(handle)];
+  if (addr < 0 || addr >= ram.depth) return;
+  inj.write_order++;
+  if (ram.last_write_addr < 0 || addr <= ram.last_write_addr) ram.pass_order.push_back(inj.write_order);
+  ram.last_write_addr = addr;
+  int pass = int(ram.pass_order.size()) - 1;
+  ram.word_pass[size_t(addr)] = pass;
+  ram.in_use[size_t(addr)] = 1;
+
+  // The new data takes one waiting flip. A second one waits for the data
+  // after it, because flips of two periods never meet one short-lived word.
+  auto range = ram.live.equal_range(addr);
+  LiveFlip *taken = nullptr;
+  for (auto it = range.first; it != range.second; ++it) {
+    LiveFlip &flip = it->second;
+    if (flip.written) {
+      flip.write_pass = pass;
+      taken = &flip;
+    }
+  }
+  for (auto it = range.first; it != range.second && taken == nullptr; ++it) {
+    LiveFlip &flip = it->second;
+    if (flip.armed_cycle > inj.cycle) continue;
+    flip.written = true;
+    flip.write_pass = pass;
+    taken = &flip;
+  }
+}
+
 int dv_ram_active(void) {
   Injector &inj = injector();
   std::lock_guard<std::mutex> guard(inj.lock);
-  return (inj.random_on || inj.armed_total > 0) ? 1 : 0;
+  return (inj.random_on || inj.armed_total > 0 || inj.tracking) ? 1 : 0;
 }
 
 void dv_ram_clear(void) {
@@ -138,7 +250,16 @@ void dv_ram_clear(void) {
   for (Ram &ram : inj.rams) {
     ram.armed.clear();
     std::fill(ram.drawn_frame.begin(), ram.drawn_frame.end(), 0u);
+    reset_tracking(ram);
   }
+  inj.tracking = false;
+  inj.live_on = false;
+  inj.live_single_rate = 0.0;
+  inj.live_double_rate = 0.0;
+  inj.period = 0;
+  inj.write_order = 0;
+  inj.live_pending = 0;
+  inj.landed.clear();
   inj.armed_total = 0;
   inj.random_on = false;
   inj.single_rate = 0.0;
@@ -185,6 +306,147 @@ void dv_ram_next_frame(void) {
   Injector &inj = injector();
   std::lock_guard<std::mutex> guard(inj.lock);
   inj.frame++;
+}
+
+void dv_ram_track(int on) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  inj.tracking = on != 0;
+}
+
+void dv_ram_set_cycle(unsigned long long cycle) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  inj.cycle = cycle;
+}
+
+void dv_ram_inject_live(unsigned long long seed, double single_rate, double adjacent_double_rate) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  inj.live_seed = seed;
+  inj.live_single_rate = single_rate;
+  inj.live_double_rate = adjacent_double_rate;
+  inj.live_on = single_rate > 0.0 || adjacent_double_rate > 0.0;
+}
+
+void dv_ram_live_period(unsigned long long period_cycles) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  inj.period++;
+  if (!inj.live_on) return;
+  uint64_t span = period_cycles > 0 ? period_cycles : 1;
+  for (Ram &ram : inj.rams) {
+    if (!ram.selected || ram.bit_limit < 1) continue;
+    for (int addr = 0; addr < ram.depth; addr++) {
+      if (!ram.in_use[size_t(addr)]) continue;
+      uint64_t draw = mix(inj.live_seed ^ mix(ram.path_hash ^ mix((uint64_t(inj.period) << 32) | uint32_t(addr))));
+      double uniform = double(draw >> 11) * (1.0 / 9007199254740992.0);
+      uint64_t place = mix(draw);
+      uint64_t when = mix(place);
+      LiveFlip flip;
+      if (uniform < inj.live_single_rate) {
+        flip.mask = uint64_t{1} << (place % uint64_t(ram.bit_limit));
+      } else if (uniform < inj.live_single_rate + inj.live_double_rate && ram.bit_limit > 1) {
+        flip.mask = uint64_t{3} << (place % uint64_t(ram.bit_limit - 1));
+        flip.adjacent_double = true;
+      } else {
+        continue;
+      }
+      flip.armed_cycle = inj.cycle + when % span;
+      flip.period = inj.period;
+      ram.live.emplace(addr, flip);
+      inj.live_pending++;
+    }
+  }
+}
+
+void dv_ram_hold_until_read(const char *path_substring) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  for (Ram &ram : inj.rams) {
+    if (matches(ram.path, path_substring)) ram.hold_until_read = true;
+  }
+}
+
+void dv_ram_limit_bits(const char *path_substring, int bits) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  for (Ram &ram : inj.rams) {
+    if (matches(ram.path, path_substring)) ram.bit_limit = std::max(0, std::min(bits, std::min(ram.width, 64)));
+  }
+}
+
+unsigned long long dv_ram_live_drop(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  unsigned long long dropped = inj.live_pending;
+  for (Ram &ram : inj.rams) ram.live.clear();
+  inj.live_pending = 0;
+  return dropped;
+}
+
+unsigned long long dv_ram_words_in_use(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  unsigned long long words = 0;
+  for (const Ram &ram : inj.rams) {
+    if (!ram.selected || ram.bit_limit < 1) continue;
+    for (uint8_t used : ram.in_use) words += used;
+  }
+  return words;
+}
+
+int dv_ram_words_in_use_of(int handle) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (handle < 0 || size_t(handle) >= inj.rams.size()) return 0;
+  int words = 0;
+  for (uint8_t used : inj.rams[size_t(handle)].in_use) words += used;
+  return words;
+}
+
+unsigned long long dv_ram_live_pending(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  return inj.live_pending;
+}
+
+int dv_ram_landed_count(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  return int(inj.landed.size());
+}
+
+const dv_ram_landed_flip *dv_ram_landed(int index) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (index < 0 || size_t(index) >= inj.landed.size()) return nullptr;
+  return &inj.landed[size_t(index)];
+}
+
+int dv_ram_passes(int handle) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (handle < 0 || size_t(handle) >= inj.rams.size()) return 0;
+  return int(inj.rams[size_t(handle)].pass_order.size());
+}
+
+unsigned long long dv_ram_pass_order(int handle, int pass) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (handle < 0 || size_t(handle) >= inj.rams.size()) return 0;
+  const Ram &ram = inj.rams[size_t(handle)];
+  if (pass < 0 || size_t(pass) >= ram.pass_order.size()) return 0;
+  return ram.pass_order[size_t(pass)];
+}
+
+int dv_ram_find(const char *path_substring) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  for (size_t handle = 0; handle < inj.rams.size(); handle++) {
+    if (matches(inj.rams[handle].path, path_substring)) return int(handle);
+  }
+  return -1;
 }
 
 unsigned long long dv_ram_flipped_bits(void) {

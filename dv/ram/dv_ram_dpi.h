@@ -19,6 +19,7 @@ extern "C" {
 /* Called by the models. */
 int dv_ram_register(const char *path, int width, int depth);
 unsigned int dv_ram_flip(int handle, int addr, int chunk);
+void dv_ram_write(int handle, int addr);
 int dv_ram_active(void);
 
 /* Drops every armed flip, stops random injection and zeroes the counters. */
@@ -44,6 +45,62 @@ int dv_ram_inject(const char *path_substring, int addr, int bit);
 void dv_ram_inject_random(unsigned long long seed, double single_rate, double adjacent_double_rate);
 void dv_ram_select(const char *path_substring);
 void dv_ram_next_frame(void);
+
+/*
+ * Flips at a rate per stored word and period, placed on live data.
+ *
+ * dv_ram_track(1) makes the models report every read and write. A word is in
+ * use once it has been read or written since dv_ram_clear, and only words in
+ * use take part. At every dv_ram_live_period() each word in use of each
+ * chosen macro draws once: a single flip with probability single_rate, an
+ * adjacent double flip (b, b + 1) with probability adjacent_double_rate,
+ * otherwise nothing. A drawn flip is armed at a cycle spread evenly over
+ * period_cycles from the cycle of the call. It then waits for the next write
+ * of the word and lands at the first read after that write, so it always
+ * meets data that a read still uses and is seen by every read of it. In
+ * macros marked by dv_ram_hold_until_read, which the pipeline never rewrites,
+ * it lands at the first read after it is armed. dv_ram_limit_bits keeps the
+ * flipped bits below a bound, for the tiles whose top bits hold no data. The
+ * bench advances the cycle with dv_ram_set_cycle.
+ */
+void dv_ram_track(int on);
+void dv_ram_set_cycle(unsigned long long cycle);
+void dv_ram_inject_live(unsigned long long seed, double single_rate, double adjacent_double_rate);
+void dv_ram_live_period(unsigned long long period_cycles);
+void dv_ram_hold_until_read(const char *path_substring);
+void dv_ram_limit_bits(const char *path_substring, int bits);
+
+/* Drops every drawn flip that has not landed, returns how many. */
+unsigned long long dv_ram_live_drop(void);
+
+/* Words in use of the chosen macros, drawn flips not yet landed. */
+unsigned long long dv_ram_words_in_use(void);
+int dv_ram_words_in_use_of(int handle);
+unsigned long long dv_ram_live_pending(void);
+
+/*
+ * Landed live flips in the order they landed. A write pass of a macro starts
+ * at a write whose address is not above the one before, so a line store row
+ * is one pass of every tile in its row RAM. write_pass is the pass of the
+ * write whose data the flip met, and dv_ram_pass_order the order number of
+ * a pass start among every model write.
+ */
+typedef struct {
+  int handle;
+  int addr;
+  unsigned long long mask;
+  int adjacent_double;
+  int period;
+  int write_pass;
+  unsigned long long armed_cycle;
+  unsigned long long landed_cycle;
+} dv_ram_landed_flip;
+
+int dv_ram_landed_count(void);
+const dv_ram_landed_flip *dv_ram_landed(int index);
+int dv_ram_passes(int handle);
+unsigned long long dv_ram_pass_order(int handle, int pass);
+int dv_ram_find(const char *path_substring);
 
 /*
  * 64-bit values are unsigned long long, as in the prototypes that simulators

@@ -12,6 +12,10 @@ package dv_ram_pkg;
     input int addr,
     input int chunk
   );
+  import "DPI-C" function void dv_ram_write(
+    input int handle,
+    input int addr
+  );
   import "DPI-C" function int dv_ram_active();
 
   // INJECTION CONTROL

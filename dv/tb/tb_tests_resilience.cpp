@@ -1,0 +1,700 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "dv_ram_dpi.h"
+#include "tb_bench.h"
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+constexpr double kMredLimit = 0.5;  // percent
+constexpr int kInjectedFrames = 8;  // a lead-in frame, six measured, one without new draws
+constexpr uint64_t kFrameLimit = 400000;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%x", value);
+  return text;
+}
+
+// MACRO MAP
+enum class Store { kPool, kWindow, kSdn, kDms, kChroma, kLsc, kOther };
+
+struct Macro {
+  Store store = Store::kOther;
+  int ram = 0;       // pool slot, row RAM of a window or line store, even (0) or odd (1) LSC RAM
+  int exposure = 0;  // window only
+  int tile_row = 0;
+  int column = 0;
+  int width = 0;
+  int depth = 0;
+};
+
+int index_after(const std::string& path, const std::string& key) {
+  size_t at = path.find(key);
+  if (at == std::string::npos) return -1;
+  return std::atoi(path.c_str() + at + key.size());
+}
+
+Macro classify(int handle) {
+  Macro macro;
+  std::string path = dv_ram_path(handle);
+  macro.width = dv_ram_width(handle);
+  macro.depth = dv_ram_depth(handle);
+  macro.tile_row = index_after(path, "gen_macros.gen_row[");
+  macro.column = index_after(path, ".gen_column[");
+  if (path.find("u_align.g_slot[") != std::string::npos) {
+    macro.store = Store::kPool;
+    macro.ram = index_after(path, "g_slot[");
+  } else if (path.find("u_fe.g_store[") != std::string::npos) {
+    macro.store = Store::kWindow;
+    macro.exposure = index_after(path, "g_store[");
+    macro.ram = index_after(path, "u_store.g_row[");
+  } else if (path.find("u_sdn.u_window.u_line_store") != std::string::npos) {
+    macro.store = Store::kSdn;
+    macro.ram = index_after(path, "gen_ram[");
+  } else if (path.find("u_demosaic.u_window.u_line_store") != std::string::npos) {
+    macro.store = Store::kDms;
+    macro.ram = index_after(path, "gen_ram[");
+  } else if (path.find("u_out.u_chroma") != std::string::npos) {
+    macro.store = Store::kChroma;
+  } else if (path.find("u_lsc.u_table") != std::string::npos) {
+    macro.store = Store::kLsc;
+    macro.ram = path.find("u_ram_odd") != std::string::npos ? 1 : 0;
+  }
+  return macro;
+}
+
+// Word bits that hold data, by store. The rest of a tile is padding.
+int data_bits(Store store) {
+  switch (store) {
+    case Store::kPool:
+    case Store::kLsc:
+      return 36;
+    case Store::kWindow:
+      return 72;
+    case Store::kSdn:
+    case Store::kDms:
+      return 96;
+    case Store::kChroma:
+      return 64;
+    default:
+      return 0;
+  }
+}
+
+// Flipped data bits of a landed flip, numbered in the whole RAM word
+std::vector<int> word_bits(const Macro& macro, const dv_ram_landed_flip& flip) {
+  std::vector<int> bits;
+  for (int bit = 0; bit < macro.width && bit < 64; bit++) {
+    if (!((flip.mask >> bit) & 1u)) continue;
+    int word_bit = macro.column * macro.width + bit;
+    if (word_bit < data_bits(macro.store)) bits.push_back(word_bit);
+  }
+  return bits;
+}
+
+// RAM words of LSC entry n in both banks, as (even or odd RAM, address)
+std::vector<std::pair<int, int>> lsc_words(int entry) {
+  std::vector<std::pair<int, int>> words;
+  int channel = entry / 289;
+  int j = (entry % 289) / 17;
+  int i = entry % 17;
+  int pair = channel / 2;
+  for (int bank = 0; bank < 2; bank++) {
+    if (j % 2 == 0) {
+      words.push_back({0, ((2 * bank + pair) * 9 + j / 2) * 17 + i});
+    } else {
+      words.push_back({1, ((2 * bank + pair) * 8 + j / 2) * 17 + i});
+    }
+  }
+  return words;
+}
+
+// Lines of a frame in stream order, as (exposure, line)
+std::vector<std::pair<int, int>> stream_lines(const cases::Geometry& geometry) {
+  std::vector<std::pair<int, int>> lines;
+  const int lag[3] = {0, geometry.d1, geometry.d2};
+  for (int period = 0; period < geometry.height + geometry.d2; period++) {
+    for (int exposure = 0; exposure < 3; exposure++) {
+      int line = period - lag[exposure];
+      if (line >= 0 && line < geometry.height) lines.push_back({exposure, line});
+    }
+  }
+  return lines;
+}
+
+// Write passes of a group of macros from a base on, in the order they began.
+// A stored row or line is one pass of every tile in its RAM.
+std::map<std::pair<int, int>, long> pass_ranks(const std::vector<int>& handles, const std::vector<int>& base) {
+  std::vector<std::pair<unsigned long long, std::pair<int, int>>> starts;
+  for (int handle : handles) {
+    for (int pass = base[static_cast<size_t>(handle)]; pass < dv_ram_passes(handle); pass++) {
+      starts.push_back({dv_ram_pass_order(handle, pass), {handle, pass}});
+    }
+  }
+  std::sort(starts.begin(), starts.end());
+  std::map<std::pair<int, int>, long> ranks;
+  long rank = 0;
+  for (const auto& start : starts) ranks[start.second] = rank++;
+  return ranks;
+}
+
+// METRICS
+struct PlaneError {
+  double sum = 0.0;
+  long samples = 0;
+  long differing = 0;
+  int largest_step = 0;
+};
+
+// Relative error against the fault-free sample, with the zero rule of the merged values
+void add_samples(PlaneError& error, const std::vector<uint16_t>& reference, const std::vector<uint16_t>& measured) {
+  for (size_t index = 0; index < reference.size(); index++) {
+    int want = reference[index];
+    int got = index < measured.size() ? measured[index] : 0;
+    int step = std::abs(got - want);
+    double relative = want == 0 ? (got == 0 ? 0.0 : 1.0) : static_cast<double>(step) / want;
+    error.sum += relative;
+    error.samples++;
+    if (step != 0) error.differing++;
+    error.largest_step = std::max(error.largest_step, step);
+  }
+}
+
+double mred_percent(const PlaneError& error) {
+  return error.samples ? 100.0 * error.sum / static_cast<double>(error.samples) : 0.0;
+}
+
+std::vector<uint16_t> smooth_lsc_table() {
+  std::vector<uint16_t> table(4 * 17 * 17);
+  for (int channel = 0; channel < 4; channel++) {
+    for (int j = 0; j < 17; j++) {
+      for (int i = 0; i < 17; i++) {
+        double dx = (i - 8) / 8.0;
+        double dy = (j - 8) / 8.0;
+        double gain = 1.0 + 0.3 * (dx * dx + dy * dy) / 2.0 + 0.05 * channel * dx;
+        table[289 * channel + 17 * j + i] = static_cast<uint16_t>(gain * 1024 + 0.5);
+      }
+    }
+  }
+  return table;
+}
+
+struct Rates {
+  double single;
+  double adjacent_double;
+};
+
+struct Counts {
+  uint32_t value[reg::kCounters] = {};
+};
+
+Counts read_counts(Bench& bench) {
+  Counts counts;
+  for (int index = 0; index < reg::kCounters; index++) counts.value[index] = bench.counter(index);
+  return counts;
+}
+
+// State of the frame being checked
+struct FrameRun {
+  int index = 0;
+  bool measured = false;
+  da::RawFrame raw;
+  da::FrameResult clean;
+  Counts before;
+  std::vector<int> base;  // write passes per macro at the frame start
+  int landed_from = 0;
+  size_t capture = 0;
+  unsigned long long words_in_use = 0;
+};
+
+class Resilience {
+ public:
+  Resilience(Bench& bench, const Rates& rates) : bench_(bench), rates_(rates) {}
+  void run();
+
+ private:
+  void problem(const std::string& text);
+  void wait_frame_end(uint32_t ends_before);
+  bool map_flips(const FrameRun& run, da::Injection& injection, long& landed);
+  void table_abort(const FrameRun& run, uint32_t status);
+  void check_frame(const FrameRun& run);
+  std::vector<int> handles(Store store, bool first_tile) const;
+
+  Bench& bench_;
+  Rates rates_;
+  cases::Geometry geometry_{256, 64, 2, 6, 0};
+  std::vector<Macro> macros_;
+  std::vector<std::string> problems_;
+  PlaneError luma_;
+  PlaneError chroma_;
+  long measured_flips_ = 0;
+  unsigned long long measured_words_ = 0;
+  long table_flips_ = 0;
+  long silent_samples_ = 0;
+  long unlike_model_samples_ = 0;
+  unsigned long long dropped_flips_ = 0;
+  int aborted_frames_ = 0;
+  int completed_measured_ = 0;
+  uint64_t table_loaded_cycle_ = 0;
+};
+
+void Resilience::problem(const std::string& text) {
+  if (problems_.size() < 20) bench_.report("problem", text);
+  problems_.push_back(text);
+}
+
+std::vector<int> Resilience::handles(Store store, bool first_tile) const {
+  std::vector<int> found;
+  for (size_t handle = 0; handle < macros_.size(); handle++) {
+    const Macro& macro = macros_[handle];
+    if (macro.store != store) continue;
+    if (first_tile && (macro.tile_row != 0 || macro.column != 0)) continue;
+    found.push_back(static_cast<int>(handle));
+  }
+  return found;
+}
+
+// Steps the clock in small pieces so that armed flips fall due on time.
+void Resilience::wait_frame_end(uint32_t ends_before) {
+  Env& env = bench_.env();
+  uint64_t end = env.cycle() + kFrameLimit;
+  for (;;) {
+    for (int piece = 0; piece < 16; piece++) {
+      env.step(8);
+      dv_ram_set_cycle(env.cycle());
+    }
+    uint32_t ends = bench_.counter(reg::kCounterFrameDone) + bench_.counter(reg::kCounterFrameAbort);
+    if (ends > ends_before) break;
+    if (env.cycle() >= end) {
+      env.fail("no frame-done or frame-abort event within " + std::to_string(kFrameLimit) + " cycles; " +
+               bench_.progress());
+    }
+  }
+  env.wait_until([&] { return env.out_write.quiet(); }, 10000, "every AXI write to retire");
+  dv_ram_set_cycle(env.cycle());
+}
+
+void Resilience::run() {
+  Random& random = bench_.random();
+  geometry_.cfa = random.range(0, 3);
+  cases::SceneSettings scene;
+  da::Config config = cases::scene_config(geometry_, scene);
+  config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
+  config.word[cases::kSdnCtrl] = 1;
+  config.word[cases::kToneCtrl] = 1;
+  config.word[cases::kDpc] = 0x80000000u | 800u;
+
+  bench_.power_up();
+  bench_.apply_traffic(busy_traffic());
+  bench_.load_config(config);
+  bench_.load_table(da::kTableLsc, smooth_lsc_table());
+  bench_.load_table(da::kTableSdn, cases::random_sdn_table(random));
+  bench_.commit();
+  bench_.enable(true);
+
+  // MACROS AND LIMITS
+  dv_ram_clear();
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    Macro macro = classify(handle);
+    macros_.push_back(macro);
+    if (macro.store == Store::kOther) problem(std::string("macro of no known store: ") + dv_ram_path(handle));
+    int used = std::min(macro.width, std::max(0, data_bits(macro.store) - macro.column * macro.width));
+    if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
+  }
+  dv_ram_hold_until_read("u_lsc.u_table");
+  dv_ram_track(1);
+
+  // Fault-free frame: marks the words in use and times a frame
+  Env& env = bench_.env();
+  GapSettings gaps = busy_traffic().gaps;
+  uint64_t start = env.cycle();
+  da::RawFrame first = cases::hdr_scene(geometry_.width, geometry_.height, scene, random);
+  bench_.run_frame(first, geometry_.d1, geometry_.d2, gaps);
+  uint64_t period = env.cycle() - start;
+  bench_.report("frame_period_cycles", static_cast<double>(period));
+  bench_.report("words_in_use", static_cast<double>(dv_ram_words_in_use()));
+  const char* const store_names[] = {"pool", "window", "sdn_store", "dms_store", "chroma", "lsc"};
+  for (int store = 0; store < 6; store++) {
+    long words = 0;
+    int macros = 0;
+    for (int handle : handles(static_cast<Store>(store), false)) {
+      int used = dv_ram_words_in_use_of(handle);
+      words += used;
+      macros += used > 0;
+    }
+    bench_.report(std::string("words_in_use_") + store_names[store],
+                  std::to_string(words) + " in " + std::to_string(macros) + " macros");
+  }
+
+  dv_ram_inject_live(bench_.args().seed, rates_.single, rates_.adjacent_double);
+  for (int index = 0; index < kInjectedFrames; index++) {
+    bool draws = index < kInjectedFrames - 1;
+    FrameRun run;
+    run.index = index;
+    run.measured = index > 0 && draws;
+    run.raw = cases::hdr_scene(geometry_.width, geometry_.height, scene, random);
+    run.clean = bench_.model().run_frame(run.raw);
+    run.before = read_counts(bench_);
+    for (int handle = 0; handle < dv_ram_count(); handle++) run.base.push_back(dv_ram_passes(handle));
+    run.landed_from = dv_ram_landed_count();
+    run.capture = env.merge_frames().size();
+    uint32_t ends_before = run.before.value[reg::kCounterFrameDone] + run.before.value[reg::kCounterFrameAbort];
+
+    env.out_memory.clear();
+    dv_ram_set_cycle(env.cycle());
+    if (draws) {
+      run.words_in_use = dv_ram_words_in_use();
+      dv_ram_live_period(period);
+    }
+    env.stream.push_frame(run.raw, geometry_.d1, geometry_.d2, gaps);
+    wait_frame_end(ends_before);
+    check_frame(run);
+  }
+
+  // RESULTS
+  uint32_t starts = bench_.counter(reg::kCounterFrameStart);
+  uint32_t ends = bench_.counter(reg::kCounterFrameDone) + bench_.counter(reg::kCounterFrameAbort);
+  if (starts != ends) {
+    problem("frame starts " + std::to_string(starts) + " but done plus abort " + std::to_string(ends));
+  }
+  bench_.report("frame_starts", starts);
+  bench_.report("frames_aborted", aborted_frames_);
+  bench_.report("flips_single", static_cast<double>(dv_ram_single_flips()));
+  bench_.report("flips_adjacent_double", static_cast<double>(dv_ram_double_flips()));
+  bench_.report("flips_dropped_by_aborts", static_cast<double>(dropped_flips_));
+  bench_.report("flips_not_landed", static_cast<double>(dv_ram_live_pending()));
+  bench_.report("table_flips", static_cast<double>(table_flips_));
+  double per_word = measured_words_ ? static_cast<double>(measured_flips_) / static_cast<double>(measured_words_) : 0;
+  bench_.report("flips_per_word_per_frame_measured", per_word);
+  bench_.report("flips_per_word_per_frame_nominal", rates_.single + rates_.adjacent_double);
+  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+    bench_.report(reg::counter_name(index), bench_.counter(index));
+  }
+  bench_.report("measured_frames_completed", completed_measured_);
+  bench_.report("mred_y_percent", mred_percent(luma_));
+  bench_.report("mred_uv_percent", mred_percent(chroma_));
+  bench_.report("differing_y_samples", static_cast<double>(luma_.differing));
+  bench_.report("differing_uv_samples", static_cast<double>(chroma_.differing));
+  bench_.report("largest_y_step", luma_.largest_step);
+  bench_.report("largest_uv_step", chroma_.largest_step);
+  bench_.report("samples_unlike_model", static_cast<double>(unlike_model_samples_));
+  bench_.report("silent_samples", static_cast<double>(silent_samples_));
+
+  bench_.check(completed_measured_ > 0, "no measured frame completed, so no MRED was measured");
+  bench_.check(problems_.empty(), problems_.empty() ? "" : problems_.front() + " (" +
+                                      std::to_string(problems_.size()) + " problems)");
+  bench_.check(mred_percent(luma_) <= kMredLimit && mred_percent(chroma_) <= kMredLimit,
+               "output MRED above " + std::to_string(kMredLimit) + " %: Y " + std::to_string(mred_percent(luma_)) +
+                   " %, UV " + std::to_string(mred_percent(chroma_)) + " %");
+}
+
+// Turns the flips that landed during the frame into the model's injection
+// in frame coordinates. Rows and lines follow from the write pass that each
+// flip met, counted from the frame start.
+bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& landed) {
+  std::string name = "frame " + std::to_string(run.index) + ": ";
+  std::map<std::pair<int, int>, long> pool = pass_ranks(handles(Store::kPool, true), run.base);
+  std::map<std::pair<int, int>, long> sdn = pass_ranks(handles(Store::kSdn, true), run.base);
+  std::map<std::pair<int, int>, long> dms = pass_ranks(handles(Store::kDms, true), run.base);
+  std::vector<std::pair<int, int>> lines = stream_lines(geometry_);
+  bool mapped = true;
+  auto outside = [&](const char* store, long row) {
+    problem(name + "a " + store + " flip met row " + std::to_string(row) + ", outside the frame");
+    mapped = false;
+  };
+
+  for (int index = run.landed_from; index < dv_ram_landed_count(); index++) {
+    const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+    const Macro& macro = macros_[static_cast<size_t>(flip.handle)];
+    std::vector<int> bits = word_bits(macro, flip);
+    int word = macro.tile_row * macro.depth + flip.addr;
+    landed++;
+    if (macro.store == Store::kLsc) {
+      table_flips_++;
+      continue;
+    }
+    if (bits.empty()) continue;
+
+    // Tiles of one RAM are written together, so the first tile's passes stand for all
+    int first_tile = flip.handle;
+    for (size_t handle = 0; handle < macros_.size(); handle++) {
+      const Macro& other = macros_[handle];
+      if (other.store == macro.store && other.ram == macro.ram && other.exposure == macro.exposure &&
+          other.tile_row == 0 && other.column == 0) {
+        first_tile = static_cast<int>(handle);
+      }
+    }
+    if (dv_ram_passes(first_tile) != dv_ram_passes(flip.handle)) {
+      problem(name + "the tiles of one RAM were written in different passes");
+      mapped = false;
+      continue;
+    }
+
+    switch (macro.store) {
+      case Store::kPool: {
+        auto found = pool.find({first_tile, flip.write_pass});
+        long rank = found == pool.end() ? -1 : found->second;
+        if (rank < 0 || rank >= static_cast<long>(lines.size())) {
+          outside("pool", rank);
+          break;
+        }
+        da::WordFlip entry;
+        entry.exposure = lines[static_cast<size_t>(rank)].first;
+        entry.row = lines[static_cast<size_t>(rank)].second;
+        entry.col = 2 * word;
+        for (int bit : bits) entry.mask |= uint64_t{1} << bit;
+        injection.pool.push_back(entry);
+        break;
+      }
+      case Store::kWindow: {
+        long row = 4L * (flip.write_pass - run.base[static_cast<size_t>(flip.handle)]) + macro.ram;
+        if (flip.write_pass < 0 || row < 0 || row >= geometry_.height) {
+          outside("window", row);
+          break;
+        }
+        std::map<int, uint64_t> beats;  // beat -> mask on its 36-bit word
+        for (int bit : bits) beats[2 * word + bit / 36] |= uint64_t{1} << (bit % 36);
+        for (const auto& beat : beats) {
+          da::WordFlip entry;
+          entry.exposure = macro.exposure;
+          entry.row = static_cast<int>(row);
+          entry.col = 2 * beat.first;
+          entry.mask = beat.second;
+          injection.fe_window.push_back(entry);
+        }
+        break;
+      }
+      case Store::kChroma: {
+        long row = flip.write_pass - run.base[static_cast<size_t>(flip.handle)];
+        if (flip.write_pass < 0 || row < 0 || row >= geometry_.height / 2) {
+          outside("chroma", row);
+          break;
+        }
+        std::map<int, uint64_t> beats;
+        for (int bit : bits) beats[2 * word + bit / 32] |= uint64_t{1} << (bit % 32);
+        for (const auto& beat : beats) {
+          da::WordFlip entry;
+          entry.row = static_cast<int>(row);
+          entry.col = beat.first;
+          entry.mask = beat.second;
+          injection.chroma.push_back(entry);
+        }
+        break;
+      }
+      case Store::kSdn:
+      case Store::kDms: {
+        const std::map<std::pair<int, int>, long>& ranks = macro.store == Store::kSdn ? sdn : dms;
+        auto found = ranks.find({first_tile, flip.write_pass});
+        long row = found == ranks.end() ? -1 : found->second;
+        if (row < 0 || row >= geometry_.height) {
+          outside("line-store", row);
+          break;
+        }
+        std::map<int, uint64_t> pixels;  // column -> mask on its protected word
+        for (int bit : bits) pixels[4 * word + bit / 24] |= uint64_t{1} << (bit % 24);
+        for (const auto& pixel : pixels) {
+          da::WordFlip entry;
+          entry.row = static_cast<int>(row);
+          entry.col = pixel.first;
+          entry.mask = pixel.second;
+          entry.from_row = static_cast<int>(row) + 1;
+          (macro.store == Store::kSdn ? injection.sdn_store : injection.dms_store).push_back(entry);
+        }
+        break;
+      }
+      default:
+        break;
+    }
+  }
+  return mapped;
+}
+
+// An LSC word can take a second flip in one codeword before the scrubber
+// repairs the first, and is then uncorrectable as the specification says.
+// Software rewrites the table into the shadow bank and commits, so the next
+// frame runs on a clean bank.
+void Resilience::table_abort(const FrameRun& run, uint32_t status) {
+  std::string name = "frame " + std::to_string(run.index) + ": ";
+  uint32_t cause = bench_.read(reg::kErrCause);
+  int entry = static_cast<int>(bench_.read(reg::kErrLine) & 0xfff);
+  bool table_fatal = (status & reg::cause_bit(da::kCauseTableFatal)) != 0 && (cause & 0xf) == da::kCauseTableFatal;
+  if (!table_fatal) {
+    problem(name + "aborted with ERR_STATUS " + hex(status) + " and ERR_CAUSE " + hex(cause) + ", not TABLE_FATAL");
+  } else {
+    int flips = 0;
+    int codeword = (entry / 289) % 2;
+    for (const std::pair<int, int>& place : lsc_words(entry)) {
+      for (int index = 0; index < dv_ram_landed_count(); index++) {
+        const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+        const Macro& macro = macros_[static_cast<size_t>(flip.handle)];
+        if (macro.store != Store::kLsc || macro.ram != place.first || flip.landed_cycle < table_loaded_cycle_) continue;
+        if (macro.tile_row * macro.depth + flip.addr != place.second) continue;
+        for (int bit : word_bits(macro, flip)) flips += bit % 2 == codeword ? 1 : 0;
+      }
+    }
+    bench_.report("aborted_frame", std::to_string(run.index) + ", TABLE_FATAL at LSC entry " +
+                                       std::to_string(entry) + ", " + std::to_string(flips) +
+                                       " flips in its codeword since the table was written");
+    if (flips < 2) problem(name + "LSC entry " + std::to_string(entry) + " reported uncorrectable after " +
+                           std::to_string(flips) + " flips in its codeword");
+  }
+  aborted_frames_++;
+  bench_.wait_idle(100000);
+  bench_.model().fault(da::kCauseTableFatal, 0, entry);
+  bench_.model().abort_complete();
+  dropped_flips_ += dv_ram_live_drop();
+  bench_.clear_errors();
+  bench_.load_table(da::kTableLsc, smooth_lsc_table());
+  bench_.commit();
+  table_loaded_cycle_ = bench_.env().cycle();
+}
+
+void Resilience::check_frame(const FrameRun& run) {
+  Env& env = bench_.env();
+  std::string name = "frame " + std::to_string(run.index) + ": ";
+  Counts after = read_counts(bench_);
+  auto delta = [&](int index) { return after.value[index] - run.before.value[index]; };
+  uint32_t status = bench_.read(reg::kErrStatus);
+
+  da::Injection injection;
+  long landed = 0;
+  bool mapped = map_flips(run, injection, landed);
+
+  if (status & 0x7f) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
+  if (delta(reg::kCounterFrameAbort) != 0) {
+    table_abort(run, status);
+    return;
+  }
+  if (delta(reg::kCounterFrameDone) != 1) problem(name + "ended without exactly one frame-done event");
+
+  // COUNTERS
+  da::FrameResult faulty = da::Model::compute(bench_.model().context(run.clean.stamp.ctx),
+                                              bench_.model().tables_for(run.clean.stamp), run.clean.stamp, run.raw,
+                                              injection);
+  const int pixel_counters[] = {reg::kCounterAlignCorrected, reg::kCounterAlignUncorrectable,
+                                reg::kCounterFeCorrected,    reg::kCounterFeUncorrectable,
+                                reg::kCounterDpcReplaced,    reg::kCounterGhost,
+                                reg::kCounterSdnCorrected,   reg::kCounterSdnConcealed,
+                                reg::kCounterSdnInvalid,     reg::kCounterDmsCorrected,
+                                reg::kCounterDmsConcealed,   reg::kCounterDmsInvalid,
+                                reg::kCounterChromaCorrected, reg::kCounterChromaUncorrectable};
+  for (int index : pixel_counters) {
+    uint32_t want = faulty.events.count[index];
+    if (mapped && delta(index) != want) {
+      problem(name + reg::counter_name(index) + " grew by " + std::to_string(delta(index)) + ", the model with the " +
+              "same flips by " + std::to_string(want));
+    }
+  }
+  long lost = delta(reg::kCounterAlignUncorrectable) + delta(reg::kCounterFeUncorrectable) +
+              delta(reg::kCounterSdnConcealed) + delta(reg::kCounterSdnInvalid) + delta(reg::kCounterDmsConcealed) +
+              delta(reg::kCounterDmsInvalid) + delta(reg::kCounterChromaUncorrectable);
+  long corrected = delta(reg::kCounterAlignCorrected) + delta(reg::kCounterFeCorrected) +
+                   delta(reg::kCounterSdnCorrected) + delta(reg::kCounterDmsCorrected) +
+                   delta(reg::kCounterChromaCorrected);
+  if (corrected > 0 && !(status & reg::cause_bit(da::kCausePixelCorrected))) {
+    problem(name + "corrected events without PIXEL_CORRECTED");
+  }
+  bool pixel_lost = (status & reg::cause_bit(da::kCausePixelLost)) != 0;
+  if (lost > 0 && !pixel_lost) problem(name + "lost-pixel events without PIXEL_LOST");
+  if (lost == 0 && pixel_lost) problem(name + "PIXEL_LOST without a lost-pixel event");
+
+  // MERGED SAMPLES
+  if (run.capture >= env.merge_frames().size()) {
+    problem(name + "no merged frame captured");
+  } else if (mapped) {
+    const MergeCapture& merged = env.merge_frames()[run.capture];
+    long wrong = 0;
+    std::string first;
+    for (size_t index = 0; index < faulty.merged.size(); index++) {
+      if (index < merged.samples.size() && merged.samples[index] == faulty.merged[index].bits()) continue;
+      wrong++;
+      if (first.empty() && index < merged.samples.size()) {
+        char text[120];
+        std::snprintf(text, sizeof text, ", first at (x %zu, y %zu): 0x%05x, model 0x%05x",
+                      index % static_cast<size_t>(faulty.width), index / static_cast<size_t>(faulty.width),
+                      merged.samples[index], faulty.merged[index].bits());
+        first = text;
+      }
+    }
+    if (wrong) {
+      problem(name + std::to_string(wrong) + " merged samples differ from the model with the same flips" + first);
+    }
+  }
+
+  // OUTPUT
+  // Every flip leaves its word as written, corrected or flagged. A sample
+  // that differs from the fault-free output while the model with the same
+  // flips keeps the fault-free value was changed silently.
+  FrameCompare layout = bench_.compare_memory(run.clean, false);
+  if (layout.missing_bytes || layout.stray_bytes) {
+    problem(name + std::to_string(layout.missing_bytes) + " missing and " + std::to_string(layout.stray_bytes) +
+            " stray output bytes");
+  }
+  std::vector<uint16_t> reference[3] = {run.clean.y, run.clean.u, run.clean.v};
+  std::vector<uint16_t> model[3] = {faulty.y, faulty.u, faulty.v};
+  std::vector<uint16_t> got[3] = {bench_.dut_plane(run.clean, true, 0), bench_.dut_plane(run.clean, false, 0),
+                                  bench_.dut_plane(run.clean, false, 1)};
+  long silent = 0, unlike_model = 0, differing = 0;
+  for (int plane = 0; plane < 3; plane++) {
+    for (size_t index = 0; index < reference[plane].size() && index < got[plane].size(); index++) {
+      bool changed = got[plane][index] != reference[plane][index];
+      differing += changed;
+      if (got[plane][index] == model[plane][index]) continue;
+      unlike_model++;
+      if (changed && model[plane][index] == reference[plane][index]) silent++;
+    }
+  }
+  if (mapped) {
+    silent_samples_ += silent;
+    unlike_model_samples_ += unlike_model;
+    if (silent) problem(name + std::to_string(silent) + " output samples changed where the model keeps them");
+    if (unlike_model) {
+      problem(name + std::to_string(unlike_model) + " output samples differ from the model with the same flips");
+    }
+  }
+  if (differing > 0 && lost == 0) {
+    problem(name + std::to_string(differing) +
+            " output samples differ from the fault-free frame with no lost-pixel event");
+  }
+
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "flips %ld, differing samples %ld, lost events %ld, corrected events %ld, ERR_STATUS 0x%x%s", landed,
+                differing, lost, corrected, status, run.measured ? "" : " (not measured)");
+  bench_.report("frame" + std::to_string(run.index), text);
+  if (std::getenv("TB_RESILIENCE_COUNTS")) {
+    for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+      if (delta(index)) bench_.report(name + reg::counter_name(index), delta(index));
+    }
+  }
+  if (run.measured) {
+    completed_measured_++;
+    measured_flips_ += landed;
+    measured_words_ += run.words_in_use;
+    add_samples(luma_, reference[0], got[0]);
+    std::vector<uint16_t> reference_uv = reference[1];
+    reference_uv.insert(reference_uv.end(), reference[2].begin(), reference[2].end());
+    std::vector<uint16_t> got_uv = got[1];
+    got_uv.insert(got_uv.end(), got[2].begin(), got[2].end());
+    add_samples(chroma_, reference_uv, got_uv);
+  }
+  bench_.clear_errors();
+}
+
+Registrar resilience_tests([] {
+  add_test("resilience_4pct", [](Bench& bench) { Resilience(bench, {0.04, 0.0008}).run(); });
+  add_test("resilience_1pct", [](Bench& bench) { Resilience(bench, {0.01, 0.0002}).run(); });
+});
+
+}  // namespace
+
+}  // namespace tb

@@ -140,7 +140,7 @@ void build_mask(Injector &inj, Ram &ram, int addr) {
   ram.armed.erase(range.first, range.second);
 
   if (addr < 0 || addr >= ram.depth) return;
-  if (inj.tracking) ram.in_use[size_t(addr)] = 1;
+  if (inj.tracking && ram.hold_until_read) ram.in_use[size_t(addr)] = 1;
   if (!ram.live.empty()) land_live(inj, ram, addr);
 
   if (!inj.random_on || !ram.selected) return;

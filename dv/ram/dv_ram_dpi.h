@@ -50,8 +50,8 @@ void dv_ram_next_frame(void);
  * Flips at a rate per stored word and period, placed on live data.
  *
  * dv_ram_track(1) makes the models report every read and write. A word is in
- * use once it has been read or written since dv_ram_clear, and only words in
- * use take part. At every dv_ram_live_period() each word in use of each
+ * use once it has been written since dv_ram_clear, or read in a macro marked
+ * by dv_ram_hold_until_read, and only words in use take part. At every dv_ram_live_period() each word in use of each
  * chosen macro draws once: a single flip with probability single_rate, an
  * adjacent double flip (b, b + 1) with probability adjacent_double_rate,
  * otherwise nothing. A drawn flip is armed at a cycle spread evenly over

@@ -200,19 +200,6 @@ Saturated pixels are left out, and nothing else. MRED is the mean of the
 relative errors and MaxRED their largest value, with targets of 0.05 % and
 0.1 %.
 
-Under storage faults the output is measured against the fault-free output of
-the same input, not against the double-precision model. A 10-bit output
-sample a is compared with the fault-free sample r at the same place, by the
-same rule as above: |a - r| / r, and for r = 0 an error of 0 where a = 0 and
-1 otherwise. Every sample counts, whatever its value. The output MRED of a
-plane is the mean over all its samples in the frames measured, with Y as one
-plane and U and V together as the other.
-
-The fault model flips every stored RAM word, once per frame, with
-probability F1 in one bit and with probability F2 in two adjacent bits. F1
-ranges from 1 % to 4 % and F2 from 0.02 % to 0.08 %. At F1 = 4 % and
-F2 = 0.08 % the output MRED of each plane must be 0.5 % or less.
-
 The gain is off by at most 2^-17 in absolute value, and the floors of the
 normalization and the blend each lose less than 2^-14 of a linear unit. The
 final rounding to 12 significant bits adds at most 2^-12 of relative error
@@ -220,6 +207,20 @@ from a value of 32 up. Below a value of 8 the sample's step of 2^-6 alone can
 exceed 0.1 %, as the interface specification notes, so MaxRED there is a
 limit of the format. Just above 8 the sum of all these stays below 0.1 % for
 gains of 1 and more.
+
+Under storage faults the output is measured against the fault-free output of
+the same input, not against the double-precision model. A 10-bit output
+sample a is compared with the fault-free sample r at the same place, by the
+same rule as above: |a - r| / r, and for r = 0 an error of 0 where a = 0 and
+1 otherwise. Every sample counts, whatever its value. The output MRED of a
+plane is the mean over all its samples in the frames measured, with Y as one
+plane and U and V together as the other. A frame that aborts has no output to
+measure and is counted apart.
+
+The fault model flips every stored RAM word, once per frame, with
+probability F1 in one bit and with probability F2 in two adjacent bits. F1
+ranges from 1 % to 4 % and F2 from 0.02 % to 0.08 %. At F1 = 4 % and
+F2 = 0.08 % the output MRED of each plane must be 0.5 % or less.
 
 Flow
 ----

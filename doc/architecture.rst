@@ -115,6 +115,9 @@ Storage
    * - LSC grid
      - two banks, single-port RAM
      - two SEC-DED codewords per word, scrubbed every frame
+   * - unit output buffers (fe, merge, sdn, demosaic, ccm, tone)
+     - one FIFO per unit, 12 to 32 beats, flops
+     - pairs of SEC-DED codewords per word, bit interleaved
    * - ghost, sdn and tone tables
      - two banks each, flops
      - none
@@ -136,6 +139,69 @@ Units pass beats on valid and ready through registered skid buffers, so no
 ready path crosses a unit. Inside a unit the pipeline does not stall. A unit
 takes a beat only while its output FIFO has room for every beat in flight, so
 a line-buffer read is never held.
+
+Elastic output buffer
+~~~~~~~~~~~~~~~~~~~~~
+
+The front end, merge, sdn, demosaic, ccm and tone units end in the same
+block, ``da_elastic``. It holds a credit counter, a FIFO of protected words
+and a two-entry skid buffer:
+
+* The unit reserves a credit for every beat that it admits into its
+  pipeline, and admits a beat only while ``room`` shows a free credit, that
+  is while fewer credits are reserved than the FIFO has entries. A credit
+  comes back when its word moves from the FIFO into the skid buffer. Every
+  beat in the pipeline therefore has a free FIFO entry waiting for it, and
+  the pipeline never meets a full FIFO.
+* Each beat is cut into equal codewords of at most 57 data bits, taken in
+  pairs. Each pair is stored as one word of two bit-interleaved SEC-DED
+  codewords, so that no two adjacent stored bits share a codeword. A single
+  flip or an adjacent double flip anywhere in a stored beat is therefore
+  corrected, and any two flips in one codeword are flagged.
+* The encoders sit between the unit's last pipeline register and the FIFO.
+  The decoders sit between the FIFO read multiplexer and the skid registers,
+  so the corrected beat leaves the unit from a register.
+* ``idle`` is high when no credit is reserved and the skid buffer is empty.
+  A clear (``ctrl_all_abort``) empties the FIFO and the skid buffer and
+  returns every credit, so the block is idle in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Beat bits
+     - Codeword pairs
+     - Stored bits per beat
+     - Depth
+   * - fe
+     - 271
+     - 3 of (53,46)
+     - 318
+     - 12
+   * - merge, sdn
+     - 47
+     - 1 of (30,24)
+     - 60
+     - 32
+   * - demosaic, ccm
+     - 169
+     - 2 of (50,43)
+     - 200
+     - 24, 12
+   * - tone
+     - 85
+     - 1 of (50,43)
+     - 100
+     - 16
+
+Data bits beyond the beat are stored as zero and decoded like the rest. The
+block reports, one cycle after a word moves into the skid buffer, whether
+any codeword of it was corrected and whether any was uncorrectable. Each unit
+passes both to the register file on its own input. A corrected word sets
+``PIXEL_CORRECTED``. An uncorrectable word sets ``BUFFER_UNCORRECTABLE``,
+which is fatal and runs the normal abort. The word itself still leaves the
+unit, with its data as decoded, because the abort that follows discards the
+frame. The buffers have no event counter.
 
 .. list-table::
    :header-rows: 1
@@ -171,8 +237,8 @@ most two frames are in flight, because a third would need a third context.
 Faults and abort
 ----------------
 
-Stream faults, output write errors and uncorrectable words in a table in use
-are fatal. A fatal fault raises ``irq`` within a few cycles and starts an
+Stream faults, output write errors, uncorrectable words in a table in use and
+uncorrectable words in an elastic buffer are fatal. A fatal fault raises ``irq`` within a few cycles and starts an
 abort. Units drop their data, the writers finish every burst whose address
 was issued with empty strobes and collect every response, and then every frame
 in flight ends with a frame-abort event. The aligner resumes at the next clean

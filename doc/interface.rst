@@ -376,7 +376,7 @@ until one of them ends.
 Faults, abort and restart
 -------------------------
 
-Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
+Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
 
 .. list-table::
    :header-rows: 1
@@ -408,9 +408,14 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
    * - 7
      - ``TABLE_FATAL``
      - uncorrectable table word in a bank that a frame in flight uses
+   * - 8
+     - ``BUFFER_UNCORRECTABLE``
+     - an uncorrectable word in a unit's elastic buffer or an output burst
+       buffer
    * - 12
      - ``PIXEL_CORRECTED``
-     - any corrected pixel event (pool, window, line stores, chroma row)
+     - any corrected pixel event (pool, window, line stores, chroma row,
+       elastic buffers)
    * - 13
      - ``PIXEL_LOST``
      - any uncorrectable, concealed or invalid pixel event
@@ -421,7 +426,7 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
      - ``TABLE_UNUSED_BANK``
      - uncorrectable table word in a bank that no frame in flight uses
 
-Bits 8 to 11 are reserved and read as zero.
+Bits 9 to 11 are reserved and read as zero.
 
 A fatal fault while no abort runs starts an abort:
 
@@ -443,10 +448,11 @@ error response collected during an abort sets ``OUT_WRITE``. Clearing
 again during that abort takes effect when the abort completes. ``STATUS.idle``
 is set when no frame is in flight and no abort runs.
 
-The first fatal fault after ``ERR_STATUS[7:0]`` was last all clear is logged
+The first fatal fault after ``ERR_STATUS[8:0]`` was last all clear is logged
 in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_FRAME`` is the number
 of frame starts accepted since reset at the time of the fault. For a table
-fault ``ERR_LINE`` holds the table entry and the exposure field is zero.
+fault ``ERR_LINE`` holds the table entry and the exposure field is zero. For
+a buffer fault both are zero, because a buffer word carries no line number.
 
 Frame events
 ------------
@@ -494,7 +500,7 @@ Control and status
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
-     - 0x00FF
+     - 0x01FF
      - one bit per cause
    * - 0x0010
      - ``ERR_STATUS``
@@ -517,7 +523,7 @@ Control and status
      - 0
      - [11:0] line of the first fatal fault
 
-Clearing the last set bit of ``ERR_STATUS[7:0]`` clears ``ERR_CAUSE.valid``
+Clearing the last set bit of ``ERR_STATUS[8:0]`` clears ``ERR_CAUSE.valid``
 and rearms the first-fault log.
 
 Event counters

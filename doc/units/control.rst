@@ -95,12 +95,18 @@ Error log
   input pulse, and ``irq`` follows at the same edge, so the interrupt latency
   is one cycle.
 * When two fatal faults arrive in one cycle with the log empty, the aligner's
-  is logged first, then the front end's, then the output writer's.
+  is logged first, then the front end's, then the output writer's, then an
+  elastic buffer's.
+* Each unit with an elastic output buffer has its own input
+  (``fe_regs_buffer`` to ``tone_regs_buffer``, one corrected and one
+  uncorrectable bit each). The corrected bits are ORed into
+  ``PIXEL_CORRECTED`` and the uncorrectable bits into
+  ``BUFFER_UNCORRECTABLE``. No counter counts them.
 * ``ERR_FRAME`` is the number of frame starts accepted before the cycle of the
   fault.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
-  left ``ERR_STATUS[7:0]`` empty.
+  left ``ERR_STATUS[8:0]`` empty.
 
 Table defaults
 --------------

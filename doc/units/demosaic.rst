@@ -48,6 +48,10 @@ Ports
      - ``store_events_t``
      - line store events, counted in ``CNT_DMS_CORRECTED``,
        ``CNT_DMS_CONCEALED`` and ``CNT_DMS_INVALID``
+   * - ``dms_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffer
    * - ``ccm_ctrl_idle``
      - out
      - logic
@@ -60,6 +64,10 @@ Ports
      - out, out, in
      - ``rgb_beat_t``
      - corrected RGB to the tone curve
+   * - ``ccm_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffer
 
 Demosaic
 --------
@@ -184,12 +192,12 @@ Flow and latency
 
 The demosaic moves beats exactly as the spatial denoiser does (see "Flow and
 latency" in the spatial denoise chapter), with a filter of 8 stages in place
-of 11 and an output FIFO of 24 entries. A credit comes back 22 cycles after
+of 11 and an elastic output buffer of 24 entries. A credit comes back 22 cycles after
 it was taken. Its latency from an input beat to the output beat that it
 completes is 23 cycles.
 
 The colour matrix has no window. It takes a beat on every cycle in which its
-FIFO of 12 entries has room for every beat in flight, and a beat leaves 9
+elastic output buffer of 12 entries has room for every beat in flight, and a beat leaves 9
 cycles after it was taken: one in the input skid buffer, six in the matrix
 and two in the output FIFO and skid buffer.
 

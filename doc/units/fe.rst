@@ -79,6 +79,10 @@ Ports
      - out
      - ``fault_t``
      - uncorrectable LSC table word
+   * - ``fe_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffer
 
 Output beat
 -----------
@@ -336,9 +340,9 @@ window. After every end-of-line beat it leaves one idle cycle to emit the
 row's last beat, so a row of B beats takes B + 1 cycles at full rate. A beat
 of a frame that has not started is dropped.
 
-The unit takes a beat only while its output FIFO of 12 beats has room for
-every beat in flight. Inside, the pipeline does not stall, and beats leave
-for merge through a registered skid.
+The unit takes a beat only while its elastic output buffer, a FIFO of 12
+protected beats, has room for every beat in flight. Inside, the pipeline does
+not stall, and beats leave for merge through the buffer's registered skid.
 
 .. list-table::
    :header-rows: 1

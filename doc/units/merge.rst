@@ -55,6 +55,10 @@ Ports
      - out
      - ``event_count_t``
      - pixels that took the ghost fallback, per cycle
+   * - ``merge_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffer
 
 Arithmetic
 ----------
@@ -211,8 +215,9 @@ gains of 1 and more.
 Flow
 ----
 
-The unit takes a beat only while its output FIFO of 32 beats has room for
-every beat in flight, and beats leave through a registered skid. Inside, the
+The unit takes a beat only while its elastic output buffer, a FIFO of 32
+protected beats, has room for every beat in flight, and beats leave through
+the buffer's registered skid. Inside, the
 pipeline does not stall, so with the next unit ready the merge takes a beat
 in every cycle.
 

@@ -62,6 +62,10 @@ Ports
      - ``store_events_t``
      - line store events, counted in ``CNT_SDN_CORRECTED``,
        ``CNT_SDN_CONCEALED`` and ``CNT_SDN_INVALID``
+   * - ``sdn_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffer
 
 Window and frame edges
 ----------------------
@@ -175,9 +179,11 @@ it generates them, which holds the next frame back for W + 2 cycles.
 Within a row the unit takes one beat per cycle. It leaves one idle cycle
 after every end-of-line beat, in which the last beat of the row leaves.
 
-The unit takes a beat only while its output FIFO has room for every beat in
-flight. The FIFO has 32 entries and a credit comes back 25 cycles after it
-was taken. A free output therefore never slows the input.
+The unit takes a beat only while its elastic output buffer has room for every
+beat in flight. The window issues a beat only while the buffer shows a free
+credit and reserves one for every window that leaves the unit. The FIFO has
+32 entries of protected beats and a credit comes back 25 cycles after it was
+taken. A free output therefore never slows the input.
 
 The latency from the cycle in which an input beat is taken to the cycle in
 which the output beat that it completes is valid, with the output ready, is

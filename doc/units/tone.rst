@@ -53,6 +53,10 @@ Ports
      - out, out, in
      - ``disp_beat_t``
      - output beats
+   * - ``tone_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffer
 
 Curve
 -----
@@ -308,8 +312,10 @@ The curve of one channel is its own module with a fixed latency, fed with any
 the pipeline ahead of the curve, and nothing else changes.
 
 The pipeline does not stall. The unit takes a beat from its input skid buffer
-only while the output FIFO has room for every beat in flight, so a full rate
-of one beat per cycle is sustained while the next unit takes beats.
+only while its elastic output buffer (see "Flow control and rates" in the
+architecture) has room for every beat in flight, so a full rate of one beat
+per cycle is sustained while the next unit takes beats. Beats leave from the
+buffer's skid register.
 
 .. list-table::
    :header-rows: 1
@@ -317,10 +323,10 @@ of one beat per cycle is sustained while the next unit takes beats.
    * - Path
      - Cycles
    * - input handshake to output valid, empty FIFO
-     - 9
+     - 10
    * - output FIFO
      - 16 beats
 
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
-buffer, pipeline and FIFO, and takes nothing. ``tone_ctrl_idle`` is high in
+buffers, pipeline and FIFO, and takes nothing. ``tone_ctrl_idle`` is high in
 the cycle after the abort first sees it high.

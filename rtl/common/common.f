@@ -7,6 +7,7 @@ rtl/common/da_secded_enc.sv
 rtl/common/da_secded_dec.sv
 rtl/common/da_ecc_pair_enc.sv
 rtl/common/da_ecc_pair_dec.sv
+rtl/common/da_elastic.sv
 rtl/common/da_prot_enc.sv
 rtl/common/da_prot_dec.sv
 rtl/common/da_line_store.sv

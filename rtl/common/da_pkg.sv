@@ -46,6 +46,20 @@ package da_pkg;
     logic uncorrectable;  // double or worse
   } ecc_status_t;
 
+  // ELASTIC BUFFER WORDS
+  // A beat is cut into pairs of equal codewords of at most 57 data bits, so
+  // that a codeword fits 64 bits and a pair array of 32 words stays within
+  // the 4,096 bits that synthesis builds as one memory.
+  localparam int unsigned ELASTIC_CODE_DATA_W = 57;
+
+  function automatic int unsigned elastic_pairs(input int unsigned width);
+    return (width + 2 * ELASTIC_CODE_DATA_W - 1) / (2 * ELASTIC_CODE_DATA_W);
+  endfunction
+
+  function automatic int unsigned elastic_data_width(input int unsigned width);
+    return (width + 2 * elastic_pairs(width) - 1) / (2 * elastic_pairs(width));
+  endfunction
+
   // RAW PIXELS
   localparam int unsigned RAW_W = 12;
   localparam int unsigned RAW_CODE_W = 18;  // SEC-DED (18,12)

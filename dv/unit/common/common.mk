@@ -6,7 +6,8 @@ COMMON_RAMS  := $(REPO)/dv/ram/dv_ram_pkg.sv -f $(REPO)/dv/ram/dv_ram.f $(REPO)/
   -CFLAGS -I$(REPO)/dv/ram
 COMMON_VERILATOR := $(or $(VERILATOR),verilator) --binary --timing --assert --timescale 1ns/1ps -j 0
 
-COMMON_TESTS := common_codec common_flow common_ram common_line_store common_line_store_2 common_lint
+COMMON_TESTS := common_codec common_flow common_ram common_line_store common_line_store_2 \
+  common_elastic common_elastic_narrow common_elastic_wide common_lint
 UNIT_TESTS += $(COMMON_TESTS)
 
 .PHONY: $(COMMON_TESTS)
@@ -45,9 +46,24 @@ common_line_store:
 common_line_store_2:
 	$(call common_test,line_store_2,tb_line_store,$(COMMON_STORE_SOURCES),-GROWS=2)
 
+COMMON_ELASTIC_SOURCES := $(REPO)/dv/checkers/da_skid_checker.sv \
+  $(REPO)/dv/checkers/da_elastic_checker.sv $(COMMON_TB)/tb_elastic.sv
+
+# Two codeword pairs, as the colour units use
+common_elastic:
+	$(call common_test,elastic,tb_elastic,$(COMMON_ELASTIC_SOURCES))
+
+# One pair with a padding bit and the deepest FIFO, as merge and sdn use
+common_elastic_narrow:
+	$(call common_test,elastic_narrow,tb_elastic,$(COMMON_ELASTIC_SOURCES),-GWIDTH=47 -GDEPTH=32 -GLATENCY=17)
+
+# Three pairs, as the front end uses
+common_elastic_wide:
+	$(call common_test,elastic_wide,tb_elastic,$(COMMON_ELASTIC_SOURCES),-GWIDTH=271 -GDEPTH=12 -GLATENCY=9)
+
 # Lint of every common block on its own, so blocks not yet in the top are covered too.
 COMMON_MODULES := da_reset_sync da_skid da_fifo da_ram_sp da_secded_enc da_secded_dec \
-  da_ecc_pair_enc da_ecc_pair_dec da_prot_enc da_prot_dec da_line_store
+  da_ecc_pair_enc da_ecc_pair_dec da_elastic da_prot_enc da_prot_dec da_line_store
 
 common_lint:
 	@mkdir -p $(COMMON_BUILD)/lint

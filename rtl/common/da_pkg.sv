@@ -233,22 +233,23 @@ package da_pkg;
 
   // FAULTS
   typedef enum logic [3:0] {
-    CAUSE_LINE_LENGTH       = 4'd0,
-    CAUSE_LINE_ORDER        = 4'd1,
-    CAUSE_EXPOSURE_INDEX    = 4'd2,
-    CAUSE_FRAME_START       = 4'd3,
-    CAUSE_BEAT_GAP          = 4'd4,
-    CAUSE_POOL_OVERFLOW     = 4'd5,
-    CAUSE_OUT_WRITE         = 4'd6,
-    CAUSE_TABLE_FATAL       = 4'd7,
-    CAUSE_PIXEL_CORRECTED   = 4'd12,
-    CAUSE_PIXEL_LOST        = 4'd13,
-    CAUSE_TABLE_CORRECTED   = 4'd14,
-    CAUSE_TABLE_UNUSED_BANK = 4'd15
+    CAUSE_LINE_LENGTH          = 4'd0,
+    CAUSE_LINE_ORDER           = 4'd1,
+    CAUSE_EXPOSURE_INDEX       = 4'd2,
+    CAUSE_FRAME_START          = 4'd3,
+    CAUSE_BEAT_GAP             = 4'd4,
+    CAUSE_POOL_OVERFLOW        = 4'd5,
+    CAUSE_OUT_WRITE            = 4'd6,
+    CAUSE_TABLE_FATAL          = 4'd7,
+    CAUSE_BUFFER_UNCORRECTABLE = 4'd8,
+    CAUSE_PIXEL_CORRECTED      = 4'd12,
+    CAUSE_PIXEL_LOST           = 4'd13,
+    CAUSE_TABLE_CORRECTED      = 4'd14,
+    CAUSE_TABLE_UNUSED_BANK    = 4'd15
   } cause_e;
 
   localparam int unsigned CAUSES = 16;
-  localparam logic [CAUSES-1:0] FATAL_CAUSES = 16'h00ff;
+  localparam logic [CAUSES-1:0] FATAL_CAUSES = 16'h01ff;
 
   typedef struct packed {
     logic valid;

@@ -48,10 +48,18 @@ module da_regs
     input  fault_t             out_ctrl_fault,
     input  logic   [UNITS-1:0] all_ctrl_idle,
 
+    // UNIT OUTPUT BUFFERS
+    input ecc_status_t fe_regs_buffer,
+    input ecc_status_t merge_regs_buffer,
+    input ecc_status_t sdn_regs_buffer,
+    input ecc_status_t dms_regs_buffer,
+    input ecc_status_t ccm_regs_buffer,
+    input ecc_status_t tone_regs_buffer,
+
     output logic irq
 );
 
-  localparam int unsigned SOURCES = 3;  // fault inputs, highest priority first
+  localparam int unsigned SOURCES = 4;  // fault inputs, highest priority first
   localparam int unsigned CFG_INDEX_W = $clog2(CFG_WORDS);
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
@@ -387,13 +395,24 @@ module da_regs
   row_t err_line_q;
   logic pixel_corrected;
   logic pixel_lost;
+  ecc_status_t buffer_events;
+  fault_t buffer_fault;
 
-  assign fault = {out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
+  assign buffer_events = fe_regs_buffer | merge_regs_buffer | sdn_regs_buffer |
+      dms_regs_buffer | ccm_regs_buffer | tone_regs_buffer;
+
+  always_comb begin
+    buffer_fault = '0;
+    buffer_fault.valid = buffer_events.uncorrectable;
+    buffer_fault.cause = CAUSE_BUFFER_UNCORRECTABLE;
+  end
+
+  assign fault = {buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
 
   assign pixel_corrected = |{all_regs_events.align_corrected, all_regs_events.fe_corrected,
                              all_regs_events.sdn_store.corrected,
                              all_regs_events.dms_store.corrected,
-                             all_regs_events.chroma_corrected};
+                             all_regs_events.chroma_corrected, buffer_events.corrected};
   assign pixel_lost = |{all_regs_events.align_uncorrectable, all_regs_events.fe_uncorrectable,
                         all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
                         all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
@@ -423,7 +442,7 @@ module da_regs
 
   // A clear and a new fault in one cycle count as the clear first, so the
   // new fault is logged when the clear empties the fatal bits.
-  assign log_armed = (err_status_q[7:0] & ~cause_clear[7:0]) == '0;
+  assign log_armed = (err_status_q & ~cause_clear & FATAL_CAUSES) == '0;
   assign log_fault = log_armed && first_fault.valid;
   assign regs_ctrl_fatal = first_fault.valid;
 
@@ -433,7 +452,7 @@ module da_regs
       err_valid_q  <= 1'b0;
     end else begin
       err_status_q <= err_status_next;
-      err_valid_q  <= log_fault || (err_valid_q && err_status_next[7:0] != '0);
+      err_valid_q  <= log_fault || (err_valid_q && (err_status_next & FATAL_CAUSES) != '0);
     end
   end
 

@@ -128,6 +128,20 @@ module da_top
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
   logic [UNITS-1:0] all_ctrl_idle;
+  ecc_status_t fe_regs_buffer;
+  ecc_status_t merge_regs_buffer;
+  ecc_status_t sdn_regs_buffer;
+  ecc_status_t dms_regs_buffer;
+  ecc_status_t ccm_regs_buffer;
+  ecc_status_t tone_regs_buffer;
+
+  // Output buffers of the units, not yet protected
+  assign fe_regs_buffer = '0;
+  assign merge_regs_buffer = '0;
+  assign sdn_regs_buffer = '0;
+  assign dms_regs_buffer = '0;
+  assign ccm_regs_buffer = '0;
+  assign tone_regs_buffer = '0;
 
   // BEATS BETWEEN UNITS
   logic align_fe_valid;
@@ -206,6 +220,12 @@ module da_top
     .fe_ctrl_fault          (fe_ctrl_fault),
     .out_ctrl_fault         (out_ctrl_fault),
     .all_ctrl_idle          (all_ctrl_idle),
+    .fe_regs_buffer         (fe_regs_buffer),
+    .merge_regs_buffer      (merge_regs_buffer),
+    .sdn_regs_buffer        (sdn_regs_buffer),
+    .dms_regs_buffer        (dms_regs_buffer),
+    .ccm_regs_buffer        (ccm_regs_buffer),
+    .tone_regs_buffer       (tone_regs_buffer),
     .irq                    (irq)
   );
 

@@ -104,6 +104,12 @@ module tb_ctrl;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
   logic [UNITS-1:0] all_ctrl_idle;
+  ecc_status_t fe_regs_buffer;
+  ecc_status_t merge_regs_buffer;
+  ecc_status_t sdn_regs_buffer;
+  ecc_status_t dms_regs_buffer;
+  ecc_status_t ccm_regs_buffer;
+  ecc_status_t tone_regs_buffer;
   logic irq;
 
   always #0.5 clk = !clk;
@@ -144,6 +150,12 @@ module tb_ctrl;
       .fe_ctrl_fault          (fe_ctrl_fault),
       .out_ctrl_fault         (out_ctrl_fault),
       .all_ctrl_idle          (all_ctrl_idle),
+      .fe_regs_buffer         (fe_regs_buffer),
+      .merge_regs_buffer      (merge_regs_buffer),
+      .sdn_regs_buffer        (sdn_regs_buffer),
+      .dms_regs_buffer        (dms_regs_buffer),
+      .ccm_regs_buffer        (ccm_regs_buffer),
+      .tone_regs_buffer       (tone_regs_buffer),
       .irq                    (irq)
   );
 
@@ -280,6 +292,7 @@ module tb_ctrl;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
     all_ctrl_idle = '1;
+    clear_buffers();
   endtask
 
   task automatic do_reset(input bit init_done);
@@ -396,6 +409,29 @@ module tb_ctrl;
     return fault;
   endfunction
 
+  function automatic void clear_buffers();
+    fe_regs_buffer = '0;
+    merge_regs_buffer = '0;
+    sdn_regs_buffer = '0;
+    dms_regs_buffer = '0;
+    ccm_regs_buffer = '0;
+    tone_regs_buffer = '0;
+  endfunction
+
+  // Raises one buffer event of unit 0 (fe) to 5 (tone) for one cycle.
+  task automatic pulse_buffer(input int unit, input ecc_status_t status);
+    case (unit)
+      0: fe_regs_buffer = status;
+      1: merge_regs_buffer = status;
+      2: sdn_regs_buffer = status;
+      3: dms_regs_buffer = status;
+      4: ccm_regs_buffer = status;
+      default: tone_regs_buffer = status;
+    endcase
+    @(negedge clk);
+    clear_buffers();
+  endtask
+
   task automatic pulse_fault(input int source, input fault_t fault);
     case (source)
       0: align_ctrl_fault = fault;
@@ -479,7 +515,10 @@ module tb_ctrl;
     expect_eq("header cause TABLE_FATAL", hdr("DA_ISP_CAUSE_TABLE_FATAL"), CAUSE_TABLE_FATAL);
     expect_eq("header cause TABLE_UNUSED_BANK", hdr("DA_ISP_CAUSE_TABLE_UNUSED_BANK"),
               CAUSE_TABLE_UNUSED_BANK);
+    expect_eq("header cause BUFFER_UNCORRECTABLE", hdr("DA_ISP_CAUSE_BUFFER_UNCORRECTABLE"),
+              CAUSE_BUFFER_UNCORRECTABLE);
     expect_eq("header fatal mask", hdr("DA_ISP_CAUSE_FATAL_MASK"), FATAL_CAUSES);
+    expect_eq("header cause mask", hdr("DA_ISP_CAUSE_ALL_MASK"), da_regs_pkg::CAUSE_MASK);
     // Values of the register map
     expect_eq("header ID value", hdr("DA_ISP_ID_VALUE"), 32'hDA15_0001);
     expect_eq("header CTRL", hdr("DA_ISP_CTRL"), 32'h4);
@@ -517,7 +556,7 @@ module tb_ctrl;
 
     reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL reset");
     reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS reset");
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h00FF, "IRQ_ENABLE reset");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h01FF, "IRQ_ENABLE reset");
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS reset");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE reset");
     reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME reset");
@@ -564,7 +603,7 @@ module tb_ctrl;
                  shadow_spec[word].name, " implemented bits"});
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F0FF, "IRQ_ENABLE implemented bits");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F1FF, "IRQ_ENABLE implemented bits");
 
     // Outputs out of reset
     expect_eq("ctrl_all_abort out of reset", ctrl_all_abort, 0);
@@ -934,7 +973,7 @@ module tb_ctrl;
                "TONE unchanged");
     reg_read(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), rdata);
     expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
-    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_00FF);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_01FF);
     reg_write(16'h0198, 32'h1);
     expect_eq("refused writes left no table written", ctrl_align_stamp.bank, 0);
 
@@ -1285,6 +1324,44 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
                "PIXEL_CORRECTED from the demosaic store");
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // Output buffer words: corrected from any unit, then uncorrectable
+    for (int unit = 0; unit < 6; unit++) begin
+      pulse_buffer(unit, '{corrected: 1'b1, uncorrectable: 1'b0});
+      expect_eq($sformatf("no abort for a corrected buffer word of unit %0d", unit), ctrl_all_abort,
+                0);
+      reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED, $sformatf(
+                 "PIXEL_CORRECTED from the buffer of unit %0d", unit));
+      reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    end
+    for (int unit = 0; unit < 6; unit++) begin
+      pulse_buffer(unit, '{corrected: 1'b0, uncorrectable: 1'b1});
+      expect_eq($sformatf("abort after an uncorrectable buffer word of unit %0d", unit),
+                ctrl_all_abort, 1);
+      reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_BUFFER_UNCORRECTABLE, $sformatf(
+                 "BUFFER_UNCORRECTABLE from unit %0d", unit));
+      reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0000 | CAUSE_BUFFER_UNCORRECTABLE, $sformatf(
+                 "ERR_CAUSE of the buffer fault of unit %0d", unit));
+      reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "ERR_LINE of a buffer fault");
+      wait_abort_end(length);
+      reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+      reg_expect(hdr("DA_ISP_ERR_CAUSE"), CAUSE_BUFFER_UNCORRECTABLE,
+                 "valid cleared by the clear of the buffer cause");
+    end
+
+    // A buffer fault in the cycle of an output writer fault is logged second
+    out_ctrl_fault = make_fault(CAUSE_OUT_WRITE, 0, 21);
+    tone_regs_buffer.uncorrectable = 1'b1;
+    cycles(1);
+    out_ctrl_fault = '0;
+    clear_buffers();
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_BUFFER_UNCORRECTABLE),
+               "writer and buffer faults in one cycle");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "writer first in one cycle");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_OUT_WRITE);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "log kept while the buffer bit remains");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
   endtask
 
   // EVENT COUNTERS
@@ -1384,13 +1461,15 @@ module tb_ctrl;
     case (source)
       0: align_ctrl_fault = fault;
       1: fe_ctrl_fault = fault;
-      default: out_ctrl_fault = fault;
+      2: out_ctrl_fault = fault;
+      default: merge_regs_buffer.uncorrectable = fault.valid;
     endcase
     latency = 0;
     @(negedge clk);
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    clear_buffers();
     latency = 1;
     while (!irq && latency < 20) begin
       @(negedge clk);
@@ -1406,9 +1485,9 @@ module tb_ctrl;
     $display("test: interrupt latency");
     do_reset(1'b1);
     enable_block();
-    for (int cause = 0; cause < 8; cause++) begin
-      measure_irq(cause == 6 ? 2 : cause == 7 ? 1 : 0, make_fault(cause_e'(cause), 0, 0), $sformatf(
-                  "cause %0d", cause));
+    for (int cause = 0; cause < 9; cause++) begin
+      measure_irq(cause == 8 ? 3 : cause == 6 ? 2 : cause == 7 ? 1 : 0, make_fault(
+                  cause_e'(cause), 0, 0), $sformatf("cause %0d", cause));
       wait_abort_end(length);
       reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
       cycles(1);
@@ -1428,7 +1507,7 @@ module tb_ctrl;
     cycles(1);
     expect_eq("irq once the cause is disabled", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F0FF);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F1FF);
     cycles(1);
     expect_eq("irq with every cause clear", irq, 0);
     measure_irq(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0), "TABLE_UNUSED_BANK");

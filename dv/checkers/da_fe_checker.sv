@@ -2,33 +2,23 @@
 module da_fe_checker
   import da_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             ctrl_all_abort,
-    input logic             fe_ctrl_idle,
-    input logic             lsc_regs_init_done,
-    input table_req_t       regs_lsc_req,
-    input table_rsp_t       lsc_regs_rsp,
-    input logic             align_fe_valid,
-    input logic             fe_align_ready,
-    input logic             fe_merge_valid,
-    input logic             merge_fe_ready,
-    input logic             fifo_in_ready,
-    input logic             valid_s9,
-    input logic       [3:0] credits_used
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctrl_all_abort,
+    input logic       fe_ctrl_idle,
+    input logic       lsc_regs_init_done,
+    input table_req_t regs_lsc_req,
+    input table_rsp_t lsc_regs_rsp,
+    input logic       align_fe_valid,
+    input logic       fe_align_ready,
+    input logic       fe_merge_valid,
+    input logic       merge_fe_ready
 );
 
   // NOTHING TAKEN BEFORE INIT OR DURING ABORT
   assert property (@(posedge clk) disable iff (!rst_n)
     fe_align_ready |-> lsc_regs_init_done && !ctrl_all_abort)
   else $error("da_fe: input ready before init or during abort");
-
-  // THE PIPELINE NEVER MEETS A FULL FIFO
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s9 |-> fifo_in_ready)
-  else $error("da_fe: beat reached a full output FIFO");
-
-  assert property (@(posedge clk) disable iff (!rst_n) credits_used <= 4'd12)
-  else $error("da_fe: %0d credits in use", credits_used);
 
   // IDLE AFTER ABORT
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_abort |=> fe_ctrl_idle)
@@ -61,8 +51,5 @@ bind da_fe da_fe_checker u_fe_checker (
     .align_fe_valid    (align_fe_valid),
     .fe_align_ready    (fe_align_ready),
     .fe_merge_valid    (fe_merge_valid),
-    .merge_fe_ready    (merge_fe_ready),
-    .fifo_in_ready     (fifo_in_ready),
-    .valid_s9          (valid_s9),
-    .credits_used      (credits_used)
+    .merge_fe_ready    (merge_fe_ready)
 );

@@ -2,7 +2,7 @@
 module da_ccm
   import da_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 12
+    parameter int unsigned BUFFER_DEPTH = 12
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -18,7 +18,9 @@ module da_ccm
     output logic      ccm_dms_ready,
     output logic      ccm_tone_valid,
     output rgb_beat_t ccm_tone_beat,
-    input  logic      tone_ccm_ready
+    input  logic      tone_ccm_ready,
+
+    output ecc_status_t ccm_regs_buffer
 );
 
   localparam int unsigned STAGES = 6;
@@ -30,13 +32,11 @@ module da_ccm
   localparam int unsigned PROD_W = COEF_W + LIN_W + 2;
   localparam int unsigned SUM_W = PROD_W + 2;
   localparam int unsigned OFFSET_SHIFT = LIN_FRAC_W + COEF_FRAC_W;
-  localparam int unsigned CREDIT_W = unsigned'($clog2(FIFO_DEPTH + 1));
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic [CREDIT_W-1:0] credit_t;
   typedef lin_t [CHANNELS-1:0] channels_t;  // [0] R, [1] G, [2] B
 
   typedef struct packed {
@@ -78,27 +78,21 @@ module da_ccm
   );
 
   // CREDITS AND CONTEXT
-  credit_t reserved;
-  logic    frame_ctx;
-  logic    beat_ctx;
-  logic    take;
-  logic    fifo_release;
+  logic frame_ctx;
+  logic beat_ctx;
+  logic take;
+  logic buffer_room;
+  logic buffer_idle;
 
-  assign skid_ready = !ctrl_all_abort && (reserved < credit_t'(FIFO_DEPTH));
+  assign skid_ready = !ctrl_all_abort && buffer_room;
   assign take = skid_valid && skid_ready;
   assign beat_ctx = skid_beat.mark.sof ? skid_beat.stamp.ctx : frame_ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved  <= '0;
       frame_ctx <= 1'b0;
-    end else if (ctrl_all_abort) begin
-      reserved <= '0;
-    end else begin
-      if (take != fifo_release) begin
-        reserved <= take ? reserved + 1'b1 : reserved - 1'b1;
-      end
-      if (take) frame_ctx <= beat_ctx;
+    end else if (take) begin
+      frame_ctx <= beat_ctx;
     end
   end
 
@@ -220,54 +214,32 @@ module da_ccm
     assign lane_out[lane] = '{r: out_s6[0], g: out_s6[1], b: out_s6[2]};
   end
 
-  // OUTPUT FIFO AND SKID
-  rgb_beat_t                            fifo_in_beat;
-  logic                                 fifo_out_valid;
-  rgb_beat_t                            fifo_out_beat;
-  logic                                 skid_in_ready;
-  logic                                 skid_out_valid;
+  // OUTPUT BUFFER
+  rgb_beat_t buffer_in_beat;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // credits keep the FIFO from filling, so its ready and count go unread
-  logic                                 fifo_in_ready;
-  logic      [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign buffer_in_beat.mark  = stage_info[STAGES].mark;
+  assign buffer_in_beat.stamp = stage_info[STAGES].stamp;
+  assign buffer_in_beat.px    = lane_out;
 
-  assign fifo_in_beat.mark  = stage_info[STAGES].mark;
-  assign fifo_in_beat.stamp = stage_info[STAGES].stamp;
-  assign fifo_in_beat.px    = lane_out;
-  assign fifo_release       = fifo_out_valid && skid_in_ready;
-
-  da_fifo #(
+  da_elastic #(
       .WIDTH($bits(rgb_beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (stage_valid[STAGES]),
-      .in_ready (fifo_in_ready),
-      .in_data  (fifo_in_beat),
-      .out_valid(fifo_out_valid),
-      .out_ready(skid_in_ready),
-      .out_data (fifo_out_beat),
-      .count    (fifo_count)
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .reserve      (take),
+      .room         (buffer_room),
+      .idle         (buffer_idle),
+      .in_valid     (stage_valid[STAGES]),
+      .in_data      (buffer_in_beat),
+      .out_valid    (ccm_tone_valid),
+      .out_ready    (tone_ccm_ready),
+      .out_data     (ccm_tone_beat),
+      .corrected    (ccm_regs_buffer.corrected),
+      .uncorrectable(ccm_regs_buffer.uncorrectable)
   );
 
-  da_skid #(
-      .WIDTH($bits(rgb_beat_t))
-  ) u_out_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (fifo_out_valid),
-      .in_ready (skid_in_ready),
-      .in_data  (fifo_out_beat),
-      .out_valid(skid_out_valid),
-      .out_ready(tone_ccm_ready),
-      .out_data (ccm_tone_beat)
-  );
-
-  assign ccm_tone_valid = skid_out_valid;
-  assign ccm_ctrl_idle  = (reserved == '0) && !skid_valid && !skid_out_valid;
+  assign ccm_ctrl_idle = buffer_idle && !skid_valid;
 
 endmodule

@@ -30,13 +30,11 @@ module da_fe
     output event_count_t fe_regs_uncorrectable,
     output event_count_t fe_regs_dpc_replaced,
     output event_count_t lsc_regs_table_corrected,
-    output fault_t       fe_ctrl_fault
+    output fault_t       fe_ctrl_fault,
+    output ecc_status_t  fe_regs_buffer
 );
 
-  // Twelve covers the beats in flight at full rate. The FIFO stays in flops
-  // and under the 4,096 bits that synthesis takes as a memory.
-  localparam int unsigned FIFO_DEPTH = 12;
-  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned BUFFER_DEPTH = 12;  // covers the beats in flight at full rate
   localparam int unsigned GAIN_HALF_W = GAIN_W / 2;
   localparam int unsigned PART_W = LEVEL_W + GAIN_HALF_W;
 
@@ -104,7 +102,6 @@ module da_fe
   row_t step_row;  // input row of the step, H and H + 1 when flushing
   beat_idx_t step_beat;
   beat_idx_t row_beats;
-  logic [CREDIT_W-1:0] credits_used;
 
   logic credit_ok;
   logic row_gate;
@@ -125,7 +122,7 @@ module da_fe
   raw_px_t [EXPOSURES-1:0][LANES-1:0] even_beat;
 
   logic lsc_row_ready;
-  logic fifo_pop;
+  logic buffer_idle;
 
   // PIPELINE
   logic valid_s1;
@@ -180,18 +177,9 @@ module da_fe
   level_t [EXPOSURES-1:0][LANES-1:0] level_s8;
   logic [EXPOSURES-1:0][LANES-1:0] sat_s8;
 
-  logic fifo_out_valid;
-  fe_beat_t fifo_out_beat;
-  logic skid_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fifo_in_ready;  // credits keep the FIFO from filling; the checker watches it
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   fault_t lsc_fault;
 
   // ACCEPTANCE
-  assign credit_ok = credits_used < CREDIT_W'(FIFO_DEPTH);
   assign row_gate = !frame_open || step_beat != '0 || step_row < row_t'(2) || lsc_row_ready;
   assign fe_align_ready = lsc_regs_init_done && !ctrl_all_abort && step_state == STEP_INPUT &&
       credit_ok && row_gate;
@@ -308,19 +296,6 @@ module da_fe
   // Beat 2k waits here until beat 2k + 1 completes the RAM word.
   always_ff @(posedge clk) begin
     if (step_input && !step_beat_odd) even_beat <= align_fe_beat.px;
-  end
-
-  // CREDITS
-  assign fifo_pop = fifo_out_valid && skid_in_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credits_used <= '0;
-    end else if (ctrl_all_abort) begin
-      credits_used <= '0;
-    end else begin
-      credits_used <= credits_used + CREDIT_W'(step_reserve) - CREDIT_W'(fifo_pop);
-    end
   end
 
   // ROW STORES
@@ -598,36 +573,25 @@ module da_fe
   end
 
   // OUTPUT
-  da_fifo #(
+  da_elastic #(
       .WIDTH($bits(fe_beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (valid_s9),
-      .in_ready (fifo_in_ready),
-      .in_data  (beat_s9),
-      .out_valid(fifo_out_valid),
-      .out_ready(skid_in_ready),
-      .out_data (fifo_out_beat),
-      .count    (fifo_count)
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .reserve      (step_reserve),
+      .room         (credit_ok),
+      .idle         (buffer_idle),
+      .in_valid     (valid_s9),
+      .in_data      (beat_s9),
+      .out_valid    (fe_merge_valid),
+      .out_ready    (merge_fe_ready),
+      .out_data     (fe_merge_beat),
+      .corrected    (fe_regs_buffer.corrected),
+      .uncorrectable(fe_regs_buffer.uncorrectable)
   );
 
-  da_skid #(
-      .WIDTH($bits(fe_beat_t))
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (fifo_out_valid),
-      .in_ready (skid_in_ready),
-      .in_data  (fifo_out_beat),
-      .out_valid(fe_merge_valid),
-      .out_ready(merge_fe_ready),
-      .out_data (fe_merge_beat)
-  );
-
-  assign fe_ctrl_idle = !frame_open && credits_used == '0 && !fe_merge_valid;
+  assign fe_ctrl_idle = !frame_open && buffer_idle;
 
 endmodule

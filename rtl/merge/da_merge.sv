@@ -19,13 +19,13 @@ module da_merge
     output hdr_beat_t merge_sdn_beat,
     input  logic      sdn_merge_ready,
 
-    output event_count_t merge_regs_ghost
+    output event_count_t merge_regs_ghost,
+    output ecc_status_t  merge_regs_buffer
 );
 
   localparam int unsigned OUT_STAGE = 17;  // stage of the lane's sample register
   localparam int unsigned GHOST_STAGE = 10;
-  localparam int unsigned FIFO_DEPTH = 32;  // covers the 17 stages in flight at full rate
-  localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 17 stages in flight at full rate
 
   typedef struct packed {
     mark_t  mark;
@@ -37,8 +37,8 @@ module da_merge
   logic frame_bank;
   logic beat_ctx;
   logic beat_bank;
-  logic [CREDIT_W-1:0] credits_used;
-  logic fifo_pop;
+  logic buffer_room;
+  logic buffer_idle;
 
   logic valid_m1;
   fe_beat_t beat_m1;
@@ -50,18 +50,9 @@ module da_merge
   hdr_t [LANES-1:0] lane_sample;
   hdr_beat_t beat_out;
 
-  logic fifo_out_valid;
-  hdr_beat_t fifo_out_beat;
-  logic skid_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fifo_in_ready;  // credits keep the FIFO from filling; the checker watches it
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ACCEPTANCE
-  assign merge_fe_ready = !ctrl_all_abort && credits_used < CREDIT_W'(FIFO_DEPTH);
+  assign merge_fe_ready = !ctrl_all_abort && buffer_room;
   assign take_beat = fe_merge_valid && merge_fe_ready;
-  assign fifo_pop = fifo_out_valid && skid_in_ready;
 
   // The frame's context and ghost bank come from its sof beat.
   assign beat_ctx = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.ctx : frame_ctx;
@@ -69,19 +60,16 @@ module da_merge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_ctx <= 1'b0;
+      frame_ctx  <= 1'b0;
       frame_bank <= 1'b0;
-      credits_used <= '0;
-      valid_m1 <= 1'b0;
+      valid_m1   <= 1'b0;
     end else if (ctrl_all_abort) begin
-      credits_used <= '0;
       valid_m1 <= 1'b0;
     end else begin
       if (take_beat) begin
         frame_ctx  <= beat_ctx;
         frame_bank <= beat_bank;
       end
-      credits_used <= credits_used + CREDIT_W'(take_beat) - CREDIT_W'(fifo_pop);
       valid_m1 <= take_beat;
     end
   end
@@ -153,36 +141,25 @@ module da_merge
   end
 
   // OUTPUT
-  da_fifo #(
+  da_elastic #(
       .WIDTH($bits(hdr_beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (info_valid[OUT_STAGE]),
-      .in_ready (fifo_in_ready),
-      .in_data  (beat_out),
-      .out_valid(fifo_out_valid),
-      .out_ready(skid_in_ready),
-      .out_data (fifo_out_beat),
-      .count    (fifo_count)
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .reserve      (take_beat),
+      .room         (buffer_room),
+      .idle         (buffer_idle),
+      .in_valid     (info_valid[OUT_STAGE]),
+      .in_data      (beat_out),
+      .out_valid    (merge_sdn_valid),
+      .out_ready    (sdn_merge_ready),
+      .out_data     (merge_sdn_beat),
+      .corrected    (merge_regs_buffer.corrected),
+      .uncorrectable(merge_regs_buffer.uncorrectable)
   );
 
-  da_skid #(
-      .WIDTH($bits(hdr_beat_t))
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (fifo_out_valid),
-      .in_ready (skid_in_ready),
-      .in_data  (fifo_out_beat),
-      .out_valid(merge_sdn_valid),
-      .out_ready(sdn_merge_ready),
-      .out_data (merge_sdn_beat)
-  );
-
-  assign merge_ctrl_idle = credits_used == '0 && !merge_sdn_valid;
+  assign merge_ctrl_idle = buffer_idle;
 
 endmodule

@@ -3,7 +3,7 @@ module da_sdn
   import da_pkg::*;
   import da_window_pkg::*;
 #(
-    parameter int unsigned FIFO_DEPTH = 32
+    parameter int unsigned BUFFER_DEPTH = 32
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -23,7 +23,8 @@ module da_sdn
     output hdr_beat_t sdn_dms_beat,
     input  logic      dms_sdn_ready,
 
-    output store_events_t sdn_regs_store
+    output store_events_t sdn_regs_store,
+    output ecc_status_t   sdn_regs_buffer
 );
 
   localparam int unsigned TAPS = 9;  // same-colour taps, row-major, centre at 4
@@ -57,12 +58,12 @@ module da_sdn
   logic      win_valid;
   window_t   win_window;
   win_info_t win_info;
-  logic      fifo_release;
+  logic      buffer_room;
+  logic      buffer_reserve;
+  logic      buffer_idle;
   logic      window_idle;
 
-  da_window5 #(
-      .CREDITS(FIFO_DEPTH)
-  ) u_window (
+  da_window5 u_window (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (ctrl_all_abort),
@@ -70,7 +71,8 @@ module da_sdn
       .in_valid   (merge_sdn_valid),
       .in_ready   (sdn_merge_ready),
       .in_beat    (merge_sdn_beat),
-      .out_release(fifo_release),
+      .out_room   (buffer_room),
+      .out_reserve(buffer_reserve),
       .out_valid  (win_valid),
       .out_window (win_window),
       .out_info   (win_info),
@@ -338,54 +340,32 @@ module da_sdn
     assign lane_out[lane] = out_s11;
   end
 
-  // OUTPUT FIFO AND SKID
-  hdr_beat_t                            fifo_in_beat;
-  logic                                 fifo_out_valid;
-  hdr_beat_t                            fifo_out_beat;
-  logic                                 skid_in_ready;
-  logic                                 skid_out_valid;
+  // OUTPUT BUFFER
+  hdr_beat_t buffer_in_beat;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // credits keep the FIFO from filling, so its ready and count go unread
-  logic                                 fifo_in_ready;
-  logic      [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign buffer_in_beat.mark  = stage_info[STAGES].mark;
+  assign buffer_in_beat.stamp = stage_info[STAGES].stamp;
+  assign buffer_in_beat.px    = lane_out;
 
-  assign fifo_in_beat.mark  = stage_info[STAGES].mark;
-  assign fifo_in_beat.stamp = stage_info[STAGES].stamp;
-  assign fifo_in_beat.px    = lane_out;
-  assign fifo_release       = fifo_out_valid && skid_in_ready;
-
-  da_fifo #(
+  da_elastic #(
       .WIDTH($bits(hdr_beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (stage_valid[STAGES]),
-      .in_ready (fifo_in_ready),
-      .in_data  (fifo_in_beat),
-      .out_valid(fifo_out_valid),
-      .out_ready(skid_in_ready),
-      .out_data (fifo_out_beat),
-      .count    (fifo_count)
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .reserve      (buffer_reserve),
+      .room         (buffer_room),
+      .idle         (buffer_idle),
+      .in_valid     (stage_valid[STAGES]),
+      .in_data      (buffer_in_beat),
+      .out_valid    (sdn_dms_valid),
+      .out_ready    (dms_sdn_ready),
+      .out_data     (sdn_dms_beat),
+      .corrected    (sdn_regs_buffer.corrected),
+      .uncorrectable(sdn_regs_buffer.uncorrectable)
   );
 
-  da_skid #(
-      .WIDTH($bits(hdr_beat_t))
-  ) u_out_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (fifo_out_valid),
-      .in_ready (skid_in_ready),
-      .in_data  (fifo_out_beat),
-      .out_valid(skid_out_valid),
-      .out_ready(dms_sdn_ready),
-      .out_data (sdn_dms_beat)
-  );
-
-  assign sdn_dms_valid = skid_out_valid;
-  assign sdn_ctrl_idle = window_idle && !skid_out_valid;
+  assign sdn_ctrl_idle = window_idle && buffer_idle;
 
 endmodule

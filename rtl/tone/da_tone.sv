@@ -17,31 +17,25 @@ module da_tone
     output logic       tone_ccm_ready,
     output logic       tone_out_valid,
     output disp_beat_t tone_out_beat,
-    input  logic       out_tone_ready
+    input  logic       out_tone_ready,
+
+    output ecc_status_t tone_regs_buffer
 );
 
   localparam int unsigned CURVE_STAGES = 6;
   localparam int unsigned CHANNELS = 3;
-  localparam int unsigned FIFO_DEPTH = 16;
-  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned BUFFER_DEPTH = 16;
 
   typedef struct packed {
     mark_t  mark;
     stamp_t stamp;
   } side_t;
 
-  typedef logic [COUNT_W-1:0] count_t;
-
   logic skid_valid;
   rgb_beat_t skid_beat;
   logic accept;
-  count_t reserved;
-  logic fifo_push;
-  logic fifo_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fifo_in_ready;  // never low at a push, because of the credits
-  count_t fifo_count;  // the credit counter stands in for it
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic buffer_room;
+  logic buffer_idle;
 
   logic frame_enable;
   logic frame_bank;
@@ -77,21 +71,8 @@ module da_tone
   );
 
   // CREDITS
-  // A beat is taken only when the FIFO can hold it and every beat ahead of it.
-  assign accept   = skid_valid && !ctrl_all_abort && (reserved != count_t'(FIFO_DEPTH));
-  assign fifo_pop = tone_out_valid && out_tone_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved <= '0;
-    end else if (ctrl_all_abort) begin
-      reserved <= '0;
-    end else if (accept && !fifo_pop) begin
-      reserved <= reserved + 1'b1;
-    end else if (fifo_pop && !accept) begin
-      reserved <= reserved - 1'b1;
-    end
-  end
+  // A beat is taken only when the buffer can hold it and every beat ahead of it.
+  assign accept = skid_valid && !ctrl_all_abort && buffer_room;
 
   // FRAME SETTINGS
   assign beat_enable = skid_beat.mark.sof ? regs_tone_cfg[skid_beat.stamp.ctx].enable : frame_enable;
@@ -166,28 +147,29 @@ module da_tone
     end
   end
 
-  assign out_beat.mark = side_q[CURVE_STAGES-1].mark;
+  assign out_beat.mark  = side_q[CURVE_STAGES-1].mark;
   assign out_beat.stamp = side_q[CURVE_STAGES-1].stamp;
 
-  // OUTPUT FIFO
-  assign fifo_push = side_valid_q[CURVE_STAGES-1];
-
-  da_fifo #(
+  // OUTPUT BUFFER
+  da_elastic #(
       .WIDTH($bits(disp_beat_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (fifo_push),
-      .in_ready (fifo_in_ready),
-      .in_data  (out_beat),
-      .out_valid(tone_out_valid),
-      .out_ready(out_tone_ready),
-      .out_data (tone_out_beat),
-      .count    (fifo_count)
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .reserve      (accept),
+      .room         (buffer_room),
+      .idle         (buffer_idle),
+      .in_valid     (side_valid_q[CURVE_STAGES-1]),
+      .in_data      (out_beat),
+      .out_valid    (tone_out_valid),
+      .out_ready    (out_tone_ready),
+      .out_data     (tone_out_beat),
+      .corrected    (tone_regs_buffer.corrected),
+      .uncorrectable(tone_regs_buffer.uncorrectable)
   );
 
-  assign tone_ctrl_idle = !skid_valid && (reserved == '0);
+  assign tone_ctrl_idle = !skid_valid && buffer_idle;
 
 endmodule

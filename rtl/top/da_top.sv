@@ -135,14 +135,6 @@ module da_top
   ecc_status_t ccm_regs_buffer;
   ecc_status_t tone_regs_buffer;
 
-  // Output buffers of the units, not yet protected
-  assign fe_regs_buffer = '0;
-  assign merge_regs_buffer = '0;
-  assign sdn_regs_buffer = '0;
-  assign dms_regs_buffer = '0;
-  assign ccm_regs_buffer = '0;
-  assign tone_regs_buffer = '0;
-
   // BEATS BETWEEN UNITS
   logic align_fe_valid;
   raw3_beat_t align_fe_beat;
@@ -277,7 +269,8 @@ module da_top
     .fe_regs_uncorrectable (all_regs_events.fe_uncorrectable),
     .fe_regs_dpc_replaced  (all_regs_events.dpc_replaced),
     .lsc_regs_table_corrected(all_regs_events.table_corrected),
-    .fe_ctrl_fault         (fe_ctrl_fault)
+    .fe_ctrl_fault         (fe_ctrl_fault),
+    .fe_regs_buffer        (fe_regs_buffer)
   );
 
   // HDR MERGE
@@ -294,7 +287,8 @@ module da_top
     .merge_sdn_valid (merge_sdn_valid),
     .merge_sdn_beat  (merge_sdn_beat),
     .sdn_merge_ready (sdn_merge_ready),
-    .merge_regs_ghost(all_regs_events.ghost)
+    .merge_regs_ghost (all_regs_events.ghost),
+    .merge_regs_buffer(merge_regs_buffer)
   );
 
   // SPATIAL DENOISE
@@ -312,7 +306,8 @@ module da_top
     .sdn_dms_valid  (sdn_dms_valid),
     .sdn_dms_beat   (sdn_dms_beat),
     .dms_sdn_ready  (dms_sdn_ready),
-    .sdn_regs_store (all_regs_events.sdn_store)
+    .sdn_regs_store (all_regs_events.sdn_store),
+    .sdn_regs_buffer(sdn_regs_buffer)
   );
 
   // DEMOSAIC
@@ -328,7 +323,8 @@ module da_top
     .dms_ccm_valid (dms_ccm_valid),
     .dms_ccm_beat  (dms_ccm_beat),
     .ccm_dms_ready (ccm_dms_ready),
-    .dms_regs_store(all_regs_events.dms_store)
+    .dms_regs_store (all_regs_events.dms_store),
+    .dms_regs_buffer(dms_regs_buffer)
   );
 
   // COLOUR MATRIX
@@ -343,7 +339,8 @@ module da_top
     .ccm_dms_ready (ccm_dms_ready),
     .ccm_tone_valid(ccm_tone_valid),
     .ccm_tone_beat (ccm_tone_beat),
-    .tone_ccm_ready(tone_ccm_ready)
+    .tone_ccm_ready (tone_ccm_ready),
+    .ccm_regs_buffer(ccm_regs_buffer)
   );
 
   // TONE CURVE
@@ -359,7 +356,8 @@ module da_top
     .tone_ccm_ready(tone_ccm_ready),
     .tone_out_valid(tone_out_valid),
     .tone_out_beat (tone_out_beat),
-    .out_tone_ready(out_tone_ready)
+    .out_tone_ready  (out_tone_ready),
+    .tone_regs_buffer(tone_regs_buffer)
   );
 
   // OUTPUT WRITER

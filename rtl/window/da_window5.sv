@@ -2,9 +2,7 @@
 module da_window5
   import da_pkg::*;
   import da_window_pkg::*;
-#(
-    parameter int unsigned CREDITS = 32  // depth of the unit's output FIFO
-) (
+(
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
@@ -18,7 +16,8 @@ module da_window5
     input  hdr_beat_t in_beat,
 
     // WINDOWS OUT
-    input  logic          out_release,  // one beat left the unit's output FIFO
+    input  logic          out_room,     // the unit's output buffer has a free credit
+    output logic          out_reserve,  // a window that leaves the unit was issued
     output logic          out_valid,
     output window_t       out_window,
     output win_info_t     out_info,
@@ -26,10 +25,8 @@ module da_window5
     output logic          idle
 );
 
-  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned ROW_COUNT_W = 3;
 
-  typedef logic [CREDIT_W-1:0] credit_t;
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
   typedef hdr_t [STORE_ROWS:0][LANES-1:0] store_column_t;
 
@@ -63,7 +60,6 @@ module da_window5
   row_count_t row_count;
   logic       odd_row;
   stamp_t     frame_stamp;
-  credit_t    reserved;
 
   logic       can_issue;
   logic       take;
@@ -80,7 +76,7 @@ module da_window5
   row_kind_e  issue_kind;
   win_side_t  issue_side;
 
-  assign can_issue = !clear && !gap && (reserved < credit_t'(CREDITS));
+  assign can_issue = !clear && !gap && out_room;
   assign skid_ready = can_issue && !flushing;
   assign take = skid_valid && skid_ready;
   assign take_sof = take && skid_beat.mark.sof;
@@ -185,15 +181,7 @@ module da_window5
   end
 
   // OUTPUT CREDITS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved <= '0;
-    end else if (clear) begin
-      reserved <= '0;
-    end else if (issue_reserve != out_release) begin
-      reserved <= issue_reserve ? reserved + 1'b1 : reserved - 1'b1;
-    end
-  end
+  assign out_reserve = issue_reserve;
 
   // LINE STORE
   logic                         store_in_valid;
@@ -363,6 +351,6 @@ module da_window5
     end
   end
 
-  assign idle = !frame_open && (reserved == '0) && !skid_valid;
+  assign idle = !frame_open && !skid_valid;
 
 endmodule

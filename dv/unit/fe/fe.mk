@@ -4,10 +4,11 @@ FE_BIN   := $(FE_BUILD)/obj/Vtb_fe
 
 FE_FILES := -f rtl/common/common.f -f rtl/fe/fe.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
   dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_ram_sp_checker.sv \
-  dv/checkers/da_fe_checker.sv dv/unit/fe/tb_fe.sv
+  dv/checkers/da_elastic_checker.sv dv/checkers/da_fe_checker.sv dv/unit/fe/tb_fe.sv
 
 FE_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/fe/*.sv $(REPO)/rtl/fe/*.f \
-  $(FE_DIR)/*.sv $(REPO)/dv/ram/* $(REPO)/dv/checkers/da_fe_checker.sv)
+  $(FE_DIR)/*.sv $(REPO)/dv/ram/* $(REPO)/dv/checkers/da_fe_checker.sv \
+  $(REPO)/dv/checkers/da_elastic_checker.sv)
 
 # Runs: full rate, gaps and stalls, heavy stalls.
 FE_RUNS := +seed=1 +seed=2+gap=20+stall=30 +seed=3+gap=5+stall=70

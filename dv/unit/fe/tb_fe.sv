@@ -29,6 +29,7 @@ module tb_fe;
   event_count_t fe_regs_dpc_replaced;
   event_count_t lsc_regs_table_corrected;
   fault_t fe_ctrl_fault;
+  ecc_status_t fe_regs_buffer;
 
   always #1 clk = !clk;
 
@@ -363,6 +364,10 @@ module tb_fe;
       count_replaced += longint'(fe_regs_dpc_replaced);
       count_table_corrected += longint'(lsc_regs_table_corrected);
       if (fe_ctrl_fault.valid) faults.push_back(fe_ctrl_fault);
+      if (fe_regs_buffer != '0) begin
+        $display("tb_fe: ERROR output buffer event %b with no flip planted", fe_regs_buffer);
+        errors++;
+      end
       if (align_fe_valid && !fe_align_ready) refused_cycles++;
     end
   end

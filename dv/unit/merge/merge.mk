@@ -3,10 +3,12 @@ MERGE_BUILD := $(BUILD)/unit/merge
 MERGE_BIN   := $(MERGE_BUILD)/obj/Vtb_merge
 
 MERGE_FILES := -f rtl/common/common.f -f rtl/fe/fe.f -f rtl/merge/merge.f -f dv/ram/dv_ram.f \
-  dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv dv/unit/merge/tb_merge.sv
+  dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv \
+  dv/checkers/da_elastic_checker.sv dv/unit/merge/tb_merge.sv
 
 MERGE_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/fe/*.sv $(REPO)/rtl/merge/*.sv \
-  $(REPO)/rtl/merge/*.f $(MERGE_DIR)/*.sv)
+  $(REPO)/rtl/merge/*.f $(MERGE_DIR)/*.sv \
+  $(REPO)/dv/checkers/da_elastic_checker.sv)
 
 # Runs: full rate, gaps and stalls, heavy stalls.
 MERGE_RUNS := +seed=1 +seed=2+gap=30+stall=30 +seed=3+gap=5+stall=80

@@ -18,6 +18,7 @@ module tb_merge;
   hdr_beat_t merge_sdn_beat;
   logic sdn_merge_ready = 1'b1;
   event_count_t merge_regs_ghost;
+  ecc_status_t merge_regs_buffer;
 
   always #1 clk = !clk;
 
@@ -212,6 +213,10 @@ module tb_merge;
     if (rst_n) begin
       sdn_merge_ready <= rand_range(1, 100) > stall_percent;
       ghost_seen += longint'(merge_regs_ghost);
+      if (merge_regs_buffer != '0) begin
+        $display("tb_merge: ERROR output buffer event %b with no flip planted", merge_regs_buffer);
+        errors++;
+      end
       if (fe_merge_valid && !merge_fe_ready && !ctrl_all_abort) refused_cycles++;
       if (merge_sdn_valid && sdn_merge_ready && !ctrl_all_abort) begin
         if (expected.size() == 0) begin

@@ -21,29 +21,31 @@ module tb_tone;
   initial #0.5 rst_n = 1'b0;
 
   // DEVICE UNDER TEST
-  tone_cfg_t  [1:0] regs_tone_cfg;
-  tone_lut_t  [1:0] regs_tone_lut;
-  logic             ccm_tone_valid = 1'b0;
-  rgb_beat_t        ccm_tone_beat;
-  logic             tone_ccm_ready;
-  logic             tone_out_valid;
-  disp_beat_t       tone_out_beat;
-  logic             out_tone_ready = 1'b0;
-  logic             tone_ctrl_idle;
+  tone_cfg_t   [1:0] regs_tone_cfg;
+  tone_lut_t   [1:0] regs_tone_lut;
+  logic              ccm_tone_valid = 1'b0;
+  rgb_beat_t         ccm_tone_beat;
+  logic              tone_ccm_ready;
+  logic              tone_out_valid;
+  disp_beat_t        tone_out_beat;
+  logic              out_tone_ready = 1'b0;
+  logic              tone_ctrl_idle;
+  ecc_status_t       tone_regs_buffer;
 
   da_tone u_tone (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl_all_abort(ctrl_all_abort),
-      .tone_ctrl_idle(tone_ctrl_idle),
-      .regs_tone_cfg (regs_tone_cfg),
-      .regs_tone_lut (regs_tone_lut),
-      .ccm_tone_valid(ccm_tone_valid),
-      .ccm_tone_beat (ccm_tone_beat),
-      .tone_ccm_ready(tone_ccm_ready),
-      .tone_out_valid(tone_out_valid),
-      .tone_out_beat (tone_out_beat),
-      .out_tone_ready(out_tone_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctrl_all_abort  (ctrl_all_abort),
+      .tone_ctrl_idle  (tone_ctrl_idle),
+      .regs_tone_cfg   (regs_tone_cfg),
+      .regs_tone_lut   (regs_tone_lut),
+      .ccm_tone_valid  (ccm_tone_valid),
+      .ccm_tone_beat   (ccm_tone_beat),
+      .tone_ccm_ready  (tone_ccm_ready),
+      .tone_out_valid  (tone_out_valid),
+      .tone_out_beat   (tone_out_beat),
+      .out_tone_ready  (out_tone_ready),
+      .tone_regs_buffer(tone_regs_buffer)
   );
 
   // REFERENCE

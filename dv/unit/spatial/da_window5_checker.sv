@@ -1,16 +1,14 @@
 // Assertions bound into every da_window5.
-module da_window5_checker #(
-    parameter int unsigned CREDITS = 32
-) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         clear,
-    input logic                         vert_valid,
-    input logic                         tail_pending,
-    input logic                         issue,
-    input logic                         gap,
-    input logic                         out_release,
-    input logic [$clog2(CREDITS+1)-1:0] reserved
+module da_window5_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic vert_valid,
+    input logic tail_pending,
+    input logic issue,
+    input logic gap,
+    input logic out_room,
+    input logic out_reserve
 );
 
   default clocking cb @(posedge clk);
@@ -28,17 +26,12 @@ module da_window5_checker #(
   else $error("da_window5: beat issued in the idle cycle after a row end");
 
   // CREDITS
-  assert property (reserved <= ($clog2(CREDITS + 1))'(CREDITS))
-  else $error("da_window5: %0d credits reserved", reserved);
-
-  assert property (out_release |-> reserved != 0)
-  else $error("da_window5: release without a reserved credit");
+  assert property (out_reserve |-> out_room)
+  else $error("da_window5: window issued without a free credit");
 
 endmodule
 
-bind da_window5 da_window5_checker #(
-    .CREDITS(CREDITS)
-) u_window5_checker (
+bind da_window5 da_window5_checker u_window5_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .clear       (clear),
@@ -46,6 +39,6 @@ bind da_window5 da_window5_checker #(
     .tail_pending(tail_pending),
     .issue       (issue),
     .gap         (gap),
-    .out_release (out_release),
-    .reserved    (reserved)
+    .out_room    (out_room),
+    .out_reserve (out_reserve)
 );

@@ -5,7 +5,7 @@ SPATIAL_BIN   := $(SPATIAL_BUILD)/obj/Vtb_spatial
 SPATIAL_FILES := -f rtl/common/common.f \
   -f rtl/window/window.f -f rtl/sdn/sdn.f -f rtl/demosaic/demosaic.f -f rtl/ccm/ccm.f \
   -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
-  dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv \
+  dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_elastic_checker.sv \
   dv/checkers/da_line_store_checker.sv dv/checkers/da_ram_sp_checker.sv \
   dv/unit/spatial/da_window5_checker.sv \
   dv/unit/spatial/tb_spatial_ref.sv dv/unit/spatial/tb_spatial.sv

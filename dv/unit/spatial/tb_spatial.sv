@@ -44,6 +44,9 @@ module tb_spatial;
   logic                ccm_ctrl_idle;
   store_events_t       sdn_regs_store;
   store_events_t       dms_regs_store;
+  ecc_status_t         sdn_regs_buffer;
+  ecc_status_t         dms_regs_buffer;
+  ecc_status_t         ccm_regs_buffer;
 
   da_sdn u_sdn (
       .clk            (clk),
@@ -59,36 +62,39 @@ module tb_spatial;
       .sdn_dms_valid  (sdn_dms_valid),
       .sdn_dms_beat   (sdn_dms_beat),
       .dms_sdn_ready  (dms_sdn_ready),
-      .sdn_regs_store (sdn_regs_store)
+      .sdn_regs_store (sdn_regs_store),
+      .sdn_regs_buffer(sdn_regs_buffer)
   );
 
   da_demosaic u_demosaic (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl_all_abort(ctrl_all_abort),
-      .dms_ctrl_idle (dms_ctrl_idle),
-      .regs_all_frame(regs_all_frame),
-      .sdn_dms_valid (sdn_dms_valid),
-      .sdn_dms_beat  (sdn_dms_beat),
-      .dms_sdn_ready (dms_sdn_ready),
-      .dms_ccm_valid (dms_ccm_valid),
-      .dms_ccm_beat  (dms_ccm_beat),
-      .ccm_dms_ready (ccm_dms_ready),
-      .dms_regs_store(dms_regs_store)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_all_abort (ctrl_all_abort),
+      .dms_ctrl_idle  (dms_ctrl_idle),
+      .regs_all_frame (regs_all_frame),
+      .sdn_dms_valid  (sdn_dms_valid),
+      .sdn_dms_beat   (sdn_dms_beat),
+      .dms_sdn_ready  (dms_sdn_ready),
+      .dms_ccm_valid  (dms_ccm_valid),
+      .dms_ccm_beat   (dms_ccm_beat),
+      .ccm_dms_ready  (ccm_dms_ready),
+      .dms_regs_store (dms_regs_store),
+      .dms_regs_buffer(dms_regs_buffer)
   );
 
   da_ccm u_ccm (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctrl_all_abort(ctrl_all_abort),
-      .ccm_ctrl_idle (ccm_ctrl_idle),
-      .regs_ccm_cfg  (regs_ccm_cfg),
-      .dms_ccm_valid (dms_ccm_valid),
-      .dms_ccm_beat  (dms_ccm_beat),
-      .ccm_dms_ready (ccm_dms_ready),
-      .ccm_tone_valid(ccm_tone_valid),
-      .ccm_tone_beat (ccm_tone_beat),
-      .tone_ccm_ready(tone_ccm_ready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_all_abort (ctrl_all_abort),
+      .ccm_ctrl_idle  (ccm_ctrl_idle),
+      .regs_ccm_cfg   (regs_ccm_cfg),
+      .dms_ccm_valid  (dms_ccm_valid),
+      .dms_ccm_beat   (dms_ccm_beat),
+      .ccm_dms_ready  (ccm_dms_ready),
+      .ccm_tone_valid (ccm_tone_valid),
+      .ccm_tone_beat  (ccm_tone_beat),
+      .tone_ccm_ready (tone_ccm_ready),
+      .ccm_regs_buffer(ccm_regs_buffer)
   );
 
   // BOOKKEEPING
@@ -135,11 +141,11 @@ module tb_spatial;
     if (rst_n && !ctrl_all_abort) begin
       credit_stalls[0] += 32'(u_sdn.u_window.skid_valid && !u_sdn.u_window.flushing
                               && !u_sdn.u_window.gap && !u_sdn.u_window.can_issue
-                              && u_sdn.u_out_fifo.count <= 1);
+                              && u_sdn.u_buffer.count <= 1);
       credit_stalls[1] += 32'(u_demosaic.u_window.skid_valid && !u_demosaic.u_window.flushing
                               && !u_demosaic.u_window.gap && !u_demosaic.u_window.can_issue
-                              && u_demosaic.u_out_fifo.count <= 1);
-      credit_stalls[2] += 32'(u_ccm.skid_valid && !u_ccm.skid_ready && u_ccm.u_out_fifo.count <= 1);
+                              && u_demosaic.u_buffer.count <= 1);
+      credit_stalls[2] += 32'(u_ccm.skid_valid && !u_ccm.skid_ready && u_ccm.u_buffer.count <= 1);
     end
   end
 

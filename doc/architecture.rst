@@ -140,6 +140,25 @@ ready path crosses a unit. Inside a unit the pipeline does not stall. A unit
 takes a beat only while its output FIFO has room for every beat in flight, so
 a line-buffer read is never held.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Load at full input rate
+     - Capacity
+   * - input
+     - 1 beat per clock during a line
+     - 1 beat per clock
+   * - after align
+     - 1 merged beat per 3 clocks on average, bursts at 1 per clock
+     - 1 beat per clock
+   * - output write
+     - 720 beats per input line time (5,760 clocks)
+     - 128-bit W channel at 75 % availability
+
+The input never stalls while the pool's four spare slots cover every delay in
+starting a readout and the stall behind it.
+
 Elastic output buffer
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -200,27 +219,9 @@ any codeword of it was corrected and whether any was uncorrectable. Each unit
 passes both to the register file on its own input. A corrected word sets
 ``PIXEL_CORRECTED``. An uncorrectable word sets ``BUFFER_UNCORRECTABLE``,
 which is fatal and runs the normal abort. The word itself still leaves the
-unit, with its data as decoded, because the abort that follows discards the
-frame. The buffers have no event counter.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - Load at full input rate
-     - Capacity
-   * - input
-     - 1 beat per clock during a line
-     - 1 beat per clock
-   * - after align
-     - 1 merged beat per 3 clocks on average, bursts at 1 per clock
-     - 1 beat per clock
-   * - output write
-     - 720 beats per input line time (5,760 clocks)
-     - 128-bit W channel at 75 % availability
-
-The input never stalls while the pool's four spare slots cover every delay in
-starting a readout and the stall behind it.
+unit with its data as decoded. ``ctrl_all_abort`` rises two cycles after the
+word was read, and the frame ends with a frame-abort event. The buffers have
+no event counter.
 
 Configuration
 -------------

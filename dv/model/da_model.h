@@ -354,7 +354,7 @@ class Model {
   std::deque<Flight> dropped_;
   Stamp newest_stamp_;
 
-  uint32_t irq_enable_ = 0xFF;
+  uint32_t irq_enable_ = 0x1FF;
   uint32_t err_status_ = 0;
   uint32_t err_cause_ = 0;
   uint32_t err_frame_ = 0;

@@ -29,8 +29,8 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
 };
 
 constexpr uint32_t kIdValue = 0xDA150001;
-constexpr uint32_t kIrqEnableMask = 0xF0FF;
-constexpr uint32_t kFatalMask = 0x00FF;
+constexpr uint32_t kIrqEnableMask = 0xF1FF;
+constexpr uint32_t kFatalMask = 0x01FF;
 
 struct Window {
   uint32_t base;
@@ -100,7 +100,7 @@ void Model::reset() {
   dropped_.clear();
   newest_stamp_ = Stamp{};
 
-  irq_enable_ = 0xFF;
+  irq_enable_ = 0x1FF;
   err_status_ = 0;
   err_cause_ = 0;
   err_frame_ = 0;

@@ -32,6 +32,10 @@ interrupt.
   sample.
 - Protected line stores: exponent and class under SEC-DED, mantissa under two
   interleaved parity bits, concealment from same-colour neighbours.
+- One elastic output buffer for the front end, merge, denoise, demosaic,
+  colour matrix and tone units, with every stored beat under bit-interleaved
+  SEC-DED pairs: a single or adjacent double flip is corrected, and an
+  uncorrectable word aborts the frame with `BUFFER_UNCORRECTABLE`.
 - 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
   CFA orders, 3x3 colour matrix, log-indexed global tone curve.
 - RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with up
@@ -84,7 +88,7 @@ Software uses `sw/da_isp_regs.h`.
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
 | Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.013 % to 0.099 %, UV 0.0007 % to 0.011 %, no sample changed silently; 20 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 2 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 10 ps to spare, 302,116 cells, 64,096 registers | `make synth` |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 27 ps to spare, 327,432 cells, 69,061 registers | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist, line and
 branch coverage and the gate-level test were not run for this release.
@@ -113,9 +117,11 @@ branch coverage and the gate-level test were not run for this release.
   only.
 - The resilience tests flip bits in RAM macros only. The ghost, SDN and tone
   tables and the other flops have no macro model and take no flips.
+- Corrected words of the elastic output buffers set `PIXEL_CORRECTED` but
+  have no event counter.
 - The line stores count an event on every read of a bad pixel, so one bad
   pixel counts up to four times.
-- Synthesis meets the clock by an estimate only, with 10 ps to spare.
+- Synthesis meets the clock by an estimate only, with 27 ps to spare.
 
 ## Repository
 

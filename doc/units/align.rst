@@ -149,7 +149,9 @@ Frame starts and settings
 A frame starts at a beat with the frame-start flag that arrives after reset,
 after ``ctrl_align_enable`` rises, after an abort, or after the last beat of
 the previous frame. Until such a beat, beats are discarded without a check.
-The frame-start beat is checked as the first beat of exposure 0 line 0.
+The frame-start beat is checked as the first beat of exposure 0 line 0. A
+flagged beat of exposure 1, 2 or 3 is therefore a misplaced frame start and
+raises ``FRAME_START``, both between frames and inside a frame.
 
 ``align_ctrl_frame_start`` is high for one cycle, the cycle after the
 handshake of every beat with the frame-start flag that is taken while
@@ -212,8 +214,9 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
    * - Cause
      - Raised at
    * - ``FRAME_START``
-     - a beat with the frame-start flag inside a frame, or a beat without it
-       after the last beat of a frame
+     - a beat with the frame-start flag that is not the first beat of
+       exposure 0 line 0 of a new frame, inside a frame or between frames,
+       or a beat without the flag after the last beat of a frame
    * - ``EXPOSURE_INDEX``
      - the first beat of a line with exposure index 3, or a later beat whose
        index differs from that of its line
@@ -229,7 +232,11 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
      - more than ``GAP_LIMIT`` consecutive idle cycles inside a frame
 
 A beat that breaks several rules raises the first cause in the order of the
-table. An idle cycle has ``tready`` high and ``tvalid`` low. Any other cycle
+table, so a flagged beat of exposure 1 or 2 where a frame must start raises
+``FRAME_START`` and not ``LINE_ORDER``, and one of exposure 3 raises
+``FRAME_START`` and not ``EXPOSURE_INDEX``.
+
+An idle cycle has ``tready`` high and ``tvalid`` low. Any other cycle
 ends the idle run, and a run of exactly ``GAP_LIMIT`` cycles is legal. Idle
 cycles count from the cycle after the frame-start beat until the frame's last
 beat. ``BEAT_GAP`` is raised in the second cycle after the idle cycle that
@@ -371,7 +378,8 @@ each beat until ``tready``.
      - taken only after the first frame is done
    * - ``faults``
      - every cause on every exposure, idle runs of exactly the limit, faults
-       in the first line
+       in the first line, flagged beats of exposure 1, 2 and 3 before the
+       first frame and after the last beat of a frame
      - cause, exposure and line as expected, latency 1, or 2 for
        ``BEAT_GAP``
    * - ``deep_stagger``

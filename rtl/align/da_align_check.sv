@@ -96,6 +96,7 @@ module da_align_check
   exposure_t                   exposure;
   logic                        at_last;
   logic                        frame_begin;
+  logic                        start_misplaced;
   logic                        gap_hit;
   logic                        line_start;
   fault_t                      fault_d;
@@ -109,6 +110,7 @@ module da_align_check
   assign exposure = s_axis_tuser[2:1];
   assign at_last = cfg_valid_q && (beat_index_q == last_beat_q);
   assign frame_begin = live && sof && (mode_q == MODE_SEEK || mode_q == MODE_NEXT);
+  assign start_misplaced = sof && (mode_q == MODE_FRAME || exposure != exposure_t'(0));
   assign gap_hit = run && (mode_q == MODE_FRAME) && cfg_valid_q && (gap_limit_q != '0)
       && (gap_count_q > gap_t'(gap_limit_q));
 
@@ -130,7 +132,7 @@ module da_align_check
       fault_d.valid = 1'b1;
       if (mode_q == MODE_HALT || (mode_q == MODE_SEEK && !sof)) begin
         fault_d.valid = 1'b0;
-      end else if ((mode_q == MODE_NEXT && !sof) || (mode_q == MODE_FRAME && sof)) begin
+      end else if ((mode_q == MODE_NEXT && !sof) || start_misplaced) begin
         fault_d.cause = CAUSE_FRAME_START;
       end else if (mode_q == MODE_FRAME && line_open_q) begin
         if (exposure != line_exposure_q) begin

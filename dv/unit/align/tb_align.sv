@@ -169,6 +169,7 @@ module tb_align;
     MUT_SOF_START,
     MUT_SOF_MID,
     MUT_SOF_MISSING,
+    MUT_START_INDEX,
     MUT_GAP_MID,
     MUT_GAP_START,
     MUT_GAP_LIMIT
@@ -177,7 +178,7 @@ module tb_align;
   typedef struct {
     mutation_e   kind;
     int unsigned target;  // index of the line in the legal sequence
-    int unsigned beat;    // beat within that line
+    int unsigned beat;    // beat within that line, or the exposure index for MUT_START_INDEX
   } mutation_t;
 
   localparam mutation_t NO_MUTATION = '{kind: MUT_NONE, target: 0, beat: 0};
@@ -218,6 +219,7 @@ module tb_align;
           MUT_INDEX_CHANGE:
           if (index == mutation.beat) beat.user[2:1] = 2'((line_ref.exposure + 1) % 3);
           MUT_SOF_START: if (index == 0) beat.user[0] = 1'b1;
+          MUT_START_INDEX: if (index == 0) beat.user[2:1] = 2'(mutation.beat);
           MUT_SOF_MID: if (index == mutation.beat) beat.user[0] = 1'b1;
           MUT_GAP_MID, MUT_GAP_START: begin
             if (index == mutation.beat) begin
@@ -304,7 +306,7 @@ module tb_align;
         expect_exposure = 0;
         expect_line = 0;
         beats = frames[frame_index].beats();
-        if (!sof) begin
+        if (!sof || exposure != 2'd0) begin
           hit   = 1'b1;
           cause = CAUSE_FRAME_START;
         end
@@ -1086,6 +1088,26 @@ module tb_align;
     frame = new(64, 16, 0, 0, 12);
     fault_case("frame start with index 1", frame, '{kind: MUT_INDEX_CHANGE, target: 0, beat: 0},
                1'b0, '0, -1, 1'b0);
+
+    // A flagged beat of exposure 1, 2 or 3 where a frame must start, first
+    // before any frame and then after the last beat of one.
+    for (int unsigned lead = 0; lead <= 1; lead++) begin
+      for (int unsigned index = 1; index <= 3; index++) begin
+        fault_t want;
+        int unsigned want_beat;
+        string where;
+        if (lead != 0) where = "after a frame";
+        else where = "first frame";
+        want          = '0;
+        want.valid    = 1'b1;
+        want.cause    = CAUSE_FRAME_START;
+        frame         = new(64, 16, 1, 3, 12);
+        want_beat     = lead * EXPOSURES * frame.height * frame.beats();
+        fault_case($sformatf("misplaced frame start, index %0d, %s", index, where), frame,
+                   '{kind: MUT_START_INDEX, target: 0, beat: index}, lead != 0, want, want_beat,
+                   1'b0);
+      end
+    end
   endtask
 
   // The short exposure lags beyond the stagger depth: the pool fills with no

@@ -182,12 +182,20 @@ before,
 
 * ``ctrl_align_enable`` was low or ``ctrl_all_abort`` was high, or
 * the aligner was halted after a fault, or
-* the next beat continues a line.
+* the next beat continues a line, or
+* a beat without the frame-start flag was waiting where a frame must start.
 
 Otherwise the next beat starts a line or a frame, and ``tready`` is high only
 when a slot is reserved or the pool is settled. Where the next beat must start
 a frame, ``ctrl_align_hold_start`` must also be low and fewer than two frame
 records held.
+
+Where a frame must start, only a beat with the frame-start flag waits for a
+slot or a frame record. A beat without the flag meets ``tready`` low for at
+most one cycle and is then taken. After the last beat of a frame it raises
+``FRAME_START`` in the following cycle, also while two frames are in flight.
+While the aligner waits for its first frame after reset, enable or an abort,
+it is discarded.
 
 A readout is running from the cycle that pops the queue heads to the cycle of
 its last read. A readout is ready when all three exposures have a complete
@@ -374,8 +382,11 @@ each beat until ``tready``.
      - a 7,600-cycle output stall at full rate, 3840 wide
      - ``tready`` never low
    * - ``hold``
-     - a third frame start while two frames are in flight
-     - taken only after the first frame is done
+     - a third frame start while two frames are in flight, then a line
+       without the frame-start flag in its place
+     - the frame start taken only after the first frame is done, the line
+       taken within two cycles of the last frame beat with ``FRAME_START`` at
+       latency 1
    * - ``faults``
      - every cause on every exposure, idle runs of exactly the limit, faults
        in the first line, flagged beats of exposure 1, 2 and 3 before the

@@ -97,6 +97,7 @@ module da_align_check
   logic                        at_last;
   logic                        frame_begin;
   logic                        start_misplaced;
+  logic                        stray_waiting;
   logic                        gap_hit;
   logic                        line_start;
   fault_t                      fault_d;
@@ -111,6 +112,8 @@ module da_align_check
   assign at_last = cfg_valid_q && (beat_index_q == last_beat_q);
   assign frame_begin = live && sof && (mode_q == MODE_SEEK || mode_q == MODE_NEXT);
   assign start_misplaced = sof && (mode_q == MODE_FRAME || exposure != exposure_t'(0));
+  assign stray_waiting = s_axis_tvalid && !tready_q && !sof
+      && (mode_q == MODE_SEEK || mode_q == MODE_NEXT);
   assign gap_hit = run && (mode_q == MODE_FRAME) && cfg_valid_q && (gap_limit_q != '0)
       && (gap_count_q > gap_t'(gap_limit_q));
 
@@ -221,8 +224,10 @@ module da_align_check
   // the pool reports that no slot can come back. The waiting beat is then taken
   // and raises the overflow. A line end taken in this cycle has not reached the
   // pool and may still complete a merged line, and settled is ignored until it has.
+  // A beat without the flag where a frame must start needs no slot and no frame
+  // record, so it is let in as soon as it shows, to be dropped or to fault.
   always_comb begin
-    if (!run || mode_d == MODE_HALT || line_open_d) begin
+    if (!run || mode_d == MODE_HALT || line_open_d || stray_waiting) begin
       tready_d = 1'b1;
     end else begin
       tready_d = (pool_check_reserved || (pool_check_settled && !(take && s_axis_tlast)))

@@ -826,6 +826,61 @@ module tb_align;
     $display("hold: third frame start waited %0d cycles", tready_low);
   endtask
 
+  // A line without the flag after the last beat of the second frame in flight
+  // is not held back with the frame starts. It is taken at once and faults.
+  task automatic test_hold_stray();
+    frame_c frames[2];
+    beat_t stream[$];
+    int unsigned base;
+    int unsigned aborts_before;
+    int unsigned accepts_before;
+    longint unsigned last_cycle;
+    longint unsigned stray_cycle;
+    max_gap = 0;
+    ready_percent = 100;
+    done_delay = 3000;
+    faults.delete();
+    fault_cycles.delete();
+    done_log.delete();
+    aborts_before  = aborts_done;
+    accepts_before = starts_accepted;
+    foreach (frames[i]) begin
+      frames[i] = new(64, 16, 0, 2, 0);
+      send_frame(frames[i], NO_MUTATION, 1'b1);
+    end
+    for (int unsigned index = 0; index < frames[0].beats(); index++) begin
+      stream.push_back(make_beat(frames[0], '{exposure: 0, line: 0}, index, 1'b0));
+    end
+    send_stream(stream, base);
+    wait_abort_done(aborts_before);
+    wait_sent();
+    done_delay = 40;
+
+    last_cycle  = tx_cycle[base-1];
+    stray_cycle = tx_cycle[base];
+    expect_true($sformatf("hold stray: %0d frames accepted", starts_accepted - accepts_before),
+                starts_accepted - accepts_before == 2);
+    expect_true($sformatf("hold stray: stray beat taken %0d cycles after the last frame beat",
+                          stray_cycle - last_cycle), stray_cycle - last_cycle <= 2);
+    expect_true($sformatf("hold stray: stray beat taken at cycle %0d, first frame done at %0d",
+                          stray_cycle, (done_log.size() != 0) ? done_log[0] : 0),
+                done_log.size() == 0 || done_log[0] > stray_cycle);
+    expect_true($sformatf("hold stray: %0d faults raised", faults.size()), faults.size() == 1);
+    if (faults.size() != 0) begin
+      expect_true($sformatf("hold stray: cause %0d exposure %0d line %0d", faults[0].cause,
+                            faults[0].exposure, faults[0].line),
+                  faults[0].cause == CAUSE_FRAME_START && faults[0].exposure == '0
+                  && faults[0].line == '0);
+      expect_true($sformatf("hold stray: fault %0d cycles after the stray beat",
+                            fault_cycles[0] - stray_cycle), fault_cycles[0] == stray_cycle + 1);
+    end
+    $display("hold stray: taken %0d cycles after the last frame beat, fault latency %0d",
+             stray_cycle - last_cycle, (fault_cycles.size() != 0) ? fault_cycles[0] - stray_cycle : 0);
+    faults.delete();
+    starts_seen = starts_expected;
+    clean_frame("after the stray line");
+  endtask
+
   // A downstream stall at full rate, 3840 wide, D2 = 16, D1 = 0: how long the spare slots last.
   task automatic test_stall(input int unsigned stall);
     frame_c frame;
@@ -1325,7 +1380,10 @@ module tb_align;
       "deep_stagger": test_deep_stagger();
       "flips": test_flips();
       "abort": test_abort();
-      "hold": test_hold();
+      "hold": begin
+        test_hold();
+        test_hold_stray();
+      end
       "stall": begin
         int unsigned stall;
         if (!$value$plusargs("stall=%d", stall)) stall = 7600;

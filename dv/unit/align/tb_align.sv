@@ -854,28 +854,38 @@ module tb_align;
     send_stream(stream, base);
     wait_abort_done(aborts_before);
     wait_sent();
-    done_delay = 40;
+    done_delay  = 40;
 
     last_cycle  = tx_cycle[base-1];
     stray_cycle = tx_cycle[base];
     expect_true($sformatf("hold stray: %0d frames accepted", starts_accepted - accepts_before),
                 starts_accepted - accepts_before == 2);
-    expect_true($sformatf("hold stray: stray beat taken %0d cycles after the last frame beat",
-                          stray_cycle - last_cycle), stray_cycle - last_cycle <= 2);
-    expect_true($sformatf("hold stray: stray beat taken at cycle %0d, first frame done at %0d",
-                          stray_cycle, (done_log.size() != 0) ? done_log[0] : 0),
-                done_log.size() == 0 || done_log[0] > stray_cycle);
+    expect_true($sformatf(
+                "hold stray: stray beat taken %0d cycles after the last frame beat",
+                stray_cycle - last_cycle
+                ), stray_cycle - last_cycle <= 2);
+    expect_true($sformatf(
+                "hold stray: stray beat taken at cycle %0d, first frame done at %0d",
+                stray_cycle,
+                (done_log.size() != 0) ? done_log[0] : 0
+                ), done_log.size() == 0 || done_log[0] > stray_cycle);
     expect_true($sformatf("hold stray: %0d faults raised", faults.size()), faults.size() == 1);
     if (faults.size() != 0) begin
-      expect_true($sformatf("hold stray: cause %0d exposure %0d line %0d", faults[0].cause,
-                            faults[0].exposure, faults[0].line),
+      expect_true($sformatf(
+                  "hold stray: cause %0d exposure %0d line %0d",
+                  faults[0].cause,
+                  faults[0].exposure,
+                  faults[0].line
+                  ),
                   faults[0].cause == CAUSE_FRAME_START && faults[0].exposure == '0
                   && faults[0].line == '0);
-      expect_true($sformatf("hold stray: fault %0d cycles after the stray beat",
-                            fault_cycles[0] - stray_cycle), fault_cycles[0] == stray_cycle + 1);
+      expect_true($sformatf(
+                  "hold stray: fault %0d cycles after the stray beat", fault_cycles[0] - stray_cycle
+                  ), fault_cycles[0] == stray_cycle + 1);
     end
     $display("hold stray: taken %0d cycles after the last frame beat, fault latency %0d",
-             stray_cycle - last_cycle, (fault_cycles.size() != 0) ? fault_cycles[0] - stray_cycle : 0);
+             stray_cycle - last_cycle,
+             (fault_cycles.size() != 0) ? fault_cycles[0] - stray_cycle : 0);
     faults.delete();
     starts_seen = starts_expected;
     clean_frame("after the stray line");
@@ -1153,11 +1163,11 @@ module tb_align;
         string where;
         if (lead != 0) where = "after a frame";
         else where = "first frame";
-        want          = '0;
-        want.valid    = 1'b1;
-        want.cause    = CAUSE_FRAME_START;
-        frame         = new(64, 16, 1, 3, 12);
-        want_beat     = lead * EXPOSURES * frame.height * frame.beats();
+        want       = '0;
+        want.valid = 1'b1;
+        want.cause = CAUSE_FRAME_START;
+        frame      = new(64, 16, 1, 3, 12);
+        want_beat  = lead * EXPOSURES * frame.height * frame.beats();
         fault_case($sformatf("misplaced frame start, index %0d, %s", index, where), frame,
                    '{kind: MUT_START_INDEX, target: 0, beat: index}, lead != 0, want, want_beat,
                    1'b0);

@@ -199,14 +199,17 @@ it is discarded.
 
 A readout is running from the cycle that pops the queue heads to the cycle of
 its last read. A readout is ready when all three exposures have a complete
-line at the head of their queue. The pool is settled when no slot is free or
-reserved, no readout is running or ready, and no line end is on its way into
-the pool (from the handshake of the last beat of a line until the line is
-complete). A line start that waits for a slot keeps waiting while a readout
-is running or ready. When the pool settles instead, ``tready`` rises and the
-waiting beat raises ``POOL_OVERFLOW``. The last line end must reach the pool
-first, and ``tready`` is low for three cycles before the overflowing beat is
-taken.
+line at the head of their queue. A line end is on its way into the pool from
+the handshake of the last beat of a line until the line is complete. The pool
+is settled when no slot is free or reserved, no readout is running, and the
+complete lines together with the line ends on their way leave at least one
+exposure without a line. No readout can then ever start.
+
+A line start that waits for a slot keeps waiting while a readout is running
+or ready, or will be ready once the line ends on their way are complete. When
+the pool is settled instead, ``tready`` rises and the waiting beat raises
+``POOL_OVERFLOW``. A line end counts from its handshake, so ``tready`` stays
+high after the last beat of the line before the overflowing one.
 
 Stream faults
 -------------
@@ -396,7 +399,8 @@ each beat until ``tready``.
    * - ``deep_stagger``
      - D2 of 20 and 24, the overflow on each exposure, and a full pool whose
        last line completes a merged line
-     - overflow at the 41st line, latency 1, no overflow in the last case
+     - overflow at the 41st line, latency 1, ``tready`` never low before it,
+       no overflow in the last case
    * - ``flips``
      - single and adjacent double flips in pool words, and two flips in one
        codeword

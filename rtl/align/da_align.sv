@@ -38,6 +38,7 @@ module da_align
   pool_write_t                 check_pool_write;
   logic                        pool_check_reserved;
   logic                        pool_check_settled;
+  logic        [EXPOSURES-1:0] pool_check_lines;
   logic                        read_check_room;
   logic                        pool_read_ready;
   logic                        read_pool_start;
@@ -80,6 +81,7 @@ module da_align
     .align_ctrl_fault       (align_ctrl_fault),
     .pool_check_reserved    (pool_check_reserved),
     .pool_check_settled     (pool_check_settled),
+    .pool_check_lines       (pool_check_lines),
     .read_check_room        (read_check_room),
     .check_pool_write       (check_pool_write)
   );
@@ -92,6 +94,7 @@ module da_align
     .check_pool_write    (check_pool_write),
     .pool_check_reserved (pool_check_reserved),
     .pool_check_settled  (pool_check_settled),
+    .pool_check_lines    (pool_check_lines),
     .pool_read_ready     (pool_read_ready),
     .read_pool_start     (read_pool_start),
     .read_pool_issue     (read_pool_issue),

@@ -27,10 +27,11 @@ module da_align_check
   output fault_t           align_ctrl_fault,
 
   // POOL AND READOUT
-  input  logic        pool_check_reserved,
-  input  logic        pool_check_settled,
-  input  logic        read_check_room,
-  output pool_write_t check_pool_write
+  input  logic                        pool_check_reserved,
+  input  logic                        pool_check_settled,
+  input  logic        [EXPOSURES-1:0] pool_check_lines,
+  input  logic                        read_check_room,
+  output pool_write_t                 check_pool_write
 );
 
   typedef enum logic [1:0] {
@@ -98,6 +99,8 @@ module da_align_check
   logic                        frame_begin;
   logic                        start_misplaced;
   logic                        stray_waiting;
+  logic        [EXPOSURES-1:0] lines_after_end;
+  logic                        pool_settled;
   logic                        gap_hit;
   logic                        line_start;
   fault_t                      fault_d;
@@ -223,17 +226,21 @@ module da_align_check
   // A line or frame start is let in only with a slot reserved for it, or once
   // the pool reports that no slot can come back. The waiting beat is then taken
   // and raises the overflow. A line end taken in this cycle has not reached the
-  // pool and may still complete a merged line, and settled is ignored until it has.
+  // pool yet, so its exposure is added here. Where it completes a merged line,
+  // the input waits for that readout to free the slots.
   // A beat without the flag where a frame must start needs no slot and no frame
   // record, so it is let in as soon as it shows, to be dropped or to fault.
   always_comb begin
     if (!run || mode_d == MODE_HALT || line_open_d || stray_waiting) begin
       tready_d = 1'b1;
     end else begin
-      tready_d = (pool_check_reserved || (pool_check_settled && !(take && s_axis_tlast)))
+      tready_d = (pool_check_reserved || pool_settled)
           && (mode_d == MODE_FRAME || (!ctrl_align_hold_start && read_check_room));
     end
   end
+
+  assign lines_after_end = pool_check_lines | (EXPOSURES'(1) << line_exposure_q);
+  assign pool_settled = pool_check_settled && !(take && s_axis_tlast && (&lines_after_end));
 
   // BEAT TO THE POOL
   always_comb begin

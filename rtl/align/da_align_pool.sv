@@ -8,9 +8,10 @@ module da_align_pool
   input logic ctrl_all_abort,
 
   // WRITE SIDE
-  input  pool_write_t check_pool_write,
-  output logic        pool_check_reserved,
-  output logic        pool_check_settled,
+  input  pool_write_t                 check_pool_write,
+  output logic                        pool_check_reserved,
+  output logic                        pool_check_settled,
+  output logic        [EXPOSURES-1:0] pool_check_lines,
 
   // READ SIDE
   output logic                       pool_read_ready,
@@ -58,7 +59,8 @@ module da_align_pool
   slot_mask_t                  refill_mask;
   slot_mask_t                  release_mask;
   slot_mask_t                  head_mask;
-  logic                        line_end_pending;  // last beat of a line not yet complete
+  logic        [EXPOSURES-1:0] line_end_pending;  // last beat of a line not yet complete
+  logic        [EXPOSURES-1:0] line_waiting;  // complete line or line end on its way
 
   logic                        write_valid_s2;
   logic                        write_done_s2;
@@ -232,12 +234,22 @@ module da_align_pool
   end
 
   // STATUS
-  assign line_end_pending = (check_pool_write.valid && check_pool_write.last)
-      || (write_valid_s2 && write_done_s2);
+  // With no slot left and no readout running, the complete counts only grow
+  // by the line ends already in the write pipeline. Where those cannot give
+  // every exposure a line, no readout can ever start and the pool is settled
+  // at once, without waiting for the ends to land.
+  for (genvar e = 0; e < EXPOSURES; e++) begin : g_waiting
+    assign line_end_pending[e] =
+        (check_pool_write.valid && check_pool_write.last
+         && check_pool_write.exposure == exposure_t'(e))
+        || (write_valid_s2 && write_done_s2 && write_exposure_s2 == exposure_t'(e));
+    assign line_waiting[e] = (done_q[e] != '0) || line_end_pending[e];
+  end
 
   assign pool_check_reserved = reserve_valid_q;
   assign pool_check_settled = !reserve_valid_q && (free_q == '0) && !read_held_q
-      && !pool_read_ready && !line_end_pending;
+      && !(&line_waiting);
+  assign pool_check_lines = line_waiting;
   assign pool_free_mask = free_q;
   assign pool_reserve_valid = reserve_valid_q;
   assign pool_read_held = read_held_q;

@@ -545,8 +545,9 @@ module tb_align;
   end
 
   // FAULT MONITOR
-  fault_t          faults      [$];
-  longint unsigned fault_cycles[$];
+  fault_t          faults                  [$];
+  longint unsigned fault_cycles            [$];
+  int unsigned     tready_low_at_fault = 0;
 
   always @(posedge clk) begin
     if (rst_n && align_ctrl_fault.valid) begin
@@ -554,6 +555,7 @@ module tb_align;
         $display("cycle %0d: fault cause %0d exposure %0d line %0d", cycle, align_ctrl_fault.cause,
                  align_ctrl_fault.exposure, align_ctrl_fault.line);
       end
+      if (faults.size() == 0) tready_low_at_fault = tready_low;
       faults.push_back(align_ctrl_fault);
       fault_cycles.push_back(cycle);
     end
@@ -1196,8 +1198,18 @@ module tb_align;
       want.exposure = 2'(seq[SLOTS].exposure);
       want.line     = row_t'(seq[SLOTS].line);
       beat_index    = SLOTS * frame.beats();
+      watch_tready  = 1'b1;
+      tready_low    = 0;
       fault_case($sformatf("overflow d1 %0d d2 %0d", cases[i][0], cases[i][1]), frame, NO_MUTATION,
                  1'b0, want, beat_index, 1'b0);
+      watch_tready = 1'b0;
+      // No merged line can be read, so no cycle is lost before the overflowing beat.
+      expect_true($sformatf(
+                  "overflow d1 %0d d2 %0d: tready low for %0d cycles before the fault",
+                  cases[i][0],
+                  cases[i][1],
+                  tready_low_at_fault
+                  ), tready_low_at_fault == 0);
     end
 
     // With D1 = 1 and D2 = 19 the 40th line is exposure 2 line 0, whose end makes

@@ -95,12 +95,6 @@ branch coverage and the gate-level test were not run for this release.
   fail for this reason and are listed in `dv/tests/known_failures.txt`.
 - `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
   the other checks, so it is covered by the aligner's unit test only.
-- Before the beat that raises `POOL_OVERFLOW` is taken, `tready` is low for
-  three cycles while the pool settles.
-- A non-start beat that arrives while two frames are in flight waits with
-  `tready` low and raises `FRAME_START` only once a frame ends.
-- A frame-start flag on a beat of exposure 1 or 2 is reported as
-  `LINE_ORDER`, not `FRAME_START`.
 - The output writers' burst buffers are flops without a code, so a flip there
   reaches DRAM undetected.
 - The line stores count an event on every read of a bad pixel, so one bad

@@ -149,7 +149,9 @@ Frame starts and settings
 A frame starts at a beat with the frame-start flag that arrives after reset,
 after ``ctrl_align_enable`` rises, after an abort, or after the last beat of
 the previous frame. Until such a beat, beats are discarded without a check.
-The frame-start beat is checked as the first beat of exposure 0 line 0.
+The frame-start beat is checked as the first beat of exposure 0 line 0. A
+flagged beat of exposure 1, 2 or 3 is therefore a misplaced frame start and
+raises ``FRAME_START``, both between frames and inside a frame.
 
 ``align_ctrl_frame_start`` is high for one cycle, the cycle after the
 handshake of every beat with the frame-start flag that is taken while
@@ -180,23 +182,34 @@ before,
 
 * ``ctrl_align_enable`` was low or ``ctrl_all_abort`` was high, or
 * the aligner was halted after a fault, or
-* the next beat continues a line.
+* the next beat continues a line, or
+* a beat without the frame-start flag was waiting where a frame must start.
 
 Otherwise the next beat starts a line or a frame, and ``tready`` is high only
 when a slot is reserved or the pool is settled. Where the next beat must start
 a frame, ``ctrl_align_hold_start`` must also be low and fewer than two frame
 records held.
 
+Where a frame must start, only a beat with the frame-start flag waits for a
+slot or a frame record. A beat without the flag meets ``tready`` low for at
+most one cycle and is then taken. After the last beat of a frame it raises
+``FRAME_START`` in the following cycle, also while two frames are in flight.
+While the aligner waits for its first frame after reset, enable or an abort,
+it is discarded.
+
 A readout is running from the cycle that pops the queue heads to the cycle of
 its last read. A readout is ready when all three exposures have a complete
-line at the head of their queue. The pool is settled when no slot is free or
-reserved, no readout is running or ready, and no line end is on its way into
-the pool (from the handshake of the last beat of a line until the line is
-complete). A line start that waits for a slot keeps waiting while a readout
-is running or ready. When the pool settles instead, ``tready`` rises and the
-waiting beat raises ``POOL_OVERFLOW``. The last line end must reach the pool
-first, and ``tready`` is low for three cycles before the overflowing beat is
-taken.
+line at the head of their queue. A line end is on its way into the pool from
+the handshake of the last beat of a line until the line is complete. The pool
+is settled when no slot is free or reserved, no readout is running, and the
+complete lines together with the line ends on their way leave at least one
+exposure without a line. No readout can then ever start.
+
+A line start that waits for a slot keeps waiting while a readout is running
+or ready, or will be ready once the line ends on their way are complete. When
+the pool is settled instead, ``tready`` rises and the waiting beat raises
+``POOL_OVERFLOW``. A line end counts from its handshake, so ``tready`` stays
+high after the last beat of the line before the overflowing one.
 
 Stream faults
 -------------
@@ -212,8 +225,9 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
    * - Cause
      - Raised at
    * - ``FRAME_START``
-     - a beat with the frame-start flag inside a frame, or a beat without it
-       after the last beat of a frame
+     - a beat with the frame-start flag that is not the first beat of
+       exposure 0 line 0 of a new frame, inside a frame or between frames,
+       or a beat without the flag after the last beat of a frame
    * - ``EXPOSURE_INDEX``
      - the first beat of a line with exposure index 3, or a later beat whose
        index differs from that of its line
@@ -229,7 +243,11 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
      - more than ``GAP_LIMIT`` consecutive idle cycles inside a frame
 
 A beat that breaks several rules raises the first cause in the order of the
-table. An idle cycle has ``tready`` high and ``tvalid`` low. Any other cycle
+table, so a flagged beat of exposure 1 or 2 where a frame must start raises
+``FRAME_START`` and not ``LINE_ORDER``, and one of exposure 3 raises
+``FRAME_START`` and not ``EXPOSURE_INDEX``.
+
+An idle cycle has ``tready`` high and ``tvalid`` low. Any other cycle
 ends the idle run, and a run of exactly ``GAP_LIMIT`` cycles is legal. Idle
 cycles count from the cycle after the frame-start beat until the frame's last
 beat. ``BEAT_GAP`` is raised in the second cycle after the idle cycle that
@@ -367,17 +385,22 @@ each beat until ``tready``.
      - a 7,600-cycle output stall at full rate, 3840 wide
      - ``tready`` never low
    * - ``hold``
-     - a third frame start while two frames are in flight
-     - taken only after the first frame is done
+     - a third frame start while two frames are in flight, then a line
+       without the frame-start flag in its place
+     - the frame start taken only after the first frame is done, the line
+       taken within two cycles of the last frame beat with ``FRAME_START`` at
+       latency 1
    * - ``faults``
      - every cause on every exposure, idle runs of exactly the limit, faults
-       in the first line
+       in the first line, flagged beats of exposure 1, 2 and 3 before the
+       first frame and after the last beat of a frame
      - cause, exposure and line as expected, latency 1, or 2 for
        ``BEAT_GAP``
    * - ``deep_stagger``
      - D2 of 20 and 24, the overflow on each exposure, and a full pool whose
        last line completes a merged line
-     - overflow at the 41st line, latency 1, no overflow in the last case
+     - overflow at the 41st line, latency 1, ``tready`` never low before it,
+       no overflow in the last case
    * - ``flips``
      - single and adjacent double flips in pool words, and two flips in one
        codeword

@@ -27,10 +27,11 @@ module da_align_check
   output fault_t           align_ctrl_fault,
 
   // POOL AND READOUT
-  input  logic        pool_check_reserved,
-  input  logic        pool_check_settled,
-  input  logic        read_check_room,
-  output pool_write_t check_pool_write
+  input  logic                        pool_check_reserved,
+  input  logic                        pool_check_settled,
+  input  logic        [EXPOSURES-1:0] pool_check_lines,
+  input  logic                        read_check_room,
+  output pool_write_t                 check_pool_write
 );
 
   typedef enum logic [1:0] {
@@ -96,6 +97,10 @@ module da_align_check
   exposure_t                   exposure;
   logic                        at_last;
   logic                        frame_begin;
+  logic                        start_misplaced;
+  logic                        stray_waiting;
+  logic        [EXPOSURES-1:0] lines_after_end;
+  logic                        pool_settled;
   logic                        gap_hit;
   logic                        line_start;
   fault_t                      fault_d;
@@ -109,6 +114,9 @@ module da_align_check
   assign exposure = s_axis_tuser[2:1];
   assign at_last = cfg_valid_q && (beat_index_q == last_beat_q);
   assign frame_begin = live && sof && (mode_q == MODE_SEEK || mode_q == MODE_NEXT);
+  assign start_misplaced = sof && (mode_q == MODE_FRAME || exposure != exposure_t'(0));
+  assign stray_waiting = s_axis_tvalid && !tready_q && !sof
+      && (mode_q == MODE_SEEK || mode_q == MODE_NEXT);
   assign gap_hit = run && (mode_q == MODE_FRAME) && cfg_valid_q && (gap_limit_q != '0)
       && (gap_count_q > gap_t'(gap_limit_q));
 
@@ -130,7 +138,7 @@ module da_align_check
       fault_d.valid = 1'b1;
       if (mode_q == MODE_HALT || (mode_q == MODE_SEEK && !sof)) begin
         fault_d.valid = 1'b0;
-      end else if ((mode_q == MODE_NEXT && !sof) || (mode_q == MODE_FRAME && sof)) begin
+      end else if ((mode_q == MODE_NEXT && !sof) || start_misplaced) begin
         fault_d.cause = CAUSE_FRAME_START;
       end else if (mode_q == MODE_FRAME && line_open_q) begin
         if (exposure != line_exposure_q) begin
@@ -218,15 +226,21 @@ module da_align_check
   // A line or frame start is let in only with a slot reserved for it, or once
   // the pool reports that no slot can come back. The waiting beat is then taken
   // and raises the overflow. A line end taken in this cycle has not reached the
-  // pool and may still complete a merged line, and settled is ignored until it has.
+  // pool yet, so its exposure is added here. Where it completes a merged line,
+  // the input waits for that readout to free the slots.
+  // A beat without the flag where a frame must start needs no slot and no frame
+  // record, so it is let in as soon as it shows, to be dropped or to fault.
   always_comb begin
-    if (!run || mode_d == MODE_HALT || line_open_d) begin
+    if (!run || mode_d == MODE_HALT || line_open_d || stray_waiting) begin
       tready_d = 1'b1;
     end else begin
-      tready_d = (pool_check_reserved || (pool_check_settled && !(take && s_axis_tlast)))
+      tready_d = (pool_check_reserved || pool_settled)
           && (mode_d == MODE_FRAME || (!ctrl_align_hold_start && read_check_room));
     end
   end
+
+  assign lines_after_end = pool_check_lines | (EXPOSURES'(1) << line_exposure_q);
+  assign pool_settled = pool_check_settled && !(take && s_axis_tlast && (&lines_after_end));
 
   // BEAT TO THE POOL
   always_comb begin

@@ -169,6 +169,7 @@ module tb_align;
     MUT_SOF_START,
     MUT_SOF_MID,
     MUT_SOF_MISSING,
+    MUT_START_INDEX,
     MUT_GAP_MID,
     MUT_GAP_START,
     MUT_GAP_LIMIT
@@ -177,7 +178,7 @@ module tb_align;
   typedef struct {
     mutation_e   kind;
     int unsigned target;  // index of the line in the legal sequence
-    int unsigned beat;    // beat within that line
+    int unsigned beat;    // beat within that line, or the exposure index for MUT_START_INDEX
   } mutation_t;
 
   localparam mutation_t NO_MUTATION = '{kind: MUT_NONE, target: 0, beat: 0};
@@ -218,6 +219,7 @@ module tb_align;
           MUT_INDEX_CHANGE:
           if (index == mutation.beat) beat.user[2:1] = 2'((line_ref.exposure + 1) % 3);
           MUT_SOF_START: if (index == 0) beat.user[0] = 1'b1;
+          MUT_START_INDEX: if (index == 0) beat.user[2:1] = 2'(mutation.beat);
           MUT_SOF_MID: if (index == mutation.beat) beat.user[0] = 1'b1;
           MUT_GAP_MID, MUT_GAP_START: begin
             if (index == mutation.beat) begin
@@ -304,7 +306,7 @@ module tb_align;
         expect_exposure = 0;
         expect_line = 0;
         beats = frames[frame_index].beats();
-        if (!sof) begin
+        if (!sof || exposure != 2'd0) begin
           hit   = 1'b1;
           cause = CAUSE_FRAME_START;
         end
@@ -543,8 +545,9 @@ module tb_align;
   end
 
   // FAULT MONITOR
-  fault_t          faults      [$];
-  longint unsigned fault_cycles[$];
+  fault_t          faults                  [$];
+  longint unsigned fault_cycles            [$];
+  int unsigned     tready_low_at_fault = 0;
 
   always @(posedge clk) begin
     if (rst_n && align_ctrl_fault.valid) begin
@@ -552,6 +555,7 @@ module tb_align;
         $display("cycle %0d: fault cause %0d exposure %0d line %0d", cycle, align_ctrl_fault.cause,
                  align_ctrl_fault.exposure, align_ctrl_fault.line);
       end
+      if (faults.size() == 0) tready_low_at_fault = tready_low;
       faults.push_back(align_ctrl_fault);
       fault_cycles.push_back(cycle);
     end
@@ -824,6 +828,71 @@ module tb_align;
     $display("hold: third frame start waited %0d cycles", tready_low);
   endtask
 
+  // A line without the flag after the last beat of the second frame in flight
+  // is not held back with the frame starts. It is taken at once and faults.
+  task automatic test_hold_stray();
+    frame_c frames[2];
+    beat_t stream[$];
+    int unsigned base;
+    int unsigned aborts_before;
+    int unsigned accepts_before;
+    longint unsigned last_cycle;
+    longint unsigned stray_cycle;
+    max_gap = 0;
+    ready_percent = 100;
+    done_delay = 3000;
+    faults.delete();
+    fault_cycles.delete();
+    done_log.delete();
+    aborts_before  = aborts_done;
+    accepts_before = starts_accepted;
+    foreach (frames[i]) begin
+      frames[i] = new(64, 16, 0, 2, 0);
+      send_frame(frames[i], NO_MUTATION, 1'b1);
+    end
+    for (int unsigned index = 0; index < frames[0].beats(); index++) begin
+      stream.push_back(make_beat(frames[0], '{exposure: 0, line: 0}, index, 1'b0));
+    end
+    send_stream(stream, base);
+    wait_abort_done(aborts_before);
+    wait_sent();
+    done_delay  = 40;
+
+    last_cycle  = tx_cycle[base-1];
+    stray_cycle = tx_cycle[base];
+    expect_true($sformatf("hold stray: %0d frames accepted", starts_accepted - accepts_before),
+                starts_accepted - accepts_before == 2);
+    expect_true($sformatf(
+                "hold stray: stray beat taken %0d cycles after the last frame beat",
+                stray_cycle - last_cycle
+                ), stray_cycle - last_cycle <= 2);
+    expect_true($sformatf(
+                "hold stray: stray beat taken at cycle %0d, first frame done at %0d",
+                stray_cycle,
+                (done_log.size() != 0) ? done_log[0] : 0
+                ), done_log.size() == 0 || done_log[0] > stray_cycle);
+    expect_true($sformatf("hold stray: %0d faults raised", faults.size()), faults.size() == 1);
+    if (faults.size() != 0) begin
+      expect_true($sformatf(
+                  "hold stray: cause %0d exposure %0d line %0d",
+                  faults[0].cause,
+                  faults[0].exposure,
+                  faults[0].line
+                  ),
+                  faults[0].cause == CAUSE_FRAME_START && faults[0].exposure == '0
+                  && faults[0].line == '0);
+      expect_true($sformatf(
+                  "hold stray: fault %0d cycles after the stray beat", fault_cycles[0] - stray_cycle
+                  ), fault_cycles[0] == stray_cycle + 1);
+    end
+    $display("hold stray: taken %0d cycles after the last frame beat, fault latency %0d",
+             stray_cycle - last_cycle,
+             (fault_cycles.size() != 0) ? fault_cycles[0] - stray_cycle : 0);
+    faults.delete();
+    starts_seen = starts_expected;
+    clean_frame("after the stray line");
+  endtask
+
   // A downstream stall at full rate, 3840 wide, D2 = 16, D1 = 0: how long the spare slots last.
   task automatic test_stall(input int unsigned stall);
     frame_c frame;
@@ -1086,6 +1155,26 @@ module tb_align;
     frame = new(64, 16, 0, 0, 12);
     fault_case("frame start with index 1", frame, '{kind: MUT_INDEX_CHANGE, target: 0, beat: 0},
                1'b0, '0, -1, 1'b0);
+
+    // A flagged beat of exposure 1, 2 or 3 where a frame must start, first
+    // before any frame and then after the last beat of one.
+    for (int unsigned lead = 0; lead <= 1; lead++) begin
+      for (int unsigned index = 1; index <= 3; index++) begin
+        fault_t want;
+        int unsigned want_beat;
+        string where;
+        if (lead != 0) where = "after a frame";
+        else where = "first frame";
+        want       = '0;
+        want.valid = 1'b1;
+        want.cause = CAUSE_FRAME_START;
+        frame      = new(64, 16, 1, 3, 12);
+        want_beat  = lead * EXPOSURES * frame.height * frame.beats();
+        fault_case($sformatf("misplaced frame start, index %0d, %s", index, where), frame,
+                   '{kind: MUT_START_INDEX, target: 0, beat: index}, lead != 0, want, want_beat,
+                   1'b0);
+      end
+    end
   endtask
 
   // The short exposure lags beyond the stagger depth: the pool fills with no
@@ -1109,8 +1198,18 @@ module tb_align;
       want.exposure = 2'(seq[SLOTS].exposure);
       want.line     = row_t'(seq[SLOTS].line);
       beat_index    = SLOTS * frame.beats();
+      watch_tready  = 1'b1;
+      tready_low    = 0;
       fault_case($sformatf("overflow d1 %0d d2 %0d", cases[i][0], cases[i][1]), frame, NO_MUTATION,
                  1'b0, want, beat_index, 1'b0);
+      watch_tready = 1'b0;
+      // No merged line can be read, so no cycle is lost before the overflowing beat.
+      expect_true($sformatf(
+                  "overflow d1 %0d d2 %0d: tready low for %0d cycles before the fault",
+                  cases[i][0],
+                  cases[i][1],
+                  tready_low_at_fault
+                  ), tready_low_at_fault == 0);
     end
 
     // With D1 = 1 and D2 = 19 the 40th line is exposure 2 line 0, whose end makes
@@ -1303,7 +1402,10 @@ module tb_align;
       "deep_stagger": test_deep_stagger();
       "flips": test_flips();
       "abort": test_abort();
-      "hold": test_hold();
+      "hold": begin
+        test_hold();
+        test_hold_stray();
+      end
       "stall": begin
         int unsigned stall;
         if (!$value$plusargs("stall=%d", stall)) stall = 7600;

@@ -112,6 +112,9 @@ Storage
    * - chroma row
      - one row of U and V sums, single-port RAM
      - two SEC-DED codewords per word, interleaved
+   * - output burst buffers
+     - 2 x 32 words of eight samples, flops
+     - two (47,40) SEC-DED codewords per word, interleaved
    * - LSC grid
      - two banks, single-port RAM
      - two SEC-DED codewords per word, scrubbed every frame
@@ -171,8 +174,8 @@ most two frames are in flight, because a third would need a third context.
 Faults and abort
 ----------------
 
-Stream faults, output write errors and uncorrectable words in a table in use
-are fatal. A fatal fault raises ``irq`` within a few cycles and starts an
+Stream faults, output write errors, uncorrectable words in a table in use and
+uncorrectable words in an output burst buffer are fatal. A fatal fault raises ``irq`` within a few cycles and starts an
 abort. Units drop their data, the writers finish every burst whose address
 was issued with empty strobes and collect every response, and then every frame
 in flight ends with a frame-abort event. The aligner resumes at the next clean
@@ -190,4 +193,6 @@ Timing rules
 The target is 600 MHz at the slow ASAP7 corner. Every multiply has its own
 stage, no adder follows a multiplier in the same stage, and a multiply wider
 than 16 x 16 is split across stages. No divide operator is used on signals.
-RAM outputs are registered before deep logic.
+RAM outputs are registered before deep logic. The output writers read a
+burst-buffer word through the FIFO mux and decode it in one cycle, which ends
+in the W register.

@@ -196,7 +196,8 @@ least the row's length in bytes. Bytes between the end of a row and the
 next row's start are never written.
 
 Every written beat has all strobes set, except the beats of a burst that an
-abort cut short, which have ``wstrb`` zero. The order of bursts, and the
+abort cut short and a beat whose burst-buffer word is uncorrectable, which
+have ``wstrb`` zero. The order of bursts, and the
 split of a row into bursts within the rules above, is free. Y and UV bursts
 interleave freely. A burst's first W beat is never presented before that
 burst's ``awvalid`` has been asserted. W beats do not wait for ``awready``,
@@ -205,7 +206,8 @@ so a slave that waits for ``wvalid`` before ``awready`` does not deadlock.
 The address, data and strobes of a burst do not change while their ``valid``
 waits for ``ready``, through an abort too. An address counts as issued, and
 the burst as outstanding, from the cycle its ``awvalid`` rises. A ``bresp``
-of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault.
+of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault, and a word that the
+output writer's burst buffer cannot correct is a fatal ``OUT_BUFFER`` fault.
 
 A frame is done when every write of its Y and UV planes has its B response.
 
@@ -276,8 +278,8 @@ p is the XOR of the whole codeword:
 * otherwise: uncorrectable; the data bits are passed on as read.
 
 The codes in use are (18,12) for RAW pixels and table entries, (16,11) for
-the chroma row sums, (11,6) for the head of the protected word and (8,4) for
-the history count.
+the chroma row sums, (47,40) for the output writer's burst-buffer words,
+(11,6) for the head of the protected word and (8,4) for the history count.
 
 RAW pool and window word
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,7 +378,7 @@ until one of them ends.
 Faults, abort and restart
 -------------------------
 
-Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
+Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
 
 .. list-table::
    :header-rows: 1
@@ -408,9 +410,13 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
    * - 7
      - ``TABLE_FATAL``
      - uncorrectable table word in a bank that a frame in flight uses
+   * - 8
+     - ``OUT_BUFFER``
+     - output writer, uncorrectable word in a burst buffer
    * - 12
      - ``PIXEL_CORRECTED``
-     - any corrected pixel event (pool, window, line stores, chroma row)
+     - any corrected pixel event (pool, window, line stores, chroma row,
+       burst buffers)
    * - 13
      - ``PIXEL_LOST``
      - any uncorrectable, concealed or invalid pixel event
@@ -421,7 +427,7 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 7 are fatal.
      - ``TABLE_UNUSED_BANK``
      - uncorrectable table word in a bank that no frame in flight uses
 
-Bits 8 to 11 are reserved and read as zero.
+Bits 9 to 11 are reserved and read as zero.
 
 A fatal fault while no abort runs starts an abort:
 
@@ -443,7 +449,7 @@ error response collected during an abort sets ``OUT_WRITE``. Clearing
 again during that abort takes effect when the abort completes. ``STATUS.idle``
 is set when no frame is in flight and no abort runs.
 
-The first fatal fault after ``ERR_STATUS[7:0]`` was last all clear is logged
+The first fatal fault after ``ERR_STATUS[8:0]`` was last all clear is logged
 in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_FRAME`` is the number
 of frame starts accepted since reset at the time of the fault. For a table
 fault ``ERR_LINE`` holds the table entry and the exposure field is zero.
@@ -494,7 +500,7 @@ Control and status
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
-     - 0x00FF
+     - 0x01FF
      - one bit per cause
    * - 0x0010
      - ``ERR_STATUS``
@@ -517,7 +523,7 @@ Control and status
      - 0
      - [11:0] line of the first fatal fault
 
-Clearing the last set bit of ``ERR_STATUS[7:0]`` clears ``ERR_CAUSE.valid``
+Clearing the last set bit of ``ERR_STATUS[8:0]`` clears ``ERR_CAUSE.valid``
 and rearms the first-fault log.
 
 Event counters
@@ -588,6 +594,9 @@ increment.
    * - 0x0084
      - ``CNT_CHROMA_UNCORRECTABLE``
      - chroma row pixels uncorrectable
+   * - 0x0088
+     - ``CNT_OUT_CORRECTED``
+     - burst-buffer codewords corrected, two per 16-byte word
 
 Shadow set
 ~~~~~~~~~~
@@ -747,6 +756,8 @@ Where requests meet
      - no effect; one request is pending
    * - fault during an abort
      - cause bit set, no new abort, first-fault log unchanged unless empty
+   * - ``OUT_WRITE`` and ``OUT_BUFFER`` in one cycle
+     - both cause bits set; with the log empty ``OUT_WRITE`` is logged
    * - frame start during an abort
      - dropped, counted, ends with its own frame-abort event
    * - ``CTRL.enable`` cleared during an abort

@@ -48,13 +48,14 @@
 #define DA_ISP_CAUSE_POOL_OVERFLOW     5u
 #define DA_ISP_CAUSE_OUT_WRITE         6u
 #define DA_ISP_CAUSE_TABLE_FATAL       7u
+#define DA_ISP_CAUSE_OUT_BUFFER        8u
 #define DA_ISP_CAUSE_PIXEL_CORRECTED   12u
 #define DA_ISP_CAUSE_PIXEL_LOST        13u
 #define DA_ISP_CAUSE_TABLE_CORRECTED   14u
 #define DA_ISP_CAUSE_TABLE_UNUSED_BANK 15u
 
-#define DA_ISP_CAUSE_FATAL_MASK        0x000000FFu
-#define DA_ISP_CAUSE_ALL_MASK          0x0000F0FFu
+#define DA_ISP_CAUSE_FATAL_MASK        0x000001FFu
+#define DA_ISP_CAUSE_ALL_MASK          0x0000F1FFu
 
 /* EVENT COUNTERS */
 #define DA_ISP_CNT_FRAME_START          0x0040u
@@ -75,9 +76,10 @@
 #define DA_ISP_CNT_DMS_INVALID          0x007Cu
 #define DA_ISP_CNT_CHROMA_CORRECTED     0x0080u
 #define DA_ISP_CNT_CHROMA_UNCORRECTABLE 0x0084u
+#define DA_ISP_CNT_OUT_CORRECTED        0x0088u
 
 #define DA_ISP_CNT_BASE                 0x0040u
-#define DA_ISP_CNT_COUNT                18u
+#define DA_ISP_CNT_COUNT                19u
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u

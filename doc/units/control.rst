@@ -95,12 +95,13 @@ Error log
   input pulse, and ``irq`` follows at the same edge, so the interrupt latency
   is one cycle.
 * When two fatal faults arrive in one cycle with the log empty, the aligner's
-  is logged first, then the front end's, then the output writer's.
+  is logged first, then the front end's, then the output writer's write
+  fault, then its burst-buffer fault.
 * ``ERR_FRAME`` is the number of frame starts accepted before the cycle of the
   fault.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
-  left ``ERR_STATUS[7:0]`` empty.
+  left ``ERR_STATUS[8:0]`` empty.
 
 Table defaults
 --------------

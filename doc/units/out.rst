@@ -63,10 +63,18 @@ Ports
      - out
      - ``fault_t``
      - ``OUT_WRITE`` fault, one cycle per error response
+   * - ``out_ctrl_buffer_fault``
+     - out
+     - ``fault_t``
+     - ``OUT_BUFFER`` fault, one cycle per uncorrectable burst-buffer word
    * - ``out_regs_chroma_corrected``, ``out_regs_chroma_uncorrectable``
      - out
      - ``event_count_t``
      - chroma row buffer events of this cycle
+   * - ``out_regs_buffer_corrected``
+     - out
+     - ``event_count_t``
+     - burst-buffer codewords corrected in this cycle
 
 Colour conversion
 -----------------
@@ -193,6 +201,30 @@ The first W beat of a burst is presented no earlier than the cycle after its
 ``awvalid`` rises, and W beats never wait for ``awready``. ``bready`` is high
 from the first cycle after reset.
 
+Burst buffers
+-------------
+
+Every word in a writer's buffer is stored as a pair of (47,40) SEC-DED
+codewords in the bit-interleaved layout of "RAW pool and window word", with
+A = samples 0 to 3 and B = samples 4 to 7 of the word, sample 0 in the lowest
+10 bits. A word is encoded as it enters the buffer and decoded when it is
+loaded into the W register, which takes the decoded samples. A single flip or
+an adjacent double flip in a stored word therefore leaves the written bytes
+as they were packed.
+
+* Each codeword of a loaded word that decodes with a corrected error counts
+  once in ``CNT_OUT_CORRECTED``, in the cycle after the load, and sets
+  ``PIXEL_CORRECTED``.
+* A loaded word with an uncorrectable codeword goes out as its beat with
+  ``wstrb`` zero and ``wdata`` zero, so no bad sample reaches memory. It
+  raises one ``OUT_BUFFER`` fault in the cycle after the load, with
+  exposure 0 and the line of its burst, numbered as for ``OUT_WRITE``. The
+  fault is fatal, so the abort that follows ends the frame with a
+  frame-abort event.
+
+Words that an abort clears from the buffers are never decoded, so they count
+nothing.
+
 Responses and frame events
 --------------------------
 
@@ -200,7 +232,9 @@ Responses return in address order, because every burst uses ID 0.
 
 * A response of SLVERR or DECERR raises one ``OUT_WRITE`` fault in the next
   cycle, with exposure 0 and line y for a burst of Y row y, or line 2r + 1
-  for a burst of UV row r. It is raised during an abort too.
+  for a burst of UV row r. It is raised during an abort too. It comes on
+  ``out_ctrl_fault``, apart from ``OUT_BUFFER``, so the two can meet in one
+  cycle.
 * ``out_ctrl_frame_done`` pulses once the last Y burst and the last UV burst
   of a frame both have their responses, whatever the response codes. Frames
   complete in order.

@@ -227,6 +227,7 @@ package da_pkg;
     CAUSE_POOL_OVERFLOW     = 4'd5,
     CAUSE_OUT_WRITE         = 4'd6,
     CAUSE_TABLE_FATAL       = 4'd7,
+    CAUSE_OUT_BUFFER        = 4'd8,
     CAUSE_PIXEL_CORRECTED   = 4'd12,
     CAUSE_PIXEL_LOST        = 4'd13,
     CAUSE_TABLE_CORRECTED   = 4'd14,
@@ -234,7 +235,7 @@ package da_pkg;
   } cause_e;
 
   localparam int unsigned CAUSES = 16;
-  localparam logic [CAUSES-1:0] FATAL_CAUSES = 16'h00ff;
+  localparam logic [CAUSES-1:0] FATAL_CAUSES = 16'h01ff;
 
   typedef struct packed {
     logic valid;
@@ -266,6 +267,7 @@ package da_pkg;
     store_events_t dms_store;
     event_count_t chroma_corrected;
     event_count_t chroma_uncorrectable;
+    event_count_t buffer_corrected;
   } events_t;
 
   // TABLE ACCESS FROM THE REGISTER FILE

@@ -46,12 +46,13 @@ module da_regs
     input  fault_t             align_ctrl_fault,
     input  fault_t             fe_ctrl_fault,
     input  fault_t             out_ctrl_fault,
+    input  fault_t             out_ctrl_buffer_fault,
     input  logic   [UNITS-1:0] all_ctrl_idle,
 
     output logic irq
 );
 
-  localparam int unsigned SOURCES = 3;  // fault inputs, highest priority first
+  localparam int unsigned SOURCES = 4;  // fault inputs, highest priority first
   localparam int unsigned CFG_INDEX_W = $clog2(CFG_WORDS);
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
@@ -117,7 +118,7 @@ module da_regs
     if (in_window(word_addr, ADDR_TONE_BASE, TONE_ENTRIES)) target = TARGET_TONE;
   end
 
-  // The counter window is 18 words from word 16, so five address bits
+  // The counter window is 19 words from word 16, so five address bits
   // taken modulo 32 give the index directly.
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W] - ADDR_COUNTER_BASE[2+:COUNTER_INDEX_W];
   assign cfg_index = apb_paddr[2+:CFG_INDEX_W];
@@ -388,12 +389,13 @@ module da_regs
   logic pixel_corrected;
   logic pixel_lost;
 
-  assign fault = {out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
+  assign fault = {out_ctrl_buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
 
   assign pixel_corrected = |{all_regs_events.align_corrected, all_regs_events.fe_corrected,
                              all_regs_events.sdn_store.corrected,
                              all_regs_events.dms_store.corrected,
-                             all_regs_events.chroma_corrected};
+                             all_regs_events.chroma_corrected,
+                             all_regs_events.buffer_corrected};
   assign pixel_lost = |{all_regs_events.align_uncorrectable, all_regs_events.fe_uncorrectable,
                         all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
                         all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
@@ -423,7 +425,7 @@ module da_regs
 
   // A clear and a new fault in one cycle count as the clear first, so the
   // new fault is logged when the clear empties the fatal bits.
-  assign log_armed = (err_status_q[7:0] & ~cause_clear[7:0]) == '0;
+  assign log_armed = (err_status_q & ~cause_clear & FATAL_CAUSES) == '0;
   assign log_fault = log_armed && first_fault.valid;
   assign regs_ctrl_fatal = first_fault.valid;
 
@@ -433,7 +435,7 @@ module da_regs
       err_valid_q  <= 1'b0;
     end else begin
       err_status_q <= err_status_next;
-      err_valid_q  <= log_fault || (err_valid_q && err_status_next[7:0] != '0);
+      err_valid_q  <= log_fault || (err_valid_q && (err_status_next & FATAL_CAUSES) != '0);
     end
   end
 
@@ -488,6 +490,7 @@ module da_regs
     increment[CNT_DMS_INVALID] = counter_t'(all_regs_events.dms_store.invalid);
     increment[CNT_CHROMA_CORRECTED] = counter_t'(all_regs_events.chroma_corrected);
     increment[CNT_CHROMA_UNCORRECTABLE] = counter_t'(all_regs_events.chroma_uncorrectable);
+    increment[CNT_OUT_CORRECTED] = counter_t'(all_regs_events.buffer_corrected);
   end
 
   logic [COUNTERS-1:0] counter_clear;

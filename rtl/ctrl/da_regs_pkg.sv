@@ -37,9 +37,9 @@ package da_regs_pkg;
     logic idle;
   } status_reg_t;
 
-  // Causes 8 to 11 do not exist, so their bits are never stored.
-  localparam logic [CAUSES-1:0] CAUSE_MASK = 16'hF0FF;
-  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 16'h00FF;
+  // Causes 9 to 11 do not exist, so their bits are never stored.
+  localparam logic [CAUSES-1:0] CAUSE_MASK = 16'hF1FF;
+  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 16'h01FF;
 
   // EVENT COUNTERS
   typedef enum int unsigned {
@@ -60,10 +60,11 @@ package da_regs_pkg;
     CNT_DMS_CONCEALED = 14,
     CNT_DMS_INVALID = 15,
     CNT_CHROMA_CORRECTED = 16,
-    CNT_CHROMA_UNCORRECTABLE = 17
+    CNT_CHROMA_UNCORRECTABLE = 17,
+    CNT_OUT_CORRECTED = 18
   } counter_e;
 
-  localparam int unsigned COUNTERS = 18;
+  localparam int unsigned COUNTERS = 19;
 
   typedef logic [31:0] counter_t;
 

@@ -43,8 +43,10 @@ module da_out
     output logic         out_ctrl_sof_passed,
     output logic         out_ctrl_frame_done,
     output fault_t       out_ctrl_fault,
+    output fault_t       out_ctrl_buffer_fault,
     output event_count_t out_regs_chroma_corrected,
-    output event_count_t out_regs_chroma_uncorrectable
+    output event_count_t out_regs_chroma_uncorrectable,
+    output event_count_t out_regs_buffer_corrected
 );
 
   localparam int unsigned WORD_DEPTH = 32;
@@ -60,47 +62,48 @@ module da_out
   } side_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  frame_cfg_t [      1:0]       frame_unused;  // rows and frames end at the beat marks
+  frame_cfg_t  [      1:0]       frame_unused;  // rows and frames end at the beat marks
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                         skid_valid;
-  disp_beat_t                   skid_beat;
-  logic                         accept;
-  logic                         beat_ctx;
-  logic                         beat_odd;
-  logic                         frame_ctx;
-  logic                         row_odd;
-  credit_t                      y_used;
-  credit_t                      uv_used;
+  logic                          skid_valid;
+  disp_beat_t                    skid_beat;
+  logic                          accept;
+  logic                          beat_ctx;
+  logic                          beat_odd;
+  logic                          frame_ctx;
+  logic                          row_odd;
+  credit_t                       y_used;
+  credit_t                       uv_used;
 
-  logic                         valid_s1;
-  rgb_disp_t  [LANES-1:0]       px_s1;
-  side_t                        side_s1;
+  logic                          valid_s1;
+  rgb_disp_t   [LANES-1:0]       px_s1;
+  side_t                         side_s1;
 
-  logic                         csc_valid;
-  yuv_t       [LANES-1:0][ 2:0] csc_yuv;
-  side_t                        csc_side;
-  item_t                        y_item;
-  yuv_t       [LANES-1:0]       csc_u;
-  yuv_t       [LANES-1:0]       csc_v;
+  logic                          csc_valid;
+  yuv_t        [LANES-1:0][ 2:0] csc_yuv;
+  side_t                         csc_side;
+  item_t                         y_item;
+  yuv_t        [LANES-1:0]       csc_u;
+  yuv_t        [LANES-1:0]       csc_v;
 
-  logic                         uv_valid;
-  item_t                        uv_item;
-  mark_t                        uv_mark;
-  logic                         uv_ctx;
+  logic                          uv_valid;
+  item_t                         uv_item;
+  mark_t                         uv_mark;
+  logic                          uv_ctx;
 
-  addr_t      [      1:0]       y_base;
-  addr_t      [      1:0]       uv_base;
-  logic       [      1:0][15:0] y_stride;
-  logic       [      1:0][15:0] uv_stride;
+  addr_t       [      1:0]       y_base;
+  addr_t       [      1:0]       uv_base;
+  logic        [      1:0][15:0] y_stride;
+  logic        [      1:0][15:0] uv_stride;
 
-  logic       [      1:0]       burst_valid;
-  burst_t     [      1:0]       burst;
-  logic       [      1:0]       burst_ready;
-  logic       [      1:0]       word_valid;
-  word_t      [      1:0]       word;
-  logic       [      1:0]       word_ready;
-  logic                         axi_idle;
+  logic        [      1:0]       burst_valid;
+  burst_t      [      1:0]       burst;
+  logic        [      1:0]       burst_ready;
+  logic        [      1:0]       word_valid;
+  word_t       [      1:0]       word;
+  ecc_status_t [      1:0][ 1:0] word_status;
+  logic        [      1:0]       word_ready;
+  logic                          axi_idle;
 
   assign frame_unused = regs_all_frame;
 
@@ -245,6 +248,7 @@ module da_out
       .burst_ready(burst_ready[PLANE_Y]),
       .word_valid (word_valid[PLANE_Y]),
       .word       (word[PLANE_Y]),
+      .word_status(word_status[PLANE_Y]),
       .word_ready (word_ready[PLANE_Y])
   );
 
@@ -267,43 +271,47 @@ module da_out
       .burst_ready(burst_ready[PLANE_UV]),
       .word_valid (word_valid[PLANE_UV]),
       .word       (word[PLANE_UV]),
+      .word_status(word_status[PLANE_UV]),
       .word_ready (word_ready[PLANE_UV])
   );
 
   // WRITE MASTER
   da_out_axi u_axi (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ctrl_all_abort     (ctrl_all_abort),
-      .burst_valid        (burst_valid),
-      .burst              (burst),
-      .burst_ready        (burst_ready),
-      .word_valid         (word_valid),
-      .word               (word),
-      .word_ready         (word_ready),
-      .m_out_awid         (m_out_awid),
-      .m_out_awaddr       (m_out_awaddr),
-      .m_out_awlen        (m_out_awlen),
-      .m_out_awsize       (m_out_awsize),
-      .m_out_awburst      (m_out_awburst),
-      .m_out_awlock       (m_out_awlock),
-      .m_out_awcache      (m_out_awcache),
-      .m_out_awprot       (m_out_awprot),
-      .m_out_awqos        (m_out_awqos),
-      .m_out_awvalid      (m_out_awvalid),
-      .m_out_awready      (m_out_awready),
-      .m_out_wdata        (m_out_wdata),
-      .m_out_wstrb        (m_out_wstrb),
-      .m_out_wlast        (m_out_wlast),
-      .m_out_wvalid       (m_out_wvalid),
-      .m_out_wready       (m_out_wready),
-      .m_out_bid          (m_out_bid),
-      .m_out_bresp        (m_out_bresp),
-      .m_out_bvalid       (m_out_bvalid),
-      .m_out_bready       (m_out_bready),
-      .out_ctrl_frame_done(out_ctrl_frame_done),
-      .out_ctrl_fault     (out_ctrl_fault),
-      .axi_idle           (axi_idle)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_all_abort           (ctrl_all_abort),
+      .burst_valid              (burst_valid),
+      .burst                    (burst),
+      .burst_ready              (burst_ready),
+      .word_valid               (word_valid),
+      .word                     (word),
+      .word_status              (word_status),
+      .word_ready               (word_ready),
+      .m_out_awid               (m_out_awid),
+      .m_out_awaddr             (m_out_awaddr),
+      .m_out_awlen              (m_out_awlen),
+      .m_out_awsize             (m_out_awsize),
+      .m_out_awburst            (m_out_awburst),
+      .m_out_awlock             (m_out_awlock),
+      .m_out_awcache            (m_out_awcache),
+      .m_out_awprot             (m_out_awprot),
+      .m_out_awqos              (m_out_awqos),
+      .m_out_awvalid            (m_out_awvalid),
+      .m_out_awready            (m_out_awready),
+      .m_out_wdata              (m_out_wdata),
+      .m_out_wstrb              (m_out_wstrb),
+      .m_out_wlast              (m_out_wlast),
+      .m_out_wvalid             (m_out_wvalid),
+      .m_out_wready             (m_out_wready),
+      .m_out_bid                (m_out_bid),
+      .m_out_bresp              (m_out_bresp),
+      .m_out_bvalid             (m_out_bvalid),
+      .m_out_bready             (m_out_bready),
+      .out_ctrl_frame_done      (out_ctrl_frame_done),
+      .out_ctrl_fault           (out_ctrl_fault),
+      .out_ctrl_buffer_fault    (out_ctrl_buffer_fault),
+      .out_regs_buffer_corrected(out_regs_buffer_corrected),
+      .axi_idle                 (axi_idle)
   );
 
   assign out_ctrl_idle = !skid_valid && (y_used == '0) && (uv_used == '0) && axi_idle;

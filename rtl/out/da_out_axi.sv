@@ -8,12 +8,13 @@ module da_out_axi
     input logic ctrl_all_abort,
 
     // WRITERS, INDEXED BY PLANE
-    input  logic   [1:0] burst_valid,
-    input  burst_t [1:0] burst,
-    output logic   [1:0] burst_ready,
-    input  logic   [1:0] word_valid,
-    input  word_t  [1:0] word,
-    output logic   [1:0] word_ready,
+    input logic [1:0] burst_valid,
+    input burst_t [1:0] burst,
+    output logic [1:0] burst_ready,
+    input logic [1:0] word_valid,
+    input word_t [1:0] word,
+    input ecc_status_t [1:0][1:0] word_status,
+    output logic [1:0] word_ready,
 
     // WRITE ADDRESS
     output logic  [3:0] m_out_awid,
@@ -42,9 +43,11 @@ module da_out_axi
     output logic       m_out_bready,
 
     // FRAME EVENTS
-    output logic   out_ctrl_frame_done,
-    output fault_t out_ctrl_fault,
-    output logic   axi_idle
+    output logic         out_ctrl_frame_done,
+    output fault_t       out_ctrl_fault,
+    output fault_t       out_ctrl_buffer_fault,
+    output event_count_t out_regs_buffer_corrected,
+    output logic         axi_idle
 );
 
   localparam int unsigned OUT_W = $clog2(MAX_OUTSTANDING + 1);
@@ -57,6 +60,7 @@ module da_out_axi
   typedef struct packed {
     plane_e plane;
     logic [BURST_LEN_W-1:0] len;
+    row_t line;
   } data_job_t;
 
   typedef struct packed {
@@ -85,8 +89,13 @@ module da_out_axi
   plane_e beat_plane;
   logic burst_open;
   plane_e open_plane;
+  row_t open_line;
+  row_t beat_line;
   logic [BURST_LEN_W-1:0] beats_left;
   logic [DATA_W-1:0] beat_data;
+  ecc_status_t [1:0] beat_status;
+  logic beat_flagged;
+  logic word_taken;
 
   final_count_t y_final;
   final_count_t uv_final;
@@ -157,6 +166,7 @@ module da_out_axi
   // QUEUES OF ISSUED BURSTS
   assign data_job.plane          = grant;
   assign data_job.len            = burst[grant].len;
+  assign data_job.line           = burst[grant].line;
   assign response_job.plane      = grant;
   assign response_job.line       = burst[grant].line;
   assign response_job.frame_last = burst[grant].frame_last;
@@ -196,8 +206,10 @@ module da_out_axi
   // WRITE DATA
   // During an abort the words are gone, so the remaining beats of every
   // issued burst go out with zero strobes. A beat already presented keeps
-  // its payload until wready.
+  // its payload until wready. A word that decodes uncorrectable also goes
+  // out with zero strobes, so its bad samples never reach memory.
   assign beat_plane = burst_open ? open_plane : data_head.plane;
+  assign beat_line = burst_open ? open_line : data_head.line;
   assign beat_last = burst_open ? (beats_left == '0) : (data_head.len == '0);
   assign beat_ready = (burst_open || data_head_valid) && (ctrl_all_abort || word_valid[beat_plane]);
   assign beat_load = beat_ready && (!m_out_wvalid || m_out_wready);
@@ -205,6 +217,10 @@ module da_out_axi
 
   assign word_ready[PLANE_Y] = beat_load && !ctrl_all_abort && (beat_plane == PLANE_Y);
   assign word_ready[PLANE_UV] = beat_load && !ctrl_all_abort && (beat_plane == PLANE_UV);
+  assign word_taken = beat_load && !ctrl_all_abort;
+
+  assign beat_status = word_status[beat_plane];
+  assign beat_flagged = beat_status[0].uncorrectable || beat_status[1].uncorrectable;
 
   always_comb begin
     for (int unsigned sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
@@ -219,12 +235,14 @@ module da_out_axi
       m_out_wvalid <= 1'b0;
       burst_open   <= 1'b0;
       open_plane   <= PLANE_Y;
+      open_line    <= '0;
       beats_left   <= '0;
     end else begin
       if (beat_load) begin
         m_out_wvalid <= 1'b1;
         burst_open   <= !beat_last;
         open_plane   <= beat_plane;
+        open_line    <= beat_line;
         beats_left   <= burst_open ? beats_left - 1'b1 : data_head.len - 1'b1;
       end else if (m_out_wready) begin
         m_out_wvalid <= 1'b0;
@@ -234,9 +252,24 @@ module da_out_axi
 
   always_ff @(posedge clk) begin
     if (beat_load) begin
-      m_out_wdata <= ctrl_all_abort ? '0 : beat_data;
-      m_out_wstrb <= ctrl_all_abort ? '0 : '1;
+      m_out_wdata <= (ctrl_all_abort || beat_flagged) ? '0 : beat_data;
+      m_out_wstrb <= (ctrl_all_abort || beat_flagged) ? '0 : '1;
       m_out_wlast <= beat_last;
+    end
+  end
+
+  // BURST BUFFER EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_regs_buffer_corrected <= '0;
+      out_ctrl_buffer_fault     <= '0;
+    end else begin
+      out_regs_buffer_corrected <= word_taken ?
+          event_count_t'(beat_status[0].corrected) + event_count_t'(beat_status[1].corrected) : '0;
+      out_ctrl_buffer_fault.valid <= word_taken && beat_flagged;
+      out_ctrl_buffer_fault.cause <= CAUSE_OUT_BUFFER;
+      out_ctrl_buffer_fault.exposure <= '0;
+      out_ctrl_buffer_fault.line <= beat_line;
     end
   end
 

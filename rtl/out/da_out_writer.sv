@@ -21,12 +21,13 @@ module da_out_writer
     input logic  [1:0][15:0] cfg_stride,
 
     // BURSTS AND WORDS
-    output logic   burst_valid,
-    output burst_t burst,
-    input  logic   burst_ready,
-    output logic   word_valid,
-    output word_t  word,
-    input  logic   word_ready
+    output logic              burst_valid,
+    output burst_t            burst,
+    input  logic              burst_ready,
+    output logic              word_valid,
+    output word_t             word,
+    output ecc_status_t [1:0] word_status,  // codewords A and B of the word
+    input  logic              word_ready
 );
 
   localparam int unsigned WORD_BYTES = DATA_W / 8;
@@ -37,6 +38,10 @@ module da_out_writer
   // Bursts end at 256-byte boundaries, so they never reach 4 KB ones.
   localparam int unsigned BOUNDARY_LSB = $clog2(WORD_BYTES);
   localparam int unsigned BOUNDARY_W = BURST_LEN_W;
+
+  // Each stored word is two interleaved codewords, samples 0 to 3 in A.
+  localparam int unsigned HALF_W = $bits(word_t) / 2;
+  localparam int unsigned STORED_W = 2 * secded_width(HALF_W);
 
   lane_t lane;
   lane_t item_lane;
@@ -61,6 +66,8 @@ module da_out_writer
   word_t word_next;
   logic burst_push;
   burst_t burst_next;
+  logic [STORED_W-1:0] stored_next;
+  logic [STORED_W-1:0] stored_word;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic word_in_ready;  // the unit's credits keep both FIFOs from filling
@@ -151,8 +158,16 @@ module da_out_writer
   end
 
   // BUFFERS
+  da_ecc_pair_enc #(
+      .DATA_W(HALF_W)
+  ) u_encode (
+      .data_a(word_next[HALF_W-1:0]),
+      .data_b(word_next[2*HALF_W-1:HALF_W]),
+      .word  (stored_next)
+  );
+
   da_fifo #(
-      .WIDTH($bits(word_t)),
+      .WIDTH(STORED_W),
       .DEPTH(WORD_DEPTH)
   ) u_words (
       .clk      (clk),
@@ -160,11 +175,22 @@ module da_out_writer
       .clear    (clear),
       .in_valid (word_push),
       .in_ready (word_in_ready),
-      .in_data  (word_next),
+      .in_data  (stored_next),
       .out_valid(word_valid),
       .out_ready(word_ready),
-      .out_data (word),
+      .out_data (stored_word),
       .count    (word_count)
+  );
+
+  // The read mux and the decode share one cycle, which ends in the W register.
+  da_ecc_pair_dec #(
+      .DATA_W(HALF_W)
+  ) u_decode (
+      .word    (stored_word),
+      .data_a  (word[HALF_W-1:0]),
+      .data_b  (word[2*HALF_W-1:HALF_W]),
+      .status_a(word_status[0]),
+      .status_b(word_status[1])
   );
 
   da_fifo #(

@@ -127,6 +127,7 @@ module da_top
   fault_t align_ctrl_fault;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
+  fault_t out_ctrl_buffer_fault;
   logic [UNITS-1:0] all_ctrl_idle;
 
   // BEATS BETWEEN UNITS
@@ -205,6 +206,7 @@ module da_top
     .align_ctrl_fault       (align_ctrl_fault),
     .fe_ctrl_fault          (fe_ctrl_fault),
     .out_ctrl_fault         (out_ctrl_fault),
+    .out_ctrl_buffer_fault  (out_ctrl_buffer_fault),
     .all_ctrl_idle          (all_ctrl_idle),
     .irq                    (irq)
   );
@@ -376,8 +378,10 @@ module da_top
     .out_ctrl_sof_passed     (out_ctrl_sof_passed),
     .out_ctrl_frame_done     (out_ctrl_frame_done),
     .out_ctrl_fault          (out_ctrl_fault),
+    .out_ctrl_buffer_fault   (out_ctrl_buffer_fault),
     .out_regs_chroma_corrected    (all_regs_events.chroma_corrected),
-    .out_regs_chroma_uncorrectable(all_regs_events.chroma_uncorrectable)
+    .out_regs_chroma_uncorrectable(all_regs_events.chroma_uncorrectable),
+    .out_regs_buffer_corrected    (all_regs_events.buffer_corrected)
   );
 
   // REFERENCE MASTER, IDLE IN THIS RELEASE

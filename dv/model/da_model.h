@@ -33,6 +33,7 @@ enum Cause : uint8_t {
   kCausePoolOverflow = 5,
   kCauseOutWrite = 6,
   kCauseTableFatal = 7,
+  kCauseOutBuffer = 8,
   kCausePixelCorrected = 12,
   kCausePixelLost = 13,
   kCauseTableCorrected = 14,
@@ -50,7 +51,7 @@ constexpr uint32_t kErrCause = 0x0014;
 constexpr uint32_t kErrFrame = 0x0018;
 constexpr uint32_t kErrLine = 0x001C;
 constexpr uint32_t kCounterBase = 0x0040;
-constexpr int kCounters = 18;
+constexpr int kCounters = 19;
 constexpr uint32_t kShadowBase = 0x0100;
 constexpr uint32_t kTableLscBase = 0x8000;
 constexpr uint32_t kTableGhostBase = 0xA000;
@@ -77,7 +78,8 @@ enum Counter {
   kCntDmsConcealed,
   kCntDmsInvalid,
   kCntChromaCorrected,
-  kCntChromaUncorrectable
+  kCntChromaUncorrectable,
+  kCntOutCorrected
 };
 
 // HDR SAMPLE
@@ -354,7 +356,7 @@ class Model {
   std::deque<Flight> dropped_;
   Stamp newest_stamp_;
 
-  uint32_t irq_enable_ = 0xFF;
+  uint32_t irq_enable_ = 0x1FF;
   uint32_t err_status_ = 0;
   uint32_t err_cause_ = 0;
   uint32_t err_frame_ = 0;

@@ -29,8 +29,8 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
 };
 
 constexpr uint32_t kIdValue = 0xDA150001;
-constexpr uint32_t kIrqEnableMask = 0xF0FF;
-constexpr uint32_t kFatalMask = 0x00FF;
+constexpr uint32_t kIrqEnableMask = 0xF1FF;
+constexpr uint32_t kFatalMask = 0x01FF;
 
 struct Window {
   uint32_t base;
@@ -100,7 +100,7 @@ void Model::reset() {
   dropped_.clear();
   newest_stamp_ = Stamp{};
 
-  irq_enable_ = 0xFF;
+  irq_enable_ = 0x1FF;
   err_status_ = 0;
   err_cause_ = 0;
   err_frame_ = 0;
@@ -291,7 +291,7 @@ FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
   const Events& events = result.events;
   if (events.count[kCntAlignCorrected] || events.count[kCntFeCorrected] ||
       events.count[kCntSdnCorrected] || events.count[kCntDmsCorrected] ||
-      events.count[kCntChromaCorrected]) {
+      events.count[kCntChromaCorrected] || events.count[kCntOutCorrected]) {
     err_status_ |= 1u << kCausePixelCorrected;
   }
   if (events.count[kCntAlignUncorrectable] || events.count[kCntFeUncorrectable] ||

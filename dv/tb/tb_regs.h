@@ -38,6 +38,7 @@ constexpr int kCounterDpcReplaced = (DA_ISP_CNT_DPC_REPLACED - DA_ISP_CNT_BASE) 
 constexpr int kCounterGhost = (DA_ISP_CNT_GHOST - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaCorrected = (DA_ISP_CNT_CHROMA_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaUncorrectable = (DA_ISP_CNT_CHROMA_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterOutCorrected = (DA_ISP_CNT_OUT_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterTableCorrected = (DA_ISP_CNT_TABLE_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnCorrected = (DA_ISP_CNT_SDN_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnConcealed = (DA_ISP_CNT_SDN_CONCEALED - DA_ISP_CNT_BASE) / 4;
@@ -55,7 +56,8 @@ inline const char* counter_name(int index) {
       "CNT_FE_UNCORRECTABLE", "CNT_DPC_REPLACED",      "CNT_TABLE_CORRECTED",
       "CNT_GHOST",            "CNT_SDN_CORRECTED",     "CNT_SDN_CONCEALED",
       "CNT_SDN_INVALID",      "CNT_DMS_CORRECTED",     "CNT_DMS_CONCEALED",
-      "CNT_DMS_INVALID",      "CNT_CHROMA_CORRECTED",  "CNT_CHROMA_UNCORRECTABLE"};
+      "CNT_DMS_INVALID",      "CNT_CHROMA_CORRECTED",  "CNT_CHROMA_UNCORRECTABLE",
+      "CNT_OUT_CORRECTED"};
   return index >= 0 && index < kCounters ? names[index] : "counter";
 }
 

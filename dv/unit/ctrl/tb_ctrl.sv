@@ -103,6 +103,7 @@ module tb_ctrl;
   fault_t align_ctrl_fault;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
+  fault_t out_ctrl_buffer_fault;
   logic [UNITS-1:0] all_ctrl_idle;
   logic irq;
 
@@ -143,6 +144,7 @@ module tb_ctrl;
       .align_ctrl_fault       (align_ctrl_fault),
       .fe_ctrl_fault          (fe_ctrl_fault),
       .out_ctrl_fault         (out_ctrl_fault),
+      .out_ctrl_buffer_fault  (out_ctrl_buffer_fault),
       .all_ctrl_idle          (all_ctrl_idle),
       .irq                    (irq)
   );
@@ -279,6 +281,7 @@ module tb_ctrl;
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    out_ctrl_buffer_fault = '0;
     all_ctrl_idle = '1;
   endtask
 
@@ -400,12 +403,14 @@ module tb_ctrl;
     case (source)
       0: align_ctrl_fault = fault;
       1: fe_ctrl_fault = fault;
-      default: out_ctrl_fault = fault;
+      2: out_ctrl_fault = fault;
+      default: out_ctrl_buffer_fault = fault;
     endcase
     @(negedge clk);
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    out_ctrl_buffer_fault = '0;
   endtask
 
   task automatic enable_block();
@@ -477,6 +482,7 @@ module tb_ctrl;
     expect_eq("header cause LINE_ORDER", hdr("DA_ISP_CAUSE_LINE_ORDER"), CAUSE_LINE_ORDER);
     expect_eq("header cause OUT_WRITE", hdr("DA_ISP_CAUSE_OUT_WRITE"), CAUSE_OUT_WRITE);
     expect_eq("header cause TABLE_FATAL", hdr("DA_ISP_CAUSE_TABLE_FATAL"), CAUSE_TABLE_FATAL);
+    expect_eq("header cause OUT_BUFFER", hdr("DA_ISP_CAUSE_OUT_BUFFER"), CAUSE_OUT_BUFFER);
     expect_eq("header cause TABLE_UNUSED_BANK", hdr("DA_ISP_CAUSE_TABLE_UNUSED_BANK"),
               CAUSE_TABLE_UNUSED_BANK);
     expect_eq("header fatal mask", hdr("DA_ISP_CAUSE_FATAL_MASK"), FATAL_CAUSES);
@@ -486,6 +492,7 @@ module tb_ctrl;
     expect_eq("header ERR_LINE", hdr("DA_ISP_ERR_LINE"), 32'h1C);
     expect_eq("header CNT_FRAME_ABORT", hdr("DA_ISP_CNT_FRAME_ABORT"), 32'h48);
     expect_eq("header CNT_CHROMA_UNCORRECTABLE", hdr("DA_ISP_CNT_CHROMA_UNCORRECTABLE"), 32'h84);
+    expect_eq("header CNT_OUT_CORRECTED", hdr("DA_ISP_CNT_OUT_CORRECTED"), 32'h88);
     expect_eq("header TONE base", hdr("DA_ISP_TBL_TONE_BASE"), 32'hA200);
   endtask
 
@@ -497,7 +504,7 @@ module tb_ctrl;
     logic [15:0] unlisted[11] = '{
         16'h0020,
         16'h003C,
-        16'h0088,
+        16'h008C,
         16'h00FC,
         16'h0198,
         16'h01FC,
@@ -517,7 +524,7 @@ module tb_ctrl;
 
     reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL reset");
     reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS reset");
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h00FF, "IRQ_ENABLE reset");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h01FF, "IRQ_ENABLE reset");
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS reset");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE reset");
     reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME reset");
@@ -564,7 +571,7 @@ module tb_ctrl;
                  shadow_spec[word].name, " implemented bits"});
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F0FF, "IRQ_ENABLE implemented bits");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F1FF, "IRQ_ENABLE implemented bits");
 
     // Outputs out of reset
     expect_eq("ctrl_all_abort out of reset", ctrl_all_abort, 0);
@@ -1252,6 +1259,27 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0104, "aligner first in one cycle");
     wait_abort_end(length);
 
+    // Both output faults in one cycle log the write error
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    out_ctrl_fault        = make_fault(CAUSE_OUT_WRITE, 0, 13);
+    out_ctrl_buffer_fault = make_fault(CAUSE_OUT_BUFFER, 0, 21);
+    cycles(1);
+    out_ctrl_fault        = '0;
+    out_ctrl_buffer_fault = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_OUT_BUFFER),
+               "both output causes set");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "write error first in one cycle");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 13, "line of the write error");
+    wait_abort_end(length);
+
+    // A burst-buffer fault alone is logged with its line
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_fault(3, make_fault(CAUSE_OUT_BUFFER, 0, 33));
+    expect_eq("abort after a burst-buffer fault", ctrl_all_abort, 1);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0008, "burst-buffer fault logged");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 33, "line of the burst-buffer fault");
+    wait_abort_end(length);
+
     // Non-fatal causes neither log nor abort
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
     pulse_fault(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0));
@@ -1269,7 +1297,7 @@ module tb_ctrl;
                (1 << CAUSE_TABLE_UNUSED_BANK) | (1 << CAUSE_PIXEL_LOST) |
                (1 << CAUSE_PIXEL_CORRECTED) | (1 << CAUSE_TABLE_CORRECTED),
                "non-fatal causes");
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0104, "non-fatal causes not logged");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0008, "non-fatal causes not logged");
     expect_eq("irq for non-fatal causes with the reset enables", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
 
@@ -1285,11 +1313,17 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
                "PIXEL_CORRECTED from the demosaic store");
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    all_regs_events.buffer_corrected = 3'd2;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
+               "PIXEL_CORRECTED from the burst buffers");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
   endtask
 
   // EVENT COUNTERS
   task automatic test_counters();
-    string names[18] = '{
+    string names[19] = '{
         "DA_ISP_CNT_FRAME_START",
         "DA_ISP_CNT_FRAME_DONE",
         "DA_ISP_CNT_FRAME_ABORT",
@@ -1307,16 +1341,17 @@ module tb_ctrl;
         "DA_ISP_CNT_DMS_CONCEALED",
         "DA_ISP_CNT_DMS_INVALID",
         "DA_ISP_CNT_CHROMA_CORRECTED",
-        "DA_ISP_CNT_CHROMA_UNCORRECTABLE"
+        "DA_ISP_CNT_CHROMA_UNCORRECTABLE",
+        "DA_ISP_CNT_OUT_CORRECTED"
     };
-    logic [31:0] want[18];
+    logic [31:0] want[19];
     logic [31:0] rdata;
     event_count_t amount;
 
     $display("test: event counters");
     do_reset(1'b1);
     foreach (want[index]) want[index] = 0;
-    for (int index = 3; index < 18; index++) begin
+    for (int index = 3; index < 19; index++) begin
       amount = event_count_t'(index % 7 + 1);
       all_regs_events = '0;
       case (index)
@@ -1334,7 +1369,8 @@ module tb_ctrl;
         14: all_regs_events.dms_store.concealed = amount;
         15: all_regs_events.dms_store.invalid = amount;
         16: all_regs_events.chroma_corrected = amount;
-        default: all_regs_events.chroma_uncorrectable = amount;
+        17: all_regs_events.chroma_uncorrectable = amount;
+        default: all_regs_events.buffer_corrected = amount;
       endcase
       cycles(2);
       all_regs_events = '0;
@@ -1384,13 +1420,15 @@ module tb_ctrl;
     case (source)
       0: align_ctrl_fault = fault;
       1: fe_ctrl_fault = fault;
-      default: out_ctrl_fault = fault;
+      2: out_ctrl_fault = fault;
+      default: out_ctrl_buffer_fault = fault;
     endcase
     latency = 0;
     @(negedge clk);
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    out_ctrl_buffer_fault = '0;
     latency = 1;
     while (!irq && latency < 20) begin
       @(negedge clk);
@@ -1406,9 +1444,9 @@ module tb_ctrl;
     $display("test: interrupt latency");
     do_reset(1'b1);
     enable_block();
-    for (int cause = 0; cause < 8; cause++) begin
-      measure_irq(cause == 6 ? 2 : cause == 7 ? 1 : 0, make_fault(cause_e'(cause), 0, 0), $sformatf(
-                  "cause %0d", cause));
+    for (int cause = 0; cause < 9; cause++) begin
+      measure_irq(cause == 6 ? 2 : cause == 7 ? 1 : cause == 8 ? 3 : 0,
+                  make_fault(cause_e'(cause), 0, 0), $sformatf("cause %0d", cause));
       wait_abort_end(length);
       reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
       cycles(1);
@@ -1428,7 +1466,7 @@ module tb_ctrl;
     cycles(1);
     expect_eq("irq once the cause is disabled", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F0FF);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F1FF);
     cycles(1);
     expect_eq("irq with every cause clear", irq, 0);
     measure_irq(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0), "TABLE_UNUSED_BANK");

@@ -57,8 +57,10 @@ module tb_out;
   logic                 out_ctrl_sof_passed;
   logic                 out_ctrl_frame_done;
   fault_t               out_ctrl_fault;
+  fault_t               out_ctrl_buffer_fault;
   event_count_t         out_regs_chroma_corrected;
   event_count_t         out_regs_chroma_uncorrectable;
+  event_count_t         out_regs_buffer_corrected;
 
   da_out u_out (
       .clk                          (clk),
@@ -93,8 +95,10 @@ module tb_out;
       .out_ctrl_sof_passed          (out_ctrl_sof_passed),
       .out_ctrl_frame_done          (out_ctrl_frame_done),
       .out_ctrl_fault               (out_ctrl_fault),
+      .out_ctrl_buffer_fault        (out_ctrl_buffer_fault),
       .out_regs_chroma_corrected    (out_regs_chroma_corrected),
-      .out_regs_chroma_uncorrectable(out_regs_chroma_uncorrectable)
+      .out_regs_chroma_uncorrectable(out_regs_chroma_uncorrectable),
+      .out_regs_buffer_corrected    (out_regs_buffer_corrected)
   );
 
   int unsigned errors = 0;
@@ -138,6 +142,8 @@ module tb_out;
   bit w_mid_burst = 0;
   int unsigned zero_strobe_beats = 0;
   addr_t error_addr[$];
+  bit watch_zero_strobes = 0;
+  addr_t zero_strobe_addr[$];  // beats with zero strobes while watched
 
   always @(negedge clk) begin
     bit aw_allowed;
@@ -176,7 +182,10 @@ module tb_out;
           w_entry_t word;
           word = w_queue.pop_front();
           if (word.last != (beat == burst.beats - 1)) fail("wlast on the wrong beat");
-          if (word.strb == '0) zero_strobe_beats++;
+          if (word.strb == '0) begin
+            zero_strobe_beats++;
+            if (watch_zero_strobes) zero_strobe_addr.push_back(burst.addr + 16 * beat);
+          end
           for (int unsigned lane = 0; lane < 16; lane++) begin
             if (word.strb[lane]) memory[burst.addr+16*beat+lane] = word.data[8*lane+:8];
           end
@@ -200,7 +209,11 @@ module tb_out;
   int unsigned corrected = 0;
   int unsigned uncorrectable = 0;
   fault_t      faults            [$];
+  fault_t      buffer_faults     [$];
+  int unsigned buffer_corrected = 0;
   int unsigned input_stalls = 0;
+  int unsigned aborted_frames = 0;
+  bit          stop_input = 0;
 
   function automatic void check_image(frame_image image, input bit partial);
     int unsigned missing;
@@ -236,6 +249,8 @@ module tb_out;
       corrected += out_regs_chroma_corrected;
       uncorrectable += out_regs_chroma_uncorrectable;
       if (out_ctrl_fault.valid) faults.push_back(out_ctrl_fault);
+      buffer_corrected += out_regs_buffer_corrected;
+      if (out_ctrl_buffer_fault.valid) buffer_faults.push_back(out_ctrl_buffer_fault);
       if (tone_out_valid && !out_tone_ready) input_stalls++;
     end
   end
@@ -307,6 +322,10 @@ module tb_out;
         if (int'(index) == abort_at) begin
           tone_out_valid = 1'b0;
           abort_with_held_address(image);
+          return;
+        end
+        if (stop_input) begin
+          tone_out_valid = 1'b0;
           return;
         end
         while (!full_rate && $urandom_range(
@@ -420,6 +439,85 @@ module tb_out;
     end
   endfunction
 
+  // FLIPS IN THE BURST BUFFERS
+  // The flipper reaches into the writers' word FIFOs and flips stored bits of
+  // the newest word, which is always unread.
+  localparam int unsigned WORD_DEPTH = 32;
+  localparam int unsigned STORED_W = 2 * secded_width(40);
+
+  typedef logic [STORED_W-1:0] stored_t;
+
+  int unsigned buffer_flips = 0;
+
+  function automatic int unsigned buffer_count(input bit plane);
+    return plane ? int'(u_out.u_uv_writer.u_words.count) : int'(u_out.u_y_writer.u_words.count);
+  endfunction
+
+  function automatic int unsigned buffer_pushes(input bit plane);
+    return plane ? int'(u_out.u_uv_writer.u_words.write_ptr) :
+        int'(u_out.u_y_writer.u_words.write_ptr);
+  endfunction
+
+  // Flips `bits` adjacent bits from `first` in the newest word of a plane's
+  // buffer (0 Y, 1 UV), then waits for the next word so that flips never
+  // share a word. The newest word is taken only behind another one, because
+  // the FIFO checker holds a presented head stable.
+  task automatic flip_buffer(input bit plane, input int unsigned first, input int unsigned bits);
+    stored_t mask;
+    int unsigned slot;
+    int unsigned pushes;
+    mask = '0;
+    for (int unsigned offset = 0; offset < bits; offset++) mask[first+offset] = 1'b1;
+    while (buffer_count(plane) < 2) @(negedge clk);
+    pushes = buffer_pushes(plane);
+    slot = (pushes + WORD_DEPTH - 1) % WORD_DEPTH;
+    if (plane) begin
+      u_out.u_uv_writer.u_words.slots[slot] <= u_out.u_uv_writer.u_words.slots[slot] ^ mask;
+    end else begin
+      u_out.u_y_writer.u_words.slots[slot] <= u_out.u_y_writer.u_words.slots[slot] ^ mask;
+    end
+    buffer_flips++;
+    while (buffer_pushes(plane) == pushes && !ctrl_all_abort) @(negedge clk);
+  endtask
+
+  function automatic int unsigned plane_line(input out_cfg_t cfg, input addr_t addr);
+    if (addr >= addr_t'(cfg.uv_base)) begin
+      return 2 * int'((addr - addr_t'(cfg.uv_base)) / cfg.uv_stride) + 1;
+    end
+    return int'((addr - addr_t'(cfg.y_base)) / cfg.y_stride);
+  endfunction
+
+  // The fault stands in for the sequencer, which starts the abort at the
+  // next edge. The beats of the frame that were written must be right.
+  task automatic abort_on_buffer_fault(input int unsigned faults_before);
+    frame_image  image;
+    int unsigned waited;
+    waited = 0;
+    while (buffer_faults.size() == faults_before && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (buffer_faults.size() == faults_before) begin
+      fail("no burst-buffer fault for a flagged word");
+      return;
+    end
+    stop_input = 1'b1;
+    ctrl_all_abort = 1'b1;
+    waited = 0;
+    while ((!out_ctrl_idle || waited < 16) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!out_ctrl_idle) fail("not idle after the abort drained");
+    ctrl_all_abort = 1'b0;
+    @(negedge clk);
+    stop_input = 1'b0;
+    aborted_frames++;
+    image = pending[$];
+    pending.pop_back();
+    check_image(image, 1'b1);
+  endtask
+
   initial begin
     lost_t none;
     lost_t lost;
@@ -526,6 +624,78 @@ module tb_out;
         end
       end
 
+      // BURST BUFFER FLIPS
+      // A single and an adjacent double flip in each writer's buffer go out
+      // corrected, one count per corrected codeword.
+      fork
+        send_frame(1'b0, 64, 16, none, -1, 1'b0);
+        begin
+          repeat ($urandom_range(200, 20)) @(negedge clk);
+          flip_buffer(1'b0, $urandom_range(STORED_W - 1), 1);
+          flip_buffer(1'b0, $urandom_range(STORED_W - 2), 2);
+          flip_buffer(1'b1, $urandom_range(STORED_W - 1), 1);
+          flip_buffer(1'b1, $urandom_range(STORED_W - 2), 2);
+        end
+      join
+      frames++;
+      wait_done(frames);
+      if (buffer_flips != 4 || buffer_corrected != 6 || buffer_faults.size() != 0) begin
+        fail($sformatf(
+             "%0d buffer flips gave %0d corrected codewords and %0d faults, expected 4, 6 and 0",
+             buffer_flips,
+             buffer_corrected,
+             buffer_faults.size()
+             ));
+      end
+
+      // FLAGGED BURST BUFFER WORD
+      // Three adjacent flips leave two in one codeword and one in the other.
+      // The word goes out with zero strobes and its fault names its line.
+      begin
+        int unsigned corrected_before;
+        int unsigned line;
+        bit plane;
+        corrected_before = buffer_corrected;
+        plane = 1'($urandom_range(1));
+        watch_zero_strobes = 1'b1;
+        fork
+          send_frame(1'b1, 128, 16, none, -1, 1'b0);
+          begin
+            repeat ($urandom_range(200, 20)) @(negedge clk);
+            flip_buffer(plane, $urandom_range(STORED_W - 3), 3);
+          end
+          abort_on_buffer_fault(0);
+        join
+        watch_zero_strobes = 1'b0;
+        if (buffer_faults.size() != 1 || zero_strobe_addr.size() == 0) begin
+          fail($sformatf(
+               "%0d burst-buffer faults and %0d zero-strobe beats for one flagged word",
+               buffer_faults.size(),
+               zero_strobe_addr.size()
+               ));
+        end else begin
+          line = plane_line(regs_out_cfg[1], zero_strobe_addr[0]);
+          if (buffer_faults[0].cause != CAUSE_OUT_BUFFER || buffer_faults[0].line != row_t'(line) ||
+              buffer_faults[0].exposure != '0) begin
+            fail($sformatf(
+                 "burst-buffer fault is cause %0d line %0d, expected line %0d",
+                 buffer_faults[0].cause,
+                 buffer_faults[0].line,
+                 line
+                 ));
+          end
+          if ((line % 2 == 1) != plane) fail("flagged beat written in the other plane");
+        end
+        if (buffer_corrected != corrected_before + 1) begin
+          fail($sformatf(
+               "%0d codewords corrected in the flagged word, expected 1",
+               buffer_corrected - corrected_before
+               ));
+        end
+        buffer_faults.delete();
+        zero_strobe_addr.delete();
+      end
+
       // ABORT WITH AN ADDRESS HELD BY AWREADY, THEN A CLEAN FRAME
       regs_out_cfg[1] = random_cfg(40'h00_7700_0000, 40'h00_7780_0000, 256, 256);
       send_frame(1'b1, 128, 16, none, 100, 1'b0);
@@ -535,7 +705,7 @@ module tb_out;
       wait_done(frames);
     end
 
-    if (sof_passed != frames + (throughput ? 0 : 1)) begin
+    if (sof_passed != frames + aborted_frames + (throughput ? 0 : 1)) begin
       fail($sformatf("%0d start-of-frame pulses", sof_passed));
     end
     if (memory.size() != 0) fail($sformatf("%0d bytes written outside every frame", memory.size()));

@@ -4,10 +4,10 @@ module tb_codec_proofs;
   import da_pkg::*;
 
   localparam int unsigned CYCLES = 200_000;
-  localparam int unsigned SECDED_CODES = 4;
-  localparam int unsigned PAIR_CODES = 2;
-  localparam int unsigned SECDED_DATA_W[SECDED_CODES] = '{4, 6, 11, 12};
-  localparam int unsigned PAIR_DATA_W[PAIR_CODES] = '{11, 12};
+  localparam int unsigned SECDED_CODES = 5;
+  localparam int unsigned PAIR_CODES = 3;
+  localparam int unsigned SECDED_DATA_W[SECDED_CODES] = '{4, 6, 11, 12, 40};
+  localparam int unsigned PAIR_DATA_W[PAIR_CODES] = '{11, 12, 40};
 
   logic clk;
 
@@ -17,8 +17,8 @@ module tb_codec_proofs;
   end
 
   // SEC-DED CODES ALONE
-  logic [31:0] secded_data  [SECDED_CODES];
-  logic [31:0] secded_probe [SECDED_CODES];
+  logic [63:0] secded_data  [SECDED_CODES];
+  logic [63:0] secded_probe [SECDED_CODES];
   logic [ 1:0] secded_flips [SECDED_CODES];
   logic [ 5:0] secded_first [SECDED_CODES];
   logic [ 5:0] secded_second[SECDED_CODES];
@@ -42,10 +42,10 @@ module tb_codec_proofs;
   end
 
   // INTERLEAVED PAIRS
-  logic [31:0] pair_data_a[PAIR_CODES];
-  logic [31:0] pair_data_b[PAIR_CODES];
+  logic [63:0] pair_data_a[PAIR_CODES];
+  logic [63:0] pair_data_b[PAIR_CODES];
   logic [ 1:0] pair_flips [PAIR_CODES];
-  logic [ 5:0] pair_first [PAIR_CODES];
+  logic [ 6:0] pair_first [PAIR_CODES];
 
   for (genvar code = 0; code < PAIR_CODES; code++) begin : gen_pair
     localparam int unsigned DATA_W = PAIR_DATA_W[code];
@@ -80,34 +80,36 @@ module tb_codec_proofs;
   // STIMULUS
   // Draws a flip count and a lower bit that keeps every flipped bit inside the word.
   task automatic draw_flips(input int unsigned width, input logic adjacent,
-                            output logic [1:0] flips, output logic [5:0] first,
-                            output logic [5:0] second);
+                            output logic [1:0] flips, output logic [6:0] first,
+                            output logic [6:0] second);
     flips  = 2'($urandom_range(2));
-    first  = 6'($urandom_range(width - 1 - 32'(adjacent && flips == 2'd2)));
+    first  = 7'($urandom_range(width - 1 - 32'(adjacent && flips == 2'd2)));
     second = first;
     if (!adjacent) begin
-      while (second == first) second = 6'($urandom_range(width - 1));
+      while (second == first) second = 7'($urandom_range(width - 1));
     end
   endtask
 
   int unsigned flip_counts[3] = '{0, 0, 0};
 
   initial begin
-    logic [5:0] first;
-    logic [5:0] second;
+    logic [6:0] first;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [6:0] second;  // only pair flips reach bit 6 of first
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       for (int unsigned code = 0; code < SECDED_CODES; code++) begin
-        secded_data[code]  = $urandom;
-        secded_probe[code] = $urandom;
+        secded_data[code]  = {$urandom, $urandom};
+        secded_probe[code] = {$urandom, $urandom};
         draw_flips(secded_width(SECDED_DATA_W[code]), 1'b0, secded_flips[code], first, second);
-        secded_first[code]  = first;
-        secded_second[code] = second;
+        secded_first[code]  = first[5:0];
+        secded_second[code] = second[5:0];
       end
 
       for (int unsigned code = 0; code < PAIR_CODES; code++) begin
-        pair_data_a[code] = $urandom;
-        pair_data_b[code] = $urandom;
+        pair_data_a[code] = {$urandom, $urandom};
+        pair_data_b[code] = {$urandom, $urandom};
         draw_flips(2 * secded_width(PAIR_DATA_W[code]), 1'b1, pair_flips[code], first, second);
         pair_first[code] = first;
       end

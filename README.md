@@ -34,8 +34,9 @@ interrupt.
   interleaved parity bits, concealment from same-colour neighbours.
 - 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
   CFA orders, 3x3 colour matrix, log-indexed global tone curve.
-- RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with up
-  to 16 bursts outstanding and no burst across 4 KB.
+- RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with
+  burst buffers under interleaved SEC-DED, up to 16 bursts outstanding and no
+  burst across 4 KB.
 - APB4 registers with a shadow set, two contexts, double-banked tables
   switched only when written, event counters, an error log and one interrupt.
 - Clean abort and restart at the next frame start without reset.
@@ -101,8 +102,6 @@ branch coverage and the gate-level test were not run for this release.
   `tready` low and raises `FRAME_START` only once a frame ends.
 - A frame-start flag on a beat of exposure 1 or 2 is reported as
   `LINE_ORDER`, not `FRAME_START`.
-- The output writers' burst buffers are flops without a code, so a flip there
-  reaches DRAM undetected.
 - The line stores count an event on every read of a bad pixel, so one bad
   pixel counts up to four times.
 - Synthesis meets the clock by an estimate only, with 10 ps to spare.

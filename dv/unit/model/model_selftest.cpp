@@ -556,7 +556,7 @@ static void test_registers() {
   Model model;
   check(model.apb_read(reg::kId) == 0xDA150001, "ID");
   check(model.apb_read(reg::kStatus) == 0x1, "STATUS reset");
-  check(model.apb_read(reg::kIrqEnable) == 0xFF, "IRQ_ENABLE reset");
+  check(model.apb_read(reg::kIrqEnable) == 0x1FF, "IRQ_ENABLE reset");
   check(model.apb_read(reg::kShadowBase) == (3840 | (2160u << 16)), "FRAME_SIZE reset");
   check(model.apb_read(reg::kShadowBase + 4 * 26) == 0x16E306CE, "YUV_0 reset");
   check(model.apb_read(reg::kShadowBase + 4 * 12) == 0, "LSC reset");

@@ -173,6 +173,8 @@ protocol, the frame accounting and the abort rules in every run.
      - pass
    * - first-fault log, W1C rearm, clear in the cycle of a cause
      - pass
+   * - write and burst-buffer faults in one cycle, burst-buffer fault alone
+     - pass
    * - counter mapping, clear in the cycle of an increment
      - pass
    * - ``irq`` latency for every fatal cause

@@ -83,7 +83,7 @@ Software uses `sw/da_isp_regs.h`.
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.040 % | `make test` (`accuracy_*`) |
 | Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.66 % to 0.75 % (missed, see known issues); 0.097 % or less on values of 8 and above | `make test` (`accuracy_*`) |
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 10 ps to spare, 302,116 cells, 64,096 registers | `make synth` |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 30 ps to spare, 306,960 cells, 65,247 registers | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist, line and
 branch coverage and the gate-level test were not run for this release.
@@ -104,7 +104,7 @@ branch coverage and the gate-level test were not run for this release.
   `LINE_ORDER`, not `FRAME_START`.
 - The line stores count an event on every read of a bad pixel, so one bad
   pixel counts up to four times.
-- Synthesis meets the clock by an estimate only, with 10 ps to spare.
+- Synthesis meets the clock by an estimate only, with 30 ps to spare.
 
 ## Repository
 

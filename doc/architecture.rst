@@ -175,10 +175,11 @@ Faults and abort
 ----------------
 
 Stream faults, output write errors, uncorrectable words in a table in use and
-uncorrectable words in an output burst buffer are fatal. A fatal fault raises ``irq`` within a few cycles and starts an
-abort. Units drop their data, the writers finish every burst whose address
-was issued with empty strobes and collect every response, and then every frame
-in flight ends with a frame-abort event. The aligner resumes at the next clean
+uncorrectable words in an output burst buffer are fatal. A fatal fault raises
+``irq`` within a few cycles and starts an abort. Units drop their data, the
+writers finish every burst whose address was issued with empty strobes and
+collect every response, and then every frame in flight ends with a
+frame-abort event. The aligner resumes at the next clean
 frame start, without a reset.
 
 On both AXI masters an address counts as issued from the cycle its valid

@@ -197,9 +197,8 @@ next row's start are never written.
 
 Every written beat has all strobes set, except the beats of a burst that an
 abort cut short and a beat whose burst-buffer word is uncorrectable, which
-have ``wstrb`` zero. The order of bursts, and the
-split of a row into bursts within the rules above, is free. Y and UV bursts
-interleave freely. A burst's first W beat is never presented before that
+have ``wstrb`` zero. The order of bursts, and the split of a row into bursts
+within the rules above, is free. Y and UV bursts interleave freely. A burst's first W beat is never presented before that
 burst's ``awvalid`` has been asserted. W beats do not wait for ``awready``,
 so a slave that waits for ``wvalid`` before ``awready`` does not deadlock.
 

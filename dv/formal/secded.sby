@@ -18,7 +18,7 @@ code8_4: read_slang -D FORMAL -G DATA_W=4 -G CODE_W=8 --top secded_proof da_pkg.
 code11_6: read_slang -D FORMAL -G DATA_W=6 -G CODE_W=11 --top secded_proof da_pkg.sv da_secded_enc.sv da_secded_dec.sv secded_reference.sv secded_proof.sv
 code16_11: read_slang -D FORMAL -G DATA_W=11 -G CODE_W=16 --top secded_proof da_pkg.sv da_secded_enc.sv da_secded_dec.sv secded_reference.sv secded_proof.sv
 code18_12: read_slang -D FORMAL -G DATA_W=12 -G CODE_W=18 --top secded_proof da_pkg.sv da_secded_enc.sv da_secded_dec.sv secded_reference.sv secded_proof.sv
-code47_40: read_slang -D FORMAL --unroll-limit=100000 -G DATA_W=40 -G CODE_W=47 --top secded_proof da_pkg.sv da_secded_enc.sv da_secded_dec.sv secded_reference.sv secded_proof.sv
+code47_40: read_slang -D FORMAL -G DATA_W=40 -G CODE_W=47 --top secded_proof da_pkg.sv da_secded_enc.sv da_secded_dec.sv secded_reference.sv secded_proof.sv
 prep -top secded_proof
 
 [files]

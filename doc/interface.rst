@@ -196,16 +196,17 @@ least the row's length in bytes. Bytes between the end of a row and the
 next row's start are never written.
 
 Every written beat has all strobes set, except the beats of a burst that an
-abort cut short, which have ``wstrb`` zero. The order of bursts, and the
-split of a row into bursts within the rules above, is free. Y and UV bursts
-interleave freely. A burst's first W beat is never presented before that
+abort cut short and a beat whose burst-buffer word is uncorrectable, which
+have ``wstrb`` zero. The order of bursts, and the split of a row into bursts
+within the rules above, is free. Y and UV bursts interleave freely. A burst's first W beat is never presented before that
 burst's ``awvalid`` has been asserted. W beats do not wait for ``awready``,
 so a slave that waits for ``wvalid`` before ``awready`` does not deadlock.
 
 The address, data and strobes of a burst do not change while their ``valid``
 waits for ``ready``, through an abort too. An address counts as issued, and
 the burst as outstanding, from the cycle its ``awvalid`` rises. A ``bresp``
-of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault.
+of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault, and a word that the
+output writer's burst buffer cannot correct is a fatal ``BUFFER_UNCORRECTABLE`` fault.
 
 A frame is done when every write of its Y and UV planes has its B response.
 
@@ -276,8 +277,8 @@ p is the XOR of the whole codeword:
 * otherwise: uncorrectable; the data bits are passed on as read.
 
 The codes in use are (18,12) for RAW pixels and table entries, (16,11) for
-the chroma row sums, (11,6) for the head of the protected word and (8,4) for
-the history count.
+the chroma row sums, (47,40) for the output writer's burst-buffer words,
+(11,6) for the head of the protected word and (8,4) for the history count.
 
 RAW pool and window word
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -415,7 +416,7 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
    * - 12
      - ``PIXEL_CORRECTED``
      - any corrected pixel event (pool, window, line stores, chroma row,
-       elastic buffers)
+       elastic buffers, burst buffers)
    * - 13
      - ``PIXEL_LOST``
      - any uncorrectable, concealed or invalid pixel event
@@ -594,6 +595,9 @@ increment.
    * - 0x0084
      - ``CNT_CHROMA_UNCORRECTABLE``
      - chroma row pixels uncorrectable
+   * - 0x0088
+     - ``CNT_OUT_CORRECTED``
+     - burst-buffer codewords corrected, two per 16-byte word
 
 Shadow set
 ~~~~~~~~~~
@@ -753,6 +757,8 @@ Where requests meet
      - no effect; one request is pending
    * - fault during an abort
      - cause bit set, no new abort, first-fault log unchanged unless empty
+   * - ``OUT_WRITE`` and ``BUFFER_UNCORRECTABLE`` in one cycle
+     - both cause bits set; with the log empty ``OUT_WRITE`` is logged
    * - frame start during an abort
      - dropped, counted, ends with its own frame-abort event
    * - ``CTRL.enable`` cleared during an abort

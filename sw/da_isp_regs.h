@@ -76,9 +76,10 @@
 #define DA_ISP_CNT_DMS_INVALID          0x007Cu
 #define DA_ISP_CNT_CHROMA_CORRECTED     0x0080u
 #define DA_ISP_CNT_CHROMA_UNCORRECTABLE 0x0084u
+#define DA_ISP_CNT_OUT_CORRECTED        0x0088u
 
 #define DA_ISP_CNT_BASE                 0x0040u
-#define DA_ISP_CNT_COUNT                18u
+#define DA_ISP_CNT_COUNT                19u
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u

@@ -95,8 +95,8 @@ Error log
   input pulse, and ``irq`` follows at the same edge, so the interrupt latency
   is one cycle.
 * When two fatal faults arrive in one cycle with the log empty, the aligner's
-  is logged first, then the front end's, then the output writer's, then an
-  elastic buffer's.
+  is logged first, then the front end's, then the output writer's write
+  fault, then its burst-buffer fault, then an elastic buffer's.
 * Each unit with an elastic output buffer has its own input
   (``fe_regs_buffer`` to ``tone_regs_buffer``, one corrected and one
   uncorrectable bit each). The corrected bits are ORed into
@@ -177,6 +177,8 @@ protocol, the frame accounting and the abort rules in every run.
    * - stop with and during an abort, enable before init
      - pass
    * - first-fault log, W1C rearm, clear in the cycle of a cause
+     - pass
+   * - write and burst-buffer faults in one cycle, burst-buffer fault alone
      - pass
    * - counter mapping, clear in the cycle of an increment
      - pass

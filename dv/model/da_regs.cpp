@@ -291,7 +291,7 @@ FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
   const Events& events = result.events;
   if (events.count[kCntAlignCorrected] || events.count[kCntFeCorrected] ||
       events.count[kCntSdnCorrected] || events.count[kCntDmsCorrected] ||
-      events.count[kCntChromaCorrected]) {
+      events.count[kCntChromaCorrected] || events.count[kCntOutCorrected]) {
     err_status_ |= 1u << kCausePixelCorrected;
   }
   if (events.count[kCntAlignUncorrectable] || events.count[kCntFeUncorrectable] ||

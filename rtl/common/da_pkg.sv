@@ -281,6 +281,7 @@ package da_pkg;
     store_events_t dms_store;
     event_count_t chroma_corrected;
     event_count_t chroma_uncorrectable;
+    event_count_t buffer_corrected;
   } events_t;
 
   // TABLE ACCESS FROM THE REGISTER FILE

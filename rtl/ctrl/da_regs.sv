@@ -46,6 +46,7 @@ module da_regs
     input  fault_t             align_ctrl_fault,
     input  fault_t             fe_ctrl_fault,
     input  fault_t             out_ctrl_fault,
+    input  fault_t             out_ctrl_buffer_fault,
     input  logic   [UNITS-1:0] all_ctrl_idle,
 
     // UNIT OUTPUT BUFFERS
@@ -59,7 +60,7 @@ module da_regs
     output logic irq
 );
 
-  localparam int unsigned SOURCES = 4;  // fault inputs, highest priority first
+  localparam int unsigned SOURCES = 5;  // fault inputs, highest priority first
   localparam int unsigned CFG_INDEX_W = $clog2(CFG_WORDS);
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
@@ -125,7 +126,7 @@ module da_regs
     if (in_window(word_addr, ADDR_TONE_BASE, TONE_ENTRIES)) target = TARGET_TONE;
   end
 
-  // The counter window is 18 words from word 16, so five address bits
+  // The counter window is 19 words from word 16, so five address bits
   // taken modulo 32 give the index directly.
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W] - ADDR_COUNTER_BASE[2+:COUNTER_INDEX_W];
   assign cfg_index = apb_paddr[2+:CFG_INDEX_W];
@@ -407,12 +408,13 @@ module da_regs
     buffer_fault.cause = CAUSE_BUFFER_UNCORRECTABLE;
   end
 
-  assign fault = {buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
+  assign fault = {buffer_fault, out_ctrl_buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
 
   assign pixel_corrected = |{all_regs_events.align_corrected, all_regs_events.fe_corrected,
                              all_regs_events.sdn_store.corrected,
                              all_regs_events.dms_store.corrected,
-                             all_regs_events.chroma_corrected, buffer_events.corrected};
+                             all_regs_events.chroma_corrected, all_regs_events.buffer_corrected,
+                             buffer_events.corrected};
   assign pixel_lost = |{all_regs_events.align_uncorrectable, all_regs_events.fe_uncorrectable,
                         all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
                         all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
@@ -507,6 +509,7 @@ module da_regs
     increment[CNT_DMS_INVALID] = counter_t'(all_regs_events.dms_store.invalid);
     increment[CNT_CHROMA_CORRECTED] = counter_t'(all_regs_events.chroma_corrected);
     increment[CNT_CHROMA_UNCORRECTABLE] = counter_t'(all_regs_events.chroma_uncorrectable);
+    increment[CNT_OUT_CORRECTED] = counter_t'(all_regs_events.buffer_corrected);
   end
 
   logic [COUNTERS-1:0] counter_clear;

@@ -60,10 +60,11 @@ package da_regs_pkg;
     CNT_DMS_CONCEALED = 14,
     CNT_DMS_INVALID = 15,
     CNT_CHROMA_CORRECTED = 16,
-    CNT_CHROMA_UNCORRECTABLE = 17
+    CNT_CHROMA_UNCORRECTABLE = 17,
+    CNT_OUT_CORRECTED = 18
   } counter_e;
 
-  localparam int unsigned COUNTERS = 18;
+  localparam int unsigned COUNTERS = 19;
 
   typedef logic [31:0] counter_t;
 

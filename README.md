@@ -38,8 +38,9 @@ interrupt.
   uncorrectable word aborts the frame with `BUFFER_UNCORRECTABLE`.
 - 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
   CFA orders, 3x3 colour matrix, log-indexed global tone curve.
-- RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with up
-  to 16 bursts outstanding and no burst across 4 KB.
+- RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with
+  burst buffers under interleaved SEC-DED, up to 16 bursts outstanding and no
+  burst across 4 KB.
 - APB4 registers with a shadow set, two contexts, double-banked tables
   switched only when written, event counters, an error log and one interrupt.
 - Clean abort and restart at the next frame start without reset.
@@ -88,7 +89,7 @@ Software uses `sw/da_isp_regs.h`.
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
 | Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.013 % to 0.099 %, UV 0.0007 % to 0.011 %, no sample changed silently; 20 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 2 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 27 ps to spare, 327,432 cells, 69,061 registers | `make synth` |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | to be measured on the merged design | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist, line and
 branch coverage and the gate-level test were not run for this release.
@@ -101,8 +102,6 @@ branch coverage and the gate-level test were not run for this release.
   fail for this reason and are listed in `dv/tests/known_failures.txt`.
 - `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
   the other checks, so it is covered by the aligner's unit test only.
-- The output writers' burst buffers are flops without a code, so a flip there
-  reaches DRAM undetected.
 - Under RAM flips at the required rates an LSC table word can take two flips
   in one codeword before the scrubber repairs the first, because the
   scrubber sweeps only at a frame start. The word is then uncorrectable,

@@ -1390,6 +1390,8 @@ module tb_ctrl;
     reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_OUT_WRITE);
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "log kept while the buffer bit remains");
 
+    // Corrected burst-buffer words
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
     all_regs_events.buffer_corrected = 3'd2;
     cycles(1);
     all_regs_events = '0;

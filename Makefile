@@ -25,6 +25,7 @@ TOP_TESTS :=
 -include $(REPO)/dv/formal/formal.mk
 -include $(REPO)/dv/mutants/mutants.mk
 -include $(REPO)/dv/tb/tb.mk
+include $(REPO)/dv/coverage.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 

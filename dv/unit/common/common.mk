@@ -18,7 +18,7 @@ define common_test
 	cd $(REPO) && $(COMMON_VERILATOR) $(4) --top-module $(2) -Mdir $(COMMON_BUILD)/$(1) \
 	  $(COMMON_RTL) $(3) -o $(2) > $(COMMON_BUILD)/$(1)/build.log 2>&1 \
 	  || { cat $(COMMON_BUILD)/$(1)/build.log; exit 1; }
-	cd $(REPO) && $(COMMON_BUILD)/$(1)/$(2) +verilator+seed+$(or $(SEED),1) \
+	cd $(REPO) && $(COMMON_BUILD)/$(1)/$(2) +verilator+seed+$(or $(SEED),1) $(call coverage_file,common_$(1)) \
 	  > $(COMMON_BUILD)/$(1)/run.log 2>&1 || { tail -n 30 $(COMMON_BUILD)/$(1)/run.log; exit 1; }
 	@grep -q '^PASS' $(COMMON_BUILD)/$(1)/run.log || { tail -n 30 $(COMMON_BUILD)/$(1)/run.log; exit 1; }
 	@grep -v '^ram [0-9]' $(COMMON_BUILD)/$(1)/run.log | grep -v '^- ' | tail -n 4

@@ -19,5 +19,5 @@ test_ctrl:
 	  --top-module tb_ctrl --Mdir $(CTRL_BUILD)/obj \
 	  -CFLAGS "-O1 -I$(REPO)/sw" $(CTRL_FILES) > $(CTRL_BUILD)/build.log 2>&1 \
 	  || { cat $(CTRL_BUILD)/build.log; exit 1; }
-	$(CTRL_BUILD)/obj/Vtb_ctrl +verilator+rand+reset+2 +verilator+seed+1 > $(CTRL_BUILD)/run.log 2>&1; \
+	$(CTRL_BUILD)/obj/Vtb_ctrl +verilator+rand+reset+2 +verilator+seed+1 $(call coverage_file,ctrl) > $(CTRL_BUILD)/run.log 2>&1; \
 	  status=$$?; cat $(CTRL_BUILD)/run.log; exit $$status

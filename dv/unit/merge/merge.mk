@@ -22,7 +22,7 @@ $(MERGE_BIN): $(MERGE_SOURCES)
 test_merge: $(MERGE_BIN)
 	@set -e; for run in $(MERGE_RUNS); do \
 	  log=$(MERGE_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
-	  $(MERGE_BIN) $$(echo $$run | sed 's/+/ +/g') > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
+	  $(MERGE_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,merge_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
 	  grep "tb_merge:" $$log | tail -n 3; \
 	done
 

@@ -47,14 +47,14 @@ $(OUT_BIN): $(OUT_SOURCES)
 test_tone: $(TONE_BIN)
 	@set -e; for run in $(TONE_RUNS); do \
 	  log=$(OUTPUT_BUILD)/tone/run$$(echo $$run | tr '+=' '_-').log; \
-	  $(TONE_BIN) $$(echo $$run | sed 's/+/ +/g') > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
+	  $(TONE_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,tone_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
 	  grep "tb_tone:" $$log; \
 	done
 
 test_out: $(OUT_BIN)
 	@set -e; for run in $(OUT_RUNS); do \
 	  log=$(OUTPUT_BUILD)/out/run$$(echo $$run | tr '+=' '_-').log; \
-	  $(OUT_BIN) $$(echo $$run | sed 's/+/ +/g') > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
+	  $(OUT_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,out_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
 	  grep "tb_out:" $$log; \
 	done
 

@@ -31,7 +31,7 @@ $(SPATIAL_BIN): $(SPATIAL_SOURCES)
 test_spatial: $(addprefix test_spatial_,$(SPATIAL_RUNS))
 
 $(addprefix test_spatial_,$(SPATIAL_RUNS)): test_spatial_%: $(SPATIAL_BIN)
-	$(SPATIAL_BIN) $(SPATIAL_ARGS_$*) > $(SPATIAL_BUILD)/$*.log 2>&1 \
+	$(SPATIAL_BIN) $(SPATIAL_ARGS_$*) $(call coverage_file,spatial_$*) > $(SPATIAL_BUILD)/$*.log 2>&1 \
 	  || { tail -n 30 $(SPATIAL_BUILD)/$*.log; exit 1; }
 	@grep "tb_spatial:" $(SPATIAL_BUILD)/$*.log
 

@@ -45,15 +45,17 @@ coverage:
 	[ $$status -eq 0 ] || echo "coverage: a test or the report failed, see above"; \
 	exit $$status
 
-coverage-run: $(COVERAGE_UNIT_TARGETS) tb-test
+coverage-run: tb-test $(COVERAGE_UNIT_TARGETS)
 
 coverage-report:
 	@missing=0; for file in $(COVERAGE_FILES); do \
 	  [ -s $$file ] || { echo "coverage: missing $$file"; missing=1; }; \
 	done; [ $$missing -eq 0 ]
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_FILES)
-	rm -rf $(COVERAGE_DIR)/annotated
-	cd $(REPO) && verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
+	@echo "coverage: merging $(words $(COVERAGE_FILES)) data files into $(COVERAGE_DIR)/merged.dat"
+	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_FILES)
+	@rm -rf $(COVERAGE_DIR)/annotated
+	@cd $(REPO) && verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log
-	cd $(REPO) && python3 $(REPO)/dv/coverage_summary.py --rtl $(RTL_F) --exclude $(COVERAGE_EXCLUDE) \
+	@echo "coverage: summary in $(COVERAGE_DIR)/summary.txt, holes in $(COVERAGE_DIR)/uncovered.txt"
+	@cd $(REPO) && python3 $(REPO)/dv/coverage_summary.py --rtl $(RTL_F) --exclude $(COVERAGE_EXCLUDE) \
 	  --uncovered $(COVERAGE_DIR)/uncovered.txt --summary $(COVERAGE_DIR)/summary.txt $(COVERAGE_FILES)

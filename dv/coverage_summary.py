@@ -175,10 +175,11 @@ def main():
     for source in rtl_files:
         if per_file[source][1] == 0 and not any(k[0] == source for k in points):
             with open(source) as handle:
-                if re.search(r"^\s*module\s", handle.read(), re.M):
-                    empty.append(source)
+                code = re.sub(r"//.*", "", handle.read())
+            if re.search(r"^\s*module\s", code, re.M) and re.search(r"\b(always\w*|if|case)\b|\?", code):
+                empty.append(source)
     if empty:
-        raise CoverageError("modules with no coverage point in any run: " + ", ".join(empty))
+        raise CoverageError("modules with branching code and no point in any run: " + ", ".join(empty))
 
     per_unit = defaultdict(lambda: [0, 0, 0, 0])
     for source, tally in per_file.items():
@@ -188,7 +189,7 @@ def main():
 
     # SUMMARY
     row = "{:<34} {:>7} {:>7} {:>6}   {:>7} {:>7} {:>6}"
-    out = ["Line and branch coverage of the files of " + args.rtl,
+    out = ["Line and branch coverage of the files of " + os.path.relpath(args.rtl),
            f"{len(args.data)} data files, exclusions from {os.path.relpath(args.exclude)}: "
            f"{len(excluded_lines)} lines, {excluded_arms} branches", ""]
     out.append(row.format("unit", "lines", "hit", "%", "branch", "hit", "%"))

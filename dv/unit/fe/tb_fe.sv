@@ -298,12 +298,16 @@ module tb_fe;
   int WINDOW_MACRO_D;
   int TABLE_MACRO_W;
   int TABLE_MACRO_D;
+  int ODD_MACRO_W;
+  int ODD_MACRO_D;
 
   initial begin
     WINDOW_MACRO_W = u_dut.g_store[0].u_store.g_row[0].u_ram.gen_macros.MACRO_W;
     WINDOW_MACRO_D = u_dut.g_store[0].u_store.g_row[0].u_ram.gen_macros.MACRO_D;
     TABLE_MACRO_W  = u_dut.u_lsc.u_table.u_ram_even.gen_macros.MACRO_W;
     TABLE_MACRO_D  = u_dut.u_lsc.u_table.u_ram_even.gen_macros.MACRO_D;
+    ODD_MACRO_W    = u_dut.u_lsc.u_table.u_ram_odd.gen_macros.MACRO_W;
+    ODD_MACRO_D    = u_dut.u_lsc.u_table.u_ram_odd.gen_macros.MACRO_D;
   end
 
   // Flip one codeword bit of a word in the even-row LSC RAM.
@@ -318,6 +322,22 @@ module tb_fe;
     armed = dv_ram_pkg::dv_ram_inject(path, address % TABLE_MACRO_D, word_bit % TABLE_MACRO_W);
     if (armed != 1) begin
       $error("tb_fe: table flip armed %0d macros at %s", armed, path);
+      errors++;
+    end
+  endtask
+
+  // Flip one codeword bit of a word in the odd-row LSC RAM.
+  task automatic inject_odd_table(int address, int word_bit);
+    string path;
+    int armed;
+    path = $sformatf(
+        "u_ram_odd.gen_macros.gen_row[%0d].gen_column[%0d]",
+        address / ODD_MACRO_D,
+        word_bit / ODD_MACRO_W
+    );
+    armed = dv_ram_pkg::dv_ram_inject(path, address % ODD_MACRO_D, word_bit % ODD_MACRO_W);
+    if (armed != 1) begin
+      $error("tb_fe: odd table flip armed %0d macros at %s", armed, path);
       errors++;
     end
   endtask
@@ -649,6 +669,41 @@ module tb_fe;
     end
     table_write(1'b0, 35, lsc_table[0][35]);
     faults.delete();
+
+    // The same for a word of the odd-row RAM. Odd word 0 is node (0, 1) of pair 0,
+    // entry 17, read by rows 0 to 7 with four-row cells.
+    inject_odd_table(0, 0);
+    inject_odd_table(0, 4);
+    run_frame("fetch bad odd word", 64, 16, 1'b0, 1'b0);
+    check_fault(CAUSE_TABLE_FATAL, 17, "fetch odd");
+    table_write(1'b0, 17, lsc_table[0][17]);
+    table_check(1'b0, 17);
+    faults.delete();
+
+    // Table reads of the bank in use and writes of the other bank while rows
+    // fetch, so register accesses wait for the fetch to free the RAMs.
+    fill_frame(64, 16, 900, 50);
+    begin
+      bit frame_done;
+      int accesses;
+      frame_done = 1'b0;
+      accesses = 0;
+      fork
+        begin
+          run_frame("table access during fetch", 64, 16, 1'b0, 1'b0);
+          frame_done = 1'b1;
+        end
+        while (!frame_done) begin
+          int index;
+          index = rand_range(0, LSC_ENTRIES - 1);
+          table_check(1'b0, index);
+          table_write(1'b1, index, rand_range(256, 4095));
+          table_check(1'b1, index);
+          accesses++;
+        end
+      join
+      $display("tb_fe: %0d table accesses during a frame", accesses);
+    end
 
     // Abort in mid-frame, then a clean frame
     fill_frame(64, 16, 1500, 100);

@@ -74,7 +74,9 @@ The specification is `doc/interface.rst` with the unit chapters in
 Software uses `sw/da_isp_regs.h`.
 
 `make coverage` is not part of CI, because it builds every testbench again
-with coverage counters and took 52 minutes at `-j3` on a shared machine.
+with coverage counters and took 52 minutes at `-j3` on a shared machine. The
+coverage figures below come from one full run, after which only the front-end
+unit runs were repeated with two added scenarios.
 
 ## Measured results
 
@@ -86,8 +88,8 @@ with coverage counters and took 52 minutes at `-j3` on a shared machine.
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.040 % | `make test` (`accuracy_*`) |
 | Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.66 % to 0.75 % (missed, see known issues); 0.097 % or less on values of 8 and above | `make test` (`accuracy_*`) |
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
-| Line coverage of the RTL, exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 99.9 % (2,751 of 2,754 lines), 97.3 % before exclusions | `make coverage` |
-| Branch coverage of the RTL, same exclusions | at least 90 % | 99.4 % (1,149 of 1,156 arms), 97.1 % before exclusions | `make coverage` |
+| Line coverage of the RTL, exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,754 of 2,754 lines), 97.3 % before exclusions | `make coverage` |
+| Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,152 of 1,156 arms), 97.1 % before exclusions | `make coverage` |
 | Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 10 ps to spare, 302,116 cells, 64,096 registers | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist and the

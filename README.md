@@ -71,11 +71,17 @@ step. Further targets:
 | `make test-sim` | the same tests in the second simulator |
 | `make synth` | synthesis and timing estimate at the slow ASAP7 corner |
 | `make mutants` | planted RTL faults run against their tests |
+| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests (`dv/coverage.rst`) |
 
 The specification is `doc/interface.rst` with the unit chapters in
 `doc/units/`. `doc/architecture.rst` describes the design, and
 `doc/design_review.rst` lists the cases found in review and what covers them.
 Software uses `sw/da_isp_regs.h`.
+
+`make coverage` is not part of CI, because it builds every testbench again
+with coverage counters and took 52 minutes at `-j3` on a shared machine. The
+coverage figures below come from one full run, after which only the front-end
+unit runs were repeated with two added scenarios.
 
 ## Measured results
 
@@ -89,10 +95,13 @@ Software uses `sw/da_isp_regs.h`.
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
 | Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.013 % to 0.099 %, UV 0.0007 % to 0.011 %, no sample changed silently; 20 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 2 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
+| Line coverage of the RTL, exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,754 of 2,754 lines), 97.3 % before exclusions | `make coverage` |
+| Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,152 of 1,156 arms), 97.1 % before exclusions | `make coverage` |
 | Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | to be measured on the merged design | `make synth` |
 
-Layout (`make pnr`), the equivalence check of a routed netlist, line and
-branch coverage and the gate-level test were not run for this release.
+Layout (`make pnr`), the equivalence check of a routed netlist and the
+gate-level test were not run for this release. Functional cover points are not
+collected, so coverage is measured for lines and branches only.
 
 ## Known issues
 

@@ -154,7 +154,6 @@ module da_lsc
       .lsc_regs_rsp            (lsc_regs_rsp),
       .lsc_regs_init_done      (lsc_regs_init_done),
       .ctrl_lsc_bank_in_use    (ctrl_lsc_bank_in_use),
-      .fetch_table_scrub_start (fe_lsc_frame_start),
       .lsc_regs_table_corrected(lsc_regs_table_corrected),
       .table_fe_fault          (table_fe_fault)
   );

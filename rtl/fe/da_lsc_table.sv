@@ -25,8 +25,7 @@ module da_lsc_table
     output logic             lsc_regs_init_done,
     input  logic       [1:0] ctrl_lsc_bank_in_use,
 
-    // SCRUB AND FAULTS
-    input  logic         fetch_table_scrub_start,
+    // REPAIRS AND FAULTS
     output event_count_t lsc_regs_table_corrected,
     output fault_t       table_fe_fault
 );
@@ -128,7 +127,6 @@ module da_lsc_table
   logic                held_odd;
   lsc_addr_t           held_addr;
 
-  logic                scrub_active;
   logic                scrub_odd;
   lsc_addr_t           scrub_addr;
   lsc_node_t           scrub_node;
@@ -304,7 +302,6 @@ module da_lsc_table
       state <= TBL_INIT;
       init_addr <= '0;
       lsc_regs_init_done <= 1'b0;
-      scrub_active <= 1'b0;
       scrub_odd <= 1'b0;
       scrub_addr <= '0;
       scrub_node <= '0;
@@ -313,15 +310,6 @@ module da_lsc_table
       held_odd <= 1'b0;
       held_addr <= '0;
     end else begin
-      if (fetch_table_scrub_start && !scrub_active) begin
-        scrub_active <= 1'b1;
-        scrub_odd <= 1'b0;
-        scrub_addr <= '0;
-        scrub_node <= '0;
-        scrub_half_row <= '0;
-        scrub_bank_pair <= '0;
-      end
-
       case (state)
         TBL_INIT: begin
           if (engine_free) begin
@@ -336,7 +324,7 @@ module da_lsc_table
         TBL_IDLE: begin
           if (regs_lsc_req.valid) begin
             state <= TBL_REGS_SPLIT;
-          end else if (scrub_active) begin
+          end else begin
             held_odd <= scrub_odd;
             held_addr <= scrub_addr;
             state <= TBL_SCRUB_READ;
@@ -380,7 +368,13 @@ module da_lsc_table
               scrub_odd  <= 1'b1;
               scrub_addr <= '0;
             end
-            if (scrub_last) scrub_active <= 1'b0;
+            if (scrub_last) begin
+              scrub_odd <= 1'b0;
+              scrub_addr <= '0;
+              scrub_node <= '0;
+              scrub_half_row <= '0;
+              scrub_bank_pair <= '0;
+            end
           end
         end
 

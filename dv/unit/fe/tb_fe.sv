@@ -6,6 +6,7 @@ module tb_fe;
   localparam int MAX_W = 128;
   localparam int MAX_H = 48;
   localparam int NODES = 17;
+  localparam int SWEEP_CYCLES = 6000;  // one sweep of 1,156 steps with margin
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -603,7 +604,7 @@ module tb_fe;
     fill_frame(64, 16, 700, 20);
     regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b0);
-    scrub_frames("scrub single flip", 1'b0);
+    scrub_frame("scrub single flip", 1'b0);
     if (count_table_corrected != 1) begin
       $error("tb_fe: scrubber corrected %0d words, expected 1", count_table_corrected);
       errors++;
@@ -611,13 +612,42 @@ module tb_fe;
     table_check(1'b0, 74);
     table_check(1'b0, 74 + 289);
 
+    // Repeated sweeps with no frame start. Each flip is repaired before the
+    // next lands in the same codeword, so the word never turns uncorrectable.
+    faults.delete();
+    for (int round = 0; round < 6; round++) begin
+      int bit_index;
+      bit_index = (round < 3) ? 2 * round + 6 : 2 * round + 1;
+      inject_table(40, bit_index);
+      wait_repair($sformatf("repair %0d without frame start", round), round + 2);
+    end
+    if (faults.size() != 0) begin
+      $error("tb_fe: repeated repairs raised %0d faults", faults.size());
+      errors++;
+    end
+    table_check(1'b0, 74);
+    table_check(1'b0, 74 + 289);
+
     // Uncorrectable words. Word 308 is node (2, 0) of pair 0 in bank 1, which
     // is not in use; two check bits of codeword A fail, so entry 2 is named.
+    // Codeword B takes one flip, which is written back once although every
+    // later sweep finds codeword A again.
     faults.delete();
     inject_table(308, 2);
     inject_table(308, 4);
-    scrub_frames("scrub unused bank", 1'b0);
+    inject_table(308, 5);
+    scrub_frame("scrub unused bank", 1'b0);
+    repeat (SWEEP_CYCLES) @(posedge clk);
     check_fault(CAUSE_TABLE_UNUSED_BANK, 2, "unused bank");
+    if (faults.size() < 2) begin
+      $error("tb_fe: unused bank: %0d fault pulses over two sweeps, expected one per sweep",
+             faults.size());
+      errors++;
+    end
+    if (count_table_corrected != 8) begin
+      $error("tb_fe: unused bank: scrubber corrected %0d words, expected 8", count_table_corrected);
+      errors++;
+    end
     table_write(1'b1, 2, lsc_table[1][2]);
     table_check(1'b1, 2 + 289);
 
@@ -626,7 +656,7 @@ module tb_fe;
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
     inject_table(22, 7);
     inject_table(22, 9);
-    scrub_frames("scrub bank in use", 1'b1);
+    scrub_frame("scrub bank in use", 1'b1);
     check_fault(CAUSE_TABLE_FATAL, 328, "bank in use");
     table_write(1'b0, 328, lsc_table[0][328]);
     table_check(1'b0, 39);
@@ -634,7 +664,7 @@ module tb_fe;
 
     // The fetch reports a bad word of the frame's own bank on every row that
     // reads it. Word 18 is node (1, 2) of pair 0, entry 35, read by rows 4, 6, 8
-    // and 10, and once more by the scrubber.
+    // and 10, and by the scrubber on every sweep.
     inject_table(18, 0);
     inject_table(18, 4);
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
@@ -690,13 +720,26 @@ module tb_fe;
     $finish(errors != 0);
   end
 
-  // A sweep starts at a frame start only once the previous one is done, so
-  // two frames with a pause after each make sure one full sweep ran.
-  task automatic scrub_frames(string name, bit ctx);
-    for (int frame = 0; frame < 2; frame++) begin
-      run_frame(name, 64, 16, ctx, 1'b0);
-      repeat (6000) @(posedge clk);
+  // A frame for the fetch to share the RAMs with, then one whole sweep.
+  task automatic scrub_frame(string name, bit ctx);
+    run_frame(name, 64, 16, ctx, 1'b0);
+    repeat (SWEEP_CYCLES) @(posedge clk);
+  endtask
+
+  // Waits until the scrubber has written back `total` words since reset.
+  task automatic wait_repair(string name, longint total);
+    int cycles;
+    cycles = 0;
+    while (count_table_corrected < total && cycles < SWEEP_CYCLES) begin
+      @(posedge clk);
+      cycles++;
     end
+    if (count_table_corrected != total) begin
+      $error("tb_fe: %s: scrubber corrected %0d words after %0d cycles, expected %0d", name,
+             count_table_corrected, cycles, total);
+      errors++;
+    end
+    $display("tb_fe: %s: repaired after %0d cycles", name, cycles);
   endtask
 
   task automatic check_fault(cause_e cause, int entry, string name);

@@ -179,17 +179,32 @@ module tb_fe;
   endtask
 
   // REGISTER PORT
+  // Shortest and longest answer per access kind, write at index 1
+  int access_cycles_min[2] = '{1000, 1000};
+  int access_cycles_max[2] = '{0, 0};
+
   task automatic table_access(input bit write, input bit bank, input int index, input int wdata,
                               output int rdata);
+    int cycles;
     regs_lsc_req.valid <= 1'b1;
     regs_lsc_req.write <= write;
     regs_lsc_req.bank  <= bank;
     regs_lsc_req.index <= TABLE_ADDR_W'(index);
     regs_lsc_req.wdata <= 32'(wdata);
-    do @(posedge clk); while (!lsc_regs_rsp.ready);
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!lsc_regs_rsp.ready);
+    if (index < LSC_ENTRIES) begin
+      access_cycles_min[write] = minimum(access_cycles_min[write], cycles);
+      access_cycles_max[write] = cycles > access_cycles_max[write] ? cycles : access_cycles_max[write];
+    end
     rdata = int'(lsc_regs_rsp.rdata);
     regs_lsc_req.valid <= 1'b0;
-    @(posedge clk);
+
+    // Gaps of 1 to 5 cycles meet the scrub steps at every phase.
+    repeat (1 + index % 5) @(posedge clk);
   endtask
 
   task automatic table_write(bit bank, int index, int value);
@@ -529,7 +544,18 @@ module tb_fe;
       table_check(1'b1, index);
     end
     table_check(1'b1, LSC_ENTRIES + 3);
-    $display("tb_fe: table port checked");
+    $display("tb_fe: table port checked, reads %0d to %0d cycles, writes %0d to %0d",
+             access_cycles_min[0], access_cycles_max[0], access_cycles_min[1],
+             access_cycles_max[1]);
+
+    // With no frame running a request waits for at most one scrub step.
+    for (int write = 0; write < 2; write++) begin
+      if (access_cycles_max[write] > access_cycles_min[write] + 4) begin
+        $error("tb_fe: table %s answered in %0d to %0d cycles, at most 4 apart expected",
+               write ? "write" : "read", access_cycles_min[write], access_cycles_max[write]);
+        errors++;
+      end
+    end
 
     // Black level, white level and DPC with planted defects and flagged pixels
     width  = 64;
@@ -738,8 +764,9 @@ module tb_fe;
       $error("tb_fe: %s: scrubber corrected %0d words after %0d cycles, expected %0d", name,
              count_table_corrected, cycles, total);
       errors++;
+    end else begin
+      $display("tb_fe: %s: repaired after %0d cycles", name, cycles);
     end
-    $display("tb_fe: %s: repaired after %0d cycles", name, cycles);
   endtask
 
   task automatic check_fault(cause_e cause, int entry, string name);

@@ -114,7 +114,7 @@ Storage
      - two SEC-DED codewords per word, interleaved
    * - LSC grid
      - two banks, single-port RAM
-     - two SEC-DED codewords per word, scrubbed every frame
+     - two SEC-DED codewords per word, scrubbed without pause
    * - ghost, sdn and tone tables
      - two banks each, flops
      - none
@@ -124,10 +124,12 @@ bits onto ASAP7 fakeram macros and a smaller one onto flops. A line buffer
 packs two beats into a word and alternates reads with writes, so one
 single-port RAM sustains one beat per clock and never sees a read and a write
 in the same cycle. RAM tables are read every frame but never rewritten by the
-pipeline, so flips would pile up. The scrubber sweeps both banks once a frame
-and writes corrected words back. An uncorrectable word is fatal only in a bank
-that a frame in flight uses, because a bank that no frame uses is written
-whole before its next use.
+pipeline, so flips would pile up. The scrubber sweeps both banks over and
+over, starting each sweep as the last one ends, and writes corrected words
+back. A flip is repaired within one sweep, which is far shorter than a frame,
+so a second flip seldom meets it in the same codeword. An uncorrectable word
+is fatal only in a bank that a frame in flight uses, because a bank that no
+frame uses is written whole before its next use.
 
 Flow control and rates
 ----------------------

@@ -73,8 +73,10 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        rewritten.
      - high
      - Two interleaved SEC-DED codewords per RAM word and a scrubber that
-       sweeps both banks of the LSC table every frame.
-     - ``test_fe`` (scrubber corrects a flip, reports an uncorrectable word)
+       sweeps both banks of the LSC table without pause.
+     - ``test_fe`` (scrubber corrects a flip, repairs again without a frame
+       start, reports an uncorrectable word); ``resilience_4pct``,
+       ``resilience_1pct``
    * - A reset of the block alone orphaned AXI transactions, and a table
        write in the first cycle after reset raced the init engine.
      - high

@@ -294,8 +294,9 @@ the entry's codeword with a freshly encoded ``wdata[11:0]`` and writes the
 word back with the other codeword exactly as it was read, so that a write
 never hides an error in its neighbour entry. ``lsc_regs_rsp.ready`` is high
 for one cycle when the request is done, at the earliest 7 cycles after it
-was raised for a read and 8 for a write. Indices of 1,156 and more read zero
-and ignore writes.
+was raised for a read and 8 for a write. A request that meets a scrub step
+waits for that step to end, which adds up to 4 cycles while the fetch is
+quiet. Indices of 1,156 and more read zero and ignore writes.
 
 Init and scrub
 ~~~~~~~~~~~~~~
@@ -305,15 +306,20 @@ After reset an init engine writes every word of both RAMs with two encoded
 ``lsc_regs_init_done`` is then set, and until then the unit takes no beat and
 holds register requests.
 
-The scrubber starts a sweep at every frame start that it sees while idle. It
+The scrubber starts its first sweep when init ends and the next sweep in the
+cycle after a sweep ends, for as long as the unit is out of reset. A sweep
 reads every word of both banks, even RAM first in address order, in cycles
 that the fetch and the register port leave free. A step takes at least 4
-cycles, so a sweep of the 1,156 words takes some 4,700 cycles or more, and
-in shorter frames a sweep covers several frames. A word with a corrected codeword is written
-back with that codeword re-encoded and the other one as read, and counts once
-in ``lsc_regs_table_corrected``. Register accesses and scrub steps are taken
-one at a time, so a register write never meets a scrub write-back of the
-same word.
+cycles, so a sweep of the 1,156 words takes some 4,700 cycles or more, and a
+3840 x 2160 frame of about 4.1 million cycles sees every word several hundred
+times. Frame starts and aborts neither start nor stop a sweep.
+
+A word with a corrected codeword is written back with that codeword
+re-encoded and the other one as read, and counts once in
+``lsc_regs_table_corrected``. The count is per word found corrected, and a
+repaired word counts again only after a new flip. Register accesses and scrub
+steps are taken one at a time, so a register write never meets a scrub
+write-back of the same word.
 
 Faults
 ~~~~~~
@@ -325,6 +331,12 @@ the word of the even RAM. The cause is ``TABLE_FATAL`` when
 otherwise. ``exposure`` is 0 and ``line`` holds the entry index of the
 uncorrectable codeword, that of A when both are. The fetch raises the fault
 again on every row that reads the word, and the scrubber on every sweep.
+
+An uncorrectable word therefore raises its fault once a sweep until it is
+rewritten, which in a bank that no frame uses sets ``TABLE_UNUSED_BANK``
+again within one sweep after software clears it. No counter counts
+uncorrectable table words, and the codeword beside an uncorrectable one is
+written back and counted only in the sweep that first finds it corrected.
 
 Flow
 ----

@@ -82,8 +82,8 @@ Software uses `sw/da_isp_regs.h`.
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.040 % | `make test` (`accuracy_*`) |
 | Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.66 % to 0.75 % (missed, see known issues); 0.097 % or less on values of 8 and above | `make test` (`accuracy_*`) |
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
-| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.013 % to 0.099 %, UV 0.0007 % to 0.011 %, no sample changed silently; 20 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 2 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
+| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.021 % to 0.20 %, UV 0.0009 % to 0.0077 %, no sample changed silently; 4 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 1 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
 | Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 10 ps to spare, 302,116 cells, 64,096 registers | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist, line and
@@ -105,12 +105,14 @@ branch coverage and the gate-level test were not run for this release.
   `LINE_ORDER`, not `FRAME_START`.
 - The output writers' burst buffers are flops without a code, so a flip there
   reaches DRAM undetected.
-- Under RAM flips at the required rates an LSC table word can take two flips
-  in one codeword before the scrubber repairs the first, because the
-  scrubber sweeps only at a frame start. The word is then uncorrectable,
-  `TABLE_FATAL` aborts the frame, and every later frame aborts until software
-  rewrites the table. Output MRED under flips covers the completed frames
-  only.
+- Under RAM flips at the required rates an LSC table word can still take two
+  flips in one codeword within one scrub sweep of some 4,700 cycles. The word
+  is then uncorrectable, `TABLE_FATAL` aborts the frame, and every later frame
+  aborts until software rewrites the table. This aborted 4 of 72 frames in
+  `resilience_4pct` and 1 of 72 in `resilience_1pct` (`make test`). Those
+  frames of 256 x 64 last about 30,600 cycles, so a sweep is about a sixth
+  of a frame there, and several hundred sweeps fit in a 3840 x 2160 frame.
+  Output MRED under flips covers the completed frames only.
 - The resilience tests flip bits in RAM macros only. The ghost, SDN and tone
   tables and the other flops have no macro model and take no flips.
 - The line stores count an event on every read of a bad pixel, so one bad

@@ -109,10 +109,12 @@ branch coverage and the gate-level test were not run for this release.
   flips in one codeword within one scrub sweep of some 4,700 cycles. The word
   is then uncorrectable, `TABLE_FATAL` aborts the frame, and every later frame
   aborts until software rewrites the table. This aborted 4 of 72 frames in
-  `resilience_4pct` and 1 of 72 in `resilience_1pct` (`make test`). Those
-  frames of 256 x 64 last about 30,600 cycles, so a sweep is about a sixth
-  of a frame there, and several hundred sweeps fit in a 3840 x 2160 frame.
-  Output MRED under flips covers the completed frames only.
+  `resilience_4pct` and 1 of 72 in `resilience_1pct` (`make test`). In each
+  of these aborts both flips landed at the same read, one in each of the two
+  RAM macros that the word spans. The frames of 256 x 64 last about 30,600
+  cycles, so a sweep is about a sixth of a frame there, and several hundred
+  sweeps fit in a 3840 x 2160 frame. Output MRED under flips covers the
+  completed frames only.
 - The resilience tests flip bits in RAM macros only. The ghost, SDN and tone
   tables and the other flops have no macro model and take no flips.
 - The line stores count an event on every read of a bad pixel, so one bad

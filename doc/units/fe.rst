@@ -309,10 +309,11 @@ holds register requests.
 The scrubber starts its first sweep when init ends and the next sweep in the
 cycle after a sweep ends, for as long as the unit is out of reset. A sweep
 reads every word of both banks, even RAM first in address order, in cycles
-that the fetch and the register port leave free. A step takes at least 4
-cycles, so a sweep of the 1,156 words takes some 4,700 cycles or more, and a
-3840 x 2160 frame of about 4.1 million cycles sees every word several hundred
-times. Frame starts and aborts neither start nor stop a sweep.
+that the fetch and the register port leave free. A step takes 4 cycles, one
+more with a write-back, and longer while the fetch holds the RAMs, so a sweep
+of the 1,156 words takes at least 4,624 cycles, and a 3840 x 2160 frame of
+about 4.1 million cycles sees every word several hundred times. Frame starts
+and aborts neither start nor stop a sweep.
 
 A word with a corrected codeword is written back with that codeword
 re-encoded and the other one as read, and counts once in

@@ -646,6 +646,12 @@ module tb_fe;
       bit_index = (round < 3) ? 2 * round + 6 : 2 * round + 1;
       inject_table(40, bit_index);
       wait_repair($sformatf("repair %0d without frame start", round), round + 2);
+
+      // From one repair to the next is one sweep of 4-cycle steps and one write-back.
+      if (round > 0 && repair_cycles != 4 * (LSC_EVEN_WORDS + LSC_ODD_WORDS) + 1) begin
+        $error("tb_fe: sweep with one write-back took %0d cycles", repair_cycles);
+        errors++;
+      end
     end
     if (faults.size() != 0) begin
       $error("tb_fe: repeated repairs raised %0d faults", faults.size());
@@ -753,19 +759,20 @@ module tb_fe;
   endtask
 
   // Waits until the scrubber has written back `total` words since reset.
+  int repair_cycles;
+
   task automatic wait_repair(string name, longint total);
-    int cycles;
-    cycles = 0;
-    while (count_table_corrected < total && cycles < SWEEP_CYCLES) begin
+    repair_cycles = 0;
+    while (count_table_corrected < total && repair_cycles < SWEEP_CYCLES) begin
       @(posedge clk);
-      cycles++;
+      repair_cycles++;
     end
     if (count_table_corrected != total) begin
       $error("tb_fe: %s: scrubber corrected %0d words after %0d cycles, expected %0d", name,
-             count_table_corrected, cycles, total);
+             count_table_corrected, repair_cycles, total);
       errors++;
     end else begin
-      $display("tb_fe: %s: repaired after %0d cycles", name, cycles);
+      $display("tb_fe: %s: repaired after %0d cycles", name, repair_cycles);
     end
   endtask
 

@@ -106,7 +106,7 @@ branch coverage and the gate-level test were not run for this release.
 - The output writers' burst buffers are flops without a code, so a flip there
   reaches DRAM undetected.
 - Under RAM flips at the required rates an LSC table word can still take two
-  flips in one codeword within one scrub sweep of some 4,700 cycles. The word
+  flips in one codeword within one scrub sweep of 4,624 cycles or more. The word
   is then uncorrectable, `TABLE_FATAL` aborts the frame, and every later frame
   aborts until software rewrites the table. This aborted 4 of 72 frames in
   `resilience_4pct` and 1 of 72 in `resilience_1pct` (`make test`). In each

@@ -6,6 +6,7 @@ module tb_fe;
   localparam int MAX_W = 128;
   localparam int MAX_H = 48;
   localparam int NODES = 17;
+  localparam int SWEEP_CYCLES = 6000;  // one sweep of 1,156 steps with margin
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -179,17 +180,32 @@ module tb_fe;
   endtask
 
   // REGISTER PORT
+  // Shortest and longest answer per access kind, write at index 1
+  int access_cycles_min[2] = '{1000, 1000};
+  int access_cycles_max[2] = '{0, 0};
+
   task automatic table_access(input bit write, input bit bank, input int index, input int wdata,
                               output int rdata);
+    int cycles;
     regs_lsc_req.valid <= 1'b1;
     regs_lsc_req.write <= write;
     regs_lsc_req.bank  <= bank;
     regs_lsc_req.index <= TABLE_ADDR_W'(index);
     regs_lsc_req.wdata <= 32'(wdata);
-    do @(posedge clk); while (!lsc_regs_rsp.ready);
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!lsc_regs_rsp.ready);
+    if (index < LSC_ENTRIES) begin
+      access_cycles_min[write] = minimum(access_cycles_min[write], cycles);
+      access_cycles_max[write] = cycles > access_cycles_max[write] ? cycles : access_cycles_max[write];
+    end
     rdata = int'(lsc_regs_rsp.rdata);
     regs_lsc_req.valid <= 1'b0;
-    @(posedge clk);
+
+    // Gaps of 1 to 5 cycles meet the scrub steps at every phase.
+    repeat (1 + index % 5) @(posedge clk);
   endtask
 
   task automatic table_write(bit bank, int index, int value);
@@ -553,7 +569,18 @@ module tb_fe;
       table_check(1'b1, index);
     end
     table_check(1'b1, LSC_ENTRIES + 3);
-    $display("tb_fe: table port checked");
+    $display("tb_fe: table port checked, reads %0d to %0d cycles, writes %0d to %0d",
+             access_cycles_min[0], access_cycles_max[0], access_cycles_min[1],
+             access_cycles_max[1]);
+
+    // With no frame running a request waits for at most one scrub step.
+    for (int write = 0; write < 2; write++) begin
+      if (access_cycles_max[write] > access_cycles_min[write] + 4) begin
+        $error("tb_fe: table %s answered in %0d to %0d cycles, at most 4 apart expected",
+               write ? "write" : "read", access_cycles_min[write], access_cycles_max[write]);
+        errors++;
+      end
+    end
 
     // Black level, white level and DPC with planted defects and flagged pixels
     width  = 64;
@@ -628,7 +655,7 @@ module tb_fe;
     fill_frame(64, 16, 700, 20);
     regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b0);
-    scrub_frames("scrub single flip", 1'b0);
+    scrub_frame("scrub single flip", 1'b0);
     if (count_table_corrected != 1) begin
       $error("tb_fe: scrubber corrected %0d words, expected 1", count_table_corrected);
       errors++;
@@ -636,13 +663,48 @@ module tb_fe;
     table_check(1'b0, 74);
     table_check(1'b0, 74 + 289);
 
+    // Repeated sweeps with no frame start. Each flip is repaired before the
+    // next lands in the same codeword, so the word never turns uncorrectable.
+    faults.delete();
+    for (int round = 0; round < 6; round++) begin
+      int bit_index;
+      bit_index = (round < 3) ? 2 * round + 6 : 2 * round + 1;
+      inject_table(40, bit_index);
+      wait_repair($sformatf("repair %0d without frame start", round), round + 2);
+
+      // From one repair to the next is one sweep of 4-cycle steps and one write-back.
+      if (round > 0 && repair_cycles != 4 * (LSC_EVEN_WORDS + LSC_ODD_WORDS) + 1) begin
+        $error("tb_fe: sweep with one write-back took %0d cycles", repair_cycles);
+        errors++;
+      end
+    end
+    if (faults.size() != 0) begin
+      $error("tb_fe: repeated repairs raised %0d faults", faults.size());
+      errors++;
+    end
+    table_check(1'b0, 74);
+    table_check(1'b0, 74 + 289);
+
     // Uncorrectable words. Word 308 is node (2, 0) of pair 0 in bank 1, which
     // is not in use; two check bits of codeword A fail, so entry 2 is named.
+    // Codeword B takes one flip, which is written back once although every
+    // later sweep finds codeword A again.
     faults.delete();
     inject_table(308, 2);
     inject_table(308, 4);
-    scrub_frames("scrub unused bank", 1'b0);
+    inject_table(308, 5);
+    scrub_frame("scrub unused bank", 1'b0);
+    repeat (SWEEP_CYCLES) @(posedge clk);
     check_fault(CAUSE_TABLE_UNUSED_BANK, 2, "unused bank");
+    if (faults.size() < 2) begin
+      $error("tb_fe: unused bank: %0d fault pulses over two sweeps, expected one per sweep",
+             faults.size());
+      errors++;
+    end
+    if (count_table_corrected != 8) begin
+      $error("tb_fe: unused bank: scrubber corrected %0d words, expected 8", count_table_corrected);
+      errors++;
+    end
     table_write(1'b1, 2, lsc_table[1][2]);
     table_check(1'b1, 2 + 289);
 
@@ -651,7 +713,7 @@ module tb_fe;
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
     inject_table(22, 7);
     inject_table(22, 9);
-    scrub_frames("scrub bank in use", 1'b1);
+    scrub_frame("scrub bank in use", 1'b1);
     check_fault(CAUSE_TABLE_FATAL, 328, "bank in use");
     table_write(1'b0, 328, lsc_table[0][328]);
     table_check(1'b0, 39);
@@ -659,7 +721,7 @@ module tb_fe;
 
     // The fetch reports a bad word of the frame's own bank on every row that
     // reads it. Word 18 is node (1, 2) of pair 0, entry 35, read by rows 4, 6, 8
-    // and 10, and once more by the scrubber.
+    // and 10, and by the scrubber on every sweep.
     inject_table(18, 0);
     inject_table(18, 4);
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
@@ -750,12 +812,27 @@ module tb_fe;
     $finish(errors != 0);
   end
 
-  // A sweep starts at a frame start only once the previous one is done, so
-  // two frames with a pause after each make sure one full sweep ran.
-  task automatic scrub_frames(string name, bit ctx);
-    for (int frame = 0; frame < 2; frame++) begin
-      run_frame(name, 64, 16, ctx, 1'b0);
-      repeat (6000) @(posedge clk);
+  // A frame for the fetch to share the RAMs with, then one whole sweep.
+  task automatic scrub_frame(string name, bit ctx);
+    run_frame(name, 64, 16, ctx, 1'b0);
+    repeat (SWEEP_CYCLES) @(posedge clk);
+  endtask
+
+  // Waits until the scrubber has written back `total` words since reset.
+  int repair_cycles;
+
+  task automatic wait_repair(string name, longint total);
+    repair_cycles = 0;
+    while (count_table_corrected < total && repair_cycles < SWEEP_CYCLES) begin
+      @(posedge clk);
+      repair_cycles++;
+    end
+    if (count_table_corrected != total) begin
+      $error("tb_fe: %s: scrubber corrected %0d words after %0d cycles, expected %0d", name,
+             count_table_corrected, repair_cycles, total);
+      errors++;
+    end else begin
+      $display("tb_fe: %s: repaired after %0d cycles", name, repair_cycles);
     end
   endtask
 

@@ -93,8 +93,8 @@ unit runs were repeated with two added scenarios.
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.040 % | `make test` (`accuracy_*`) |
 | Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.66 % to 0.75 % (missed, see known issues); 0.097 % or less on values of 8 and above | `make test` (`accuracy_*`) |
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
-| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.013 % to 0.099 %, UV 0.0007 % to 0.011 %, no sample changed silently; 20 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 2 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
+| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.021 % to 0.20 %, UV 0.0009 % to 0.0077 %, no sample changed silently; 4 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 1 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
 | Line coverage of the RTL, exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,754 of 2,754 lines), 97.3 % before exclusions | `make coverage` |
 | Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,152 of 1,156 arms), 97.1 % before exclusions | `make coverage` |
 | Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | to be measured on the merged design | `make synth` |
@@ -111,12 +111,16 @@ collected, so coverage is measured for lines and branches only.
   fail for this reason and are listed in `dv/tests/known_failures.txt`.
 - `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
   the other checks, so it is covered by the aligner's unit test only.
-- Under RAM flips at the required rates an LSC table word can take two flips
-  in one codeword before the scrubber repairs the first, because the
-  scrubber sweeps only at a frame start. The word is then uncorrectable,
-  `TABLE_FATAL` aborts the frame, and every later frame aborts until software
-  rewrites the table. Output MRED under flips covers the completed frames
-  only.
+- Under RAM flips at the required rates an LSC table word can still take two
+  flips in one codeword within one scrub sweep of 4,624 cycles or more. The word
+  is then uncorrectable, `TABLE_FATAL` aborts the frame, and every later frame
+  aborts until software rewrites the table. This aborted 4 of 72 frames in
+  `resilience_4pct` and 1 of 72 in `resilience_1pct` (`make test`). In each
+  of these aborts both flips landed at the same read, one in each of the two
+  RAM macros that the word spans. The frames of 256 x 64 last about 30,600
+  cycles, so a sweep is about a sixth of a frame there, and several hundred
+  sweeps fit in a 3840 x 2160 frame. Output MRED under flips covers the
+  completed frames only.
 - The resilience tests flip bits in RAM macros only. The ghost, SDN and tone
   tables and the other flops have no macro model and take no flips.
 - Corrected words of the elastic output buffers set `PIXEL_CORRECTED` but

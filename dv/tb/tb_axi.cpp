@@ -203,6 +203,7 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
   if (b_fire) {
     Response& answer = responses_.front();
     answer.record.resp = response_.bresp;
+    answer.record.response_cycle = cycle;
     if (response_.bresp != RESP_OKAY) {
       if (error_responses_ == 0) first_error_cycle_ = cycle;
       error_responses_++;

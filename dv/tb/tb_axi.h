@@ -106,6 +106,7 @@ struct BurstRecord {
   int beats = 0;
   int zero_strobe_beats = 0;
   uint8_t resp = 0;
+  uint64_t response_cycle = 0;  // B handshake
 };
 
 // WRITE SLAVE

@@ -97,6 +97,11 @@ class StreamSource {
                            const FaultPlan& fault = {}, int frame_id = -1);
   // Queues single beats, for stray traffic.
   void push_beat(const StreamBeat& beat) { queue_.push_back(beat); }
+  // Number for a frame queued beat by beat, so that its traffic is recorded.
+  int reserve_id() {
+    traffic_[next_frame_id_] = FrameTraffic{};
+    return next_frame_id_++;
+  }
 
   void tick(uint64_t cycle, bool tready);
   const StreamPins& pins() const { return pins_; }

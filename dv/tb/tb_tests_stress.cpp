@@ -79,6 +79,7 @@ class Stress {
   std::vector<Interval> regions() const;
   bool commit_in_episode() const;
   void bring_up();
+  void request_commit();
 
   // FRAMES
   Flight& launch(bool with_fault, ExpectedFault* expected);
@@ -91,17 +92,22 @@ class Stress {
   void wait_started(const Flight& flight);
   void launch_dropped();
   uint64_t frame_cycles(const Shape& shape) const;
+  int push_late(const da::RawFrame& raw, const Shape& shape, int lead);
+  int ctrl_wait_cycles();
 
   // EPISODES
   void clean_frames();
   void commit_at_start();
   void stream_fault();
   void write_error();
+  void stray_line();
   void stop();
+  bool stop_at_start();
   void reset_in_traffic();
 
   // CHECKS
   bool hold_abort_open(const std::function<void()>& during);
+  void commit_behind(const Flight& flight);
   void settle(uint64_t abort_cycle, const std::string& what);
   void finish_clean();
   Fate fate_of(const Flight& flight, uint64_t abort_cycle);
@@ -126,6 +132,15 @@ class Stress {
 };
 
 // SET-UP
+// A second request while one is pending changes nothing.
+void Stress::request_commit() {
+  bench_.commit();
+  if (random_.chance(0.2)) {
+    bench_.commit();
+    tally_["double_commits"]++;
+  }
+}
+
 void Stress::bring_up() {
   bench_.power_up();
   choose_traffic();
@@ -195,6 +210,10 @@ da::Config Stress::random_settings(const std::vector<Interval>& avoid, const da:
   if (random_.chance(0.1)) geometry.width = 64 + 16 * random_.range(12, 36);
   geometry.height = 16 + 2 * random_.range(0, 16);
   if (random_.chance(0.1)) geometry.height = 16 + 2 * random_.range(16, 40);
+  if (random_.chance(0.03)) {
+    geometry.width = 16 * random_.range(64, 240);
+    geometry.height = 16 + 2 * random_.range(0, 2);
+  }
   geometry.d2 = random_.chance(0.2) ? 16 : random_.range(0, 16);
   geometry.d1 = random_.chance(0.2) ? geometry.d2 : random_.range(0, geometry.d2);
   geometry.cfa = random_.range(0, 3);
@@ -487,9 +506,46 @@ bool Stress::settings_for_second(const Flight& first) {
   env_.step(random_.below(400));
   bench_.check(!model_.busy(), "test error: the model is busy with no commit in the episode");
   program(regions(), false);
-  bench_.commit();
+  request_commit();
   tally_["commits_in_flight"]++;
   return true;
+}
+
+// A frame in the specified line order without gaps. With a negative lead
+// its start beat is held back by that many cycles, with a positive one the
+// caller's next access is delayed instead.
+int Stress::push_late(const da::RawFrame& raw, const Shape& shape, int lead) {
+  int id = env_.stream.reserve_id();
+  std::vector<LineEntry> lines = line_sequence(shape.height, shape.d1, shape.d2);
+  int beats = shape.width / 2;
+  for (size_t index = 0; index < lines.size(); index++) {
+    const std::vector<uint16_t>& image = raw.raw[lines[index].exposure];
+    for (int beat_index = 0; beat_index < beats; beat_index++) {
+      size_t pixel = static_cast<size_t>(lines[index].line) * shape.width + 2 * beat_index;
+      StreamBeat beat;
+      beat.data = (image[pixel] & 0xfffu) | ((image[pixel + 1] & 0xfffu) << 16);
+      beat.user = static_cast<uint8_t>(lines[index].exposure << 1);
+      beat.last = beat_index == beats - 1;
+      beat.frame = id;
+      if (index == 0 && beat_index == 0) {
+        beat.user |= 1;
+        beat.flags |= kBeatFirst;
+        beat.gap_before = static_cast<uint32_t>(lead < 0 ? -lead : 0);
+      }
+      if (index == lines.size() - 1 && beat_index == beats - 1) beat.flags |= kBeatFinal;
+      env_.stream.push_beat(beat);
+    }
+  }
+  if (lead > 0) env_.step(static_cast<uint64_t>(lead));
+  return id;
+}
+
+// Wait states of a CTRL write, measured by a write that changes nothing
+int Stress::ctrl_wait_cycles() {
+  uint32_t value = model_.apb_read(reg::kCtrl) & reg::kCtrlEnable;
+  ApbResult probe = env_.apb(reg::kCtrl, true, value);
+  bench_.check(!probe.error, "PSLVERR on a CTRL write");
+  return static_cast<int>(probe.wait_cycles);
 }
 
 // EPISODES
@@ -498,7 +554,7 @@ void Stress::clean_frames() {
   if (!commit_in_episode() && random_.chance(0.5)) {
     // Now and then a commit with nothing written, which switches no bank
     if (random_.chance(0.85)) program({}, false);
-    bench_.commit();
+    request_commit();
   }
   int frames = random_.range(1, 3);
   for (int index = 0; index < frames; index++) {
@@ -524,37 +580,23 @@ void Stress::commit_at_start() {
     clean_frames();
     return;
   }
+  if (random_.chance(0.5)) {
+    // The start that meets the commit follows a frame still in flight.
+    count_events(launch(false, nullptr));
+    env_.wait_until([&] { return env_.stream.idle(); }, 2'000'000, "the first frame to be sent");
+    tally_["commit_at_start_in_flight"]++;
+  }
   da::Config next = random_settings({}, &current);
   bench_.load_config(next);
+  if (random_.chance(0.5)) {
+    bench_.load_table(da::kTableTone, cases::random_tone_table(random_));
+    tally_["tables_written"]++;
+  }
 
-  ApbResult probe = env_.apb(reg::kCtrl, true, reg::kCtrlEnable);
-  bench_.check(!probe.error, "PSLVERR on a CTRL write");
-  int waits = static_cast<int>(probe.wait_cycles);
-  int lead = random_.range(-3, 2) - waits;
+  int lead = random_.range(-3, 2) - ctrl_wait_cycles();
 
   da::RawFrame raw = cases::random_frame(shape.width, shape.height, random_);
-  int id = env_.stream.reserve_id();
-  std::vector<LineEntry> lines = line_sequence(shape.height, shape.d1, shape.d2);
-  int beats = shape.width / 2;
-  for (size_t index = 0; index < lines.size(); index++) {
-    const std::vector<uint16_t>& image = raw.raw[lines[index].exposure];
-    for (int beat_index = 0; beat_index < beats; beat_index++) {
-      size_t pixel = static_cast<size_t>(lines[index].line) * shape.width + 2 * beat_index;
-      StreamBeat beat;
-      beat.data = (image[pixel] & 0xfffu) | ((image[pixel + 1] & 0xfffu) << 16);
-      beat.user = static_cast<uint8_t>(lines[index].exposure << 1);
-      beat.last = beat_index == beats - 1;
-      beat.frame = id;
-      if (index == 0 && beat_index == 0) {
-        beat.user |= 1;
-        beat.flags |= kBeatFirst;
-        beat.gap_before = static_cast<uint32_t>(lead < 0 ? -lead : 0);
-      }
-      if (index == lines.size() - 1 && beat_index == beats - 1) beat.flags |= kBeatFinal;
-      env_.stream.push_beat(beat);
-    }
-  }
-  if (lead > 0) env_.step(static_cast<uint64_t>(lead));
+  int id = push_late(raw, shape, lead);
   ApbResult commit = env_.apb(reg::kCtrl, true, reg::kCtrlEnable | reg::kCtrlCommit);
   bench_.check(!commit.error, "PSLVERR on the commit write");
   env_.wait_until([&] { return env_.stream.traffic(id).started; }, 1000, "the frame-start beat");
@@ -606,6 +648,7 @@ void Stress::stream_fault() {
   ExpectedFault expected;
   launch(true, &expected);
   env_.arm_irq_monitor();
+  commit_behind(flights_.back());
   env_.wait_until([&] { return env_.stream.fault_seen(); }, 2'000'000, "the faulting beat");
   uint64_t fault_cycle = env_.stream.fault_cycle();
   check_irq(was_low, expected.cause, fault_cycle, kStreamIrqCycles);
@@ -617,14 +660,22 @@ void Stress::stream_fault() {
 
 void Stress::write_error() {
   tally_["episode_write_error"]++;
-  AxiSlaveSettings& settings = env_.out_write.settings();
-  uint64_t first = env_.out_write.aw_accepted() + random_.below(20);
-  settings.write_errors[first] = random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
-  if (random_.chance(0.3)) settings.write_errors[first + random_.range(1, 3)] = RESP_SLVERR;
-  uint64_t errors_before = env_.out_write.error_responses();
   bool was_low = !model_.irq();
-  Flight& flight = launch(false, nullptr);
+  uint64_t errors_before = env_.out_write.error_responses();
+  Flight& first_frame = launch(false, nullptr);
+  int spread = 20;
+  if (random_.chance(0.4) && settings_for_second(first_frame)) {
+    // The error is set once the second start is taken, so ERR_FRAME counts both.
+    wait_started(launch(false, nullptr));
+    spread = 8;
+    tally_["write_error_two_frames"]++;
+  }
+  AxiSlaveSettings& settings = env_.out_write.settings();
+  uint64_t number = env_.out_write.aw_accepted() + random_.below(spread);
+  settings.write_errors[number] = random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
+  if (random_.chance(0.3)) settings.write_errors[number + random_.range(1, 3)] = RESP_SLVERR;
   env_.arm_irq_monitor();
+  commit_behind(flights_.back());
   env_.wait_until([&] { return env_.out_write.error_responses() > errors_before; }, 2'000'000,
                   "the error response");
 
@@ -639,14 +690,16 @@ void Stress::write_error() {
   uint64_t address = failed->address;
   uint64_t error_cycle = failed->response_cycle;
   int line = -1;
-  std::vector<da::ByteRow> y_rows = flight.expected.y_rows();
-  std::vector<da::ByteRow> uv_rows = flight.expected.uv_rows();
-  for (size_t row = 0; row < y_rows.size(); row++) {
-    if (address >= y_rows[row].addr && address < y_rows[row].addr + y_rows[row].bytes.size()) line = static_cast<int>(row);
-  }
-  for (size_t row = 0; row < uv_rows.size(); row++) {
-    if (address >= uv_rows[row].addr && address < uv_rows[row].addr + uv_rows[row].bytes.size()) {
-      line = static_cast<int>(2 * row + 1);
+  for (const Flight& flight : flights_) {
+    std::vector<da::ByteRow> y_rows = flight.expected.y_rows();
+    std::vector<da::ByteRow> uv_rows = flight.expected.uv_rows();
+    for (size_t row = 0; row < y_rows.size(); row++) {
+      if (address >= y_rows[row].addr && address < y_rows[row].addr + y_rows[row].bytes.size()) line = static_cast<int>(row);
+    }
+    for (size_t row = 0; row < uv_rows.size(); row++) {
+      if (address >= uv_rows[row].addr && address < uv_rows[row].addr + uv_rows[row].bytes.size()) {
+        line = static_cast<int>(2 * row + 1);
+      }
     }
   }
   char text[96];
@@ -661,13 +714,47 @@ void Stress::write_error() {
   settle(error_cycle, "write error");
 }
 
+// A line without the frame-start flag right after a frame, where the next
+// frame must start. The frame before it may have completed or not.
+void Stress::stray_line() {
+  tally_["episode_stray_line"]++;
+  bool was_low = !model_.irq();
+  launch(false, nullptr);
+  int width = shape_of(model_.context(flights_.back().stamp.ctx)).width;
+  int exposure = random_.range(0, 3);
+  uint32_t gap = random_.chance(0.5) ? 0 : random_.below(3000);
+  for (int beat_index = 0; beat_index < width / 2; beat_index++) {
+    StreamBeat beat;
+    beat.data = random_.below(4096) | (random_.below(4096) << 16);
+    beat.user = static_cast<uint8_t>(exposure << 1);
+    beat.last = beat_index == width / 2 - 1;
+    beat.frame = -1;
+    if (beat_index == 0) {
+      beat.flags = kBeatFault;
+      beat.gap_before = gap;
+    }
+    env_.stream.push_beat(beat);
+  }
+  model_.fault(da::kCauseFrameStart, 0, 0);
+  env_.arm_irq_monitor();
+  commit_behind(flights_.back());
+  env_.wait_until([&] { return env_.stream.fault_seen(); }, 2'000'000, "the stray beat");
+  uint64_t fault_cycle = env_.stream.fault_cycle();
+  check_irq(was_low, da::kCauseFrameStart, fault_cycle, kStreamIrqCycles);
+  hold_abort_open([this] {
+    if (random_.chance(0.7)) launch_dropped();
+  });
+  settle(fault_cycle, "stray line");
+}
+
 // CTRL.enable cleared at a random point of one or two frames, or with none.
 void Stress::stop() {
+  if (random_.chance(0.25) && stop_at_start()) return;
   tally_["episode_stop"]++;
   int frames = random_.range(0, 2);
   if (frames == 0 && !commit_in_episode() && random_.chance(0.5)) {
     program({}, false);
-    bench_.commit();
+    request_commit();
   }
   uint64_t delay = random_.below(300);
   if (frames > 0) {
@@ -716,6 +803,39 @@ void Stress::stop() {
   }
 }
 
+// The stop write ends a few cycles before, in, or after the cycle in which a
+// frame-start beat is taken. A start taken while CTRL.enable is still set
+// counts and ends aborted, a later one is discarded and counted nowhere.
+bool Stress::stop_at_start() {
+  const da::Config& current = model_.context(model_.newest_stamp().ctx);
+  Shape shape = shape_of(current);
+  if (commit_in_episode() || shape.width > 640 || shape.height > 96) return false;
+  tally_["episode_stop_at_start"]++;
+  int lead = random_.range(-3, 2) - ctrl_wait_cycles();
+  da::RawFrame raw = cases::random_frame(shape.width, shape.height, random_);
+  int id = push_late(raw, shape, lead);
+  ApbResult result = env_.apb(reg::kCtrl, true, 0);
+  bench_.check(!result.error, "PSLVERR on the stop");
+  env_.wait_until([&] { return env_.stream.traffic(id).started; }, 1000, "the frame-start beat");
+  long offset = static_cast<long>(result.done_cycle) - static_cast<long>(env_.stream.traffic(id).first_cycle);
+  tally_[std::string("stop_offset_") + std::to_string(offset)]++;
+  if (offset >= 0) {
+    Flight flight;
+    bench_.check(model_.frame_start(&flight.stamp), "test error: the model refused a frame start");
+    flight.raw = raw;
+    flight.expected = da::Model::compute(model_.context(flight.stamp.ctx), model_.tables_for(flight.stamp),
+                                         flight.stamp, raw);
+    flight.stream_id = id;
+    describe(flight, "stop at start");
+    flights_.push_back(std::move(flight));
+  }
+  model_.apb_write(reg::kCtrl, 0);
+  if (offset < 0) bench_.check(!model_.frame_start(), "test error: the model accepted a start after the stop");
+  settle(result.done_cycle, "stop " + std::to_string(offset) + " cycles from a frame start");
+  bench_.enable(true);
+  return true;
+}
+
 // Reset in mid-frame with the bus models reset too, then fresh settings.
 void Stress::reset_in_traffic() {
   tally_["episode_reset"]++;
@@ -724,13 +844,31 @@ void Stress::reset_in_traffic() {
   env_.step(random_.below(static_cast<uint32_t>(frame_cycles(shape_of(model_.context(flight.stamp.ctx))) * 3 / 2)));
   bench_.reset_both();
   bench_.expect_state();
-  bench_.wait_init();
   flights_.clear();
+  if (random_.chance(0.3)) {
+    // Enable and table writes before init: the enable waits for init, the writes are held.
+    bench_.enable(true);
+    program({}, random_.chance(0.5));
+    bench_.wait_init();
+    tally_["programmed_during_init"]++;
+  } else {
+    bench_.wait_init();
+    program({}, random_.chance(0.5));
+    bench_.enable(true);
+  }
   begin_episode();
-  program({}, random_.chance(0.5));
-  bench_.commit();
-  bench_.enable(true);
+  request_commit();
   bench_.expect_state();
+}
+
+// A request written after the start of the frame that is about to abort
+// stays pending through the abort, and no dropped start may take it.
+void Stress::commit_behind(const Flight& flight) {
+  if (!random_.chance(0.3)) return;
+  wait_started(flight);
+  if (!model_.busy() && random_.chance(0.5)) program(regions(), false);
+  request_commit();
+  tally_["commits_behind_abort"]++;
 }
 
 // CHECKS
@@ -946,8 +1084,10 @@ void Stress::run(int episodes) {
       clean_frames();
     } else if (choice < 40) {
       commit_at_start();
-    } else if (choice < 62) {
+    } else if (choice < 58) {
       stream_fault();
+    } else if (choice < 64) {
+      stray_line();
     } else if (choice < 75) {
       write_error();
     } else if (choice < 94) {

@@ -792,7 +792,14 @@ void Stress::stop() {
       size_t written = env_.out_memory.written_bytes();
       env_.stream.push_frame(cases::random_frame(64, 16, random_), 0, 0, {});
       bench_.check(!model_.frame_start(), "test error: the model accepted a start while disabled");
-      env_.wait_until([&] { return env_.stream.idle(); }, 2'000'000, "the ignored frame to be sent");
+      uint64_t low = 0;
+      env_.wait_until(
+          [&] {
+            if (!env_.tready()) low++;
+            return env_.stream.idle();
+          },
+          2'000'000, "the ignored frame to be sent");
+      bench_.check(low == 0, "s_axis_tready was low for " + std::to_string(low) + " cycles while disabled");
       env_.step(200);
       bench_.wait_idle(20000);
       bench_.check(env_.out_memory.written_bytes() == written, "a frame sent while disabled reached DRAM");
@@ -880,6 +887,10 @@ bool Stress::hold_abort_open(const std::function<void()>& during) {
   env_.step(4);
   bool open = env_.out_write.outstanding() > 0 && (bench_.status() & reg::kStatusAborting) != 0;
   if (open) {
+    for (int cycle = 0; cycle < 16; cycle++) {
+      bench_.check(env_.tready(), "s_axis_tready is low while an abort runs");
+      env_.step();
+    }
     during();
     bench_.check((bench_.status() & reg::kStatusAborting) != 0,
                  "the abort ended while a B response was held back");

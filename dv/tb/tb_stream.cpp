@@ -113,7 +113,7 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
   if (fault.kind == StreamFault::kBeatGap) gap_fault_limit_ = fault.gap_limit;
 
   // Beats
-  int middle = beats_per_line / 2;
+  int middle = fault.beat >= 0 ? std::min(fault.beat, beats_per_line - 1) : beats_per_line / 2;
   for (size_t index = 0; index < sent.size(); index++) {
     const LineEntry& entry = sent[index];
     bool is_target = static_cast<int>(index) == target;

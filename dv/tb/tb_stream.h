@@ -39,6 +39,7 @@ struct FaultPlan {
   int line = 0;
   int amount = 1;     // beats cut or added, extra lag in lines
   int gap_limit = 0;  // programmed GAP_LIMIT for a beat-gap fault
+  int beat = -1;      // beat of an exposure-index or beat-gap fault, -1 for the middle of the line
 };
 
 // What the aligner should log for the planned fault.

@@ -83,13 +83,15 @@ class Stress {
 
   // FRAMES
   Flight& launch(bool with_fault, ExpectedFault* expected);
+  int launch_frame(bool with_fault, ExpectedFault* expected);
   void count_events(Flight& flight);
   void describe(const Flight& flight, const char* kind);
   std::string locate(uint64_t address) const;
   FaultPlan pick_fault(const Shape& shape, const da::Config& config);
   void maybe_change_settings(const Flight& started);
   bool settings_for_second(const Flight& first);
-  void wait_started(const Flight& flight);
+  void wait_started(const Flight& flight) { wait_started(flight.stream_id); }
+  void wait_started(int id);
   void launch_dropped();
   uint64_t frame_cycles(const Shape& shape) const;
   int push_late(const da::RawFrame& raw, const Shape& shape, int lead);
@@ -107,7 +109,7 @@ class Stress {
 
   // CHECKS
   bool hold_abort_open(const std::function<void()>& during);
-  void commit_behind(const Flight& flight);
+  void commit_behind(int id);
   void settle(uint64_t abort_cycle, const std::string& what);
   void finish_clean();
   Fate fate_of(const Flight& flight, uint64_t abort_cycle);
@@ -129,6 +131,7 @@ class Stress {
   uint32_t done_start_ = 0;
   bool took_commit_ = false;
   std::map<std::string, int> tally_;
+  bool start_fault_next_ = false;
 };
 
 // SET-UP
@@ -344,6 +347,7 @@ FaultPlan Stress::pick_fault(const Shape& shape, const da::Config& config) {
   do {
     plan.kind = kinds[random_.below(9)];
   } while (plan.kind == StreamFault::kBeatGap && gap_limit == 0);
+  if (start_fault_next_) plan.kind = StreamFault::kShortLine;
 
   // Sequence faults need a neighbour of another exposure, so that the line
   // order differs at the target itself.
@@ -365,51 +369,90 @@ FaultPlan Stress::pick_fault(const Shape& shape, const da::Config& config) {
     candidates.push_back(static_cast<int>(sequence.size()) - 1);
   }
   int target = candidates[random_.below(static_cast<uint32_t>(candidates.size()))];
+  int beats = shape.width / 2;
+  // Now and then the frame-start beat itself carries TLAST, a start that faults
+  if (plan.kind == StreamFault::kShortLine && (start_fault_next_ || random_.chance(0.3))) target = 0;
   plan.exposure = sequence[target].exposure;
   plan.line = sequence[target].line;
   switch (plan.kind) {
-    case StreamFault::kShortLine: plan.amount = random_.range(1, shape.width / 2 - 1); break;
+    case StreamFault::kShortLine:
+      plan.amount = target == 0 && (start_fault_next_ || random_.chance(0.7)) ? beats - 1 : random_.range(1, beats - 1);
+      break;
     case StreamFault::kLongLine: plan.amount = random_.range(1, 4); break;
-    case StreamFault::kExposureIndex: plan.amount = random_.range(1, 2); break;
-    case StreamFault::kBeatGap: plan.amount = random_.range(0, 20); break;
+    case StreamFault::kExposureIndex:
+      // Index 3 on the first beat of a line is an exposure-index fault, not a line-order one.
+      plan.amount = random_.range(1, 2);
+      plan.beat = random_.range(1, beats - 1);
+      if (target > 0 && plan.amount == 1 && random_.chance(0.3)) plan.beat = 0;
+      break;
+    case StreamFault::kBeatGap:
+      plan.amount = random_.range(0, 20);
+      plan.beat = random_.range(1, beats - 1);
+      if (target > 0 && random_.chance(0.3)) plan.beat = 0;
+      break;
     case StreamFault::kStaggerBeyond: plan.amount = random_.range(1, 3); break;
     default: plan.amount = 1; break;
   }
   plan.gap_limit = gap_limit;
+  start_fault_next_ = false;
   return plan;
 }
 
-// Starts the next frame in the model and queues it. The frame's shape is that
-// of the context its start fills, so a pending commit decides it.
 Flight& Stress::launch(bool with_fault, ExpectedFault* expected) {
-  Flight flight;
+  int id = launch_frame(with_fault, expected);
+  bench_.check(!flights_.empty() && flights_.back().stream_id == id, "test error: the frame start was not accepted");
+  return flights_.back();
+}
+
+// Starts the next frame in the model and queues it, and returns its stream
+// number. The frame's shape is that of the context its start will fill, the
+// shadow set where a commit is pending. A start beat that faults is not
+// accepted, so it fills no context and leaves the commit pending.
+int Stress::launch_frame(bool with_fault, ExpectedFault* expected) {
   bool pending = (model_.apb_read(reg::kCtrl) & reg::kCtrlCommit) != 0;
-  bench_.check(model_.frame_start(&flight.stamp), "test error: the model refused a frame start");
-  took_commit_ = took_commit_ || pending;
-  flight.took_commit = pending;
-  const da::Config& config = model_.context(flight.stamp.ctx);
+  da::Config config = pending ? model_.shadow() : model_.context(model_.newest_stamp().ctx);
   Shape shape = shape_of(config);
-  flight.raw = cases::random_frame(shape.width, shape.height, random_);
-  flight.expected = da::Model::compute(config, model_.tables_for(flight.stamp), flight.stamp, flight.raw);
-  flight.stream_id = env_.stream.last_frame_id() + 1;
-  flight.faulted = with_fault;
   FaultPlan plan;
   if (with_fault) plan = pick_fault(shape, config);
+  bool start_fault = with_fault && plan.kind == StreamFault::kShortLine && plan.exposure == 0 && plan.line == 0 &&
+                     plan.amount == shape.width / 2 - 1;
+
+  Flight flight;
+  flight.raw = cases::random_frame(shape.width, shape.height, random_);
+  flight.stream_id = env_.stream.last_frame_id() + 1;
+  flight.faulted = with_fault;
+  if (!start_fault) {
+    bench_.check(model_.frame_start(&flight.stamp), "test error: the model refused a frame start");
+    took_commit_ = took_commit_ || pending;
+    flight.took_commit = pending;
+    const da::Config& used = model_.context(flight.stamp.ctx);
+    bench_.check(used.word[cases::kFrameSize] == config.word[cases::kFrameSize] &&
+                     used.word[cases::kStagger] == config.word[cases::kStagger],
+                 "test error: the frame's context differs from the one foreseen");
+    flight.expected = da::Model::compute(used, model_.tables_for(flight.stamp), flight.stamp, flight.raw);
+  }
   env_.stream.clear_fault();
   ExpectedFault fault = env_.stream.push_frame(flight.raw, shape.d1, shape.d2, gaps_for(config), plan, flight.stream_id);
   if (with_fault) {
     bench_.check(fault.valid, std::string("test error: the planned ") + fault_name(plan.kind) + " fault has no cause");
-    tally_[std::string("fault_") + fault_name(plan.kind)]++;
-    if (plan.kind == StreamFault::kMisplacedStart) {
+    tally_[std::string("fault_") + fault_name(plan.kind) + (start_fault ? "_at_start" : "")]++;
+    if (plan.kind == StreamFault::kMisplacedStart || start_fault) {
       model_.frame_start_fault(fault.cause, fault.exposure, fault.line);
     } else {
       model_.fault(fault.cause, fault.exposure, fault.line);
     }
   }
   if (expected) *expected = fault;
+  if (start_fault) {
+    char text[96];
+    std::snprintf(text, sizeof text, "cycle %llu: frame %d, its start beat carries TLAST",
+                  static_cast<unsigned long long>(env_.cycle()), flight.stream_id);
+    env_.note(text);
+    return flight.stream_id;
+  }
   describe(flight, with_fault ? fault_name(plan.kind) : "clean");
   flights_.push_back(std::move(flight));
-  return flights_.back();
+  return flights_.back().stream_id;
 }
 
 // One line per frame in the log, to rebuild a failing case
@@ -456,8 +499,7 @@ void Stress::count_events(Flight& flight) {
   flight.counted = true;
 }
 
-void Stress::wait_started(const Flight& flight) {
-  int id = flight.stream_id;
+void Stress::wait_started(int id) {
   env_.wait_until([&] { return env_.stream.traffic(id).started; }, 2'000'000, "a frame-start beat to be taken");
 }
 
@@ -646,9 +688,9 @@ void Stress::stream_fault() {
   }
   bool was_low = !model_.irq();
   ExpectedFault expected;
-  launch(true, &expected);
+  int id = launch_frame(true, &expected);
   env_.arm_irq_monitor();
-  commit_behind(flights_.back());
+  commit_behind(id);
   env_.wait_until([&] { return env_.stream.fault_seen(); }, 2'000'000, "the faulting beat");
   uint64_t fault_cycle = env_.stream.fault_cycle();
   check_irq(was_low, expected.cause, fault_cycle, kStreamIrqCycles);
@@ -675,7 +717,7 @@ void Stress::write_error() {
   settings.write_errors[number] = random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
   if (random_.chance(0.3)) settings.write_errors[number + random_.range(1, 3)] = RESP_SLVERR;
   env_.arm_irq_monitor();
-  commit_behind(flights_.back());
+  commit_behind(flights_.back().stream_id);
   env_.wait_until([&] { return env_.out_write.error_responses() > errors_before; }, 2'000'000,
                   "the error response");
 
@@ -737,7 +779,7 @@ void Stress::stray_line() {
   }
   model_.fault(da::kCauseFrameStart, 0, 0);
   env_.arm_irq_monitor();
-  commit_behind(flights_.back());
+  commit_behind(flights_.back().stream_id);
   env_.wait_until([&] { return env_.stream.fault_seen(); }, 2'000'000, "the stray beat");
   uint64_t fault_cycle = env_.stream.fault_cycle();
   check_irq(was_low, da::kCauseFrameStart, fault_cycle, kStreamIrqCycles);
@@ -870,9 +912,9 @@ void Stress::reset_in_traffic() {
 
 // A request written after the start of the frame that is about to abort
 // stays pending through the abort, and no dropped start may take it.
-void Stress::commit_behind(const Flight& flight) {
+void Stress::commit_behind(int id) {
   if (!random_.chance(0.3)) return;
-  wait_started(flight);
+  wait_started(id);
   if (!model_.busy() && random_.chance(0.5)) program(regions(), false);
   request_commit();
   tally_["commits_behind_abort"]++;
@@ -1095,7 +1137,10 @@ void Stress::run(int episodes) {
       clean_frames();
     } else if (choice < 40) {
       commit_at_start();
+    } else if (choice < 54) {
+      stream_fault();
     } else if (choice < 58) {
+      start_fault_next_ = true;
       stream_fault();
     } else if (choice < 64) {
       stray_line();

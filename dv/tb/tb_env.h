@@ -85,6 +85,7 @@ class Env {
   void flow_mark(int stage, int flags);
   std::string flow_report() const;
   uint64_t flow_rows(int stage) const { return flow_[stage].rows; }
+  uint64_t flow_frames(int stage) const { return flow_[stage].frames; }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   bool ref_port_quiet() const;
   bool ref_ready_high() const;

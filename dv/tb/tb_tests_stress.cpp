@@ -599,10 +599,21 @@ void Stress::clean_frames() {
     request_commit();
   }
   int frames = random_.range(1, 3);
+  uint64_t passed = env_.flow_frames(6);
   for (int index = 0; index < frames; index++) {
     Flight& flight = launch(false, nullptr);
     count_events(flight);
     if (index + 1 < frames) maybe_change_settings(flight);
+  }
+  if (frames == 1 && flights_.back().took_commit && random_.chance(0.5)) {
+    // Busy ends once the frame's first row has left the tone unit, while the
+    // frame is still in flight, and the shadow set takes writes again.
+    env_.wait_until([&] { return env_.flow_frames(6) > passed; }, 2'000'000, "the first row at the output writer");
+    env_.step(8);
+    model_.frame_passed_last_unit();
+    program(regions(), false);
+    if (random_.chance(0.5)) request_commit();
+    tally_["writes_after_busy"]++;
   }
   finish_clean();
 }
@@ -989,7 +1000,7 @@ void Stress::settle(uint64_t abort_cycle, const std::string& what) {
                               (is_done ? "done" : "aborted") + ", expected " + fate_name(fate) + "; " +
                               bench_.progress());
     }
-    if (fate == Fate::kEither) tally_["fate_either"]++;
+    tally_[std::string("fate_") + fate_name(fate) + (is_done ? "_ended_done" : "_ended_aborted")]++;
     ended_done.push_back(is_done);
   }
   bench_.check(done <= flights_.size(), "more frames done than started in the episode");

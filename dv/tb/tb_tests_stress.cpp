@@ -117,6 +117,7 @@ class Stress {
   void check_dram(const std::vector<bool>& done);
   void check_irq(bool was_low, int cause, uint64_t fault_cycle, uint64_t limit);
   void check_frame_balance();
+  void check_shadow_reads();
   void clear_some_errors();
 
   Bench& bench_;
@@ -320,6 +321,7 @@ void Stress::begin_episode() {
   choose_traffic();
   env_.out_memory.clear();
   flights_.clear();
+  flights_.reserve(8);
   took_commit_ = false;
   capture_start_ = env_.merge_frames().size();
   fe_capture_start_ = env_.fe_frames().size();
@@ -1017,6 +1019,7 @@ void Stress::settle(uint64_t abort_cycle, const std::string& what) {
   check_dram(ended_done);
   bench_.expect_state_after_abort();
   check_frame_balance();
+  check_shadow_reads();
   clear_some_errors();
 }
 
@@ -1036,6 +1039,7 @@ void Stress::finish_clean() {
   bench_.wait_idle(20000);
   bench_.expect_state();
   check_frame_balance();
+  check_shadow_reads();
 }
 
 // Frames end in order, so the first captures of the episode are the done frames.
@@ -1120,6 +1124,19 @@ void Stress::check_irq(bool was_low, int cause, uint64_t fault_cycle, uint64_t l
   bench_.check(rise - fault_cycle <= limit, "irq rose " + std::to_string(rise - fault_cycle) +
                                                 " cycles after the fault, limit " + std::to_string(limit));
   tally_["irq_checked"]++;
+}
+
+// Shadow words and shadow-bank table entries read back as the model has
+// them, which shows that every commit switched exactly the written tables.
+void Stress::check_shadow_reads() {
+  for (int read = 0; read < 4; read++) {
+    int word = random_.range(0, da::kCfgWords - 1);
+    bench_.expect_register(reg::shadow(word), "shadow word " + std::to_string(word));
+  }
+  for (int table = 0; table < 4; table++) {
+    int entry = static_cast<int>(random_.below(reg::kTableEntries[table]));
+    bench_.expect_register(reg::table(table, entry), "table " + std::to_string(table) + " entry " + std::to_string(entry));
+  }
 }
 
 void Stress::check_frame_balance() {

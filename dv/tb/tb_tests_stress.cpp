@@ -106,6 +106,7 @@ class Stress {
   void stop();
   bool stop_at_start();
   void reset_in_traffic();
+  void restart_after_reset();
 
   // CHECKS
   bool hold_abort_open(const std::function<void()>& during);
@@ -707,6 +708,13 @@ void Stress::stream_fault() {
   env_.wait_until([&] { return env_.stream.fault_seen(); }, 2'000'000, "the faulting beat");
   uint64_t fault_cycle = env_.stream.fault_cycle();
   check_irq(was_low, expected.cause, fault_cycle, kStreamIrqCycles);
+  if (random_.chance(0.1)) {
+    // Reset while the abort runs
+    env_.step(random_.below(60));
+    tally_["reset_in_abort"]++;
+    restart_after_reset();
+    return;
+  }
   hold_abort_open([this] {
     if (random_.chance(0.7)) launch_dropped();
   });
@@ -904,6 +912,11 @@ void Stress::reset_in_traffic() {
   Flight& flight = launch(false, nullptr);
   wait_started(flight);
   env_.step(random_.below(static_cast<uint32_t>(frame_cycles(shape_of(model_.context(flight.stamp.ctx))) * 3 / 2)));
+  restart_after_reset();
+}
+
+// Reset with the bus models, then settings written before or after init
+void Stress::restart_after_reset() {
   bench_.reset_both();
   bench_.expect_state();
   flights_.clear();
@@ -945,6 +958,16 @@ bool Stress::hold_abort_open(const std::function<void()>& during) {
     for (int cycle = 0; cycle < 16; cycle++) {
       bench_.check(env_.tready(), "s_axis_tready is low while an abort runs");
       env_.step();
+    }
+    if (random_.chance(0.4)) {
+      // AWREADY and WREADY held too: a waiting address and the rest of its burst must wait.
+      env_.out_write.settings().aw_hold = true;
+      env_.out_write.settings().w_hold = true;
+      env_.step(random_.range(20, 400));
+      bench_.check((bench_.status() & reg::kStatusAborting) != 0, "the abort ended while AW and W were held");
+      env_.out_write.settings().aw_hold = false;
+      env_.out_write.settings().w_hold = false;
+      tally_["aw_w_held_in_abort"]++;
     }
     during();
     bench_.check((bench_.status() & reg::kStatusAborting) != 0,

@@ -64,8 +64,8 @@ const char* fate_name(Fate fate) {
 
 class Stress {
  public:
-  explicit Stress(Bench& bench)
-      : bench_(bench), env_(bench.env()), model_(bench.model()), random_(bench.random()) {}
+  explicit Stress(Bench& bench, double wide = 0.03)
+      : bench_(bench), env_(bench.env()), model_(bench.model()), random_(bench.random()), wide_(wide) {}
 
   void run(int episodes);
 
@@ -134,6 +134,7 @@ class Stress {
   bool took_commit_ = false;
   std::map<std::string, int> tally_;
   bool start_fault_next_ = false;
+  double wide_;  // chance of a frame 1024 to 3840 pixels wide
 };
 
 // SET-UP
@@ -215,7 +216,7 @@ da::Config Stress::random_settings(const std::vector<Interval>& avoid, const da:
   if (random_.chance(0.1)) geometry.width = 64 + 16 * random_.range(12, 36);
   geometry.height = 16 + 2 * random_.range(0, 16);
   if (random_.chance(0.1)) geometry.height = 16 + 2 * random_.range(16, 40);
-  if (random_.chance(0.03)) {
+  if (random_.chance(wide_)) {
     geometry.width = 16 * random_.range(64, 240);
     geometry.height = 16 + 2 * random_.range(0, 2);
   }
@@ -1214,6 +1215,7 @@ constexpr int kEpisodes = 40;
 
 Registrar stress_tests([] {
   add_test("stress_random", [](Bench& bench) { Stress(bench).run(kEpisodes); }, 400'000'000);
+  add_test("stress_wide", [](Bench& bench) { Stress(bench, 0.5).run(12); }, 400'000'000);
   for (int index = 1; index <= 6; index++) {
     add_test("stress_" + std::to_string(index), [](Bench& bench) { Stress(bench).run(kEpisodes); }, 400'000'000);
   }

@@ -105,6 +105,7 @@ class Stress {
   void stray_line();
   void stop();
   bool stop_at_start();
+  bool stop_with_start_waiting();
   void reset_in_traffic();
   void restart_after_reset();
 
@@ -814,6 +815,7 @@ void Stress::stray_line() {
 // CTRL.enable cleared at a random point of one or two frames, or with none.
 void Stress::stop() {
   if (random_.chance(0.25) && stop_at_start()) return;
+  if (random_.chance(0.2) && stop_with_start_waiting()) return;
   tally_["episode_stop"]++;
   int frames = random_.range(0, 2);
   if (frames == 0 && !commit_in_episode() && random_.chance(0.5)) {
@@ -903,6 +905,77 @@ bool Stress::stop_at_start() {
   model_.apb_write(reg::kCtrl, 0);
   if (offset < 0) bench_.check(!model_.frame_start(), "test error: the model accepted a start after the stop");
   settle(result.done_cycle, "stop " + std::to_string(offset) + " cycles from a frame start");
+  bench_.enable(true);
+  return true;
+}
+
+// Two frames in flight and a third start waiting with TREADY low when the
+// stop comes. The waiting start is taken inside the abort with CTRL.enable
+// clear, so it is discarded and counted nowhere, unless a frame ended first.
+bool Stress::stop_with_start_waiting() {
+  if (commit_in_episode()) return false;
+  // WREADY held from the start keeps both frames in flight, so the third start waits.
+  env_.out_write.settings().w_hold = true;
+  Flight& first = launch(false, nullptr);
+  if (!settings_for_second(first)) {
+    env_.out_write.settings().w_hold = false;
+    finish_clean();
+    begin_episode();
+    return false;
+  }
+  tally_["episode_stop_with_start_waiting"]++;
+  Flight& second = launch(false, nullptr);
+  da::Config config = model_.context(second.stamp.ctx);
+  Shape shape = shape_of(config);
+  da::RawFrame raw = cases::random_frame(shape.width, shape.height, random_);
+  int id = env_.stream.last_frame_id() + 1;
+  env_.stream.push_frame(raw, shape.d1, shape.d2, {}, {}, id);
+  size_t beats = line_sequence(shape.height, shape.d1, shape.d2).size() * static_cast<size_t>(shape.width / 2);
+
+  // The third start is taken only once the first frame has ended, which before
+  // the stop can only be done. Its events are counted before the third start
+  // refills its context.
+  auto accept_third = [&] {
+    if (!flights_.front().counted) count_events(flights_.front());
+    Flight flight;
+    bench_.check(model_.frame_start(&flight.stamp), "test error: the model refused a frame start");
+    flight.raw = raw;
+    flight.expected = da::Model::compute(model_.context(flight.stamp.ctx), model_.tables_for(flight.stamp),
+                                         flight.stamp, raw);
+    flight.stream_id = id;
+    describe(flight, "third start");
+    flights_.push_back(std::move(flight));
+  };
+
+  int held = 0;
+  auto waiting = [&] {
+    bool presented = env_.stream.pending() == beats - 1 && env_.stream.pins().tvalid && !env_.tready();
+    held = presented ? held + 1 : 0;
+    return env_.stream.traffic(id).started || held >= 3;
+  };
+  for (int cycle = 0; cycle < 60000 && !waiting(); cycle++) env_.step();
+  if (!waiting()) {
+    env_.out_write.settings().w_hold = false;
+    env_.wait_until(waiting, 2'000'000, "the third frame start to wait");
+  }
+  if (env_.stream.traffic(id).started) {
+    env_.out_write.settings().w_hold = false;
+    accept_third();
+    count_events(flights_.back());
+    finish_clean();
+    tally_["third_start_taken_first"]++;
+    return true;
+  }
+  ApbResult result = env_.apb(reg::kCtrl, true, 0);
+  bench_.check(!result.error, "PSLVERR on the stop");
+  env_.out_write.settings().w_hold = false;
+  env_.wait_until([&] { return env_.stream.traffic(id).started; }, 2'000'000, "the waiting frame-start beat");
+  long offset = static_cast<long>(result.done_cycle) - static_cast<long>(env_.stream.traffic(id).first_cycle);
+  if (offset >= 0) accept_third();
+  model_.apb_write(reg::kCtrl, 0);
+  if (offset < 0) bench_.check(!model_.frame_start(), "test error: the model accepted a start after the stop");
+  tally_[offset >= 0 ? "third_start_before_stop" : "third_start_in_abort"]++;
+  settle(result.done_cycle, "stop with a third start waiting");
   bench_.enable(true);
   return true;
 }

@@ -39,6 +39,7 @@ struct FaultPlan {
   int line = 0;
   int amount = 1;     // beats cut or added, extra lag in lines
   int gap_limit = 0;  // programmed GAP_LIMIT for a beat-gap fault
+  int beat = -1;      // beat of an exposure-index or beat-gap fault, -1 for the middle of the line
 };
 
 // What the aligner should log for the planned fault.
@@ -97,6 +98,11 @@ class StreamSource {
                            const FaultPlan& fault = {}, int frame_id = -1);
   // Queues single beats, for stray traffic.
   void push_beat(const StreamBeat& beat) { queue_.push_back(beat); }
+  // Number for a frame queued beat by beat, so that its traffic is recorded.
+  int reserve_id() {
+    traffic_[next_frame_id_] = FrameTraffic{};
+    return next_frame_id_++;
+  }
 
   void tick(uint64_t cycle, bool tready);
   const StreamPins& pins() const { return pins_; }

@@ -97,7 +97,7 @@ unit runs were repeated with two added scenarios.
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 1 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
 | Line coverage of the RTL, exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,754 of 2,754 lines), 97.3 % before exclusions | `make coverage` |
 | Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,152 of 1,156 arms), 97.1 % before exclusions | `make coverage` |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | to be measured on the merged design | `make synth` |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 26 ps to spare, 329,204 cells, 70,198 registers, worst path in merge | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist and the
 gate-level test were not run for this release. Functional cover points are not
@@ -121,13 +121,15 @@ collected, so coverage is measured for lines and branches only.
   cycles, so a sweep is about a sixth of a frame there, and several hundred
   sweeps fit in a 3840 x 2160 frame. Output MRED under flips covers the
   completed frames only.
-- The resilience tests flip bits in RAM macros only. The ghost, SDN and tone
-  tables and the other flops have no macro model and take no flips.
+- The ghost, SDN and tone tables (two banks each, 4.4 Kbit in all), the
+  control registers, the skid registers between units and the output
+  writers' burst descriptors are flops without a code. The resilience tests
+  flip bits in RAM macros only, so none of these takes a flip there.
 - Corrected words of the elastic output buffers set `PIXEL_CORRECTED` but
   have no event counter.
 - The line stores count an event on every read of a bad pixel, so one bad
   pixel counts up to four times.
-- Synthesis meets the clock by an estimate only, with 27 ps to spare.
+- Synthesis meets the clock by an estimate only, with 26 ps to spare.
 
 ## Repository
 

@@ -356,6 +356,10 @@ extern "C" void tb_fe_beat(int flags, int exposure, int sat0, int level0, int ga
   tb::active_env->fe_beat(flags, exposure, values);
 }
 
+extern "C" void tb_align_fault() {
+  if (tb::active_env) tb::active_env->align_fault();
+}
+
 extern "C" void tb_merge_beat(int flags, int pixel0, int pixel1) {
   if (tb::active_env) {
     tb::active_env->merge_beat(flags, static_cast<uint32_t>(pixel0), static_cast<uint32_t>(pixel1));

@@ -82,6 +82,10 @@ class Env {
   std::vector<FeCapture>& fe_frames() { return fe_frames_; }
   void fe_beat(int flags, int exposure, const uint32_t* values);
   void merge_beat(int flags, uint32_t pixel0, uint32_t pixel1);
+  // Cycle numbers as stream handshakes are numbered, so a fault one cycle
+  // after its beat reads as the handshake cycle plus one.
+  void align_fault() { align_faults_.push_back(cycle_ + 1); }
+  std::vector<uint64_t>& align_faults() { return align_faults_; }
   void flow_mark(int stage, int flags);
   std::string flow_report() const;
   uint64_t flow_rows(int stage) const { return flow_[stage].rows; }
@@ -121,6 +125,7 @@ class Env {
   std::vector<std::string> failures_;
   std::vector<MergeCapture> merge_frames_;
   std::vector<FeCapture> fe_frames_;
+  std::vector<uint64_t> align_faults_;
   struct FlowCount {
     uint64_t frames = 0;
     uint64_t rows = 0;

@@ -246,6 +246,62 @@ void missing_in_flight(Bench& bench, int exposure, uint32_t gap) {
   clean_frame(bench, geometry, traffic.gaps);
 }
 
+// A flagged line of exposure 1 behind two frames in flight waits for a frame
+// record like any frame start, and faults once a frame has ended. The second
+// frame may end done or aborted, so the model follows the done count.
+void misplaced_waiting(Bench& bench) {
+  cases::Geometry geometry{64, 16, 1, 3, 2};
+  Traffic traffic = quiet_traffic();
+  bring_up(bench, cases::basic_config(geometry, 0x40000, 0x80000), traffic);
+  clean_frame(bench, geometry, traffic.gaps);
+
+  Env& env = bench.env();
+  uint32_t aborts = bench.counter(reg::kCounterFrameAbort);
+  uint32_t done = bench.counter(reg::kCounterFrameDone);
+  env.out_write.settings().b_hold = true;
+  arm_fault_monitors(bench);
+  int second = 0;
+  for (int index = 0; index < 2; index++) {
+    second = env.stream.last_frame_id() + 1;
+    env.stream.push_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1,
+                          geometry.d2, {}, {}, second);
+    bench.model().frame_start();
+  }
+  push_line(bench, geometry.width, 1, true, true, 0);
+  bench.model().frame_start_fault(da::kCauseFrameStart, 0, 0);
+
+  env.wait_until([&] { return env.stream.traffic(second).finished; }, 400000, "the second frame");
+  uint64_t held = 0;
+  for (int cycle = 0; cycle < 2000; cycle++) {
+    env.step();
+    if (env.stream.pins().tvalid && !env.tready()) held++;
+  }
+  bench.report("flagged_beat_held_cycles", static_cast<double>(held));
+  bench.check(!env.stream.fault_seen() && held >= 1999,
+              "the flagged beat did not wait for a frame record while two frames were in flight");
+
+  env.out_write.settings().b_hold = false;
+  env.wait_until([&] { return env.stream.fault_seen(); }, 400000, "the flagged beat");
+  uint64_t handshake = env.stream.fault_cycle();
+  check_irq_latency(bench, handshake);
+  env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
+  bench.wait_idle(100000);
+  uint32_t ended = bench.counter(reg::kCounterFrameDone) - done;
+  bench.report("frames_done_before_abort", ended);
+  bench.check(ended >= 1, "the flagged beat was taken before a frame in flight had ended");
+  for (uint32_t index = 0; index < ended && index < 2; index++) {
+    bench.model().frame_passed_last_unit();
+    bench.model().frame_done();
+  }
+  bench.model().abort_complete();
+  bench.wait_bus_quiet(10000);
+  bench.expect_state_after_abort();
+  check_fault_pulse(bench, handshake);
+  check_aborts(bench, aborts, 3 - std::min<uint32_t>(ended, 2));
+  bench.clear_errors();
+  clean_frame(bench, geometry, traffic.gaps);
+}
+
 Registrar frame_start_tests([] {
   for (int exposure = 1; exposure <= 3; exposure++) {
     std::string suffix = "_e" + std::to_string(exposure);
@@ -261,6 +317,8 @@ Registrar frame_start_tests([] {
            [](Bench& bench) { misplaced_inside(bench, {1, 14}, 10, 3); });
   add_test("frame_start_misplaced_mid_line_e0",
            [](Bench& bench) { misplaced_inside(bench, {2, 11}, 10, 0); });
+
+  add_test("frame_start_misplaced_waiting_e1", [](Bench& bench) { misplaced_waiting(bench); });
 
   add_test("frame_start_missing_two_in_flight", [](Bench& bench) { missing_in_flight(bench, 0, 0); });
   add_test("frame_start_missing_two_in_flight_gap", [](Bench& bench) { missing_in_flight(bench, 2, 40); });

@@ -24,6 +24,7 @@ test_fe: $(FE_BIN)
 	@set -e; for run in $(FE_RUNS); do \
 	  log=$(FE_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(FE_BIN) $$(echo $$run | sed 's/+/ +/g') > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
+	  grep -q "^tb_fe: PASS" $$log || { tail -n 40 $$log; exit 1; }; \
 	  grep "tb_fe:" $$log | tail -n 3; \
 	done
 

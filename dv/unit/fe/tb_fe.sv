@@ -687,7 +687,8 @@ module tb_fe;
     end else begin
       $display("tb_fe: FAIL, %0d errors", errors);
     end
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1, "tb_fe: FAILED");
+    $finish;
   end
 
   // A sweep starts at a frame start only once the previous one is done, so
@@ -720,8 +721,7 @@ module tb_fe;
 
   initial begin
     #20000000;
-    $error("tb_fe: timeout");
-    $finish(1);
+    $fatal(1, "tb_fe: timeout");
   end
 
 endmodule

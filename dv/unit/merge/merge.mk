@@ -23,6 +23,7 @@ test_merge: $(MERGE_BIN)
 	@set -e; for run in $(MERGE_RUNS); do \
 	  log=$(MERGE_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(MERGE_BIN) $$(echo $$run | sed 's/+/ +/g') > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
+	  grep -q "^tb_merge: PASS" $$log || { tail -n 40 $$log; exit 1; }; \
 	  grep "tb_merge:" $$log | tail -n 3; \
 	done
 

@@ -510,13 +510,13 @@ module tb_merge;
     end else begin
       $display("tb_merge: FAIL, %0d errors", errors);
     end
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1, "tb_merge: FAILED");
+    $finish;
   end
 
   initial begin
     #10000000;
-    $display("tb_merge: ERROR timeout");
-    $finish(1);
+    $fatal(1, "tb_merge: timeout");
   end
 
 endmodule

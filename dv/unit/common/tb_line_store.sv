@@ -152,6 +152,7 @@ module tb_line_store #(
   int unsigned   frame_beats;
   int unsigned   ram_next;  // RAM that the next row is written to
   int unsigned   ram_of_row                                                         [$];
+  logic          frame_start = 1'b1;  // first beat of a frame carries in_sof
 
   typedef struct {
     longint unsigned          cycle;
@@ -520,7 +521,7 @@ module tb_line_store #(
           abort();
           return;
         end
-        send_beat(beat, frame_row == 0 && beat == 0, store, gap);
+        send_beat(beat, frame_start && frame_row == 0 && beat == 0, store, gap);
       end
       ram_next = (ram_next + 1) % ROWS;
 
@@ -586,6 +587,15 @@ module tb_line_store #(
     idle(2);
     find_macro_shape();
     $display("line store RAM tiles: %0d words x %0d bits", macro_depth, macro_width);
+
+    // Rows straight after reset or a clear, before any frame start, count from beat 0 and RAM 0
+    frame_start = 1'b0;
+    run_frame(8, 6, 2, 1000, 0, 1'b0);
+    frame_start = 1'b1;
+    run_frame(8, 6, 0, 3, 0, 1'b0);
+    frame_start = 1'b0;
+    run_frame(8, 6, 2, 1000, 0, 1'b0);
+    frame_start = 1'b1;
 
     // Rows of the first frame read nothing of an earlier frame
     run_frame(8, 6, 2, 1000, 0, 1'b0);

@@ -637,6 +637,12 @@ module tb_spatial;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
+    // No frame is open after reset
+    if (!(sdn_ctrl_idle && dms_ctrl_idle && ccm_ctrl_idle)) begin
+      fail($sformatf(
+           "not idle after reset: %0b %0b %0b", sdn_ctrl_idle, dms_ctrl_idle, ccm_ctrl_idle));
+    end
+
     // Flat, edge and class patterns at the smallest frame, filter off and on.
     send_frame(make_frame(PATTERN_FLAT, 64, 16), make_settings(64, 16, 0, 1'b0, 1'b1));
     send_frame(make_frame(PATTERN_FLAT, 64, 16), make_settings(64, 16, 1, 1'b1, 1'b1));

@@ -35,6 +35,60 @@ echo "$work/macros.sv" >> "$work/gold.f"
 awk -v original="$(cd "$repo" && pwd)/$file" -v mutant="$work/$module.sv" \
   '{ print ($0 == original) ? mutant : $0 }' "$work/gold.f" > "$work/gate.f"
 
+# SEQUENTIAL PROOF UNDER A PROTOCOL
+# A row with a harness in protocol/ is proved from reset by PDR. The harness
+# drives the modules gold and gate with the same inputs, assumes the protocol
+# and asserts that the outputs agree. Registers without a reset start at zero
+# in both copies. Commands in protocol/ID.ys run on both copies before they are
+# flattened, to cut out a submodule that the harness then stands in for.
+harness=$here/protocol/$id.sv
+if [ -f "$harness" ]; then
+  cd "$work"
+  cut=""
+  [ -f "$here/protocol/$id.ys" ] && cut=$(cat "$here/protocol/$id.ys")
+  for side in gold gate; do
+    cat > "$side.ys" << SCRIPT
+read_slang --keep-hierarchy --empty-blackboxes -f $side.f --top $module
+hierarchy -top $module
+proc
+$cut
+flatten
+opt_clean
+setundef -zero -init
+rename $module $side
+write_rtlil $side.il
+SCRIPT
+    yosys -q -l "$side.log" "$side.ys" > /dev/null
+  done
+  cat > "$id.sby" << JOB
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal -sv $(basename "$harness")
+prep -top harness
+
+[files]
+$work/gold.il
+$work/gate.il
+$harness
+JOB
+  status=0
+  sby -f "$id.sby" > sby.log 2>&1 || status=$?
+  if [ "$status" -eq 0 ] && grep -q 'DONE (PASS' sby.log; then
+    echo "$id: equivalent to the unmodified $module under the protocol of $(basename "$harness")"
+    exit 0
+  fi
+  tail -n 3 sby.log
+  echo "$id: not proved equivalent"
+  exit 1
+fi
+
 # Registers are matched by name, so the proof covers the logic between them.
 cat > "$work/$id.eqy" << JOB
 [gold]
@@ -55,6 +109,7 @@ JOB
 # The remaining partitions cannot make the proof succeed, so eqy is stopped
 # as soon as one of them is shown to differ.
 cd "$work"
+: > eqy.log
 setsid eqy -f "$id.eqy" > eqy.log 2>&1 &
 job=$!
 trap 'kill -- -"$job" 2> /dev/null || true' EXIT

@@ -12,6 +12,7 @@ waivers=$here/waivers.tsv
 TIMEOUT_SLACK=300
 EQUIV_TIMEOUT=900
 MAX_WAIVERS=2
+BUILD_JOBS=2
 
 # Rows of the table without comments and header, one per line.
 table_rows() {
@@ -23,10 +24,12 @@ row_field() {
 }
 
 # Runs one make target in a tree, with the environment of an outer make removed.
+# Several copies build at once, so each compiles with two jobs.
 run_target() {
   local tree=$1 target_build=$2 target=$3 limit=$4 log=$5
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u REPO -u BUILD \
-    timeout -k 30 "$limit" make -C "$tree" BUILD="$target_build" "$target" > "$log" 2>&1
+    timeout -k 30 "$limit" make -C "$tree" BUILD="$target_build" \
+    VERILATOR="${VERILATOR:-verilator} --build-jobs $BUILD_JOBS" "$target" > "$log" 2>&1
 }
 
 # A failed build leaves a compiler error in one of the build logs.
@@ -62,11 +65,18 @@ if [ "${1:-}" = "--one" ]; then
     exit 0
   fi
 
+  # The simulator's runtime objects do not depend on the RTL, so they are taken
+  # from the unmodified build instead of being compiled again.
+  mkdir -p "$copy/build"
+  cp -a "$out/runtime/." "$copy/build/"
+
   start=$(date +%s)
   status=0
   run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" || status=$?
   seconds=$(($(date +%s) - start))
-  if [ "$status" -eq 0 ]; then
+  if [ "$status" -eq 0 ] && grep -qx "$id" "$out/waived.txt"; then
+    record waived "$seconds"
+  elif [ "$status" -eq 0 ]; then
 
     # A survivor that the equivalence check proves harmless is no failure.
     if REPO=$out/tree BUILD=$build timeout -k 30 "$EQUIV_TIMEOUT" bash "$here/equiv.sh" "$id" \
@@ -155,16 +165,17 @@ git -C "$repo" ls-files -z --cached --others --exclude-standard \
   | tar -C "$repo" --null -T - -cf - | tar -C "$out/tree" -xf -
 
 # UNMODIFIED RUNS
-# A test that fails without a fault cannot kill one, so its rows are not run.
+# A test that fails without a fault cannot kill one, so its rows are not run. The
+# tests run in the repository's own build folder, where the test stage has
+# usually built them already.
 cut -f7 "$out/selected.tsv" | sort -u > "$out/targets.txt"
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline"
-export out here TIMEOUT_SLACK
+export out here repo build TIMEOUT_SLACK BUILD_JOBS
 baseline_one() {
   local target=$1 start status=0
   start=$(date +%s)
-  run_target "$out/tree" "$out/baseline/$target" "$target" 3600 "$out/baseline/$target.log" \
-    || status=$?
+  run_target "$repo" "$build" "$target" 3600 "$out/baseline/$target.log" || status=$?
   if [ "$status" -eq 0 ]; then
     printf '%s\tpass\t%s\n' "$target" "$(($(date +%s) - start))"
   else
@@ -177,6 +188,11 @@ xargs -P "$jobs" -I '{}' bash -c 'baseline_one "$1"' sh '{}' < "$out/targets.txt
 while IFS=$'\t' read -r target result seconds; do
   echo "unmodified $target: $result (${seconds} s)"
 done < "$out/baseline.tsv"
+
+rm -rf "$out/runtime"
+mkdir -p "$out/runtime"
+(cd "$build" && find . -path ./mutants -prune -o -name 'verilated*.o' -print0 \
+  | xargs -0 -r cp --parents -p -t "$out/runtime")
 
 # MUTANTS
 rm -rf "$out/results"
@@ -195,9 +211,6 @@ while IFS=$'\t' read -r id file line kind _ _ target; do
   seconds=0
   if [ -f "$out/results/$id" ]; then
     IFS=$'\t' read -r _ result seconds < "$out/results/$id"
-  fi
-  if [ "$result" = survived ] && grep -qx "$id" "$out/waived.txt"; then
-    result=waived
   fi
   case "$result" in
     killed) killed=$((killed + 1)) ;;

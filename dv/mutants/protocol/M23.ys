@@ -1,0 +1,3 @@
+blackbox da_fifo*
+flatten
+expose -evert c:u_words c:u_bursts

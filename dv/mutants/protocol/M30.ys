@@ -1,3 +1,0 @@
-blackbox da_line_store*
-flatten
-expose -evert c:u_line_store

@@ -65,11 +65,6 @@ if [ "${1:-}" = "--one" ]; then
     exit 0
   fi
 
-  # The simulator's runtime objects do not depend on the RTL, so they are taken
-  # from the unmodified build instead of being compiled again.
-  mkdir -p "$copy/build"
-  cp -a "$out/runtime/." "$copy/build/"
-
   start=$(date +%s)
   status=0
   run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" || status=$?
@@ -188,11 +183,6 @@ xargs -P "$jobs" -I '{}' bash -c 'baseline_one "$1"' sh '{}' < "$out/targets.txt
 while IFS=$'\t' read -r target result seconds; do
   echo "unmodified $target: $result (${seconds} s)"
 done < "$out/baseline.tsv"
-
-rm -rf "$out/runtime"
-mkdir -p "$out/runtime"
-(cd "$build" && find . -path ./mutants -prune -o -name 'verilated*.o' -print0 \
-  | xargs -0 -r cp --parents -p -t "$out/runtime")
 
 # MUTANTS
 rm -rf "$out/results"

@@ -9,7 +9,7 @@ table=$here/mutants.tsv
 waivers=$here/waivers.tsv
 
 # Slack on top of four times the unmodified run, for a loaded machine.
-TIMEOUT_SLACK=300
+TIMEOUT_SLACK=900
 EQUIV_TIMEOUT=900
 MAX_WAIVERS=2
 BUILD_JOBS=2

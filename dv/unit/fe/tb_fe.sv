@@ -809,7 +809,8 @@ module tb_fe;
     end else begin
       $display("tb_fe: FAIL, %0d errors", errors);
     end
-    $finish(errors != 0);
+    if (errors != 0) $fatal(1, "tb_fe: FAILED");
+    $finish;
   end
 
   // A frame for the fetch to share the RAMs with, then one whole sweep.
@@ -857,8 +858,7 @@ module tb_fe;
 
   initial begin
     #20000000;
-    $error("tb_fe: timeout");
-    $finish(1);
+    $fatal(1, "tb_fe: timeout");
   end
 
 endmodule

@@ -14,6 +14,10 @@ EQUIV_TIMEOUT=900
 MAX_WAIVERS=2
 BUILD_JOBS=2
 
+# Copies share one compiler cache, so a copy compiles little more than the mutated unit.
+OBJCACHE=
+if command -v ccache > /dev/null 2>&1; then OBJCACHE=ccache; fi
+
 # Rows of the table without comments and header, one per line.
 table_rows() {
   awk -F'\t' '/^#/ { next } ++rows > 1 && NF >= 7' "$table"
@@ -28,6 +32,7 @@ row_field() {
 run_target() {
   local tree=$1 target_build=$2 target=$3 limit=$4 log=$5
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u REPO -u BUILD \
+    OBJCACHE="$OBJCACHE" CCACHE_DIR="$out/ccache" CCACHE_BASEDIR="$tree" CCACHE_NOHASHDIR=1 \
     timeout -k 30 "$limit" make -C "$tree" BUILD="$target_build" \
     VERILATOR="${VERILATOR:-verilator} --build-jobs $BUILD_JOBS" "$target" > "$log" 2>&1
 }
@@ -166,7 +171,7 @@ git -C "$repo" ls-files -z --cached --others --exclude-standard \
 cut -f7 "$out/selected.tsv" | sort -u > "$out/targets.txt"
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline"
-export out here repo build TIMEOUT_SLACK BUILD_JOBS
+export out here repo build TIMEOUT_SLACK BUILD_JOBS OBJCACHE
 baseline_one() {
   local target=$1 start status=0
   start=$(date +%s)

@@ -56,9 +56,11 @@ The CI command is
 
 ```
 make -j$(nproc) lint elab formal test
+make mutants
 ```
 
-It needs Verilator 5.052, slang, SymbiYosys, g++ and the synthesis tool.
+It needs Verilator 5.052, slang, SymbiYosys with eqy, g++, ccache and the
+synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step. Further targets:
 

@@ -60,7 +60,8 @@ make mutants
 ```
 
 It needs Verilator 5.052, slang, SymbiYosys with eqy, g++, ccache and the
-synthesis tool.
+synthesis tool. On an eight-core machine that a coverage build shared,
+`.ci/run` took 20 minutes, 11 of them in `make mutants`.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step. Further targets:
 
@@ -132,6 +133,8 @@ collected, so coverage is measured for lines and branches only.
 - The line stores count an event on every read of a bad pixel, so one bad
   pixel counts up to four times.
 - Synthesis meets the clock by an estimate only, with 26 ps to spare.
+- CI takes about 20 minutes against an aim of ten, most of it the mutants,
+  which build and run one unit test per row.
 
 ## Repository
 

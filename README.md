@@ -82,9 +82,11 @@ The specification is `doc/interface.rst` with the unit chapters in
 Software uses `sw/da_isp_regs.h`.
 
 `make coverage` is not part of CI, because it builds every testbench again
-with coverage counters and took 52 minutes at `-j3` on a shared machine. The
-coverage figures below come from one full run, after which only the front-end
-unit runs were repeated with two added scenarios.
+with coverage counters and took 44 minutes at `-j4` on a shared machine. The
+coverage figures below come from one full run on this release. Eight
+exclusions had moved with the last RTL changes and two constant functions
+were new, so the list was corrected and the report step alone was run again
+on the same data.
 
 ## Measured results
 
@@ -98,8 +100,8 @@ unit runs were repeated with two added scenarios.
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
 | Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.021 % to 0.20 %, UV 0.0009 % to 0.0077 %, no sample changed silently; 4 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 1 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
-| Line coverage of the RTL, exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,754 of 2,754 lines), 97.3 % before exclusions | `make coverage` |
-| Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,152 of 1,156 arms), 97.1 % before exclusions | `make coverage` |
+| Line coverage of the RTL, 12 exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,766 of 2,766 lines) | `make coverage` |
+| Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,155 of 1,158 arms) | `make coverage` |
 | Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 26 ps to spare, 329,204 cells, 70,198 registers, worst path in merge | `make synth` |
 
 Layout (`make pnr`), the equivalence check of a routed netlist and the

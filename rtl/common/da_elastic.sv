@@ -29,21 +29,12 @@ module da_elastic #(
   localparam int unsigned CODES = 2 * PAIRS;
   localparam int unsigned PADDED_W = CODES * DATA_W;
   localparam int unsigned PAIR_W = 2 * da_pkg::secded_width(DATA_W);
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $unsigned($clog2(DEPTH)) : 32'd1;
-  localparam int unsigned COUNT_W = $unsigned($clog2(DEPTH + 1));
 
-  typedef logic [PTR_W-1:0] ptr_t;
-  typedef logic [COUNT_W-1:0] count_t;
   typedef logic [PAIR_W-1:0] pair_word_t;
-
-  function automatic ptr_t ptr_next(input ptr_t ptr);
-    return (ptr == ptr_t'(DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
+  typedef logic [$clog2(DEPTH+1)-1:0] count_t;
 
   count_t reserved;
   count_t count;
-  ptr_t   write_ptr;
-  ptr_t   read_ptr;
   logic   push;
   logic   pop;
   logic   full;
@@ -56,8 +47,16 @@ module da_elastic #(
   /* verilator lint_on UNUSEDSIGNAL */
   da_pkg::ecc_status_t [   CODES-1:0] read_status;
 
+  // Every pair FIFO sees the same pushes and pops, so pair 0 speaks for all.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [PAIRS-1:0] pair_ready;  // credits keep every FIFO from filling
+  logic   [PAIRS-1:0] pair_valid;
+  count_t [PAIRS-1:0] pair_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign count      = pair_count[0];
+  assign fifo_valid = pair_valid[0];
   assign full       = count == count_t'(DEPTH);
-  assign fifo_valid = count != '0;
   assign push       = in_valid && !full;
   assign pop        = fifo_valid && skid_ready;
   assign write_data = PADDED_W'(in_data);
@@ -76,26 +75,8 @@ module da_elastic #(
   assign room = reserved < count_t'(DEPTH);
   assign idle = (reserved == '0) && !out_valid;
 
-  // POINTERS AND COUNT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
-    end else if (clear) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
-    end else begin
-      if (push) write_ptr <= ptr_next(write_ptr);
-      if (pop) read_ptr <= ptr_next(read_ptr);
-      if (push != pop) count <= push ? count + 1'b1 : count - 1'b1;
-    end
-  end
-
-  // STORAGE, ONE ARRAY PER CODEWORD PAIR
+  // STORAGE, ONE FIFO PER CODEWORD PAIR
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-    pair_word_t slots[DEPTH];
     pair_word_t write_word;
     pair_word_t read_word;
 
@@ -107,11 +88,21 @@ module da_elastic #(
       .word  (write_word)
     );
 
-    always_ff @(posedge clk) begin
-      if (push) slots[write_ptr] <= write_word;
-    end
-
-    assign read_word = slots[read_ptr];
+    da_fifo #(
+      .WIDTH(PAIR_W),
+      .DEPTH(DEPTH)
+    ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (push),
+      .in_ready (pair_ready[pair]),
+      .in_data  (write_word),
+      .out_valid(pair_valid[pair]),
+      .out_ready(skid_ready),
+      .out_data (read_word),
+      .count    (pair_count[pair])
+    );
 
     da_ecc_pair_dec #(
       .DATA_W(DATA_W)

@@ -197,7 +197,7 @@ module tb_elastic;
     always @(negedge clk) begin
       if (inject) begin
         for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-          u_dut.g_pair[pair].slots[entry] = u_dut.g_pair[pair].slots[entry] ^
+          u_dut.g_pair[pair].u_fifo.slots[entry] = u_dut.g_pair[pair].u_fifo.slots[entry] ^
               flip_mask[pair][entry];
         end
       end
@@ -263,7 +263,7 @@ module tb_elastic;
     held = sent_q.size() - stored_q.size();  // beats in the skid ahead of the FIFO
     for (int unsigned offset = 0; offset < DEPTH; offset++) begin
       int unsigned entry;
-      entry = (32'(u_dut.read_ptr) + offset) % DEPTH;
+      entry = (32'(u_dut.g_pair[0].u_fifo.read_ptr) + offset) % DEPTH;
       for (int unsigned pair = 0; pair < PAIRS; pair++) begin
         flip_mask[pair][entry] = age_mask[pair][offset];
       end

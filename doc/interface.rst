@@ -3,7 +3,7 @@ Darmstadt-ISP interface specification
 
 Darmstadt-ISP takes three line-interleaved RAW exposures on an AXI4-Stream
 port and writes 10-bit YUV 4:2:0 frames to DRAM through an AXI4 write master.
-A second AXI4 master is reserved for the temporal reference frame. Software
+A second AXI4 master reads and writes the temporal reference frame. Software
 programs the block through APB4 and is told of faults by one level interrupt.
 
 This document is what a verifier needs. It covers the ports, the word and
@@ -90,8 +90,7 @@ Ports
        ``araddr`` 40, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``arlock``,
        ``arcache`` 4, ``arprot`` 3, ``arqos`` 4, ``arvalid``, ``arready``,
        ``rid`` 4, ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rvalid``,
-       ``rready``. No request is issued in this release: every ``valid``
-       output is low and every ``ready`` output is high out of reset.
+       ``rready``
    * - ``apb_paddr``
      - in
      - 16
@@ -208,7 +207,63 @@ the burst as outstanding, from the cycle its ``awvalid`` rises. A ``bresp``
 of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault, and a word that the
 output writer's burst buffer cannot correct is a fatal ``BUFFER_UNCORRECTABLE`` fault.
 
-A frame is done when every write of its Y and UV planes has its B response.
+A frame is done when every write of its Y and UV planes and of its
+reference frame has its B response.
+
+Reference frames
+----------------
+
+The temporal denoiser blends each frame with the reference frame that the
+previous frame left in DRAM, and writes a new one. The arithmetic is in the
+temporal denoiser chapter. Here we give what is seen on ``m_ref``.
+
+A reference frame holds one reference word per pixel. Pixel (x, y) of
+buffer b sits at the 4-byte little-endian word at
+``REF_BASE_b + y * REF_STRIDE + 4 * x``. A 128-bit beat therefore holds
+pixels x to x + 3, pixel x in bits [31:0]. ``REF_BASE_0``, ``REF_BASE_1``
+and ``REF_STRIDE`` must be multiples of 256, and the stride at least
+4 * width. Bytes between the end of a row and the next row are never
+written or read.
+
+A frame writes the buffer named by its context index (``stamp.ctx``) and
+reads the other one, which the previous accepted frame wrote. Both alternate
+at every accepted frame start, starting with 0 after reset.
+
+A frame uses the reference (reads it) when all of these hold:
+
+* ``TNR_CTRL.enable`` is set in its context,
+* its stamp has ``no_history`` clear,
+* none of the previous accepted frame's reference writes had an error
+  response.
+
+A frame that does not use the reference issues no read. A frame with
+``TNR_CTRL.enable`` set writes its whole reference frame, whether or not it
+used one. A frame with ``TNR_CTRL.enable`` clear neither reads nor writes.
+
+Reads are bursts of 4 beats (one tile of 16 pixels, 64 bytes, aligned to
+64 bytes). At most 16 read bursts are outstanding. The reads of a frame
+start when that frame has been accepted and every reference write of the
+previous frame has its B response, so a read never overtakes a write to the
+same buffer. The order of the reads is free, but no tile of a frame is read
+twice.
+
+Writes are bursts of at most 16 beats (256 bytes) that never cross a
+256-byte boundary; the last burst of a row is shorter when the row length is
+not a multiple of 256 bytes. Every write beat has all strobes set, except
+the beats of a burst that an abort cut short, which have ``wstrb`` zero.
+The order of the write bursts is free. Each row is written exactly once.
+
+The rules of ``m_out`` apply to ``m_ref`` too: an address counts as issued
+from the cycle its ``valid`` rises and is held with its payload until
+``ready``, through an abort too; a burst's first W beat is never presented
+before its ``awvalid`` and never waits for ``awready``.
+
+An ``rresp`` of SLVERR or DECERR on any beat of a read burst makes its tile
+fall back (see the temporal denoiser chapter). It is counted in
+``CNT_REF_READ_ERROR`` and sets the non-fatal cause ``REF_READ``. A
+``bresp`` of SLVERR or DECERR is counted in ``CNT_REF_WRITE_ERROR`` and sets
+the non-fatal cause ``REF_WRITE``, and the next frame does not use the
+reference. Neither aborts a frame.
 
 Word formats
 ------------
@@ -217,9 +272,43 @@ HDR sample
 ~~~~~~~~~~
 
 A merged sample is 17 bits: class (2), exponent e (4) and mantissa m (11).
-Its value is m * 2^-6 for e = 0 and (2048 + m) * 2^(e - 7) for e = 1 to 15.
-The largest value is 4095 * 2^8. Units compute on the exact linear value in
-units of 2^-6 (u20.6, 26 bits): m for e = 0, (2048 + m) << (e - 1) otherwise.
+Units compute on the exact value of a sample in units of 2^-14 (u20.14, 34
+bits), which we call its wide value W.
+
+For e = 1 to 15 the sample is a binary float with a hidden one:
+
+.. code-block:: text
+
+   W = (2048 + m) * 2^(e + 7)          value (2048 + m) * 2^(e - 7)
+
+so values from 32 up keep 12 significant bits, and the largest sample is
+4095 * 2^8 (e = 15, m = 2047).
+
+Exponent 0 covers the values below 32 and is not uniform. Its first 128
+codes are a linear part from 0 to 1, and the other 1,920 codes form 80
+segments of 24 codes, each segment about a sixteenth of an octave wide:
+
+.. code-block:: text
+
+   m < 128:   W = 128 * m                                  step 2^-7
+   m >= 128:  j = m - 128,  s = j div 24,  i = j mod 24
+              W = B[s] + i * S[s]
+
+   B[0]   = 2^14
+   S[s]   = (B[s] * 1944) >> 20                            s = 0 .. 79
+   B[s+1] = B[s] + 24 * S[s]
+
+Segment s starts near 2^(s / 16), and its step S[s] is at most 0.1854 % of
+B[s] (30 at s = 0, 931 at s = 79). The last exponent-0 code has
+W = 523,629, and the next code (e = 1, m = 0) is W = 2^19, a gap of 659.
+B[80] is not a code. Seen as an unsigned number {e, m}, the code orders the
+values strictly, so comparisons on codes and on values agree. Between two
+neighbouring codes from a value of 1 up, half the gap is at most 0.0927 % of
+the lower one.
+
+``rtl/common/da_sample_table_pkg.sv`` holds B and S as constants. It is
+generated, with the tables the encoder needs, by
+``rtl/common/da_sample_table.py`` from the rule above.
 
 .. list-table::
    :header-rows: 1
@@ -240,22 +329,16 @@ units of 2^-6 (u20.6, 26 bits): m for e = 0, (2048 + m) << (e - 1) otherwise.
      - 3
      - lost, with no usable neighbour
 
-A unit that produces a sample rounds a u20.14 intermediate value v (34 bits)
-in one step: to the nearest representable sample, ties rounded up. A value
-that rounds above the largest sample becomes the largest sample (e = 15,
-m = 2047). The reference implementation is ``wide_lead`` and ``wide_round``
-in ``rtl/common/da_pkg.sv``; written out, with L the position of v's leading
-one but at least 19:
+A unit that produces a sample rounds a u20.14 value v (34 bits) in one step:
+to the sample whose W is nearest to v, and to the larger of two that are
+equally near. A value above the largest sample becomes the largest sample.
+Every unit encodes with the one encoder block, ``da_sample_enc``, and
+decodes with the one decoder block, ``da_sample_dec``.
 
-#. add 2^(L - 12) to v,
-#. if that carried into bit L + 1, set L = L + 1,
-#. if L = 19 and bit 19 is clear, e = 0 and m = bits [18:8],
-#. otherwise e = L - 18 and m = the 11 bits below bit L (clamped as above
-   when L = 34).
-
-Below a value of 8 the step of 2^-6 is more than 0.2 % of the value, so the
-relative rounding error there can exceed 0.1 %. This is a property of the
-sample format.
+The units after the temporal denoiser that compute on linear values (spatial
+denoise, demosaic, colour matrix, tone) work on the u20.6 value
+L = (W + 128) >> 8, 26 bits. For e >= 1 this is exact. The temporal
+denoiser and line-store concealment average in W.
 
 SEC-DED codes
 ~~~~~~~~~~~~~
@@ -322,9 +405,12 @@ uncorrectable) and ``mantissa_fail`` (either group's parity fails).
 Reference word
 ~~~~~~~~~~~~~~
 
-The 32-bit reference word is the protected word in bits [23:0] and an (8,4)
-codeword of the history count in bits [31:24]. It is not used in this
-release.
+The 32-bit reference word is the protected word of a sample in bits [23:0]
+and the (8,4) codeword of its 4-bit history count h in bits [31:24]. The
+decoder reports the protected word's three flags and, for the history,
+``corrected`` and ``uncorrectable``. A reference word whose head or history
+is uncorrectable is called broken. One whose mantissa parity fails, and is
+not broken, is called flagged.
 
 Configuration
 -------------
@@ -361,10 +447,9 @@ windows are refused with ``pslverr`` and change nothing.
 
 The no-history flag is set in the stamp of the first accepted frame after
 reset, after ``CTRL.enable`` is set, and after an abort completes, and of a
-frame whose commit changed ``FRAME_SIZE``. It is used by the temporal
-denoiser, which is not part of this release. When the temporal path is added,
-a commit that changes a reference base sets the flag too, because the words
-at the new base were never written by the previous frame.
+frame whose commit changed ``FRAME_SIZE``, ``TNR_CTRL.enable``,
+``REF_BASE_0``, ``REF_BASE_1`` or ``REF_STRIDE``. Such a frame does not use
+the reference frame, because no previous frame wrote one that fits it.
 
 Frames in flight
 ----------------
@@ -416,7 +501,7 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
    * - 12
      - ``PIXEL_CORRECTED``
      - any corrected pixel event (pool, window, line stores, chroma row,
-       elastic buffers, burst buffers)
+       elastic buffers, burst buffers, reference words)
    * - 13
      - ``PIXEL_LOST``
      - any uncorrectable, concealed or invalid pixel event
@@ -426,14 +511,21 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
    * - 15
      - ``TABLE_UNUSED_BANK``
      - uncorrectable table word in a bank that no frame in flight uses
+   * - 16
+     - ``REF_READ``
+     - reference read burst with an SLVERR or DECERR beat
+   * - 17
+     - ``REF_WRITE``
+     - reference write burst with an SLVERR or DECERR response
 
-Bits 9 to 11 are reserved and read as zero.
+Bits 9 to 11 and 18 to 31 are reserved and read as zero. Causes 12 to 17
+are not fatal.
 
 A fatal fault while no abort runs starts an abort:
 
 #. Every unit drops its data and returns to idle. The aligner frees its
    line slots, keeps ``tready`` high and discards beats.
-#. The output writer issues no new address. An address whose ``awvalid`` is
+#. The output writer and the reference DMA issue no new address. An address whose ``awvalid`` is
    already high stays until ``awready``. Every burst whose address was issued
    is completed, its remaining beats with ``wstrb`` zero. Every outstanding
    response is collected.
@@ -444,7 +536,8 @@ A fatal fault while no abort runs starts an abort:
    event, after those of the frames that were in flight.
 
 A fault during an abort sets its cause bit but starts nothing new. A write
-error response collected during an abort sets ``OUT_WRITE``. Clearing
+error response collected during an abort sets ``OUT_WRITE`` (or
+``REF_WRITE`` on ``m_ref``). Clearing
 ``CTRL.enable`` runs the same abort without logging a cause, and setting it
 again during that abort takes effect when the abort completes. ``STATUS.idle``
 is set when no frame is in flight and no abort runs.
@@ -596,8 +689,35 @@ increment.
      - ``CNT_CHROMA_UNCORRECTABLE``
      - chroma row pixels uncorrectable
    * - 0x0088
-     - ``CNT_OUT_CORRECTED``
-     - burst-buffer codewords corrected, two per 16-byte word
+     - ``CNT_BUFFER_CORRECTED``
+     - codewords corrected in the elastic output buffers of every unit and
+       in the output writer's burst buffers (two per 16-byte burst-buffer
+       word)
+   * - 0x008C
+     - ``CNT_TNR_CORRECTED``
+     - temporal-denoise store: corrected
+   * - 0x0090
+     - ``CNT_TNR_CONCEALED``
+     - temporal-denoise store: concealed
+   * - 0x0094
+     - ``CNT_TNR_INVALID``
+     - temporal-denoise store: invalid
+   * - 0x0098
+     - ``CNT_REF_CORRECTED``
+     - reference words with a corrected head or history, once per word
+   * - 0x009C
+     - ``CNT_REF_FLAGGED``
+     - reference words flagged or broken at use, outside fallback tiles,
+       once per word
+   * - 0x00A0
+     - ``CNT_REF_FALLBACK``
+     - reference tiles that fell back
+   * - 0x00A4
+     - ``CNT_REF_READ_ERROR``
+     - reference read bursts with an SLVERR or DECERR beat
+   * - 0x00A8
+     - ``CNT_REF_WRITE_ERROR``
+     - reference write bursts with an SLVERR or DECERR response
 
 Shadow set
 ~~~~~~~~~~
@@ -700,6 +820,27 @@ reserved, read as zero and must be written as zero.
      - ``STRIDE``
      - [15:0] Y stride, [31:16] UV stride, bytes
      - 7680, 7680
+   * - 38
+     - ``TNR_CTRL``
+     - [0] temporal denoise enable, [11:8] largest history count HMAX
+     - 0, 4
+   * - 39
+     - ``TNR_RAMP``
+     - [15:0] still threshold T0, [31:16] ramp slope, u8.8; see the temporal
+       denoiser chapter
+     - 32, 0x0800
+   * - 40, 41
+     - ``REF_BASE_0_LO``, ``REF_BASE_0_HI``
+     - reference buffer 0 base [31:0] and [39:32]
+     - 0
+   * - 42, 43
+     - ``REF_BASE_1_LO``, ``REF_BASE_1_HI``
+     - reference buffer 1 base [31:0] and [39:32]
+     - 0
+   * - 44
+     - ``REF_STRIDE``
+     - [15:0] reference row stride, bytes
+     - 15360
 
 Table windows
 ~~~~~~~~~~~~~
@@ -737,6 +878,11 @@ waits with ``pready`` low.
      - 128
      - [11:0] curve node
      - see the tone chapter
+   * - 0xA300
+     - ``NOISE``
+     - 32
+     - [15:0] reciprocal noise sigma
+     - see the temporal denoiser chapter
 
 Where requests meet
 -------------------
@@ -771,6 +917,14 @@ Where requests meet
      - the counter holds the increment
    * - ``CTRL.enable`` set before ``STATUS.init_done``
      - takes effect when init completes
+   * - reference reads of frame N + 1 while writes of frame N are
+       outstanding
+     - the reads wait until every write of frame N has its B response
+   * - reference write error of frame N and reads of frame N + 1
+     - frame N + 1 does not use the reference, whether or not it has
+       started
+   * - ``REF_READ`` or ``REF_WRITE`` during an abort
+     - cause bit and counter set, no other effect
 
 Unit chapters
 -------------
@@ -780,6 +934,8 @@ The pixel arithmetic that decides every output bit is given in:
 * ``doc/units/align.rst``: stagger pool, merged line readout
 * ``doc/units/fe.rst``: black level, defective pixels, lens shading
 * ``doc/units/merge.rst``: normalization, weights, ghost fallback
+* ``doc/units/tnr.rst``: temporal denoise
+* ``doc/units/ref.rst``: reference DMA and tile cache
 * ``doc/units/line_store.rst``: protected row buffer and concealment
 * ``doc/units/sdn.rst``: spatial denoise
 * ``doc/units/demosaic.rst``: demosaic and colour matrix

@@ -153,6 +153,10 @@ package da_pkg;
     return {value, GUARD_W'(0)};
   endfunction
 
+  // Pipeline depth of the sample decoder (da_sample_dec) and encoder (da_sample_enc).
+  localparam int unsigned SAMPLE_DEC_LAT = 3;
+  localparam int unsigned SAMPLE_ENC_LAT = 6;
+
   // PROTECTED AND REFERENCE WORDS
   localparam int unsigned PROT_W = 24;
   localparam int unsigned HIST_W = 4;
@@ -173,10 +177,11 @@ package da_pkg;
     TBL_LSC   = 0,
     TBL_GHOST = 1,
     TBL_SDN   = 2,
-    TBL_TONE  = 3
+    TBL_TONE  = 3,
+    TBL_NOISE = 4
   } table_e;
 
-  localparam int unsigned TABLES = 4;
+  localparam int unsigned TABLES = 5;
   localparam int unsigned FRAME_TAG_W = 4;
 
   typedef struct packed {
@@ -216,6 +221,26 @@ package da_pkg;
     stamp_t stamp;
     rgb_lin_t [LANES-1:0] px;
   } rgb_beat_t;
+
+  // REFERENCE BEATS
+  // Rows of a column: 0 is the row above the output row, 1 the output row, 2 the row below.
+  localparam int unsigned REF_ROWS = 3;
+
+  typedef struct packed {
+    mark_t mark;                               // position of the output beat
+    logic [REF_ROWS-1:0][LANES-1:0] usable;    // tile read without fallback
+    ref_word_t [REF_ROWS-1:0][LANES-1:0] word;
+  } ref_col_t;
+
+  typedef struct packed {
+    mark_t mark;
+    stamp_t stamp;
+    ref_word_t [LANES-1:0] word;
+  } ref_beat_t;
+
+  localparam int unsigned REF_TILE_PX = 16;     // pixels per read burst
+  localparam int unsigned REF_READS_MAX = 16;   // read bursts in flight
+  localparam int unsigned REF_BURST_BEATS = 16; // beats per full write burst
 
   localparam int unsigned DISP_W = 12;
 
@@ -270,6 +295,17 @@ package da_pkg;
   } store_events_t;
 
   typedef struct packed {
+    event_count_t corrected;  // head or history repaired
+    event_count_t flagged;    // flagged or broken at use
+  } ref_events_t;
+
+  typedef struct packed {
+    logic fallback;     // a tile fell back
+    logic read_error;   // a read burst had an error beat
+    logic write_error;  // a write burst had an error response
+  } ref_dma_events_t;
+
+  typedef struct packed {
     event_count_t align_corrected;
     event_count_t align_uncorrectable;
     event_count_t fe_corrected;
@@ -314,6 +350,12 @@ package da_pkg;
   typedef logic [GHOST_ENTRIES-1:0][GHOST_W-1:0] ghost_lut_t;
   typedef logic [SDN_ENTRIES-1:0][SDN_W-1:0] sdn_lut_t;
   typedef logic [TONE_ENTRIES-1:0][TONE_W-1:0] tone_lut_t;
+
+  // Reciprocal noise sigma of the temporal denoiser, indexed by the leading one of the level.
+  localparam int unsigned NOISE_ENTRIES = 32;
+  localparam int unsigned NOISE_W = 16;
+
+  typedef logic [NOISE_ENTRIES-1:0][NOISE_W-1:0] noise_lut_t;
 
   // CONFIGURATION WORDS
   // Word i of the shadow set sits at byte address CFG_BASE + 4 * i.
@@ -405,6 +447,15 @@ package da_pkg;
   typedef struct packed {
     logic enable;
   } tone_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic [HIST_W-1:0] hist_max;
+    logic [15:0] still;           // motion threshold T0
+    logic [15:0] slope;           // u8.8 weight per motion unit
+    logic [1:0][39:0] ref_base;   // [buffer]
+    logic [15:0] ref_stride;
+  } tnr_cfg_t;
 
   typedef struct packed {
     logic [2:0][2:0][15:0] coef;  // [Y, U, V][R, G, B], s2.13

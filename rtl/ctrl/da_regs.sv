@@ -311,6 +311,7 @@ module da_regs
   assign table_write[TBL_GHOST] = apb_write && target == TARGET_GHOST;
   assign table_write[TBL_SDN] = apb_write && target == TARGET_SDN;
   assign table_write[TBL_TONE] = apb_write && target == TARGET_TONE;
+  assign table_write[TBL_NOISE] = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,199 @@
+Temporal denoiser
+=================
+
+The temporal denoiser sits between the merge and the spatial denoiser. It
+blends every pixel of the current frame with the same pixel of the reference
+frame that the previous frame left in DRAM, by a weight that falls with the
+motion seen in a 3x3 window and grows with the number of still frames the
+pixel has already averaged. The result goes on to the spatial denoiser and,
+with its new history count, back to the reference DMA as the next reference
+frame.
+
+The unit moves two pixels per clock. Its 3x3 window over the current frame
+comes from a two-row protected line store, and the matching 3x3 window over
+the reference frame comes from the reference DMA as one column of three
+reference words per pixel. The frame's context is ``stamp.ctx`` and the
+noise table bank is ``stamp.bank[TBL_NOISE]`` of the sof beat.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop every beat and return to idle
+   * - ``tnr_ctrl_idle``
+     - out
+     - logic
+     - no beat held
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - frame size per context
+   * - ``regs_tnr_cfg``
+     - in
+     - ``tnr_cfg_t [1:0]``
+     - enable, HMAX, T0 and slope per context
+   * - ``regs_tnr_noise``
+     - in
+     - ``noise_lut_t [1:0]``
+     - noise table, both banks
+   * - ``merge_tnr_valid``, ``merge_tnr_beat``, ``tnr_merge_ready``
+     - in, in, out
+     - ``hdr_beat_t``
+     - current frame
+   * - ``tnr_sdn_valid``, ``tnr_sdn_beat``, ``sdn_tnr_ready``
+     - out, out, in
+     - ``hdr_beat_t``
+     - filtered frame
+   * - ``ref_tnr_valid``, ``ref_tnr_col``, ``tnr_ref_col_ready``
+     - in, in, out
+     - ``ref_col_t``
+     - reference columns, one per output beat
+   * - ``tnr_ref_valid``, ``tnr_ref_beat``, ``ref_tnr_ready``
+     - out, out, in
+     - ``ref_beat_t``
+     - new reference words, one beat per output beat
+   * - ``tnr_regs_store``
+     - out
+     - ``store_events_t``
+     - line-store events per cycle
+   * - ``tnr_regs_ref``
+     - out
+     - ``ref_events_t``
+     - corrected and flagged reference words per cycle
+   * - ``tnr_regs_buffer``
+     - out
+     - ``ecc_status_t``
+     - corrected and uncorrectable words of the elastic output buffers
+
+Window
+------
+
+Output pixel (x, y) sees the current taps C(dx, dy) and the reference taps
+R(dx, dy) at (x + dx, y + dy) for dx, dy in -1, 0, 1. A coordinate outside
+the frame is mirrored about the edge pixel: -1 becomes 1 and W becomes
+W - 2 (likewise for rows), so a mirrored tap keeps its CFA colour. The
+current taps come from the line store, which conceals a stored pixel that it
+cannot read, as the line-store chapter describes. The reference DMA mirrors
+rows, and the unit mirrors columns of both windows alike.
+
+Each reference tap is decoded as a reference word: sample R, history h and
+the flags of "Reference word" in the interface specification. A reference
+tap is good when its column entry is ``usable`` (its tile did not fall back
+and the frame uses the reference), the word is neither broken nor flagged,
+and its class is not invalid.
+
+Arithmetic
+----------
+
+All quantities are unsigned integers unless stated, and every division by a
+power of two is a floor. L(s) is the u20.6 value and W(s) the u20.14 value
+of sample s (interface specification, "HDR sample"). The centre taps are
+C = C(0, 0) and R = R(0, 0). cfg is ``regs_tnr_cfg`` of the frame's context
+and NOISE the frame's noise bank.
+
+Motion
+~~~~~~
+
+A tap pair takes part in the motion measure when its reference tap is good
+and its current tap is not invalid. Over the n pairs that take part:
+
+.. code-block:: text
+
+   SAD = sum of |L(C(dx,dy)) - L(R(dx,dy))|
+   Q   = min((SAD * RECIP[n]) >> 20, 65535)         mean difference, quarter units
+   k   = position of the leading one of L(C), 0 when L(C) = 0
+   M   = min((Q * NOISE[k]) >> 12, 65535)           motion
+
+   RECIP[0 .. 9] = 0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282
+
+A bad reference tap therefore never enters the motion measure of any pixel,
+and the mean is taken over the remaining taps. SAD can be held in 24 bits
+with saturation, because Q saturates for every n once SAD reaches 2^24.
+
+Weight and history
+~~~~~~~~~~~~~~~~~~
+
+The pixel may blend (A set) when all of these hold: ``cfg.enable``, R good,
+the class of R is not saturated, and the class of C is valid or concealed.
+With H = min(h of R, cfg.hist_max):
+
+.. code-block:: text
+
+   ramp  = (M <= T0) ? 256 : 256 - min(((M - T0) * SLOPE) >> 8, 256)
+   cap   = (256 * H) / (H + 1)                      a table of 16 constants
+   w     = A ? min(ramp, cap) : 0                   u0.8
+   h_new = (A && M <= T0) ? min(H + 1, cfg.hist_max) : 0
+
+with T0 = ``cfg.still`` and SLOPE = ``cfg.slope``. A pixel still for one
+frame after a reset of its history has H = 0 and so w = 0, and it enters the
+next frame with history 1 and a cap of 1/2. The history saturates at
+``cfg.hist_max``, so the weight saturates at HMAX / (HMAX + 1). With
+HMAX = 0 the unit passes every pixel unchanged.
+
+Output
+~~~~~~
+
+.. code-block:: text
+
+   w = 0:   out = C, unchanged, class included
+   w > 0:   v   = (W(C) * (256 - w) + W(R) * w + 128) >> 8     u20.14
+            out = the sample nearest to v, class of C
+
+The new reference word is the protected word of ``out`` with the history
+code of h_new. It is sent for every output pixel, also when w = 0.
+
+The weight is zero and the history resets wherever the reference word was
+flagged or broken, over every pixel of a fallback tile, and over every pixel
+of a frame that does not use the reference (interface specification,
+"Reference frames"). Such a frame still writes its reference frame, so that
+the next frame can use it.
+
+Events
+------
+
+Each reference word is counted once, when it is the centre tap R and its
+column entry is ``usable``: a word with a corrected head or history in
+``CNT_REF_CORRECTED`` (cause ``PIXEL_CORRECTED``), a broken or flagged word
+in ``CNT_REF_FLAGGED`` (cause ``PIXEL_LOST``). Line-store events count as in
+the line-store chapter, in ``CNT_TNR_CORRECTED``, ``CNT_TNR_CONCEALED`` and
+``CNT_TNR_INVALID``.
+
+Flow
+----
+
+The unit emits output row y when input row y + 1 has arrived, and row H - 1
+after the end of the frame, from a flushed row that is not stored. For every
+output beat it takes one reference column from the reference DMA, in raster
+order, and sends one reference beat back. Input row 0 takes no column.
+
+The unit takes a beat only while its two elastic output buffers (pixels and
+reference words) have room for every beat in flight, and, from input row 1
+on, a reference column is waiting for the output beat that the input beat
+completes. Inside, the pipeline does not stall.
+
+While ``ctrl_all_abort`` is high the unit drops every beat, clears its
+pipeline, line store and buffers, and takes nothing. ``tnr_ctrl_idle`` is
+high when no beat is held.
+
+Noise table defaults
+--------------------
+
+The default table, written by the init engine into both banks, models a read
+noise of 4 and a shot noise of one linear unit per unit:
+entry k is round(16384 / sqrt(16 + 2^(k - 6))), clamped to 65535. With the
+reset values T0 = 32 and SLOPE = 0x0800, a pixel is still while the mean
+difference of its window stays below two sigma, and the weight falls to zero
+at four sigma.

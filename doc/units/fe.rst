@@ -271,6 +271,16 @@ cycle.
      - 544 x 36
      - ((2b + h) * 8 + m) * 17 + i
 
+A word keeps the RAW pool word layout of the interface specification, with
+its two codewords bit-interleaved, and each RAM is built from a single
+2048 x 39 macro so that no word is split over two macros. Flips that land in
+one macro word at the same read are then either one single flip, which is
+corrected, or one adjacent double flip, which puts one flip into each
+codeword and is corrected as well. A codeword can only turn uncorrectable
+when a second flip reaches it before the scrubber has repaired the first.
+The narrower macros would need two per word, and one flip in each could meet
+in the same codeword at one read, which is why they are not used here.
+
 Per-row fetch
 ~~~~~~~~~~~~~
 

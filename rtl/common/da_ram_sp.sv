@@ -1,7 +1,8 @@
 // Single-port RAM on ASAP7 macros, or on flops up to 4,096 bits.
 module da_ram_sp #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 1024
+  parameter int unsigned WIDTH      = 32,
+  parameter int unsigned DEPTH      = 1024,
+  parameter bit          WHOLE_WORD = 1'b0  // every word in one macro, no column split
 ) (
   input  logic                     clk,
   input  logic                     en,
@@ -91,12 +92,19 @@ module da_ram_sp #(
     return area_t'(columns * rows) * macro_area(kind);
   endfunction
 
-  // The tiling with the smallest footprint wins.
+  function automatic bit macro_allowed(input macro_e kind);
+    return !WHOLE_WORD || macro_width(kind) >= WIDTH;
+  endfunction
+
+  // The allowed tiling with the smallest footprint wins.
   function automatic macro_e best_macro();
     macro_e best;
     best = MACRO_2048X39;
     for (int unsigned index = 1; index < MACROS; index++) begin
-      if (tiling_area(macro_e'(index)) < tiling_area(best)) best = macro_e'(index);
+      if (macro_allowed(macro_e'(index))
+          && (!macro_allowed(best) || tiling_area(macro_e'(index)) < tiling_area(best))) begin
+        best = macro_e'(index);
+      end
     end
     return best;
   endfunction
@@ -114,6 +122,11 @@ module da_ram_sp #(
   end else begin : gen_macros
 
     localparam macro_e KIND = best_macro();
+
+    if (!macro_allowed(KIND)) begin : gen_no_macro
+      $error("da_ram_sp: no macro holds a whole word of %0d bits", WIDTH);
+    end
+
     localparam int unsigned MACRO_W = macro_width(KIND);
     localparam int unsigned MACRO_D = macro_depth(KIND);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_D);

@@ -174,9 +174,12 @@ module da_lsc_table
     end
   end
 
+  // Each word stays in one macro. Split over two, one flip in each could meet in one codeword and
+  // leave it uncorrectable, which aborts every frame until software rewrites the table.
   da_ram_sp #(
-      .WIDTH(POOL_WORD_W),
-      .DEPTH(LSC_EVEN_WORDS)
+      .WIDTH     (POOL_WORD_W),
+      .DEPTH     (LSC_EVEN_WORDS),
+      .WHOLE_WORD(1'b1)
   ) u_ram_even (
       .clk  (clk),
       .en   (even_en),
@@ -187,8 +190,9 @@ module da_lsc_table
   );
 
   da_ram_sp #(
-      .WIDTH(POOL_WORD_W),
-      .DEPTH(LSC_ODD_WORDS)
+      .WIDTH     (POOL_WORD_W),
+      .DEPTH     (LSC_ODD_WORDS),
+      .WHOLE_WORD(1'b1)
   ) u_ram_odd (
       .clk  (clk),
       .en   (odd_en),

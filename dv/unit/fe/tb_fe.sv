@@ -708,6 +708,26 @@ module tb_fe;
     table_write(1'b1, 2, lsc_table[1][2]);
     table_check(1'b1, 2 + 289);
 
+    // Table words are never split over macros, so flips of two macros cannot meet in a codeword.
+    if (TABLE_MACRO_W < POOL_WORD_W || ODD_MACRO_W < POOL_WORD_W) begin
+      $error("tb_fe: table word of %0d bits split over macros of %0d and %0d bits", POOL_WORD_W,
+             TABLE_MACRO_W, ODD_MACRO_W);
+      errors++;
+    end
+
+    // An adjacent double flip puts one flip into each codeword of the word, and the scrubber
+    // repairs both in one write-back.
+    faults.delete();
+    inject_table(40, 20);
+    inject_table(40, 21);
+    wait_repair("adjacent double flip", 9);
+    if (faults.size() != 0) begin
+      $error("tb_fe: adjacent double flip raised %0d faults", faults.size());
+      errors++;
+    end
+    table_check(1'b0, 74);
+    table_check(1'b0, 74 + 289);
+
     // Word 22 is node (5, 2) of pair 0 in bank 0, in use; codeword B is entry 328.
     faults.delete();
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);

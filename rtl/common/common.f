@@ -1,4 +1,5 @@
 rtl/common/da_pkg.sv
+rtl/common/da_sample_table_pkg.sv
 rtl/common/da_reset_sync.sv
 rtl/common/da_skid.sv
 rtl/common/da_fifo.sv
@@ -11,3 +12,5 @@ rtl/common/da_elastic.sv
 rtl/common/da_prot_enc.sv
 rtl/common/da_prot_dec.sv
 rtl/common/da_line_store.sv
+rtl/common/da_sample_dec.sv
+rtl/common/da_sample_enc.sv

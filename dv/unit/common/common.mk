@@ -7,7 +7,7 @@ COMMON_RAMS  := $(REPO)/dv/ram/dv_ram_pkg.sv -f $(REPO)/dv/ram/dv_ram.f $(REPO)/
 COMMON_VERILATOR := $(or $(VERILATOR),verilator) --binary --timing --assert --timescale 1ns/1ps -j 0
 
 COMMON_TESTS := common_codec common_flow common_ram common_line_store common_line_store_2 \
-  common_elastic common_elastic_narrow common_elastic_wide common_lint
+  common_elastic common_elastic_narrow common_elastic_wide common_sample_codec common_lint
 UNIT_TESTS += $(COMMON_TESTS)
 
 .PHONY: $(COMMON_TESTS)
@@ -30,6 +30,9 @@ COMMON_STORE_SOURCES := $(COMMON_RAMS) $(REPO)/dv/checkers/da_ram_sp_checker.sv 
 
 common_codec:
 	$(call common_test,codec,tb_codec,$(COMMON_TB)/secded_exerciser.sv $(COMMON_TB)/tb_codec.sv)
+
+common_sample_codec:
+	$(call common_test,sample_codec,tb_sample_codec,$(COMMON_TB)/tb_sample_codec.sv)
 
 common_flow:
 	$(call common_test,flow,tb_flow,$(REPO)/dv/checkers/da_skid_checker.sv \
@@ -63,7 +66,8 @@ common_elastic_wide:
 
 # Lint of every common block on its own, so blocks not yet in the top are covered too.
 COMMON_MODULES := da_reset_sync da_skid da_fifo da_ram_sp da_secded_enc da_secded_dec \
-  da_ecc_pair_enc da_ecc_pair_dec da_elastic da_prot_enc da_prot_dec da_line_store
+  da_ecc_pair_enc da_ecc_pair_dec da_elastic da_prot_enc da_prot_dec da_line_store \
+  da_sample_dec da_sample_enc
 
 common_lint:
 	@mkdir -p $(COMMON_BUILD)/lint

@@ -27,17 +27,12 @@ module da_line_store
   localparam int unsigned RAM_DEPTH = MAX_BEATS / BEATS_PER_WORD;
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned RAM_SEL_W = (ROWS > 1) ? $unsigned($clog2(ROWS)) : 32'd1;
-  localparam int unsigned SUM_W = LIN_W + 1;
-  localparam int unsigned COUNT_W = $unsigned($clog2(ROWS * LANES + 1));
-  localparam int unsigned BACKLOG_W = 8;
-  localparam event_count_t EVENT_MAX = '1;
+  localparam int unsigned COUNT_W = $unsigned($clog2(LANES + 1));
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [RAM_SEL_W-1:0] ram_sel_t;
   typedef logic [RAM_W-1:0] ram_word_t;
-  typedef logic [SUM_W-1:0] sum_t;
   typedef logic [COUNT_W-1:0] count_t;
-  typedef logic [BACKLOG_W-1:0] backlog_t;
 
   typedef struct packed {
     hdr_t sample;
@@ -51,12 +46,6 @@ module da_line_store
   } neighbour_t;
 
   typedef stored_px_t [BEATS_PER_WORD-1:0][LANES-1:0] stored_word_t;  // [beat][lane]
-
-  typedef struct packed {
-    logic corrected;
-    logic concealed;
-    logic invalid;
-  } px_events_t;
 
   // RAM holding the row `distance` rows above the one being written to `current`.
   function automatic ram_sel_t ram_above(input ram_sel_t current, input int unsigned distance);
@@ -202,12 +191,21 @@ module da_line_store
   end
 
   // BEAT PIPELINE
-  localparam int unsigned LAST_STAGE = 9;
+  localparam int unsigned PICK_STAGE = 4;
+  localparam int unsigned DECODED_STAGE = PICK_STAGE + SAMPLE_DEC_LAT;
+  localparam int unsigned MEAN_STAGE = DECODED_STAGE + 1;
+  localparam int unsigned ENCODED_STAGE = MEAN_STAGE + SAMPLE_ENC_LAT;
+  localparam int unsigned LAST_STAGE = ENCODED_STAGE + 1;
+
+  if (LAST_STAGE != LINE_STORE_LAT) begin : gen_latency_mismatch
+    $error("da_line_store: pipeline of %0d stages, LINE_STORE_LAT is %0d", LAST_STAGE,
+           LINE_STORE_LAT);
+  end
 
   logic     [LAST_STAGE:2] valid_pipe;
-  hdr_t     [   LANES-1:0] px_pipe       [LAST_STAGE:2];
-  logic     [  SIDE_W-1:0] side_pipe     [LAST_STAGE:2];
-  logic     [      ROWS:1] row_valid_pipe[LAST_STAGE:2];
+  hdr_t     [   LANES-1:0] px_pipe       [ENCODED_STAGE:2];
+  logic     [  SIDE_W-1:0] side_pipe     [ENCODED_STAGE:2];
+  logic     [      ROWS:1] row_valid_pipe[ENCODED_STAGE:2];
   logic     [         3:2] odd_pipe;
   logic     [         3:2] first_pipe;
   logic     [         3:2] last_pipe;
@@ -239,7 +237,7 @@ module da_line_store
       last_pipe[3]      <= last_pipe[2];
       write_ram_pipe[3] <= write_ram_pipe[2];
     end
-    for (int unsigned stage = 3; stage <= LAST_STAGE; stage++) begin
+    for (int unsigned stage = 3; stage <= ENCODED_STAGE; stage++) begin
       if (valid_pipe[stage-1]) begin
         px_pipe[stage]        <= px_pipe[stage-1];
         side_pipe[stage]      <= side_pipe[stage-1];
@@ -335,205 +333,216 @@ module da_line_store
     end
   end
 
-  // STAGE 4, LINEAR VALUES OF THE NEIGHBOURS
+  // STAGE 4, PICKED PIXELS
   stored_px_t [ROWS:1][LANES-1:0] self_s4;
   neighbour_t [ROWS:1][LANES-1:0] left_s4;
   neighbour_t [ROWS:1][LANES-1:0] right_s4;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe[3]) begin
+    if (valid_pipe[PICK_STAGE-1]) begin
       self_s4  <= self_s3;
       left_s4  <= left_s3;
       right_s4 <= right_s3;
     end
   end
 
-  // Per-pixel data from stage 5 on
+  // Per-pixel state carried beside the decoder and the encoder
   typedef struct packed {
-    hdr_t       self;
-    logic       self_good;
-    logic       self_corrected;
-    logic [1:0] good_neighbours;
-    hdr_t       single;           // the good neighbour when there is only one
+    hdr_t self;
+    logic self_good;
+    logic self_corrected;
+    logic left_good;
+    logic right_good;
   } choice_t;
 
-  choice_t [ROWS:1][LANES-1:0] choice_s5;
-  lin_t [ROWS:1][LANES-1:0]    left_lin_s5;
-  lin_t [ROWS:1][LANES-1:0]    right_lin_s5;
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[4]) begin
-      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          choice_s5[distance][lane].self <= self_s4[distance][lane].sample;
-          choice_s5[distance][lane].self_good <= self_s4[distance][lane].good;
-          choice_s5[distance][lane].self_corrected <= self_s4[distance][lane].corrected;
-          choice_s5[distance][lane].good_neighbours <=
-              2'(left_s4[distance][lane].good) + 2'(right_s4[distance][lane].good);
-          choice_s5[distance][lane].single <= left_s4[distance][lane].good
-              ? left_s4[distance][lane].sample : right_s4[distance][lane].sample;
-          left_lin_s5[distance][lane] <= hdr_to_lin(left_s4[distance][lane].sample);
-          right_lin_s5[distance][lane] <= hdr_to_lin(right_s4[distance][lane].sample);
-        end
-      end
-    end
-  end
-
-  // STAGE 5, SUM
-  choice_t [ROWS:1][LANES-1:0] choice_s6;
-  sum_t [ROWS:1][LANES-1:0]    sum_s6;
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[5]) begin
-      choice_s6 <= choice_s5;
-      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          sum_s6[distance][lane] <= SUM_W'(left_lin_s5[distance][lane])
-                                  + SUM_W'(right_lin_s5[distance][lane]);
-        end
-      end
-    end
-  end
-
-  // STAGE 6, LEADING ONE OF THE HALF-SUM
-  // The half-sum in u20.14 is the u20.6 sum shifted up by seven.
-  choice_t [ROWS:1][LANES-1:0] choice_s7;
-  sum_t    [ROWS:1][LANES-1:0] sum_s7;
-  lead_t   [ROWS:1][LANES-1:0] lead_s7;
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[6]) begin
-      choice_s7 <= choice_s6;
-      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          sum_s7[distance][lane]  <= sum_s6[distance][lane];
-          lead_s7[distance][lane] <= wide_lead({sum_s6[distance][lane], (GUARD_W - 1)'(0)});
-        end
-      end
-    end
-  end
-
-  // STAGE 7, ROUND THE MEAN
-  choice_t [ROWS:1][LANES-1:0] choice_s8;
-  hdr_t [ROWS:1][LANES-1:0]    mean_s8;
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[7]) begin
-      choice_s8 <= choice_s7;
-      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          mean_s8[distance][lane] <= wide_round({sum_s7[distance][lane], (GUARD_W - 1)'(0)},
-                                                lead_s7[distance][lane], CLS_CONCEALED);
-        end
-      end
-    end
-  end
-
-  // STAGE 8, CHOOSE, MASK AND COUNT
-  hdr_t       [ROWS:1][LANES-1:0] final_s8;
-  px_events_t [ROWS:1][LANES-1:0] events_s8;
-  count_t                         corrected_s8;
-  count_t                         concealed_s8;
-  count_t                         invalid_s8;
+  choice_t [ROWS:1][LANES-1:0] choice_s4;
+  choice_t [ROWS:1][LANES-1:0] choice_pipe[LAST_STAGE-1:PICK_STAGE+1];
 
   always_comb begin
-    corrected_s8 = '0;
-    concealed_s8 = '0;
-    invalid_s8   = '0;
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        choice_t choice;
-        hdr_t    chosen;
-        choice = choice_s8[distance][lane];
-        if (choice.self_good) begin
-          chosen = choice.self;
-        end else if (choice.good_neighbours == 2'd2) begin
-          chosen = mean_s8[distance][lane];
-        end else if (choice.good_neighbours == 2'd1) begin
-          chosen = '{
-              cls: CLS_CONCEALED,
-              exponent: choice.single.exponent,
-              mantissa: choice.single.mantissa
-          };
-        end else begin
-          chosen = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
-        end
-
-        events_s8[distance][lane].corrected = choice.self_good && choice.self_corrected;
-        events_s8[distance][lane].concealed = !choice.self_good && choice.good_neighbours != '0;
-        events_s8[distance][lane].invalid   = !choice.self_good && choice.good_neighbours == '0;
-        if (!row_valid_pipe[8][distance]) begin
-          chosen = '0;
-          events_s8[distance][lane] = '0;
-        end
-        final_s8[distance][lane] = chosen;
-
-        corrected_s8 += count_t'(events_s8[distance][lane].corrected);
-        concealed_s8 += count_t'(events_s8[distance][lane].concealed);
-        invalid_s8 += count_t'(events_s8[distance][lane].invalid);
+        choice_s4[distance][lane] = '{
+            self: self_s4[distance][lane].sample,
+            self_good: self_s4[distance][lane].good,
+            self_corrected: self_s4[distance][lane].corrected,
+            left_good: left_s4[distance][lane].good,
+            right_good: right_s4[distance][lane].good
+        };
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[PICK_STAGE]) choice_pipe[PICK_STAGE+1] <= choice_s4;
+    for (int unsigned stage = PICK_STAGE + 2; stage < LAST_STAGE; stage++) begin
+      if (valid_pipe[stage-1]) choice_pipe[stage] <= choice_pipe[stage-1];
+    end
+  end
+
+  // WIDE VALUES OF THE NEIGHBOURS
+  // The decoder and the encoder move whenever a beat is inside them, so every beat keeps the
+  // fixed latency and bubbles pass through as don't-care.
+  logic decode_advance;
+  logic encode_advance;
+
+  assign decode_advance = |valid_pipe[PICK_STAGE+:SAMPLE_DEC_LAT];
+  assign encode_advance = |valid_pipe[MEAN_STAGE+:SAMPLE_ENC_LAT];
+
+  wide_t [ROWS:1][LANES-1:0] left_wide;
+  wide_t [ROWS:1][LANES-1:0] right_wide;
+
+  for (genvar distance = 1; distance <= ROWS; distance++) begin : gen_row_above
+    for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+      /* verilator lint_off UNUSEDSIGNAL */
+      lin_t left_lin;  // concealment averages in W
+      lin_t right_lin;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      da_sample_dec u_left_dec (
+          .clk      (clk),
+          .advance  (decode_advance),
+          .in_sample(left_s4[distance][lane].sample),
+          .out_wide (left_wide[distance][lane]),
+          .out_lin  (left_lin)
+      );
+
+      da_sample_dec u_right_dec (
+          .clk      (clk),
+          .advance  (decode_advance),
+          .in_sample(right_s4[distance][lane].sample),
+          .out_wide (right_wide[distance][lane]),
+          .out_lin  (right_lin)
+      );
+    end
+  end
+
+  // MEAN IN W
+  typedef logic [WIDE_W:0] wide_sum_t;
+
+  wide_t [ROWS:1][LANES-1:0] mean_wide;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[DECODED_STAGE]) begin
+      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          logic      left_good;
+          logic      right_good;
+          wide_sum_t sum;
+          left_good  = choice_pipe[DECODED_STAGE][distance][lane].left_good;
+          right_good = choice_pipe[DECODED_STAGE][distance][lane].right_good;
+          sum = wide_sum_t'(left_wide[distance][lane]) + wide_sum_t'(right_wide[distance][lane]);
+          if (left_good && right_good) begin
+            mean_wide[distance][lane] <= wide_t'(sum >> 1);
+          end else if (left_good) begin
+            mean_wide[distance][lane] <= left_wide[distance][lane];
+          end else begin
+            mean_wide[distance][lane] <= right_wide[distance][lane];
+          end
+        end
+      end
+    end
+  end
+
+  // ROUND TO A CONCEALED SAMPLE
+  hdr_t [ROWS:1][LANES-1:0] concealed_sample;
+
+  for (genvar distance = 1; distance <= ROWS; distance++) begin : gen_conceal
+    for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+      da_sample_enc u_enc (
+          .clk       (clk),
+          .advance   (encode_advance),
+          .in_value  (mean_wide[distance][lane]),
+          .in_cls    (CLS_CONCEALED),
+          .out_sample(concealed_sample[distance][lane])
+      );
+    end
+  end
+
+  // CHOOSE AND MASK
+  hdr_t [ROWS:1][LANES-1:0] final_px;
+
+  always_comb begin
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        hdr_t self;
+        logic good;
+        logic any_good;
+        self     = choice_pipe[ENCODED_STAGE][distance][lane].self;
+        good     = choice_pipe[ENCODED_STAGE][distance][lane].self_good;
+        any_good = choice_pipe[ENCODED_STAGE][distance][lane].left_good
+            || choice_pipe[ENCODED_STAGE][distance][lane].right_good;
+        if (!row_valid_pipe[ENCODED_STAGE][distance]) begin
+          final_px[distance][lane] = '0;
+        end else if (good) begin
+          final_px[distance][lane] = self;
+        end else if (any_good) begin
+          final_px[distance][lane] = concealed_sample[distance][lane];
+        end else begin
+          final_px[distance][lane] = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
+        end
+      end
+    end
+  end
+
+  // COUNT
+  // Only the first read of a stored row, from the row directly below it, counts its events, so
+  // a bad pixel counts once however many rows read it.
+  count_t corrected_count;
+  count_t concealed_count;
+  count_t invalid_count;
+
+  always_comb begin
+    corrected_count = '0;
+    concealed_count = '0;
+    invalid_count   = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      logic counted;
+      logic good;
+      logic any_good;
+      counted  = row_valid_pipe[ENCODED_STAGE][1];
+      good     = choice_pipe[ENCODED_STAGE][1][lane].self_good;
+      any_good = choice_pipe[ENCODED_STAGE][1][lane].left_good
+          || choice_pipe[ENCODED_STAGE][1][lane].right_good;
+      corrected_count += count_t'(counted && good
+                                  && choice_pipe[ENCODED_STAGE][1][lane].self_corrected);
+      concealed_count += count_t'(counted && !good && any_good);
+      invalid_count += count_t'(counted && !good && !any_good);
     end
   end
 
   // OUTPUT
   always_ff @(posedge clk) begin
-    if (valid_pipe[8]) begin
-      out_px[0] <= px_pipe[8];
+    if (valid_pipe[ENCODED_STAGE]) begin
+      out_px[0] <= px_pipe[ENCODED_STAGE];
       for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        out_px[distance] <= final_s8[distance];
+        out_px[distance] <= final_px[distance];
       end
-      out_row_valid <= {row_valid_pipe[8], 1'b1};
-      out_side      <= side_pipe[8];
+      out_row_valid <= {row_valid_pipe[ENCODED_STAGE], 1'b1};
+      out_side      <= side_pipe[ENCODED_STAGE];
     end
   end
 
   assign out_valid = valid_pipe[LAST_STAGE];
 
-  // EVENTS
-  // A beat can carry more events of one kind than an increment holds, so the excess waits in a
-  // backlog and goes out in the following cycles.
-  localparam int unsigned KINDS = 3;  // corrected, concealed, invalid
-
-  count_t       [KINDS-1:0] counts_s9;
-  backlog_t     [KINDS-1:0] backlog;
-  event_count_t [KINDS-1:0] increments;
+  // EVENTS, ONE CYCLE AFTER THE BEAT
+  store_events_t beat_events;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counts_s9 <= '0;
-    end else if (clear || !valid_pipe[8]) begin
-      counts_s9 <= '0;
-    end else begin
-      counts_s9 <= {corrected_s8, concealed_s8, invalid_s8};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      backlog    <= '0;
-      increments <= '0;
+      beat_events <= '0;
+      out_events  <= '0;
     end else if (clear) begin
-      backlog    <= '0;
-      increments <= '0;
+      beat_events <= '0;
+      out_events  <= '0;
     end else begin
-      for (int unsigned kind = 0; kind < KINDS; kind++) begin
-        logic [BACKLOG_W:0] total;
-        logic [BACKLOG_W:0] remaining;
-        total = {1'b0, backlog[kind]} + (BACKLOG_W + 1)'(counts_s9[kind]);
-        if (total > (BACKLOG_W + 1)'(EVENT_MAX)) begin
-          increments[kind] <= EVENT_MAX;
-          remaining = total - (BACKLOG_W + 1)'(EVENT_MAX);
-        end else begin
-          increments[kind] <= event_count_t'(total);
-          remaining = '0;
-        end
-        backlog[kind] <= remaining[BACKLOG_W] ? '1 : remaining[BACKLOG_W-1:0];
+      beat_events <= '0;
+      if (valid_pipe[ENCODED_STAGE]) begin
+        beat_events.corrected <= event_count_t'(corrected_count);
+        beat_events.concealed <= event_count_t'(concealed_count);
+        beat_events.invalid   <= event_count_t'(invalid_count);
       end
+      out_events <= beat_events;
     end
   end
-
-  assign out_events.corrected = increments[2];
-  assign out_events.concealed = increments[1];
-  assign out_events.invalid   = increments[0];
 
 endmodule

@@ -157,6 +157,9 @@ package da_pkg;
   localparam int unsigned SAMPLE_DEC_LAT = 3;
   localparam int unsigned SAMPLE_ENC_LAT = 6;
 
+  // Beat latency of the line store, which decodes the neighbours and encodes their mean.
+  localparam int unsigned LINE_STORE_LAT = SAMPLE_DEC_LAT + SAMPLE_ENC_LAT + 6;
+
   // PROTECTED AND REFERENCE WORDS
   localparam int unsigned PROT_W = 24;
   localparam int unsigned HIST_W = 4;

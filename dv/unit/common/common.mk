@@ -26,7 +26,8 @@ define common_test
 endef
 
 COMMON_STORE_SOURCES := $(COMMON_RAMS) $(REPO)/dv/checkers/da_ram_sp_checker.sv \
-  $(REPO)/dv/checkers/da_line_store_checker.sv $(COMMON_TB)/tb_line_store.sv
+  $(REPO)/dv/checkers/da_line_store_checker.sv $(COMMON_TB)/tb_sample_rule_pkg.sv \
+  $(COMMON_TB)/tb_line_store.sv
 
 common_codec:
 	$(call common_test,codec,tb_codec,$(COMMON_TB)/secded_exerciser.sv $(COMMON_TB)/tb_codec.sv)

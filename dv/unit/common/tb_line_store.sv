@@ -7,9 +7,10 @@ module tb_line_store #(
 
   import da_pkg::*;
   import dv_ram_pkg::*;
+  import tb_sample_rule_pkg::*;
 
   localparam int unsigned SIDE_W = 32;
-  localparam int unsigned LATENCY = 9;
+  localparam int unsigned LATENCY = LINE_STORE_LAT;
   localparam int unsigned RAM_WORDS = 960;
   localparam int unsigned PX_PER_WORD = 4;
 
@@ -191,10 +192,12 @@ module tb_line_store #(
     return ref_decode(record.word[beat*LANES+lane] ^ record.flips[beat*LANES+lane]);
   endfunction
 
-  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2.
+  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. Events count
+  // only when `counted` is set, at the first read of the row.
   function automatic hdr_t delivered(input int unsigned row, input int unsigned beat,
-                                     input int unsigned lane, inout int unsigned corrected,
-                                     inout int unsigned concealed, inout int unsigned invalid);
+                                     input int unsigned lane, input bit counted,
+                                     inout int unsigned corrected, inout int unsigned concealed,
+                                     inout int unsigned invalid);
     decoded_t    self;
     decoded_t    left;
     decoded_t    right;
@@ -203,24 +206,20 @@ module tb_line_store #(
     beats = frame_rows[row].beats;
     self  = stored_px(row, beat, lane);
     if (self.good) begin
-      if (self.corrected) corrected++;
+      if (self.corrected && counted) corrected++;
       return self.sample;
     end
     left  = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
     right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
     if (left.good && right.good) begin
-      wide_t mean;
-      mean   = wide_t'(hdr_to_lin(left.sample)) + wide_t'(hdr_to_lin(right.sample));
-      mean   = mean << (GUARD_W - 1);
-      result = wide_round(mean, wide_lead(mean), CLS_CONCEALED);
-      concealed++;
+      result = nearest((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
+      if (counted) concealed++;
     end else if (left.good || right.good) begin
-      result = left.good ? left.sample : right.sample;
-      result.cls = CLS_CONCEALED;
-      concealed++;
+      result = nearest(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
+      if (counted) concealed++;
     end else begin
       result = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
-      invalid++;
+      if (counted) invalid++;
     end
     return result;
   endfunction
@@ -273,8 +272,8 @@ module tb_line_store #(
       if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
         expected.row_valid[distance] = 1'b1;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          expected.px[distance][lane] =
-              delivered(frame_row - distance, beat, lane, corrected, concealed, invalid);
+          expected.px[distance][lane] = delivered(frame_row - distance, beat, lane,
+                                                  distance == 1, corrected, concealed, invalid);
         end
       end
     end
@@ -541,8 +540,7 @@ module tb_line_store #(
   endtask
 
   task automatic wait_for_events();
-    // Wait until every increment has left the backlog
-    repeat (64) begin
+    repeat (4) begin
       idle(1);
     end
   endtask

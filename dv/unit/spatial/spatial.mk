@@ -8,10 +8,11 @@ SPATIAL_FILES := -f rtl/common/common.f \
   dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_elastic_checker.sv \
   dv/checkers/da_line_store_checker.sv dv/checkers/da_ram_sp_checker.sv \
   dv/unit/spatial/da_window5_checker.sv \
-  dv/unit/spatial/tb_spatial_ref.sv dv/unit/spatial/tb_spatial.sv
+  dv/unit/common/tb_sample_rule_pkg.sv dv/unit/spatial/tb_spatial_ref.sv dv/unit/spatial/tb_spatial.sv
 
 SPATIAL_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/window/*.sv $(REPO)/rtl/sdn/*.sv \
   $(REPO)/rtl/demosaic/*.sv $(REPO)/rtl/ccm/*.sv $(SPATIAL_DIR)/*.sv $(SPATIAL_DIR)/spatial.mk \
+  $(REPO)/dv/unit/common/tb_sample_rule_pkg.sv \
   $(REPO)/dv/checkers/*.sv $(REPO)/dv/ram/*)
 
 # Free output for throughput, gaps and stalls, stalls with line store flips

@@ -2,6 +2,7 @@
 package tb_spatial_ref;
 
   import da_pkg::*;
+  import tb_sample_rule_pkg::*;
 
   localparam longint LEVEL_MAX = 64'd4095 << 14;
 
@@ -60,36 +61,13 @@ package tb_spatial_ref;
   endfunction
 
   // SAMPLE FORMAT
+  // Units after the temporal denoiser compute on L, the rounded u20.6 value of a sample.
   function automatic longint level(hdr_t sample);
-    longint mantissa;
-    mantissa = longint'(sample.mantissa);
-    if (sample.exponent == 0) return mantissa;
-    return (2048 + mantissa) << (sample.exponent - 1);
+    return longint'(lin_of(sample));
   endfunction
 
-  // Rounding of a u20.14 value as the four written-out steps give it.
   function automatic hdr_t to_sample(longint value, px_class_e cls);
-    hdr_t   sample;
-    int     lead;
-    longint sum;
-    lead = 19;
-    for (int bit_index = 20; bit_index < 34; bit_index++) begin
-      if (value[bit_index]) lead = bit_index;
-    end
-    sum = value + (64'd1 << (lead - 12));
-    if (sum[lead+1]) lead = lead + 1;
-    sample.cls = cls;
-    if (lead == 19 && !sum[19]) begin
-      sample.exponent = 0;
-      sample.mantissa = 11'((sum >> 8) & 2047);
-    end else if (lead >= 34) begin
-      sample.exponent = 4'd15;
-      sample.mantissa = 11'd2047;
-    end else begin
-      sample.exponent = 4'(lead - 18);
-      sample.mantissa = 11'((sum >> (lead - 11)) & 2047);
-    end
-    return sample;
+    return nearest(longint'(value), cls);
   endfunction
 
   function automatic longint magnitude(longint value);
@@ -121,7 +99,8 @@ package tb_spatial_ref;
     longint weight;
     longint value;
     centre = in.at(x, y);
-    if (!settings.sdn_enable || centre.cls == CLS_SATURATED || centre.cls == CLS_INVALID) begin
+    if (!settings.sdn_enable || settings.strength[centre.exponent] == 0
+        || centre.cls == CLS_SATURATED || centre.cls == CLS_INVALID) begin
       return centre;
     end
     c = level(centre);

@@ -2,8 +2,8 @@ Line store
 ==========
 
 The line store is the protected row buffer behind the spatial denoiser and
-the demosaic, which use four rows, and later the temporal denoiser, which
-uses two. For every beat that goes in, the same beat comes out a fixed number
+the demosaic, which use four rows, and the temporal denoiser, which uses two.
+For every beat that goes in, the same beat comes out a fixed number
 of cycles later together with the same column of the ROWS rows above it. The
 stored rows are kept as protected words, so a flip in a RAM is corrected in
 the head or hidden by concealment before a filter sees it.
@@ -157,9 +157,9 @@ corrected and its class as it was stored.
 A pixel that is not good is concealed from its neighbours of the same colour
 in the same stored row, at x - 2 and x + 2. These are the same pixel of the
 previous and of the next beat. In the first beat of a row, x - 2 is replaced
-by x + 2, and in the last beat, x + 2 by x - 2. With lin() the exact linear
-value of a sample, as defined in "HDR sample" of the interface
-specification, the pixel becomes:
+by x + 2, and in the last beat, x + 2 by x - 2. The neighbours are decoded to
+their wide values W (u20.14, see "HDR sample" in the interface specification)
+with ``da_sample_dec``, and the pixel becomes:
 
 .. list-table::
    :header-rows: 1
@@ -167,28 +167,30 @@ specification, the pixel becomes:
    * - Good neighbours
      - Output
    * - both
-     - the rounding of v = (lin(left) + lin(right)) * 2^7, read as u20.14,
-       with class concealed (``wide_lead`` and ``wide_round``)
+     - the rounding of v = (W(left) + W(right)) >> 1, with class concealed
    * - one
-     - that neighbour's exponent and mantissa, with class concealed
+     - the rounding of v = W of that neighbour, with class concealed
    * - none
      - class invalid, exponent 0, mantissa 0
 
-The mean of two equal neighbours is that neighbour's value, so a pixel at a
-row end whose mirrored neighbours coincide takes that neighbour's value.
+The rounding is that of "HDR sample", done by ``da_sample_enc``. A single
+good neighbour therefore gives back its own exponent and mantissa, and so
+does the mean of two equal neighbours. A pixel at a row end whose mirrored
+neighbours coincide takes that neighbour's value.
 
 Events
 ------
 
-Every output beat counts each pixel of each row above with
-``out_row_valid`` set. A stored pixel is therefore counted again by every row
-that reads it, up to ROWS times.
+Each stored pixel counts at most once, at the first read of its row. That
+read comes from the row directly below it, where the stored row sits at
+distance 1 (``out_px[1]``). Reads at distances 2 and up correct and conceal
+the same way but count nothing.
 
 .. list-table::
    :header-rows: 1
 
    * - Count
-     - Pixel
+     - Pixel at distance 1
    * - corrected
      - good, with the head corrected
    * - concealed
@@ -196,17 +198,24 @@ that reads it, up to ROWS times.
    * - invalid
      - not good, no good neighbour
 
-The counts of a beat appear in ``out_events`` in the cycle after its
-``out_valid``. An increment holds at most 7, and with four rows a beat can
-count 8 of one kind. The excess of each kind waits in a backlog of up to 255
-and goes out in the following cycles, so totals are exact while fewer than
-255 events of one kind are waiting. ``clear`` drops the backlog.
+Nothing counts where ``out_row_valid[1]`` is clear, so the rows after a row
+sent with ``in_store`` low count nothing, and neither does the last stored
+row of a frame that no further row reads. A flip that reaches a RAM word only
+after its distance-1 read is handled by the later reads but never counted.
+The same holds for a flip in word 0 of the row directly above, because that
+word comes from the flop copy at distance 1 (see Storage).
+
+A beat counts at most two of each kind, one per lane. Its counts appear in
+``out_events`` in the cycle after its ``out_valid``, and are zero in every
+other cycle.
 
 Latency and abort
 -----------------
 
-A beat comes out exactly 9 cycles after the cycle in which ``in_valid`` is
-high, whatever the gaps around it.
+A beat comes out exactly ``LINE_STORE_LAT`` cycles after the cycle in which
+``in_valid`` is high, whatever the gaps around it. The constant is kept in
+``da_pkg`` for the callers and equals SAMPLE_DEC_LAT + SAMPLE_ENC_LAT + 6,
+which is 15 cycles with the present decoder and encoder.
 
 .. list-table::
    :header-rows: 1
@@ -220,17 +229,15 @@ high, whatever the gaps around it.
    * - 3
      - read data registered, decode into a two-word window per RAM, pick the
        pixel and its neighbours
-   * - 4
-     - linear values of the neighbours
-   * - 5
-     - sum of the neighbours
-   * - 6
-     - leading one of the mean
-   * - 7
-     - rounding of the mean
+   * - 4 to 7
+     - picked pixels registered, wide values of the neighbours
+       (``da_sample_dec``, SAMPLE_DEC_LAT stages)
    * - 8
-     - choice of the output and the event flags
-   * - 9
+     - mean or single neighbour in W
+   * - 9 to 14
+     - rounding to a concealed sample (``da_sample_enc``, SAMPLE_ENC_LAT
+       stages), then the choice of the output and the event counts
+   * - 15
      - output registered
 
 While ``clear`` is high the store takes no beat. Every beat that has not

@@ -91,13 +91,16 @@ arrived.
 Filter
 ------
 
-Let lin(p) be the exact linear value of a sample p in units of 2^-6, as
-defined in "HDR sample" of the interface specification, and let C = P(0, 0).
+Let lin(p) be the linear value L = (W + 128) >> 8 of a sample p in units of
+2^-6, as defined in "HDR sample" of the interface specification. Every tap is
+decoded with ``da_sample_dec``. Let C = P(0, 0), and let w be the strength
+described below.
 
 The filter is bypassed, and the output sample equals C in all 17 bits, when
 any of these holds:
 
 * ``SDN_CTRL.enable`` of the frame's context is clear,
+* w = 0,
 * C has class saturated, because a clipped level says nothing about the true
   level and must stay clipped,
 * C has class invalid, because it carries no level to filter.
@@ -150,14 +153,18 @@ The result in units of 2^-14 is
    v = 256 * c + w * (s - 2 * c)
 
 which is exact. v is a convex combination of 256 * c and 128 * s, so it is
-never negative and fits the 34-bit u20.14 range. The output sample is
-``wide_round(v)`` with the rounding of "HDR sample" (nearest, ties up,
-clamped to the largest sample), and it keeps the class of C, which is valid
-or concealed here.
+never negative and fits the 34-bit u20.14 range. The output sample is the
+rounding of v as in "HDR sample" (nearest W, ties up, clamped to the largest
+sample), done by ``da_sample_enc``, and it keeps the class of C, which is
+valid or concealed here.
 
-With w = 0 the output equals C, because every sample value is exact in
-u20.14. With w = 128 the centre is replaced by the mean of the two neighbours,
-and w = 64 gives the [1 2 1] / 4 average along the direction.
+With w = 128 the centre is replaced by the mean of the two neighbours, and
+w = 64 gives the [1 2 1] / 4 average along the direction. For exponents 1 and
+up, L is exact and a filtered output lies on the same grid as the input. For
+exponent 0, L is W rounded to a step of 2^-6, so 256 * c can differ from W(C)
+by up to half that step. This is why w = 0 bypasses the filter rather than
+returning the rounding of 256 * c, which could move a dark centre to the next
+code.
 
 Strength table
 --------------
@@ -181,13 +188,15 @@ after every end-of-line beat, in which the last beat of the row leaves.
 
 The unit takes a beat only while its elastic output buffer has room for every
 beat in flight. The window issues a beat only while the buffer shows a free
-credit and reserves one for every window that leaves the unit. The FIFO has
-32 entries of protected beats and a credit comes back 25 cycles after it was
-taken. A free output therefore never slows the input.
+credit and reserves one for every window that leaves the unit. A credit comes
+back LINE_STORE_LAT + 22 cycles after it was taken, 37 with the present line
+store, and the FIFO has 40 entries of protected beats. A free output
+therefore never slows the input. The unit refuses to elaborate with a buffer
+shallower than the credit loop.
 
 The latency from the cycle in which an input beat is taken to the cycle in
 which the output beat that it completes is valid, with the output ready, is
-26 cycles. Output beat (y, b) is completed by input beat (y + 2, b + 1), and
+38 cycles. Output beat (y, b) is completed by input beat (y + 2, b + 1), and
 the last beat of a row by the last beat of row y + 2, one cycle later.
 
 .. list-table::
@@ -200,13 +209,17 @@ the last beat of a row by the last beat of row y + 2, one cycle later.
    * - issue register
      - 1
    * - line store
-     - 9
+     - 15 (``LINE_STORE_LAT``)
    * - vertical mirror
      - 1
    * - horizontal window
      - 1
+   * - tap decode
+     - 3 (``SAMPLE_DEC_LAT``)
    * - filter
-     - 11
+     - 8
+   * - rounding
+     - 6 (``SAMPLE_ENC_LAT``)
    * - output FIFO and skid buffer
      - 2
 

@@ -96,16 +96,6 @@ package da_pkg;
 
   localparam lin_t LIN_MAX = lin_t'(4095) << 14;
 
-  // Exact linear value of a sample in units of 2^-6.
-  /* verilator lint_off UNUSEDSIGNAL */  // the class does not enter the value
-  function automatic lin_t hdr_to_lin(input hdr_t sample);
-    if (sample.exponent == '0) begin
-      return lin_t'(sample.mantissa);
-    end
-    return lin_t'({1'b1, sample.mantissa}) << (sample.exponent - 1);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Rounding to a sample takes a u20.14 value, so that no unit rounds twice.
   // Split it across two stages: the leading-one search, then the round.
   localparam int unsigned GUARD_W = 8;
@@ -147,10 +137,6 @@ package da_pkg;
       sample.mantissa = MANTISSA_W'(rounded >> (top - MANTISSA_W));
     end
     return sample;
-  endfunction
-
-  function automatic wide_t lin_to_wide(input lin_t value);
-    return {value, GUARD_W'(0)};
   endfunction
 
   // Pipeline depth of the sample decoder (da_sample_dec) and encoder (da_sample_enc).

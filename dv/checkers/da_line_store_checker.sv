@@ -11,7 +11,9 @@ module da_line_store_checker #(
   input logic                         in_store,
   input da_pkg::beat_idx_t            beat_now,
   input logic              [ROWS-1:0] ram_read_s1,
-  input logic              [ROWS-1:0] ram_write_s1
+  input logic              [ROWS-1:0] ram_write_s1,
+  input logic                         out_valid,
+  input da_pkg::store_events_t        out_events
 );
 
   default clocking @(posedge clk);
@@ -41,6 +43,20 @@ module da_line_store_checker #(
 
   assert property (in_valid && !in_sof && beat_now != '0 |-> in_store == row_store)
   else $error("da_line_store %m: store flag changed within a row");
+
+
+  // FIXED LATENCY
+  assert property (in_valid |-> ##(da_pkg::LINE_STORE_LAT) out_valid)
+  else $error("da_line_store %m: beat not out after %0d cycles", da_pkg::LINE_STORE_LAT);
+
+  // EVENTS OF ONE BEAT, ONE CYCLE LATER
+  assert property (out_events != '0 |-> $past(out_valid))
+  else $error("da_line_store %m: events with no beat in the cycle before");
+
+  assert property (32'(out_events.corrected) <= da_pkg::LANES
+                   && 32'(out_events.concealed) <= da_pkg::LANES
+                   && 32'(out_events.invalid) <= da_pkg::LANES)
+  else $error("da_line_store %m: more events than pixels of one stored beat");
 
 endmodule
 

@@ -23,9 +23,9 @@ module da_merge
     output ecc_status_t  merge_regs_buffer
 );
 
-  localparam int unsigned OUT_STAGE = 17;  // stage of the lane's sample register
+  localparam int unsigned OUT_STAGE = 15 + SAMPLE_ENC_LAT;  // stage of the lane's sample register
   localparam int unsigned GHOST_STAGE = 10;
-  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 17 stages in flight at full rate
+  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 21 stages in flight at full rate
 
   typedef struct packed {
     mark_t  mark;
@@ -101,7 +101,7 @@ module da_merge
         .lane_ctx_m1     (ctx_m1),
         .lane_bank_m1    (bank_m1),
         .lane_ghost_m10  (lane_ghost[lane]),
-        .lane_sample_m17 (lane_sample[lane])
+        .lane_sample_m21 (lane_sample[lane])
     );
   end
 

@@ -16,7 +16,7 @@ module da_merge_lane
     input logic                   lane_bank_m1,
 
     output logic lane_ghost_m10,
-    output hdr_t lane_sample_m17
+    output hdr_t lane_sample_m21
 );
 
   localparam int unsigned WEIGHT_ONE = 4096;
@@ -24,25 +24,32 @@ module da_merge_lane
   localparam int unsigned RATIO_W = 16;
   localparam int unsigned SLOPE_W = 16;
   localparam int unsigned NORM_W = WIDE_W;  // u20.14
-  localparam int unsigned NORM_SHIFT = 10;
+  localparam int unsigned FINE_W = NORM_W + 2;  // u20.16, blended before the one rounding
+  localparam int unsigned FINE_SHIFT = 8;
+  localparam int unsigned KNEE_MIN = 64;  // exposure 0 keeps its full weight at least this far
   localparam int unsigned GAINED_HALF_W = GAINED_W / 2;
   localparam int unsigned NORM_PART_W = GAINED_HALF_W + RATIO_W;
   localparam int unsigned NORM_SUM_W = GAINED_W + RATIO_W;
-  localparam int unsigned QUOTIENT_W = NORM_SUM_W - NORM_SHIFT;
+  localparam int unsigned QUOTIENT_W = NORM_SUM_W - FINE_SHIFT;
   localparam int unsigned DROP_W = LEVEL_W + SLOPE_W;
   localparam int unsigned DROP_SHIFT = 8;
   localparam int unsigned BLEND_SHIFT = 12;
-  localparam int unsigned PIECE_W = 11;  // n is split as 12 + 11 + 11 bits
-  localparam int unsigned TOP_PIECE_W = NORM_W - 2 * PIECE_W;
-  localparam int unsigned BLEND_W = NORM_W + BLEND_SHIFT;
+  localparam int unsigned PIECE_W = 11;  // the fine value is split as 14 + 11 + 11 bits
+  localparam int unsigned TOP_PIECE_W = FINE_W - 2 * PIECE_W;
+  localparam int unsigned BLEND_W = FINE_W + BLEND_SHIFT;
+  localparam int unsigned ROUND_SHIFT = BLEND_SHIFT + FINE_W - NORM_W;
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
   localparam int unsigned GHOST_SHIFT = 12;  // quarter units into u20.14
 
   localparam logic [NORM_W-1:0] NORM_MAX = NORM_W'(4095) << 22;
+  localparam logic [FINE_W-1:0] FINE_MAX = FINE_W'(NORM_MAX) << (FINE_W - NORM_W);
+  localparam logic [BLEND_W-1:0] ROUND_HALF = BLEND_W'(1) << (ROUND_SHIFT - 1);
+  localparam level_t LEVEL_KNEE_MIN = level_t'(KNEE_MIN);
   localparam logic [RATIO_W-1:0] RATIO_ONE = 16'h0100;
 
   typedef logic [WEIGHT_W-1:0] weight_t;
   typedef logic [NORM_W-1:0] norm_t;
+  typedef logic [FINE_W-1:0] fine_t;
   typedef logic [NORM_PART_W-1:0] norm_part_t;
   typedef logic [QUOTIENT_W-1:0] quotient_t;
   typedef logic [DROP_W-1:0] drop_t;
@@ -50,14 +57,14 @@ module da_merge_lane
   typedef logic [GHOST_INDEX_W-1:0] ghost_index_t;
   typedef logic [1:0] exposure_t;
 
-  logic [16:2] valid;
+  logic [14:2] valid;
 
   // NORMALIZATION
   logic [RATIO_W-1:0] ratio_m1[EXPOSURES];
   norm_part_t [EXPOSURES-1:0] norm_high_m2;
   norm_part_t [EXPOSURES-1:0] norm_low_m2;
   quotient_t [EXPOSURES-1:0] quotient_m3;
-  norm_t [EXPOSURES-1:0] norm_m4;
+  fine_t [EXPOSURES-1:0] fine_m4;
   logic [EXPOSURES-1:0] clip_m4;
 
   // WEIGHTS
@@ -75,6 +82,7 @@ module da_merge_lane
 
   // GHOST
   exposure_t reference_m7;
+  norm_t [EXPOSURES-1:0] norm_m7;
   norm_t reference_value_m7;
   norm_t [EXPOSURES-1:0] difference_m8;
   ghost_index_t ghost_index_m8;
@@ -94,8 +102,6 @@ module da_merge_lane
   blend_t partial_m14;
   blend_t term2_m14;
   wide_t value_m15;
-  wide_t value_m16;
-  lead_t lead_m16;
 
   logic [9:2] ctx;
   logic [8:2] bank;
@@ -105,15 +111,14 @@ module da_merge_lane
   px_class_e class_m13;
   px_class_e class_m14;
   px_class_e class_m15;
-  px_class_e class_m16;
 
-  // Norm values ride along to the blend.
-  norm_t [EXPOSURES-1:0] norm_m5;
-  norm_t [EXPOSURES-1:0] norm_m6;
-  norm_t [EXPOSURES-1:0] norm_m7;
-  norm_t [EXPOSURES-1:0] norm_m8;
-  norm_t [EXPOSURES-1:0] norm_m9;
-  norm_t [EXPOSURES-1:0] norm_m10;
+  // Fine values ride along to the blend.
+  fine_t [EXPOSURES-1:0] fine_m5;
+  fine_t [EXPOSURES-1:0] fine_m6;
+  fine_t [EXPOSURES-1:0] fine_m7;
+  fine_t [EXPOSURES-1:0] fine_m8;
+  fine_t [EXPOSURES-1:0] fine_m9;
+  fine_t [EXPOSURES-1:0] fine_m10;
   logic [EXPOSURES-1:0] clip_m5;
   logic [EXPOSURES-1:0] clip_m6;
   logic [EXPOSURES-1:0] clip_m7;
@@ -135,7 +140,7 @@ module da_merge_lane
     end else if (ctrl_all_abort) begin
       valid <= '0;
     end else begin
-      valid <= {valid[15:2], lane_valid_m1};
+      valid <= {valid[13:2], lane_valid_m1};
     end
   end
 
@@ -170,8 +175,11 @@ module da_merge_lane
         sat_m2[exposure] <= lane_px_m1[exposure].sat;
       end
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin
-        excess_m2[exposure] <= (lane_px_m1[exposure].level > regs_merge_cfg[lane_ctx_m1].knee[exposure]) ?
-            lane_px_m1[exposure].level - regs_merge_cfg[lane_ctx_m1].knee[exposure] : '0;
+        level_t knee;
+        knee = regs_merge_cfg[lane_ctx_m1].knee[exposure];
+        if (exposure == 0 && knee < LEVEL_KNEE_MIN) knee = LEVEL_KNEE_MIN;
+        excess_m2[exposure] <= (lane_px_m1[exposure].level > knee) ?
+            lane_px_m1[exposure].level - knee : '0;
       end
     end
   end
@@ -183,7 +191,7 @@ module da_merge_lane
         logic [NORM_SUM_W-1:0] product;
         product = (NORM_SUM_W'(norm_high_m2[exposure]) << GAINED_HALF_W) +
             NORM_SUM_W'(norm_low_m2[exposure]);
-        quotient_m3[exposure] <= quotient_t'(product >> NORM_SHIFT);
+        quotient_m3[exposure] <= quotient_t'(product >> FINE_SHIFT);
       end
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin
         drop_m3[exposure] <= drop_t'(excess_m2[exposure]) *
@@ -198,10 +206,14 @@ module da_merge_lane
     if (valid[3]) begin
       weight_t ramp[2];
       weight_t factor0;
+      // The clip test is made on the u20.14 value, so a fine value just above
+      // the top still counts as unclipped and is clamped.
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        clip_m4[exposure] <= quotient_m3[exposure] > quotient_t'(NORM_MAX);
-        norm_m4[exposure] <= (quotient_m3[exposure] > quotient_t'(NORM_MAX)) ?
-            NORM_MAX : norm_t'(quotient_m3[exposure]);
+        logic clip;
+        clip = (quotient_m3[exposure] >> (FINE_W - NORM_W)) > quotient_t'(NORM_MAX);
+        clip_m4[exposure] <= clip;
+        fine_m4[exposure] <= (clip || quotient_m3[exposure] > quotient_t'(FINE_MAX)) ?
+            FINE_MAX : fine_t'(quotient_m3[exposure]);
       end
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin
         drop_t drop;
@@ -236,7 +248,7 @@ module da_merge_lane
       weight1_full_m5 <= (2 * WEIGHT_W)'(rest0_m4) * (2 * WEIGHT_W)'(factor1_m4);
       weight0_m5 <= weight0_m4;
       all_sat_m5 <= &sat_m4;
-      norm_m5 <= norm_m4;
+      fine_m5 <= fine_m4;
       clip_m5 <= clip_m4;
     end
     if (valid[5]) begin
@@ -246,7 +258,7 @@ module da_merge_lane
       weight_m6[1] <= weight1;
       weight_m6[2] <= weight_t'(WEIGHT_ONE) - weight0_m5 - weight1;
       all_sat_m6 <= all_sat_m5;
-      norm_m6 <= norm_m5;
+      fine_m6 <= fine_m5;
       clip_m6 <= clip_m5;
     end
   end
@@ -263,10 +275,13 @@ module da_merge_lane
         reference = 2'd2;
       end
       reference_m7 <= reference;
-      reference_value_m7 <= norm_m6[reference];
+      reference_value_m7 <= norm_t'(fine_m6[reference] >> (FINE_W - NORM_W));
+      for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
+        norm_m7[exposure] <= norm_t'(fine_m6[exposure] >> (FINE_W - NORM_W));
+      end
       weight_m7 <= weight_m6;
       all_sat_m7 <= all_sat_m6;
-      norm_m7 <= norm_m6;
+      fine_m7 <= fine_m6;
       clip_m7 <= clip_m6;
     end
   end
@@ -287,7 +302,7 @@ module da_merge_lane
       reference_m8 <= reference_m7;
       weight_m8 <= weight_m7;
       all_sat_m8 <= all_sat_m7;
-      norm_m8 <= norm_m7;
+      fine_m8 <= fine_m7;
       clip_m8 <= clip_m7;
     end
   end
@@ -300,7 +315,7 @@ module da_merge_lane
       reference_m9 <= reference_m8;
       weight_m9 <= weight_m8;
       all_sat_m9 <= all_sat_m8;
-      norm_m9 <= norm_m8;
+      fine_m9 <= fine_m8;
       clip_m9 <= clip_m8;
     end
   end
@@ -330,21 +345,21 @@ module da_merge_lane
         if (weight[exposure] != '0 && clip_m9[exposure]) clipped = 1'b1;
       end
       weight_m10 <= weight;
-      norm_m10 <= norm_m9;
+      fine_m10 <= fine_m9;
       lane_ghost_m10 <= ghost;
       class_m10 <= (all_sat_m9 || clipped) ? CLS_SATURATED : CLS_VALID;
     end
   end
 
-  // M10: BLEND PRODUCTS, n SPLIT INTO 12 + 11 + 11 BITS
+  // M10: BLEND PRODUCTS, FINE VALUE SPLIT INTO 14 + 11 + 11 BITS
   always_ff @(posedge clk) begin
     if (valid[10]) begin
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        piece_high_m11[exposure] <= (TOP_PIECE_W + WEIGHT_W)'(norm_m10[exposure][NORM_W-1:2*PIECE_W]) *
+        piece_high_m11[exposure] <= (TOP_PIECE_W + WEIGHT_W)'(fine_m10[exposure][FINE_W-1:2*PIECE_W]) *
             (TOP_PIECE_W + WEIGHT_W)'(weight_m10[exposure]);
-        piece_mid_m11[exposure] <= (PIECE_W + WEIGHT_W)'(norm_m10[exposure][2*PIECE_W-1:PIECE_W]) *
+        piece_mid_m11[exposure] <= (PIECE_W + WEIGHT_W)'(fine_m10[exposure][2*PIECE_W-1:PIECE_W]) *
             (PIECE_W + WEIGHT_W)'(weight_m10[exposure]);
-        piece_low_m11[exposure] <= (PIECE_W + WEIGHT_W)'(norm_m10[exposure][PIECE_W-1:0]) *
+        piece_low_m11[exposure] <= (PIECE_W + WEIGHT_W)'(fine_m10[exposure][PIECE_W-1:0]) *
             (PIECE_W + WEIGHT_W)'(weight_m10[exposure]);
       end
       class_m11 <= class_m10;
@@ -369,28 +384,27 @@ module da_merge_lane
       class_m13 <= class_m12;
     end
     if (valid[13]) begin
-      partial_m14 <= term_m13[0] + term_m13[1];
+      partial_m14 <= term_m13[0] + term_m13[1] + ROUND_HALF;
       term2_m14   <= term_m13[2];
       class_m14   <= class_m13;
     end
     if (valid[14]) begin
       blend_t sum;
       sum = partial_m14 + term2_m14;
-      value_m15 <= wide_t'(sum >> BLEND_SHIFT);
+      value_m15 <= wide_t'(sum >> ROUND_SHIFT);
       class_m15 <= class_m14;
     end
   end
 
-  // M15 AND M16: ROUND TO THE SAMPLE
-  always_ff @(posedge clk) begin
-    if (valid[15]) begin
-      lead_m16  <= wide_lead(value_m15);
-      value_m16 <= value_m15;
-      class_m16 <= class_m15;
-    end
-    if (valid[16]) begin
-      lane_sample_m17 <= wide_round(value_m16, lead_m16, class_m16);
-    end
-  end
+  // M15 TO M21: ROUND TO THE SAMPLE
+  // The pipeline never stalls, so the encoder advances in every cycle and a
+  // value leaves it a fixed number of cycles later.
+  da_sample_enc u_encoder (
+      .clk       (clk),
+      .advance   (1'b1),
+      .in_value  (value_m15),
+      .in_cls    (class_m15),
+      .out_sample(lane_sample_m21)
+  );
 
 endmodule

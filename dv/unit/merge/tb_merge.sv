@@ -4,6 +4,7 @@ module tb_merge;
   import da_fe_pkg::*;
 
   localparam longint NMAX = 64'd4095 << 22;
+  localparam longint KNEE_MIN = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,8 +39,11 @@ module tb_merge;
   real error_max;
   longint error_pixels;
   bit measure;
+  bit floor_check = 1'b0;
 
   fe_beat_t send_queue[$];
+  hdr_t dark_expected[$];
+  bit dark_checking = 1'b0;
   hdr_beat_t expected[$];
 
   // Default ghost table of the merge chapter.
@@ -82,28 +86,46 @@ module tb_merge;
     return low + int'($urandom % (high - low + 1));
   endfunction
 
-  // ROUNDING AS WRITTEN OUT IN THE SPECIFICATION
+  // SAMPLE VALUES FROM THE RULE OF THE SPECIFICATION
+  localparam int CODES = 32768;
+  longint code_value[CODES];
+
+  initial begin
+    longint base;
+    longint step;
+    base = 64'd1 << 14;
+    for (int code = 0; code < 128; code++) code_value[code] = 128 * longint'(code);
+    for (int segment = 0; segment < 80; segment++) begin
+      step = (base * 1944) >> 20;
+      for (int offset = 0; offset < 24; offset++) code_value[128+24*segment+offset] = base + offset * step;
+      base += 24 * step;
+    end
+    for (int code = 2048; code < CODES; code++) begin
+      code_value[code] = (64'd2048 + longint'(code % 2048)) << (code / 2048 + 7);
+    end
+  end
+
+  // Nearest sample, ties to the larger, clamped at the largest.
   function automatic hdr_t round_sample(longint value, px_class_e cls);
     hdr_t sample;
-    int lead;
-    longint rounded;
-    lead = 19;
-    for (int position = 20; position < 34; position++) begin
-      if (value[position]) lead = position;
-    end
-    rounded = value + (64'd1 << (lead - 12));
-    if (rounded[lead+1]) lead++;
-    sample.cls = cls;
-    if (lead >= 34) begin
-      sample.exponent = 4'd15;
-      sample.mantissa = 11'd2047;
-    end else if (lead == 19 && !rounded[19]) begin
-      sample.exponent = 4'd0;
-      sample.mantissa = 11'(rounded >> 8);
+    int low;
+    int high;
+    int code;
+    low  = 0;
+    high = CODES - 1;
+    if (value >= code_value[high]) begin
+      code = high;
     end else begin
-      sample.exponent = 4'(lead - 18);
-      sample.mantissa = 11'(rounded >> (lead - 11));
+      while (high - low > 1) begin
+        int middle;
+        middle = (low + high) / 2;
+        if (code_value[middle] <= value) low = middle;
+        else high = middle;
+      end
+      code = (2 * value >= code_value[low] + code_value[high]) ? high : low;
     end
+    sample.cls = cls;
+    {sample.exponent, sample.mantissa} = 15'(code);
     return sample;
   endfunction
 
@@ -112,6 +134,7 @@ module tb_merge;
                                        output bit ghost);
     longint ratio[3];
     longint norm[3];
+    longint fine[3];
     bit clip[3];
     longint weight[3];
     longint factor[2];
@@ -125,14 +148,18 @@ module tb_merge;
     ratio[2] = longint'(cfg.ratio2);
     for (int e = 0; e < 3; e++) begin
       longint product;
-      product = (longint'(px[e].gained) * ratio[e]) >> 10;
-      clip[e] = product > NMAX;
-      norm[e] = clip[e] ? NMAX : product;
+      product = (longint'(px[e].gained) * ratio[e]) >> 8;
+      clip[e] = (product >> 2) > NMAX;
+      fine[e] = (product > 4 * NMAX) ? 4 * NMAX : product;
+      norm[e] = fine[e] >> 2;
     end
     for (int e = 0; e < 2; e++) begin
       longint excess;
       longint drop;
-      excess = (px[e].level > cfg.knee[e]) ? longint'(px[e].level) - longint'(cfg.knee[e]) : 0;
+      longint knee;
+      knee = longint'(cfg.knee[e]);
+      if (e == 0 && knee < KNEE_MIN) knee = KNEE_MIN;
+      excess = (longint'(px[e].level) > knee) ? longint'(px[e].level) - knee : 0;
       drop = (excess * longint'(cfg.slope[e])) >> 8;
       ramp[e] = 4096 - ((drop < 4096) ? drop : 4096);
     end
@@ -165,7 +192,7 @@ module tb_merge;
 
     clipped = 1'b0;
     for (int e = 0; e < 3; e++) if (weight[e] > 0 && clip[e]) clipped = 1'b1;
-    value  = (weight[0] * norm[0] + weight[1] * norm[1] + weight[2] * norm[2]) >> 12;
+    value  = (weight[0] * fine[0] + weight[1] * fine[1] + weight[2] * fine[2] + 8192) >> 14;
     sample = round_sample(value, (all_sat || clipped) ? CLS_SATURATED : CLS_VALID);
 
     // The gained value is exact, so the double blend starts from it too.
@@ -177,18 +204,23 @@ module tb_merge;
       for (int e = 0; e < 3; e++) begin
         exact += real'(weight[e]) / 4096.0 * real'(px[e].gained) / 65536.0 * real'(ratio[e]) / 256.0;
       end
-      got = (sample.exponent == 0) ? real'(sample.mantissa) / 64.0 :
-          real'((64'd2048 + 64'(sample.mantissa)) << sample.exponent) / 128.0;
+      got = real'(code_value[{sample.exponent, sample.mantissa}]) / 16384.0;
       if (exact == 0.0) begin
         error = (got == 0.0) ? 0.0 : 1.0;
       end else begin
         error = ((got > exact) ? got - exact : exact - got) / exact;
       end
-      if (exact >= 8.0 || exact == 0.0) begin
+      if (exact >= 1.0 || exact == 0.0) begin
         error_sum += error;
         if (error > error_max) error_max = error;
         error_pixels++;
       end
+    end
+    if (floor_check && sample.cls == CLS_VALID && {sample.exponent, sample.mantissa} != '0 &&
+        code_value[{sample.exponent, sample.mantissa}] < (64'd1 << 14)) begin
+      $display("tb_merge: ERROR merged value %0d is below 1.0 under the settings that exclude it",
+               code_value[{sample.exponent, sample.mantissa}]);
+      errors++;
     end
     return sample;
   endfunction
@@ -226,6 +258,14 @@ module tb_merge;
           hdr_beat_t want;
           want = expected.pop_front();
           if (!want.mark.sof) want.stamp = merge_sdn_beat.stamp;
+          for (int lane = 0; lane < 2 && dark_checking; lane++) begin
+            if (merge_sdn_beat.px[lane] !== dark_expected[0]) begin
+              $display("tb_merge: ERROR dark pixel %h, its own gained level is %h",
+                       merge_sdn_beat.px[lane], dark_expected[0]);
+              errors++;
+            end
+            void'(dark_expected.pop_front());
+          end
           if (merge_sdn_beat !== want) begin
             if (errors < 20) begin
               $display("tb_merge: ERROR beat %0d: marks %b/%b, lane 0 %h/%h, lane 1 %h/%h",
@@ -278,7 +318,7 @@ module tb_merge;
       if (level < 0) level = 0;
       px[e].sat = level >= 4000;
       if (level > 4095) level = 4095;
-      gain = 65536 + rand_range(-2000, 60000);
+      gain = 65536 + rand_range(0, 60000);
       px[e].level = level_t'(level);
       px[e].gained = gained_t'(level * gain);
     end
@@ -385,22 +425,26 @@ module tb_merge;
     push_beat(beat);
     wait_drained("all saturated and clipped");
 
-    // Rounding: every exponent, ties and the values on either side. Below 2^28
-    // exposure 0 carries the value exactly; above, exposure 1 at a ratio of 64.
+    // Rounding: midpoints of random codes of every exponent and every
+    // exponent-0 segment, and the values on either side. Below 2^28 exposure 0
+    // carries the value exactly; above, exposure 1 at a ratio of 64 in steps of 16.
     regs_merge_cfg[1] = reset_cfg();
     regs_merge_cfg[1].ratio1 = 16'h4000;
-    for (int lead = 19; lead < 34; lead++) begin
+    for (int group = 0; group < 96; group++) begin
+      int code;
+      longint midpoint;
+      if (group < 80) code = 128 + 24 * group + rand_range(0, 23);
+      else if (group == 80) code = rand_range(0, 127);
+      else code = 2048 * (group - 81) + rand_range(0, 2047);
+      if (code >= CODES - 1) code = CODES - 2;
+      midpoint = (code_value[code] + code_value[code+1] + 1) / 2;
       for (int offset = -2; offset <= 2; offset++) begin
         longint value;
-        longint step;
-        step = (lead < 28) ? 1 : 16;
-        value = (64'd1 << lead) + (64'd1 << (lead - 12)) * (2 * rand_range(0, 2047) + 1) +
-            offset * step;
-        if (lead == 19) value = (64'd1 << (lead - 12)) * (2 * rand_range(0, 4095) + 1) + offset;
-        beat = blank_beat(lead == 19 && offset == -2, offset == 2, lead == 33 && offset == 2, 1'b1,
+        value = midpoint + ((midpoint < (64'd1 << 28)) ? offset : 16 * offset);
+        beat = blank_beat(group == 0 && offset == -2, offset == 2, group == 95 && offset == 2, 1'b1,
                           1'b1);
         for (int lane = 0; lane < 2; lane++) begin
-          if (lead < 28) begin
+          if (value < (64'd1 << 28)) begin
             beat.px[0][lane] = '{
                 sat: 1'b0,
                 level: 12'd100,
@@ -419,6 +463,34 @@ module tb_merge;
       end
     end
     wait_drained("rounding");
+
+    // Dark pixels: exposure 0 at level 1 and the others at 0 keep exposure 0's
+    // own gained level, even with a knee of 0 and the steepest slope.
+    regs_merge_cfg[0] = reset_cfg();
+    regs_merge_cfg[0].ratio1 = 16'h0400;
+    regs_merge_cfg[0].ratio2 = 16'h1000;
+    regs_merge_cfg[0].knee[0] = 12'd0;
+    regs_merge_cfg[0].slope[0] = 16'hffff;
+    regs_merge_cfg[0].ghost_enable = 1'b1;
+    for (int index = 0; index < 16; index++) begin
+      beat = blank_beat(index == 0, index % 8 == 7, index == 15, 1'b0, 1'b0);
+      for (int lane = 0; lane < 2; lane++) begin
+        longint gain;
+        int level;
+        level = (index < 8) ? 1 : rand_range(1, 64);
+        gain = 65536 + rand_range(0, 196544);
+        beat.px[0][lane] = '{sat: 1'b0, level: level_t'(level), gained: gained_t'(level * gain)};
+        dark_expected.push_back(round_sample((level * gain) >> 2, CLS_VALID));
+      end
+      push_beat(beat);
+    end
+    dark_checking = 1'b1;
+    wait_drained("dark pixels");
+    dark_checking = 1'b0;
+    if (dark_expected.size() != 0) begin
+      $display("tb_merge: ERROR %0d dark pixels not seen", dark_expected.size());
+      errors++;
+    end
 
     // Ghost fallback: two exposures share the weight and disagree
     regs_merge_cfg[0] = reset_cfg();
@@ -448,8 +520,45 @@ module tb_merge;
       errors++;
     end
 
+    // Dark scenes under the settings of the specification that keep every
+    // nonzero valid value at 1.0 or above: ghost entries 0, 12 and 13 small,
+    // then every slope 0 with ghost detection off.
+    floor_check = 1'b1;
+    for (int frame = 0; frame < 4; frame++) begin
+      merge_cfg_t cfg;
+      cfg = reset_cfg();
+      cfg.ratio1 = 16'(rand_range(256, 1024));
+      cfg.ratio2 = 16'(rand_range(int'(cfg.ratio1), 4096));
+      if (frame < 3) begin
+        cfg.knee[0] = 12'(rand_range(0, 200));
+        cfg.knee[1] = 12'(rand_range(0, 200));
+        cfg.slope[0] = 16'($urandom);
+        cfg.slope[1] = 16'($urandom);
+        cfg.ghost_enable = 1'b1;
+      end
+      regs_merge_cfg[frame[0]] = cfg;
+      regs_merge_ghost[frame[0]][0] = 16'd3;
+      regs_merge_ghost[frame[0]][12] = 16'd3;
+      regs_merge_ghost[frame[0]][13] = 16'd7;
+      for (int index = 0; index < 200; index++) begin
+        beat = blank_beat(index == 0, index % 20 == 19, index == 199, frame[0], frame[0]);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [2:0] px;
+          px = scene_pixel(cfg, rand_range(0, 1 << rand_range(0, 10)));
+          for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+        end
+        push_beat(beat);
+      end
+      wait_drained($sformatf("dark scene %0d", frame));
+    end
+    floor_check = 1'b0;
+    for (int index = 0; index < 32; index++) begin
+      regs_merge_ghost[0][index] = 16'(GHOST_DEFAULT[index]);
+      regs_merge_ghost[1][index] = 16'(rand_range(0, 4000));
+    end
+
     // Random frames in both contexts with random settings, with the error
-    // against double precision measured on valid pixels of value 8 and above
+    // against double precision measured on valid pixels of value 1 and above
     measure = 1'b1;
     for (int frame = 0; frame < 6; frame++) begin
       bit ctx;
@@ -465,7 +574,8 @@ module tb_merge;
         beat = blank_beat(index == 0, index % 20 == 19, index == 399, ctx, frame[1]);
         for (int lane = 0; lane < 2; lane++) begin
           fe_px_t [2:0] px;
-          px = scene_pixel(regs_merge_cfg[ctx], rand_range(0, 4095 * 64));
+          px = scene_pixel(regs_merge_cfg[ctx], (index % 2 == 0) ? rand_range(0, 4095 * 64) :
+                                                rand_range(0, 1 << rand_range(0, 12)));
           if (rand_range(1, 10) == 1) px[rand_range(0, 2)].gained = gained_t'($urandom);
           for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
         end
@@ -475,7 +585,7 @@ module tb_merge;
     end
 
     measure = 1'b0;
-    $display("tb_merge: MRED %.5f %%, MaxRED %.5f %% over %0d valid pixels of 8 and above",
+    $display("tb_merge: MRED %.5f %%, MaxRED %.5f %% over %0d valid pixels of 1 and above",
              100.0 * error_sum / real'(error_pixels), 100.0 * error_max, error_pixels);
     if (error_sum / real'(error_pixels) > 0.0005 || error_max > 0.001) begin
       $display("tb_merge: ERROR accuracy target missed");

@@ -26,10 +26,15 @@ $(MODEL_BUILD)/model_selftest: $(MODEL_TEST_DIR)/model_selftest.cpp $(DA_MODEL_L
 $(MODEL_BUILD)/pkg_round_check: $(MODEL_TEST_DIR)/pkg_round_check.cpp $(DA_MODEL_LIB) $(MODEL_HEADERS)
 	$(CXX) $(MODEL_CXXFLAGS) $< $(DA_MODEL_LIB) -o $@
 
-# Rounding of the package, run by the simulator. The testbench reads a few
-# package functions only, so unused package parameters are not reported.
-$(MODEL_BUILD)/pkg/Vtb_pkg_round: $(REPO)/rtl/common/da_pkg.sv $(MODEL_TEST_DIR)/tb_pkg_round.sv
-	$(MODEL_VERILATOR) --binary -Wall -Wno-UNUSEDPARAM --top-module tb_pkg_round \
+# Rounding of the sample encoder and values of the decoder, run by the simulator.
+# The testbench uses a few package items only, so unused package parameters are
+# not reported.
+MODEL_PKG_RTL := $(REPO)/rtl/common/da_pkg.sv $(REPO)/rtl/common/da_sample_table_pkg.sv \
+  $(REPO)/rtl/common/da_sample_enc.sv $(REPO)/rtl/common/da_sample_dec.sv
+
+$(MODEL_BUILD)/pkg/Vtb_pkg_round: $(MODEL_PKG_RTL) $(MODEL_TEST_DIR)/tb_pkg_round.sv
+	@mkdir -p $(MODEL_BUILD)/pkg
+	$(MODEL_VERILATOR) --binary --timing --timescale 1ns/1ps -Wall -Wno-UNUSEDPARAM --top-module tb_pkg_round \
 	  --Mdir $(MODEL_BUILD)/pkg $^ -o Vtb_pkg_round
 
 .PHONY: model_lib test_model test_model_pkg

@@ -333,7 +333,28 @@ A unit that produces a sample rounds a u20.14 value v (34 bits) in one step:
 to the sample whose W is nearest to v, and to the larger of two that are
 equally near. A value above the largest sample becomes the largest sample.
 Every unit encodes with the one encoder block, ``da_sample_enc``, and
-decodes with the one decoder block, ``da_sample_dec``.
+decodes with the one decoder block, ``da_sample_dec``. The encoder keeps the
+class it is given, also when it clamps, because the class is the producing
+unit's decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Input
+     - Output
+     - Latency
+   * - ``da_sample_dec``
+     - ``in_sample`` (``hdr_t``)
+     - ``out_wide`` (W, ``wide_t``), ``out_lin`` (L, ``lin_t``)
+     - ``SAMPLE_DEC_LAT`` = 3
+   * - ``da_sample_enc``
+     - ``in_value`` (v, ``wide_t``), ``in_cls``
+     - ``out_sample`` (``hdr_t``)
+     - ``SAMPLE_ENC_LAT`` = 6
+
+Both blocks move every stage by one step in each cycle in which ``advance``
+is high, and hold while it is low. They have no reset.
 
 The units after the temporal denoiser that compute on linear values (spatial
 denoise, demosaic, colour matrix, tone) work on the u20.6 value

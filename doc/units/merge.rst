@@ -76,13 +76,15 @@ The ratios are r_0 = 256, r_1 = ``cfg.ratio1`` and r_2 = ``cfg.ratio2``
 
 .. code-block:: text
 
-   p_e    = (gained_e * r_e) >> 10
-   n_e    = min(p_e, NMAX)        NMAX = 4095 * 2^22
-   clip_e = (p_e > NMAX)
+   q_e    = (gained_e * r_e) >> 8                          u20.16
+   clip_e = ((q_e >> 2) > NMAX)        NMAX = 4095 * 2^22
+   f_e    = min(q_e, 4 * NMAX)
+   n_e    = f_e >> 2                                       u20.14
 
-NMAX is the largest sample value in u20.14. Software keeps every ratio times
-the largest gain at or below 256, so clip_e is set only by a setting that
-breaks that rule.
+NMAX is the largest sample value in u20.14. The ghost check works on n_e,
+and the blend on the finer f_e. Software keeps every ratio times the largest
+gain at or below 256, so clip_e is set only by a setting that breaks that
+rule.
 
 Weights
 ~~~~~~~
@@ -97,9 +99,14 @@ Weights are in units of 2^-12 and always sum to exactly 4096. For exposures
    drop_e = (d_e * slope_e) >> 8
    ramp_e = 4096 - min(drop_e, 4096)
 
-with knee_e = ``cfg.knee[e]`` and slope_e = ``cfg.slope[e]``. The ramp reaches
-zero d = 2^20 / slope codes above the knee. A slope of 0 keeps the weight at
-4096 up to the clipping level, which is the reset setting.
+with knee_0 = max(``cfg.knee[0]``, 64), knee_1 = ``cfg.knee[1]`` and slope_e =
+``cfg.slope[e]``. The ramp reaches zero d = 2^20 / slope codes above the
+knee. A slope of 0 keeps the weight at 4096 up to the clipping level, which
+is the reset setting.
+
+The knee of exposure 0 never goes below 64 codes. Dark pixels therefore take
+exposure 0 alone, whatever the other exposures read, and a pixel at level 1
+in exposure 0 merges to its own gained level g.
 
 A saturated exposure gets no weight, and the shortest unsaturated exposure
 takes what the longer ones leave. With u_e = not sat_e:
@@ -148,11 +155,12 @@ With the weights after the ghost check:
 
 .. code-block:: text
 
-   v = (w_0 * n_0 + w_1 * n_1 + w_2 * n_2) >> 12        (u20.14, 34 bits)
+   v = (w_0 * f_0 + w_1 * f_1 + w_2 * f_2 + 2^13) >> 14      (u20.14, 34 bits)
 
-v never exceeds the largest sample value. The output sample is
-``wide_round(v, wide_lead(v), class)`` as defined in "HDR sample" of the
-interface specification. The class is saturated when all three exposures are
+The blend is rounded once, half up, from u20.16 to u20.14. v never exceeds
+the largest sample value. The output sample is v rounded by
+``da_sample_enc`` as defined in "HDR sample" of the interface specification,
+with the class below. The class is saturated when all three exposures are
 saturated, or when an exposure with a final weight above zero has clip_e
 set, and valid otherwise. A fully saturated pixel thus carries the value of
 exposure 2, the best estimate of a level beyond its range.
@@ -160,6 +168,34 @@ exposure 2, the best estimate of a level beyond its range.
 A pixel whose long exposure is saturated while the short ones read zero
 blends the short exposures only and leaves as a valid zero. The saturated
 exposure has no weight, so the ghost check does not see it.
+
+Values below 1.0
+~~~~~~~~~~~~~~~~
+
+The exponent-0 segments hold the accuracy target from a value of 1 up, so we
+keep every valid merged value that is not zero at 1.0 or above. This holds
+when software keeps these rules:
+
+* Levels are integers. Black-level subtraction gives integer codes, and DPC
+  replaces a pixel with an integer level.
+* Every LSC table entry is at least 1.0 (1024), so g is at least 1.0.
+* Both ratios are at least 1.0 (256), and every ratio times the largest gain
+  is at most 256, so no exposure clips.
+
+and uses one of these weight settings:
+
+* both slopes 0 and ghost detection off, so that every pixel takes a single
+  exposure, or
+* ghost detection on with GHOST[0] <= 3, GHOST[12] <= 3 and GHOST[13] <= 7,
+  with any knees and slopes.
+
+Under the rules every f_e is 0 or at least 1.0. In the second setting an
+exposure with a weight that reads 0 differs from a reference of 1.0 to 4.0
+by more than T, so the pixel falls back to the reference. From a reference
+of 4.0 up, the reference weight of at least 1366 alone gives 1.33. A
+reference that reads 0 falls back to 0 against any exposure of 1.0 or more.
+Note that such small entries make the fallback frequent in dark areas above
+the knee.
 
 Ghost table defaults
 --------------------
@@ -204,13 +240,14 @@ Saturated pixels are left out, and nothing else. MRED is the mean of the
 relative errors and MaxRED their largest value, with targets of 0.05 % and
 0.1 %.
 
-The gain is off by at most 2^-17 in absolute value, and the floors of the
-normalization and the blend each lose less than 2^-14 of a linear unit. The
-final rounding to 12 significant bits adds at most 2^-12 of relative error
-from a value of 32 up. Below a value of 8 the sample's step of 2^-6 alone can
-exceed 0.1 %, as the interface specification notes, so MaxRED there is a
-limit of the format. Just above 8 the sum of all these stays below 0.1 % for
-gains of 1 and more.
+Rounding to the sample costs at most 0.0927 % of the value from 1 up, so
+the fixed-point path must keep the rest of the 0.1 %. The gain is off by at
+most 2^-17 in absolute value, which is at most 2^-17 of the value for gains
+of 1 and more. The normalization floor loses less than 2^-16 of a linear
+unit and the rounded blend at most 2^-15. From a value of 1 up these add at
+most 7 * 2^-17 (0.0053 %), so every valid pixel of 1 and more stays below
+0.1 %, and valid values between 0 and 1 do not occur under the rules of
+"Values below 1.0".
 
 Under storage faults the output is measured against the fault-free output of
 the same input, not against the double-precision model. A 10-bit output
@@ -241,7 +278,7 @@ in every cycle.
    * - Path
      - Cycles
    * - input beat to the output FIFO
-     - 17
+     - 21
    * - FIFO and skid, with the next unit ready
      - 2
 

@@ -15,7 +15,6 @@ module da_sample_enc
   localparam int unsigned CODE_W = EXPONENT_W + MANTISSA_W;
   localparam int unsigned LINEAR_SHIFT = 7;
   localparam int unsigned FLOAT_FIRST_LEAD = SLOT_LAST_LEAD + 1;  // hidden one of e = 1
-  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
   localparam int unsigned SEGMENT_VALUE_W = FLOAT_FIRST_LEAD;
   localparam int unsigned PRODUCT_W = OFFSET_W + RECIPROCAL_W;
   localparam int unsigned SEGMENT_OFFSET_W = 5;

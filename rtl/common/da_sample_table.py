@@ -24,6 +24,8 @@ RECIPROCAL_W = 16
 OFFSET_W = 15               # rounding offset within a segment
 BASE_W = 20
 STEP_W = 10
+SEGMENT_W = 7
+SLOT_INDEX_W = 8
 
 OUTPUT = "da_sample_table_pkg.sv"
 
@@ -161,6 +163,12 @@ def table(name, width, values, per_line=8):
     )
 
 
+def padded(values, width):
+    # Repeat the last entry up to a power of two, so that no index of the
+    # field's width reads past the end of a table.
+    return values + [values[-1]] * ((1 << width) - len(values))
+
+
 def reversed_lines(lines):
     # A packed array literal lists the highest index first.
     flat = []
@@ -183,7 +191,8 @@ def write_package(base, step, reciprocal, shift, biased_base, up_point, candidat
     text.append("  localparam int unsigned LINEAR_CODES = %d;\n" % LINEAR_CODES)
     text.append("  localparam int unsigned BASE_W = %d;\n" % BASE_W)
     text.append("  localparam int unsigned STEP_W = %d;\n" % STEP_W)
-    text.append("  localparam int unsigned SEGMENT_W = 7;\n")
+    text.append("  localparam int unsigned SEGMENT_W = %d;\n" % SEGMENT_W)
+    text.append("  localparam int unsigned SLOT_INDEX_W = %d;\n" % SLOT_INDEX_W)
     text.append("  localparam int unsigned RECIPROCAL_W = %d;\n" % RECIPROCAL_W)
     text.append("  localparam int unsigned SHIFT_W = 5;\n")
     text.append("  localparam int unsigned OFFSET_W = %d;\n" % OFFSET_W)
@@ -192,16 +201,18 @@ def write_package(base, step, reciprocal, shift, biased_base, up_point, candidat
     text.append("  localparam int unsigned SLOT_LAST_LEAD = %d;\n" % SLOT_LAST_LEAD)
     text.append("  localparam int unsigned SLOTS = %d;\n\n" % slots)
 
-    text.append("  // SEGMENT BASES AND STEPS (BASE[80] ENDS SEGMENT 79 AND IS NOT A CODE)\n")
-    text.append(table("BASE", BASE_W, base))
+    text.append("  // SEGMENT BASES AND STEPS\n")
+    text.append("  // BASE[80] ends segment 79 and is not a code. Tables indexed by a segment or\n")
+    text.append("  // a slot repeat their last entry up to a power of two.\n")
+    text.append(table("BASE", BASE_W, padded(base, SEGMENT_W)))
     text.append(table("STEP", STEP_W, step))
 
     text.append("\n  // ENCODER ROUNDING\n")
-    text.append(table("BIASED_BASE", BASE_W, biased_base))
-    text.append(table("UP_POINT", BASE_W, up_point))
-    text.append(table("RECIPROCAL", RECIPROCAL_W, reciprocal))
-    text.append(table("SHIFT", 5, shift))
-    text.append(table("CANDIDATE", 7, candidate))
+    text.append(table("BIASED_BASE", BASE_W, padded(biased_base, SEGMENT_W)))
+    text.append(table("UP_POINT", BASE_W, padded(up_point, SEGMENT_W)))
+    text.append(table("RECIPROCAL", RECIPROCAL_W, padded(reciprocal, SEGMENT_W)))
+    text.append(table("SHIFT", 5, padded(shift, SEGMENT_W)))
+    text.append(table("CANDIDATE", SEGMENT_W, padded(candidate, SLOT_INDEX_W)))
 
     # Decoder lookup by mantissa bits [10:3]: segment base, step and the offset's high part.
     decode_base = []

@@ -25,21 +25,21 @@ module da_sample_dec
   typedef logic [OFFSET_BITS-1:0] offset_t;
   typedef logic [PRODUCT_W-1:0] product_t;
 
-  logic [LOOKUP_W-1:0] lookup_d0;
-  wide_t               base_d0;
-  step_t               step_d0;
-  offset_t             offset_d0;
+  logic     [LOOKUP_W-1:0] lookup_d0;
+  wide_t                   base_d0;
+  step_t                   step_d0;
+  offset_t                 offset_d0;
 
-  wide_t               base_d1;
-  step_t               step_d1;
-  offset_t             offset_d1;
+  wide_t                   base_d1;
+  step_t                   step_d1;
+  offset_t                 offset_d1;
 
-  wide_t               base_d2;
-  wide_t               base_half_d2;
-  product_t            product_d2;
+  wide_t                   base_d2;
+  wide_t                   base_half_d2;
+  product_t                product_d2;
 
-  wide_t               wide_d3;
-  lin_t                lin_d3;
+  wide_t                   wide_d3;
+  lin_t                    lin_d3;
 
   // SEGMENT LOOKUP
   assign lookup_d0 = in_sample.mantissa[MANTISSA_W-1-:LOOKUP_W];

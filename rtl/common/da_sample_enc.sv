@@ -35,52 +35,52 @@ module da_sample_enc
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [PRODUCT_W-1:0] product_t;
 
-  lead_t                       lead_e0;
+  lead_t                                 lead_e0;
 
-  wide_t                       value_e1;
-  lead_t                       lead_e1;
-  kind_e                       kind_e1;
-  logic     [SLOT_INDEX_W-1:0] slot_e1;
+  wide_t                                 value_e1;
+  lead_t                                 lead_e1;
+  kind_e                                 kind_e1;
+  logic           [    SLOT_INDEX_W-1:0] slot_e1;
 
-  segment_value_t              value_e2;
-  kind_e                       kind_e2;
-  lead_t                       lead_e2;
-  code_t                       linear_code_e2;
-  logic     [      WIDE_W:0] float_sum_e2;
-  segment_t                    candidate_e2;
-  segment_t                    next_e2;
-  logic                        next_taken_e2;
-  segment_t                    segment_e2;
+  segment_value_t                        value_e2;
+  kind_e                                 kind_e2;
+  lead_t                                 lead_e2;
+  code_t                                 linear_code_e2;
+  logic           [            WIDE_W:0] float_sum_e2;
+  segment_t                              candidate_e2;
+  segment_t                              next_e2;
+  logic                                  next_taken_e2;
+  segment_t                              segment_e2;
 
-  segment_value_t              value_e3;
-  logic                        direct_e3;
-  code_t                       direct_code_e3;
-  segment_t                    segment_e3;
-  base_t                       biased_base_e3;
-  base_t                       up_point_e3;
-  reciprocal_t                 reciprocal_e3;
-  shift_t                      shift_e3;
+  segment_value_t                        value_e3;
+  logic                                  direct_e3;
+  code_t                                 direct_code_e3;
+  segment_t                              segment_e3;
+  base_t                                 biased_base_e3;
+  base_t                                 up_point_e3;
+  reciprocal_t                           reciprocal_e3;
+  shift_t                                shift_e3;
 
-  logic                        direct_e4;
-  code_t                       direct_code_e4;
-  segment_t                    segment_e4;
-  offset_t                     biased_e4;
-  logic                        up_e4;
-  reciprocal_t                 reciprocal_e4;
-  shift_t                      shift_e4;
+  logic                                  direct_e4;
+  code_t                                 direct_code_e4;
+  segment_t                              segment_e4;
+  offset_t                               biased_e4;
+  logic                                  up_e4;
+  reciprocal_t                           reciprocal_e4;
+  shift_t                                shift_e4;
 
-  logic                        direct_e5;
-  code_t                       direct_code_e5;
-  code_t                       segment_code_e5;
-  product_t                    product_e5;
-  logic                        up_e5;
-  shift_t                      shift_e5;
+  logic                                  direct_e5;
+  code_t                                 direct_code_e5;
+  code_t                                 segment_code_e5;
+  product_t                              product_e5;
+  logic                                  up_e5;
+  shift_t                                shift_e5;
 
-  logic     [SEGMENT_OFFSET_W-1:0] offset_e5;
-  code_t                       code_e5;
-  hdr_t                        sample_e6;
+  logic           [SEGMENT_OFFSET_W-1:0] offset_e5;
+  code_t                                 code_e5;
+  hdr_t                                  sample_e6;
 
-  px_class_e [5:1] cls;
+  px_class_e      [                 5:1] cls;
 
   // CLASS
   always_ff @(posedge clk) begin
@@ -122,12 +122,12 @@ module da_sample_enc
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      value_e2       <= segment_value_t'(value_e1);
-      kind_e2        <= kind_e1;
-      lead_e2        <= lead_e1;
+      value_e2 <= segment_value_t'(value_e1);
+      kind_e2 <= kind_e1;
+      lead_e2 <= lead_e1;
       linear_code_e2 <= code_t'((value_e1 + (wide_t'(1) << (LINEAR_SHIFT - 1))) >> LINEAR_SHIFT);
       float_sum_e2   <= (WIDE_W + 1)'(value_e1) + ((WIDE_W + 1)'(1) << (lead_e1 - lead_t'(MANTISSA_W + 1)));
-      candidate_e2   <= CANDIDATE[slot_e1];
+      candidate_e2 <= CANDIDATE[slot_e1];
     end
   end
 
@@ -138,13 +138,13 @@ module da_sample_enc
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      value_e3      <= value_e2;
-      segment_e3    <= segment_e2;
+      value_e3       <= value_e2;
+      segment_e3     <= segment_e2;
       biased_base_e3 <= next_taken_e2 ? BIASED_BASE[next_e2] : BIASED_BASE[candidate_e2];
-      up_point_e3   <= next_taken_e2 ? UP_POINT[next_e2] : UP_POINT[candidate_e2];
-      reciprocal_e3 <= next_taken_e2 ? RECIPROCAL[next_e2] : RECIPROCAL[candidate_e2];
-      shift_e3      <= next_taken_e2 ? SHIFT[next_e2] : SHIFT[candidate_e2];
-      direct_e3     <= kind_e2 != KIND_SEGMENT;
+      up_point_e3    <= next_taken_e2 ? UP_POINT[next_e2] : UP_POINT[candidate_e2];
+      reciprocal_e3  <= next_taken_e2 ? RECIPROCAL[next_e2] : RECIPROCAL[candidate_e2];
+      shift_e3       <= next_taken_e2 ? SHIFT[next_e2] : SHIFT[candidate_e2];
+      direct_e3      <= kind_e2 != KIND_SEGMENT;
       if (kind_e2 == KIND_LINEAR) begin
         direct_code_e3 <= linear_code_e2;
       end else begin
@@ -155,6 +155,9 @@ module da_sample_enc
   end
 
   // BIASED OFFSET AND UP COMPARE
+  // The offset is taken from half a step below the segment base, so the
+  // reciprocal product is already the rounded code offset. From the up point
+  // on, the value rounds to the first code after the segment instead.
   always_ff @(posedge clk) begin
     if (advance) begin
       direct_e4      <= direct_e3;
@@ -170,12 +173,12 @@ module da_sample_enc
   // RECIPROCAL PRODUCT
   always_ff @(posedge clk) begin
     if (advance) begin
-      direct_e5       <= direct_e4;
-      direct_code_e5  <= direct_code_e4;
+      direct_e5 <= direct_e4;
+      direct_code_e5 <= direct_code_e4;
       segment_code_e5 <= code_t'(LINEAR_CODES) + (code_t'(segment_e4) << 4) + (code_t'(segment_e4) << 3);
-      product_e5      <= product_t'(biased_e4) * product_t'(reciprocal_e4);
-      up_e5           <= up_e4;
-      shift_e5        <= shift_e4;
+      product_e5 <= product_t'(biased_e4) * product_t'(reciprocal_e4);
+      up_e5 <= up_e4;
+      shift_e5 <= shift_e4;
     end
   end
 

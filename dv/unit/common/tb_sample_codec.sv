@@ -44,7 +44,7 @@ module tb_sample_codec;
   initial begin
     segment_base[0] = 64'd1 << 14;
     for (int unsigned segment = 0; segment < SEGMENTS; segment++) begin
-      segment_step[segment] = (segment_base[segment] * 1944) >> 20;
+      segment_step[segment]   = (segment_base[segment] * 1944) >> 20;
       segment_base[segment+1] = segment_base[segment] + SEGMENT_CODES * segment_step[segment];
     end
     for (int unsigned code = 0; code < CODES; code++) code_value[code] = rule_value(code);
@@ -93,8 +93,8 @@ module tb_sample_codec;
   );
 
   // STIMULUS LISTS
-  hdr_t            dec_inputs[$];
-  longint unsigned enc_inputs[$];
+  hdr_t            dec_inputs [$];
+  longint unsigned enc_inputs [$];
   px_class_e       enc_classes[$];
 
   task automatic add_value(input longint signed value);
@@ -125,7 +125,8 @@ module tb_sample_codec;
 
     // segment edges and powers of two
     for (int unsigned segment = 0; segment <= SEGMENTS; segment++) begin
-      for (longint offset = -3; offset <= 3; offset++) add_value(longint'(segment_base[segment]) + offset);
+      for (longint offset = -3; offset <= 3; offset++)
+      add_value(longint'(segment_base[segment]) + offset);
     end
     for (int unsigned power = 0; power < WIDE_W; power++) begin
       for (longint offset = -3; offset <= 3; offset++) add_value((longint'(1) << power) + offset);
@@ -168,9 +169,15 @@ module tb_sample_codec;
           longint unsigned value;
           value = code_value[{expected[0].exponent, expected[0].mantissa}];
           if (dec_wide !== wide_t'(value) || dec_lin !== lin_t'((value + 128) >> 8)) begin
-            fail($sformatf("decode e=%0d m=%0d: wide %0d lin %0d, expected %0d and %0d",
-                           expected[0].exponent, expected[0].mantissa, dec_wide, dec_lin,
-                           value, (value + 128) >> 8));
+            fail($sformatf(
+                 "decode e=%0d m=%0d: wide %0d lin %0d, expected %0d and %0d",
+                 expected[0].exponent,
+                 expected[0].mantissa,
+                 dec_wide,
+                 dec_lin,
+                 value,
+                 (value + 128) >> 8
+                 ));
           end
           dec_checked++;
         end
@@ -212,9 +219,14 @@ module tb_sample_codec;
           code  = nearest_code(enc_inputs[index]);
           if ({enc_sample.exponent, enc_sample.mantissa} !== (EXPONENT_W + MANTISSA_W)'(code)
               || enc_sample.cls !== enc_classes[index]) begin
-            fail($sformatf("encode %0d: e=%0d m=%0d, expected e=%0d m=%0d", enc_inputs[index],
-                           enc_sample.exponent, enc_sample.mantissa, code >> MANTISSA_W,
-                           code % (1 << MANTISSA_W)));
+            fail($sformatf(
+                 "encode %0d: e=%0d m=%0d, expected e=%0d m=%0d",
+                 enc_inputs[index],
+                 enc_sample.exponent,
+                 enc_sample.mantissa,
+                 code >> MANTISSA_W,
+                 code % (1 << MANTISSA_W)
+                 ));
           end
           enc_checked++;
         end

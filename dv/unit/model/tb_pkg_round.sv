@@ -5,12 +5,12 @@ module tb_pkg_round;
 
   localparam int unsigned LATENCY = SAMPLE_ENC_LAT + SAMPLE_DEC_LAT;
 
-  logic      clk;
-  wide_t     value;
-  hdr_t      sample;
-  wide_t     wide;
-  lin_t      lin;
-  hdr_t      sample_delayed[SAMPLE_DEC_LAT];
+  logic  clk;
+  wide_t value;
+  hdr_t  sample;
+  wide_t wide;
+  lin_t  lin;
+  hdr_t  sample_delayed[SAMPLE_DEC_LAT];
 
   initial begin
     clk = 1'b0;

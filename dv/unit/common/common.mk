@@ -58,7 +58,7 @@ common_elastic:
 
 # One pair with a padding bit and the deepest FIFO, as merge and sdn use
 common_elastic_narrow:
-	$(call common_test,elastic_narrow,tb_elastic,$(COMMON_ELASTIC_SOURCES),-GWIDTH=47 -GDEPTH=32 -GLATENCY=17)
+	$(call common_test,elastic_narrow,tb_elastic,$(COMMON_ELASTIC_SOURCES),-GWIDTH=47 -GDEPTH=32 -GLATENCY=21)
 
 # Three pairs, as the front end uses
 common_elastic_wide:

@@ -307,8 +307,11 @@ neighbouring codes from a value of 1 up, half the gap is at most 0.0927 % of
 the lower one.
 
 ``rtl/common/da_sample_table_pkg.sv`` holds B and S as constants. It is
-generated, with the tables the encoder needs, by
-``rtl/common/da_sample_table.py`` from the rule above.
+generated, with the lookup tables of the encoder and the decoder, by
+``rtl/common/da_sample_table.py`` from the rule above. The generator checks
+the order of the codes, the bound on half a gap and the encoder's rounding
+against the nearest code for every value below 2^19, and writes nothing when
+a check fails.
 
 .. list-table::
    :header-rows: 1

@@ -105,8 +105,9 @@ knee. A slope of 0 keeps the weight at 4096 up to the clipping level, which
 is the reset setting.
 
 The knee of exposure 0 never goes below 64 codes. Dark pixels therefore take
-exposure 0 alone, whatever the other exposures read, and a pixel at level 1
-in exposure 0 merges to its own gained level g.
+exposure 0 alone, whatever the other exposures read. A pixel at level 1 in
+exposure 0 and 0 in the others thus becomes the sample nearest its own gained
+level g.
 
 A saturated exposure gets no weight, and the shortest unsaturated exposure
 takes what the longer ones leave. With u_e = not sat_e:

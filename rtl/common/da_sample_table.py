@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Writes da_sample_table_pkg.sv, the exponent-0 tables of the HDR sample.
-
-Every property the encoder and decoder rely on is checked here, and the
-script exits with an error instead of writing the package if one fails.
-"""
 
 import os
 import sys

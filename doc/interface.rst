@@ -307,8 +307,11 @@ neighbouring codes from a value of 1 up, half the gap is at most 0.0927 % of
 the lower one.
 
 ``rtl/common/da_sample_table_pkg.sv`` holds B and S as constants. It is
-generated, with the tables the encoder needs, by
-``rtl/common/da_sample_table.py`` from the rule above.
+generated, with the lookup tables of the encoder and the decoder, by
+``rtl/common/da_sample_table.py`` from the rule above. The generator checks
+the order of the codes, the bound on half a gap and the encoder's rounding
+against the nearest code for every value below 2^19, and writes nothing when
+a check fails.
 
 .. list-table::
    :header-rows: 1
@@ -333,7 +336,28 @@ A unit that produces a sample rounds a u20.14 value v (34 bits) in one step:
 to the sample whose W is nearest to v, and to the larger of two that are
 equally near. A value above the largest sample becomes the largest sample.
 Every unit encodes with the one encoder block, ``da_sample_enc``, and
-decodes with the one decoder block, ``da_sample_dec``.
+decodes with the one decoder block, ``da_sample_dec``. The encoder keeps the
+class it is given, also when it clamps, because the class is the producing
+unit's decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Input
+     - Output
+     - Latency
+   * - ``da_sample_dec``
+     - ``in_sample`` (``hdr_t``)
+     - ``out_wide`` (W, ``wide_t``), ``out_lin`` (L, ``lin_t``)
+     - ``SAMPLE_DEC_LAT`` = 3
+   * - ``da_sample_enc``
+     - ``in_value`` (v, ``wide_t``), ``in_cls``
+     - ``out_sample`` (``hdr_t``)
+     - ``SAMPLE_ENC_LAT`` = 6
+
+Both blocks move every stage by one step in each cycle in which ``advance``
+is high, and hold while it is low. They have no reset.
 
 The units after the temporal denoiser that compute on linear values (spatial
 denoise, demosaic, colour matrix, tone) work on the u20.6 value

@@ -96,48 +96,12 @@ package da_pkg;
 
   localparam lin_t LIN_MAX = lin_t'(4095) << 14;
 
-  // Rounding to a sample takes a u20.14 value, so that no unit rounds twice.
-  // Split it across two stages: the leading-one search, then the round.
+  // Wide value W of a sample, u20.14
   localparam int unsigned GUARD_W = 8;
   localparam int unsigned WIDE_W = LIN_W + GUARD_W;
-  localparam int unsigned HIDDEN_POS = MANTISSA_W + GUARD_W;  // hidden one of e = 1
 
   typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [$clog2(WIDE_W)-1:0] lead_t;
-
-  // Position of the leading one, never below the hidden one of e = 1.
-  function automatic lead_t wide_lead(input wide_t value);
-    lead_t lead;
-    lead = lead_t'(HIDDEN_POS);
-    for (int unsigned bit_index = HIDDEN_POS + 1; bit_index < WIDE_W; bit_index++) begin
-      if (value[bit_index]) lead = lead_t'(bit_index);
-    end
-    return lead;
-  endfunction
-
-  // Nearest sample, ties rounded up, clamped to the largest sample.
-  function automatic hdr_t wide_round(input wide_t value, input lead_t lead, input px_class_e cls);
-    hdr_t sample;
-    logic [WIDE_W:0] rounded;
-    int unsigned top;
-    int unsigned lead_pos;
-    sample.cls = cls;
-    lead_pos = 32'(lead);
-    rounded = {1'b0, value} + ((WIDE_W + 1)'(1) << (lead_pos - MANTISSA_W - 1));
-    top = lead_pos;
-    if (rounded[lead_pos+1]) top = lead_pos + 1;
-    if (top >= WIDE_W) begin
-      sample.exponent = '1;
-      sample.mantissa = '1;
-    end else if (top == HIDDEN_POS && !rounded[HIDDEN_POS]) begin
-      sample.exponent = '0;
-      sample.mantissa = MANTISSA_W'(rounded >> GUARD_W);
-    end else begin
-      sample.exponent = EXPONENT_W'(top - HIDDEN_POS + 1);
-      sample.mantissa = MANTISSA_W'(rounded >> (top - MANTISSA_W));
-    end
-    return sample;
-  endfunction
 
   // Pipeline depth of the sample decoder (da_sample_dec) and encoder (da_sample_enc).
   localparam int unsigned SAMPLE_DEC_LAT = 3;

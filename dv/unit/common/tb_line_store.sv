@@ -496,6 +496,8 @@ module tb_line_store #(
   endtask
 
   // FRAMES
+  int single_flip_row = -1;  // stored row that takes one planted flip after it is written
+
   task automatic run_frame(input int unsigned beats, input int unsigned rows,
                            input int unsigned flush_rows, input int unsigned abort_row,
                            input int unsigned gap_percent, input logic faults);
@@ -523,6 +525,14 @@ module tb_line_store #(
         send_beat(beat, frame_start && frame_row == 0 && beat == 0, store, gap);
       end
       ram_next = (ram_next + 1) % ROWS;
+
+      // One planted mantissa flip, read by every row below it
+      if (int'(frame_row) == single_flip_row) begin
+        idle(2);
+        frame_row++;
+        inject(frame_row - 1, 3, 0, 1);
+        frame_row--;
+      end
 
       // Between rows of one frame, flips for the next row
       if (faults && frame_row + 1 < rows + flush_rows && $urandom_range(0, 1) == 0) begin
@@ -597,6 +607,18 @@ module tb_line_store #(
 
     // Rows of the first frame read nothing of an earlier frame
     run_frame(8, 6, 2, 1000, 0, 1'b0);
+
+    // A lost pixel is concealed by every row that reads it but counts once
+    begin
+      longint unsigned concealed_before;
+      concealed_before = total_concealed;
+      single_flip_row = 1;
+      run_frame(8, 7, 0, 1000, 0, 1'b0);
+      single_flip_row = -1;
+      if (total_concealed - concealed_before != 1) begin
+        fail($sformatf("one lost pixel counted %0d times", total_concealed - concealed_before));
+      end
+    end
 
     // Random frames
     for (int unsigned frame = 0; frame < 120; frame++) begin

@@ -1,6 +1,6 @@
 // Flip properties of the storage codes, bound into the proof wrappers for simulation.
 
-/* verilator lint_off DECLFILENAME */  // the three codec checkers and their binds stay together
+/* verilator lint_off DECLFILENAME */  // the codec checkers and their binds stay together
 
 // SEC-DED CODEWORD ALONE
 module da_secded_flip_checker #(
@@ -155,6 +155,89 @@ module da_prot_flip_checker
 
 endmodule
 
+// REFERENCE WORD
+module da_ref_flip_checker
+  import da_pkg::*;
+(
+  input logic                       clk,
+  input hdr_t                       sample,
+  input logic         [HIST_W-1:0]  history,
+  input logic         [       1:0]  flips,
+  input hdr_t                       decoded,
+  input prot_status_t               status,
+  input ecc_status_t                history_status,
+  input logic                       word_layout,
+  input logic                       head_exact,
+  input logic                       history_exact,
+  input logic                       head_hit,
+  input logic                       side_hit,
+  input logic                       history_hit,
+  input logic                       probe_rule
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  encode_layout :
+  assert property (word_layout)
+  else $error("da_ref %m: sample %h history %h is not stored by the word layout", sample, history);
+
+  no_flip :
+  assert property (flips == 2'd0 |->
+                   decoded == sample && history_exact && status == '0 && history_status == '0)
+  else $error("da_ref %m: clean sample %h decoded as %h status %b", sample, decoded, status);
+
+  single_head_corrected :
+  assert property (flips == 2'd1 && head_hit |->
+                   decoded == sample && history_exact && status.corrected && !status.head_fail
+                   && !status.mantissa_fail && history_status == '0)
+  else $error("da_ref %m: head flip of %h decoded as %h status %b", sample, decoded, status);
+
+  single_side_flagged :
+  assert property (flips == 2'd1 && side_hit |->
+                   head_exact && history_exact && !status.corrected && !status.head_fail
+                   && status.mantissa_fail && history_status == '0)
+  else $error("da_ref %m: mantissa flip of %h decoded as %h status %b", sample, decoded, status);
+
+  single_history_corrected :
+  assert property (flips == 2'd1 && history_hit |->
+                   decoded == sample && history_exact && status == '0
+                   && history_status.corrected && !history_status.uncorrectable)
+  else $error("da_ref %m: history flip of %h status %b", history, history_status);
+
+  adjacent_sample_flagged :
+  assert property (flips == 2'd2 && !history_hit |->
+                   head_exact && history_exact && !status.head_fail && status.mantissa_fail
+                   && status.corrected == head_hit && history_status == '0)
+  else $error("da_ref %m: adjacent flip of %h decoded as %h status %b", sample, decoded, status);
+
+  adjacent_straddle_flagged :
+  assert property (flips == 2'd2 && side_hit && history_hit |->
+                   head_exact && history_exact && !status.corrected && !status.head_fail
+                   && status.mantissa_fail && history_status.corrected
+                   && !history_status.uncorrectable)
+  else $error("da_ref %m: straddling flip of %h status %b %b", sample, status, history_status);
+
+  adjacent_history_broken :
+  assert property (flips == 2'd2 && !side_hit |->
+                   decoded == sample && status == '0 && !history_status.corrected
+                   && history_status.uncorrectable)
+  else $error("da_ref %m: adjacent history flip of %h status %b", history, history_status);
+
+  never_silent :
+  assert property ((status.head_fail || head_exact)
+                   && (status.mantissa_fail || decoded.mantissa == sample.mantissa)
+                   && (history_status.uncorrectable || history_exact))
+  else $error("da_ref %m: sample %h changed to %h unflagged, status %b %b", sample, decoded,
+              status, history_status);
+
+  decode_rule :
+  assert property (probe_rule)
+  else $error("da_ref %m: a stored word does not decode by the rule");
+
+endmodule
+
 bind secded_proof da_secded_flip_checker #(.DATA_W(DATA_W)) u_flip_checker (.*);
 bind ecc_pair_proof da_ecc_pair_flip_checker #(.DATA_W(DATA_W)) u_flip_checker (.*);
 bind prot_proof da_prot_flip_checker u_flip_checker (.*);
+bind ref_proof da_ref_flip_checker u_flip_checker (.*);

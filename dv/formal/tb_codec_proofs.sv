@@ -77,6 +77,22 @@ module tb_codec_proofs;
     .probe (prot_probe)
   );
 
+  // REFERENCE WORD
+  hdr_t                   ref_sample;
+  logic      [HIST_W-1:0] ref_history;
+  logic      [       1:0] ref_flips;
+  logic      [       4:0] ref_first;
+  ref_word_t              ref_probe;
+
+  ref_proof u_ref_proof (
+    .clk    (clk),
+    .sample (ref_sample),
+    .history(ref_history),
+    .flips  (ref_flips),
+    .first  (ref_first),
+    .probe  (ref_probe)
+  );
+
   // STIMULUS
   // Draws a flip count and a lower bit that keeps every flipped bit inside the word.
   task automatic draw_flips(input int unsigned width, input logic adjacent,
@@ -119,6 +135,12 @@ module tb_codec_proofs;
       draw_flips(PROT_W, 1'b1, prot_flips, first, second);
       prot_first = first[4:0];
       flip_counts[prot_flips]++;
+
+      ref_sample  = hdr_t'($urandom);
+      ref_history = HIST_W'($urandom);
+      ref_probe   = ref_word_t'($urandom);
+      draw_flips(REF_W, 1'b1, ref_flips, first, second);
+      ref_first = first[4:0];
 
       @(negedge clk);
     end

@@ -10,4 +10,6 @@ rtl/common/da_ecc_pair_dec.sv
 rtl/common/da_elastic.sv
 rtl/common/da_prot_enc.sv
 rtl/common/da_prot_dec.sv
+rtl/common/da_ref_enc.sv
+rtl/common/da_ref_dec.sv
 rtl/common/da_line_store.sv

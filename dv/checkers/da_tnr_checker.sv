@@ -1,0 +1,121 @@
+// Assertions bound into every da_tnr.
+module da_tnr_checker
+  import da_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       ctrl_all_abort,
+    input logic                       tnr_ctrl_idle,
+    input logic                       merge_tnr_valid,
+    input hdr_beat_t                  merge_tnr_beat,
+    input logic                       tnr_merge_ready,
+    input logic                       tnr_sdn_valid,
+    input hdr_beat_t                  tnr_sdn_beat,
+    input logic                       sdn_tnr_ready,
+    input logic                       ref_tnr_valid,
+    input ref_col_t                   ref_tnr_col,
+    input logic                       tnr_ref_col_ready,
+    input logic                       tnr_ref_valid,
+    input ref_beat_t                  tnr_ref_beat,
+    input logic                       ref_tnr_ready,
+    input logic                       reserve,
+    input logic                       col_take,
+    input mark_t                      col_mark,
+    input mark_t                      issue_mark,
+    input logic                       weight_valid,
+    input logic      [LANES-1:0][8:0] weight,
+    input logic      [LANES-1:0]      weight_trusted
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || ctrl_all_abort);
+
+  // HANDSHAKES HOLD UNTIL TAKEN
+  assert property (merge_tnr_valid && !tnr_merge_ready |=>
+                   merge_tnr_valid && $stable(merge_tnr_beat))
+  else $error("da_tnr %m: input beat changed or withdrawn while waiting");
+
+  assert property (ref_tnr_valid && !tnr_ref_col_ready |=> ref_tnr_valid && $stable(ref_tnr_col))
+  else $error("da_tnr %m: reference column changed or withdrawn while waiting");
+
+  assert property (tnr_sdn_valid && !sdn_tnr_ready |=> tnr_sdn_valid && $stable(tnr_sdn_beat))
+  else $error("da_tnr %m: output beat changed or withdrawn while waiting");
+
+  assert property (tnr_ref_valid && !ref_tnr_ready |=> tnr_ref_valid && $stable(tnr_ref_beat))
+  else $error("da_tnr %m: reference beat changed or withdrawn while waiting");
+
+  // NO BLEND WITH AN UNTRUSTED CENTRE WORD
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assert property (weight_valid && !weight_trusted[lane] |-> weight[lane] == '0)
+    else $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane,
+                weight[lane]);
+  end
+
+  // ONE COLUMN AND ONE REFERENCE BEAT PER OUTPUT BEAT
+  assert property (col_take == reserve)
+  else $error("da_tnr %m: output beat issued without its own reference column");
+
+  assert property (col_take |-> col_mark == issue_mark)
+  else $error("da_tnr %m: column mark %b at an output beat marked %b", col_mark, issue_mark);
+
+  int unsigned cols_taken;
+  int unsigned px_sent;
+  int unsigned refs_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cols_taken <= 0;
+      px_sent    <= 0;
+      refs_sent  <= 0;
+    end else if (ctrl_all_abort) begin
+      cols_taken <= 0;
+      px_sent    <= 0;
+      refs_sent  <= 0;
+    end else begin
+      cols_taken <= cols_taken + 32'(col_take);
+      px_sent    <= px_sent + 32'(tnr_sdn_valid && sdn_tnr_ready);
+      refs_sent  <= refs_sent + 32'(tnr_ref_valid && ref_tnr_ready);
+    end
+  end
+
+  assert property (px_sent <= cols_taken && refs_sent <= cols_taken)
+  else $error("da_tnr %m: %0d pixel and %0d reference beats for %0d columns", px_sent, refs_sent,
+              cols_taken);
+
+  assert property (tnr_ctrl_idle |-> px_sent == cols_taken && refs_sent == cols_taken)
+  else $error("da_tnr %m: idle after %0d pixel and %0d reference beats for %0d columns", px_sent,
+              refs_sent, cols_taken);
+
+  // IDLE
+  assert property (tnr_ctrl_idle |-> !tnr_sdn_valid && !tnr_ref_valid)
+  else $error("da_tnr %m: idle with a beat waiting at an output");
+
+endmodule
+
+bind da_tnr da_tnr_checker u_tnr_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctrl_all_abort   (ctrl_all_abort),
+    .tnr_ctrl_idle    (tnr_ctrl_idle),
+    .merge_tnr_valid  (merge_tnr_valid),
+    .merge_tnr_beat   (merge_tnr_beat),
+    .tnr_merge_ready  (tnr_merge_ready),
+    .tnr_sdn_valid    (tnr_sdn_valid),
+    .tnr_sdn_beat     (tnr_sdn_beat),
+    .sdn_tnr_ready    (sdn_tnr_ready),
+    .ref_tnr_valid    (ref_tnr_valid),
+    .ref_tnr_col      (ref_tnr_col),
+    .tnr_ref_col_ready(tnr_ref_col_ready),
+    .tnr_ref_valid    (tnr_ref_valid),
+    .tnr_ref_beat     (tnr_ref_beat),
+    .ref_tnr_ready    (ref_tnr_ready),
+    .reserve          (reserve),
+    .col_take         (u_window.col_skid_ready),
+    .col_mark         (u_window.col_skid.mark),
+    .issue_mark       (u_window.issue_mark),
+    .weight_valid     (u_blend.weight_valid),
+    .weight           (u_blend.weight),
+    .weight_trusted   (u_blend.weight_trusted)
+);

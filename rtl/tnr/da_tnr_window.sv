@@ -319,20 +319,37 @@ module da_tnr_window
     end
   end
 
-  // REFERENCE EVENTS
-  // Each word is counted once, as the centre tap of its own pixel.
+  // DECODED WORDS REGISTERED
+  // The word decode and the sample decoder's table lookup would not fit one cycle together.
+  logic                                         check_valid;
+  position_t                                    check_position;
+  hdr_t         [TAP_ROWS-1:0][LANES-1:0]       check_cur;
+  hdr_t         [TAP_ROWS-1:0][LANES-1:0]       check_ref_sample;
+  logic         [TAP_ROWS-1:0][LANES-1:0]       check_ref_good;
+  logic         [LANES-1:0]                     check_ref_trusted;
+  logic         [LANES-1:0][HIST_W-1:0]         check_ref_history;
+  event_count_t                                 check_corrected;
+  event_count_t                                 check_flagged;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_ref_events <= '0;
-    end else if (clear || !vert_valid || vert_side.kind == ROW_NONE) begin
-      out_ref_events <= '0;
+      check_valid <= 1'b0;
+    end else if (clear) begin
+      check_valid <= 1'b0;
     end else begin
+      check_valid <= vert_valid;
+    end
+  end
+
+  // Each reference word is counted once, as the centre tap of its own pixel.
+  always_ff @(posedge clk) begin
+    if (vert_valid) begin
       event_count_t corrected;
       event_count_t flagged;
       corrected = '0;
       flagged   = '0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (vert_side.usable[1][lane]) begin
+        if (vert_side.usable[1][lane] && vert_side.kind != ROW_NONE) begin
           if (!ref_trusted[1][lane]) begin
             flagged += 1'b1;
           end else if (ref_corrected[1][lane]) begin
@@ -340,8 +357,26 @@ module da_tnr_window
           end
         end
       end
-      out_ref_events.corrected <= corrected;
-      out_ref_events.flagged   <= flagged;
+      check_position    <= '{vert_side.stamp, vert_side.kind, vert_side.first, vert_side.eol};
+      check_cur         <= vert_cur;
+      check_ref_sample  <= ref_sample;
+      check_ref_good    <= ref_good;
+      check_ref_trusted <= ref_trusted[1];
+      check_ref_history <= ref_history[1];
+      check_corrected   <= corrected;
+      check_flagged     <= flagged;
+    end
+  end
+
+  // REFERENCE EVENTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ref_events <= '0;
+    end else if (clear || !check_valid) begin
+      out_ref_events <= '0;
+    end else begin
+      out_ref_events.corrected <= check_corrected;
+      out_ref_events.flagged   <= check_flagged;
     end
   end
 
@@ -362,22 +397,22 @@ module da_tnr_window
   decode_side_t                   decode_side    [DECODE_STAGES+1];
   logic                           decode_advance;
 
-  assign decode_valid[0] = vert_valid;
+  assign decode_valid[0] = check_valid;
   assign decode_advance = |decode_valid[DECODE_STAGES-1:0];
 
   always_comb begin
-    decode_side[0].position = '{vert_side.stamp, vert_side.kind, vert_side.first, vert_side.eol};
+    decode_side[0].position = check_position;
     for (int unsigned row = 0; row < TAP_ROWS; row++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        decode_side[0].cur_invalid[row][lane] = vert_cur[row][lane].cls == CLS_INVALID;
+        decode_side[0].cur_invalid[row][lane] = check_cur[row][lane].cls == CLS_INVALID;
       end
     end
-    decode_side[0].ref_good = ref_good;
+    decode_side[0].ref_good = check_ref_good;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      decode_side[0].cur_centre[lane]    = vert_cur[1][lane];
-      decode_side[0].ref_saturated[lane] = ref_sample[1][lane].cls == CLS_SATURATED;
-      decode_side[0].ref_trusted[lane]   = ref_trusted[1][lane];
-      decode_side[0].ref_history[lane]   = ref_history[1][lane];
+      decode_side[0].cur_centre[lane]    = check_cur[1][lane];
+      decode_side[0].ref_saturated[lane] = check_ref_sample[1][lane].cls == CLS_SATURATED;
+      decode_side[0].ref_trusted[lane]   = check_ref_trusted[lane];
+      decode_side[0].ref_history[lane]   = check_ref_history[lane];
     end
   end
 
@@ -409,7 +444,7 @@ module da_tnr_window
       da_sample_dec u_cur_dec (
           .clk      (clk),
           .advance  (decode_advance),
-          .in_sample(vert_cur[row][lane]),
+          .in_sample(check_cur[row][lane]),
           .out_wide (cur_wide[row][lane]),
           .out_lin  (cur_lin[row][lane])
       );
@@ -417,7 +452,7 @@ module da_tnr_window
       da_sample_dec u_ref_dec (
           .clk      (clk),
           .advance  (decode_advance),
-          .in_sample(ref_sample[row][lane]),
+          .in_sample(check_ref_sample[row][lane]),
           .out_wide (ref_wide[row][lane]),
           .out_lin  (ref_lin[row][lane])
       );

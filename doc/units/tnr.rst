@@ -25,6 +25,10 @@ Ports
      - Direction
      - Type
      - Meaning
+   * - ``BUFFER_DEPTH``
+     - parameter
+     - int
+     - entries of each elastic output buffer (56 by default)
    * - ``clk``, ``rst_n``
      - in
      - logic
@@ -93,7 +97,13 @@ Each reference tap is decoded as a reference word: sample R, history h and
 the flags of "Reference word" in the interface specification. A reference
 tap is good when its column entry is ``usable`` (its tile did not fall back
 and the frame uses the reference), the word is neither broken nor flagged,
-and its class is not invalid.
+and its class is not invalid. A word whose head or history was corrected is
+used as corrected.
+
+A current tap is invalid when its class is invalid, whether it was stored
+so or the line store found no good neighbour to conceal it from. Column
+entries of a frame that does not use the reference are zero and not usable,
+so every tap of such a frame is bad.
 
 Arithmetic
 ----------
@@ -167,26 +177,162 @@ Events
 Each reference word is counted once, when it is the centre tap R and its
 column entry is ``usable``: a word with a corrected head or history in
 ``CNT_REF_CORRECTED`` (cause ``PIXEL_CORRECTED``), a broken or flagged word
-in ``CNT_REF_FLAGGED`` (cause ``PIXEL_LOST``). Line-store events count as in
-the line-store chapter, in ``CNT_TNR_CORRECTED``, ``CNT_TNR_CONCEALED`` and
-``CNT_TNR_INVALID``.
+in ``CNT_REF_FLAGGED`` (cause ``PIXEL_LOST``). A broken or flagged word is
+counted as such even when part of it was corrected, so no word counts in
+both. ``tnr_regs_ref`` carries at most two of each kind per cycle. Words of
+unusable entries, and the rows above and below the centre, are not counted.
 
-Flow
-----
+Line-store events count as in the line-store chapter, in
+``CNT_TNR_CORRECTED``, ``CNT_TNR_CONCEALED`` and ``CNT_TNR_INVALID``. The
+elastic output buffers report a corrected or an uncorrectable word on
+``tnr_regs_buffer``, the OR of both buffers.
+
+Flow and latency
+----------------
 
 The unit emits output row y when input row y + 1 has arrived, and row H - 1
-after the end of the frame, from a flushed row that is not stored. For every
-output beat it takes one reference column from the reference DMA, in raster
-order, and sends one reference beat back. Input row 0 takes no column.
+after the end of the frame, from a flushed row of ``FRAME_SIZE.width / 2``
+beats that is not stored. The unit takes no input beat while it flushes.
+Within a row it takes one beat per cycle, and it leaves one idle cycle after
+every end-of-line beat, in which the last output beat of the row leaves.
 
-The unit takes a beat only while its two elastic output buffers (pixels and
-reference words) have room for every beat in flight, and, from input row 1
-on, a reference column is waiting for the output beat that the input beat
-completes. Inside, the pipeline does not stall.
+For every output beat the unit takes one reference column from the
+reference DMA, in raster order, and sends one reference beat back. Input row
+0 takes no column. From input row 1 on, input beat (y + 1, b) goes in
+together with the column of output beat (y, b), and flushed beat b together
+with the column of output beat (H - 1, b). An input beat therefore waits
+until that column is there. The column travels beside the beat through the
+line store, so the unit holds no column apart from its input skid buffer.
+Output beat (y, b) is completed by input beat (y + 1, b + 1), and the last
+beat of a row by the last beat of row y + 1.
 
-While ``ctrl_all_abort`` is high the unit drops every beat, clears its
-pipeline, line store and buffers, and takes nothing. ``tnr_ctrl_idle`` is
-high when no beat is held.
+The unit takes a beat only while both elastic output buffers (pixels and
+reference words) have a free credit. It reserves one in each for every beat
+that will leave the unit, so the pipeline never stalls inside. A credit comes
+back 41 cycles after it was taken. With 56 entries a free output therefore
+never slows the input, and the unit testbench checks that no credit stall
+happens with free outputs. The latency from the cycle in which an input beat
+is taken to the cycle in which the output beat it completes is valid, with
+the output ready, is 42 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - input skid buffer
+     - 1
+   * - issue register
+     - 1
+   * - line store
+     - 9
+   * - vertical mirror
+     - 1
+   * - reference-word decode
+     - 1
+   * - sample decode
+     - 3
+   * - horizontal window
+     - 1
+   * - motion, weight and blend
+     - 16
+   * - sample encode
+     - 6
+   * - new reference word
+     - 1
+   * - output FIFO and skid buffer
+     - 2
+
+Both output streams leave the same pipeline stage together, so the pixel
+beat and the reference beat of one output position carry the same mark and
+stamp. They are handed over independently, and either may run ahead of the
+other by up to ``BUFFER_DEPTH`` beats.
+
+The unit runs the same pipeline for a frame with ``cfg.enable`` clear. Every
+weight is then zero, every output pixel equals its input and every new
+history is zero. Its reference beats are still sent, and the reference DMA
+discards them.
+
+While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
+buffers, pipeline, line store and both output buffers, and takes nothing.
+``tnr_ctrl_idle`` is high in the cycle after the abort has been high for one
+cycle, and otherwise whenever no frame is open and no beat or column is
+held. The first beat after an abort must start a frame.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``da_tnr``
+     - the window, the blend, the reference-word encoders and the two
+       elastic output buffers
+   * - ``da_tnr_window``
+     - input and column skid buffers, issue control and flushed row, the
+       two-row line store, vertical mirror, reference-word and sample
+       decoders, horizontal window with column mirroring, reference events
+   * - ``da_tnr_blend``
+     - motion, ramp, cap, weight and blend for both lanes, and the sample
+       encoders
+   * - ``da_tnr_pkg``
+     - window and column types
+
+Every multiply has its own stage and takes operands of at most 16 bits. SAD
+times RECIP is split into two 12 x 16 products on the halves of SAD (n = 1
+takes a shift), and each wide value of the blend is split into two 16-bit
+parts and a 2-bit part, each multiplied by the 9-bit weight.
+
+Verification
+------------
+
+``dv/checkers/da_tnr_checker.sv`` is bound into every ``da_tnr``. It
+asserts that every handshake holds its beat until taken, that the weight is
+zero wherever the centre reference word is flagged, broken or not usable,
+that every issued output beat takes exactly one column whose mark matches
+it, and that when the unit is idle it has sent as many pixel beats and as
+many reference beats as it took columns.
+
+The unit testbench (``make test_tnr``) checks every pixel beat and every
+reference beat against its own reference of the arithmetic above. The
+reference frame of each frame is the one the frame before wrote, so the
+history builds up as in the system. The sequence covers a still scene over
+18 frames up to the cap of HMAX = 15, a threshold met exactly, moving edges,
+HMAX = 0, random settings and noise tables, flagged, broken and corrected
+words, fallback tiles, every class in both frames, a disabled frame, a frame
+without reference, frames whose every tile fell back, an abort and a reset
+part way through a frame, and widths 64 to 128. The reference events are
+compared with the reference, and no line-store or buffer event may appear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Input gaps
+     - Column gaps
+     - Pixel stalls
+     - Reference stalls
+     - Also
+   * - ``plain``
+     - 0 %
+     - 0 %
+     - 0 %
+     - 0 %
+     - no credit stall allowed
+   * - ``gaps``
+     - 30 %
+     - 40 %
+     - 40 %
+     - 50 %
+     -
+   * - ``wide``
+     - 5 %
+     - 5 %
+     - 10 %
+     - 10 %
+     - three frames 3840 pixels wide
 
 Noise table defaults
 --------------------

@@ -3,7 +3,7 @@ module da_tnr
   import da_pkg::*;
   import da_tnr_pkg::*;
 #(
-    parameter int unsigned BUFFER_DEPTH = 64
+    parameter int unsigned BUFFER_DEPTH = 56
 ) (
     input  logic clk,
     input  logic rst_n,

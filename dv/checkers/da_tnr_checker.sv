@@ -33,8 +33,9 @@ module da_tnr_checker
   default disable iff (!rst_n || ctrl_all_abort);
 
   // HANDSHAKES HOLD UNTIL TAKEN
-  assert property (merge_tnr_valid && !tnr_merge_ready |=>
-                   merge_tnr_valid && $stable(merge_tnr_beat))
+  assert property (merge_tnr_valid && !tnr_merge_ready |=> merge_tnr_valid && $stable(
+      merge_tnr_beat
+  ))
   else $error("da_tnr %m: input beat changed or withdrawn while waiting");
 
   assert property (ref_tnr_valid && !tnr_ref_col_ready |=> ref_tnr_valid && $stable(ref_tnr_col))
@@ -49,8 +50,8 @@ module da_tnr_checker
   // NO BLEND WITH AN UNTRUSTED CENTRE WORD
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assert property (weight_valid && !weight_trusted[lane] |-> weight[lane] == '0)
-    else $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane,
-                weight[lane]);
+    else
+      $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane, weight[lane]);
   end
 
   // ONE COLUMN AND ONE REFERENCE BEAT PER OUTPUT BEAT
@@ -81,12 +82,22 @@ module da_tnr_checker
   end
 
   assert property (px_sent <= cols_taken && refs_sent <= cols_taken)
-  else $error("da_tnr %m: %0d pixel and %0d reference beats for %0d columns", px_sent, refs_sent,
-              cols_taken);
+  else
+    $error(
+        "da_tnr %m: %0d pixel and %0d reference beats for %0d columns",
+        px_sent,
+        refs_sent,
+        cols_taken
+    );
 
   assert property (tnr_ctrl_idle |-> px_sent == cols_taken && refs_sent == cols_taken)
-  else $error("da_tnr %m: idle after %0d pixel and %0d reference beats for %0d columns", px_sent,
-              refs_sent, cols_taken);
+  else
+    $error(
+        "da_tnr %m: idle after %0d pixel and %0d reference beats for %0d columns",
+        px_sent,
+        refs_sent,
+        cols_taken
+    );
 
   // IDLE
   assert property (tnr_ctrl_idle |-> !tnr_sdn_valid && !tnr_ref_valid)

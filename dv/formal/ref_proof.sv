@@ -2,18 +2,18 @@
 module ref_proof
   import da_pkg::*;
 (
-  input logic                     clk,      // sampling clock of the bound checker
-  input hdr_t                     sample,
-  input logic        [HIST_W-1:0] history,
-  input logic        [       1:0] flips,    // number of adjacent flipped bits
-  input logic        [       4:0] first,    // lower flipped bit
-  input ref_word_t                probe     // any stored word, for the decode rule
+    input logic                   clk,      // sampling clock of the bound checker
+    input hdr_t                   sample,
+    input logic      [HIST_W-1:0] history,
+    input logic      [       1:0] flips,    // number of adjacent flipped bits
+    input logic      [       4:0] first,    // lower flipped bit
+    input ref_word_t              probe     // any stored word, for the decode rule
 );
 
   localparam int unsigned HEAD_W = 6;
   localparam int unsigned HEAD_CODE_W = 11;
-  localparam ref_word_t HEAD_BITS = 32'h0015_5555;     // S[i] in word bit 2i
-  localparam ref_word_t SIDE_BITS = 32'h00ea_aaaa;     // mantissa and its parity bits
+  localparam ref_word_t HEAD_BITS = 32'h0015_5555;  // S[i] in word bit 2i
+  localparam ref_word_t SIDE_BITS = 32'h00ea_aaaa;  // mantissa and its parity bits
   localparam ref_word_t HISTORY_BITS = 32'hff00_0000;  // (8,4) code bit i in word bit 24 + i
   localparam int unsigned ODD_PARITY_BIT = 22;
   localparam int unsigned EVEN_PARITY_BIT = 23;
@@ -32,9 +32,9 @@ module ref_proof
   ecc_status_t               probe_history_status;
 
   da_ref_enc u_enc (
-    .sample (sample),
-    .history(history),
-    .word   (word)
+      .sample (sample),
+      .history(history),
+      .word   (word)
   );
 
   always_comb begin
@@ -46,19 +46,19 @@ module ref_proof
   assign stored = word ^ flip_mask;
 
   da_ref_dec u_dec (
-    .word          (stored),
-    .sample        (decoded),
-    .history       (decoded_history),
-    .status        (status),
-    .history_status(history_status)
+      .word          (stored),
+      .sample        (decoded),
+      .history       (decoded_history),
+      .status        (status),
+      .history_status(history_status)
   );
 
   da_ref_dec u_probe_dec (
-    .word          (probe),
-    .sample        (probe_decoded),
-    .history       (probe_history),
-    .status        (probe_status),
-    .history_status(probe_history_status)
+      .word          (probe),
+      .sample        (probe_decoded),
+      .history       (probe_history),
+      .status        (probe_status),
+      .history_status(probe_history_status)
   );
 
   // REFERENCE LAYOUT
@@ -90,87 +90,89 @@ module ref_proof
     return even || odd;
   endfunction
 
-  logic [    HEAD_W-1:0] word_head;
-  logic                  word_head_clean;
-  logic [    HIST_W-1:0] word_history;
-  logic                  word_history_clean;
-  logic [    HEAD_W-1:0] probe_head;
-  logic                  probe_head_clean;
-  logic                  probe_head_single;
-  logic [    HIST_W-1:0] probe_history_rule;
-  logic                  probe_history_clean;
-  logic                  probe_history_single;
-  logic                  word_layout;
-  logic                  head_exact;
-  logic                  history_exact;
-  logic                  head_hit;
-  logic                  side_hit;
-  logic                  history_hit;
-  logic                  probe_rule;
+  logic [HEAD_W-1:0] word_head;
+  logic              word_head_clean;
+  logic [HIST_W-1:0] word_history;
+  logic              word_history_clean;
+  logic [HEAD_W-1:0] probe_head;
+  logic              probe_head_clean;
+  logic              probe_head_single;
+  logic [HIST_W-1:0] probe_history_rule;
+  logic              probe_history_clean;
+  logic              probe_history_single;
+  logic              word_layout;
+  logic              head_exact;
+  logic              history_exact;
+  logic              head_hit;
+  logic              side_hit;
+  logic              history_hit;
+  logic              probe_rule;
 
   /* verilator lint_off PINCONNECTEMPTY */  // each side needs only some fields
   secded_reference #(
-    .DATA_W(HEAD_W),
-    .CODE_W(HEAD_CODE_W)
+      .DATA_W(HEAD_W),
+      .CODE_W(HEAD_CODE_W)
   ) u_word_head_reference (
-    .code          (head_code(word)),
-    .data_read     (word_head),
-    .data_corrected(),
-    .clean         (word_head_clean),
-    .single        ()
+      .code          (head_code(word)),
+      .data_read     (word_head),
+      .data_corrected(),
+      .clean         (word_head_clean),
+      .single        ()
   );
 
   secded_reference #(
-    .DATA_W(HIST_W),
-    .CODE_W(HIST_CODE_W)
+      .DATA_W(HIST_W),
+      .CODE_W(HIST_CODE_W)
   ) u_word_history_reference (
-    .code          (word[REF_W-1:PROT_W]),
-    .data_read     (word_history),
-    .data_corrected(),
-    .clean         (word_history_clean),
-    .single        ()
+      .code          (word[REF_W-1:PROT_W]),
+      .data_read     (word_history),
+      .data_corrected(),
+      .clean         (word_history_clean),
+      .single        ()
   );
 
   secded_reference #(
-    .DATA_W(HEAD_W),
-    .CODE_W(HEAD_CODE_W)
+      .DATA_W(HEAD_W),
+      .CODE_W(HEAD_CODE_W)
   ) u_probe_head_reference (
-    .code          (head_code(probe)),
-    .data_read     (),
-    .data_corrected(probe_head),
-    .clean         (probe_head_clean),
-    .single        (probe_head_single)
+      .code          (head_code(probe)),
+      .data_read     (),
+      .data_corrected(probe_head),
+      .clean         (probe_head_clean),
+      .single        (probe_head_single)
   );
 
   secded_reference #(
-    .DATA_W(HIST_W),
-    .CODE_W(HIST_CODE_W)
+      .DATA_W(HIST_W),
+      .CODE_W(HIST_CODE_W)
   ) u_probe_history_reference (
-    .code          (probe[REF_W-1:PROT_W]),
-    .data_read     (),
-    .data_corrected(probe_history_rule),
-    .clean         (probe_history_clean),
-    .single        (probe_history_single)
+      .code          (probe[REF_W-1:PROT_W]),
+      .data_read     (),
+      .data_corrected(probe_history_rule),
+      .clean         (probe_history_clean),
+      .single        (probe_history_single)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign word_layout = word_head_clean && word_head == {sample.cls, sample.exponent}
-                    && mantissa_bits(word) == sample.mantissa && !parity_fail(word)
-                    && word_history_clean && word_history == history;
+                    && mantissa_bits(
+      word
+  ) == sample.mantissa && !parity_fail(
+      word
+  ) && word_history_clean && word_history == history;
   assign head_exact = decoded.cls == sample.cls && decoded.exponent == sample.exponent;
   assign history_exact = decoded_history == history;
   assign head_hit = (flip_mask & HEAD_BITS) != '0;
   assign side_hit = (flip_mask & SIDE_BITS) != '0;
   assign history_hit = (flip_mask & HISTORY_BITS) != '0;
   assign probe_rule = {probe_decoded.cls, probe_decoded.exponent} == probe_head
-                   && probe_decoded.mantissa == mantissa_bits(probe)
-                   && probe_status.corrected == probe_head_single
-                   && probe_status.head_fail == (!probe_head_single && !probe_head_clean)
-                   && probe_status.mantissa_fail == parity_fail(probe)
-                   && probe_history == probe_history_rule
-                   && probe_history_status.corrected == probe_history_single
-                   && probe_history_status.uncorrectable
-                      == (!probe_history_single && !probe_history_clean);
+                   && probe_decoded.mantissa == mantissa_bits(
+      probe
+  ) && probe_status.corrected == probe_head_single && probe_status.head_fail ==
+      (!probe_head_single && !probe_head_clean) && probe_status.mantissa_fail == parity_fail(
+      probe
+  ) && probe_history == probe_history_rule && probe_history_status.corrected == probe_history_single
+      && probe_history_status.uncorrectable == (!probe_history_single && !probe_history_clean);
 
 `ifdef FORMAL
   // FLIP MODEL
@@ -184,8 +186,7 @@ module ref_proof
     encode_layout : assert (word_layout);
 
     if (flips == 2'd0) begin
-      no_flip :
-      assert (decoded == sample && history_exact && status == '0 && history_status == '0);
+      no_flip : assert (decoded == sample && history_exact && status == '0 && history_status == '0);
     end
 
     if (flips == 2'd1 && head_hit) begin

@@ -153,6 +153,6 @@ module da_tnr
   assign tnr_regs_buffer.corrected     = px_status.corrected || ref_status.corrected;
   assign tnr_regs_buffer.uncorrectable = px_status.uncorrectable || ref_status.uncorrectable;
 
-  assign tnr_ctrl_idle = window_idle && px_idle && ref_idle;
+  assign tnr_ctrl_idle                 = window_idle && px_idle && ref_idle;
 
 endmodule

@@ -17,10 +17,10 @@ module da_tnr_blend
     input beat_info_t in_info,
 
     // PIXELS OUT
-    output logic                         out_valid,
-    output beat_info_t                   out_info,
-    output hdr_t      [LANES-1:0]        out_px,
-    output logic      [LANES-1:0][HIST_W-1:0] out_history
+    output logic                               out_valid,
+    output beat_info_t                         out_info,
+    output hdr_t       [LANES-1:0]             out_px,
+    output logic       [LANES-1:0][HIST_W-1:0] out_history
 );
 
   localparam int unsigned TAPS = TAP_ROWS * TAP_COLS;
@@ -67,7 +67,15 @@ module da_tnr_blend
 
   // 2^16 / n for the mean over n taps. n = 1 takes a shift instead, so every entry fits 16 bits.
   localparam recip_t RECIP[TAPS+1] = '{
-      16'd0, 16'd0, 16'd32768, 16'd21845, 16'd16384, 16'd13107, 16'd10923, 16'd9362, 16'd8192,
+      16'd0,
+      16'd0,
+      16'd32768,
+      16'd21845,
+      16'd16384,
+      16'd13107,
+      16'd10923,
+      16'd9362,
+      16'd8192,
       16'd7282
   };
 
@@ -95,14 +103,14 @@ module da_tnr_blend
 
   // WEIGHTS SEEN BY THE BOUND CHECKER
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          weight_valid;
-  logic [LANES-1:0][WEIGHT_W-1:0] weight;
-  logic [LANES-1:0]              weight_trusted;
+  logic                                    weight_valid;
+  logic       [   LANES-1:0][WEIGHT_W-1:0] weight;
+  logic       [   LANES-1:0]               weight_trusted;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PIPELINE CONTROL
-  logic       [LAST_STAGE:0] stage_valid;
-  beat_info_t                info_pipe   [LAST_STAGE+1];
+  logic       [LAST_STAGE:0]               stage_valid;
+  beat_info_t                              info_pipe      [LAST_STAGE+1];
 
   assign stage_valid[0] = in_valid;
   assign info_pipe[0]   = in_info;
@@ -124,9 +132,9 @@ module da_tnr_blend
   end
 
   // Settings of the frame that the beat belongs to.
-  logic         frame_ctx_s0;
-  logic         frame_enable_s0;
-  history_t     frame_hist_max_s0;
+  logic     frame_ctx_s0;
+  logic     frame_enable_s0;
+  history_t frame_hist_max_s0;
 
   assign frame_ctx_s0      = in_info.stamp.ctx;
   assign frame_enable_s0   = cfg[frame_ctx_s0].enable;
@@ -147,9 +155,9 @@ module da_tnr_blend
       hdr_t     centre;
       wide_t    cur_wide;
       wide_t    ref_wide;
-      logic     allowed;    // the pixel may blend
-      logic     trusted;    // centre reference word usable, neither broken nor flagged
-      history_t history;    // H
+      logic     allowed;   // the pixel may blend
+      logic     trusted;   // centre reference word usable, neither broken nor flagged
+      history_t history;   // H
       logic     ctx;
       logic     bank;
     } carry_t;
@@ -157,7 +165,7 @@ module da_tnr_blend
     carry_t carry_s1, carry_s2, carry_s3, carry_s4, carry_s5, carry_s6;
     carry_t carry_s7, carry_s8, carry_s9, carry_s10, carry_s11;
     /* verilator lint_off UNUSEDSIGNAL */  // the bank was read at stage 2
-    carry_t carry_s12;
+    carry_t                 carry_s12;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // S1: DIFFERENCES, TAP COUNT, LEADING ONE
@@ -182,28 +190,28 @@ module da_tnr_blend
           count += count_t'(reference.good && !cur.invalid);
         end
         count_s1 <= count;
-        lead_s1  <= lead_one(taps.cur[1][1].lin);
+        lead_s1 <= lead_one(taps.cur[1][1].lin);
 
-        carry_s1.centre   <= taps.cur_centre.sample;
+        carry_s1.centre <= taps.cur_centre.sample;
         carry_s1.cur_wide <= taps.cur_centre.wide;
         carry_s1.ref_wide <= taps.ref_centre.wide;
         carry_s1.allowed  <= frame_enable_s0 && taps.ref_tap[1][1].good
                              && !taps.ref_centre.saturated
                              && (taps.cur_centre.sample.cls == CLS_VALID
                                  || taps.cur_centre.sample.cls == CLS_CONCEALED);
-        carry_s1.trusted  <= taps.ref_centre.trusted;
+        carry_s1.trusted <= taps.ref_centre.trusted;
         carry_s1.history  <= (taps.ref_centre.history < frame_hist_max_s0)
                              ? taps.ref_centre.history : frame_hist_max_s0;
-        carry_s1.ctx      <= frame_ctx_s0;
-        carry_s1.bank     <= in_info.stamp.bank[TBL_NOISE];
+        carry_s1.ctx <= frame_ctx_s0;
+        carry_s1.bank <= in_info.stamp.bank[TBL_NOISE];
       end
     end
 
     // S2: ABSOLUTE DIFFERENCES, TABLE LOOKUPS
-    lin_t        [TAPS-1:0] abs_s2;
-    recip_t                 recip_s2;
-    logic                   single_s2;
-    logic [NOISE_W-1:0]     noise_s2;
+    lin_t   [   TAPS-1:0] abs_s2;
+    recip_t               recip_s2;
+    logic                 single_s2;
+    logic   [NOISE_W-1:0] noise_s2;
 
     always_ff @(posedge clk) begin
       if (stage_valid[1]) begin
@@ -227,7 +235,7 @@ module da_tnr_blend
     group_t [TAP_ROWS-1:0] group_s3;
     recip_t                recip_s3;
     logic                  single_s3;
-    logic [NOISE_W-1:0]    noise_s3;
+    logic   [ NOISE_W-1:0] noise_s3;
 
     always_ff @(posedge clk) begin
       if (stage_valid[2]) begin
@@ -243,11 +251,11 @@ module da_tnr_blend
     end
 
     // S4: SAD, SATURATED TO 24 BITS
-    total_t             total;
-    sad_t               sad_s4;
-    recip_t             recip_s4;
-    logic               single_s4;
-    logic [NOISE_W-1:0] noise_s4;
+    total_t               total;
+    sad_t                 sad_s4;
+    recip_t               recip_s4;
+    logic                 single_s4;
+    logic   [NOISE_W-1:0] noise_s4;
 
     assign total = total_t'(group_s3[0]) + total_t'(group_s3[1]) + total_t'(group_s3[2]);
 
@@ -262,11 +270,11 @@ module da_tnr_blend
     end
 
     // S5: SAD TIMES THE RECIPROCAL, IN TWO HALVES
-    part_t              low_s5;
-    part_t              high_s5;
-    sad_t               sad_s5;
-    logic               single_s5;
-    logic [NOISE_W-1:0] noise_s5;
+    part_t               low_s5;
+    part_t               high_s5;
+    sad_t                sad_s5;
+    logic                single_s5;
+    logic  [NOISE_W-1:0] noise_s5;
 
     always_ff @(posedge clk) begin
       if (stage_valid[4]) begin
@@ -281,9 +289,9 @@ module da_tnr_blend
 
     // S6: PRODUCT
     /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall away in the shift
-    quotient_t          product_s6;
+    quotient_t               product_s6;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [NOISE_W-1:0] noise_s6;
+    logic      [NOISE_W-1:0] noise_s6;
 
     always_ff @(posedge clk) begin
       if (stage_valid[5]) begin
@@ -298,8 +306,8 @@ module da_tnr_blend
     end
 
     // S7: MEAN DIFFERENCE Q
-    motion_t            mean_s7;
-    logic [NOISE_W-1:0] noise_s7;
+    motion_t               mean_s7;
+    logic    [NOISE_W-1:0] noise_s7;
 
     always_ff @(posedge clk) begin
       if (stage_valid[6]) begin
@@ -329,7 +337,7 @@ module da_tnr_blend
       if (stage_valid[8]) begin
         motion_s9 <= (scaled_s8[2*MOTION_W-1:NOISE_SHIFT+MOTION_W] != '0)
                      ? MOTION_MAX : scaled_s8[NOISE_SHIFT+:MOTION_W];
-        carry_s9  <= carry_s8;
+        carry_s9 <= carry_s8;
       end
     end
 
@@ -355,8 +363,8 @@ module da_tnr_blend
       if (stage_valid[10]) begin
         ramp_product_s11 <= motion_product_t'(excess_s10)
                             * motion_product_t'(cfg[carry_s10.ctx].slope);
-        still_s11        <= still_s10;
-        carry_s11        <= carry_s10;
+        still_s11 <= still_s10;
+        carry_s11 <= carry_s10;
       end
     end
 
@@ -393,7 +401,7 @@ module da_tnr_blend
       if (stage_valid[12]) begin
         weight_t  chosen;
         history_t hist_max;
-        chosen = !carry_s12.allowed ? '0 : (ramp_s12 < cap_s12) ? ramp_s12 : cap_s12;
+        chosen   = !carry_s12.allowed ? '0 : (ramp_s12 < cap_s12) ? ramp_s12 : cap_s12;
         hist_max = cfg[carry_s12.ctx].hist_max;
         weight_s13 <= chosen;
         keep_s13   <= WEIGHT_ONE - chosen;
@@ -431,9 +439,9 @@ module da_tnr_blend
         end
         cur_top_s14 <= top_product_t'(cur_wide_s13[WIDE_W-1:2*SPLIT_W]) * top_product_t'(keep_s13);
         ref_top_s14 <= top_product_t'(ref_wide_s13[WIDE_W-1:2*SPLIT_W]) * top_product_t'(weight_s13);
-        blend_s14   <= weight_s13 != '0;
+        blend_s14 <= weight_s13 != '0;
         history_s14 <= history_s13;
-        centre_s14  <= centre_s13;
+        centre_s14 <= centre_s13;
       end
     end
 
@@ -450,9 +458,9 @@ module da_tnr_blend
                          + (blend_t'(cur_part_s14[1]) << SPLIT_W) + blend_t'(cur_part_s14[0]);
         ref_blend_s15 <= (blend_t'(ref_top_s14) << (2 * SPLIT_W))
                          + (blend_t'(ref_part_s14[1]) << SPLIT_W) + blend_t'(ref_part_s14[0]);
-        blend_s15     <= blend_s14;
-        history_s15   <= history_s14;
-        centre_s15    <= centre_s14;
+        blend_s15 <= blend_s14;
+        history_s15 <= history_s14;
+        centre_s15 <= centre_s14;
       end
     end
 

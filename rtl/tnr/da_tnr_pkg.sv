@@ -45,7 +45,7 @@ package da_tnr_pkg;
   } ref_tap_t;
 
   typedef struct packed {
-    hdr_t  sample;
+    hdr_t sample;
     wide_t wide;
   } cur_centre_t;
 
@@ -58,18 +58,18 @@ package da_tnr_pkg;
 
   // One beat position of both frames after decoding, rows 0 .. 2 = y - 1 .. y + 1.
   typedef struct packed {
-    cur_tap_t    [TAP_ROWS-1:0][LANES-1:0] cur;
-    ref_tap_t    [TAP_ROWS-1:0][LANES-1:0] ref_tap;
-    cur_centre_t [LANES-1:0]               cur_centre;
-    ref_centre_t [LANES-1:0]               ref_centre;
+    cur_tap_t [TAP_ROWS-1:0][LANES-1:0] cur;
+    ref_tap_t [TAP_ROWS-1:0][LANES-1:0] ref_tap;
+    cur_centre_t [LANES-1:0]            cur_centre;
+    ref_centre_t [LANES-1:0]            ref_centre;
   } column_t;
 
   // Taps of one output pixel, [row][dx + 1].
   typedef struct packed {
-    cur_tap_t    [TAP_ROWS-1:0][TAP_COLS-1:0] cur;
-    ref_tap_t    [TAP_ROWS-1:0][TAP_COLS-1:0] ref_tap;
-    cur_centre_t                              cur_centre;
-    ref_centre_t                              ref_centre;
+    cur_tap_t [TAP_ROWS-1:0][TAP_COLS-1:0] cur;
+    ref_tap_t [TAP_ROWS-1:0][TAP_COLS-1:0] ref_tap;
+    cur_centre_t                           cur_centre;
+    ref_centre_t                           ref_centre;
   } pixel_window_t;
 
   typedef pixel_window_t [LANES-1:0] window_t;

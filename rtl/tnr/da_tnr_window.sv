@@ -19,8 +19,8 @@ module da_tnr_window
     input  ref_col_t  col_in,
 
     // WINDOWS OUT
-    input  logic          out_room,     // both output buffers have a free credit
-    output logic          out_reserve,  // a beat that leaves the unit was issued
+    input  logic          out_room,          // both output buffers have a free credit
+    output logic          out_reserve,       // a beat that leaves the unit was issued
     output logic          out_valid,
     output window_t       out_window,
     output beat_info_t    out_info,
@@ -267,7 +267,7 @@ module da_tnr_window
     return column;
   endfunction
 
-  logic                                vert_valid;
+  logic                                  vert_valid;
   hdr_t        [TAP_ROWS-1:0][LANES-1:0] vert_cur;
   store_side_t                           vert_side;
 
@@ -289,12 +289,12 @@ module da_tnr_window
   end
 
   // REFERENCE WORDS
-  hdr_t         [TAP_ROWS-1:0][LANES-1:0] ref_sample;
-  logic         [TAP_ROWS-1:0][LANES-1:0] ref_good;
-  logic         [TAP_ROWS-1:0][LANES-1:0] ref_trusted;
+  hdr_t [TAP_ROWS-1:0][LANES-1:0]             ref_sample;
+  logic [TAP_ROWS-1:0][LANES-1:0]             ref_good;
+  logic [TAP_ROWS-1:0][LANES-1:0]             ref_trusted;
   /* verilator lint_off UNUSEDSIGNAL */  // history and repairs matter for the centre row only
-  logic         [TAP_ROWS-1:0][LANES-1:0] ref_corrected;
-  logic         [TAP_ROWS-1:0][LANES-1:0][HIST_W-1:0] ref_history;
+  logic [TAP_ROWS-1:0][LANES-1:0]             ref_corrected;
+  logic [TAP_ROWS-1:0][LANES-1:0][HIST_W-1:0] ref_history;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar row = 0; row < TAP_ROWS; row++) begin : g_ref_row
@@ -321,15 +321,15 @@ module da_tnr_window
 
   // DECODED WORDS REGISTERED
   // The word decode and the sample decoder's table lookup would not fit one cycle together.
-  logic                                         check_valid;
-  position_t                                    check_position;
-  hdr_t         [TAP_ROWS-1:0][LANES-1:0]       check_cur;
-  hdr_t         [TAP_ROWS-1:0][LANES-1:0]       check_ref_sample;
-  logic         [TAP_ROWS-1:0][LANES-1:0]       check_ref_good;
-  logic         [LANES-1:0]                     check_ref_trusted;
-  logic         [LANES-1:0][HIST_W-1:0]         check_ref_history;
-  event_count_t                                 check_corrected;
-  event_count_t                                 check_flagged;
+  logic                                    check_valid;
+  position_t                               check_position;
+  hdr_t         [TAP_ROWS-1:0][ LANES-1:0] check_cur;
+  hdr_t         [TAP_ROWS-1:0][ LANES-1:0] check_ref_sample;
+  logic         [TAP_ROWS-1:0][ LANES-1:0] check_ref_good;
+  logic         [   LANES-1:0]             check_ref_trusted;
+  logic         [   LANES-1:0][HIST_W-1:0] check_ref_history;
+  event_count_t                            check_corrected;
+  event_count_t                            check_flagged;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,7 +398,7 @@ module da_tnr_window
   logic                           decode_advance;
 
   assign decode_valid[0] = check_valid;
-  assign decode_advance = |decode_valid[DECODE_STAGES-1:0];
+  assign decode_advance  = |decode_valid[DECODE_STAGES-1:0];
 
   always_comb begin
     decode_side[0].position = check_position;
@@ -472,10 +472,10 @@ module da_tnr_window
   always_comb begin
     for (int unsigned row = 0; row < TAP_ROWS; row++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        column.cur[row][lane].lin         = cur_lin[row][lane];
-        column.cur[row][lane].invalid     = column_extra.cur_invalid[row][lane];
-        column.ref_tap[row][lane].lin     = ref_lin[row][lane];
-        column.ref_tap[row][lane].good    = column_extra.ref_good[row][lane];
+        column.cur[row][lane].lin      = cur_lin[row][lane];
+        column.cur[row][lane].invalid  = column_extra.cur_invalid[row][lane];
+        column.ref_tap[row][lane].lin  = ref_lin[row][lane];
+        column.ref_tap[row][lane].good = column_extra.ref_good[row][lane];
       end
     end
     for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -492,15 +492,15 @@ module da_tnr_window
   // The current beat leaves when the next beat of its row arrives. The last beat of a row leaves
   // alone in the idle cycle that follows it.
   /* verilator lint_off UNUSEDSIGNAL */  // only lane 1 of the previous column is a tap
-  column_t     prev_column;
+  column_t    prev_column;
   /* verilator lint_on UNUSEDSIGNAL */
-  column_t     cur_column;
-  position_t   cur_side;
-  logic        cur_pending;
-  logic        tail_pending;
-  logic        emit;
-  window_t     emit_window;
-  beat_info_t  emit_info;
+  column_t    cur_column;
+  position_t  cur_side;
+  logic       cur_pending;
+  logic       tail_pending;
+  logic       emit;
+  window_t    emit_window;
+  beat_info_t emit_info;
 
   assign tail_pending = cur_pending && cur_side.eol;
   assign emit = (column_valid && cur_pending) || tail_pending;

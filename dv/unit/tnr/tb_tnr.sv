@@ -8,16 +8,16 @@ module tb_tnr;
 
   // SETTINGS FROM PLUSARGS
   int unsigned seed = 1;
-  int unsigned gap_percent = 0;        // input cycles left idle
-  int unsigned col_gap_percent = 0;    // reference column cycles left idle
-  int unsigned stall_percent = 0;      // pixel output cycles with ready low
+  int unsigned gap_percent = 0;  // input cycles left idle
+  int unsigned col_gap_percent = 0;  // reference column cycles left idle
+  int unsigned stall_percent = 0;  // pixel output cycles with ready low
   int unsigned ref_stall_percent = 0;  // reference output cycles with ready low
-  bit          with_wide = 0;          // one frame 3840 pixels wide
+  bit          with_wide = 0;  // one frame 3840 pixels wide
 
   // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic ctrl_all_abort = 1'b0;
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        ctrl_all_abort = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -68,12 +68,12 @@ module tb_tnr;
   );
 
   // BOOKKEEPING
-  int unsigned errors = 0;
-  int unsigned frames_done = 0;
-  int unsigned beats_checked = 0;
-  int unsigned ref_beats_checked = 0;
-  int unsigned credit_stalls = 0;
-  int unsigned input_stalls = 0;
+  int unsigned     errors = 0;
+  int unsigned     frames_done = 0;
+  int unsigned     beats_checked = 0;
+  int unsigned     ref_beats_checked = 0;
+  int unsigned     credit_stalls = 0;
+  int unsigned     input_stalls = 0;
   longint unsigned got_corrected = 0;
   longint unsigned got_flagged = 0;
   longint unsigned want_corrected = 0;
@@ -82,9 +82,9 @@ module tb_tnr;
   longint unsigned buffer_events = 0;
 
   // Statistics over the checked frames
-  int unsigned weight_histogram[257];
-  int unsigned capped_pixels = 0;      // weight equal to the cap of HMAX
-  int unsigned blended_pixels = 0;
+  int unsigned     weight_histogram                                      [257];
+  int unsigned     capped_pixels = 0;  // weight equal to the cap of HMAX
+  int unsigned     blended_pixels = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -92,10 +92,10 @@ module tb_tnr;
   endfunction
 
   // QUEUES
-  hdr_beat_t in_q[$];
-  ref_col_t  col_q[$];
-  hdr_beat_t want_px_q[$];
-  ref_beat_t want_ref_q[$];
+  hdr_beat_t in_q              [$];
+  ref_col_t  col_q             [$];
+  hdr_beat_t want_px_q         [$];
+  ref_beat_t want_ref_q        [$];
   bit        abort_request = 0;
   bit        reset_request = 0;
 
@@ -143,8 +143,8 @@ module tb_tnr;
           want = want_px_q.pop_front();
           if (tnr_sdn_beat.mark != want.mark || tnr_sdn_beat.px != want.px
               || (want.mark.sof && tnr_sdn_beat.stamp != want.stamp)) begin
-            fail($sformatf("pixel beat %0d: got %h, expected %h", beats_checked, tnr_sdn_beat,
-                           want));
+            fail($sformatf("pixel beat %0d: got %h, expected %h", beats_checked, tnr_sdn_beat, want
+                 ));
           end
           beats_checked++;
         end
@@ -159,8 +159,8 @@ module tb_tnr;
           want = want_ref_q.pop_front();
           if (tnr_ref_beat.mark != want.mark || tnr_ref_beat.word != want.word
               || (want.mark.sof && tnr_ref_beat.stamp != want.stamp)) begin
-            fail($sformatf("reference beat %0d: got %h, expected %h", ref_beats_checked,
-                           tnr_ref_beat, want));
+            fail($sformatf(
+                 "reference beat %0d: got %h, expected %h", ref_beats_checked, tnr_ref_beat, want));
           end
           if (want.mark.eof) frames_done++;
           ref_beats_checked++;
@@ -199,23 +199,23 @@ module tb_tnr;
     int            width;
     int            height;
     scene_e        scene;
-    int            noise_amplitude;  // linear units of the frame-to-frame noise
+    int            noise_amplitude;     // linear units of the frame-to-frame noise
     bit            use_ref;
-    int            fallback_percent; // reference tiles that fell back
-    int            flip_percent;     // reference words hit by a flip
+    int            fallback_percent;    // reference tiles that fell back
+    int            flip_percent;        // reference words hit by a flip
     tnr_settings_t cfg;
     bit            random_noise_table;
-    int            abort_after;      // output beats before an abort, 0 for none
-    int            reset_after;      // output beats before a reset, 0 for none
+    int            abort_after;         // output beats before an abort, 0 for none
+    int            reset_after;         // output beats before a reset, 0 for none
   } frame_plan_t;
 
-  logic [16:0] previous_words_sample[];
-  logic [31:0] reference_words[];  // words the previous frame wrote
-  int          reference_width = 0;
-  int          reference_height = 0;
-  int unsigned frame_index = 0;
-  int unsigned frames_queued = 0;
-  logic [3:0]  frame_tag = '0;
+  logic        [16:0] previous_words_sample[];
+  logic        [31:0] reference_words      [];  // words the previous frame wrote
+  int                 reference_width = 0;
+  int                 reference_height = 0;
+  int unsigned        frame_index = 0;
+  int unsigned        frames_queued = 0;
+  logic        [ 3:0] frame_tag = '0;
 
   function automatic logic [16:0] sample_of_lin(longint unsigned lin, logic [1:0] cls);
     return {cls, nearest_code(lin << 8)};
@@ -302,8 +302,8 @@ module tb_tnr;
         logic [1:0] cls;
         lin = longint'(scene_lin(plan.scene, x, y, frame_index));
         if (plan.noise_amplitude != 0) begin
-          lin += 64 * longint'($urandom_range(2 * plan.noise_amplitude))
-               - 64 * longint'(plan.noise_amplitude);
+          lin += 64 * longint'($urandom_range(2 * plan.noise_amplitude)) -
+              64 * longint'(plan.noise_amplitude);
         end
         if (lin < 0) lin = 0;
         cls = 2'd0;
@@ -326,7 +326,7 @@ module tb_tnr;
           tile_usable = plan.use_ref && $urandom_range(99) >= plan.fallback_percent;
         end
         usable[index] = tile_usable;
-        words[index] = '0;
+        words[index]  = '0;
         if (plan.use_ref) begin
           if (reference_width == width && reference_height == height) begin
             words[index] = reference_words[index];
@@ -340,7 +340,8 @@ module tb_tnr;
             int first;
             first = $urandom_range(31);
             words[index][first] = !words[index][first];
-            if ($urandom_range(1) == 1 && first < 31) words[index][first+1] = !words[index][first+1];
+            if ($urandom_range(1) == 1 && first < 31)
+              words[index][first+1] = !words[index][first+1];
           end
         end
       end
@@ -459,13 +460,18 @@ module tb_tnr;
     end
     repeat (10) @(negedge clk);
     if (want_px_q.size() != 0 || want_ref_q.size() != 0) begin
-      fail($sformatf("%0d pixel and %0d reference beats missing", want_px_q.size(),
-                     want_ref_q.size()));
+      fail($sformatf(
+           "%0d pixel and %0d reference beats missing", want_px_q.size(), want_ref_q.size()));
     end
     if (!tnr_ctrl_idle) fail("not idle after the last frame");
     if (got_corrected != want_corrected || got_flagged != want_flagged) begin
-      fail($sformatf("reference events: corrected %0d flagged %0d, expected %0d %0d",
-                     got_corrected, got_flagged, want_corrected, want_flagged));
+      fail($sformatf(
+           "reference events: corrected %0d flagged %0d, expected %0d %0d",
+           got_corrected,
+           got_flagged,
+           want_corrected,
+           want_flagged
+           ));
     end
   endtask
 
@@ -500,7 +506,7 @@ module tb_tnr;
     void'($urandom(seed));
     build_codes();
     regs_all_frame = '0;
-    regs_tnr_cfg = '0;
+    regs_tnr_cfg   = '0;
     regs_tnr_noise = '0;
 
     repeat (4) @(negedge clk);

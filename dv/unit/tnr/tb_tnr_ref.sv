@@ -10,7 +10,7 @@ package tb_tnr_ref;
     longint unsigned step[80];
     base[0] = 64'd16384;
     for (int s = 0; s < 80; s++) begin
-      step[s] = (base[s] * 64'd1944) >> 20;
+      step[s]   = (base[s] * 64'd1944) >> 20;
       base[s+1] = base[s] + 64'd24 * step[s];
     end
     for (int code = 0; code < 32768; code++) begin
@@ -142,10 +142,10 @@ package tb_tnr_ref;
 
   typedef struct {
     logic [16:0] sample;
-    logic [3:0]  history;
-    bit          corrected;  // head or history repaired
-    bit          broken;
-    bit          flagged;
+    logic [3:0]          history;
+    bit                  corrected;  // head or history repaired
+    bit                  broken;
+    bit                  flagged;
   } ref_read_t;
 
   function automatic ref_read_t ref_decode(logic [31:0] word);
@@ -169,25 +169,34 @@ package tb_tnr_ref;
                   || (mantissa[0] ^ mantissa[2] ^ mantissa[4] ^ mantissa[6] ^ mantissa[8]
                       ^ mantissa[10] ^ word[23]);
     hist = secded_decode(64'(word[31:24]), 4, hist_corrected, hist_failed);
-    read.sample    = {head[5:0], mantissa};
-    read.history   = hist[3:0];
-    read.broken    = head_failed || hist_failed;
-    read.flagged   = !read.broken && parity_failed;
+    read.sample = {head[5:0], mantissa};
+    read.history = hist[3:0];
+    read.broken = head_failed || hist_failed;
+    read.flagged = !read.broken && parity_failed;
     read.corrected = head_corrected || hist_corrected;
     return read;
   endfunction
 
   // SETTINGS OF ONE CONTEXT
   typedef struct {
-    bit               enable;
-    int unsigned      hist_max;
-    longint unsigned  still;
-    longint unsigned  slope;
-    longint unsigned  noise[32];
+    bit              enable;
+    int unsigned     hist_max;
+    longint unsigned still;
+    longint unsigned slope;
+    longint unsigned noise[32];
   } tnr_settings_t;
 
   localparam longint unsigned RECIP[10] = '{
-      0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282
+      0,
+      65536,
+      32768,
+      21845,
+      16384,
+      13107,
+      10923,
+      9362,
+      8192,
+      7282
   };
 
   typedef struct {
@@ -205,10 +214,9 @@ package tb_tnr_ref;
   endfunction
 
   // One output pixel. cur and words are whole frames, usable per pixel of the reference frame.
-  function automatic pixel_result_t filter_pixel(ref logic [16:0] cur[], ref logic [31:0] words[],
-                                                 ref bit usable[], input int width,
-                                                 input int height, input int x, input int y,
-                                                 input tnr_settings_t cfg);
+  function automatic pixel_result_t filter_pixel(
+      ref logic [16:0] cur[], ref logic [31:0] words[], ref bit usable[], input int width,
+      input int height, input int x, input int y, input tnr_settings_t cfg);
     pixel_result_t result;
     longint unsigned sad;
     longint unsigned count;
@@ -225,7 +233,7 @@ package tb_tnr_ref;
     logic [16:0] centre;
     ref_read_t centre_read;
 
-    sad = 0;
+    sad   = 0;
     count = 0;
     for (int dy = -1; dy <= 1; dy++) begin
       for (int dx = -1; dx <= 1; dx++) begin
@@ -233,8 +241,8 @@ package tb_tnr_ref;
         ref_read_t read;
         bit good;
         index = mirror(y + dy, height) * width + mirror(x + dx, width);
-        read = ref_decode(words[index]);
-        good = usable[index] && !read.broken && !read.flagged && read.sample[16:15] != 2'd3;
+        read  = ref_decode(words[index]);
+        good  = usable[index] && !read.broken && !read.flagged && read.sample[16:15] != 2'd3;
         if (dx == 0 && dy == 0) begin
           centre_good = good;
           centre_read = read;
@@ -284,8 +292,8 @@ package tb_tnr_ref;
     if (result.weight == 0) begin
       result.out = centre;
     end else begin
-      value = (wide_of(centre) * (256 - result.weight)
-               + wide_of(centre_read.sample) * result.weight + 128) >> 8;
+      value = (wide_of(centre) * (256 - result.weight) +
+               wide_of(centre_read.sample) * result.weight + 128) >> 8;
       result.out = {centre[16:15], nearest_code(value)};
     end
 

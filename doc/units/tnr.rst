@@ -28,7 +28,7 @@ Ports
    * - ``BUFFER_DEPTH``
      - parameter
      - int
-     - entries of each elastic output buffer (56 by default)
+     - entries of each elastic output buffer (64 by default)
    * - ``clk``, ``rst_n``
      - in
      - logic
@@ -185,7 +185,7 @@ unusable entries, and the rows above and below the centre, are not counted.
 Line-store events count as in the line-store chapter, in
 ``CNT_TNR_CORRECTED``, ``CNT_TNR_CONCEALED`` and ``CNT_TNR_INVALID``. The
 elastic output buffers report a corrected or an uncorrectable word on
-``tnr_regs_buffer``, the OR of both buffers.
+``tnr_regs_buffer``, the OR of all three buffers.
 
 Flow and latency
 ----------------
@@ -206,10 +206,14 @@ line store, so the unit holds no column apart from its input skid buffer.
 Output beat (y, b) is completed by input beat (y + 1, b + 1), and the last
 beat of a row by the last beat of row y + 1.
 
-The unit takes a beat only while both elastic output buffers (pixels and
-reference words) have a free credit. It reserves one in each for every beat
-that will leave the unit, so the pipeline never stalls inside. A credit comes
-back 41 cycles after it was taken. With 56 entries a free output therefore
+The unit takes a beat only while the elastic output buffers of both streams
+(pixels and reference words) have a free credit. It reserves one in each for
+every beat that will leave the unit, so the pipeline never stalls inside.
+The reference stream is held in two buffers that move in lockstep, one with
+the mark, stamp and word of pixel 0 and one with the word of pixel 1, because
+a single buffer of 64 whole reference beats would exceed the 4,096 bits that
+synthesis builds as one memory. A credit comes
+back 41 cycles after it was taken. With 64 entries a free output therefore
 never slows the input, and the unit testbench checks that no credit stall
 happens with free outputs. The latency from the cycle in which an input beat
 is taken to the cycle in which the output beat it completes is valid, with
@@ -268,8 +272,8 @@ Structure
    * - Module
      - Contents
    * - ``da_tnr``
-     - the window, the blend, the reference-word encoders and the two
-       elastic output buffers
+     - the window, the blend, the reference-word encoders and the elastic
+       output buffers
    * - ``da_tnr_window``
      - input and column skid buffers, issue control and flushed row, the
        two-row line store, vertical mirror, reference-word and sample

@@ -3,7 +3,7 @@ module da_tnr
   import da_pkg::*;
   import da_tnr_pkg::*;
 #(
-    parameter int unsigned BUFFER_DEPTH = 56
+    parameter int unsigned BUFFER_DEPTH = 64
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -107,10 +107,27 @@ module da_tnr
   end
 
   // OUTPUT BUFFERS
-  logic        px_idle;
-  logic        ref_idle;
-  ecc_status_t px_status;
-  ecc_status_t ref_status;
+  // The reference beat is split over two buffers that move in lockstep, because one buffer of the
+  // whole beat would hold more than synthesis builds as one memory.
+  typedef struct packed {
+    mark_t     mark;
+    stamp_t    stamp;
+    ref_word_t word;
+  } ref_head_t;
+
+  logic              px_idle;
+  ecc_status_t       px_status;
+  ref_head_t         ref_head_in;
+  ref_head_t         ref_head_out;
+  ref_word_t         ref_tail_out;
+  logic        [1:0] ref_part_idle;
+  logic        [1:0] ref_part_room;
+  logic        [1:0] ref_part_valid;
+  logic        [1:0] ref_part_ready;
+  ecc_status_t [1:0] ref_part_status;
+
+  assign ref_room = &ref_part_room;
+  assign ref_head_in = '{mark: ref_beat.mark, stamp: ref_beat.stamp, word: ref_beat.word[0]};
 
   da_elastic #(
       .WIDTH($bits(hdr_beat_t)),
@@ -132,27 +149,58 @@ module da_tnr
   );
 
   da_elastic #(
-      .WIDTH($bits(ref_beat_t)),
+      .WIDTH($bits(ref_head_t)),
       .DEPTH(BUFFER_DEPTH)
-  ) u_ref_buffer (
+  ) u_ref_head_buffer (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (ctrl_all_abort),
       .reserve      (reserve),
-      .room         (ref_room),
-      .idle         (ref_idle),
+      .room         (ref_part_room[0]),
+      .idle         (ref_part_idle[0]),
       .in_valid     (blend_valid),
-      .in_data      (ref_beat),
-      .out_valid    (tnr_ref_valid),
-      .out_ready    (ref_tnr_ready),
-      .out_data     (tnr_ref_beat),
-      .corrected    (ref_status.corrected),
-      .uncorrectable(ref_status.uncorrectable)
+      .in_data      (ref_head_in),
+      .out_valid    (ref_part_valid[0]),
+      .out_ready    (ref_part_ready[0]),
+      .out_data     (ref_head_out),
+      .corrected    (ref_part_status[0].corrected),
+      .uncorrectable(ref_part_status[0].uncorrectable)
   );
 
-  assign tnr_regs_buffer.corrected     = px_status.corrected || ref_status.corrected;
-  assign tnr_regs_buffer.uncorrectable = px_status.uncorrectable || ref_status.uncorrectable;
+  da_elastic #(
+      .WIDTH(REF_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_ref_tail_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .reserve      (reserve),
+      .room         (ref_part_room[1]),
+      .idle         (ref_part_idle[1]),
+      .in_valid     (blend_valid),
+      .in_data      (ref_beat.word[1]),
+      .out_valid    (ref_part_valid[1]),
+      .out_ready    (ref_part_ready[1]),
+      .out_data     (ref_tail_out),
+      .corrected    (ref_part_status[1].corrected),
+      .uncorrectable(ref_part_status[1].uncorrectable)
+  );
 
-  assign tnr_ctrl_idle                 = window_idle && px_idle && ref_idle;
+  assign tnr_ref_valid = &ref_part_valid;
+  assign ref_part_ready[0] = ref_tnr_ready && ref_part_valid[1];
+  assign ref_part_ready[1] = ref_tnr_ready && ref_part_valid[0];
+
+  assign tnr_ref_beat.mark = ref_head_out.mark;
+  assign tnr_ref_beat.stamp = ref_head_out.stamp;
+  assign tnr_ref_beat.word[0] = ref_head_out.word;
+  assign tnr_ref_beat.word[1] = ref_tail_out;
+
+  assign tnr_regs_buffer.corrected = px_status.corrected || ref_part_status[0].corrected
+                                     || ref_part_status[1].corrected;
+  assign tnr_regs_buffer.uncorrectable = px_status.uncorrectable
+                                         || ref_part_status[0].uncorrectable
+                                         || ref_part_status[1].uncorrectable;
+
+  assign tnr_ctrl_idle = window_idle && px_idle && (&ref_part_idle);
 
 endmodule

@@ -343,12 +343,14 @@ module da_tnr_blend
 
     // S10: AGAINST THE STILL THRESHOLD
     motion_t excess_s10;
+    motion_t slope_s10;
     logic    still_s10;
 
     always_ff @(posedge clk) begin
       if (stage_valid[9]) begin
         still_s10  <= motion_s9 <= cfg[carry_s9.ctx].still;
         excess_s10 <= motion_s9 - cfg[carry_s9.ctx].still;
+        slope_s10  <= cfg[carry_s9.ctx].slope;
         carry_s10  <= carry_s9;
       end
     end
@@ -361,8 +363,7 @@ module da_tnr_blend
 
     always_ff @(posedge clk) begin
       if (stage_valid[10]) begin
-        ramp_product_s11 <= motion_product_t'(excess_s10)
-                            * motion_product_t'(cfg[carry_s10.ctx].slope);
+        ramp_product_s11 <= motion_product_t'(excess_s10) * motion_product_t'(slope_s10);
         still_s11 <= still_s10;
         carry_s11 <= carry_s10;
       end

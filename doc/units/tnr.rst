@@ -103,7 +103,7 @@ used as corrected.
 A current tap is invalid when its class is invalid, whether it was stored
 so or the line store found no good neighbour to conceal it from. Column
 entries of a frame that does not use the reference are zero and not usable,
-so every tap of such a frame is bad.
+so no reference tap of such a frame is good.
 
 Arithmetic
 ----------
@@ -212,12 +212,13 @@ every beat that will leave the unit, so the pipeline never stalls inside.
 The reference stream is held in two buffers that move in lockstep, one with
 the mark, stamp and word of pixel 0 and one with the word of pixel 1, because
 a single buffer of 64 whole reference beats would exceed the 4,096 bits that
-synthesis builds as one memory. A credit comes
-back 41 cycles after it was taken. With 64 entries a free output therefore
-never slows the input, and the unit testbench checks that no credit stall
-happens with free outputs. The latency from the cycle in which an input beat
-is taken to the cycle in which the output beat it completes is valid, with
-the output ready, is 42 cycles.
+synthesis builds as one memory. A credit comes back 32 cycles plus the line
+store's latency after it was taken, 41 cycles with the 9-cycle line store. With 64 entries a free output therefore never
+slows the input, and the unit testbench checks that no credit stall happens
+with free outputs. The latency from the cycle in which an input beat is taken
+to the cycle in which the output beat it completes is valid, with the output
+ready, is 33 cycles plus the line store's latency, 42 cycles with the
+9-cycle line store.
 
 .. list-table::
    :header-rows: 1

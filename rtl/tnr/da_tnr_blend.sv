@@ -66,7 +66,8 @@ module da_tnr_blend
   localparam weight_t WEIGHT_ONE = weight_t'(256);
 
   // 2^16 / n for the mean over n taps. n = 1 takes a shift instead, so every entry fits 16 bits.
-  localparam recip_t RECIP[TAPS+1] = '{
+  // Counts above nine never occur and read zero.
+  localparam recip_t RECIP[2**COUNT_W] = '{
       16'd0,
       16'd0,
       16'd32768,
@@ -76,7 +77,13 @@ module da_tnr_blend
       16'd10923,
       16'd9362,
       16'd8192,
-      16'd7282
+      16'd7282,
+      16'd0,
+      16'd0,
+      16'd0,
+      16'd0,
+      16'd0,
+      16'd0
   };
 
   // Weight cap 256 * H / (H + 1), one constant per history count.

@@ -298,7 +298,9 @@ asserts that every handshake holds its beat until taken, that the weight is
 zero wherever the centre reference word is flagged, broken or not usable,
 that every issued output beat takes exactly one column whose mark matches
 it, and that when the unit is idle it has sent as many pixel beats and as
-many reference beats as it took columns.
+many reference beats as it took columns. It also asserts that no beat is
+issued without a credit or in the idle cycle after a row, and that no column
+reaches the window while the last beat of a row waits there.
 
 The unit testbench (``make test_tnr``) checks every pixel beat and every
 reference beat against its own reference of the arithmetic above. The

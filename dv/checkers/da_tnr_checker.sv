@@ -19,6 +19,11 @@ module da_tnr_checker
     input ref_beat_t                  tnr_ref_beat,
     input logic                       ref_tnr_ready,
     input logic                       reserve,
+    input logic                       room,
+    input logic                       issue,
+    input logic                       gap,
+    input logic                       column_valid,
+    input logic                       tail_pending,
     input logic                       col_take,
     input mark_t                      col_mark,
     input mark_t                      issue_mark,
@@ -53,6 +58,19 @@ module da_tnr_checker
     else
       $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane, weight[lane]);
   end
+
+  // ROW TAIL
+  // The last beat of a row leaves the window in the idle cycle after it, which only works if no
+  // column arrives in that cycle.
+  assert property (!(column_valid && tail_pending))
+  else $error("da_tnr %m: column arrived while a row tail was pending");
+
+  assert property (gap |-> !issue)
+  else $error("da_tnr %m: beat issued in the idle cycle after a row end");
+
+  // CREDITS
+  assert property (reserve |-> room)
+  else $error("da_tnr %m: beat issued without a free credit in every output buffer");
 
   // ONE COLUMN AND ONE REFERENCE BEAT PER OUTPUT BEAT
   assert property (col_take == reserve)
@@ -123,6 +141,11 @@ bind da_tnr da_tnr_checker u_tnr_checker (
     .tnr_ref_beat     (tnr_ref_beat),
     .ref_tnr_ready    (ref_tnr_ready),
     .reserve          (reserve),
+    .room             (u_window.out_room),
+    .issue            (u_window.issue),
+    .gap              (u_window.gap),
+    .column_valid     (u_window.column_valid),
+    .tail_pending     (u_window.tail_pending),
     .col_take         (u_window.col_skid_ready),
     .col_mark         (u_window.col_skid.mark),
     .issue_mark       (u_window.issue_mark),

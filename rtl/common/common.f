@@ -11,6 +11,8 @@ rtl/common/da_ecc_pair_dec.sv
 rtl/common/da_elastic.sv
 rtl/common/da_prot_enc.sv
 rtl/common/da_prot_dec.sv
+rtl/common/da_ref_enc.sv
+rtl/common/da_ref_dec.sv
 rtl/common/da_line_store.sv
 rtl/common/da_sample_dec.sv
 rtl/common/da_sample_enc.sv

@@ -1,0 +1,281 @@
+// Reference DMA: tile cache reads and reference writes on m_ref.
+module da_ref_dma
+  import da_pkg::*;
+  import da_ref_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    input  logic ctrl_all_abort,
+    output logic ref_ctrl_idle,
+
+    // SETTINGS PER CONTEXT
+    input frame_cfg_t [1:0] regs_all_frame,
+    input tnr_cfg_t   [1:0] regs_tnr_cfg,
+
+    // FRAME STARTS
+    input logic   ctrl_ref_valid,
+    input stamp_t ctrl_ref_stamp,
+
+    // TEMPORAL DENOISER
+    output logic      ref_tnr_valid,
+    output ref_col_t  ref_tnr_col,
+    input  logic      tnr_ref_col_ready,
+    input  logic      tnr_ref_valid,
+    input  ref_beat_t tnr_ref_beat,
+    output logic      ref_tnr_ready,
+
+    // WRITE ADDRESS
+    output logic  [3:0] m_ref_awid,
+    output addr_t       m_ref_awaddr,
+    output logic  [7:0] m_ref_awlen,
+    output logic  [2:0] m_ref_awsize,
+    output logic  [1:0] m_ref_awburst,
+    output logic        m_ref_awlock,
+    output logic  [3:0] m_ref_awcache,
+    output logic  [2:0] m_ref_awprot,
+    output logic  [3:0] m_ref_awqos,
+    output logic        m_ref_awvalid,
+    input  logic        m_ref_awready,
+
+    // WRITE DATA
+    output data_t              m_ref_wdata,
+    output logic  [STRB_W-1:0] m_ref_wstrb,
+    output logic               m_ref_wlast,
+    output logic               m_ref_wvalid,
+    input  logic               m_ref_wready,
+
+    // WRITE RESPONSE
+    input  logic [3:0] m_ref_bid,
+    input  logic [1:0] m_ref_bresp,
+    input  logic       m_ref_bvalid,
+    output logic       m_ref_bready,
+
+    // READ ADDRESS
+    output logic  [3:0] m_ref_arid,
+    output addr_t       m_ref_araddr,
+    output logic  [7:0] m_ref_arlen,
+    output logic  [2:0] m_ref_arsize,
+    output logic  [1:0] m_ref_arburst,
+    output logic        m_ref_arlock,
+    output logic  [3:0] m_ref_arcache,
+    output logic  [2:0] m_ref_arprot,
+    output logic  [3:0] m_ref_arqos,
+    output logic        m_ref_arvalid,
+    input  logic        m_ref_arready,
+
+    // READ DATA
+    input  logic  [3:0] m_ref_rid,
+    input  data_t       m_ref_rdata,
+    input  logic  [1:0] m_ref_rresp,
+    input  logic        m_ref_rlast,
+    input  logic        m_ref_rvalid,
+    output logic        m_ref_rready,
+
+    // FRAMES AND EVENTS
+    output logic            ref_ctrl_frame_done,
+    output ref_dma_events_t ref_regs_events
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned PENDING_W = 2;
+
+  typedef logic [PENDING_W-1:0] pending_t;
+
+  // FRAME QUEUE
+  logic                                    queue_valid;
+  logic                                    frame_start;
+  logic                                    reading;
+  pending_t                                writes_pending;
+  logic                                    last_write_error;
+  read_frame_t                             frame_next;
+
+  // READ SIDE
+  row_t                                    rows_complete;
+  row_t                                    col_row;
+  logic                                    col_done;
+  logic                                    col_empty;
+  tile_flags_t                             fallback;
+  logic                                    fill_valid;
+  slot_t                                   fill_slot;
+  slot_addr_t                              fill_addr;
+  data_t                                   fill_data;
+  logic                                    cache_read;
+  slot_t       [             REF_ROWS-1:0] cache_slot;
+  slot_addr_t                              cache_addr;
+  data_t       [             REF_ROWS-1:0] cache_data;
+  logic                                    read_idle;
+
+  // WRITE SIDE
+  logic                                    write_frame_done;
+  logic                                    write_frame_error;
+  logic                                    write_idle;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    queue_in_ready;  // at most two frames are in flight
+  stamp_t                                  queue_stamp;  // tag and banks are not needed here
+  logic        [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic        [                      3:0] id_unused;  // every transaction uses ID 0
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign id_unused = m_ref_bid | m_ref_rid;
+
+  // FIXED ADDRESS FIELDS
+  assign m_ref_awid    = '0;
+  assign m_ref_awsize  = 3'($clog2(BEAT_BYTES));
+  assign m_ref_awburst = 2'b01;
+  assign m_ref_awlock  = 1'b0;
+  assign m_ref_awcache = 4'b0011;
+  assign m_ref_awprot  = '0;
+  assign m_ref_awqos   = '0;
+  assign m_ref_arid    = '0;
+  assign m_ref_arsize  = 3'($clog2(BEAT_BYTES));
+  assign m_ref_arburst = 2'b01;
+  assign m_ref_arlock  = 1'b0;
+  assign m_ref_arcache = 4'b0011;
+  assign m_ref_arprot  = '0;
+  assign m_ref_arqos   = '0;
+
+  // FRAME QUEUE
+  da_fifo #(
+      .WIDTH($bits(stamp_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (ctrl_ref_valid && !ctrl_all_abort),
+      .in_ready (queue_in_ready),
+      .in_data  (ctrl_ref_stamp),
+      .out_valid(queue_valid),
+      .out_ready(frame_start),
+      .out_data (queue_stamp),
+      .count    (queue_count)
+  );
+
+  // FRAME START OF THE READ SIDE
+  // A frame starts once every earlier frame has its last write response, so
+  // that its reads never overtake a write to the same buffer and the write
+  // error of the frame before is known.
+  assign frame_start = queue_valid && !reading && (writes_pending == '0) && !ctrl_all_abort;
+
+  assign frame_next.use_reference = regs_tnr_cfg[queue_stamp.ctx].enable &&
+                                    !queue_stamp.no_history && !last_write_error;
+  assign frame_next.width = regs_all_frame[queue_stamp.ctx].width;
+  assign frame_next.height = regs_all_frame[queue_stamp.ctx].height;
+  assign frame_next.base = regs_tnr_cfg[queue_stamp.ctx].ref_base[!queue_stamp.ctx];
+  assign frame_next.stride = regs_tnr_cfg[queue_stamp.ctx].ref_stride;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading          <= 1'b0;
+      writes_pending   <= '0;
+      last_write_error <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      reading          <= 1'b0;
+      writes_pending   <= '0;
+      last_write_error <= 1'b0;
+    end else begin
+      if (frame_start) begin
+        reading <= 1'b1;
+      end else if (col_done) begin
+        reading <= 1'b0;
+      end
+      writes_pending <= writes_pending + pending_t'(frame_start) - pending_t'(write_frame_done);
+      if (write_frame_done) last_write_error <= write_frame_error;
+    end
+  end
+
+  // READ ENGINE, CACHE AND COLUMNS
+  // The engines latch the frame in the cycle of frame_start.
+  da_ref_read u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ctrl_all_abort(ctrl_all_abort),
+      .frame_start   (frame_start),
+      .frame         (frame_next),
+      .col_row       (col_row),
+      .rows_complete (rows_complete),
+      .fallback      (fallback),
+      .cache_write   (fill_valid),
+      .cache_slot    (fill_slot),
+      .cache_addr    (fill_addr),
+      .cache_data    (fill_data),
+      .m_ref_araddr  (m_ref_araddr),
+      .m_ref_arlen   (m_ref_arlen),
+      .m_ref_arvalid (m_ref_arvalid),
+      .m_ref_arready (m_ref_arready),
+      .m_ref_rdata   (m_ref_rdata),
+      .m_ref_rresp   (m_ref_rresp),
+      .m_ref_rlast   (m_ref_rlast),
+      .m_ref_rvalid  (m_ref_rvalid),
+      .m_ref_rready  (m_ref_rready),
+      .read_fallback (ref_regs_events.fallback),
+      .read_error    (ref_regs_events.read_error),
+      .read_idle     (read_idle)
+  );
+
+  da_ref_cache u_cache (
+      .clk        (clk),
+      .write_valid(fill_valid),
+      .write_slot (fill_slot),
+      .write_addr (fill_addr),
+      .write_data (fill_data),
+      .read_valid (cache_read),
+      .read_slot  (cache_slot),
+      .read_addr  (cache_addr),
+      .read_data  (cache_data)
+  );
+
+  da_ref_col u_col (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_all_abort   (ctrl_all_abort),
+      .frame_start      (frame_start),
+      .frame            (frame_next),
+      .rows_complete    (rows_complete),
+      .fallback         (fallback),
+      .col_row          (col_row),
+      .col_done         (col_done),
+      .col_empty        (col_empty),
+      .cache_read       (cache_read),
+      .cache_slot       (cache_slot),
+      .cache_addr       (cache_addr),
+      .cache_data       (cache_data),
+      .ref_tnr_valid    (ref_tnr_valid),
+      .ref_tnr_col      (ref_tnr_col),
+      .tnr_ref_col_ready(tnr_ref_col_ready)
+  );
+
+  // WRITE SIDE
+  da_ref_write u_write (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_all_abort   (ctrl_all_abort),
+      .regs_all_frame   (regs_all_frame),
+      .regs_tnr_cfg     (regs_tnr_cfg),
+      .tnr_ref_valid    (tnr_ref_valid),
+      .tnr_ref_beat     (tnr_ref_beat),
+      .ref_tnr_ready    (ref_tnr_ready),
+      .m_ref_awaddr     (m_ref_awaddr),
+      .m_ref_awlen      (m_ref_awlen),
+      .m_ref_awvalid    (m_ref_awvalid),
+      .m_ref_awready    (m_ref_awready),
+      .m_ref_wdata      (m_ref_wdata),
+      .m_ref_wstrb      (m_ref_wstrb),
+      .m_ref_wlast      (m_ref_wlast),
+      .m_ref_wvalid     (m_ref_wvalid),
+      .m_ref_wready     (m_ref_wready),
+      .m_ref_bresp      (m_ref_bresp),
+      .m_ref_bvalid     (m_ref_bvalid),
+      .m_ref_bready     (m_ref_bready),
+      .write_frame_done (write_frame_done),
+      .write_frame_error(write_frame_error),
+      .write_error      (ref_regs_events.write_error),
+      .write_idle       (write_idle)
+  );
+
+  assign ref_ctrl_frame_done = write_frame_done;
+
+  assign ref_ctrl_idle = !queue_valid && !reading && col_empty && read_idle && write_idle;
+
+endmodule

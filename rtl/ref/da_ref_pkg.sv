@@ -1,0 +1,42 @@
+// Geometry of the reference master, the tile cache and the write buffers.
+package da_ref_pkg;
+
+  import da_pkg::*;
+
+  // BUS
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned DATA_W = 128;
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned WORDS_PER_BEAT = DATA_W / REF_W;
+  localparam int unsigned BEAT_BYTES = DATA_W / 8;
+  localparam int unsigned BURST_LEN_W = $clog2(REF_BURST_BEATS);
+  localparam int unsigned WRITES_MAX = 16;  // write bursts outstanding
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [DATA_W-1:0] data_t;
+  typedef logic [BURST_LEN_W-1:0] burst_len_t;
+
+  // TILE CACHE
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned TILE_BEATS = REF_TILE_PX / WORDS_PER_BEAT;
+  localparam int unsigned TILE_BYTES = REF_TILE_PX * REF_W / 8;
+  localparam int unsigned SLOT_DEPTH = MAX_WIDTH / WORDS_PER_BEAT;
+  localparam int unsigned TILES_MAX = MAX_WIDTH / REF_TILE_PX;
+
+  typedef logic [$clog2(SLOTS)-1:0] slot_t;
+  typedef logic [$clog2(SLOT_DEPTH)-1:0] slot_addr_t;
+  typedef logic [$clog2(TILES_MAX)-1:0] tile_t;
+  typedef logic [$clog2(TILE_BEATS)-1:0] tile_beat_t;
+  typedef logic [$clog2(REF_READS_MAX+1)-1:0] read_count_t;
+  typedef logic [SLOTS-1:0][TILES_MAX-1:0] tile_flags_t;
+
+  // FRAME OF THE READ SIDE
+  typedef struct packed {
+    logic use_reference;
+    col_t width;
+    row_t height;
+    addr_t base;
+    logic [15:0] stride;
+  } read_frame_t;
+
+endpackage

@@ -1,0 +1,377 @@
+// Write side: packs reference beats into bursts and drives AW, W and B.
+module da_ref_write
+  import da_pkg::*;
+  import da_ref_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_abort,
+
+    // SETTINGS PER CONTEXT
+    input frame_cfg_t [1:0] regs_all_frame,
+    input tnr_cfg_t   [1:0] regs_tnr_cfg,
+
+    // REFERENCE BEATS
+    input  logic      tnr_ref_valid,
+    input  ref_beat_t tnr_ref_beat,
+    output logic      ref_tnr_ready,
+
+    // WRITE ADDRESS
+    output addr_t       m_ref_awaddr,
+    output logic  [7:0] m_ref_awlen,
+    output logic        m_ref_awvalid,
+    input  logic        m_ref_awready,
+
+    // WRITE DATA
+    output data_t              m_ref_wdata,
+    output logic  [STRB_W-1:0] m_ref_wstrb,
+    output logic               m_ref_wlast,
+    output logic               m_ref_wvalid,
+    input  logic               m_ref_wready,
+
+    // WRITE RESPONSE
+    input  logic [1:0] m_ref_bresp,
+    input  logic       m_ref_bvalid,
+    output logic       m_ref_bready,
+
+    // FRAMES AND EVENTS
+    output logic write_frame_done,
+    output logic write_frame_error,  // with write_frame_done: a response of the frame failed
+    output logic write_error,
+    output logic write_idle
+);
+
+  localparam int unsigned WORD_DEPTH = 32;
+  localparam int unsigned BURST_DEPTH = 8;
+  localparam int unsigned FRAME_DEPTH = 2;
+  localparam int unsigned SEQ_W = 8;  // bursts in flight stay far below 2^SEQ_W
+  localparam int unsigned WORDS_W = $clog2(MAX_WIDTH / WORDS_PER_BEAT + 1);
+  localparam int unsigned BOUNDARY_LSB = $clog2(BEAT_BYTES);
+  localparam int unsigned OUT_W = $clog2(WRITES_MAX + 1);
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [WORDS_W-1:0] words_t;
+  typedef logic [OUT_W-1:0] out_count_t;
+
+  typedef struct packed {
+    addr_t addr;
+    burst_len_t len;
+  } burst_t;
+
+  // INPUT POSITION
+  logic take;
+  logic frame_open;
+  logic frame_enable;
+  logic frame_ctx;
+  logic high_half;
+  ref_word_t [LANES-1:0] low_words;
+  addr_t word_addr;
+  addr_t row_addr;
+  words_t words_left;
+  words_t row_words;
+  logic [15:0] stride;
+
+  logic item_open;
+  logic item_enable;
+  logic item_ctx;
+  logic item_high;
+  addr_t item_word_addr;
+  addr_t item_row_addr;
+  addr_t item_next_row;
+  words_t item_words_left;
+  words_t item_row_words;
+  logic [15:0] item_stride;
+
+  logic word_push;
+  logic burst_push;
+  logic frame_push;
+  burst_t burst_next;
+  seq_t created;
+  seq_t created_next;
+
+  // QUEUES
+  logic word_in_ready;
+  logic burst_in_ready;
+  logic frame_in_ready;
+  logic word_valid;
+  data_t word;
+  logic burst_valid;
+  burst_t burst;
+  logic frame_valid;
+  seq_t frame_end;
+  logic job_valid;
+  burst_len_t job_len;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic job_in_ready;  // the outstanding limit keeps the job queue from filling
+  logic [$clog2(WORD_DEPTH+1)-1:0] word_count;
+  logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
+  logic [$clog2(FRAME_DEPTH+1)-1:0] frame_count;
+  logic [$clog2(WRITES_MAX+1)-1:0] job_count;
+  logic okay_bit_unused;  // SLVERR and DECERR both have bit 1 set
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ISSUE AND DATA
+  logic issue;
+  seq_t issued;
+  seq_t responded;
+  out_count_t outstanding;
+  logic response;
+  logic beat_ready;
+  logic beat_load;
+  logic beat_last;
+  logic burst_open;
+  burst_len_t beats_left;
+  logic frame_done;
+  logic frame_error;
+
+  assign okay_bit_unused = m_ref_bresp[0];
+
+  // INPUT POSITION
+  // The sof beat takes its context's settings in the same cycle.
+  assign item_open = tnr_ref_beat.mark.sof || frame_open;
+  assign item_ctx = tnr_ref_beat.mark.sof ? tnr_ref_beat.stamp.ctx : frame_ctx;
+  assign item_enable = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].enable : frame_enable;
+  assign item_high = tnr_ref_beat.mark.sof ? 1'b0 : high_half;
+  assign item_word_addr  = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] :
+                                                   word_addr;
+  assign item_row_addr   = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] :
+                                                   row_addr;
+  assign item_stride = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].ref_stride : stride;
+  assign item_row_words = tnr_ref_beat.mark.sof ? words_t'(regs_all_frame[item_ctx].width >> $clog2(
+      WORDS_PER_BEAT
+  )) : row_words;
+  assign item_words_left = tnr_ref_beat.mark.sof ? item_row_words : words_left;
+  assign item_next_row = item_row_addr + addr_t'(item_stride);
+
+  assign ref_tnr_ready = ctrl_all_abort || (word_in_ready && burst_in_ready && frame_in_ready);
+  assign take = tnr_ref_valid && ref_tnr_ready && !ctrl_all_abort && item_open;
+
+  // A word is whole on every second beat, and a burst starts with the word
+  // at a 256-byte boundary.
+  assign word_push = take && item_enable && item_high;
+  assign burst_push = word_push && (item_word_addr[BOUNDARY_LSB+:BURST_LEN_W] == '0);
+  assign frame_push = take && tnr_ref_beat.mark.eof;
+
+  assign burst_next.addr = item_word_addr;
+  assign burst_next.len  = (item_words_left >= words_t'(REF_BURST_BEATS)) ?
+      burst_len_t'(REF_BURST_BEATS - 1) : burst_len_t'(item_words_left - 1'b1);
+
+  assign created_next = created + seq_t'(burst_push);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open   <= 1'b0;
+      frame_enable <= 1'b0;
+      frame_ctx    <= 1'b0;
+      high_half    <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      frame_open <= 1'b0;
+      high_half  <= 1'b0;
+    end else if (take) begin
+      frame_open   <= !tnr_ref_beat.mark.eof;
+      frame_enable <= item_enable;
+      frame_ctx    <= item_ctx;
+      high_half    <= !item_high;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      stride    <= item_stride;
+      row_words <= item_row_words;
+      if (!item_high) low_words <= tnr_ref_beat.word;
+      if (item_high && tnr_ref_beat.mark.eol) begin
+        word_addr  <= item_next_row;
+        row_addr   <= item_next_row;
+        words_left <= item_row_words;
+      end else if (item_high) begin
+        word_addr  <= item_word_addr + addr_t'(BEAT_BYTES);
+        row_addr   <= item_row_addr;
+        words_left <= item_words_left - 1'b1;
+      end else begin
+        word_addr  <= item_word_addr;
+        row_addr   <= item_row_addr;
+        words_left <= item_words_left;
+      end
+    end
+  end
+
+  // QUEUES
+  da_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(WORD_DEPTH)
+  ) u_words (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (word_push),
+      .in_ready (word_in_ready),
+      .in_data  ({tnr_ref_beat.word, low_words}),
+      .out_valid(word_valid),
+      .out_ready(beat_load && !ctrl_all_abort),
+      .out_data (word),
+      .count    (word_count)
+  );
+
+  da_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(BURST_DEPTH)
+  ) u_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (burst_push),
+      .in_ready (burst_in_ready),
+      .in_data  (burst_next),
+      .out_valid(burst_valid),
+      .out_ready(issue),
+      .out_data (burst),
+      .count    (burst_count)
+  );
+
+  // Each entry is the burst count that the frame's last response reaches.
+  da_fifo #(
+      .WIDTH(SEQ_W),
+      .DEPTH(FRAME_DEPTH)
+  ) u_frames (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (frame_push),
+      .in_ready (frame_in_ready),
+      .in_data  (created_next),
+      .out_valid(frame_valid),
+      .out_ready(frame_done),
+      .out_data (frame_end),
+      .count    (frame_count)
+  );
+
+  // ADDRESS ISSUE
+  assign issue = !ctrl_all_abort && burst_valid && (!m_ref_awvalid || m_ref_awready) &&
+                 (outstanding != out_count_t'(WRITES_MAX));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_ref_awvalid <= 1'b0;
+    end else if (issue) begin
+      m_ref_awvalid <= 1'b1;
+    end else if (m_ref_awready) begin
+      m_ref_awvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      m_ref_awaddr <= burst.addr;
+      m_ref_awlen  <= 8'(burst.len);
+    end
+  end
+
+  // Bursts not yet issued are dropped by an abort, so the count of created
+  // bursts falls back to the issued ones.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      created <= '0;
+      issued  <= '0;
+    end else begin
+      issued  <= issued + seq_t'(issue);
+      created <= ctrl_all_abort ? issued : created_next;
+    end
+  end
+
+  da_fifo #(
+      .WIDTH(BURST_LEN_W),
+      .DEPTH(WRITES_MAX)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (issue),
+      .in_ready (job_in_ready),
+      .in_data  (burst.len),
+      .out_valid(job_valid),
+      .out_ready(beat_load && !burst_open),
+      .out_data (job_len),
+      .count    (job_count)
+  );
+
+  // WRITE DATA
+  // During an abort the buffered words are gone, so the rest of every issued
+  // burst goes out with zero strobes. A presented beat keeps its payload.
+  assign beat_last  = burst_open ? (beats_left == '0) : (job_len == '0);
+  assign beat_ready = (burst_open || job_valid) && (ctrl_all_abort || word_valid);
+  assign beat_load  = beat_ready && (!m_ref_wvalid || m_ref_wready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_ref_wvalid <= 1'b0;
+      burst_open   <= 1'b0;
+      beats_left   <= '0;
+    end else if (beat_load) begin
+      m_ref_wvalid <= 1'b1;
+      burst_open   <= !beat_last;
+      beats_left   <= burst_open ? beats_left - 1'b1 : job_len - 1'b1;
+    end else if (m_ref_wready) begin
+      m_ref_wvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_load) begin
+      m_ref_wdata <= ctrl_all_abort ? '0 : word;
+      m_ref_wstrb <= ctrl_all_abort ? '0 : '1;
+      m_ref_wlast <= beat_last;
+    end
+  end
+
+  // RESPONSES
+  assign response = m_ref_bvalid && m_ref_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_ref_bready <= 1'b0;
+      responded    <= '0;
+      outstanding  <= '0;
+      write_error  <= 1'b0;
+    end else begin
+      m_ref_bready <= 1'b1;
+      responded    <= responded + seq_t'(response);
+      write_error  <= response && m_ref_bresp[1];
+      if (issue && !response) begin
+        outstanding <= outstanding + 1'b1;
+      end else if (response && !issue) begin
+        outstanding <= outstanding - 1'b1;
+      end
+    end
+  end
+
+  // FRAME COMPLETION
+  // Responses come in issue order, so every response before the head frame's
+  // end count belongs to that frame.
+  assign frame_done = frame_valid && (responded == frame_end) && !ctrl_all_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_error       <= 1'b0;
+      write_frame_done  <= 1'b0;
+      write_frame_error <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      frame_error       <= 1'b0;
+      write_frame_done  <= 1'b0;
+      write_frame_error <= 1'b0;
+    end else begin
+      write_frame_done  <= frame_done;
+      write_frame_error <= frame_done && frame_error;
+      if (frame_done) begin
+        frame_error <= response && m_ref_bresp[1];
+      end else if (response && m_ref_bresp[1]) begin
+        frame_error <= 1'b1;
+      end
+    end
+  end
+
+  assign write_idle = (outstanding == '0) && !m_ref_awvalid && !m_ref_wvalid && !job_valid &&
+                      !burst_open && !frame_open && !frame_valid && !word_valid && !burst_valid;
+
+endmodule

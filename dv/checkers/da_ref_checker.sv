@@ -1,0 +1,118 @@
+// Reference DMA invariants: read limit, cache port, frame bookkeeping and abort.
+module da_ref_checker
+  import da_pkg::*;
+  import da_ref_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_abort,
+    input logic ref_ctrl_idle,
+    input logic ctrl_ref_valid,
+    input logic queue_in_ready,
+    input logic write_frame_done,
+    input logic [1:0] writes_pending,
+    input logic frame_start,
+    input logic fill_valid,
+    input slot_t fill_slot,
+    input logic cache_read,
+    input slot_t [REF_ROWS-1:0] cache_slot,
+    input logic m_ref_arvalid,
+    input logic m_ref_arready,
+    input logic m_ref_rvalid,
+    input logic m_ref_rready,
+    input logic m_ref_rlast,
+    input logic m_ref_awvalid,
+    input logic m_ref_wvalid,
+    input logic ref_tnr_valid,
+    input logic tnr_ref_valid,
+    input logic ref_tnr_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // OUTSTANDING READS, COUNTED FROM THE RISE OF ARVALID
+  logic ar_waiting;
+  int unsigned reads_issued;
+  int unsigned reads_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_waiting   <= 1'b0;
+      reads_issued <= 0;
+      reads_done   <= 0;
+    end else begin
+      ar_waiting <= m_ref_arvalid && !m_ref_arready;
+      if (m_ref_arvalid && !ar_waiting) reads_issued <= reads_issued + 1;
+      if (m_ref_rvalid && m_ref_rready && m_ref_rlast) reads_done <= reads_done + 1;
+    end
+  end
+
+  a_read_limit :
+  assert property (reads_issued - reads_done <= REF_READS_MAX)
+  else $error("%0d read bursts outstanding", reads_issued - reads_done);
+
+  // CACHE
+  a_cache_single_port :
+  assert property (fill_valid && cache_read |->
+                   fill_slot != cache_slot[0] && fill_slot != cache_slot[1] &&
+                   fill_slot != cache_slot[2])
+  else $error("slot %0d read and written in one cycle", fill_slot);
+
+  // FRAMES
+  a_queue_room :
+  assert property (ctrl_ref_valid |-> queue_in_ready)
+  else $error("frame start with the frame queue full");
+
+  a_done_after_start :
+  assert property (write_frame_done |-> writes_pending != '0 || frame_start)
+  else $error("reference writes of a frame done before its read side started");
+
+  // ABORT
+  a_no_read_in_abort :
+  assert property (ctrl_all_abort && !m_ref_arvalid |=> !m_ref_arvalid)
+  else $error("read address issued during an abort");
+
+  a_no_write_in_abort :
+  assert property (ctrl_all_abort && !m_ref_awvalid |=> !m_ref_awvalid)
+  else $error("write address issued during an abort");
+
+  a_idle_quiet :
+  assert property (ref_ctrl_idle |-> !m_ref_arvalid && !m_ref_awvalid && !m_ref_wvalid && !ref_tnr_valid)
+  else $error("idle with a transfer presented");
+
+  a_abort_takes_beats :
+  assert property (ctrl_all_abort |-> ref_tnr_ready)
+  else $error("beat refused during an abort");
+
+  wire unused_beat = tnr_ref_valid;
+
+endmodule
+
+bind da_ref_dma da_ref_checker u_ref_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctrl_all_abort  (ctrl_all_abort),
+    .ref_ctrl_idle   (ref_ctrl_idle),
+    .ctrl_ref_valid  (ctrl_ref_valid),
+    .queue_in_ready  (queue_in_ready),
+    .write_frame_done(write_frame_done),
+    .writes_pending  (writes_pending),
+    .frame_start     (frame_start),
+    .fill_valid      (fill_valid),
+    .fill_slot       (fill_slot),
+    .cache_read      (cache_read),
+    .cache_slot      (cache_slot),
+    .m_ref_arvalid   (m_ref_arvalid),
+    .m_ref_arready   (m_ref_arready),
+    .m_ref_rvalid    (m_ref_rvalid),
+    .m_ref_rready    (m_ref_rready),
+    .m_ref_rlast     (m_ref_rlast),
+    .m_ref_awvalid   (m_ref_awvalid),
+    .m_ref_wvalid    (m_ref_wvalid),
+    .ref_tnr_valid   (ref_tnr_valid),
+    .tnr_ref_valid   (tnr_ref_valid),
+    .ref_tnr_ready   (ref_tnr_ready)
+);

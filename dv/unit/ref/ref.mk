@@ -1,0 +1,50 @@
+REF_DIR   := $(REPO)/dv/unit/ref
+REF_BUILD := $(BUILD)/unit/ref
+REF_BIN   := $(REF_BUILD)/Vtb_ref
+
+REF_FILES := -f rtl/common/common.f -f rtl/ref/ref.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
+  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_axi_read_checker.sv \
+  dv/checkers/da_axi_write_checker.sv dv/checkers/da_ref_checker.sv dv/unit/ref/tb_ref.sv
+
+REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/rtl/ref/*.f \
+  $(REPO)/dv/ram/* $(REPO)/dv/checkers/*.sv) $(REF_DIR)/tb_ref.sv
+
+# Runs: the two widths at 256-cycle latency with full read queues, read errors and broken words,
+# disabled frames with columns at full rate, write errors, a slave that waits for W before AW, aborts and resets.
+REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
+  +seed=2+width=64+height=16+frames=5+readerr=40+broken=3 \
+  +seed=3+width=3840+height=16+frames=3+fullreads+readerr=5+broken=1 \
+  +seed=4+width=128+height=18+frames=8+disable=250+colstall=40+beatgap=40 \
+  +seed=9+width=512+height=16+frames=6+disable=400+colstall=0+beatgap=0 \
+  +seed=5+width=192+height=16+frames=8+writeerr=6 \
+  +seed=6+width=320+height=20+frames=5+wfirst+awstall=30+wstall=25 \
+  +seed=7+width=256+height=16+frames=4+sessions=32+readerr=20+writeerr=4 \
+  +seed=8+width=128+height=16+frames=3+sessions=8+reset
+
+REF_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
+
+$(REF_BIN): $(REF_SOURCES)
+	@mkdir -p $(REF_BUILD)
+	cd $(REPO) && $(REF_VERILATOR) --top-module tb_ref -Mdir $(REF_BUILD) -o Vtb_ref \
+	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(REF_FILES) dv/ram/dv_ram_dpi.cpp \
+	  > $(REF_BUILD)/build.log 2>&1 || { tail -n 40 $(REF_BUILD)/build.log; exit 1; }
+
+.PHONY: test_ref
+test_ref: $(REF_BIN)
+	@set -e; for run in $(REF_RUNS); do \
+	  log=$(REF_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
+	  $(REF_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,ref_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
+	  grep "tb_ref:" $$log; \
+	done
+
+UNIT_TESTS += test_ref
+
+# Lint of the unit on its own, until the top level instantiates it.
+.PHONY: test_ref_lint
+test_ref_lint:
+	cd $(REPO) && $(VERILATOR) --lint-only --quiet -Wall --top-module da_ref_dma -f dv/ram/dv_ram.f \
+	  -f rtl/common/common.f -f rtl/ref/ref.f rtl/lint_waivers.vlt
+	cd $(REPO) && $(SLANG) --top da_ref_dma -f dv/ram/dv_ram.f -f rtl/common/common.f -f rtl/ref/ref.f -q
+	@echo "reference DMA lint clean"
+
+UNIT_TESTS += test_ref_lint

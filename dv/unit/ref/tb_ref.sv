@@ -1,0 +1,954 @@
+// Reference DMA against a memory model, a randomized AXI slave and a denoiser model.
+module tb_ref;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  import da_pkg::*;
+
+  // SETTINGS FROM PLUSARGS
+  int unsigned     seed = 1;
+  int unsigned     width = 256;
+  int unsigned     height = 16;
+  int unsigned     frames = 6;  // frames per session
+  int unsigned     sessions = 1;  // sessions end with an abort or a reset, the last one normally
+  bit              use_reset = 0;  // end sessions with a reset instead of an abort
+  int unsigned     latency = 256;  // cycles from AR to the first R beat
+  int unsigned     r_delay = 16;  // extra random read delay
+  int unsigned     b_delay = 40;
+  int unsigned     ar_stall = 10;  // percent of cycles with arready low
+  int unsigned     aw_stall = 10;
+  int unsigned     w_stall = 25;
+  int unsigned     r_gap = 5;
+  int unsigned     col_stall = 10;
+  int unsigned     beat_gap = 10;
+  int unsigned     read_error_permille = 0;  // per read burst
+  int unsigned     write_error_permille = 0;  // per write burst
+  int unsigned     broken_permille = 0;  // per reference word
+  int unsigned     disable_permille = 0;  // per frame, TNR enable clear
+  bit              aw_waits_for_w = 0;
+  bit              expect_full_reads = 0;  // the read limit must be reached
+
+  // CLOCK AND RESET
+  logic            clk = 1'b0;
+  logic            rst_n;
+  logic            ctrl_all_abort = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  initial #0.5 rst_n = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DEVICE UNDER TEST
+  frame_cfg_t [1:0] regs_all_frame;
+  tnr_cfg_t [1:0] regs_tnr_cfg;
+  logic ctrl_ref_valid = 1'b0;
+  stamp_t ctrl_ref_stamp = '0;
+  logic ref_ctrl_idle;
+  logic ref_tnr_valid;
+  ref_col_t ref_tnr_col;
+  logic tnr_ref_col_ready = 1'b0;
+  logic tnr_ref_valid = 1'b0;
+  ref_beat_t tnr_ref_beat = '0;
+  logic ref_tnr_ready;
+  logic ref_ctrl_frame_done;
+  ref_dma_events_t ref_regs_events;
+
+  logic [3:0] m_ref_awid;
+  logic [39:0] m_ref_awaddr;
+  logic [7:0] m_ref_awlen;
+  logic [2:0] m_ref_awsize;
+  logic [1:0] m_ref_awburst;
+  logic m_ref_awlock;
+  logic [3:0] m_ref_awcache;
+  logic [2:0] m_ref_awprot;
+  logic [3:0] m_ref_awqos;
+  logic m_ref_awvalid;
+  logic m_ref_awready = 1'b0;
+  logic [127:0] m_ref_wdata;
+  logic [15:0] m_ref_wstrb;
+  logic m_ref_wlast;
+  logic m_ref_wvalid;
+  logic m_ref_wready = 1'b0;
+  logic [3:0] m_ref_bid = '0;
+  logic [1:0] m_ref_bresp = '0;
+  logic m_ref_bvalid = 1'b0;
+  logic m_ref_bready;
+  logic [3:0] m_ref_arid;
+  logic [39:0] m_ref_araddr;
+  logic [7:0] m_ref_arlen;
+  logic [2:0] m_ref_arsize;
+  logic [1:0] m_ref_arburst;
+  logic m_ref_arlock;
+  logic [3:0] m_ref_arcache;
+  logic [2:0] m_ref_arprot;
+  logic [3:0] m_ref_arqos;
+  logic m_ref_arvalid;
+  logic m_ref_arready = 1'b0;
+  logic [3:0] m_ref_rid = '0;
+  logic [127:0] m_ref_rdata = '0;
+  logic [1:0] m_ref_rresp = '0;
+  logic m_ref_rlast = 1'b0;
+  logic m_ref_rvalid = 1'b0;
+  logic m_ref_rready;
+
+  da_ref_dma u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctrl_all_abort     (ctrl_all_abort),
+      .ref_ctrl_idle      (ref_ctrl_idle),
+      .regs_all_frame     (regs_all_frame),
+      .regs_tnr_cfg       (regs_tnr_cfg),
+      .ctrl_ref_valid     (ctrl_ref_valid),
+      .ctrl_ref_stamp     (ctrl_ref_stamp),
+      .ref_tnr_valid      (ref_tnr_valid),
+      .ref_tnr_col        (ref_tnr_col),
+      .tnr_ref_col_ready  (tnr_ref_col_ready),
+      .tnr_ref_valid      (tnr_ref_valid),
+      .tnr_ref_beat       (tnr_ref_beat),
+      .ref_tnr_ready      (ref_tnr_ready),
+      .m_ref_awid         (m_ref_awid),
+      .m_ref_awaddr       (m_ref_awaddr),
+      .m_ref_awlen        (m_ref_awlen),
+      .m_ref_awsize       (m_ref_awsize),
+      .m_ref_awburst      (m_ref_awburst),
+      .m_ref_awlock       (m_ref_awlock),
+      .m_ref_awcache      (m_ref_awcache),
+      .m_ref_awprot       (m_ref_awprot),
+      .m_ref_awqos        (m_ref_awqos),
+      .m_ref_awvalid      (m_ref_awvalid),
+      .m_ref_awready      (m_ref_awready),
+      .m_ref_wdata        (m_ref_wdata),
+      .m_ref_wstrb        (m_ref_wstrb),
+      .m_ref_wlast        (m_ref_wlast),
+      .m_ref_wvalid       (m_ref_wvalid),
+      .m_ref_wready       (m_ref_wready),
+      .m_ref_bid          (m_ref_bid),
+      .m_ref_bresp        (m_ref_bresp),
+      .m_ref_bvalid       (m_ref_bvalid),
+      .m_ref_bready       (m_ref_bready),
+      .m_ref_arid         (m_ref_arid),
+      .m_ref_araddr       (m_ref_araddr),
+      .m_ref_arlen        (m_ref_arlen),
+      .m_ref_arsize       (m_ref_arsize),
+      .m_ref_arburst      (m_ref_arburst),
+      .m_ref_arlock       (m_ref_arlock),
+      .m_ref_arcache      (m_ref_arcache),
+      .m_ref_arprot       (m_ref_arprot),
+      .m_ref_arqos        (m_ref_arqos),
+      .m_ref_arvalid      (m_ref_arvalid),
+      .m_ref_arready      (m_ref_arready),
+      .m_ref_rid          (m_ref_rid),
+      .m_ref_rdata        (m_ref_rdata),
+      .m_ref_rresp        (m_ref_rresp),
+      .m_ref_rlast        (m_ref_rlast),
+      .m_ref_rvalid       (m_ref_rvalid),
+      .m_ref_rready       (m_ref_rready),
+      .ref_ctrl_frame_done(ref_ctrl_frame_done),
+      .ref_regs_events    (ref_regs_events)
+  );
+
+  int unsigned errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("tb_ref: ERROR at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic bit chance(input int unsigned permille);
+    return $urandom_range(999) < permille;
+  endfunction
+
+  // LAYOUT
+  localparam logic [39:0] BASE_0 = 40'h12_3400_0000;
+  int unsigned stride;
+  logic [39:0] base[2];
+
+  function automatic logic [39:0] word_address(input int buffer, input int x, input int y);
+    return base[buffer] + 40'(y) * 40'(stride) + 40'(4 * x);
+  endfunction
+
+  // REFERENCE WORDS
+  // Words follow from a hash of frame, pixel and seed, so no frame is stored.
+  function automatic int unsigned mix(input int unsigned a, input int unsigned b,
+                                      input int unsigned c, input int unsigned d);
+    int unsigned h;
+    h = a * 32'h9e3779b1 ^ b * 32'h85ebca77 ^ c * 32'hc2b2ae3d ^ d * 32'h27d4eb2f;
+    h ^= h >> 15;
+    h *= 32'h2c1b3c6d;
+    h ^= h >> 12;
+    h *= 32'h297a2d39;
+    h ^= h >> 15;
+    return h;
+  endfunction
+
+  // Hamming code with the overall parity in bit 0, as the interface specification builds it.
+  function automatic logic [15:0] secded_encode(input logic [15:0] data, input int code_w);
+    logic [15:0] code;
+    int unsigned next;
+    code = '0;
+    next = 0;
+    for (int position = 1; position < code_w; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        code[position] = data[next];
+        next++;
+      end
+    end
+    for (int check = 1; check < code_w; check <<= 1) begin
+      for (int position = 1; position < code_w; position++) begin
+        if ((position & check) != 0 && position != check) code[check] ^= code[position];
+      end
+    end
+    code[0] = ^code;
+    return code;
+  endfunction
+
+  function automatic bit secded_uncorrectable(input logic [15:0] code, input int code_w);
+    int unsigned syndrome;
+    bit parity;
+    syndrome = 0;
+    parity   = 0;
+    for (int position = 0; position < code_w; position++) begin
+      if (code[position]) begin
+        parity ^= 1'b1;
+        syndrome ^= position;
+      end
+    end
+    if (syndrome == 0 && !parity) return 0;
+    if (parity && syndrome < code_w) return 0;
+    return 1;
+  endfunction
+
+  function automatic ref_word_t reference_word(input int unsigned uid, input int x, input int y);
+    int unsigned h;
+    int unsigned fault;
+    logic [15:0] head;
+    logic [15:0] history;
+    ref_word_t word;
+    h = mix(seed, uid, x, y);
+    fault = mix(seed + 7, uid, x, y) % 1000;
+    head = secded_encode(16'(h[5:0]), 11);
+    history = secded_encode(16'(h[9:6]), 8);
+    word = ref_word_t'(h) ^ ref_word_t'(mix(uid, y, x, 3));
+    for (int i = 0; i < 11; i++) word[2*i] = head[i];
+    word[31:24] = history[7:0];
+    if (fault < broken_permille) begin
+      if (h[20]) word[2:0] ^= 3'b101;  // two head bits
+      else word[25:24] ^= 2'b11;  // two history bits
+    end else if (fault < broken_permille + 20) begin
+      word[4] ^= 1'b1;  // one head bit, corrected
+    end
+    return word;
+  endfunction
+
+  function automatic bit word_broken(input ref_word_t word);
+    logic [15:0] head;
+    head = '0;
+    for (int i = 0; i < 11; i++) head[i] = word[2*i];
+    return secded_uncorrectable(head, 11) || secded_uncorrectable(16'(word[31:24]), 8);
+  endfunction
+
+  // MEMORY
+  logic [31:0] memory[longint unsigned];
+  int unsigned writes_seen[longint unsigned];  // word address to writes in the current frame
+
+  function automatic logic [31:0] memory_word(input logic [39:0] addr);
+    return memory.exists(longint'(addr)) ? memory[longint'(addr)] : 32'h0;
+  endfunction
+
+  // SESSION STATE
+  int unsigned uid_next = 1;
+  int unsigned ctx_next = 0;
+  int unsigned announced = 0;
+  int unsigned done_count = 0;
+  int unsigned consumed_frames = 0;
+  longint unsigned columns_taken = 0;
+  int unsigned frame_uid[int];
+  int unsigned frame_ctx[int];
+  bit frame_enable[int];
+  bit frame_no_history[int];
+  bit frame_write_error[int];
+  bit read_error_at[longint unsigned];  // tile address to injected read error, current frame
+  bit tile_read[longint unsigned];
+  int unsigned first_read_frame = 0;
+
+  // COUNTS
+  int unsigned reads_outstanding = 0;
+  int unsigned reads_peak = 0;
+  int unsigned read_errors_injected = 0;
+  int unsigned write_errors_injected = 0;
+  int unsigned fallback_expected = 0;
+  int unsigned fallback_seen = 0;
+  int unsigned read_error_seen = 0;
+  int unsigned write_error_seen = 0;
+  int unsigned aw_accepted = 0;
+  int unsigned b_sent = 0;
+  int unsigned frames_checked = 0;
+  int unsigned reads_checked = 0;
+  bit strict_counts = 1;
+
+  // READ SLAVE
+  typedef struct {
+    logic [39:0] addr;
+    longint unsigned due;
+    int unsigned error_beat;  // 4 when no error
+    logic [1:0] error_code;
+  } read_burst_t;
+
+  read_burst_t read_queue[$];
+  int unsigned read_beat = 0;
+  bit hold_ar = 0;
+  bit hold_aw = 0;
+  logic arvalid_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_queue.delete();
+      read_beat = 0;
+      reads_outstanding = 0;
+      m_ref_arready <= 1'b0;
+      m_ref_rvalid  <= 1'b0;
+      arvalid_seen  <= 1'b0;
+    end else begin
+      // outstanding from the cycle arvalid rises
+      if (m_ref_arvalid && !arvalid_seen) begin
+        reads_outstanding++;
+        if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
+        on_read_issue();
+      end
+      arvalid_seen <= m_ref_arvalid && !m_ref_arready;
+
+      if (m_ref_arvalid && m_ref_arready) begin
+        read_burst_t burst;
+        burst.addr = m_ref_araddr;
+        burst.due = cycle + latency + $urandom_range(r_delay);
+        burst.error_beat = 4;
+        burst.error_code = 2'b00;
+        if (chance(read_error_permille)) begin
+          burst.error_beat = $urandom_range(3);
+          burst.error_code = $urandom_range(1) ? 2'b10 : 2'b11;
+          read_errors_injected++;
+          read_error_at[longint'(m_ref_araddr)] = 1;
+        end
+        if (m_ref_arlen != 8'd3) fail($sformatf("read burst of %0d beats", m_ref_arlen + 1));
+        if (m_ref_araddr[5:0] != 0) fail($sformatf("read at 0x%0h not tile aligned", m_ref_araddr));
+        read_queue.push_back(burst);
+      end
+      m_ref_arready <= !hold_ar && ($urandom_range(99) >= ar_stall);
+
+      if (m_ref_rvalid && m_ref_rready) begin
+        if (m_ref_rlast) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+          reads_outstanding--;
+        end else begin
+          read_beat++;
+        end
+      end
+      if (!m_ref_rvalid || m_ref_rready) begin
+        if (read_queue.size() != 0 && cycle >= read_queue[0].due && $urandom_range(
+                99
+            ) >= r_gap) begin
+          logic [127:0] data;
+          for (int word = 0; word < 4; word++) begin
+            data[32*word+:32] = memory_word(read_queue[0].addr + 40'(16 * read_beat + 4 * word));
+          end
+          m_ref_rvalid <= 1'b1;
+          m_ref_rdata <= data;
+          m_ref_rresp <= (read_beat == read_queue[0].error_beat) ? read_queue[0].error_code : 2'b00;
+          m_ref_rlast <= (read_beat == 3);
+        end else begin
+          m_ref_rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // WRITE SLAVE
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+  } write_address_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [1:0] resp;
+  } write_response_t;
+
+  write_address_t aw_queue[$];
+  logic [127:0] w_data[$];
+  logic [15:0] w_strb[$];
+  int unsigned w_bursts_done = 0;
+  int unsigned w_bursts_started = 0;
+  bit w_in_burst = 0;
+  write_response_t b_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_queue.delete();
+      w_data.delete();
+      w_strb.delete();
+      b_queue.delete();
+      w_bursts_done = 0;
+      w_bursts_started = 0;
+      w_in_burst = 0;
+      aw_accepted = 0;
+      b_sent = 0;
+      m_ref_awready <= 1'b0;
+      m_ref_wready  <= 1'b0;
+      m_ref_bvalid  <= 1'b0;
+    end else begin
+      if (m_ref_wvalid && !w_in_burst) begin
+        w_in_burst = 1;
+        w_bursts_started++;
+      end
+      if (m_ref_awvalid && m_ref_awready) begin
+        aw_queue.push_back('{addr: m_ref_awaddr, beats: m_ref_awlen + 1});
+        aw_accepted++;
+      end
+      if (m_ref_wvalid && m_ref_wready) begin
+        w_data.push_back(m_ref_wdata);
+        w_strb.push_back(m_ref_wstrb);
+        if (m_ref_wlast) begin
+          w_bursts_done++;
+          w_in_burst = 0;
+        end
+      end
+
+      // a burst is applied once its address and all its beats are in
+      if (aw_queue.size() != 0 && w_data.size() >= aw_queue[0].beats && w_bursts_done != 0) begin
+        write_address_t  burst;
+        write_response_t response;
+        burst = aw_queue.pop_front();
+        w_bursts_done--;
+        for (int beat = 0; beat < burst.beats; beat++) begin
+          logic [127:0] data;
+          logic [ 15:0] strb;
+          data = w_data.pop_front();
+          strb = w_strb.pop_front();
+          if (strb == 16'hffff) begin
+            for (int word = 0; word < 4; word++) begin
+              apply_write(burst.addr + 40'(16 * beat + 4 * word), data[32*word+:32]);
+            end
+          end
+        end
+        response.due  = cycle + $urandom_range(b_delay);
+        response.resp = 2'b00;
+        if (chance(write_error_permille)) begin
+          response.resp = $urandom_range(1) ? 2'b10 : 2'b11;
+          write_errors_injected++;
+          frame_write_error[done_count] = 1;
+        end
+        b_queue.push_back(response);
+      end
+
+      m_ref_awready <= !hold_aw && ($urandom_range(
+          99
+      ) >= aw_stall) &&
+          (!aw_waits_for_w || w_bursts_started > aw_accepted + 32'(m_ref_awvalid && m_ref_awready));
+      m_ref_wready <= ($urandom_range(99) >= w_stall);
+
+      if (m_ref_bvalid && m_ref_bready) begin
+        void'(b_queue.pop_front());
+        b_sent++;
+      end
+      if (!m_ref_bvalid || m_ref_bready) begin
+        if (b_queue.size() != 0 && cycle >= b_queue[0].due) begin
+          m_ref_bvalid <= 1'b1;
+          m_ref_bresp  <= b_queue[0].resp;
+        end else begin
+          m_ref_bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // WRITE CHECKS
+  function automatic bit frame_uses_reference(input int n);
+    if (!frame_enable[n] || frame_no_history[n]) return 0;
+    if (n > 0 && frame_write_error.exists(n - 1)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void apply_write(input logic [39:0] addr, input logic [31:0] data);
+    int n;
+    longint unsigned offset;
+    n = done_count;
+    if (!frame_enable.exists(n)) begin
+      if (!ctrl_all_abort) fail($sformatf("write to 0x%0h with no frame open", addr));
+    end else begin
+      if (!frame_enable[n])
+        fail($sformatf("write to 0x%0h in frame %0d with TNR enable clear", addr, n));
+      offset = longint'(addr - base[frame_ctx[n]]);
+      if (addr < base[frame_ctx[n]] || offset / stride >= height || (offset % stride) / 4 >= width) begin
+        fail($sformatf("write to 0x%0h outside buffer %0d", addr, frame_ctx[n]));
+      end
+    end
+    if (writes_seen.exists(longint'(addr))) writes_seen[longint'(addr)]++;
+    else writes_seen[longint'(addr)] = 1;
+    memory[longint'(addr)] = data;
+  endfunction
+
+  // Frame n is done: its buffer holds exactly the words the denoiser sent.
+  function automatic void check_frame_done();
+    int n;
+    int mismatches;
+    n = done_count;
+    mismatches = 0;
+    if (n >= int'(announced)) fail("frame done before its frame start");
+    if (frame_enable[n]) begin
+      if (writes_seen.size() != width * height) begin
+        fail($sformatf(
+             "frame %0d wrote %0d words, expected %0d", n, writes_seen.size(), width * height));
+      end
+      for (int y = 0; y < int'(height); y++) begin
+        for (int x = 0; x < int'(width); x++) begin
+          logic [39:0] addr;
+          addr = word_address(frame_ctx[n], x, y);
+          if (memory_word(
+                  addr
+              ) != reference_word(
+                  frame_uid[n], x, y
+              ) || !writes_seen.exists(
+                  longint'(addr)
+              ) || writes_seen[longint'(addr)] != 1) begin
+            if (mismatches++ < 4)
+              fail($sformatf("frame %0d pixel (%0d, %0d) written wrong", n, x, y));
+          end
+        end
+      end
+    end else if (writes_seen.size() != 0) begin
+      fail($sformatf("frame %0d with TNR enable clear wrote %0d words", n, writes_seen.size()));
+    end
+    writes_seen.delete();
+    frames_checked++;
+    done_count++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ref_ctrl_frame_done) check_frame_done();
+    if (rst_n) begin
+      fallback_seen += 32'(ref_regs_events.fallback);
+      read_error_seen += 32'(ref_regs_events.read_error);
+      write_error_seen += 32'(ref_regs_events.write_error);
+    end
+  end
+
+  // Zero strobes only on the beats of an abort.
+  logic abort_seen = 1'b0;
+
+  always @(posedge clk) begin
+    abort_seen <= ctrl_all_abort;
+    if (rst_n && m_ref_wvalid && m_ref_wstrb != 16'hffff && !ctrl_all_abort && !abort_seen) begin
+      fail($sformatf("write beat with strobes 0x%0h outside an abort", m_ref_wstrb));
+    end
+  end
+
+  // READ CHECKS
+  // Reads of frame n start only after frame n - 1 is done, and the consumer
+  // has then finished frame n - 1.
+  function automatic void on_read_issue();
+    int n;
+    longint unsigned offset;
+    logic [39:0] addr;
+    n = consumed_frames;
+    addr = m_ref_araddr;
+    if (ctrl_all_abort) return;
+    if (!frame_enable.exists(n)) begin
+      fail($sformatf("read of 0x%0h with no frame", addr));
+      return;
+    end
+    if (done_count < n) fail($sformatf("read of frame %0d before frame %0d is done", n, n - 1));
+    if (tile_read.size() == 0 && (aw_accepted != b_sent || m_ref_awvalid)) begin
+      fail($sformatf("first read of frame %0d with a write outstanding", n));
+    end
+    if (!frame_uses_reference(n))
+      fail($sformatf("read of 0x%0h in frame %0d without reference", addr, n));
+    offset = longint'(addr - base[!frame_ctx[n]]);
+    if (addr < base[!frame_ctx[n]] || offset / stride >= height || (offset % stride) / 4 >= width) begin
+      fail($sformatf("read of 0x%0h outside buffer %0d", addr, !frame_ctx[n]));
+    end
+    if (tile_read.exists(longint'(addr))) fail($sformatf("tile 0x%0h read twice", addr));
+    tile_read[longint'(addr)] = 1;
+  endfunction
+
+  // DENOISER MODEL: COLUMNS
+  bit tile_bad[int];
+
+  function automatic int mirror(input int row);
+    if (row < 0) return 1;
+    if (row >= int'(height)) return int'(height) - 2;
+    return row;
+  endfunction
+
+  function automatic bit tile_falls_back(input int n, input int row, input int tile);
+    int key;
+    bit bad;
+    key = row * 1024 + tile;
+    if (tile_bad.exists(key)) return tile_bad[key];
+    bad = read_error_at.exists(longint'(word_address(frame_ctx[n-1], 16 * tile, row)));
+    for (int x = 16 * tile; x < 16 * tile + 16; x++) begin
+      bad |= word_broken(reference_word(frame_uid[n-1], x, row));
+    end
+    tile_bad[key] = bad;
+    return bad;
+  endfunction
+
+  function automatic void check_column(input int n, input bit use_ref, input int y, input int beat,
+                                       input ref_col_t column);
+    int beats;
+    beats = int'(width) / 2;
+    if (column.mark.sof != (y == 0 && beat == 0) || column.mark.eol != (beat == beats - 1) ||
+        column.mark.eof != (beat == beats - 1 && y == int'(height) - 1)) begin
+      fail($sformatf("frame %0d column (%0d, %0d) has marks %b", n, beat, y, column.mark));
+    end
+    for (int k = 0; k < 3; k++) begin
+      int row;
+      row = mirror(y - 1 + k);
+      for (int lane = 0; lane < 2; lane++) begin
+        int x;
+        ref_word_t word;
+        bit usable;
+        x = 2 * beat + lane;
+        word = '0;
+        usable = 0;
+        if (use_ref) begin
+          word   = reference_word(frame_uid[n-1], x, row);
+          usable = !tile_falls_back(n, row, x / 16);
+          if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!usable);
+        end
+        if (column.word[k][lane] !== word || column.usable[k][lane] !== usable) begin
+          fail($sformatf(
+               "frame %0d beat %0d row %0d tap %0d lane %0d: word 0x%0h usable %0b, expected 0x%0h %0b",
+               n,
+               beat,
+               y,
+               k,
+               lane,
+               column.word[k][lane],
+               column.usable[k][lane],
+               word,
+               usable
+               ));
+        end
+      end
+    end
+  endfunction
+
+  task automatic consume();
+    longint unsigned last_take;
+    last_take = 0;
+    for (int n = 0; n < int'(frames); n++) begin
+      bit use_ref;
+      use_ref = 0;
+      for (int y = 0; y < int'(height); y++) begin
+        for (int beat = 0; beat < int'(width) / 2; beat++) begin
+          forever begin
+            @(negedge clk);
+            tnr_ref_col_ready = ($urandom_range(99) >= col_stall);
+            if (tnr_ref_col_ready && ref_tnr_valid) break;
+          end
+          if (!(y == 0 && beat == 0) && !use_ref && col_stall == 0 && cycle != last_take + 1) begin
+            fail($sformatf(
+                 "frame %0d without reference: column gap of %0d cycles", n, cycle - last_take));
+          end
+          last_take = cycle;
+          if (y == 0 && beat == 0) begin
+            if (done_count < n)
+              fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
+            use_ref = frame_uses_reference(n);
+            tile_bad.delete();
+          end
+          check_column(n, use_ref, y, beat, ref_tnr_col);
+          columns_taken++;
+        end
+      end
+      if (use_ref && tile_read.size() != width * height / 16) begin
+        fail($sformatf(
+             "frame %0d read %0d tiles, expected %0d", n, tile_read.size(), width * height / 16));
+      end
+      if (use_ref) reads_checked++;
+      if (!use_ref && tile_read.size() != 0) fail($sformatf("frame %0d without reference read", n));
+      tile_read.delete();
+      read_error_at.delete();
+      consumed_frames++;
+    end
+    @(negedge clk);
+    tnr_ref_col_ready = 1'b0;
+  endtask
+
+  // DENOISER MODEL: NEW REFERENCE BEATS
+  // The beat of an output beat follows its column, as in the denoiser.
+  task automatic produce();
+    longint unsigned index;
+    index = 0;
+    for (int n = 0; n < int'(frames); n++) begin
+      for (int y = 0; y < int'(height); y++) begin
+        for (int beat = 0; beat < int'(width) / 2; beat++) begin
+          ref_beat_t next;
+          do @(negedge clk); while (columns_taken <= index || chance(10 * beat_gap));
+          next.mark.sof = (y == 0 && beat == 0);
+          next.mark.eol = (beat == int'(width) / 2 - 1);
+          next.mark.eof = next.mark.eol && (y == int'(height) - 1);
+          next.stamp = next.mark.sof ? stamp_of(n) : stamp_t'($urandom);
+          next.word[0] = reference_word(frame_uid[n], 2 * beat, y);
+          next.word[1] = reference_word(frame_uid[n], 2 * beat + 1, y);
+          tnr_ref_valid = 1'b1;
+          tnr_ref_beat = next;
+          while (!ref_tnr_ready) @(negedge clk);
+          @(negedge clk);
+          tnr_ref_valid = 1'b0;
+          index++;
+        end
+      end
+    end
+  endtask
+
+  // FRAME STARTS
+  function automatic stamp_t stamp_of(input int n);
+    stamp_t stamp;
+    stamp = '0;
+    stamp.tag = 4'(frame_uid[n]);
+    stamp.ctx = frame_ctx[n][0];
+    stamp.bank = 5'($urandom);
+    stamp.no_history = frame_no_history[n];
+    return stamp;
+  endfunction
+
+  task automatic announce();
+    for (int n = 0; n < int'(frames); n++) begin
+      do @(negedge clk); while (announced - done_count >= 2 || chance(100));
+      frame_uid[n] = uid_next++;
+      frame_ctx[n] = ctx_next;
+      ctx_next ^= 1;
+      frame_enable[n] = !chance(disable_permille);
+      frame_no_history[n] = (n == 0) || (frame_enable[n] != frame_enable[n-1]);
+      regs_tnr_cfg[frame_ctx[n]].enable = frame_enable[n];
+      ctrl_ref_valid = 1'b1;
+      ctrl_ref_stamp = stamp_of(n);
+      @(negedge clk);
+      ctrl_ref_valid = 1'b0;
+      announced++;
+    end
+  endtask
+
+  // SESSIONS
+  bit [4:0] abort_stages = '0;  // AR waiting, R in a burst, AW waiting, W in a burst, B awaited
+
+  task automatic clear_session();
+    announced = 0;
+    done_count = 0;
+    consumed_frames = 0;
+    columns_taken = 0;
+    frame_uid.delete();
+    frame_ctx.delete();
+    frame_enable.delete();
+    frame_no_history.delete();
+    frame_write_error.delete();
+    writes_seen.delete();
+    tile_read.delete();
+    read_error_at.delete();
+  endtask
+
+  task automatic interrupt_session();
+    tnr_ref_valid = 1'b0;
+    tnr_ref_col_ready = 1'b0;
+    ctrl_ref_valid = 1'b0;
+    if (use_reset) begin
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      ctx_next = 0;
+      return;
+    end
+    abort_stages[0] |= m_ref_arvalid && !m_ref_arready;
+    abort_stages[1] |= m_ref_rvalid && read_beat != 0;
+    abort_stages[2] |= m_ref_awvalid && !m_ref_awready;
+    abort_stages[3] |= w_in_burst;
+    abort_stages[4] |= aw_accepted != b_sent;
+    ctrl_all_abort = 1'b1;
+    repeat ($urandom_range(200)) @(negedge clk);
+    hold_ar = 0;
+    hold_aw = 0;
+    for (int wait_cycles = 0;; wait_cycles++) begin
+      @(negedge clk);
+      if (ref_ctrl_idle && read_queue.size() == 0 && b_queue.size() == 0 && aw_queue.size() == 0 &&
+          !m_ref_bvalid && !m_ref_rvalid)
+        break;
+      if (wait_cycles == 20000) begin
+        fail("no idle within 20,000 cycles of the abort");
+        break;
+      end
+    end
+    ctrl_all_abort = 1'b0;
+  endtask
+
+  task automatic run_session(input bit interrupted);
+    clear_session();
+    if (!interrupted) begin
+      fork
+        announce();
+        consume();
+        produce();
+      join
+      return;
+    end
+    fork
+      begin : traffic
+        fork
+          announce();
+          consume();
+          produce();
+        join
+      end
+      begin
+        repeat ($urandom_range(frames * width * height, 100)) @(negedge clk);
+        // Addresses are left waiting while traffic runs, so that the abort meets them.
+        if (!use_reset) begin
+          hold_ar = ($urandom_range(2) == 0);
+          hold_aw = $urandom_range(1);
+          repeat ($urandom_range(300)) @(negedge clk);
+        end
+      end
+    join_any
+    disable fork;
+    interrupt_session();
+  endtask
+
+  // MAIN
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("width=%d", width));
+    void'($value$plusargs("height=%d", height));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("sessions=%d", sessions));
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("rdelay=%d", r_delay));
+    void'($value$plusargs("bdelay=%d", b_delay));
+    void'($value$plusargs("arstall=%d", ar_stall));
+    void'($value$plusargs("awstall=%d", aw_stall));
+    void'($value$plusargs("wstall=%d", w_stall));
+    void'($value$plusargs("colstall=%d", col_stall));
+    void'($value$plusargs("beatgap=%d", beat_gap));
+    void'($value$plusargs("readerr=%d", read_error_permille));
+    void'($value$plusargs("writeerr=%d", write_error_permille));
+    void'($value$plusargs("broken=%d", broken_permille));
+    void'($value$plusargs("disable=%d", disable_permille));
+    use_reset = $test$plusargs("reset");
+    aw_waits_for_w = $test$plusargs("wfirst");
+    expect_full_reads = $test$plusargs("fullreads");
+
+    stride = ((4 * width + 255) / 256) * 256 + 256;
+    base[0] = BASE_0;
+    base[1] = BASE_0 + 40'(stride) * 40'(height) + 40'h1_0000;
+    for (int ctx = 0; ctx < 2; ctx++) begin
+      regs_all_frame[ctx].width = COL_W'(width);
+      regs_all_frame[ctx].height = ROW_W'(height);
+      regs_all_frame[ctx].cfa = CFA_RGGB;
+      regs_tnr_cfg[ctx] = '0;
+      regs_tnr_cfg[ctx].enable = 1'b1;
+      regs_tnr_cfg[ctx].hist_max = 4'd4;
+      regs_tnr_cfg[ctx].ref_base[0] = base[0];
+      regs_tnr_cfg[ctx].ref_base[1] = base[1];
+      regs_tnr_cfg[ctx].ref_stride = 16'(stride);
+    end
+    strict_counts = (sessions == 1);
+
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    for (int session = 0; session < int'(sessions); session++) begin
+      run_session(session != int'(sessions) - 1);
+    end
+    repeat (b_delay + 20) @(negedge clk);
+
+    // SUMMARY
+    if (!ref_ctrl_idle) fail("not idle at the end");
+    if (reads_peak > REF_READS_MAX) fail($sformatf("%0d reads outstanding", reads_peak));
+    if (expect_full_reads && reads_peak != REF_READS_MAX) begin
+      fail($sformatf("read limit not reached, peak %0d", reads_peak));
+    end
+    if (read_error_seen != read_errors_injected) begin
+      fail($sformatf(
+           "%0d read error events, %0d bursts injected", read_error_seen, read_errors_injected));
+    end
+    if (!use_reset && write_error_seen != write_errors_injected) begin
+      fail($sformatf("%0d write error events, %0d injected", write_error_seen, write_errors_injected
+           ));
+    end
+    if (strict_counts && fallback_seen != fallback_expected) begin
+      fail($sformatf("%0d fallback events, %0d expected", fallback_seen, fallback_expected));
+    end
+    if (sessions > 1 && !use_reset) begin
+      $display("tb_ref: abort stages hit %b (B wait, W burst, AW wait, R burst, AR wait)",
+               abort_stages);
+      if (abort_stages != '1) fail("an abort stage was never hit");
+    end
+    $display("tb_ref: %0d x %0d, %0d frames done and checked, %0d with reads, peak reads %0d",
+             width, height, frames_checked, reads_checked, reads_peak);
+    $display("tb_ref: events fallback %0d, read error %0d, write error %0d", fallback_seen,
+             read_error_seen, write_error_seen);
+    if (errors != 0) $fatal(1, "tb_ref: FAILED with %0d errors", errors);
+    $display("tb_ref: PASSED");
+    $finish;
+  end
+
+  initial begin
+    #200_000_000;
+    $fatal(1, "tb_ref: timeout");
+  end
+
+endmodule
+
+// Bus rules on the reference master.
+bind da_ref_dma da_axi_read_checker #(
+    .ADDR_W(da_ref_pkg::ADDR_W),
+    .DATA_W(da_ref_pkg::DATA_W)
+) u_read_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arid   (m_ref_arid),
+    .araddr (m_ref_araddr),
+    .arlen  (m_ref_arlen),
+    .arsize (m_ref_arsize),
+    .arburst(m_ref_arburst),
+    .arlock (m_ref_arlock),
+    .arcache(m_ref_arcache),
+    .arprot (m_ref_arprot),
+    .arqos  (m_ref_arqos),
+    .arvalid(m_ref_arvalid),
+    .arready(m_ref_arready),
+    .rvalid (m_ref_rvalid),
+    .rready (m_ref_rready),
+    .rlast  (m_ref_rlast)
+);
+
+bind da_ref_dma da_axi_write_checker #(
+    .ADDR_W         (da_ref_pkg::ADDR_W),
+    .DATA_W         (da_ref_pkg::DATA_W),
+    .MAX_OUTSTANDING(da_ref_pkg::WRITES_MAX)
+) u_write_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awid   (m_ref_awid),
+    .awaddr (m_ref_awaddr),
+    .awlen  (m_ref_awlen),
+    .awsize (m_ref_awsize),
+    .awburst(m_ref_awburst),
+    .awlock (m_ref_awlock),
+    .awcache(m_ref_awcache),
+    .awprot (m_ref_awprot),
+    .awqos  (m_ref_awqos),
+    .awvalid(m_ref_awvalid),
+    .awready(m_ref_awready),
+    .wdata  (m_ref_wdata),
+    .wstrb  (m_ref_wstrb),
+    .wlast  (m_ref_wlast),
+    .wvalid (m_ref_wvalid),
+    .wready (m_ref_wready),
+    .bid    (m_ref_bid),
+    .bvalid (m_ref_bvalid),
+    .bready (m_ref_bready)
+);

@@ -50,6 +50,7 @@ module da_ref_col
   logic                         rows_ready;
   logic                         issue;
   logic                         issue_row_end;
+  tile_t                        tile;
   slot_t         [REF_ROWS-1:0] row_slot;
 
   // PIPELINE
@@ -75,6 +76,7 @@ module da_ref_col
                  (32'(column_count) + 32'(stage_valid) < COLUMN_DEPTH);
   assign issue_row_end = issue && (beat == beat_last);
   assign next_row = col_row + 1'b1;
+  assign tile = tile_t'(beat >> LANE_SHIFT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,8 +154,10 @@ module da_ref_col
       stage_mark.sof <= (col_row == '0) && (beat == '0);
       stage_mark.eol <= issue_row_end;
       stage_mark.eof <= issue_row_end && last_row;
+      // Tiles past the widest row are never read, and the bound keeps the
+      // index inside the flag array for synthesis.
       for (int unsigned row = 0; row < REF_ROWS; row++) begin
-        stage_fallback[row] <= fallback[row_slot[row]][tile_t'(beat>>LANE_SHIFT)];
+        stage_fallback[row] <= (32'(tile) < TILES_MAX) && fallback[row_slot[row]][tile];
       end
     end
   end

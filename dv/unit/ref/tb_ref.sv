@@ -287,6 +287,8 @@ module tb_ref;
   int unsigned frames_checked = 0;
   int unsigned reads_checked = 0;
   bit strict_counts = 1;
+  longint unsigned row_cycles_sum = 0;  // output row period of frames with reads
+  int unsigned row_cycles_frames = 0;
 
   // READ SLAVE
   typedef struct {
@@ -638,7 +640,9 @@ module tb_ref;
 
   task automatic consume();
     longint unsigned last_take;
+    longint unsigned row_start;
     last_take = 0;
+    row_start = 0;
     for (int n = 0; n < int'(frames); n++) begin
       bit use_ref;
       use_ref = 0;
@@ -659,6 +663,11 @@ module tb_ref;
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
             tile_bad.delete();
+          end
+          if (use_ref && beat == 0 && y == 1) row_start = cycle;
+          if (use_ref && beat == 0 && y == int'(height) - 1) begin
+            row_cycles_sum += (cycle - row_start) / longint'(height - 2);
+            row_cycles_frames++;
           end
           check_column(n, use_ref, y, beat, ref_tnr_col);
           columns_taken++;
@@ -888,6 +897,10 @@ module tb_ref;
     end
     $display("tb_ref: %0d x %0d, %0d frames done and checked, %0d with reads, peak reads %0d",
              width, height, frames_checked, reads_checked, reads_peak);
+    if (row_cycles_frames != 0) begin
+      $display("tb_ref: %0d cycles per output row in frames with reads",
+               row_cycles_sum / row_cycles_frames);
+    end
     $display("tb_ref: events fallback %0d, read error %0d, write error %0d", fallback_seen,
              read_error_seen, write_error_seen);
     if (errors != 0) $fatal(1, "tb_ref: FAILED with %0d errors", errors);

@@ -62,66 +62,161 @@ Ports
      - ``ref_dma_events_t``
      - fallback tiles, read-error bursts and write-error bursts per cycle
 
+Frame order
+-----------
+
+Frame starts from ``ctrl_ref_valid`` wait in a queue of four stamps. The read
+side takes the head of the queue only when it holds no frame and every frame
+it took before has had its ``ref_ctrl_frame_done``. For that frame F it then
+decides, as the interface specification states, whether F uses the
+reference, and latches the size of context ``stamp.ctx``, the base
+``REF_BASE`` of buffer ``!stamp.ctx`` and the stride. A write error of the
+frame before F is known at this point, because its last B response has
+arrived.
+
+The write side does not wait for the read side. It follows the sof beats that
+the denoiser sends, and ``ref_ctrl_frame_done`` pulses for the frames in the
+order of their sof beats.
+
 Read side
 ---------
 
-The read side takes the frames announced on ``ctrl_ref_valid`` in order. For
-frame F it first waits until every reference write of the frame before has
-its B response. It then decides, as the interface specification states,
-whether F uses the reference, and reads buffer ``!stamp.ctx`` of F if so.
+A frame that uses the reference is read row by row, and each row tile by tile
+in address order. A tile is 16 pixels, one read burst of 4 beats at a 64-byte
+aligned address. Up to 16 bursts are in flight, counted from the cycle in
+which ``arvalid`` rises to the ``rlast`` beat. With one ID the data returns in
+request order, so the position of every beat follows from the count of beats
+received.
 
-Rows are read into a cache of four row slots, each a 960 x 128 single-port
-RAM (four reference words a word) behind the RAM wrapper. A row is fetched
-as tiles of 16 pixels, one read burst of 4 beats each, with up to 16 bursts
-in flight. While columns of output row y are produced from rows y - 1, y and
-y + 1, the fourth slot fills with the next row that is not yet cached, so a
-slot is written only while no column is read from it.
+The tile cache holds four rows. Each row slot is a 960 x 128 single-port RAM
+behind the RAM wrapper, four reference words a RAM word, and row r is stored
+in slot r mod 4. Slot r mod 4 last held row r - 4, which output row r - 3
+reads, so the fetch of row r starts only after every column of output row
+r - 3 has been read from the cache. Rows 0 to 3 can be fetched at once. The
+fill therefore never writes a slot that a column reads, and each RAM sees
+either one write or one read in a cycle.
 
-Every beat is checked as it arrives. A tile falls back when any beat of its
-burst has ``rresp`` SLVERR or DECERR, or when any of its 16 words is broken
-(its head or its history uncorrectable). A fallback tile counts once in
-``CNT_REF_FALLBACK``, and a burst with an error beat once in
-``CNT_REF_READ_ERROR`` with cause ``REF_READ``. The words are stored as they
-arrived, and a fallback flag is kept per tile.
+We check every beat in the cycle after it arrives. The four words of the beat
+are decoded with the reference-word decoder, and a word is broken when its
+head or its history is uncorrectable. A tile falls back when any beat of its
+burst has ``rresp`` SLVERR or DECERR, or any of its 16 words is broken. The
+words go into the cache as they arrived, and one fallback flag per tile and
+slot is kept in flops. A row counts as complete when the flag of its last
+tile is written.
+
+Columns
+-------
 
 For output row y the column of output beat b holds, for rows y - 1, y and
-y + 1 (row -1 read as row 1 and row H as row H - 2), the reference words of
-pixels 2b and 2b + 1 and their ``usable`` bits. A word is usable when its
-tile did not fall back. A column for a row is produced only after the rows it
-needs are complete in the cache. For a frame that does not use the
-reference, no row is read, and the read side produces the frame's columns
-at full rate with every ``usable`` bit clear and every word zero.
+y + 1, the reference words of pixels 2b and 2b + 1 and their ``usable`` bits.
+Row -1 is read as row 1 and row H as row H - 2. A word is usable when the
+frame uses the reference and its tile did not fall back. For a frame that does
+not use the reference, no row is read, every ``usable`` bit is clear and every
+word is zero.
 
-The column of a frame's first output beat has ``mark.sof`` set, and the
-marks follow the output beats of the frame.
+The column of a frame's first output beat has ``mark.sof`` set, the last
+column of a row ``mark.eol``, and the last column of the frame ``mark.eof``.
+
+A column is started when the rows it needs are complete (rows 0 and 1 for
+output row 0, rows up to y + 1 otherwise, and row H - 1 for the last row) and
+the four-entry column FIFO has room for it and for the column in the RAM stage.
+One RAM read serves two output beats, the even one from the RAM output and the
+odd one from a copy. With ``tnr_ref_col_ready`` high and the rows in the
+cache, one column leaves per cycle, so a frame without reference runs at one
+column per clock.
 
 Write side
 ----------
 
-Reference beats arrive from the denoiser in raster order, two words each,
-with the stamp on the sof beat. For a frame with ``TNR_CTRL.enable`` set the
-write side writes pixel (x, y) to buffer ``stamp.ctx`` at
-``REF_BASE + y * REF_STRIDE + 4 * x``, in bursts of at most 16 beats that end
-at 256-byte boundaries or at the end of the row. For a frame with the enable
-clear it takes the beats and writes nothing.
+Reference beats arrive from the denoiser in raster order, two words each, with
+the stamp on the sof beat. The sof beat takes ``TNR_CTRL.enable``, the width,
+``REF_BASE`` of buffer ``stamp.ctx`` and ``REF_STRIDE`` of its context. For a
+frame with the enable set pixel (x, y) goes to
+``REF_BASE + y * REF_STRIDE + 4 * x``. For a frame with the enable clear the
+beats are taken and nothing is written. Beats that arrive outside a frame,
+before a sof beat, are taken and dropped.
 
-Each burst's address is issued as soon as its first data is available, and
-its W beats follow without waiting for ``awready``. At most 16 write bursts
-are outstanding. A ``bresp`` of SLVERR or DECERR counts once in
-``CNT_REF_WRITE_ERROR`` with cause ``REF_WRITE``, and marks the frame, so
-that the next frame does not use the reference.
+Two beats form one 16-byte word in a 32-word buffer. A burst starts with the
+word at a 256-byte boundary and has 16 beats, or fewer at the end of a row
+(the words left in the row). Its address is queued when its first word is
+whole and issued as soon as ``awvalid`` is free and fewer than 16 write bursts
+are outstanding. Its W beats follow in order, with all strobes set, as their
+words arrive and without waiting for ``awready``. ``ref_tnr_ready`` is low
+while the word buffer, the queue of eight burst addresses or the queue of two
+frame ends is full.
 
-``ref_ctrl_frame_done`` pulses for a frame once its last beat has been taken
-and every write burst of the frame has its B response.
+The buffered words are not protected by a code of their own. A flip there is
+caught by the head, history and mantissa codes of the word when the next frame
+reads it.
+
+A frame is done once its eof beat has been taken and every burst created up
+to that beat has its B response. B responses come in issue order, so every
+response before that point belongs to the oldest frame not yet done.
+``ref_ctrl_frame_done`` then pulses, and a SLVERR or DECERR response of the
+frame marks it, so that the next frame does not use the reference.
+
+Events
+------
+
+``ref_regs_events`` carries one-cycle pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Pulses
+     - Counter and cause
+   * - ``fallback``
+     - once per tile that falls back, when its last beat is checked
+     - ``CNT_REF_FALLBACK``
+   * - ``read_error``
+     - once per read burst with an SLVERR or DECERR beat, after its ``rlast``
+     - ``CNT_REF_READ_ERROR``, ``REF_READ``
+   * - ``write_error``
+     - once per SLVERR or DECERR write response
+     - ``CNT_REF_WRITE_ERROR``, ``REF_WRITE``
+
+Read and write errors count during an abort too. A tile whose beats arrive
+during an abort is not checked and counts no fallback.
 
 Abort
 -----
 
-While ``ctrl_all_abort`` is high the unit issues no new address. An address
-whose ``valid`` is high is held until ``ready``. Every write burst whose
-address was issued is completed, its remaining beats with ``wstrb`` zero.
-Every outstanding R and B response is collected and discarded, and a write
-error response collected during an abort still counts and sets
-``REF_WRITE``. The cache, the frame queue and the per-frame marks are
-cleared. ``ref_ctrl_idle`` rises when nothing is outstanding and no beat is
-held.
+While ``ctrl_all_abort`` is high the unit:
+
+* issues no new address, and keeps an address whose ``valid`` is high, with
+  its payload, until ``ready``,
+* keeps a W beat that is already presented until ``wready``, and sends every
+  other remaining beat of each issued write burst with ``wstrb`` and
+  ``wdata`` zero,
+* collects every R and B response, writes no R beat into the cache and raises
+  no ``ref_ctrl_frame_done``,
+* clears the frame queue, the cache state, the column FIFO, the word buffer,
+  the queued burst addresses and the per-frame marks,
+* takes every reference beat and drops it, so ``ref_tnr_ready`` is high.
+
+``ref_ctrl_idle`` is high when no frame is queued or being read, no column or
+word is held, no beat of an open frame is expected and no transaction is
+outstanding or presented. The abort must last until it is high, because
+responses that arrive after the abort would be taken for the next frame.
+
+Timing
+------
+
+At a read latency of 256 cycles the 16 outstanding bursts bring 64 beats per
+256 cycles. A 3840-wide row of 240 tiles therefore takes about 3,840 cycles
+to fetch, and the columns follow at that rate (the unit test measured 3,790 to
+3,944 cycles per output row with random R delays). A frame without reference
+runs at one column per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - last beat of a row's last tile to its row complete
+     - 2
+   * - column start to ``ref_tnr_valid``, FIFO empty
+     - 2
+   * - second beat of a burst's first word to ``awvalid``, idle channel
+     - 2

@@ -42,7 +42,7 @@ UNIT_TESTS += test_ref
 # Lint of the unit on its own, until the top level instantiates it.
 .PHONY: test_ref_lint
 test_ref_lint:
-	cd $(REPO) && $(VERILATOR) --lint-only --quiet -Wall --top-module da_ref_dma -f dv/ram/dv_ram.f \
+	cd $(REPO) && verilator --lint-only --quiet -Wall --top-module da_ref_dma -f dv/ram/dv_ram.f \
 	  -f rtl/common/common.f -f rtl/ref/ref.f rtl/lint_waivers.vlt
 	cd $(REPO) && $(SLANG) --top da_ref_dma -f dv/ram/dv_ram.f -f rtl/common/common.f -f rtl/ref/ref.f -q
 	@echo "reference DMA lint clean"

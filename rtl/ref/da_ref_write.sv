@@ -58,6 +58,12 @@ module da_ref_write
     burst_len_t len;
   } burst_t;
 
+  // INPUT REGISTER
+  logic input_ready;
+  logic beat_in_valid;
+  ref_beat_t beat_in;
+  logic packer_ready;
+
   // INPUT POSITION
   logic take;
   logic frame_open;
@@ -127,31 +133,48 @@ module da_ref_write
 
   assign okay_bit_unused = m_ref_bresp[0];
 
+  // INPUT REGISTER
+  // The sof beat selects its context's settings and feeds the address adders
+  // in one cycle, so the beat comes from a register and not from the port.
+  da_skid #(
+      .WIDTH($bits(ref_beat_t))
+  ) u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (tnr_ref_valid),
+      .in_ready (input_ready),
+      .in_data  (tnr_ref_beat),
+      .out_valid(beat_in_valid),
+      .out_ready(packer_ready),
+      .out_data (beat_in)
+  );
+
+  assign ref_tnr_ready = input_ready || ctrl_all_abort;
+
   // INPUT POSITION
   // The sof beat takes its context's settings in the same cycle.
-  assign item_open = tnr_ref_beat.mark.sof || frame_open;
-  assign item_ctx = tnr_ref_beat.mark.sof ? tnr_ref_beat.stamp.ctx : frame_ctx;
-  assign item_enable = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].enable : frame_enable;
-  assign item_high = tnr_ref_beat.mark.sof ? 1'b0 : high_half;
-  assign item_word_addr  = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] :
-                                                   word_addr;
-  assign item_row_addr   = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] :
-                                                   row_addr;
-  assign item_stride = tnr_ref_beat.mark.sof ? regs_tnr_cfg[item_ctx].ref_stride : stride;
-  assign item_row_words = tnr_ref_beat.mark.sof ? words_t'(regs_all_frame[item_ctx].width >> $clog2(
+  assign item_open = beat_in.mark.sof || frame_open;
+  assign item_ctx = beat_in.mark.sof ? beat_in.stamp.ctx : frame_ctx;
+  assign item_enable = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].enable : frame_enable;
+  assign item_high = beat_in.mark.sof ? 1'b0 : high_half;
+  assign item_word_addr = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] : word_addr;
+  assign item_row_addr = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] : row_addr;
+  assign item_stride = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].ref_stride : stride;
+  assign item_row_words = beat_in.mark.sof ? words_t'(regs_all_frame[item_ctx].width >> $clog2(
       WORDS_PER_BEAT
   )) : row_words;
-  assign item_words_left = tnr_ref_beat.mark.sof ? item_row_words : words_left;
+  assign item_words_left = beat_in.mark.sof ? item_row_words : words_left;
   assign item_next_row = item_row_addr + addr_t'(item_stride);
 
-  assign ref_tnr_ready = ctrl_all_abort || (word_in_ready && burst_in_ready && frame_in_ready);
-  assign take = tnr_ref_valid && ref_tnr_ready && !ctrl_all_abort && item_open;
+  assign packer_ready = word_in_ready && burst_in_ready && frame_in_ready;
+  assign take = beat_in_valid && packer_ready && !ctrl_all_abort && item_open;
 
   // A word is whole on every second beat, and a burst starts with the word
   // at a 256-byte boundary.
   assign word_push = take && item_enable && item_high;
   assign burst_push = word_push && (item_word_addr[BOUNDARY_LSB+:BURST_LEN_W] == '0);
-  assign frame_push = take && tnr_ref_beat.mark.eof;
+  assign frame_push = take && beat_in.mark.eof;
 
   assign burst_next.addr = item_word_addr;
   assign burst_next.len  = (item_words_left >= words_t'(REF_BURST_BEATS)) ?
@@ -169,7 +192,7 @@ module da_ref_write
       frame_open <= 1'b0;
       high_half  <= 1'b0;
     end else if (take) begin
-      frame_open   <= !tnr_ref_beat.mark.eof;
+      frame_open   <= !beat_in.mark.eof;
       frame_enable <= item_enable;
       frame_ctx    <= item_ctx;
       high_half    <= !item_high;
@@ -180,8 +203,8 @@ module da_ref_write
     if (take) begin
       stride    <= item_stride;
       row_words <= item_row_words;
-      if (!item_high) low_words <= tnr_ref_beat.word;
-      if (item_high && tnr_ref_beat.mark.eol) begin
+      if (!item_high) low_words <= beat_in.word;
+      if (item_high && beat_in.mark.eol) begin
         word_addr  <= item_next_row;
         row_addr   <= item_next_row;
         words_left <= item_row_words;
@@ -207,7 +230,7 @@ module da_ref_write
       .clear    (ctrl_all_abort),
       .in_valid (word_push),
       .in_ready (word_in_ready),
-      .in_data  ({tnr_ref_beat.word, low_words}),
+      .in_data  ({beat_in.word, low_words}),
       .out_valid(word_valid),
       .out_ready(beat_load && !ctrl_all_abort),
       .out_data (word),
@@ -371,7 +394,7 @@ module da_ref_write
     end
   end
 
-  assign write_idle = (outstanding == '0) && !m_ref_awvalid && !m_ref_wvalid && !job_valid &&
+  assign write_idle = !beat_in_valid && (outstanding == '0) && !m_ref_awvalid && !m_ref_wvalid && !job_valid &&
                       !burst_open && !frame_open && !frame_valid && !word_valid && !burst_valid;
 
 endmodule

@@ -3,7 +3,7 @@ REF_BUILD := $(BUILD)/unit/ref
 REF_BIN   := $(REF_BUILD)/Vtb_ref
 
 REF_FILES := -f rtl/common/common.f -f rtl/ref/ref.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
-  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_axi_read_checker.sv \
+  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_skid_checker.sv dv/checkers/da_axi_read_checker.sv \
   dv/checkers/da_axi_write_checker.sv dv/checkers/da_ref_checker.sv dv/unit/ref/tb_ref.sv
 
 REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/rtl/ref/*.f \

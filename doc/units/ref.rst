@@ -136,7 +136,8 @@ frame with the enable set pixel (x, y) goes to
 beats are taken and nothing is written. Beats that arrive outside a frame,
 before a sof beat, are taken and dropped.
 
-Two beats form one 16-byte word in a 32-word buffer. A burst starts with the
+Beats enter through a two-entry skid register, and two beats form one
+16-byte word in a 32-word buffer. A burst starts with the
 word at a 256-byte boundary and has 16 beats, or fewer at the end of a row
 (the words left in the row). Its address is queued when its first word is
 whole and issued as soon as ``awvalid`` is free and fewer than 16 write bursts
@@ -218,5 +219,6 @@ runs at one column per clock.
      - 2
    * - column start to ``ref_tnr_valid``, FIFO empty
      - 2
-   * - second beat of a burst's first word to ``awvalid``, idle channel
-     - 2
+   * - handshake of the second beat of a burst's first word to ``awvalid``,
+       idle channel
+     - 3

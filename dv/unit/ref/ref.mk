@@ -9,15 +9,16 @@ REF_FILES := -f rtl/common/common.f -f rtl/ref/ref.f -f dv/ram/dv_ram.f dv/ram/d
 REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/rtl/ref/*.f \
   $(REPO)/dv/ram/* $(REPO)/dv/checkers/*.sv) $(REF_DIR)/tb_ref.sv
 
-# Runs: the two widths at 256-cycle latency with full read queues, read errors and broken words,
-# disabled frames with columns at full rate, write errors, a slave that waits for W before AW, aborts and resets.
+# Runs: both width limits at 256-cycle latency with full read queues, read errors and broken
+# words, rows that end in a short burst, disabled frames with columns at full rate, write
+# errors, a slave that waits for W before AW, aborts and resets.
 REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=2+width=64+height=16+frames=5+readerr=40+broken=3 \
   +seed=3+width=3840+height=16+frames=3+fullreads+readerr=5+broken=1 \
-  +seed=4+width=128+height=18+frames=8+disable=250+colstall=40+beatgap=40 \
+  +seed=4+width=112+height=18+frames=8+disable=250+colstall=40+beatgap=40 \
   +seed=9+width=512+height=16+frames=6+disable=400+colstall=0+beatgap=0 \
-  +seed=5+width=192+height=16+frames=8+writeerr=6 \
-  +seed=6+width=320+height=20+frames=5+wfirst+awstall=30+wstall=25 \
+  +seed=5+width=208+height=16+frames=8+writeerr=6 \
+  +seed=6+width=336+height=20+frames=5+wfirst+awstall=30+wstall=25 \
   +seed=7+width=256+height=16+frames=4+sessions=32+readerr=20+writeerr=4 \
   +seed=8+width=128+height=16+frames=3+sessions=8+reset
 

@@ -793,7 +793,18 @@ module tb_ref;
     ctrl_all_abort = 1'b0;
   endtask
 
-  task automatic run_session(input bit interrupted);
+  // Each abort waits a while for one of the stages, in turn.
+  function automatic bit stage_present(input int stage);
+    case (stage)
+      0: return m_ref_arvalid && !m_ref_arready;
+      1: return m_ref_rvalid && read_beat != 0;
+      2: return m_ref_awvalid && !m_ref_awready;
+      3: return w_in_burst;
+      default: return aw_accepted != b_sent;
+    endcase
+  endfunction
+
+  task automatic run_session(input bit interrupted, input int target_stage);
     clear_session();
     if (!interrupted) begin
       fork
@@ -815,9 +826,14 @@ module tb_ref;
         repeat ($urandom_range(frames * width * height, 100)) @(negedge clk);
         // Addresses are left waiting while traffic runs, so that the abort meets them.
         if (!use_reset) begin
-          hold_ar = ($urandom_range(2) == 0);
-          hold_aw = $urandom_range(1);
+          hold_ar = ($urandom_range(2) == 0) || (target_stage == 0);
+          hold_aw = $urandom_range(1) || (target_stage == 2);
           repeat ($urandom_range(300)) @(negedge clk);
+          for (
+              int wait_cycles = 0; wait_cycles < 4000 && !stage_present(target_stage); wait_cycles++
+          ) begin
+            @(negedge clk);
+          end
         end
       end
     join_any
@@ -869,7 +885,7 @@ module tb_ref;
     repeat (4) @(negedge clk);
 
     for (int session = 0; session < int'(sessions); session++) begin
-      run_session(session != int'(sessions) - 1);
+      run_session(session != int'(sessions) - 1, session % 5);
     end
     repeat (b_delay + 20) @(negedge clk);
 

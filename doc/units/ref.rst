@@ -192,8 +192,9 @@ While ``ctrl_all_abort`` is high the unit:
   ``wdata`` zero,
 * collects every R and B response, writes no R beat into the cache and raises
   no ``ref_ctrl_frame_done``,
-* clears the frame queue, the cache state, the column FIFO, the word buffer,
-  the queued burst addresses and the per-frame marks,
+* drops frame starts on ``ctrl_ref_valid``, and clears the frame queue, the
+  cache state, the column FIFO, the word buffer, the queued burst addresses
+  and the per-frame marks,
 * takes every reference beat and drops it, so ``ref_tnr_ready`` is high.
 
 ``ref_ctrl_idle`` is high when no frame is queued or being read, no column or

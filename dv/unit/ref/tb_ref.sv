@@ -4,6 +4,7 @@ module tb_ref;
   timeunit 1ns; timeprecision 1ps;
 
   import da_pkg::*;
+  import dv_ram_pkg::*;
 
   // SETTINGS FROM PLUSARGS
   int unsigned     seed = 1;
@@ -27,6 +28,7 @@ module tb_ref;
   int unsigned     disable_permille = 0;  // per frame, TNR enable clear
   bit              aw_waits_for_w = 0;
   bit              expect_full_reads = 0;  // the read limit must be reached
+  int unsigned     flip_permille = 0;  // cache RAM words with a single flip, per frame
 
   // CLOCK AND RESET
   logic            clk = 1'b0;
@@ -233,6 +235,8 @@ module tb_ref;
     word = ref_word_t'(h) ^ ref_word_t'(mix(uid, y, x, 3));
     for (int i = 0; i < 11; i++) word[2*i] = head[i];
     word[31:24] = history[7:0];
+    word[22] = word[3] ^ word[7] ^ word[11] ^ word[15] ^ word[19];
+    word[23] = word[1] ^ word[5] ^ word[9] ^ word[13] ^ word[17] ^ word[21];
     if (fault < broken_permille) begin
       if (h[20]) word[2:0] ^= 3'b101;  // two head bits
       else word[25:24] ^= 2'b11;  // two history bits
@@ -247,6 +251,22 @@ module tb_ref;
     head = '0;
     for (int i = 0; i < 11; i++) head[i] = word[2*i];
     return secded_uncorrectable(head, 11) || secded_uncorrectable(16'(word[31:24]), 8);
+  endfunction
+
+  // A word that decodes clean but differs from what was written changed silently.
+  function automatic bit word_flagged(input ref_word_t word);
+    logic [15:0] head;
+    int unsigned syndrome;
+    head = '0;
+    for (int i = 0; i < 11; i++) head[i] = word[2*i];
+    syndrome = 0;
+    for (int position = 0; position < 11; position++) if (head[position]) syndrome ^= position;
+    if (syndrome != 0 || ^head) return 1;
+    syndrome = 0;
+    for (int position = 0; position < 8; position++) if (word[24+position]) syndrome ^= position;
+    if (syndrome != 0 || ^word[31:24]) return 1;
+    return (word[3] ^ word[7] ^ word[11] ^ word[15] ^ word[19] ^ word[22]) ||
+           (word[1] ^ word[5] ^ word[9] ^ word[13] ^ word[17] ^ word[21] ^ word[23]);
   endfunction
 
   // MEMORY
@@ -285,6 +305,7 @@ module tb_ref;
   int unsigned aw_accepted = 0;
   int unsigned b_sent = 0;
   int unsigned frames_checked = 0;
+  int unsigned words_flipped = 0;
   int unsigned reads_checked = 0;
   bit strict_counts = 1;
   longint unsigned row_cycles_sum = 0;  // output row period of frames with reads
@@ -620,7 +641,22 @@ module tb_ref;
           usable = !tile_falls_back(n, row, x / 16);
           if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!usable);
         end
-        if (column.word[k][lane] !== word || column.usable[k][lane] !== usable) begin
+        if (flip_permille != 0 && column.word[k][lane] !== word &&
+            column.usable[k][lane] === usable) begin
+          words_flipped++;
+          if (!word_flagged(column.word[k][lane]) && !word_flagged(word)) begin
+            fail($sformatf(
+                 "frame %0d beat %0d row %0d tap %0d lane %0d: 0x%0h changed silently to 0x%0h",
+                 n,
+                 beat,
+                 y,
+                 k,
+                 lane,
+                 word,
+                 column.word[k][lane]
+                 ));
+          end
+        end else if (column.word[k][lane] !== word || column.usable[k][lane] !== usable) begin
           fail($sformatf(
                "frame %0d beat %0d row %0d tap %0d lane %0d: word 0x%0h usable %0b, expected 0x%0h %0b",
                n,
@@ -659,6 +695,7 @@ module tb_ref;
           end
           last_take = cycle;
           if (y == 0 && beat == 0) begin
+            if (flip_permille != 0) dv_ram_next_frame();
             if (done_count < n)
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
@@ -863,8 +900,9 @@ module tb_ref;
     use_reset = $test$plusargs("reset");
     aw_waits_for_w = $test$plusargs("wfirst");
     expect_full_reads = $test$plusargs("fullreads");
+    void'($value$plusargs("flips=%d", flip_permille));
 
-    stride = ((4 * width + 255) / 256) * 256 + 256;
+    stride  = ((4 * width + 255) / 256) * 256 + 256;
     base[0] = BASE_0;
     base[1] = BASE_0 + 40'(stride) * 40'(height) + 40'h1_0000;
     for (int ctx = 0; ctx < 2; ctx++) begin
@@ -883,6 +921,13 @@ module tb_ref;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+
+    // Flips in the cache RAMs only, one draw per stored word and frame.
+    if (flip_permille != 0) begin
+      dv_ram_select("u_cache");
+      dv_ram_inject_random(longint'(seed), real'(flip_permille) / 1000.0,
+                           real'(flip_permille) / 4000.0);
+    end
 
     for (int session = 0; session < int'(sessions); session++) begin
       run_session(session != int'(sessions) - 1, session % 5);
@@ -913,6 +958,11 @@ module tb_ref;
     end
     $display("tb_ref: %0d x %0d, %0d frames done and checked, %0d with reads, peak reads %0d",
              width, height, frames_checked, reads_checked, reads_peak);
+    if (flip_permille != 0) begin
+      $display("tb_ref: %0d bits flipped in the cache, %0d column words changed, each flagged",
+               dv_ram_flipped_bits(), words_flipped);
+      if (words_flipped == 0) fail("no flipped word reached a column");
+    end
     if (row_cycles_frames != 0) begin
       $display("tb_ref: %0d cycles per output row in frames with reads",
                row_cycles_sum / row_cycles_frames);

@@ -104,6 +104,12 @@ words go into the cache as they arrived, and one fallback flag per tile and
 slot is kept in flops. A row counts as complete when the flag of its last
 tile is written.
 
+The cache adds no code of its own. A flip in a cache RAM reaches the denoiser
+in the word, whose head, history and mantissa codes correct or flag it as
+they would a flip in DRAM. The RAM wrapper builds each slot from 256 x 32
+macros, one word to a macro column, so an adjacent double flip stays within
+one word.
+
 Columns
 -------
 

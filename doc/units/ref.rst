@@ -143,9 +143,9 @@ beats are taken and nothing is written. Beats that arrive outside a frame,
 before a sof beat, are taken and dropped.
 
 Beats enter through a two-entry skid register, and two beats form one
-16-byte word in a 32-word buffer. A burst starts with the
-word at a 256-byte boundary and has 16 beats, or fewer at the end of a row
-(the words left in the row). Its address is queued when its first word is
+16-byte word in a 32-word buffer. A burst starts with the word at a 256-byte
+boundary and has 16 beats, or fewer at the end of a row (the words left in
+the row). Its address is queued when its first word is
 whole and issued as soon as ``awvalid`` is free and fewer than 16 write bursts
 are outstanding. Its W beats follow in order, with all strobes set, as their
 words arrive and without waiting for ``awready``. ``ref_tnr_ready`` is low
@@ -213,9 +213,9 @@ Timing
 
 At a read latency of 256 cycles the 16 outstanding bursts bring 64 beats per
 256 cycles. A 3840-wide row of 240 tiles therefore takes about 3,840 cycles
-to fetch, and the columns follow at that rate (the unit test measured 3,790 to
-3,944 cycles per output row with random R delays). A frame without reference
-runs at one column per clock.
+to fetch, and the columns follow at that rate. The unit test measures 3,940
+cycles per output row on its 3840-wide frames, with R beats delayed by up to
+16 cycles at random.
 
 .. list-table::
    :header-rows: 1

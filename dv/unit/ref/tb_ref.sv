@@ -695,7 +695,6 @@ module tb_ref;
           end
           last_take = cycle;
           if (y == 0 && beat == 0) begin
-            if (flip_permille != 0) dv_ram_next_frame();
             if (done_count < n)
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
@@ -719,6 +718,8 @@ module tb_ref;
       tile_read.delete();
       read_error_at.delete();
       consumed_frames++;
+      // The next frame's reads start only now, so every cached word draws its flips once.
+      if (flip_permille != 0) dv_ram_next_frame();
     end
     @(negedge clk);
     tnr_ref_col_ready = 1'b0;

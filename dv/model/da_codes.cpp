@@ -1,14 +1,54 @@
+#include <algorithm>
+
 #include "da_model.h"
 
 namespace da {
 
 // SAMPLE
-uint32_t Sample::lin() const {
-  if (exponent == 0) return mantissa;
-  return (2048u + mantissa) << (exponent - 1);
+namespace {
+
+constexpr uint64_t kBinadeOne = uint64_t(1) << 19;  // W of e = 1, m = 0
+
+struct SegmentTable {
+  uint32_t base[kSegments + 1];
+  uint32_t step[kSegments];
+  uint32_t code_wide[2048];  // W of every exponent-0 code
+
+  SegmentTable() {
+    base[0] = 1u << 14;
+    for (int s = 0; s < kSegments; ++s) {
+      step[s] = uint32_t((uint64_t(base[s]) * 1944) >> 20);
+      base[s + 1] = base[s] + kSegmentCodes * step[s];
+    }
+    for (int m = 0; m < 2048; ++m) {
+      if (m < kLinearCodes) {
+        code_wide[m] = 128u * m;
+      } else {
+        int j = m - kLinearCodes;
+        code_wide[m] = base[j / kSegmentCodes] + (j % kSegmentCodes) * step[j / kSegmentCodes];
+      }
+    }
+  }
+};
+
+const SegmentTable& segments() {
+  static const SegmentTable table;
+  return table;
 }
 
-double Sample::value() const { return lin() / 64.0; }
+}  // namespace
+
+uint32_t segment_base(int segment) { return segments().base[segment]; }
+uint32_t segment_step(int segment) { return segments().step[segment]; }
+
+uint64_t Sample::wide() const {
+  if (exponent == 0) return segments().code_wide[mantissa & 0x7FF];
+  return uint64_t(2048u + (mantissa & 0x7FF)) << (exponent + 7);
+}
+
+uint32_t Sample::lin() const { return uint32_t((wide() + 128) >> 8); }
+
+double Sample::value() const { return double(wide()) / 16384.0; }
 
 uint32_t Sample::bits() const {
   return (uint32_t(cls & 3) << 15) | (uint32_t(exponent & 15) << 11) | (mantissa & 0x7FF);
@@ -24,31 +64,44 @@ Sample Sample::from_bits(uint32_t bits) {
 
 Sample round_wide(uint64_t wide, uint8_t cls) {
   wide &= (uint64_t(1) << 34) - 1;
-
-  int lead = 19;
-  for (int bit = 20; bit < 34; ++bit) {
-    if ((wide >> bit) & 1) lead = bit;
-  }
-
-  uint64_t rounded = wide + (uint64_t(1) << (lead - 12));
-  int top = ((rounded >> (lead + 1)) & 1) ? lead + 1 : lead;
-
   Sample sample;
   sample.cls = cls;
-  if (top >= 34) {
+
+  // Exponent 0: the nearest of the two codes around the value
+  if (wide < kBinadeOne) {
+    const uint32_t* codes = segments().code_wide;
+    const uint32_t* above = std::upper_bound(codes, codes + 2048, uint32_t(wide));
+    int index = int(above - codes) - 1;
+    uint64_t lower = codes[index];
+    uint64_t upper = index + 1 < 2048 ? codes[index + 1] : kBinadeOne;
+    if (wide - lower < upper - wide) {
+      sample.mantissa = uint16_t(index);
+    } else if (index + 1 < 2048) {
+      sample.mantissa = uint16_t(index + 1);
+    } else {
+      sample.exponent = 1;
+    }
+    return sample;
+  }
+
+  // Binary float: round at the twelfth significant bit, which may carry
+  if (wide >= kWideMax) {
     sample.exponent = 15;
     sample.mantissa = 2047;
-  } else if (top == 19 && !((rounded >> 19) & 1)) {
-    sample.exponent = 0;
-    sample.mantissa = (rounded >> 8) & 0x7FF;
+    return sample;
+  }
+  int lead = 63 - __builtin_clzll(wide);
+  uint64_t rounded = wide + (uint64_t(1) << (lead - 12));
+  if ((rounded >> (lead + 1)) & 1) ++lead;
+  if (lead >= 34) {
+    sample.exponent = 15;
+    sample.mantissa = 2047;
   } else {
-    sample.exponent = top - 18;
-    sample.mantissa = (rounded >> (top - 11)) & 0x7FF;
+    sample.exponent = uint8_t(lead - 18);
+    sample.mantissa = uint16_t((rounded >> (lead - 11)) & 0x7FF);
   }
   return sample;
 }
-
-Sample round_lin(uint32_t lin, uint8_t cls) { return round_wide(uint64_t(lin) << 8, cls); }
 
 // SEC-DED
 uint32_t secded_checks(int data_bits) {

@@ -61,16 +61,18 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
     return !decoded.head_fail && !decoded.mantissa_fail;
   };
 
-  // Every reading row counts the pixel again, the two generated rows included
+  // Each stored pixel counts once, at the first read of its word from the RAM
   for (const auto& [where, unused] : flips_of) {
     auto [row, col] = where;
+    int first_reader = row + (col < kWordPixels ? 2 : 1);
     int last_reader = std::min(row + kStoreRows, height + 1);
     for (int reader = row + 1; reader <= last_reader; ++reader) {
       ProtDecode own = decode(reader, row, col);
       Sample output;
+      int event = -1;
       if (good(own)) {
         output = own.sample;
-        if (own.corrected) ++events.count[first_counter];
+        if (own.corrected) event = 0;
       } else {
         int left_col = col - 2, right_col = col + 2;
         if (left_col < 0) left_col = right_col;
@@ -78,16 +80,16 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
         ProtDecode left = decode(reader, row, left_col);
         ProtDecode right = decode(reader, row, right_col);
         if (good(left) && good(right)) {
-          uint64_t sum = uint64_t(left.sample.lin()) + right.sample.lin();
-          output = round_wide(sum << 7, kClassConcealed);
+          output = round_wide((left.sample.wide() + right.sample.wide()) >> 1, kClassConcealed);
         } else if (good(left) || good(right)) {
           output = good(left) ? left.sample : right.sample;
           output.cls = kClassConcealed;
         } else {
           output = Sample{kClassInvalid, 0, 0};
         }
-        ++events.count[first_counter + (output.cls == kClassInvalid ? 2 : 1)];
+        event = output.cls == kClassInvalid ? 2 : 1;
       }
+      if (reader == first_reader && event >= 0) ++events.count[first_counter + event];
       view.overrides[{reader, row, col}] = output;
     }
   }

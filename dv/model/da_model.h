@@ -13,7 +13,8 @@ constexpr int kExposures = 3;
 constexpr int kTables = 4;
 constexpr int kCfgWords = 38;
 constexpr int kRawMax = 4095;
-constexpr uint32_t kLinMax = 4095u << 14;  // largest sample, u20.6
+constexpr uint32_t kLinMax = 4095u << 14;             // largest sample, u20.6
+constexpr uint64_t kWideMax = uint64_t(4095) << 22;  // largest sample, u20.14
 
 enum Table { kTableLsc = 0, kTableGhost = 1, kTableSdn = 2, kTableTone = 3 };
 
@@ -83,13 +84,18 @@ enum Counter {
 };
 
 // HDR SAMPLE
+constexpr int kSegments = 80;
+constexpr int kSegmentCodes = 24;
+constexpr int kLinearCodes = 128;
+
 struct Sample {
   uint8_t cls = kClassValid;
   uint8_t exponent = 0;
   uint16_t mantissa = 0;
 
-  uint32_t lin() const;   // exact value in units of 2^-6
-  double value() const;   // lin() / 64
+  uint64_t wide() const;  // exact value W, u20.14
+  uint32_t lin() const;   // L = (W + 128) >> 8, u20.6
+  double value() const;   // W / 2^14
   uint32_t bits() const;  // hdr_t packing {cls, exponent, mantissa}
   static Sample from_bits(uint32_t bits);
   bool operator==(const Sample& other) const {
@@ -98,9 +104,12 @@ struct Sample {
   bool operator!=(const Sample& other) const { return !(*this == other); }
 };
 
-// Rounds a u20.14 value to the nearest sample, ties up, clamped
+// Exponent-0 segment starts B[0..80] and steps S[0..79], u20.14
+uint32_t segment_base(int segment);
+uint32_t segment_step(int segment);
+
+// Nearest sample to a u20.14 value, the larger of two equally near, clamped
 Sample round_wide(uint64_t wide, uint8_t cls);
-Sample round_lin(uint32_t lin, uint8_t cls);
 
 // CODES
 struct SecdedDecode {

@@ -55,14 +55,11 @@ void write_frame_size(Model& model, int width, int height) {
   model.apb_write(reg::kShadowBase, width | (uint32_t(height) << 16));
 }
 
-// Every sample value in order, for a nearest search independent of round_wide
+// Every sample value in code order, for a nearest search independent of round_wide
 std::vector<uint64_t> all_sample_values() {
   std::vector<uint64_t> values;
   for (int e = 0; e < 16; ++e) {
-    for (int m = 0; m < 2048; ++m) {
-      Sample sample{kClassValid, uint8_t(e), uint16_t(m)};
-      values.push_back(uint64_t(sample.lin()) << 8);
-    }
+    for (int m = 0; m < 2048; ++m) values.push_back(Sample{kClassValid, uint8_t(e), uint16_t(m)}.wide());
   }
   return values;
 }
@@ -85,29 +82,73 @@ Sample nearest_sample(const std::vector<uint64_t>& values, uint64_t wide) {
 }  // namespace
 
 // HDR SAMPLE
-static void test_rounding() {
-  for (int e = 0; e < 16; ++e) {
-    for (int m = 0; m < 2048; ++m) {
-      Sample sample{kClassValid, uint8_t(e), uint16_t(m)};
-      check(round_lin(sample.lin(), kClassValid) == sample,
-            "exact sample e=" + std::to_string(e) + " m=" + std::to_string(m));
+static void test_sample_format() {
+  // Segment table against the figures of the interface specification
+  check(segment_base(0) == 16384 && segment_step(0) == 30, "first segment");
+  check(segment_step(79) == 931, "step of the last segment");
+  check((Sample{0, 0, 2047}.wide()) == 523629, "last exponent-0 code");
+  check((Sample{0, 1, 0}.wide()) == (uint64_t(1) << 19), "first code of exponent 1");
+  check((Sample{0, 1, 0}.wide()) - (Sample{0, 0, 2047}.wide()) == 659, "gap above exponent 0");
+  for (int s = 0; s < kSegments; ++s) {
+    check(segment_step(s) * 1e6 <= 1854.0 * segment_base(s), "step within 0.1854 % at " + std::to_string(s));
+    double start = std::ldexp(1.0, 14) * std::exp2(s / 16.0);
+    check(std::fabs(segment_base(s) / start - 1.0) < 0.01, "segment " + std::to_string(s) + " near 2^(s/16)");
+  }
+
+  // Code order and spacing
+  std::vector<uint64_t> values = all_sample_values();
+  bool ordered = true;
+  double worst_half_gap = 0;
+  for (size_t i = 1; i < values.size(); ++i) {
+    ordered &= values[i] > values[i - 1];
+    if (values[i - 1] >= 16384) {
+      worst_half_gap = std::max(worst_half_gap, 0.5 * double(values[i] - values[i - 1]) / double(values[i - 1]));
     }
+  }
+  check(ordered, "codes order the values strictly");
+  check(worst_half_gap <= 0.000927, "half gap from 1 up at most 0.0927 %");
+  check(Sample{0, 0, 127}.wide() == 127 * 128 && Sample{0, 0, 128}.wide() == 16384, "linear part and segment 0");
+  check(Sample{0, 0, 152}.wide() == segment_base(1), "segment 1 starts at code 152");
+
+  // L, value and the largest sample
+  check(Sample{0, 15, 2047}.wide() == kWideMax && Sample{0, 15, 2047}.lin() == kLinMax, "largest sample");
+  check(Sample{0, 15, 2047}.value() == 4095.0 * 256, "largest value 4095 * 2^8");
+  check(Sample{0, 0, 129}.lin() == (16384 + 30 + 128) / 256, "L rounds W to 2^-6");
+  for (uint64_t index = 0; index < values.size(); ++index) {
+    Sample sample{kClassValid, uint8_t(index / 2048), uint16_t(index % 2048)};
+    if (sample.exponent) check(uint64_t(sample.lin()) << 8 == sample.wide(), "L exact for e >= 1");
+    check(sample.value() == std::ldexp(double(sample.wide()), -14), "value is W / 2^14");
+  }
+}
+
+static void test_rounding() {
+  std::vector<uint64_t> values = all_sample_values();
+  for (uint64_t index = 0; index < values.size(); ++index) {
+    Sample sample{kClassSaturated, uint8_t(index / 2048), uint16_t(index % 2048)};
+    check(round_wide(sample.wide(), kClassSaturated) == sample, "exact sample " + hex(sample.bits()));
   }
 
   // Worked cases
-  check(round_wide(0x7F, 0) == Sample{0, 0, 0}, "below half of the first step");
-  check(round_wide(0x80, 0) == Sample{0, 0, 1}, "half of the first step rounds up");
-  check(round_lin(2 * (2048 + 5) + 1, 0) == Sample{0, 2, 6}, "tie in binade 2 rounds up");
-  check(round_lin(8191, 0) == Sample{0, 3, 0}, "tie at the top of a binade carries");
-  check(round_wide((uint64_t(4095) << 22) + (1u << 21), 0) == Sample{0, 15, 2047},
-        "tie above the largest sample clamps");
+  check(round_wide(63, 0) == Sample{0, 0, 0}, "below half of the first step");
+  check(round_wide(64, 0) == Sample{0, 0, 1}, "half of the first step rounds up");
+  check(round_wide(16384 + 14, 0) == Sample{0, 0, 128}, "below half of the first segment step");
+  check(round_wide(16384 + 15, 0) == Sample{0, 0, 129}, "tie in segment 0 rounds up");
+  check(round_wide(523629 + 329, 0) == Sample{0, 0, 2047}, "below the middle of the gap");
+  check(round_wide(523629 + 330, 0) == Sample{0, 1, 0}, "above the middle of the gap");
+  check(round_wide((uint64_t(2048 + 5) << 9) + 256, 0) == Sample{0, 2, 6}, "tie in binade 2 rounds up");
+  check(round_wide((uint64_t(4095) << 9) + 256, 0) == Sample{0, 3, 0}, "tie at the top of a binade carries");
+  check(round_wide(kWideMax + (1u << 21), 0) == Sample{0, 15, 2047}, "tie above the largest sample clamps");
   check(round_wide((uint64_t(1) << 34) - 1, 1) == Sample{1, 15, 2047}, "34-bit maximum clamps");
-  check(round_wide((uint64_t(2047) << 8) + 0x80, 0) == Sample{0, 1, 0},
-        "carry out of exponent 0 gives the hidden one");
-  check(Sample{0, 15, 2047}.lin() == kLinMax, "largest sample is LIN_MAX");
-  check(Sample{0, 15, 2047}.value() == 4095.0 * 256, "largest value 4095 * 2^8");
 
-  std::vector<uint64_t> values = all_sample_values();
+  // The first value that rounds up between every two neighbouring codes
+  for (size_t index = 0; index + 1 < values.size(); ++index) {
+    uint64_t first_up = values[index] + (values[index + 1] - values[index] + 1) / 2;
+    Sample lower{0, uint8_t(index / 2048), uint16_t(index % 2048)};
+    Sample upper{0, uint8_t((index + 1) / 2048), uint16_t((index + 1) % 2048)};
+    check(round_wide(first_up, 0) == upper, "half way up from " + hex(values[index]));
+    check(round_wide(first_up - 1, 0) == lower, "just below half way from " + hex(values[index]));
+  }
+
   std::mt19937_64 random(1);
   for (int i = 0; i < 400000; ++i) {
     int bits = 1 + random() % 34;
@@ -465,22 +506,22 @@ static void test_line_store() {
 
   Injection injection;
   injection.sdn_store = {
-      {0, 5, 10, 1u << 0, 0},    // head, corrected on every read
+      {0, 5, 10, 1u << 0, 0},    // head, corrected
       {0, 5, 20, 1u << 1, 0},    // mantissa, concealed
-      {0, 5, 2, 1u << 1, 0},     // word 0, not seen by row 6
+      {0, 5, 2, 1u << 1, 0},     // word 0, first read from the RAM by row 7
       {0, 15, 30, 1u << 3, 0},   // last row, read by the two generated rows
       {0, 8, 38, 1u << 5, 0},    // three in a row, the middle one invalid
       {0, 8, 40, 1u << 5, 0},
       {0, 8, 42, 1u << 5, 0},
-      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on
+      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on, after the counting read
   };
   injection.dms_store = injection.sdn_store;
   FrameResult result = model.process(stamp, frame, injection);
 
   for (int first : {kCntSdnCorrected, kCntDmsCorrected}) {
-    check(result.events.count[first] == 4, "corrected on four reads");
-    check(result.events.count[first + 1] == 4 + 3 + 2 + 8 + 2, "concealed reads");
-    check(result.events.count[first + 2] == 4, "invalid reads");
+    check(result.events.count[first] == 1, "corrected once");
+    check(result.events.count[first + 1] == 5, "concealed once each, the late flip not counted");
+    check(result.events.count[first + 2] == 1, "invalid once");
   }
   check(result.sdn[5 * 64 + 10] == result.merged[5 * 64 + 10], "corrected head");
   check(result.sdn[5 * 64 + 20].cls == kClassConcealed &&
@@ -497,7 +538,7 @@ static void test_line_store() {
   single.sdn_store = {{0, 3, 10, 1u << 9, 0}};
   result = model.process(stamp, frame, single);
   Sample left = result.merged[3 * 64 + 8], right = result.merged[3 * 64 + 12];
-  Sample expected = round_wide((uint64_t(left.lin()) + right.lin()) << 7, kClassConcealed);
+  Sample expected = round_wide((left.wide() + right.wide()) >> 1, kClassConcealed);
   check(result.sdn[3 * 64 + 10] == expected, "concealed mean of two neighbours");
   model.frame_passed_last_unit();
   model.frame_done();
@@ -780,6 +821,7 @@ static void test_accuracy_and_speed() {
 }
 
 int main() {
+  run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
   run("sec-ded codes", test_secded);
   run("pool word", test_pair_word);

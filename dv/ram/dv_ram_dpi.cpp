@@ -4,6 +4,7 @@
 #include <deque>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <mutex>
 #include <string>
@@ -18,6 +19,8 @@ struct LiveFlip {
   int period = 0;
   bool written = false;
   int write_pass = -1;
+  int stored_word = -1;
+  int part = 0;  // a flip across two tiles has a part in each
 };
 
 struct Ram {
@@ -36,6 +39,20 @@ struct Ram {
   std::vector<uint64_t> pass_order;       // order number of each pass start
   int last_write_addr = -1;
   std::multimap<int, LiveFlip> live;
+  int group = -1;
+  int tile_row = 0;
+  int column = 0;
+};
+
+// The tiles of one RAM wrapper instance, drawn per stored word
+struct Group {
+  std::string prefix;
+  uint64_t path_hash = 0;
+  int data_bits = 0;
+  int word_bits = 0;
+  int tile_width = 0;
+  int tile_depth = 0;
+  std::map<std::pair<int, int>, int> tiles;  // (tile row, column) -> handle
 };
 
 struct Injector {
@@ -63,6 +80,8 @@ struct Injector {
   uint64_t write_order = 0;
   uint64_t live_pending = 0;
   std::deque<dv_ram_landed_flip> landed;
+  std::vector<Group> groups;
+  std::vector<dv_ram_landed_flip> pending;
 };
 
 Injector &injector() {
@@ -85,6 +104,12 @@ uint64_t hash_path(const std::string &path) {
   return hash;
 }
 
+int index_after(const std::string &path, const char *key) {
+  size_t at = path.find(key);
+  if (at == std::string::npos) return 0;
+  return std::atoi(path.c_str() + at + std::string(key).size());
+}
+
 bool matches(const std::string &path, const char *substring) {
   return substring == nullptr || path.find(substring) != std::string::npos;
 }
@@ -105,11 +130,14 @@ void land_live(Injector &inj, Ram &ram, int addr) {
     for (int bit = 0; bit < ram.width && bit < 64; bit++) {
       if ((flip.mask >> bit) & 1u) flip_bit(ram, bit);
     }
-    inj.flipped_bits += flip.adjacent_double ? 2 : 1;
-    if (flip.adjacent_double) {
-      inj.double_flips++;
-    } else {
-      inj.single_flips++;
+    inj.flipped_bits += uint64_t(__builtin_popcountll(flip.mask));
+    if (flip.part == 0) {
+      if (flip.adjacent_double) {
+        inj.double_flips++;
+      } else {
+        inj.single_flips++;
+      }
+      inj.live_pending--;
     }
     dv_ram_landed_flip record;
     record.handle = int(&ram - inj.rams.data());
@@ -120,8 +148,9 @@ void land_live(Injector &inj, Ram &ram, int addr) {
     record.write_pass = flip.written ? flip.write_pass : ram.word_pass[size_t(addr)];
     record.armed_cycle = flip.armed_cycle;
     record.landed_cycle = inj.cycle;
+    record.stored_word = flip.stored_word;
+    record.part = flip.part;
     inj.landed.push_back(record);
-    inj.live_pending--;
     it = ram.live.erase(it);
   }
 }
@@ -171,6 +200,28 @@ void reset_tracking(Ram &ram) {
   ram.live.clear();
   ram.hold_until_read = false;
   ram.bit_limit = ram.width;
+}
+
+struct Draw {
+  uint64_t mask = 0;
+  bool adjacent_double = false;
+  uint64_t when = 0;
+};
+
+// One draw of a word of `bits` bits in the current period
+Draw draw_flip(const Injector &inj, uint64_t hash, uint32_t addr, int bits) {
+  uint64_t value = mix(inj.live_seed ^ mix(hash ^ mix((uint64_t(inj.period) << 32) | addr)));
+  double uniform = double(value >> 11) * (1.0 / 9007199254740992.0);
+  uint64_t place = mix(value);
+  Draw draw;
+  draw.when = mix(place);
+  if (uniform < inj.live_single_rate) {
+    draw.mask = uint64_t{1} << (place % uint64_t(bits));
+  } else if (uniform < inj.live_single_rate + inj.live_double_rate && bits > 1) {
+    draw.mask = uint64_t{3} << (place % uint64_t(bits - 1));
+    draw.adjacent_double = true;
+  }
+  return draw;
 }
 
 }  // namespace
@@ -251,7 +302,9 @@ void dv_ram_clear(void) {
     ram.armed.clear();
     std::fill(ram.drawn_frame.begin(), ram.drawn_frame.end(), 0u);
     reset_tracking(ram);
+    ram.group = -1;
   }
+  inj.groups.clear();
   inj.tracking = false;
   inj.live_on = false;
   inj.live_single_rate = 0.0;
@@ -335,29 +388,142 @@ void dv_ram_live_period(unsigned long long period_cycles) {
   inj.period++;
   if (!inj.live_on) return;
   uint64_t span = period_cycles > 0 ? period_cycles : 1;
+
+  // Macros of no group draw per macro word
   for (Ram &ram : inj.rams) {
-    if (!ram.selected || ram.bit_limit < 1) continue;
+    if (ram.group >= 0 || !ram.selected || ram.bit_limit < 1) continue;
     for (int addr = 0; addr < ram.depth; addr++) {
       if (!ram.in_use[size_t(addr)]) continue;
-      uint64_t draw = mix(inj.live_seed ^ mix(ram.path_hash ^ mix((uint64_t(inj.period) << 32) | uint32_t(addr))));
-      double uniform = double(draw >> 11) * (1.0 / 9007199254740992.0);
-      uint64_t place = mix(draw);
-      uint64_t when = mix(place);
+      Draw draw = draw_flip(inj, ram.path_hash, uint32_t(addr), ram.bit_limit);
+      if (!draw.mask) continue;
       LiveFlip flip;
-      if (uniform < inj.live_single_rate) {
-        flip.mask = uint64_t{1} << (place % uint64_t(ram.bit_limit));
-      } else if (uniform < inj.live_single_rate + inj.live_double_rate && ram.bit_limit > 1) {
-        flip.mask = uint64_t{3} << (place % uint64_t(ram.bit_limit - 1));
-        flip.adjacent_double = true;
-      } else {
-        continue;
-      }
-      flip.armed_cycle = inj.cycle + when % span;
+      flip.mask = draw.mask;
+      flip.adjacent_double = draw.adjacent_double;
+      flip.armed_cycle = inj.cycle + draw.when % span;
       flip.period = inj.period;
       ram.live.emplace(addr, flip);
       inj.live_pending++;
     }
   }
+
+  // Grouped tiles draw once per stored word of the RAM word and split the
+  // flip over the tiles that hold its bits
+  for (const Group &group : inj.groups) {
+    int words = group.data_bits / group.word_bits;
+    for (const auto &tile : group.tiles) {
+      if (tile.first.second != 0) continue;
+      const Ram &first = inj.rams[size_t(tile.second)];
+      if (!first.selected) continue;
+      int tile_row = tile.first.first;
+      for (int addr = 0; addr < group.tile_depth; addr++) {
+        if (!first.in_use[size_t(addr)]) continue;
+        uint32_t word_addr = uint32_t(tile_row * group.tile_depth + addr);
+        for (int word = 0; word < words; word++) {
+          Draw draw = draw_flip(inj, group.path_hash ^ mix(uint64_t(word) + 1), word_addr, group.word_bits);
+          if (!draw.mask) continue;
+          std::map<int, uint64_t> parts;  // column -> mask on that tile
+          for (int bit = 0; bit < group.word_bits; bit++) {
+            if (!((draw.mask >> bit) & 1u)) continue;
+            int data_bit = word * group.word_bits + bit;
+            parts[data_bit / group.tile_width] |= uint64_t{1} << (data_bit % group.tile_width);
+          }
+          int part = 0;
+          for (const auto &entry : parts) {
+            auto found = group.tiles.find({tile_row, entry.first});
+            if (found == group.tiles.end()) continue;
+            LiveFlip flip;
+            flip.mask = entry.second;
+            flip.adjacent_double = draw.adjacent_double;
+            flip.armed_cycle = inj.cycle + draw.when % span;
+            flip.period = inj.period;
+            flip.stored_word = word;
+            flip.part = part++;
+            inj.rams[size_t(found->second)].live.emplace(addr, flip);
+          }
+          if (part) inj.live_pending++;
+        }
+      }
+    }
+  }
+}
+
+void dv_ram_stored_words(const char *path_substring, int data_bits, int word_bits) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (word_bits < 1 || data_bits < word_bits) return;
+  for (size_t handle = 0; handle < inj.rams.size(); handle++) {
+    Ram &ram = inj.rams[handle];
+    if (!matches(ram.path, path_substring)) continue;
+    size_t cut = ram.path.find("gen_macros");
+    std::string prefix = ram.path.substr(0, cut);
+    int index = -1;
+    for (size_t group = 0; group < inj.groups.size(); group++) {
+      if (inj.groups[group].prefix == prefix) index = int(group);
+    }
+    if (index < 0) {
+      Group group;
+      group.prefix = prefix;
+      group.path_hash = hash_path(prefix);
+      group.tile_width = ram.width;
+      group.tile_depth = ram.depth;
+      inj.groups.push_back(group);
+      index = int(inj.groups.size()) - 1;
+    }
+    Group &group = inj.groups[size_t(index)];
+    group.data_bits = data_bits;
+    group.word_bits = word_bits;
+    ram.group = index;
+    ram.tile_row = index_after(ram.path, "gen_row[");
+    ram.column = index_after(ram.path, "gen_column[");
+    group.tiles[{ram.tile_row, ram.column}] = int(handle);
+  }
+}
+
+unsigned long long dv_ram_stored_words_in_use(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  unsigned long long words = 0;
+  for (const Ram &ram : inj.rams) {
+    if (!ram.selected) continue;
+    if (ram.group < 0) {
+      if (ram.bit_limit < 1) continue;
+      for (uint8_t used : ram.in_use) words += used;
+    } else if (ram.column == 0) {
+      const Group &group = inj.groups[size_t(ram.group)];
+      for (uint8_t used : ram.in_use) words += used ? uint64_t(group.data_bits / group.word_bits) : 0;
+    }
+  }
+  return words;
+}
+
+int dv_ram_pending_count(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  inj.pending.clear();
+  for (size_t handle = 0; handle < inj.rams.size(); handle++) {
+    for (const auto &entry : inj.rams[handle].live) {
+      const LiveFlip &flip = entry.second;
+      dv_ram_landed_flip record{};
+      record.handle = int(handle);
+      record.addr = entry.first;
+      record.mask = flip.mask;
+      record.adjacent_double = flip.adjacent_double ? 1 : 0;
+      record.period = flip.period;
+      record.write_pass = -1;
+      record.armed_cycle = flip.armed_cycle;
+      record.stored_word = flip.stored_word;
+      record.part = flip.part;
+      inj.pending.push_back(record);
+    }
+  }
+  return int(inj.pending.size());
+}
+
+const dv_ram_landed_flip *dv_ram_pending(int index) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  if (index < 0 || size_t(index) >= inj.pending.size()) return nullptr;
+  return &inj.pending[size_t(index)];
 }
 
 void dv_ram_hold_until_read(const char *path_substring) {

@@ -70,6 +70,22 @@ void dv_ram_live_period(unsigned long long period_cycles);
 void dv_ram_hold_until_read(const char *path_substring);
 void dv_ram_limit_bits(const char *path_substring, int bits);
 
+/*
+ * A stored word is the word that one code protects. Where it is narrower
+ * than the RAM word, or the RAM word is split over several macros, a draw
+ * per macro word would flip a stored word at the wrong rate and could put
+ * two flips into one code. dv_ram_stored_words groups the macros whose path
+ * contains path_substring into the tiles of their RAM (one group per path
+ * before "gen_macros", tile row and column from "gen_row[" and
+ * "gen_column["), with data_bits bits of data per RAM word in stored words
+ * of word_bits bits, word 0 in the lowest bits. Live draws in a group are
+ * then made once per stored word, and an adjacent double flip stays inside
+ * its stored word even where that word spans two macros. dv_ram_clear
+ * drops the groups.
+ */
+void dv_ram_stored_words(const char *path_substring, int data_bits, int word_bits);
+unsigned long long dv_ram_stored_words_in_use(void);
+
 /* Drops every drawn flip that has not landed, returns how many. */
 unsigned long long dv_ram_live_drop(void);
 
@@ -94,10 +110,16 @@ typedef struct {
   int write_pass;
   unsigned long long armed_cycle;
   unsigned long long landed_cycle;
+  int stored_word; /* within the RAM word, -1 outside a group */
+  int part;        /* 0, or 1 for the second macro of a flip that spans two */
 } dv_ram_landed_flip;
 
 int dv_ram_landed_count(void);
 const dv_ram_landed_flip *dv_ram_landed(int index);
+
+/* Drawn flips that have not landed, as a snapshot taken by the count call. */
+int dv_ram_pending_count(void);
+const dv_ram_landed_flip *dv_ram_pending(int index);
 int dv_ram_passes(int handle);
 unsigned long long dv_ram_pass_order(int handle, int pass);
 int dv_ram_find(const char *path_substring);

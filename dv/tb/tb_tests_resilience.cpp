@@ -1,7 +1,10 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
+#include <set>
+#include <tuple>
 #include <string>
 #include <utility>
 #include <vector>
@@ -90,6 +93,50 @@ int data_bits(Store store) {
   }
 }
 
+// Bits of the word that one code protects: the interleaved pair of the pool,
+// window, chroma row and LSC words, and the protected word of the line stores
+int stored_word_bits(Store store) {
+  switch (store) {
+    case Store::kPool:
+    case Store::kWindow:
+    case Store::kLsc:
+      return 36;
+    case Store::kSdn:
+    case Store::kDms:
+      return 24;
+    case Store::kChroma:
+      return 32;
+    default:
+      return 0;
+  }
+}
+
+const char* store_path(Store store) {
+  switch (store) {
+    case Store::kPool:
+      return "u_align.g_slot[";
+    case Store::kWindow:
+      return "u_fe.g_store[";
+    case Store::kSdn:
+      return "u_sdn.u_window.u_line_store";
+    case Store::kDms:
+      return "u_demosaic.u_window.u_line_store";
+    case Store::kChroma:
+      return "u_out.u_chroma";
+    case Store::kLsc:
+      return "u_lsc.u_table";
+    default:
+      return "";
+  }
+}
+
+constexpr Store kStores[] = {Store::kPool, Store::kWindow, Store::kSdn, Store::kDms, Store::kChroma, Store::kLsc};
+const char* const kStoreNames[] = {"pool", "window", "sdn_store", "dms_store", "chroma", "lsc"};
+
+void declare_stored_words() {
+  for (Store store : kStores) dv_ram_stored_words(store_path(store), data_bits(store), stored_word_bits(store));
+}
+
 // Flipped data bits of a landed flip, numbered in the whole RAM word
 std::vector<int> word_bits(const Macro& macro, const dv_ram_landed_flip& flip) {
   std::vector<int> bits;
@@ -100,6 +147,64 @@ std::vector<int> word_bits(const Macro& macro, const dv_ram_landed_flip& flip) {
   }
   return bits;
 }
+
+// STORED WORD TALLY
+// Flips grouped by the stored word they hit and the period that drew them.
+// The RAM is named by the path before its tiles, so the tiles of one RAM
+// word meet under one key.
+struct StoredKey {
+  std::string ram;
+  long word;
+  int stored;
+  int period;
+  bool operator<(const StoredKey& other) const {
+    return std::tie(ram, word, stored, period) < std::tie(other.ram, other.word, other.stored, other.period);
+  }
+};
+
+struct StoredHits {
+  int events = 0;
+  uint64_t bits = 0;  // within the stored word
+  Store store = Store::kOther;
+  bool adjacent_double = false;
+};
+
+struct FlipTally {
+  std::map<StoredKey, StoredHits> hits;
+  long split_records = 0;  // records whose bits fall in two stored words
+
+  void add(const std::vector<Macro>& macros, const dv_ram_landed_flip& flip) {
+    const Macro& macro = macros[static_cast<size_t>(flip.handle)];
+    int width = stored_word_bits(macro.store);
+    if (width == 0) return;
+    std::string path = dv_ram_path(flip.handle);
+    std::set<int> stored_words;
+    for (int bit = 0; bit < macro.width && bit < 64; bit++) {
+      if (!((flip.mask >> bit) & 1u)) continue;
+      int word_bit = macro.column * macro.width + bit;
+      StoredKey key{path.substr(0, path.find("gen_macros")), static_cast<long>(macro.tile_row) * macro.depth + flip.addr,
+                    word_bit / width, flip.period};
+      StoredHits& entry = hits[key];
+      entry.bits |= uint64_t{1} << (word_bit % width);
+      entry.store = macro.store;
+      entry.adjacent_double = flip.adjacent_double != 0;
+      if (stored_words.insert(word_bit / width).second && flip.part == 0) entry.events++;
+    }
+    if (stored_words.size() > 1) split_records++;
+  }
+
+  // Stored words with more than one flip in a period, or with bits that are
+  // neither one bit nor two neighbours
+  long crowded() const {
+    long count = 0;
+    for (const auto& entry : hits) {
+      uint64_t bits = entry.second.bits;
+      bool shape = __builtin_popcountll(bits) == 1 || (__builtin_popcountll(bits) == 2 && (bits & (bits >> 1)) != 0);
+      if (entry.second.events > 1 || !shape) count++;
+    }
+    return count;
+  }
+};
 
 // RAM words of LSC entry n in both banks, as (even or odd RAM, address)
 std::vector<std::pair<int, int>> lsc_words(int entry) {
@@ -310,6 +415,7 @@ void Resilience::run() {
     int used = std::min(macro.width, std::max(0, data_bits(macro.store) - macro.column * macro.width));
     if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
   }
+  declare_stored_words();
   dv_ram_hold_until_read("u_lsc.u_table");
   dv_ram_track(1);
 
@@ -321,17 +427,17 @@ void Resilience::run() {
   bench_.run_frame(first, geometry_.d1, geometry_.d2, gaps);
   uint64_t period = env.cycle() - start;
   bench_.report("frame_period_cycles", static_cast<double>(period));
-  bench_.report("words_in_use", static_cast<double>(dv_ram_words_in_use()));
-  const char* const store_names[] = {"pool", "window", "sdn_store", "dms_store", "chroma", "lsc"};
+  bench_.report("stored_words_in_use", static_cast<double>(dv_ram_stored_words_in_use()));
   for (int store = 0; store < 6; store++) {
     long words = 0;
     int macros = 0;
-    for (int handle : handles(static_cast<Store>(store), false)) {
+    for (int handle : handles(kStores[store], false)) {
       int used = dv_ram_words_in_use_of(handle);
-      words += used;
+      const Macro& macro = macros_[static_cast<size_t>(handle)];
+      if (macro.column == 0) words += used * (data_bits(macro.store) / stored_word_bits(macro.store));
       macros += used > 0;
     }
-    bench_.report(std::string("words_in_use_") + store_names[store],
+    bench_.report(std::string("stored_words_in_use_") + kStoreNames[store],
                   std::to_string(words) + " in " + std::to_string(macros) + " macros");
   }
 
@@ -352,7 +458,7 @@ void Resilience::run() {
     env.out_memory.clear();
     dv_ram_set_cycle(env.cycle());
     if (draws) {
-      run.words_in_use = dv_ram_words_in_use();
+      run.words_in_use = dv_ram_stored_words_in_use();
       dv_ram_live_period(period);
     }
     env.stream.push_frame(run.raw, geometry_.d1, geometry_.d2, gaps);
@@ -417,9 +523,9 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
     const Macro& macro = macros_[static_cast<size_t>(flip.handle)];
     std::vector<int> bits = word_bits(macro, flip);
     int word = macro.tile_row * macro.depth + flip.addr;
-    landed++;
+    if (flip.part == 0) landed++;
     if (macro.store == Store::kLsc) {
-      table_flips_++;
+      if (flip.part == 0) table_flips_++;
       continue;
     }
     if (bits.empty()) continue;
@@ -569,6 +675,13 @@ void Resilience::check_frame(const FrameRun& run) {
   long landed = 0;
   bool mapped = map_flips(run, injection, landed);
 
+  FlipTally tally;
+  for (int index = run.landed_from; index < dv_ram_landed_count(); index++) tally.add(macros_, *dv_ram_landed(index));
+  if (tally.crowded() || tally.split_records) {
+    problem(name + std::to_string(tally.crowded()) + " stored words took more than one flip in a period and " +
+            std::to_string(tally.split_records) + " flips spread over two stored words");
+  }
+
   if (status & 0x7f) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
   if (delta(reg::kCounterFrameAbort) != 0) {
     table_abort(run, status);
@@ -690,7 +803,126 @@ void Resilience::check_frame(const FrameRun& run) {
   bench_.clear_errors();
 }
 
+// DRAW RATE
+// Draws many periods on the words that a fault-free frame put in use, with
+// no clock in between, so every drawn flip is still pending when counted.
+struct StoreDraws {
+  unsigned long long words = 0;  // stored words in use
+  long single = 0;
+  long adjacent = 0;
+  long crowded = 0;
+};
+
+void count_draws(const std::vector<Macro>& macros, std::vector<StoreDraws>& draws, long& split) {
+  FlipTally tally;
+  int pending = dv_ram_pending_count();
+  for (int index = 0; index < pending; index++) tally.add(macros, *dv_ram_pending(index));
+  split = tally.split_records;
+  for (const auto& entry : tally.hits) {
+    int store = static_cast<int>(entry.second.store);
+    if (store >= 6) continue;
+    StoreDraws& counts = draws[static_cast<size_t>(store)];
+    int bits = __builtin_popcountll(entry.second.bits);
+    if (entry.second.events > 1 || bits > 2) {
+      counts.crowded++;
+    } else if (bits == 2) {
+      counts.adjacent++;
+    } else {
+      counts.single++;
+    }
+  }
+}
+
+void flip_rate(Bench& bench, const Rates& rates) {
+  constexpr int kPeriods = 500;
+  constexpr double kSigmas = 5.0;
+  cases::Geometry geometry{256, 64, 2, 6, bench.random().range(0, 3)};
+  cases::SceneSettings scene;
+  da::Config config = cases::scene_config(geometry, scene);
+  config.word[cases::kLsc] = 0x80000404u;
+  config.word[cases::kSdnCtrl] = 1;
+  bench.power_up();
+  bench.load_config(config);
+  bench.load_table(da::kTableLsc, smooth_lsc_table());
+  bench.commit();
+  bench.enable(true);
+
+  std::vector<Macro> macros;
+  dv_ram_clear();
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    Macro macro = classify(handle);
+    macros.push_back(macro);
+    bench.check(macro.store != Store::kOther, std::string("macro of no known store: ") + dv_ram_path(handle));
+    int used = std::min(macro.width, std::max(0, data_bits(macro.store) - macro.column * macro.width));
+    if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
+  }
+  dv_ram_hold_until_read("u_lsc.u_table");
+  dv_ram_track(1);
+  // The frame only marks the words in use, so its output is not compared
+  da::RawFrame frame = cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
+  bench.model().run_frame(frame);
+  bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, busy_traffic().gaps);
+  bench.wait_counter(reg::kCounterFrameDone, 1, kFrameLimit);
+  bench.wait_bus_quiet(10000);
+
+  std::vector<StoreDraws> words(6);
+  for (size_t handle = 0; handle < macros.size(); handle++) {
+    const Macro& macro = macros[handle];
+    if (macro.store == Store::kOther || macro.column != 0) continue;
+    words[static_cast<size_t>(macro.store)].words += static_cast<unsigned long long>(
+        dv_ram_words_in_use_of(static_cast<int>(handle)) * (data_bits(macro.store) / stored_word_bits(macro.store)));
+  }
+
+  // Per macro word, as the macros alone would draw: reported only
+  std::vector<StoreDraws> by_macro = words;
+  long split = 0;
+  dv_ram_inject_live(bench.args().seed, rates.single, rates.adjacent_double);
+  for (int period = 0; period < kPeriods; period++) dv_ram_live_period(1);
+  count_draws(macros, by_macro, split);
+  dv_ram_live_drop();
+  bench.report("per_macro_split_flips", static_cast<double>(split));
+  for (int store = 0; store < 6; store++) {
+    const StoreDraws& counts = by_macro[static_cast<size_t>(store)];
+    double trials = static_cast<double>(counts.words) * kPeriods;
+    char text[160];
+    std::snprintf(text, sizeof text, "single %.4f %%, adjacent %.4f %%, crowded %ld of %.0f",
+                  trials ? 100.0 * counts.single / trials : 0.0, trials ? 100.0 * counts.adjacent / trials : 0.0,
+                  counts.crowded, trials);
+    bench.report(std::string("per_macro_") + kStoreNames[store], text);
+  }
+
+  // Per stored word: checked against the rates
+  std::vector<StoreDraws> by_word = words;
+  declare_stored_words();
+  bench.check(dv_ram_stored_words_in_use() > 0, "no stored word in use");
+  for (int period = 0; period < kPeriods; period++) dv_ram_live_period(1);
+  count_draws(macros, by_word, split);
+  dv_ram_live_drop();
+  bench.report("stored_words_in_use", static_cast<double>(dv_ram_stored_words_in_use()));
+  bench.check(split == 0, std::to_string(split) + " drawn flips spread over two stored words");
+  auto within = [&](long seen, double trials, double rate) {
+    double mean = trials * rate;
+    return std::fabs(static_cast<double>(seen) - mean) <= kSigmas * std::sqrt(mean * (1.0 - rate)) + 1.0;
+  };
+  for (int store = 0; store < 6; store++) {
+    const StoreDraws& counts = by_word[static_cast<size_t>(store)];
+    double trials = static_cast<double>(counts.words) * kPeriods;
+    char text[160];
+    std::snprintf(text, sizeof text, "single %.4f %%, adjacent %.4f %%, crowded %ld of %.0f",
+                  trials ? 100.0 * counts.single / trials : 0.0, trials ? 100.0 * counts.adjacent / trials : 0.0,
+                  counts.crowded, trials);
+    bench.report(std::string("per_stored_word_") + kStoreNames[store], text);
+    std::string name = kStoreNames[store];
+    bench.check(counts.words > 0, "no stored word of the " + name + " in use");
+    bench.check(counts.crowded == 0, name + ": a stored word took two flips in one period");
+    bench.check(within(counts.single, trials, rates.single), name + ": single flips off the rate");
+    bench.check(within(counts.adjacent, trials, rates.adjacent_double), name + ": adjacent double flips off the rate");
+  }
+  dv_ram_clear();
+}
+
 Registrar resilience_tests([] {
+  add_test("ram_flip_rate", [](Bench& bench) { flip_rate(bench, {0.04, 0.0008}); });
   add_test("resilience_4pct", [](Bench& bench) { Resilience(bench, {0.04, 0.0008}).run(); });
   add_test("resilience_1pct", [](Bench& bench) { Resilience(bench, {0.01, 0.0002}).run(); });
 });

@@ -61,10 +61,11 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
     return !decoded.head_fail && !decoded.mantissa_fail;
   };
 
-  // Each stored pixel counts once, at the first read of its word from the RAM
+  // Only the row directly below counts, so a flip seen later, or one in word
+  // 0 that this row takes from the flop copy, is never counted
   for (const auto& [where, unused] : flips_of) {
     auto [row, col] = where;
-    int first_reader = row + (col < kWordPixels ? 2 : 1);
+    int first_reader = row + 1;
     int last_reader = std::min(row + kStoreRows, height + 1);
     for (int reader = row + 1; reader <= last_reader; ++reader) {
       ProtDecode own = decode(reader, row, col);
@@ -82,8 +83,7 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
         if (good(left) && good(right)) {
           output = round_wide((left.sample.wide() + right.sample.wide()) >> 1, kClassConcealed);
         } else if (good(left) || good(right)) {
-          output = good(left) ? left.sample : right.sample;
-          output.cls = kClassConcealed;
+          output = round_wide((good(left) ? left : right).sample.wide(), kClassConcealed);
         } else {
           output = Sample{kClassInvalid, 0, 0};
         }

@@ -11,19 +11,22 @@ const uint16_t kGhostDefault[kGhostEntries] = {
     387, 545, 769, 1087, 1537, 2173, 3072, 4345, 6144, 8689};
 
 constexpr uint64_t kNormMax = uint64_t(4095) << 22;
+constexpr uint32_t kKneeMin = 64;  // exposure 0 keeps its whole weight up to here
 
 MergeDecision merge_decide(const Cfg& cfg, const std::vector<uint16_t>& ghost_table,
                            const MergeInput& in) {
   MergeDecision out;
   for (int e = 0; e < kExposures; ++e) {
-    uint64_t product = (uint64_t(in.gained[e]) * uint64_t(cfg.ratio[e])) >> 10;
-    out.clip[e] = product > kNormMax;
-    out.normalized[e] = std::min(product, kNormMax);
+    uint64_t product = (uint64_t(in.gained[e]) * uint64_t(cfg.ratio[e])) >> 8;
+    out.clip[e] = (product >> 2) > kNormMax;
+    out.fine[e] = std::min(product, 4 * kNormMax);
+    out.normalized[e] = out.fine[e] >> 2;
   }
 
   uint32_t ramp[2];
   for (int e = 0; e < 2; ++e) {
-    uint64_t over = in.level[e] > uint32_t(cfg.knee[e]) ? in.level[e] - cfg.knee[e] : 0;
+    uint32_t knee = e == 0 ? std::max(uint32_t(cfg.knee[0]), kKneeMin) : uint32_t(cfg.knee[1]);
+    uint64_t over = in.level[e] > knee ? in.level[e] - knee : 0;
     uint64_t drop = (over * uint64_t(cfg.slope[e])) >> 8;
     ramp[e] = 4096 - uint32_t(std::min<uint64_t>(drop, 4096));
   }
@@ -66,8 +69,8 @@ MergeDecision merge_decide(const Cfg& cfg, const std::vector<uint16_t>& ghost_ta
 
 Sample merge_pixel(const MergeDecision& decision) {
   uint64_t sum = 0;
-  for (int e = 0; e < kExposures; ++e) sum += uint64_t(decision.weight[e]) * decision.normalized[e];
-  return round_wide(sum >> 12, decision.cls);
+  for (int e = 0; e < kExposures; ++e) sum += uint64_t(decision.weight[e]) * decision.fine[e];
+  return round_wide((sum + (1u << 13)) >> 14, decision.cls);
 }
 
 std::vector<Sample> merge(const Cfg& cfg, const std::vector<uint16_t>& ghost_table,

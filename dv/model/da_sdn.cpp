@@ -32,7 +32,9 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
     for (int x = 0; x < width; ++x) {
       const Sample& centre = stored.at(y + 2, y, x);
       Sample& out = output[size_t(y) * width + x];
-      if (!cfg.sdn_enable || centre.cls == kClassSaturated || centre.cls == kClassInvalid) {
+      int64_t strength = std::min<int64_t>(table[centre.exponent & 15], 128);
+      if (!cfg.sdn_enable || strength == 0 || centre.cls == kClassSaturated ||
+          centre.cls == kClassInvalid) {
         out = centre;
         continue;
       }
@@ -55,7 +57,6 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
         }
       }
 
-      int64_t strength = std::min<int64_t>(table[centre.exponent & 15], 128);
       if (choices) (*choices)[size_t(y) * width + x] = {best_direction, int(strength)};
       int64_t v = 256 * c + strength * (best_sum - 2 * c);
       out = round_wide(uint64_t(v), centre.cls);

@@ -83,7 +83,8 @@ struct MergeInput {
 };
 
 struct MergeDecision {
-  uint64_t normalized[kExposures];  // u20.14
+  uint64_t fine[kExposures];        // u20.16, for the blend
+  uint64_t normalized[kExposures];  // u20.14, for the ghost check
   bool clip[kExposures];
   uint32_t weight[kExposures];      // after the ghost check
   bool ghost = false;

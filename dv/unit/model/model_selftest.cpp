@@ -495,6 +495,40 @@ static void test_front_end_and_merge() {
   check(ghost.counter(kCntGhost) == 64 * 16, "ghost counter");
 }
 
+static void test_merge_dark_and_blend() {
+  // Knee 0 and the steepest slope: exposure 0 still keeps its whole weight up to 64
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kShadowBase + 4 * 13, 0x0400 | (0x1000u << 16));
+  model.apb_write(reg::kShadowBase + 4 * 14, 0 | (0xFFFFu << 16));
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame frame = flat_frame(64, 16, 0);
+  for (size_t i = 0; i < frame.raw[0].size(); ++i) frame.raw[0][i] = i % 64 == 0 ? 65 : 1 + i % 64;
+  FrameResult result = model.run_frame(frame);
+  for (int x = 1; x < 64; ++x) {
+    check(result.merged[x] == round_wide(uint64_t(x + 1) << 14, kClassValid),
+          "level " + std::to_string(x + 1) + " alone");
+  }
+  check(result.merged[0].value() < 64, "level 65 above the knee blends with darker exposures");
+
+  // Blend of u20.16 values, rounded once half up
+  Cfg cfg = decode_config(Model::reset_config());
+  cfg.ratio[0] = 256;
+  cfg.ratio[1] = 256;
+  cfg.ratio[2] = 256;
+  cfg.knee[0] = 64;
+  cfg.slope[0] = 256;
+  MergeInput in{{false, false, false}, {65, 0, 0}, {65u << 16, 0, 0}};
+  in.gained[1] = (65u << 16) + 3;
+  MergeDecision decision = merge_decide(cfg, {}, in);
+  check(decision.weight[0] == 4095 && decision.weight[1] == 1, "one code above the knee");
+  check(decision.fine[1] == ((uint64_t(65) << 16) + 3) && decision.normalized[1] == (uint64_t(65) << 14),
+        "fine and normalized values");
+  uint64_t blend = (uint64_t(4095) * (uint64_t(65) << 16) + (uint64_t(65) << 16) + 3 + (1u << 13)) >> 14;
+  check(merge_pixel(decision) == round_wide(blend, kClassValid), "blend rounded once");
+}
+
 static void test_line_store() {
   Model model;
   model.finish_init();
@@ -508,19 +542,19 @@ static void test_line_store() {
   injection.sdn_store = {
       {0, 5, 10, 1u << 0, 0},    // head, corrected
       {0, 5, 20, 1u << 1, 0},    // mantissa, concealed
-      {0, 5, 2, 1u << 1, 0},     // word 0, first read from the RAM by row 7
+      {0, 5, 2, 1u << 1, 0},     // word 0, not seen by row 6 and never counted
       {0, 15, 30, 1u << 3, 0},   // last row, read by the two generated rows
       {0, 8, 38, 1u << 5, 0},    // three in a row, the middle one invalid
       {0, 8, 40, 1u << 5, 0},
       {0, 8, 42, 1u << 5, 0},
-      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on, after the counting read
+      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on, after the counting row
   };
   injection.dms_store = injection.sdn_store;
   FrameResult result = model.process(stamp, frame, injection);
 
   for (int first : {kCntSdnCorrected, kCntDmsCorrected}) {
     check(result.events.count[first] == 1, "corrected once");
-    check(result.events.count[first + 1] == 5, "concealed once each, the late flip not counted");
+    check(result.events.count[first + 1] == 4, "concealed once each, word 0 and the late flip not counted");
     check(result.events.count[first + 2] == 1, "invalid once");
   }
   check(result.sdn[5 * 64 + 10] == result.merged[5 * 64 + 10], "corrected head");
@@ -832,6 +866,7 @@ int main() {
   run("front end and merge", test_front_end_and_merge);
   run("output layout", test_output_layout);
   run("chroma and stores", test_chroma_and_stores);
+  run("merge dark pixels and blend", test_merge_dark_and_blend);
   run("line store", test_line_store);
   run("random configurations", test_random_configurations);
   run("register model", test_registers);

@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 
 #include "dv_ram_dpi.h"
@@ -12,41 +14,101 @@ constexpr double kMredLimit = 0.05;   // percent
 constexpr double kMaxRedLimit = 0.1;  // percent
 constexpr double kPsnrLimit = 48.0;   // dB
 
-std::vector<uint16_t> smooth_lsc_table(Random& random) {
+// Vignetting and a tilt on top of a gain of 1.0, so no entry is below 1024
+std::vector<uint16_t> shading_table(Random& random) {
   std::vector<uint16_t> table(4 * 17 * 17);
+  double vignetting = random.uniform();
   for (int channel = 0; channel < 4; channel++) {
-    double tilt = 0.2 * random.uniform();
+    double tilt = 0.3 * random.uniform();
     for (int j = 0; j < 17; j++) {
       for (int i = 0; i < 17; i++) {
         double dx = (i - 8) / 8.0;
         double dy = (j - 8) / 8.0;
-        double gain = 1.0 + 0.4 * (dx * dx + dy * dy) / 2.0 + tilt * dx;
-        table[289 * channel + 17 * j + i] = static_cast<uint16_t>(gain * 1024 + 0.5);
+        double gain = 1.0 + vignetting * (dx * dx + dy * dy) / 2.0 + tilt * (dx + 1.0) / 2.0;
+        table[289 * channel + 17 * j + i] = static_cast<uint16_t>(std::lround(gain * 1024));
       }
     }
   }
   return table;
 }
 
-// Merged values and YUV against the double-precision model.
-void accuracy(Bench& bench, const cases::SceneSettings& scene) {
-  cases::Geometry geometry{256, 64, 2, 6, bench.random().range(0, 3)};
-  da::Config config = cases::scene_config(geometry, scene);
+// Merge settings drawn from the whole range under which the merge chapter
+// keeps every valid value at 1.0 or above: gains and ratios of at least 1.0
+// with no exposure clipping, and either single-exposure weights or any knees
+// and slopes with the three smallest ghost entries held low.
+struct MergeSettings {
+  std::vector<uint16_t> lsc;
+  std::vector<uint16_t> ghost;
+  bool ghost_enable = false;
+};
+
+MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, da::Config& config, bool force_ghost) {
+  Random& random = bench.random();
+  MergeSettings settings;
+  settings.lsc = shading_table(random);
+  int largest_gain = *std::max_element(settings.lsc.begin(), settings.lsc.end());
+  int ratio_limit = std::min(65535, (256 * 256 * 1024) / largest_gain);
+  auto draw_ratio = [&] {
+    return static_cast<int>(std::floor(256.0 * std::pow(ratio_limit / 256.0, random.uniform())));
+  };
+  int ratio1 = draw_ratio();
+  int ratio2 = draw_ratio();
+  scene.ratio1 = ratio1 / 256.0;
+  scene.ratio2 = ratio2 / 256.0;
+  scene.black = random.range(0, 240);
+
+  cases::Geometry geometry{256, 64, 2, 6, random.range(0, 3)};
+  config = cases::scene_config(geometry, scene);
   config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
+  config.word[cases::kMergeRatio] = static_cast<uint32_t>(ratio1 | (ratio2 << 16));
+
+  settings.ghost_enable = force_ghost || random.chance(0.5);
+  auto draw_slope = [&] {
+    return settings.ghost_enable ? static_cast<int>(std::floor(std::pow(65536.0, random.uniform()))) - 1 : 0;
+  };
+  int knee0 = random.chance(0.3) ? random.range(0, 63) : random.range(0, 4095);
+  int knee1 = random.range(0, 4095);
+  // A ghost run needs exposure 0 to share its weight, or no pixel meets the check
+  int slope0 = force_ghost ? std::max(16, draw_slope()) : draw_slope();
+  int slope1 = draw_slope();
+  config.word[cases::kMergeKnee0] = static_cast<uint32_t>(knee0 | (slope0 << 16));
+  config.word[cases::kMergeKnee1] = static_cast<uint32_t>(knee1 | (slope1 << 16));
+  config.word[cases::kMergeCtrl] = settings.ghost_enable ? 1 : 0;
+  if (settings.ghost_enable) {
+    settings.ghost = cases::random_ghost_table(random, scene.ratio2);
+    settings.ghost[0] = static_cast<uint16_t>(random.range(0, 3));
+    settings.ghost[12] = static_cast<uint16_t>(random.range(0, 3));
+    settings.ghost[13] = static_cast<uint16_t>(random.range(0, 7));
+  }
+
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "ratios 0x%04x 0x%04x, largest gain %.4f, black %d, knees %d %d, slopes %d %d, ghost %s",
+                ratio1, ratio2, largest_gain / 1024.0, scene.black, knee0, knee1, slope0, slope1,
+                settings.ghost_enable ? "on" : "off");
+  bench.report("settings", text);
+  return settings;
+}
+
+// Merged values and YUV against the double-precision model.
+void accuracy(Bench& bench, cases::SceneSettings scene, bool force_ghost) {
+  da::Config config;
+  MergeSettings settings = draw_merge_settings(bench, scene, config, force_ghost);
+  int width = 256, height = 64, d1 = 2, d2 = 6;
   Traffic traffic = busy_traffic();
   bench.power_up();
   bench.apply_traffic(traffic);
   bench.load_config(config);
-  bench.load_table(da::kTableLsc, smooth_lsc_table(bench.random()));
-  if (scene.motion > 0) bench.load_table(da::kTableGhost, cases::random_ghost_table(bench.random(), scene.ratio2));
+  bench.load_table(da::kTableLsc, settings.lsc);
+  if (settings.ghost_enable) bench.load_table(da::kTableGhost, settings.ghost);
   bench.commit();
   bench.enable(true);
 
-  da::RawFrame frame = cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
+  da::RawFrame frame = cases::hdr_scene(width, height, scene, bench.random());
   size_t capture = bench.env().merge_frames().size();
   // Accuracy is measured against the double-precision model alone. Bit
   // exactness against the fixed-point model is the frame tests' business.
-  da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false);
+  da::FrameResult expected = bench.run_frame(frame, d1, d2, traffic.gaps, false);
   da::DoubleResult reference = bench.model().run_double(frame);
 
   bench.check(capture < bench.env().merge_frames().size(), "no merged frame was captured");
@@ -54,23 +116,19 @@ void accuracy(Bench& bench, const cases::SceneSettings& scene) {
   bench.check(merged.samples.size() == reference.merged.size(), "the merged frame has the wrong size");
   std::vector<double> measured;
   std::vector<uint8_t> mask;
+  long below_one = 0;
   for (size_t index = 0; index < merged.samples.size(); index++) {
-    measured.push_back(da::Sample::from_bits(merged.samples[index]).value());
+    da::Sample sample = da::Sample::from_bits(merged.samples[index]);
+    measured.push_back(sample.value());
     mask.push_back(reference.saturated[index] ? 0 : 1);
+    if (sample.cls == da::kClassValid && sample.value() > 0 && sample.value() < 1.0) below_one++;
   }
   da::RedStats stats = da::red(reference.merged, measured, mask);
   bench.report("mred_percent", stats.mred);
   bench.report("maxred_percent", stats.max_red);
   bench.report("unsaturated_pixels", static_cast<double>(stats.count));
-
-  // The same figures from a value of 8 up, where the sample step is below 0.1 %
-  std::vector<uint8_t> above_eight = mask;
-  for (size_t index = 0; index < above_eight.size(); index++) {
-    if (reference.merged[index] < 8.0) above_eight[index] = 0;
-  }
-  da::RedStats upper = da::red(reference.merged, measured, above_eight);
-  bench.report("mred_from_8_percent", upper.mred);
-  bench.report("maxred_from_8_percent", upper.max_red);
+  bench.report("zero_reference_pixels", static_cast<double>(stats.zero_ref));
+  bench.report("valid_values_below_1", static_cast<double>(below_one));
   bench.report("ghost_pixels", bench.counter(reg::kCounterGhost));
 
   double psnr_y = da::psnr10(reference.y, bench.dut_plane(expected, true, 0));
@@ -83,6 +141,7 @@ void accuracy(Bench& bench, const cases::SceneSettings& scene) {
   std::string misses;
   if (stats.mred > kMredLimit) misses += " MRED " + std::to_string(stats.mred) + " %";
   if (stats.max_red > kMaxRedLimit) misses += " MaxRED " + std::to_string(stats.max_red) + " %";
+  if (below_one) misses += " " + std::to_string(below_one) + " valid values between 0 and 1";
   if (psnr_y < kPsnrLimit) misses += " PSNR Y " + std::to_string(psnr_y) + " dB";
   if (psnr_u < kPsnrLimit) misses += " PSNR U " + std::to_string(psnr_u) + " dB";
   if (psnr_v < kPsnrLimit) misses += " PSNR V " + std::to_string(psnr_v) + " dB";
@@ -247,24 +306,21 @@ void line_store_flips(Bench& bench, const char* store, int input_stage, bool adj
 }
 
 Registrar accuracy_tests([] {
-  add_test("accuracy_mixed", [](Bench& bench) {
-    cases::SceneSettings scene;
-    accuracy(bench, scene);
-  });
+  add_test("accuracy_mixed", [](Bench& bench) { accuracy(bench, cases::SceneSettings{}, false); });
   add_test("accuracy_dark", [](Bench& bench) {
     cases::SceneSettings scene;
     scene.kind = 1;
-    accuracy(bench, scene);
+    accuracy(bench, scene, false);
   });
   add_test("accuracy_bright", [](Bench& bench) {
     cases::SceneSettings scene;
     scene.kind = 2;
-    accuracy(bench, scene);
+    accuracy(bench, scene, false);
   });
   add_test("accuracy_ghost", [](Bench& bench) {
     cases::SceneSettings scene;
     scene.motion = 3;
-    accuracy(bench, scene);
+    accuracy(bench, scene, true);
   });
 
   // Lists the macro models and their paths, for choosing injection targets.

@@ -27,7 +27,7 @@ std::vector<uint16_t> ramp_lsc_table() {
 }
 
 constexpr uint32_t kRampCells = 0x80000404u;  // cells of 16 x 16, enabled
-constexpr int kKneeMin = 64;                  // lowest exposure-0 knee the merge accepts
+constexpr int kKneeMin = 64;                  // lowest exposure-0 knee the merge uses
 
 // Every code in order with its value, for the bracket of a real value
 struct CodeLadder {
@@ -57,8 +57,11 @@ const CodeLadder& ladder() {
 }
 
 // Merged samples against the double-precision model. A sample must be one of
-// the two codes around the reference and within half their gap, with a
-// margin for the u2.16 gain, which is off by at most 2^-17.
+// the two codes around the reference and within half their gap, plus the
+// fixed-point budget of the merge chapter: 2^-17 of the value for the gain,
+// 2^-16 for the normalization floor and 2^-15 for the rounded blend. The
+// blend can land exactly half way after the floor and then rounds up, so the
+// budget is needed even where the gain is exact.
 struct SampleCheck {
   long pixels = 0;
   long outside = 0;
@@ -74,7 +77,7 @@ void check_pixel(SampleCheck& result, const da::DoubleResult& reference, const M
   size_t low = codes.floor_index(want);
   size_t high = std::min(low + 1, codes.value.size() - 1);
   double half_gap = 0.5 * (codes.value[high] - codes.value[low]);
-  double margin = want * std::ldexp(1.0, -16) + std::ldexp(1.0, -20);
+  double margin = want * std::ldexp(1.0, -17) + std::ldexp(1.0, -16) + std::ldexp(1.0, -15);
   double error = std::fabs(got.value() - want);
   result.pixels++;
   if (want >= 1.0) result.max_red = std::max(result.max_red, 100.0 * error / want);
@@ -169,21 +172,23 @@ void sample_edges(Bench& bench) {
   bench.check(result.outside == 0, std::to_string(result.outside) +
                                        " merged samples are not the nearest code to the double-precision value, "
                                        "first at " + result.first);
-  bench.check(result.max_red <= 0.0927 + 0.002, "MaxRED from 1 up above the half gap of the format");
+  bench.check(result.max_red <= 0.1, "MaxRED from 1 up above 0.1 %");
 
   bench.compare_merge(expected, capture);
   bench.compare_memory(expected);
 }
 
 // Level 1 in exposure 0 and 0 in the others. Exposure 0 is below its knee,
-// so it keeps the whole weight and the pixel merges to its own gained level.
+// which never drops under 64, so it keeps the whole weight and the pixel
+// merges to its own gained level.
 void sample_dark(Bench& bench) {
   cases::Geometry geometry{256, 16, 0, 0, bench.random().range(0, 3)};
   da::Config config = sample_config(geometry);
   int ratio1 = bench.random().range(256, 4096);
   int ratio2 = bench.random().range(ratio1, 16384);
   config.word[cases::kMergeRatio] = static_cast<uint32_t>(ratio1 | (ratio2 << 16));
-  int knee = bench.random().range(kKneeMin, 4095);
+  // Half the seeds set a knee below the minimum that the merge enforces
+  int knee = bench.random().chance(0.5) ? bench.random().range(0, kKneeMin - 1) : bench.random().range(0, 4095);
   config.word[cases::kMergeKnee0] = static_cast<uint32_t>(knee | (bench.random().range(0, 0xffff) << 16));
   config.word[cases::kMergeKnee1] = static_cast<uint32_t>(bench.random().range(kKneeMin, 4095) |
                                                           (bench.random().range(0, 0xffff) << 16));

@@ -114,6 +114,38 @@ bool matches(const std::string &path, const char *substring) {
   return substring == nullptr || path.find(substring) != std::string::npos;
 }
 
+struct Draw {
+  uint64_t mask = 0;
+  bool adjacent_double = false;
+  uint64_t when = 0;
+};
+
+// One draw of a word of `bits` bits, fixed by the seed, the word's name and
+// the frame or period, so that it does not depend on the order of reads
+Draw draw_word(uint64_t seed, uint64_t hash, uint64_t epoch, uint32_t addr, int bits, double single_rate,
+               double double_rate) {
+  uint64_t value = mix(seed ^ mix(hash ^ mix((epoch << 32) | addr)));
+  double uniform = double(value >> 11) * (1.0 / 9007199254740992.0);
+  uint64_t place = mix(value);
+  Draw draw;
+  draw.when = mix(place);
+  if (uniform < single_rate) {
+    draw.mask = uint64_t{1} << (place % uint64_t(bits));
+  } else if (uniform < single_rate + double_rate && bits > 1) {
+    draw.mask = uint64_t{3} << (place % uint64_t(bits - 1));
+    draw.adjacent_double = true;
+  }
+  return draw;
+}
+
+Draw draw_flip(const Injector &inj, uint64_t hash, uint32_t addr, int bits) {
+  return draw_word(inj.live_seed, hash, uint64_t(inj.period), addr, bits, inj.live_single_rate,
+                   inj.live_double_rate);
+}
+
+// Hash of stored word `word` of a group, kept apart from the macro paths
+uint64_t stored_word_hash(const Group &group, int word) { return group.path_hash ^ mix(uint64_t(word) + 1); }
+
 void flip_bit(Ram &ram, int bit) {
   ram.mask[bit / 32] ^= 1u << (bit % 32);
 }
@@ -176,19 +208,36 @@ void build_mask(Injector &inj, Ram &ram, int addr) {
   if (ram.drawn_frame[addr] == inj.frame + 1) return;
   ram.drawn_frame[addr] = inj.frame + 1;
 
-  uint64_t draw = mix(inj.seed ^ mix(ram.path_hash ^ mix((uint64_t(inj.frame) << 32) | uint32_t(addr))));
-  double uniform = double(draw >> 11) * (1.0 / 9007199254740992.0);
-  uint64_t place = mix(draw);
-  if (uniform < inj.single_rate) {
-    flip_bit(ram, int(place % uint64_t(ram.width)));
-    inj.flipped_bits++;
-    inj.single_flips++;
-  } else if (uniform < inj.single_rate + inj.double_rate && ram.width > 1) {
-    int bit = int(place % uint64_t(ram.width - 1));
-    flip_bit(ram, bit);
-    flip_bit(ram, bit + 1);
-    inj.flipped_bits += 2;
-    inj.double_flips++;
+  if (ram.group < 0) {
+    Draw draw = draw_word(inj.seed, ram.path_hash, inj.frame, uint32_t(addr), ram.width, inj.single_rate,
+                          inj.double_rate);
+    for (int bit = 0; bit < ram.width && bit < 64; bit++) {
+      if ((draw.mask >> bit) & 1u) flip_bit(ram, bit);
+    }
+    inj.flipped_bits += uint64_t(__builtin_popcountll(draw.mask));
+    if (draw.mask) (draw.adjacent_double ? inj.double_flips : inj.single_flips)++;
+    return;
+  }
+
+  // Every tile of the RAM word makes the same draws and applies its own bits.
+  // The tile with the lowest flipped bit counts the flip.
+  const Group &group = inj.groups[size_t(ram.group)];
+  uint32_t word_addr = uint32_t(ram.tile_row * group.tile_depth + addr);
+  int low = ram.column * group.tile_width;
+  int high = low + ram.width;
+  for (int word = 0; word < group.data_bits / group.word_bits; word++) {
+    int first = word * group.word_bits;
+    if (first >= high || first + group.word_bits <= low) continue;
+    Draw draw = draw_word(inj.seed, stored_word_hash(group, word), inj.frame, word_addr, group.word_bits,
+                          inj.single_rate, inj.double_rate);
+    if (!draw.mask) continue;
+    for (int bit = 0; bit < group.word_bits; bit++) {
+      int data_bit = first + bit;
+      if (!((draw.mask >> bit) & 1u) || data_bit < low || data_bit >= high) continue;
+      flip_bit(ram, data_bit - low);
+      inj.flipped_bits++;
+      if (bit == __builtin_ctzll(draw.mask)) (draw.adjacent_double ? inj.double_flips : inj.single_flips)++;
+    }
   }
 }
 
@@ -200,28 +249,6 @@ void reset_tracking(Ram &ram) {
   ram.live.clear();
   ram.hold_until_read = false;
   ram.bit_limit = ram.width;
-}
-
-struct Draw {
-  uint64_t mask = 0;
-  bool adjacent_double = false;
-  uint64_t when = 0;
-};
-
-// One draw of a word of `bits` bits in the current period
-Draw draw_flip(const Injector &inj, uint64_t hash, uint32_t addr, int bits) {
-  uint64_t value = mix(inj.live_seed ^ mix(hash ^ mix((uint64_t(inj.period) << 32) | addr)));
-  double uniform = double(value >> 11) * (1.0 / 9007199254740992.0);
-  uint64_t place = mix(value);
-  Draw draw;
-  draw.when = mix(place);
-  if (uniform < inj.live_single_rate) {
-    draw.mask = uint64_t{1} << (place % uint64_t(bits));
-  } else if (uniform < inj.live_single_rate + inj.live_double_rate && bits > 1) {
-    draw.mask = uint64_t{3} << (place % uint64_t(bits - 1));
-    draw.adjacent_double = true;
-  }
-  return draw;
 }
 
 }  // namespace
@@ -419,7 +446,7 @@ void dv_ram_live_period(unsigned long long period_cycles) {
         if (!first.in_use[size_t(addr)]) continue;
         uint32_t word_addr = uint32_t(tile_row * group.tile_depth + addr);
         for (int word = 0; word < words; word++) {
-          Draw draw = draw_flip(inj, group.path_hash ^ mix(uint64_t(word) + 1), word_addr, group.word_bits);
+          Draw draw = draw_flip(inj, stored_word_hash(group, word), word_addr, group.word_bits);
           if (!draw.mask) continue;
           std::map<int, uint64_t> parts;  // column -> mask on that tile
           for (int bit = 0; bit < group.word_bits; bit++) {

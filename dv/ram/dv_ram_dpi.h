@@ -78,10 +78,10 @@ void dv_ram_limit_bits(const char *path_substring, int bits);
  * contains path_substring into the tiles of their RAM (one group per path
  * before "gen_macros", tile row and column from "gen_row[" and
  * "gen_column["), with data_bits bits of data per RAM word in stored words
- * of word_bits bits, word 0 in the lowest bits. Live draws in a group are
- * then made once per stored word, and an adjacent double flip stays inside
- * its stored word even where that word spans two macros. dv_ram_clear
- * drops the groups.
+ * of word_bits bits, word 0 in the lowest bits. Random and live draws in a
+ * group are then made once per stored word, only on data bits, and an
+ * adjacent double flip stays inside its stored word even where that word
+ * spans two macros. dv_ram_clear drops the groups.
  */
 void dv_ram_stored_words(const char *path_substring, int data_bits, int word_bits);
 unsigned long long dv_ram_stored_words_in_use(void);

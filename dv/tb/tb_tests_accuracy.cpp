@@ -155,6 +155,9 @@ struct FlipRun {
   double single_rate;
   double double_rate;
   bool exact;
+  const char* store;  // macros of the store, drawn per stored word
+  int data_bits;
+  int word_bits;
 };
 
 void ram_flips(Bench& bench, const FlipRun& run) {
@@ -171,6 +174,7 @@ void ram_flips(Bench& bench, const FlipRun& run) {
 
   dv_ram_clear();
   dv_ram_select(run.path);
+  dv_ram_stored_words(run.store, run.data_bits, run.word_bits);
   dv_ram_inject_random(bench.args().seed, run.single_rate, run.double_rate);
   dv_ram_next_frame();
 
@@ -334,15 +338,23 @@ Registrar accuracy_tests([] {
     bench.check(dv_ram_count() > 0, "no RAM macro model registered");
   });
 
-  add_test("ram_pool_single", [](Bench& bench) { ram_flips(bench, {"u_align", 0.02, 0.0, true}); });
-  add_test("ram_pool_adjacent_double", [](Bench& bench) { ram_flips(bench, {"u_align", 0.0, 0.02, true}); });
-  add_test("ram_fe_single", [](Bench& bench) { ram_flips(bench, {"u_fe", 0.02, 0.0, true}); });
-  add_test("ram_fe_adjacent_double", [](Bench& bench) { ram_flips(bench, {"u_fe", 0.0, 0.02, true}); });
+  add_test("ram_pool_single", [](Bench& bench) {
+    ram_flips(bench, {"u_align", 0.02, 0.0, true, "u_align.g_slot[", 36, 36});
+  });
+  add_test("ram_pool_adjacent_double", [](Bench& bench) {
+    ram_flips(bench, {"u_align", 0.0, 0.02, true, "u_align.g_slot[", 36, 36});
+  });
+  add_test("ram_fe_single", [](Bench& bench) { ram_flips(bench, {"u_fe", 0.02, 0.0, true, "u_fe.g_store[", 72, 36}); });
+  add_test("ram_fe_adjacent_double", [](Bench& bench) {
+    ram_flips(bench, {"u_fe", 0.0, 0.02, true, "u_fe.g_store[", 72, 36});
+  });
   add_test("ram_sdn_store_single", [](Bench& bench) { line_store_flips(bench, "u_sdn", 2, false); });
   add_test("ram_sdn_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_sdn", 2, true); });
   add_test("ram_dms_store_single", [](Bench& bench) { line_store_flips(bench, "u_demosaic", 3, false); });
   add_test("ram_dms_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_demosaic", 3, true); });
-  add_test("ram_chroma_single", [](Bench& bench) { ram_flips(bench, {"u_out", 0.02, 0.0, true}); });
+  add_test("ram_chroma_single", [](Bench& bench) {
+    ram_flips(bench, {"u_out", 0.02, 0.0, true, "u_out.u_chroma", 64, 32});
+  });
 });
 
 }  // namespace

@@ -35,7 +35,8 @@ int dv_ram_inject(const char *path_substring, int addr, int bit);
 
 /*
  * Random flips in the macros chosen by dv_ram_select (all of them by
- * default). Each word of each chosen macro is drawn once per frame, at its
+ * default). Each word of each chosen macro, or each stored word where
+ * dv_ram_stored_words groups the macros, is drawn once per frame, at its
  * first read in that frame: with probability single_rate one bit flips, with
  * probability adjacent_double_rate two neighbouring bits (b, b + 1) flip,
  * otherwise nothing. A frame ends at dv_ram_next_frame(). The draw depends
@@ -51,8 +52,9 @@ void dv_ram_next_frame(void);
  *
  * dv_ram_track(1) makes the models report every read and write. A word is in
  * use once it has been written since dv_ram_clear, or read in a macro marked
- * by dv_ram_hold_until_read, and only words in use take part. At every dv_ram_live_period() each word in use of each
- * chosen macro draws once: a single flip with probability single_rate, an
+ * by dv_ram_hold_until_read, and only words in use take part. At every
+ * dv_ram_live_period() each word in use of each chosen macro, or each
+ * stored word of a group, draws once: a single flip with probability single_rate, an
  * adjacent double flip (b, b + 1) with probability adjacent_double_rate,
  * otherwise nothing. A drawn flip is armed at a cycle spread evenly over
  * period_cycles from the cycle of the call. It then waits for the next write

@@ -61,6 +61,8 @@ MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, da:
   config = cases::scene_config(geometry, scene);
   config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
   config.word[cases::kMergeRatio] = static_cast<uint32_t>(ratio1 | (ratio2 << 16));
+  int dpc_threshold = random.chance(0.5) ? random.range(100, 1200) : 0;
+  config.word[cases::kDpc] = dpc_threshold ? 0x80000000u | static_cast<uint32_t>(dpc_threshold) : 0;
 
   settings.ghost_enable = force_ghost || random.chance(0.5);
   auto draw_slope = [&] {
@@ -83,8 +85,9 @@ MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, da:
 
   char text[200];
   std::snprintf(text, sizeof text,
-                "ratios 0x%04x 0x%04x, largest gain %.4f, black %d, knees %d %d, slopes %d %d, ghost %s",
-                ratio1, ratio2, largest_gain / 1024.0, scene.black, knee0, knee1, slope0, slope1,
+                "ratios 0x%04x 0x%04x, largest gain %.4f, black %d, DPC threshold %d, knees %d %d, slopes %d %d, "
+                "ghost %s",
+                ratio1, ratio2, largest_gain / 1024.0, scene.black, dpc_threshold, knee0, knee1, slope0, slope1,
                 settings.ghost_enable ? "on" : "off");
   bench.report("settings", text);
   return settings;

@@ -35,7 +35,8 @@ int dv_ram_inject(const char *path_substring, int addr, int bit);
 
 /*
  * Random flips in the macros chosen by dv_ram_select (all of them by
- * default). Each word of each chosen macro is drawn once per frame, at its
+ * default). Each word of each chosen macro, or each stored word where
+ * dv_ram_stored_words groups the macros, is drawn once per frame, at its
  * first read in that frame: with probability single_rate one bit flips, with
  * probability adjacent_double_rate two neighbouring bits (b, b + 1) flip,
  * otherwise nothing. A frame ends at dv_ram_next_frame(). The draw depends
@@ -51,8 +52,9 @@ void dv_ram_next_frame(void);
  *
  * dv_ram_track(1) makes the models report every read and write. A word is in
  * use once it has been written since dv_ram_clear, or read in a macro marked
- * by dv_ram_hold_until_read, and only words in use take part. At every dv_ram_live_period() each word in use of each
- * chosen macro draws once: a single flip with probability single_rate, an
+ * by dv_ram_hold_until_read, and only words in use take part. At every
+ * dv_ram_live_period() each word in use of each chosen macro, or each
+ * stored word of a group, draws once: a single flip with probability single_rate, an
  * adjacent double flip (b, b + 1) with probability adjacent_double_rate,
  * otherwise nothing. A drawn flip is armed at a cycle spread evenly over
  * period_cycles from the cycle of the call. It then waits for the next write
@@ -69,6 +71,22 @@ void dv_ram_inject_live(unsigned long long seed, double single_rate, double adja
 void dv_ram_live_period(unsigned long long period_cycles);
 void dv_ram_hold_until_read(const char *path_substring);
 void dv_ram_limit_bits(const char *path_substring, int bits);
+
+/*
+ * A stored word is the word that one code protects. Where it is narrower
+ * than the RAM word, or the RAM word is split over several macros, a draw
+ * per macro word would flip a stored word at the wrong rate and could put
+ * two flips into one code. dv_ram_stored_words groups the macros whose path
+ * contains path_substring into the tiles of their RAM (one group per path
+ * before "gen_macros", tile row and column from "gen_row[" and
+ * "gen_column["), with data_bits bits of data per RAM word in stored words
+ * of word_bits bits, word 0 in the lowest bits. Random and live draws in a
+ * group are then made once per stored word, only on data bits, and an
+ * adjacent double flip stays inside its stored word even where that word
+ * spans two macros. dv_ram_clear drops the groups.
+ */
+void dv_ram_stored_words(const char *path_substring, int data_bits, int word_bits);
+unsigned long long dv_ram_stored_words_in_use(void);
 
 /* Drops every drawn flip that has not landed, returns how many. */
 unsigned long long dv_ram_live_drop(void);
@@ -94,10 +112,16 @@ typedef struct {
   int write_pass;
   unsigned long long armed_cycle;
   unsigned long long landed_cycle;
+  int stored_word; /* within the RAM word, -1 outside a group */
+  int part;        /* 0, or 1 for the second macro of a flip that spans two */
 } dv_ram_landed_flip;
 
 int dv_ram_landed_count(void);
 const dv_ram_landed_flip *dv_ram_landed(int index);
+
+/* Drawn flips that have not landed, as a snapshot taken by the count call. */
+int dv_ram_pending_count(void);
+const dv_ram_landed_flip *dv_ram_pending(int index);
 int dv_ram_passes(int handle);
 unsigned long long dv_ram_pass_order(int handle, int pass);
 int dv_ram_find(const char *path_substring);

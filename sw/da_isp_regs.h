@@ -53,9 +53,11 @@
 #define DA_ISP_CAUSE_PIXEL_LOST        13u
 #define DA_ISP_CAUSE_TABLE_CORRECTED   14u
 #define DA_ISP_CAUSE_TABLE_UNUSED_BANK 15u
+#define DA_ISP_CAUSE_REF_READ          16u
+#define DA_ISP_CAUSE_REF_WRITE         17u
 
 #define DA_ISP_CAUSE_FATAL_MASK        0x000001FFu
-#define DA_ISP_CAUSE_ALL_MASK          0x0000F1FFu
+#define DA_ISP_CAUSE_ALL_MASK          0x0003F1FFu
 
 /* EVENT COUNTERS */
 #define DA_ISP_CNT_FRAME_START          0x0040u
@@ -76,14 +78,22 @@
 #define DA_ISP_CNT_DMS_INVALID          0x007Cu
 #define DA_ISP_CNT_CHROMA_CORRECTED     0x0080u
 #define DA_ISP_CNT_CHROMA_UNCORRECTABLE 0x0084u
-#define DA_ISP_CNT_OUT_CORRECTED        0x0088u
+#define DA_ISP_CNT_BUFFER_CORRECTED     0x0088u
+#define DA_ISP_CNT_TNR_CORRECTED        0x008Cu
+#define DA_ISP_CNT_TNR_CONCEALED        0x0090u
+#define DA_ISP_CNT_TNR_INVALID          0x0094u
+#define DA_ISP_CNT_REF_CORRECTED        0x0098u
+#define DA_ISP_CNT_REF_FLAGGED          0x009Cu
+#define DA_ISP_CNT_REF_FALLBACK         0x00A0u
+#define DA_ISP_CNT_REF_READ_ERROR       0x00A4u
+#define DA_ISP_CNT_REF_WRITE_ERROR      0x00A8u
 
 #define DA_ISP_CNT_BASE                 0x0040u
-#define DA_ISP_CNT_COUNT                19u
+#define DA_ISP_CNT_COUNT                27u
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u
-#define DA_ISP_CFG_WORDS              38u
+#define DA_ISP_CFG_WORDS              45u
 #define DA_ISP_CFG_ADDR(word)         (DA_ISP_CFG_BASE + 4u * (word))
 
 #define DA_ISP_FRAME_SIZE             0x0100u
@@ -124,6 +134,13 @@
 #define DA_ISP_UV_BASE_LO             0x018Cu
 #define DA_ISP_UV_BASE_HI             0x0190u
 #define DA_ISP_STRIDE                 0x0194u
+#define DA_ISP_TNR_CTRL               0x0198u
+#define DA_ISP_TNR_RAMP               0x019Cu
+#define DA_ISP_REF_BASE_0_LO          0x01A0u
+#define DA_ISP_REF_BASE_0_HI          0x01A4u
+#define DA_ISP_REF_BASE_1_LO          0x01A8u
+#define DA_ISP_REF_BASE_1_HI          0x01ACu
+#define DA_ISP_REF_STRIDE             0x01B0u
 
 /* BLACK_e_01 holds phases 0 and 1, BLACK_e_23 phases 2 and 3. */
 #define DA_ISP_BLACK_ADDR(exposure, phase) \
@@ -215,6 +232,21 @@
 #define DA_ISP_STRIDE_UV_SHIFT        16u
 #define DA_ISP_STRIDE_UV_MASK         0xFFFF0000u
 
+#define DA_ISP_TNR_CTRL_ENABLE_SHIFT   0u
+#define DA_ISP_TNR_CTRL_ENABLE_MASK    0x00000001u
+#define DA_ISP_TNR_CTRL_HMAX_SHIFT     8u
+#define DA_ISP_TNR_CTRL_HMAX_MASK      0x00000F00u
+
+#define DA_ISP_TNR_RAMP_STILL_SHIFT    0u
+#define DA_ISP_TNR_RAMP_STILL_MASK     0x0000FFFFu
+#define DA_ISP_TNR_RAMP_SLOPE_SHIFT    16u
+#define DA_ISP_TNR_RAMP_SLOPE_MASK     0xFFFF0000u
+
+/* Reference bases and the stride must be multiples of 256 bytes. */
+#define DA_ISP_REF_BASE_ADDR(buffer)  (DA_ISP_REF_BASE_0_LO + 8u * (buffer))
+#define DA_ISP_REF_ALIGN              256u
+#define DA_ISP_REF_STRIDE_MASK        0x0000FFFFu
+
 /* TABLE WINDOWS */
 #define DA_ISP_TBL_LSC_BASE           0x8000u
 #define DA_ISP_TBL_LSC_ENTRIES        1156u
@@ -234,6 +266,10 @@
 #define DA_ISP_TBL_TONE_BASE          0xA200u
 #define DA_ISP_TBL_TONE_ENTRIES       128u
 #define DA_ISP_TBL_TONE_ENTRY_MASK    0x00000FFFu
+
+#define DA_ISP_TBL_NOISE_BASE         0xA400u
+#define DA_ISP_TBL_NOISE_ENTRIES      32u
+#define DA_ISP_TBL_NOISE_ENTRY_MASK   0x0000FFFFu
 
 #define DA_ISP_TBL_ADDR(base, index)  ((base) + 4u * (index))
 

@@ -1,12 +1,13 @@
 // Frame accounting and abort checks on the frame sequencer.
 module da_frame_checker #(
-    parameter int unsigned UNITS = 8
+    parameter int unsigned UNITS = 10
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic             align_ctrl_frame_start,
     input logic             align_ctrl_frame_accept,
     input logic             out_ctrl_frame_done,
+    input logic             ref_ctrl_frame_done,
     input logic [UNITS-1:0] all_ctrl_idle,
     input logic             ctrl_all_abort,
     input logic             ctrl_align_enable,
@@ -17,7 +18,8 @@ module da_frame_checker #(
     input logic [      1:0] ctrl_regs_in_flight,
     input logic             ctrl_regs_pending,
     input logic             ctrl_regs_take,
-    input logic             ctrl_regs_busy
+    input logic             ctrl_regs_busy,
+    input logic             ctrl_ref_valid
 );
 
   localparam int unsigned ABORT_MIN_CYCLES = 16;
@@ -79,6 +81,10 @@ module da_frame_checker #(
   assert property (out_ctrl_frame_done |-> accepted_open_q != '0 && !abort_fell)
   else $error("frame done with no accepted frame open");
 
+  a_ref_done_needs_frame :
+  assert property (ref_ctrl_frame_done |-> accepted_open_q != '0 && !abort_fell)
+  else $error("reference frame done with no accepted frame open");
+
   a_accept_after_drop :
   assert property (start_accepted && !abort_fell |-> dropped_open_q == '0)
   else $error("frame accepted behind a dropped start");
@@ -87,6 +93,15 @@ module da_frame_checker #(
   a_drop_aborts :
   assert property (start_dropped && !ctrl_all_abort && !abort_fell |-> ##[1:4] ctrl_all_abort)
   else $error("dropped frame start without an abort");
+
+  // REFERENCE ANNOUNCEMENTS
+  a_announce_accepted :
+  assert property (ctrl_ref_valid |-> $past(start_accepted) && !ctrl_all_abort)
+  else $error("reference announcement without an accepted start");
+
+  a_accepted_announced :
+  assert property (start_accepted |=> ctrl_ref_valid || ctrl_all_abort)
+  else $error("accepted start not announced to the reference DMA");
 
   // FRAMES IN FLIGHT
   a_in_flight_limit :
@@ -134,6 +149,7 @@ bind da_ctrl da_frame_checker #(
     .align_ctrl_frame_start (align_ctrl_frame_start),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
     .out_ctrl_frame_done    (out_ctrl_frame_done),
+    .ref_ctrl_frame_done    (ref_ctrl_frame_done),
     .all_ctrl_idle          (all_ctrl_idle),
     .ctrl_all_abort         (ctrl_all_abort),
     .ctrl_align_enable      (ctrl_align_enable),
@@ -144,5 +160,6 @@ bind da_ctrl da_frame_checker #(
     .ctrl_regs_in_flight    (ctrl_regs_in_flight),
     .ctrl_regs_pending      (ctrl_regs_pending),
     .ctrl_regs_take         (ctrl_regs_take),
-    .ctrl_regs_busy         (ctrl_regs_busy)
+    .ctrl_regs_busy         (ctrl_regs_busy),
+    .ctrl_ref_valid         (ctrl_ref_valid)
 );

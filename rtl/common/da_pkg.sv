@@ -257,24 +257,26 @@ package da_pkg;
   } disp_beat_t;
 
   // FAULTS
-  typedef enum logic [3:0] {
-    CAUSE_LINE_LENGTH          = 4'd0,
-    CAUSE_LINE_ORDER           = 4'd1,
-    CAUSE_EXPOSURE_INDEX       = 4'd2,
-    CAUSE_FRAME_START          = 4'd3,
-    CAUSE_BEAT_GAP             = 4'd4,
-    CAUSE_POOL_OVERFLOW        = 4'd5,
-    CAUSE_OUT_WRITE            = 4'd6,
-    CAUSE_TABLE_FATAL          = 4'd7,
-    CAUSE_BUFFER_UNCORRECTABLE = 4'd8,
-    CAUSE_PIXEL_CORRECTED      = 4'd12,
-    CAUSE_PIXEL_LOST           = 4'd13,
-    CAUSE_TABLE_CORRECTED      = 4'd14,
-    CAUSE_TABLE_UNUSED_BANK    = 4'd15
+  typedef enum logic [4:0] {
+    CAUSE_LINE_LENGTH          = 5'd0,
+    CAUSE_LINE_ORDER           = 5'd1,
+    CAUSE_EXPOSURE_INDEX       = 5'd2,
+    CAUSE_FRAME_START          = 5'd3,
+    CAUSE_BEAT_GAP             = 5'd4,
+    CAUSE_POOL_OVERFLOW        = 5'd5,
+    CAUSE_OUT_WRITE            = 5'd6,
+    CAUSE_TABLE_FATAL          = 5'd7,
+    CAUSE_BUFFER_UNCORRECTABLE = 5'd8,
+    CAUSE_PIXEL_CORRECTED      = 5'd12,
+    CAUSE_PIXEL_LOST           = 5'd13,
+    CAUSE_TABLE_CORRECTED      = 5'd14,
+    CAUSE_TABLE_UNUSED_BANK    = 5'd15,
+    CAUSE_REF_READ             = 5'd16,
+    CAUSE_REF_WRITE            = 5'd17
   } cause_e;
 
-  localparam int unsigned CAUSES = 16;
-  localparam logic [CAUSES-1:0] FATAL_CAUSES = 16'h01ff;
+  localparam int unsigned CAUSES = 32;
+  localparam logic [CAUSES-1:0] FATAL_CAUSES = 32'h0000_01ff;
 
   typedef struct packed {
     logic valid;
@@ -317,8 +319,36 @@ package da_pkg;
     store_events_t dms_store;
     event_count_t chroma_corrected;
     event_count_t chroma_uncorrectable;
-    event_count_t buffer_corrected;
+    store_events_t tnr_store;
+    ref_events_t tnr_ref;
+    ref_dma_events_t ref_dma;
   } events_t;
+
+  // Protected buffer report, one per elastic or burst buffer and cycle.
+  typedef struct packed {
+    event_count_t corrected;  // codewords repaired
+    logic uncorrectable;      // a word passed on flagged
+  } buffer_events_t;
+
+  typedef enum int unsigned {
+    BUF_FE    = 0,
+    BUF_MERGE = 1,
+    BUF_TNR   = 2,
+    BUF_SDN   = 3,
+    BUF_DMS   = 4,
+    BUF_CCM   = 5,
+    BUF_TONE  = 6,
+    BUF_OUT   = 7
+  } buffer_source_e;
+
+  localparam int unsigned BUFFER_SOURCES = 8;
+
+  function automatic buffer_events_t buffer_from_ecc(input ecc_status_t status);
+    buffer_events_t events;
+    events.corrected = event_count_t'(status.corrected);
+    events.uncorrectable = status.uncorrectable;
+    return events;
+  endfunction
 
   // TABLE ACCESS FROM THE REGISTER FILE
   localparam int unsigned TABLE_ADDR_W = 11;
@@ -360,7 +390,7 @@ package da_pkg;
   // CONFIGURATION WORDS
   // Word i of the shadow set sits at byte address CFG_BASE + 4 * i.
   localparam logic [15:0] CFG_BASE = 16'h0100;
-  localparam int unsigned CFG_WORDS = 38;
+  localparam int unsigned CFG_WORDS = 45;
 
   typedef enum int unsigned {
     CW_FRAME_SIZE = 0,
@@ -400,7 +430,14 @@ package da_pkg;
     CW_Y_BASE_HI   = 34,
     CW_UV_BASE_LO  = 35,
     CW_UV_BASE_HI  = 36,
-    CW_STRIDE      = 37
+    CW_STRIDE      = 37,
+    CW_TNR_CTRL    = 38,
+    CW_TNR_RAMP    = 39,
+    CW_REF_BASE_0_LO = 40,
+    CW_REF_BASE_0_HI = 41,
+    CW_REF_BASE_1_LO = 42,
+    CW_REF_BASE_1_HI = 43,
+    CW_REF_STRIDE    = 44
   } cfg_word_e;
 
   typedef logic [CFG_WORDS-1:0][31:0] cfg_words_t;
@@ -475,6 +512,7 @@ package da_pkg;
     ccm_cfg_t ccm;
     tone_cfg_t tone;
     out_cfg_t out;
+    tnr_cfg_t tnr;
   } cfg_t;
 
   function automatic cfg_t cfg_from_words(input cfg_words_t w);
@@ -529,6 +567,14 @@ package da_pkg;
     c.out.uv_base = {w[CW_UV_BASE_HI][7:0], w[CW_UV_BASE_LO]};
     c.out.y_stride = w[CW_STRIDE][15:0];
     c.out.uv_stride = w[CW_STRIDE][31:16];
+
+    c.tnr.enable = w[CW_TNR_CTRL][0];
+    c.tnr.hist_max = w[CW_TNR_CTRL][11:8];
+    c.tnr.still = w[CW_TNR_RAMP][15:0];
+    c.tnr.slope = w[CW_TNR_RAMP][31:16];
+    c.tnr.ref_base[0] = {w[CW_REF_BASE_0_HI][7:0], w[CW_REF_BASE_0_LO]};
+    c.tnr.ref_base[1] = {w[CW_REF_BASE_1_HI][7:0], w[CW_REF_BASE_1_LO]};
+    c.tnr.ref_stride = w[CW_REF_STRIDE][15:0];
     return c;
   endfunction
 

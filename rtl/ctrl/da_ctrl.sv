@@ -2,7 +2,7 @@
 module da_ctrl
   import da_pkg::*;
 #(
-    parameter int unsigned UNITS = 8
+    parameter int unsigned UNITS = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +12,7 @@ module da_ctrl
     input  logic              regs_ctrl_enable_data,
     input  logic              regs_ctrl_commit,
     input  logic [TABLES-1:0] regs_ctrl_written,
-    input  logic              regs_ctrl_size_change,
+    input  logic              regs_ctrl_history_change,
     input  logic              regs_ctrl_fatal,
     output logic              ctrl_regs_enable,
     output logic              ctrl_regs_pending,
@@ -33,12 +33,15 @@ module da_ctrl
     input  logic               align_ctrl_frame_accept,
     input  logic               out_ctrl_sof_passed,
     input  logic               out_ctrl_frame_done,
+    input  logic               ref_ctrl_frame_done,
     input  logic   [UNITS-1:0] all_ctrl_idle,
     output logic               ctrl_all_abort,
     output logic               ctrl_align_enable,
     output logic               ctrl_align_hold_start,
     output stamp_t             ctrl_align_stamp,
-    output logic   [      1:0] ctrl_lsc_bank_in_use
+    output logic   [      1:0] ctrl_lsc_bank_in_use,
+    output logic               ctrl_ref_valid,
+    output stamp_t             ctrl_ref_stamp
 );
 
   localparam int unsigned ABORT_MIN_CYCLES = 16;
@@ -118,17 +121,45 @@ module da_ctrl
   assign start_accepted = align_ctrl_frame_start && align_ctrl_frame_accept;
   assign start_dropped = start_seen && !align_ctrl_frame_accept;
 
+  // FRAME DONE
+  // The output writer and the reference DMA each report every frame once, in
+  // order, and either may run ahead of the other. Each side keeps a count of
+  // the frames in flight it has finished, and the oldest frame ends once both
+  // counts hold it. A pulse beyond the frames in flight is ignored.
+  frame_count_t in_flight_q;
+  frame_count_t out_done_q;
+  frame_count_t ref_done_q;
+  frame_count_t out_done_seen;
+  frame_count_t ref_done_seen;
+  logic frame_done;
+
+  assign out_done_seen = out_done_q +
+      frame_count_t'(out_ctrl_frame_done && out_done_q != in_flight_q);
+  assign ref_done_seen = ref_done_q +
+      frame_count_t'(ref_ctrl_frame_done && ref_done_q != in_flight_q);
+  assign frame_done = out_done_seen != '0 && ref_done_seen != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_done_q <= '0;
+      ref_done_q <= '0;
+    end else if (abort_done) begin
+      out_done_q <= '0;
+      ref_done_q <= '0;
+    end else begin
+      out_done_q <= out_done_seen - frame_count_t'(frame_done);
+      ref_done_q <= ref_done_seen - frame_count_t'(frame_done);
+    end
+  end
+
   // FRAMES IN FLIGHT
   // Entry 0 is the oldest frame, and an entry keeps only the frame's LSC bank.
-  frame_count_t in_flight_q;
   frame_count_t in_flight_next;
   frame_count_t in_flight_kept;
   logic [MAX_IN_FLIGHT-1:0] flight_bank_q;
   logic [MAX_IN_FLIGHT-1:0] flight_bank_next;
-  logic frame_done;
   stamp_t stamp;
 
-  assign frame_done = out_ctrl_frame_done && in_flight_q != '0;
   assign in_flight_kept = in_flight_q - frame_count_t'(frame_done);
 
   always_comb begin
@@ -261,8 +292,33 @@ module da_ctrl
   assign stamp.tag = accepted_q[FRAME_TAG_W-1:0];
   assign stamp.ctx = !ctx_q;
   assign stamp.bank = bank_q ^ ({TABLES{pending_q}} & regs_ctrl_written);
-  assign stamp.no_history = no_history_q || (pending_q && regs_ctrl_size_change);
+  assign stamp.no_history = no_history_q || (pending_q && regs_ctrl_history_change);
   assign ctrl_align_stamp = stamp;
+
+  // REFERENCE DMA ANNOUNCEMENT
+  // A start accepted as an abort begins is not announced, because that frame
+  // is aborted and the reference DMA clears its frame queue anyway.
+  logic ref_valid_q;
+  stamp_t ref_stamp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid_q <= 1'b0;
+    end else begin
+      ref_valid_q <= start_accepted && !abort_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_stamp_q <= '0;
+    end else if (start_accepted) begin
+      ref_stamp_q <= stamp;
+    end
+  end
+
+  assign ctrl_ref_valid = ref_valid_q;
+  assign ctrl_ref_stamp = ref_stamp_q;
 
   // UNIT OUTPUTS
   logic align_enable_q;

@@ -3,7 +3,7 @@ module da_regs
   import da_pkg::*;
   import da_regs_pkg::*;
 #(
-    parameter int unsigned UNITS = 8
+    parameter int unsigned UNITS = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +28,7 @@ module da_regs
     output ghost_lut_t [1:0] regs_merge_ghost,
     output sdn_lut_t   [1:0] regs_sdn_lut,
     output tone_lut_t  [1:0] regs_tone_lut,
+    output noise_lut_t [1:0] regs_tnr_noise,
     output table_req_t       regs_lsc_req,
     input  table_rsp_t       lsc_regs_rsp,
     input  logic             lsc_regs_init_done,
@@ -39,35 +40,34 @@ module da_regs
     output logic               ctrl_align_hold_start,
     output stamp_t             ctrl_align_stamp,
     output logic   [      1:0] ctrl_lsc_bank_in_use,
+    output logic               ctrl_ref_valid,
+    output stamp_t             ctrl_ref_stamp,
     input  logic               align_ctrl_frame_start,
     input  logic               align_ctrl_frame_accept,
     input  logic               out_ctrl_sof_passed,
     input  logic               out_ctrl_frame_done,
+    input  logic               ref_ctrl_frame_done,
     input  fault_t             align_ctrl_fault,
     input  fault_t             fe_ctrl_fault,
     input  fault_t             out_ctrl_fault,
-    input  fault_t             out_ctrl_buffer_fault,
     input  logic   [UNITS-1:0] all_ctrl_idle,
 
-    // UNIT OUTPUT BUFFERS
-    input ecc_status_t fe_regs_buffer,
-    input ecc_status_t merge_regs_buffer,
-    input ecc_status_t sdn_regs_buffer,
-    input ecc_status_t dms_regs_buffer,
-    input ecc_status_t ccm_regs_buffer,
-    input ecc_status_t tone_regs_buffer,
+    // PROTECTED BUFFERS
+    input buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer,
 
     output logic irq
 );
 
-  localparam int unsigned SOURCES = 5;  // fault inputs, highest priority first
+  localparam int unsigned SOURCES = 4;  // fault inputs, highest priority first
   localparam int unsigned CFG_INDEX_W = $clog2(CFG_WORDS);
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
   localparam int unsigned SDN_INDEX_W = $clog2(SDN_ENTRIES);
   localparam int unsigned TONE_INDEX_W = $clog2(TONE_ENTRIES);
+  localparam int unsigned NOISE_INDEX_W = $clog2(NOISE_ENTRIES);
+  localparam int unsigned BUFFER_SUM_W = $clog2(BUFFER_SOURCES * ((1 << EVENT_W) - 1) + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     TARGET_NONE,
     TARGET_CONTROL,
     TARGET_COUNTER,
@@ -75,7 +75,8 @@ module da_regs
     TARGET_LSC,
     TARGET_GHOST,
     TARGET_SDN,
-    TARGET_TONE
+    TARGET_TONE,
+    TARGET_NOISE
   } target_e;
 
   function automatic logic in_window(input apb_addr_t addr, input apb_addr_t base,
@@ -99,7 +100,7 @@ module da_regs
   logic regs_ctrl_enable_write;
   logic regs_ctrl_commit;
   logic [TABLES-1:0] regs_ctrl_written;
-  logic regs_ctrl_size_change;
+  logic regs_ctrl_history_change;
   logic regs_ctrl_fatal;
   logic [TABLES-1:0] shadow_bank;
 
@@ -111,6 +112,7 @@ module da_regs
   logic [GHOST_INDEX_W-1:0] ghost_index;
   logic [SDN_INDEX_W-1:0] sdn_index;
   logic [TONE_INDEX_W-1:0] tone_index;
+  logic [NOISE_INDEX_W-1:0] noise_index;
   apb_addr_t word_addr;
 
   assign word_addr = {apb_paddr[APB_ADDR_W-1:2], 2'b00};
@@ -124,9 +126,10 @@ module da_regs
     if (in_window(word_addr, ADDR_GHOST_BASE, GHOST_ENTRIES)) target = TARGET_GHOST;
     if (in_window(word_addr, ADDR_SDN_BASE, SDN_ENTRIES)) target = TARGET_SDN;
     if (in_window(word_addr, ADDR_TONE_BASE, TONE_ENTRIES)) target = TARGET_TONE;
+    if (in_window(word_addr, ADDR_NOISE_BASE, NOISE_ENTRIES)) target = TARGET_NOISE;
   end
 
-  // The counter window is 19 words from word 16, so five address bits
+  // The counter window is 27 words from word 16, so five address bits
   // taken modulo 32 give the index directly.
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W] - ADDR_COUNTER_BASE[2+:COUNTER_INDEX_W];
   assign cfg_index = apb_paddr[2+:CFG_INDEX_W];
@@ -134,6 +137,7 @@ module da_regs
   assign ghost_index = apb_paddr[2+:GHOST_INDEX_W];
   assign sdn_index = apb_paddr[2+:SDN_INDEX_W];
   assign tone_index = apb_paddr[2+:TONE_INDEX_W];
+  assign noise_index = apb_paddr[2+:NOISE_INDEX_W];
 
   // APB RESPONSE
   // The response is decided in the setup or wait cycle and registered, so
@@ -158,9 +162,11 @@ module da_regs
   logic [31:0] read_data;
   table_req_t lsc_req_q;
 
-  assign table_target = target inside {TARGET_LSC, TARGET_GHOST, TARGET_SDN, TARGET_TONE};
+  assign table_target = target inside {TARGET_LSC, TARGET_GHOST, TARGET_SDN, TARGET_TONE,
+                                       TARGET_NOISE};
   assign refuse = apb_pwrite && ctrl_regs_busy && (table_target || target == TARGET_SHADOW);
-  assign flop_table_read = !apb_pwrite && target inside {TARGET_GHOST, TARGET_SDN, TARGET_TONE};
+  assign flop_table_read = !apb_pwrite &&
+      target inside {TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE};
   assign held = table_target && !lsc_regs_init_done;
   assign apb_open = apb_psel && !apb_pready_q && !lsc_req_q.valid && !held;
   assign respond_now = apb_open && (target != TARGET_LSC || refuse) &&
@@ -277,27 +283,51 @@ module da_regs
 
   assign regs_all_cfg = context_q;
 
-  // FRAME SIZE CHANGE
-  // Kept as a flag from the next shadow word and the next newest context, so
+  // HISTORY CHANGE
+  // Kept as a flag from the next shadow set and the next newest context, so
   // that the stamp is only a few gates from flops.
-  logic [31:0] frame_size_next;
-  logic [31:0] newest_size_next;
-  logic size_change_q;
+  typedef struct packed {
+    logic [COL_W-1:0] width;
+    logic [ROW_W-1:0] height;
+    logic tnr_enable;
+    logic [1:0][39:0] ref_base;
+    logic [15:0] ref_stride;
+  } history_key_t;
 
-  assign frame_size_next = shadow_write[CW_FRAME_SIZE] ?
-      apb_pwdata & CFG_MASK[CW_FRAME_SIZE] : shadow_q[CW_FRAME_SIZE];
-  assign newest_size_next = ctrl_regs_take ? shadow_q[CW_FRAME_SIZE] :
-      {4'd0, newest.frame.height, 4'd0, newest.frame.width};
+  /* verilator lint_off UNUSEDSIGNAL */  // the other settings keep the history
+  function automatic history_key_t history_key(input cfg_t cfg);
+    history_key_t key;
+    key.width = cfg.frame.width;
+    key.height = cfg.frame.height;
+    key.tnr_enable = cfg.tnr.enable;
+    key.ref_base = cfg.tnr.ref_base;
+    key.ref_stride = cfg.tnr.ref_stride;
+    return key;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cfg_words_t shadow_next;
+  history_key_t shadow_key_next;
+  history_key_t newest_key_next;
+  logic history_change_q;
+
+  for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow_next
+    assign shadow_next[word] = shadow_write[word] ? apb_pwdata & CFG_MASK[word] : shadow_q[word];
+  end
+
+  assign shadow_key_next = history_key(cfg_from_words(shadow_next));
+  assign newest_key_next = ctrl_regs_take ? history_key(cfg_from_words(shadow_q)) :
+      history_key(newest);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      size_change_q <= 1'b0;
+      history_change_q <= 1'b0;
     end else begin
-      size_change_q <= frame_size_next != newest_size_next;
+      history_change_q <= shadow_key_next != newest_key_next;
     end
   end
 
-  assign regs_ctrl_size_change = size_change_q;
+  assign regs_ctrl_history_change = history_change_q;
 
   // TABLES
   logic [ TABLES-1:0] table_write;
@@ -305,13 +335,14 @@ module da_regs
   logic [GHOST_W-1:0] ghost_read;
   logic [  SDN_W-1:0] sdn_read;
   logic [ TONE_W-1:0] tone_read;
+  logic [NOISE_W-1:0] noise_read;
 
   assign shadow_bank = ~ctrl_regs_bank;
   assign table_write[TBL_LSC] = apb_write && target == TARGET_LSC;
   assign table_write[TBL_GHOST] = apb_write && target == TARGET_GHOST;
   assign table_write[TBL_SDN] = apb_write && target == TARGET_SDN;
   assign table_write[TBL_TONE] = apb_write && target == TARGET_TONE;
-  assign table_write[TBL_NOISE] = 1'b0;
+  assign table_write[TBL_NOISE] = apb_write && target == TARGET_NOISE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,10 +405,28 @@ module da_regs
       .table_banks (regs_tone_lut)
   );
 
+  da_regs_table #(
+      .ENTRIES (NOISE_ENTRIES),
+      .WIDTH   (NOISE_W),
+      .DEFAULTS(NOISE_DEFAULT)
+  ) u_noise (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(table_write[TBL_NOISE]),
+      .write_bank  (shadow_bank[TBL_NOISE]),
+      .write_index (noise_index),
+      .write_data  (apb_pwdata[NOISE_W-1:0]),
+      .read_bank   (shadow_bank[TBL_NOISE]),
+      .read_index  (noise_index),
+      .read_data   (noise_read),
+      .table_banks (regs_tnr_noise)
+  );
+
   always_comb begin
     table_data = GHOST_W'(tone_read);
     if (target == TARGET_GHOST) table_data = ghost_read;
     if (target == TARGET_SDN) table_data = GHOST_W'(sdn_read);
+    if (target == TARGET_NOISE) table_data = noise_read;
   end
 
   // ERROR LOG
@@ -391,41 +440,58 @@ module da_regs
   logic log_fault;
   fault_t first_fault;
   logic err_valid_q;
-  logic [3:0] err_cause_q;
+  logic [3:0] err_cause_q;  // fatal causes only
   logic [EXP_IDX_W-1:0] err_exposure_q;
   logic [31:0] err_frame_q;
   row_t err_line_q;
   logic pixel_corrected;
   logic pixel_lost;
-  ecc_status_t buffer_events;
   fault_t buffer_fault;
 
-  assign buffer_events = fe_regs_buffer | merge_regs_buffer | sdn_regs_buffer |
-      dms_regs_buffer | ccm_regs_buffer | tone_regs_buffer;
+  // PROTECTED BUFFERS
+  logic buffer_corrected_any;
+  logic buffer_uncorrectable_any;
+  logic [BUFFER_SUM_W-1:0] buffer_corrected_sum;
 
   always_comb begin
+    buffer_corrected_any = 1'b0;
+    buffer_uncorrectable_any = 1'b0;
+    buffer_corrected_sum = '0;
+    for (int unsigned source = 0; source < BUFFER_SOURCES; source++) begin
+      buffer_corrected_any |= all_regs_buffer[source].corrected != '0;
+      buffer_uncorrectable_any |= all_regs_buffer[source].uncorrectable;
+      buffer_corrected_sum += BUFFER_SUM_W'(all_regs_buffer[source].corrected);
+    end
+  end
+
+  // A buffer word carries no line, so the fault logs line and exposure zero.
+  always_comb begin
     buffer_fault = '0;
-    buffer_fault.valid = buffer_events.uncorrectable;
+    buffer_fault.valid = buffer_uncorrectable_any;
     buffer_fault.cause = CAUSE_BUFFER_UNCORRECTABLE;
   end
 
-  assign fault = {buffer_fault, out_ctrl_buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
+  assign fault = {buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
 
   assign pixel_corrected = |{all_regs_events.align_corrected, all_regs_events.fe_corrected,
                              all_regs_events.sdn_store.corrected,
                              all_regs_events.dms_store.corrected,
-                             all_regs_events.chroma_corrected, all_regs_events.buffer_corrected,
-                             buffer_events.corrected};
+                             all_regs_events.chroma_corrected, all_regs_events.tnr_store.corrected,
+                             all_regs_events.tnr_ref.corrected, buffer_corrected_any};
   assign pixel_lost = |{all_regs_events.align_uncorrectable, all_regs_events.fe_uncorrectable,
                         all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
                         all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
-                        all_regs_events.chroma_uncorrectable};
+                        all_regs_events.chroma_uncorrectable, all_regs_events.tnr_store.concealed,
+                        all_regs_events.tnr_store.invalid, all_regs_events.tnr_ref.flagged,
+                        all_regs_events.ref_dma.fallback};
 
   always_comb begin
     cause_set = '0;
     cause_set[CAUSE_PIXEL_CORRECTED] = pixel_corrected;
     cause_set[CAUSE_PIXEL_LOST] = pixel_lost;
     cause_set[CAUSE_TABLE_CORRECTED] = all_regs_events.table_corrected != '0;
+    cause_set[CAUSE_REF_READ] = all_regs_events.ref_dma.read_error;
+    cause_set[CAUSE_REF_WRITE] = all_regs_events.ref_dma.write_error;
     for (int unsigned source = 0; source < SOURCES; source++) begin
       fault_fatal[source] = fault[source].valid && FATAL_CAUSES[fault[source].cause];
       if (fault[source].valid) cause_set[fault[source].cause] = 1'b1;
@@ -466,7 +532,7 @@ module da_regs
       err_frame_q <= '0;
       err_line_q <= '0;
     end else if (log_fault) begin
-      err_cause_q <= first_fault.cause;
+      err_cause_q <= first_fault.cause[3:0];
       err_exposure_q <= first_fault.exposure;
       err_frame_q <= ctrl_regs_accepted;
       err_line_q <= first_fault.line;
@@ -510,7 +576,15 @@ module da_regs
     increment[CNT_DMS_INVALID] = counter_t'(all_regs_events.dms_store.invalid);
     increment[CNT_CHROMA_CORRECTED] = counter_t'(all_regs_events.chroma_corrected);
     increment[CNT_CHROMA_UNCORRECTABLE] = counter_t'(all_regs_events.chroma_uncorrectable);
-    increment[CNT_OUT_CORRECTED] = counter_t'(all_regs_events.buffer_corrected);
+    increment[CNT_BUFFER_CORRECTED] = counter_t'(buffer_corrected_sum);
+    increment[CNT_TNR_CORRECTED] = counter_t'(all_regs_events.tnr_store.corrected);
+    increment[CNT_TNR_CONCEALED] = counter_t'(all_regs_events.tnr_store.concealed);
+    increment[CNT_TNR_INVALID] = counter_t'(all_regs_events.tnr_store.invalid);
+    increment[CNT_REF_CORRECTED] = counter_t'(all_regs_events.tnr_ref.corrected);
+    increment[CNT_REF_FLAGGED] = counter_t'(all_regs_events.tnr_ref.flagged);
+    increment[CNT_REF_FALLBACK] = counter_t'(all_regs_events.ref_dma.fallback);
+    increment[CNT_REF_READ_ERROR] = counter_t'(all_regs_events.ref_dma.read_error);
+    increment[CNT_REF_WRITE_ERROR] = counter_t'(all_regs_events.ref_dma.write_error);
   end
 
   logic [COUNTERS-1:0] counter_clear;
@@ -567,7 +641,7 @@ module da_regs
           if (cfg_index == CFG_INDEX_W'(word)) read_data = shadow_q[word];
         end
       end
-      TARGET_GHOST, TARGET_SDN, TARGET_TONE: read_data = 32'(table_data_q);
+      TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE: read_data = 32'(table_data_q);
     endcase
   end
 
@@ -581,7 +655,7 @@ module da_regs
       .regs_ctrl_enable_data  (apb_pwdata[CTRL_ENABLE_BIT]),
       .regs_ctrl_commit       (regs_ctrl_commit),
       .regs_ctrl_written      (regs_ctrl_written),
-      .regs_ctrl_size_change  (regs_ctrl_size_change),
+      .regs_ctrl_history_change(regs_ctrl_history_change),
       .regs_ctrl_fatal        (regs_ctrl_fatal),
       .ctrl_regs_enable       (ctrl_regs_enable),
       .ctrl_regs_pending      (ctrl_regs_pending),
@@ -600,12 +674,15 @@ module da_regs
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
       .out_ctrl_sof_passed    (out_ctrl_sof_passed),
       .out_ctrl_frame_done    (out_ctrl_frame_done),
+      .ref_ctrl_frame_done    (ref_ctrl_frame_done),
       .all_ctrl_idle          (all_ctrl_idle),
       .ctrl_all_abort         (ctrl_all_abort),
       .ctrl_align_enable      (ctrl_align_enable),
       .ctrl_align_hold_start  (ctrl_align_hold_start),
       .ctrl_align_stamp       (ctrl_align_stamp),
-      .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use)
+      .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
+      .ctrl_ref_valid         (ctrl_ref_valid),
+      .ctrl_ref_stamp         (ctrl_ref_stamp)
   );
 
 endmodule

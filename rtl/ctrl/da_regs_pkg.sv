@@ -21,6 +21,7 @@ package da_regs_pkg;
   localparam apb_addr_t ADDR_GHOST_BASE = 16'hA000;
   localparam apb_addr_t ADDR_SDN_BASE = 16'hA100;
   localparam apb_addr_t ADDR_TONE_BASE = 16'hA200;
+  localparam apb_addr_t ADDR_NOISE_BASE = 16'hA400;
 
   localparam logic [31:0] ID_VALUE = 32'hDA15_0001;
 
@@ -37,9 +38,9 @@ package da_regs_pkg;
     logic idle;
   } status_reg_t;
 
-  // Causes 9 to 11 do not exist, so their bits are never stored.
-  localparam logic [CAUSES-1:0] CAUSE_MASK = 16'hF1FF;
-  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 16'h01FF;
+  // Causes 9 to 11 and 18 up do not exist, so their bits are never stored.
+  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h0003_F1FF;
+  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 32'h0000_01FF;
 
   // EVENT COUNTERS
   typedef enum int unsigned {
@@ -61,15 +62,30 @@ package da_regs_pkg;
     CNT_DMS_INVALID = 15,
     CNT_CHROMA_CORRECTED = 16,
     CNT_CHROMA_UNCORRECTABLE = 17,
-    CNT_OUT_CORRECTED = 18
+    CNT_BUFFER_CORRECTED = 18,
+    CNT_TNR_CORRECTED = 19,
+    CNT_TNR_CONCEALED = 20,
+    CNT_TNR_INVALID = 21,
+    CNT_REF_CORRECTED = 22,
+    CNT_REF_FLAGGED = 23,
+    CNT_REF_FALLBACK = 24,
+    CNT_REF_READ_ERROR = 25,
+    CNT_REF_WRITE_ERROR = 26
   } counter_e;
 
-  localparam int unsigned COUNTERS = 19;
+  localparam int unsigned COUNTERS = 27;
 
   typedef logic [31:0] counter_t;
 
   // SHADOW SET
   localparam cfg_words_t CFG_MASK = {
+    32'h0000_FFFF,  // REF_STRIDE
+    32'h0000_00FF,  // REF_BASE_1_HI
+    32'hFFFF_FFFF,  // REF_BASE_1_LO
+    32'h0000_00FF,  // REF_BASE_0_HI
+    32'hFFFF_FFFF,  // REF_BASE_0_LO
+    32'hFFFF_FFFF,  // TNR_RAMP
+    32'h0000_0F01,  // TNR_CTRL
     32'hFFFF_FFFF,  // STRIDE
     32'h0000_00FF,  // UV_BASE_HI
     32'hFFFF_FFFF,  // UV_BASE_LO
@@ -111,6 +127,13 @@ package da_regs_pkg;
   };
 
   localparam cfg_words_t CFG_RESET = {
+    32'h0000_3C00,  // REF_STRIDE
+    32'h0000_0000,  // REF_BASE_1_HI
+    32'h0000_0000,  // REF_BASE_1_LO
+    32'h0000_0000,  // REF_BASE_0_HI
+    32'h0000_0000,  // REF_BASE_0_LO
+    32'h0800_0020,  // TNR_RAMP
+    32'h0000_0400,  // TNR_CTRL
     32'h1E00_1E00,  // STRIDE
     32'h0000_0000,  // UV_BASE_HI
     32'h0000_0000,  // UV_BASE_LO
@@ -186,6 +209,14 @@ package da_regs_pkg;
     3727, 3752, 3776, 3801, 3826, 3851, 3875, 3900,
     3925, 3949, 3973, 3998, 4022, 4047, 4071, 4095
   };
+
+  // Reciprocal noise sigma, round(16384 / sqrt(16 + 2^(k - 6))).
+  localparam int unsigned NOISE_NODES[NOISE_ENTRIES] = '{
+    4094, 4092, 4088, 4080, 4064, 4033, 3974, 3862,
+    3664, 3344, 2896, 2365, 1832, 1365,  993,  713,
+     508,  361,  256,  181,  128,   90,   64,   45,
+      32,   23,   16,   11,    8,    6,    4,    3
+  };
   // verilog_format: on
 
   function automatic ghost_lut_t ghost_default();
@@ -212,8 +243,17 @@ package da_regs_pkg;
     return lut;
   endfunction
 
+  function automatic noise_lut_t noise_default();
+    noise_lut_t lut;
+    for (int unsigned entry = 0; entry < NOISE_ENTRIES; entry++) begin
+      lut[entry] = NOISE_W'(NOISE_NODES[entry]);
+    end
+    return lut;
+  endfunction
+
   localparam ghost_lut_t GHOST_DEFAULT = ghost_default();
   localparam sdn_lut_t SDN_DEFAULT = sdn_default();
   localparam tone_lut_t TONE_DEFAULT = tone_default();
+  localparam noise_lut_t NOISE_DEFAULT = noise_default();
 
 endpackage

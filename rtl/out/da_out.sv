@@ -43,10 +43,9 @@ module da_out
     output logic         out_ctrl_sof_passed,
     output logic         out_ctrl_frame_done,
     output fault_t       out_ctrl_fault,
-    output fault_t       out_ctrl_buffer_fault,
     output event_count_t out_regs_chroma_corrected,
     output event_count_t out_regs_chroma_uncorrectable,
-    output event_count_t out_regs_buffer_corrected
+    output buffer_events_t out_regs_buffer
 );
 
   localparam int unsigned WORD_DEPTH = 32;
@@ -309,8 +308,7 @@ module da_out
       .m_out_bready             (m_out_bready),
       .out_ctrl_frame_done      (out_ctrl_frame_done),
       .out_ctrl_fault           (out_ctrl_fault),
-      .out_ctrl_buffer_fault    (out_ctrl_buffer_fault),
-      .out_regs_buffer_corrected(out_regs_buffer_corrected),
+      .out_regs_buffer          (out_regs_buffer),
       .axi_idle                 (axi_idle)
   );
 

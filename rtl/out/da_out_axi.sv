@@ -45,8 +45,7 @@ module da_out_axi
     // FRAME EVENTS
     output logic         out_ctrl_frame_done,
     output fault_t       out_ctrl_fault,
-    output fault_t       out_ctrl_buffer_fault,
-    output event_count_t out_regs_buffer_corrected,
+    output buffer_events_t out_regs_buffer,
     output logic         axi_idle
 );
 
@@ -60,7 +59,6 @@ module da_out_axi
   typedef struct packed {
     plane_e plane;
     logic [BURST_LEN_W-1:0] len;
-    row_t line;
   } data_job_t;
 
   typedef struct packed {
@@ -89,8 +87,6 @@ module da_out_axi
   plane_e beat_plane;
   logic burst_open;
   plane_e open_plane;
-  row_t open_line;
-  row_t beat_line;
   logic [BURST_LEN_W-1:0] beats_left;
   logic [DATA_W-1:0] beat_data;
   ecc_status_t [1:0] beat_status;
@@ -166,7 +162,6 @@ module da_out_axi
   // QUEUES OF ISSUED BURSTS
   assign data_job.plane          = grant;
   assign data_job.len            = burst[grant].len;
-  assign data_job.line           = burst[grant].line;
   assign response_job.plane      = grant;
   assign response_job.line       = burst[grant].line;
   assign response_job.frame_last = burst[grant].frame_last;
@@ -209,7 +204,6 @@ module da_out_axi
   // its payload until wready. A word that decodes uncorrectable also goes
   // out with zero strobes, so its bad samples never reach memory.
   assign beat_plane = burst_open ? open_plane : data_head.plane;
-  assign beat_line = burst_open ? open_line : data_head.line;
   assign beat_last = burst_open ? (beats_left == '0) : (data_head.len == '0);
   assign beat_ready = (burst_open || data_head_valid) && (ctrl_all_abort || word_valid[beat_plane]);
   assign beat_load = beat_ready && (!m_out_wvalid || m_out_wready);
@@ -235,14 +229,12 @@ module da_out_axi
       m_out_wvalid <= 1'b0;
       burst_open   <= 1'b0;
       open_plane   <= PLANE_Y;
-      open_line    <= '0;
       beats_left   <= '0;
     end else begin
       if (beat_load) begin
         m_out_wvalid <= 1'b1;
         burst_open   <= !beat_last;
         open_plane   <= beat_plane;
-        open_line    <= beat_line;
         beats_left   <= burst_open ? beats_left - 1'b1 : data_head.len - 1'b1;
       end else if (m_out_wready) begin
         m_out_wvalid <= 1'b0;
@@ -261,15 +253,11 @@ module da_out_axi
   // BURST BUFFER EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_regs_buffer_corrected <= '0;
-      out_ctrl_buffer_fault     <= '0;
+      out_regs_buffer <= '0;
     end else begin
-      out_regs_buffer_corrected <= word_taken ?
+      out_regs_buffer.corrected <= word_taken ?
           event_count_t'(beat_status[0].corrected) + event_count_t'(beat_status[1].corrected) : '0;
-      out_ctrl_buffer_fault.valid <= word_taken && beat_flagged;
-      out_ctrl_buffer_fault.cause <= CAUSE_BUFFER_UNCORRECTABLE;
-      out_ctrl_buffer_fault.exposure <= '0;
-      out_ctrl_buffer_fault.line <= beat_line;
+      out_regs_buffer.uncorrectable <= word_taken && beat_flagged;
     end
   end
 

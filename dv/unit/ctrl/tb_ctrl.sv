@@ -37,8 +37,9 @@ module tb_ctrl;
     input int unsigned base,
     input int unsigned index
   );
+  import "DPI-C" function int unsigned tb_ref_base_addr(input int unsigned buffer);
 
-  localparam int unsigned UNITS = 8;
+  localparam int unsigned UNITS = 10;
   localparam int unsigned TIMEOUT = 100_000;
 
   int errors = 0;
@@ -87,6 +88,7 @@ module tb_ctrl;
   ghost_lut_t [1:0] regs_merge_ghost;
   sdn_lut_t [1:0] regs_sdn_lut;
   tone_lut_t [1:0] regs_tone_lut;
+  noise_lut_t [1:0] regs_tnr_noise;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
   logic lsc_regs_init_done;
@@ -96,21 +98,18 @@ module tb_ctrl;
   logic ctrl_align_hold_start;
   stamp_t ctrl_align_stamp;
   logic [1:0] ctrl_lsc_bank_in_use;
+  logic ctrl_ref_valid;
+  stamp_t ctrl_ref_stamp;
   logic align_ctrl_frame_start;
   logic align_ctrl_frame_accept;
   logic out_ctrl_sof_passed;
   logic out_ctrl_frame_done;
+  logic ref_ctrl_frame_done;
   fault_t align_ctrl_fault;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
-  fault_t out_ctrl_buffer_fault;
   logic [UNITS-1:0] all_ctrl_idle;
-  ecc_status_t fe_regs_buffer;
-  ecc_status_t merge_regs_buffer;
-  ecc_status_t sdn_regs_buffer;
-  ecc_status_t dms_regs_buffer;
-  ecc_status_t ccm_regs_buffer;
-  ecc_status_t tone_regs_buffer;
+  buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer;
   logic irq;
 
   always #0.5 clk = !clk;
@@ -134,6 +133,7 @@ module tb_ctrl;
       .regs_merge_ghost       (regs_merge_ghost),
       .regs_sdn_lut           (regs_sdn_lut),
       .regs_tone_lut          (regs_tone_lut),
+      .regs_tnr_noise         (regs_tnr_noise),
       .regs_lsc_req           (regs_lsc_req),
       .lsc_regs_rsp           (lsc_regs_rsp),
       .lsc_regs_init_done     (lsc_regs_init_done),
@@ -143,21 +143,18 @@ module tb_ctrl;
       .ctrl_align_hold_start  (ctrl_align_hold_start),
       .ctrl_align_stamp       (ctrl_align_stamp),
       .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
+      .ctrl_ref_valid         (ctrl_ref_valid),
+      .ctrl_ref_stamp         (ctrl_ref_stamp),
       .align_ctrl_frame_start (align_ctrl_frame_start),
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
       .out_ctrl_sof_passed    (out_ctrl_sof_passed),
       .out_ctrl_frame_done    (out_ctrl_frame_done),
+      .ref_ctrl_frame_done    (ref_ctrl_frame_done),
       .align_ctrl_fault       (align_ctrl_fault),
       .fe_ctrl_fault          (fe_ctrl_fault),
       .out_ctrl_fault         (out_ctrl_fault),
-      .out_ctrl_buffer_fault  (out_ctrl_buffer_fault),
       .all_ctrl_idle          (all_ctrl_idle),
-      .fe_regs_buffer         (fe_regs_buffer),
-      .merge_regs_buffer      (merge_regs_buffer),
-      .sdn_regs_buffer        (sdn_regs_buffer),
-      .dms_regs_buffer        (dms_regs_buffer),
-      .ccm_regs_buffer        (ccm_regs_buffer),
-      .tone_regs_buffer       (tone_regs_buffer),
+      .all_regs_buffer        (all_regs_buffer),
       .irq                    (irq)
   );
 
@@ -257,7 +254,14 @@ module tb_ctrl;
       '{"DA_ISP_Y_BASE_HI", 32'h0, 32'h0000_00FF},
       '{"DA_ISP_UV_BASE_LO", 32'h0, 32'hFFFF_FFFF},
       '{"DA_ISP_UV_BASE_HI", 32'h0, 32'h0000_00FF},
-      '{"DA_ISP_STRIDE", 32'h1E00_1E00, 32'hFFFF_FFFF}
+      '{"DA_ISP_STRIDE", 32'h1E00_1E00, 32'hFFFF_FFFF},
+      '{"DA_ISP_TNR_CTRL", 32'h0000_0400, 32'h0000_0F01},
+      '{"DA_ISP_TNR_RAMP", 32'h0800_0020, 32'hFFFF_FFFF},
+      '{"DA_ISP_REF_BASE_0_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_REF_BASE_0_HI", 32'h0, 32'h0000_00FF},
+      '{"DA_ISP_REF_BASE_1_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_REF_BASE_1_HI", 32'h0, 32'h0000_00FF},
+      '{"DA_ISP_REF_STRIDE", 32'h0000_3C00, 32'h0000_FFFF}
   };
 
   function automatic cfg_words_t spec_reset_words();
@@ -275,6 +279,13 @@ module tb_ctrl;
     return GHOST_W'($rtoi($floor(12.0 * $sqrt(16.0 + 2.0 ** (real'(k) - 12.0)) + 0.5)));
   endfunction
 
+  function automatic logic [NOISE_W-1:0] noise_node(input int unsigned k);
+    real value;
+    value = $floor(16384.0 / $sqrt(16.0 + 2.0 ** (real'(k) - 6.0)) + 0.5);
+    if (value > 65535.0) value = 65535.0;
+    return NOISE_W'($rtoi(value));
+  endfunction
+
   // SIGNAL DRIVERS
   // The testbench drives and samples at the falling edge.
   task automatic idle_inputs();
@@ -290,10 +301,10 @@ module tb_ctrl;
     align_ctrl_frame_accept = 1'b0;
     out_ctrl_sof_passed = 1'b0;
     out_ctrl_frame_done = 1'b0;
+    ref_ctrl_frame_done = 1'b0;
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
-    out_ctrl_buffer_fault = '0;
     all_ctrl_idle = '1;
     clear_buffers();
   endtask
@@ -396,10 +407,25 @@ module tb_ctrl;
     out_ctrl_sof_passed = 1'b0;
   endtask
 
+  // Both writers finish the frame in the same cycle.
   task automatic pulse_done();
+    out_ctrl_frame_done = 1'b1;
+    ref_ctrl_frame_done = 1'b1;
+    @(negedge clk);
+    out_ctrl_frame_done = 1'b0;
+    ref_ctrl_frame_done = 1'b0;
+  endtask
+
+  task automatic pulse_out_done();
     out_ctrl_frame_done = 1'b1;
     @(negedge clk);
     out_ctrl_frame_done = 1'b0;
+  endtask
+
+  task automatic pulse_ref_done();
+    ref_ctrl_frame_done = 1'b1;
+    @(negedge clk);
+    ref_ctrl_frame_done = 1'b0;
   endtask
 
   function automatic fault_t make_fault(input cause_e cause, input int unsigned exposure,
@@ -413,24 +439,20 @@ module tb_ctrl;
   endfunction
 
   function automatic void clear_buffers();
-    fe_regs_buffer = '0;
-    merge_regs_buffer = '0;
-    sdn_regs_buffer = '0;
-    dms_regs_buffer = '0;
-    ccm_regs_buffer = '0;
-    tone_regs_buffer = '0;
+    all_regs_buffer = '0;
   endfunction
 
-  // Raises one buffer event of unit 0 (fe) to 5 (tone) for one cycle.
-  task automatic pulse_buffer(input int unit, input ecc_status_t status);
-    case (unit)
-      0: fe_regs_buffer = status;
-      1: merge_regs_buffer = status;
-      2: sdn_regs_buffer = status;
-      3: dms_regs_buffer = status;
-      4: ccm_regs_buffer = status;
-      default: tone_regs_buffer = status;
-    endcase
+  function automatic buffer_events_t buffer_event(input int unsigned corrected,
+                                                 input bit uncorrectable);
+    buffer_events_t events;
+    events.corrected = event_count_t'(corrected);
+    events.uncorrectable = uncorrectable;
+    return events;
+  endfunction
+
+  // Raises one report of buffer source 0 (fe) to 7 (output writer) for one cycle.
+  task automatic pulse_buffer(input int unsigned source, input buffer_events_t events);
+    all_regs_buffer[source] = events;
     @(negedge clk);
     clear_buffers();
   endtask
@@ -439,14 +461,12 @@ module tb_ctrl;
     case (source)
       0: align_ctrl_fault = fault;
       1: fe_ctrl_fault = fault;
-      2: out_ctrl_fault = fault;
-      default: out_ctrl_buffer_fault = fault;
+      default: out_ctrl_fault = fault;
     endcase
     @(negedge clk);
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
-    out_ctrl_buffer_fault = '0;
   endtask
 
   task automatic enable_block();
@@ -513,6 +533,16 @@ module tb_ctrl;
     expect_eq("header SDN entries", hdr("DA_ISP_TBL_SDN_ENTRIES"), SDN_ENTRIES);
     expect_eq("header TONE entries", hdr("DA_ISP_TBL_TONE_ENTRIES"), TONE_ENTRIES);
     expect_eq("header TONE entry mask", hdr("DA_ISP_TBL_TONE_ENTRY_MASK"), (1 << TONE_W) - 1);
+    expect_eq("header NOISE entries", hdr("DA_ISP_TBL_NOISE_ENTRIES"), NOISE_ENTRIES);
+    expect_eq("header NOISE entry mask", hdr("DA_ISP_TBL_NOISE_ENTRY_MASK"), (1 << NOISE_W) - 1);
+    expect_eq("header TNR_CTRL", hdr("DA_ISP_TNR_CTRL"), tb_cfg_addr(CW_TNR_CTRL));
+    expect_eq("header REF_STRIDE", hdr("DA_ISP_REF_STRIDE"), tb_cfg_addr(CW_REF_STRIDE));
+    expect_eq("header REF_BASE_1", tb_ref_base_addr(1), tb_cfg_addr(CW_REF_BASE_1_LO));
+    expect_eq("header TNR_CTRL HMAX", hdr("DA_ISP_TNR_CTRL_HMAX_MASK"), 32'h0000_0F00);
+    expect_eq("header TNR_RAMP slope shift", hdr("DA_ISP_TNR_RAMP_SLOPE_SHIFT"), 16);
+    expect_eq("header cause REF_READ", hdr("DA_ISP_CAUSE_REF_READ"), CAUSE_REF_READ);
+    expect_eq("header cause REF_WRITE", hdr("DA_ISP_CAUSE_REF_WRITE"), CAUSE_REF_WRITE);
+    expect_eq("header counters", hdr("DA_ISP_CNT_COUNT"), da_regs_pkg::COUNTERS);
     expect_eq("header GHOST entry mask", hdr("DA_ISP_TBL_GHOST_ENTRY_MASK"), (1 << GHOST_W) - 1);
     expect_eq("header LSC entry mask", hdr("DA_ISP_TBL_LSC_ENTRY_MASK"), (1 << LSC_GAIN_W) - 1);
     expect_eq("header cause LINE_ORDER", hdr("DA_ISP_CAUSE_LINE_ORDER"), CAUSE_LINE_ORDER);
@@ -531,8 +561,14 @@ module tb_ctrl;
     expect_eq("header ERR_LINE", hdr("DA_ISP_ERR_LINE"), 32'h1C);
     expect_eq("header CNT_FRAME_ABORT", hdr("DA_ISP_CNT_FRAME_ABORT"), 32'h48);
     expect_eq("header CNT_CHROMA_UNCORRECTABLE", hdr("DA_ISP_CNT_CHROMA_UNCORRECTABLE"), 32'h84);
-    expect_eq("header CNT_OUT_CORRECTED", hdr("DA_ISP_CNT_OUT_CORRECTED"), 32'h88);
+    expect_eq("header CNT_BUFFER_CORRECTED", hdr("DA_ISP_CNT_BUFFER_CORRECTED"), 32'h88);
+    expect_eq("header CNT_TNR_CORRECTED", hdr("DA_ISP_CNT_TNR_CORRECTED"), 32'h8C);
+    expect_eq("header CNT_REF_WRITE_ERROR", hdr("DA_ISP_CNT_REF_WRITE_ERROR"), 32'hA8);
     expect_eq("header TONE base", hdr("DA_ISP_TBL_TONE_BASE"), 32'hA200);
+    expect_eq("header NOISE base", hdr("DA_ISP_TBL_NOISE_BASE"), 32'hA400);
+    expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_01FF);
+    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h0003_F1FF);
+    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 45);
   endtask
 
   // RESET AND FIRST ACCESS
@@ -540,17 +576,18 @@ module tb_ctrl;
     logic [31:0] rdata;
     bit slverr;
     int waits;
-    logic [15:0] unlisted[11] = '{
+    logic [15:0] unlisted[12] = '{
         16'h0020,
         16'h003C,
-        16'h008C,
+        16'h00AC,
         16'h00FC,
-        16'h0198,
+        16'h01B4,
         16'h01FC,
         16'h9210,
         16'hA080,
         16'hA140,
-        16'hA400,
+        16'hA480,
+        16'hA500,
         16'hFFFC
     };
 
@@ -610,7 +647,7 @@ module tb_ctrl;
                  shadow_spec[word].name, " implemented bits"});
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F1FF, "IRQ_ENABLE implemented bits");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_F1FF, "IRQ_ENABLE implemented bits");
 
     // Outputs out of reset
     expect_eq("ctrl_all_abort out of reset", ctrl_all_abort, 0);
@@ -623,9 +660,17 @@ module tb_ctrl;
     expect_eq("stamp ctx out of reset", ctrl_align_stamp.ctx, 0);
     expect_eq("stamp banks out of reset", ctrl_align_stamp.bank, 0);
     expect_eq("stamp no_history out of reset", ctrl_align_stamp.no_history, 1);
+    expect_eq("ctrl_ref_valid out of reset", ctrl_ref_valid, 0);
     for (int ctx = 0; ctx < 2; ctx++) begin
       expect_true($sformatf("context %0d holds the reset values", ctx),
                   regs_all_cfg[ctx] == cfg_from_words(spec_reset_words()));
+      expect_eq($sformatf("context %0d TNR enable", ctx), regs_all_cfg[ctx].tnr.enable, 0);
+      expect_eq($sformatf("context %0d HMAX", ctx), regs_all_cfg[ctx].tnr.hist_max, 4);
+      expect_eq($sformatf("context %0d T0", ctx), regs_all_cfg[ctx].tnr.still, 32);
+      expect_eq($sformatf("context %0d slope", ctx), regs_all_cfg[ctx].tnr.slope, 16'h0800);
+      expect_eq($sformatf("context %0d reference stride", ctx), regs_all_cfg[ctx].tnr.ref_stride,
+                15360);
+      expect_eq($sformatf("context %0d reference bases", ctx), regs_all_cfg[ctx].tnr.ref_base, 0);
     end
     for (int bank = 0; bank < 2; bank++) begin
       for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
@@ -637,6 +682,10 @@ module tb_ctrl;
                   ghost_node(k));
       end
       expect_eq($sformatf("SDN bank %0d default", bank), regs_sdn_lut[bank], 0);
+      for (int unsigned k = 0; k < NOISE_ENTRIES; k++) begin
+        expect_eq($sformatf("NOISE bank %0d entry %0d default", bank, k), regs_tnr_noise[bank][k],
+                  noise_node(k));
+      end
     end
   endtask
 
@@ -766,6 +815,14 @@ module tb_ctrl;
     model_newest = 1'b1;
   endtask
 
+  // The spec's no-history rule: a commit that changes the frame size, the
+  // temporal enable, a reference base or the reference stride.
+  function automatic bit voids_history(input cfg_t shadow, input cfg_t newest);
+    return shadow.frame.width != newest.frame.width || shadow.frame.height != newest.frame.height
+        || shadow.tnr.enable != newest.tnr.enable || shadow.tnr.ref_base != newest.tnr.ref_base
+        || shadow.tnr.ref_stride != newest.tnr.ref_stride;
+  endfunction
+
   task automatic shadow_write(input int unsigned word, input logic [31:0] data);
     reg_write(16'(hdr(shadow_spec[word].name)), data);
     model_shadow[word] = data & shadow_spec[word].mask;
@@ -807,7 +864,8 @@ module tb_ctrl;
         expect_eq("CTRL reads the pending commit", ctrl, 32'h3);
         expect_busy(1, "after the commit request");
         expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp.no_history,
-                  frame == 0 || frame == 2);
+                  frame == 0 || voids_history(cfg_from_words(model_shadow),
+                                              model_context[model_newest]));
         accept_and_check(1'b1, $sformatf("frame %0d with a commit", frame));
         reg_expect(hdr("DA_ISP_CTRL"), 32'h1, "CTRL after the commit was taken");
         expect_busy(1, "before the frame passed");
@@ -981,7 +1039,7 @@ module tb_ctrl;
     reg_read(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), rdata);
     expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_01FF);
-    reg_write(16'h0198, 32'h1);
+    reg_write(16'h01B4, 32'h1);
     expect_eq("refused writes left no table written", ctrl_align_stamp.bank, 0);
 
     pulse_start(1'b1);
@@ -1300,23 +1358,23 @@ module tb_ctrl;
 
     // Both output faults in one cycle log the write error
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    out_ctrl_fault        = make_fault(CAUSE_OUT_WRITE, 0, 13);
-    out_ctrl_buffer_fault = make_fault(CAUSE_BUFFER_UNCORRECTABLE, 0, 21);
+    out_ctrl_fault = make_fault(CAUSE_OUT_WRITE, 0, 13);
+    all_regs_buffer[BUF_OUT] = buffer_event(0, 1'b1);
     cycles(1);
-    out_ctrl_fault        = '0;
-    out_ctrl_buffer_fault = '0;
+    out_ctrl_fault = '0;
+    clear_buffers();
     reg_expect(hdr("DA_ISP_ERR_STATUS"), (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_BUFFER_UNCORRECTABLE),
                "both output causes set");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "write error first in one cycle");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 13, "line of the write error");
     wait_abort_end(length);
 
-    // A burst-buffer fault alone is logged with its line
+    // A burst-buffer fault alone is logged without a line
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    pulse_fault(3, make_fault(CAUSE_BUFFER_UNCORRECTABLE, 0, 33));
+    pulse_buffer(BUF_OUT, buffer_event(0, 1'b1));
     expect_eq("abort after a burst-buffer fault", ctrl_all_abort, 1);
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0008, "burst-buffer fault logged");
-    reg_expect(hdr("DA_ISP_ERR_LINE"), 33, "line of the burst-buffer fault");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "line of the burst-buffer fault");
     wait_abort_end(length);
 
     // Non-fatal causes neither log nor abort
@@ -1353,17 +1411,17 @@ module tb_ctrl;
                "PIXEL_CORRECTED from the demosaic store");
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
 
-    // Output buffer words: corrected from any unit, then uncorrectable
-    for (int unit = 0; unit < 6; unit++) begin
-      pulse_buffer(unit, '{corrected: 1'b1, uncorrectable: 1'b0});
+    // Protected buffer words: corrected from any source, then uncorrectable
+    for (int unit = 0; unit < BUFFER_SOURCES; unit++) begin
+      pulse_buffer(unit, buffer_event(unit % 2 + 1, 1'b0));
       expect_eq($sformatf("no abort for a corrected buffer word of unit %0d", unit), ctrl_all_abort,
                 0);
       reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED, $sformatf(
                  "PIXEL_CORRECTED from the buffer of unit %0d", unit));
       reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
     end
-    for (int unit = 0; unit < 6; unit++) begin
-      pulse_buffer(unit, '{corrected: 1'b0, uncorrectable: 1'b1});
+    for (int unit = 0; unit < BUFFER_SOURCES; unit++) begin
+      pulse_buffer(unit, buffer_event(0, 1'b1));
       expect_eq($sformatf("abort after an uncorrectable buffer word of unit %0d", unit),
                 ctrl_all_abort, 1);
       reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_BUFFER_UNCORRECTABLE, $sformatf(
@@ -1379,7 +1437,7 @@ module tb_ctrl;
 
     // A buffer fault in the cycle of an output writer fault is logged second
     out_ctrl_fault = make_fault(CAUSE_OUT_WRITE, 0, 21);
-    tone_regs_buffer.uncorrectable = 1'b1;
+    all_regs_buffer[BUF_TONE].uncorrectable = 1'b1;
     cycles(1);
     out_ctrl_fault = '0;
     clear_buffers();
@@ -1392,9 +1450,7 @@ module tb_ctrl;
 
     // Corrected burst-buffer words
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    all_regs_events.buffer_corrected = 3'd2;
-    cycles(1);
-    all_regs_events = '0;
+    pulse_buffer(BUF_OUT, buffer_event(2, 1'b0));
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
                "PIXEL_CORRECTED from the burst buffers");
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
@@ -1402,7 +1458,7 @@ module tb_ctrl;
 
   // EVENT COUNTERS
   task automatic test_counters();
-    string names[19] = '{
+    string names[27] = '{
         "DA_ISP_CNT_FRAME_START",
         "DA_ISP_CNT_FRAME_DONE",
         "DA_ISP_CNT_FRAME_ABORT",
@@ -1421,18 +1477,27 @@ module tb_ctrl;
         "DA_ISP_CNT_DMS_INVALID",
         "DA_ISP_CNT_CHROMA_CORRECTED",
         "DA_ISP_CNT_CHROMA_UNCORRECTABLE",
-        "DA_ISP_CNT_OUT_CORRECTED"
+        "DA_ISP_CNT_BUFFER_CORRECTED",
+        "DA_ISP_CNT_TNR_CORRECTED",
+        "DA_ISP_CNT_TNR_CONCEALED",
+        "DA_ISP_CNT_TNR_INVALID",
+        "DA_ISP_CNT_REF_CORRECTED",
+        "DA_ISP_CNT_REF_FLAGGED",
+        "DA_ISP_CNT_REF_FALLBACK",
+        "DA_ISP_CNT_REF_READ_ERROR",
+        "DA_ISP_CNT_REF_WRITE_ERROR"
     };
-    logic [31:0] want[19];
+    logic [31:0] want[27];
     logic [31:0] rdata;
     event_count_t amount;
 
     $display("test: event counters");
     do_reset(1'b1);
     foreach (want[index]) want[index] = 0;
-    for (int index = 3; index < 19; index++) begin
-      amount = event_count_t'(index % 7 + 1);
+    for (int index = 3; index < 27; index++) begin
+      amount = index >= 24 ? 3'd1 : event_count_t'(index % 7 + 1);
       all_regs_events = '0;
+      clear_buffers();
       case (index)
         3: all_regs_events.align_corrected = amount;
         4: all_regs_events.align_uncorrectable = amount;
@@ -1449,10 +1514,19 @@ module tb_ctrl;
         15: all_regs_events.dms_store.invalid = amount;
         16: all_regs_events.chroma_corrected = amount;
         17: all_regs_events.chroma_uncorrectable = amount;
-        default: all_regs_events.buffer_corrected = amount;
+        18: all_regs_buffer[index % BUFFER_SOURCES].corrected = amount;
+        19: all_regs_events.tnr_store.corrected = amount;
+        20: all_regs_events.tnr_store.concealed = amount;
+        21: all_regs_events.tnr_store.invalid = amount;
+        22: all_regs_events.tnr_ref.corrected = amount;
+        23: all_regs_events.tnr_ref.flagged = amount;
+        24: all_regs_events.ref_dma.fallback = 1'b1;
+        25: all_regs_events.ref_dma.read_error = 1'b1;
+        default: all_regs_events.ref_dma.write_error = 1'b1;
       endcase
       cycles(2);
       all_regs_events = '0;
+      clear_buffers();
       want[index] += 2 * amount;
       foreach (names[check_index]) begin
         expect_counter(names[check_index], want[check_index]);
@@ -1500,16 +1574,18 @@ module tb_ctrl;
       0: align_ctrl_fault = fault;
       1: fe_ctrl_fault = fault;
       2: out_ctrl_fault = fault;
-      3: out_ctrl_buffer_fault = fault;
-      default: merge_regs_buffer.uncorrectable = fault.valid;
+      3: all_regs_buffer[BUF_OUT].uncorrectable = fault.valid;
+      4: all_regs_events.ref_dma.read_error = fault.valid;
+      5: all_regs_events.ref_dma.write_error = fault.valid;
+      default: all_regs_buffer[BUF_MERGE].uncorrectable = fault.valid;
     endcase
     latency = 0;
     @(negedge clk);
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    all_regs_events = '0;
     clear_buffers();
-    out_ctrl_buffer_fault = '0;
     latency = 1;
     while (!irq && latency < 20) begin
       @(negedge clk);
@@ -1547,10 +1623,20 @@ module tb_ctrl;
     cycles(1);
     expect_eq("irq once the cause is disabled", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_F1FF);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_F1FF);
     cycles(1);
     expect_eq("irq with every cause clear", irq, 0);
     measure_irq(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0), "TABLE_UNUSED_BANK");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    measure_irq(4, make_fault(CAUSE_REF_READ, 0, 0), "REF_READ");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_REF_READ);
+    cycles(1);
+    expect_eq("irq cleared with REF_READ", irq, 0);
+    measure_irq(5, make_fault(CAUSE_REF_WRITE, 0, 0), "REF_WRITE");
+    expect_eq("no abort for REF_WRITE", ctrl_all_abort, 0);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_REF_WRITE);
+    cycles(1);
+    expect_eq("irq cleared with REF_WRITE", irq, 0);
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -1601,6 +1687,440 @@ module tb_ctrl;
                "LSC read after reset");
   endtask
 
+  // REFERENCE DMA ANNOUNCEMENTS
+  // Every accepted start is announced in the next cycle with the stamp that
+  // the start carried, unless an abort begins with it.
+  logic announce_due_q = 1'b0;
+  stamp_t announce_stamp_q;
+  int announcements = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      announce_due_q <= 1'b0;
+    end else begin
+      if (announce_due_q && ctrl_ref_valid) begin
+        announcements++;
+        expect_eq("stamp announced to the reference DMA", ctrl_ref_stamp, announce_stamp_q);
+      end else if (announce_due_q) begin
+        expect_eq("accepted start unannounced outside an abort", ctrl_all_abort, 1);
+      end else begin
+        expect_eq("announcement without an accepted start", ctrl_ref_valid, 0);
+      end
+      announce_due_q   <= align_ctrl_frame_start && align_ctrl_frame_accept;
+      announce_stamp_q <= ctrl_align_stamp;
+    end
+  end
+
+  task automatic test_ref_announce();
+    int length;
+    int announced_before;
+    logic [TABLES-1:0] banks;
+
+    $display("test: reference DMA announcements");
+    do_reset(1'b1);
+    enable_block();
+    announced_before = announcements;
+    for (int frame = 0; frame < 5; frame++) begin
+      if (frame == 2) begin
+        for (int unsigned k = 0; k < NOISE_ENTRIES; k++) begin
+          reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), k)), 32'(k));
+        end
+        commit();
+      end
+      pulse_start(1'b1);
+      cycles(1);
+      expect_eq($sformatf("frame %0d tag announced", frame), ctrl_ref_stamp.tag, frame);
+      expect_eq($sformatf("frame %0d ctx announced", frame), ctrl_ref_stamp.ctx, frame % 2);
+      expect_eq($sformatf("frame %0d no_history announced", frame), ctrl_ref_stamp.no_history,
+                frame == 0);
+      banks = '0;
+      banks[TBL_NOISE] = frame >= 2;
+      expect_eq($sformatf("frame %0d banks announced", frame), ctrl_ref_stamp.bank, banks);
+      pulse_sof_passed();
+      pulse_done();
+    end
+    expect_eq("one announcement per accepted start", announcements - announced_before, 5);
+
+    // Dropped starts are never announced
+    announced_before = announcements;
+    pulse_start(1'b0);
+    pulse_fault(0, make_fault(CAUSE_FRAME_START, 0, 0));
+    wait_abort_end(length);
+    expect_eq("no announcement for a dropped start", announcements - announced_before, 0);
+
+    // A start accepted as an abort begins
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    announced_before = announcements;
+    align_ctrl_fault = make_fault(CAUSE_LINE_ORDER, 0, 0);
+    pulse_start(1'b1);
+    align_ctrl_fault = '0;
+    expect_eq("abort with the accepted start", ctrl_all_abort, 1);
+    wait_abort_end(length);
+    expect_eq("start accepted into an abort is not announced", announcements - announced_before, 0);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 2);
+  endtask
+
+  // FRAME DONE FROM BOTH WRITERS
+  function automatic int frames_in_flight();
+    return int'(dut.u_ctrl.ctrl_regs_in_flight);
+  endfunction
+
+  task automatic test_done_both();
+    int length;
+
+    $display("test: frame done waits for both writers");
+    do_reset(1'b1);
+    enable_block();
+
+    // Output writer first, then the reference DMA
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    pulse_out_done();
+    expect_eq("frame open with the output done alone", frames_in_flight(), 2);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 0);
+    pulse_out_done();
+    expect_eq("second output done ends nothing", frames_in_flight(), 2);
+    pulse_ref_done();
+    expect_eq("oldest frame ends with both", frames_in_flight(), 1);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 1);
+    pulse_ref_done();
+    expect_eq("second frame ends with its reference done", frames_in_flight(), 0);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 2);
+
+    // Reference DMA ahead by a frame
+    pulse_start(1'b1);
+    pulse_ref_done();
+    pulse_start(1'b1);
+    pulse_ref_done();
+    expect_eq("reference done alone ends nothing", frames_in_flight(), 2);
+    expect_eq("hold with two frames waiting for the writer", ctrl_align_hold_start, 1);
+    pulse_out_done();
+    expect_eq("first frame ends with its output done", frames_in_flight(), 1);
+    pulse_out_done();
+    expect_eq("second frame ends with its output done", frames_in_flight(), 0);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 4);
+
+    // Both in one cycle for one frame, then for two different frames
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    pulse_done();
+    expect_eq("both in one cycle", frames_in_flight(), 1);
+    pulse_start(1'b1);
+    pulse_ref_done();
+    pulse_done();
+    expect_eq("output done of one frame with the reference done of the next", frames_in_flight(), 1);
+    expect_eq("hold released", ctrl_align_hold_start, 0);
+    pulse_out_done();
+    expect_eq("last frame ends with its output done", frames_in_flight(), 0);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 7);
+
+    // An abort forgets one-sided pulses
+    pulse_start(1'b1);
+    pulse_out_done();
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 0));
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
+    pulse_start(1'b1);
+    pulse_ref_done();
+    expect_eq("output done from before the abort is gone", frames_in_flight(), 1);
+    pulse_out_done();
+    expect_eq("frame after the abort ends normally", frames_in_flight(), 0);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 8);
+
+    // Both pulses during an abort end the frame normally
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    all_ctrl_idle[9] = 1'b0;
+    pulse_fault(0, make_fault(CAUSE_BEAT_GAP, 0, 0));
+    pulse_ref_done();
+    cycles(2);
+    pulse_out_done();
+    all_ctrl_idle[9] = 1'b1;
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 9);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 2);
+    expect_eq("nothing in flight after the abort", frames_in_flight(), 0);
+  endtask
+
+  // NO-HISTORY RULES
+  // Each word below voids the history when a commit changes it.
+  task automatic history_case(input int unsigned word, input logic [31:0] data, input bit voids,
+                              input string what);
+    reg_write(16'(hdr(shadow_spec[word].name)), data);
+    commit();
+    expect_eq({what, ": no_history with the commit pending"}, ctrl_align_stamp.no_history, voids);
+    pulse_start(1'b1);
+    cycles(1);
+    expect_eq({what, ": no_history announced"}, ctrl_ref_stamp.no_history, voids);
+    expect_eq({what, ": no_history of the next frame"}, ctrl_align_stamp.no_history, 0);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
+  task automatic test_history();
+    int length;
+
+    $display("test: no-history rules");
+    do_reset(1'b1);
+    enable_block();
+    pulse_start(1'b1);
+    pulse_sof_passed();
+    pulse_done();
+    expect_eq("history usable from the second frame", ctrl_align_stamp.no_history, 0);
+
+    history_case(CW_FRAME_SIZE, 32'h0438_0780, 1'b1, "FRAME_SIZE");
+    history_case(CW_FRAME_SIZE, 32'h0438_0780, 1'b0, "FRAME_SIZE unchanged");
+    history_case(CW_TNR_CTRL, 32'h0000_0401, 1'b1, "TNR_CTRL.enable set");
+    history_case(CW_TNR_CTRL, 32'h0000_0701, 1'b0, "TNR_CTRL.hmax");
+    history_case(CW_TNR_RAMP, 32'h0100_0040, 1'b0, "TNR_RAMP");
+    history_case(CW_REF_BASE_0_LO, 32'h0001_0000, 1'b1, "REF_BASE_0_LO");
+    history_case(CW_REF_BASE_0_HI, 32'h0000_0001, 1'b1, "REF_BASE_0_HI");
+    history_case(CW_REF_BASE_1_LO, 32'h0100_0000, 1'b1, "REF_BASE_1_LO");
+    history_case(CW_REF_BASE_1_HI, 32'h0000_00FF, 1'b1, "REF_BASE_1_HI");
+    history_case(CW_REF_STRIDE, 32'h0000_4000, 1'b1, "REF_STRIDE");
+    history_case(CW_STRIDE, 32'h2000_2000, 1'b0, "output STRIDE");
+    history_case(CW_STAGGER, 32'h0003_0000, 1'b0, "CFA order");
+    history_case(CW_TNR_CTRL, 32'h0000_0700, 1'b1, "TNR_CTRL.enable cleared");
+
+    // A word written and restored before the commit changes nothing
+    reg_write(hdr("DA_ISP_REF_STRIDE"), 32'h0000_8000);
+    expect_eq("no_history without a commit", ctrl_align_stamp.no_history, 0);
+    history_case(CW_REF_STRIDE, 32'h0000_4000, 1'b0, "REF_STRIDE restored");
+
+    // A commit without a change, then a change written before the commit
+    commit();
+    cycles(2);
+    expect_eq("commit pending without a change", ctrl_align_stamp.no_history, 0);
+    pulse_start(1'b1);
+    pulse_sof_passed();
+    pulse_done();
+    reg_write(hdr("DA_ISP_REF_BASE_0_LO"), 32'h0002_0000);
+    commit();
+    cycles(1);
+    expect_eq("change written before the commit", ctrl_align_stamp.no_history, 1);
+    pulse_start(1'b1);
+    pulse_sof_passed();
+    pulse_done();
+
+    // A frame without a commit copies the context and keeps the history
+    pulse_start(1'b1);
+    cycles(1);
+    expect_eq("copied context keeps the history", ctrl_ref_stamp.no_history, 0);
+    pulse_sof_passed();
+    pulse_done();
+
+    // The older rules still hold
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 0));
+    wait_abort_end(length);
+    expect_eq("no_history after an abort", ctrl_align_stamp.no_history, 1);
+    pulse_start(1'b1);
+    pulse_sof_passed();
+    pulse_done();
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    wait_abort_end(length);
+    enable_block();
+    expect_eq("no_history after enable", ctrl_align_stamp.no_history, 1);
+  endtask
+
+  // NOISE TABLE
+  task automatic test_noise_table();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    logic [TABLES-1:0] banks;
+
+    $display("test: noise table window");
+    do_reset(1'b0);
+    fork
+      apb_xfer(1'b0, 16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 18)), '0, rdata, slverr, waits);
+      begin
+        cycles(25);
+        lsc_regs_init_done = 1'b1;
+      end
+    join
+    expect_true($sformatf("NOISE read held during init (%0d wait states)", waits), waits >= 24);
+    expect_eq("NOISE entry 18 default", rdata, 32'(noise_node(18)));
+    for (int unsigned k = 0; k < NOISE_ENTRIES; k++) begin
+      apb_xfer(1'b0, 16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), k)), '0, rdata, slverr, waits);
+      expect_eq($sformatf("NOISE entry %0d read", k), rdata, 32'(noise_node(k)));
+      expect_eq("wait states of a NOISE read", waits, 1);
+    end
+
+    // Writes reach the shadow bank, masked to 16 bits
+    enable_block();
+    for (int unsigned k = 0; k < NOISE_ENTRIES; k++) begin
+      apb_xfer(1'b1, 16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), k)), 32'hABCD_0000 | (k * 977),
+               rdata, slverr, waits);
+      expect_eq("wait states of a NOISE write", waits, 0);
+    end
+    for (int unsigned k = 0; k < NOISE_ENTRIES; k++) begin
+      expect_eq($sformatf("NOISE shadow bank entry %0d", k), regs_tnr_noise[1][k], 16'(k * 977));
+      expect_eq($sformatf("NOISE active bank entry %0d", k), regs_tnr_noise[0][k], noise_node(k));
+    end
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 31)), 31 * 977,
+               "NOISE entry 31 reads the shadow bank");
+
+    // The commit switches the noise bank alone
+    commit();
+    banks = '0;
+    banks[TBL_NOISE] = 1'b1;
+    expect_eq("stamp banks with a noise commit pending", ctrl_align_stamp.bank, banks);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 0)), 32'h1);
+    pulse_start(1'b1);
+    expect_eq("stamp banks after the noise commit", ctrl_align_stamp.bank, banks);
+    reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 0)), 32'h1);
+    pulse_sof_passed();
+    pulse_done();
+    expect_eq("refused write left bank 1", regs_tnr_noise[1][0], 0);
+    expect_eq("refused write left bank 0", regs_tnr_noise[0][0], noise_node(0));
+    reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 5)), 32'(noise_node(5)),
+               "NOISE reads the new shadow bank");
+
+    // A frame without a commit keeps the bank
+    pulse_start(1'b1);
+    expect_eq("noise bank kept without a commit", ctrl_align_stamp.bank, banks);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
+  // REFERENCE CAUSES AND TEMPORAL PIXEL EVENTS
+  task automatic test_ref_causes();
+    int length;
+    logic [31:0] status;
+
+    $display("test: reference causes and temporal pixel events");
+    do_reset(1'b1);
+    enable_block();
+    pulse_start(1'b1);
+
+    all_regs_events.ref_dma.read_error = 1'b1;
+    cycles(1);
+    all_regs_events = '0;
+    expect_eq("no abort for REF_READ", ctrl_all_abort, 0);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0001_0000, "REF_READ sets bit 16");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "REF_READ not logged");
+    expect_eq("irq for REF_READ with the reset enables", irq, 0);
+    all_regs_events.ref_dma.write_error = 1'b1;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0003_0000, "REF_WRITE sets bit 17");
+    expect_eq("no abort for REF_WRITE", ctrl_all_abort, 0);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0001_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000, "W1C of bit 16 alone");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'hFFFC_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000, "reserved bits clear nothing");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "W1C of bit 17");
+    expect_counter("DA_ISP_CNT_REF_READ_ERROR", 1);
+    expect_counter("DA_ISP_CNT_REF_WRITE_ERROR", 1);
+
+    // Temporal denoiser events set the pixel causes
+    all_regs_events.tnr_store.corrected = 3'd1;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED, "PIXEL_CORRECTED from tnr store");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    all_regs_events.tnr_ref.corrected = 3'd2;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
+               "PIXEL_CORRECTED from reference words");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    for (int event_index = 0; event_index < 3; event_index++) begin
+      case (event_index)
+        0: all_regs_events.tnr_store.concealed = 3'd1;
+        1: all_regs_events.tnr_store.invalid = 3'd1;
+        default: all_regs_events.tnr_ref.flagged = 3'd3;
+      endcase
+      cycles(1);
+      all_regs_events = '0;
+      reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_LOST, $sformatf(
+                 "PIXEL_LOST from temporal event %0d", event_index));
+      reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    end
+    all_regs_events.ref_dma.fallback = 1'b1;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_LOST, "PIXEL_LOST from a fallback tile");
+    expect_counter("DA_ISP_CNT_REF_FALLBACK", 1);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // During an abort: cause bit and counter, nothing else
+    pulse_fault(0, make_fault(CAUSE_LINE_ORDER, 1, 7));
+    all_ctrl_idle[9] = 1'b0;
+    cycles(3);
+    all_regs_events.ref_dma.write_error = 1'b1;
+    all_regs_events.ref_dma.read_error = 1'b1;
+    cycles(1);
+    all_regs_events = '0;
+    all_ctrl_idle[9] = 1'b1;
+    wait_abort_end(length);
+    reg_read(hdr("DA_ISP_ERR_STATUS"), status);
+    expect_eq("reference causes during an abort", status,
+              (1 << CAUSE_LINE_ORDER) | (1 << CAUSE_REF_READ) | (1 << CAUSE_REF_WRITE));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0101, "log keeps the fatal fault");
+    expect_counter("DA_ISP_CNT_REF_READ_ERROR", 2);
+    expect_counter("DA_ISP_CNT_REF_WRITE_ERROR", 2);
+
+    // A reference cause with the log empty is not logged
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    all_regs_events.ref_dma.write_error = 1'b1;
+    cycles(1);
+    all_regs_events = '0;
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0101, "REF_WRITE leaves the log empty");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+  endtask
+
+  // BUFFER CORRECTIONS
+  task automatic test_buffer_counter();
+    logic [31:0] total;
+
+    $display("test: buffer corrections from every source");
+    do_reset(1'b1);
+    total = 0;
+    for (int unsigned source = 0; source < BUFFER_SOURCES; source++) begin
+      pulse_buffer(source, buffer_event(source % 3 + 1, 1'b0));
+      total += source % 3 + 1;
+      expect_counter("DA_ISP_CNT_BUFFER_CORRECTED", total);
+      reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    end
+
+    // Every source in one cycle, the burst buffers at their two codewords
+    for (int unsigned source = 0; source < BUFFER_SOURCES; source++) begin
+      all_regs_buffer[source] = buffer_event(source == BUF_OUT ? 2 : 1, 1'b0);
+    end
+    cycles(3);
+    clear_buffers();
+    total += 3 * (BUFFER_SOURCES + 1);
+    expect_counter("DA_ISP_CNT_BUFFER_CORRECTED", total);
+
+    // Elastic buffers report at most seven in a cycle
+    for (int unsigned source = 0; source < BUFFER_SOURCES; source++) begin
+      all_regs_buffer[source] = buffer_event(7, 1'b0);
+    end
+    cycles(1);
+    clear_buffers();
+    total += 7 * BUFFER_SOURCES;
+    expect_counter("DA_ISP_CNT_BUFFER_CORRECTED", total);
+
+    // Clear in the cycle of an increment
+    fork
+      reg_write(hdr("DA_ISP_CNT_BUFFER_CORRECTED"), 0);
+      begin
+        wait_completion();
+        all_regs_buffer[BUF_TNR] = buffer_event(1, 1'b0);
+        @(negedge clk);
+        clear_buffers();
+      end
+    join
+    expect_counter("DA_ISP_CNT_BUFFER_CORRECTED", 1);
+
+    // Uncorrectable words are not counted
+    pulse_buffer(BUF_TNR, buffer_event(0, 1'b1));
+    expect_counter("DA_ISP_CNT_BUFFER_CORRECTED", 1);
+  endtask
+
   // RANDOM FRAME TRAFFIC
   // Random starts, ends, faults, stops and unit idle levels. The bound
   // checkers watch the sequencer, and the frame counters are compared with
@@ -1611,6 +2131,8 @@ module tb_ctrl;
     int accepted = 0;
     int in_flight = 0;
     int sof_pending = 0;
+    int out_finished = 0;
+    int ref_finished = 0;
     int length;
     int waits;
     bit enabled = 1'b1;
@@ -1651,13 +2173,26 @@ module tb_ctrl;
         end
         if (enabled_prev && (enable_prev || abort_prev)) starts++;
       end
-      if (in_flight > sof_pending && !ctrl_all_abort && $urandom_range(99, 0) < 6) begin
+      // Each writer finishes the frames in order, and a frame ends once both have.
+      if (in_flight - sof_pending > out_finished && !ctrl_all_abort &&
+          $urandom_range(99, 0) < 6) begin
         out_ctrl_frame_done = 1'b1;
-        in_flight--;
-        dones++;
+        out_finished++;
       end else if (sof_pending > 0 && !ctrl_all_abort && $urandom_range(99, 0) < 10) begin
         out_ctrl_sof_passed = 1'b1;
         sof_pending--;
+      end
+      // A frame accepted in this cycle cannot be finished in it.
+      if (in_flight - int'(align_ctrl_frame_accept) > ref_finished && !ctrl_all_abort &&
+          $urandom_range(99, 0) < 6) begin
+        ref_ctrl_frame_done = 1'b1;
+        ref_finished++;
+      end
+      if (out_finished > 0 && ref_finished > 0) begin
+        out_finished--;
+        ref_finished--;
+        in_flight--;
+        dones++;
       end
       if (!align_ctrl_fault.valid && $urandom_range(999, 0) < 3) begin
         out_ctrl_fault = make_fault(cause_e'($urandom_range(15, 0)), 0, 0);
@@ -1670,8 +2205,10 @@ module tb_ctrl;
       enabled_prev = enabled;
       @(negedge clk);
       if (abort_before && !ctrl_all_abort) begin
-        in_flight   = 0;
+        in_flight = 0;
         sof_pending = 0;
+        out_finished = 0;
+        ref_finished = 0;
       end
       if (cycle % 997 == 996) begin
         idle_inputs();
@@ -1679,8 +2216,10 @@ module tb_ctrl;
         apb_xfer(1'b1, hdr("DA_ISP_CTRL"), 32'(enabled), rdata, slverr, waits);
         if (!enabled) begin
           wait_abort_end(length);
-          in_flight   = 0;
+          in_flight = 0;
           sof_pending = 0;
+          out_finished = 0;
+          ref_finished = 0;
         end
         idle_inputs();
         enable_prev = ctrl_align_enable;
@@ -1725,6 +2264,12 @@ module tb_ctrl;
     test_counters();
     test_irq();
     test_reset_mid_traffic();
+    test_ref_announce();
+    test_done_both();
+    test_history();
+    test_noise_table();
+    test_ref_causes();
+    test_buffer_counter();
     test_random(1, 20000);
     test_random(7, 20000);
 

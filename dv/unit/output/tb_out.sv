@@ -57,10 +57,9 @@ module tb_out;
   logic                 out_ctrl_sof_passed;
   logic                 out_ctrl_frame_done;
   fault_t               out_ctrl_fault;
-  fault_t               out_ctrl_buffer_fault;
   event_count_t         out_regs_chroma_corrected;
   event_count_t         out_regs_chroma_uncorrectable;
-  event_count_t         out_regs_buffer_corrected;
+  buffer_events_t       out_regs_buffer;
 
   da_out u_out (
       .clk                          (clk),
@@ -95,10 +94,9 @@ module tb_out;
       .out_ctrl_sof_passed          (out_ctrl_sof_passed),
       .out_ctrl_frame_done          (out_ctrl_frame_done),
       .out_ctrl_fault               (out_ctrl_fault),
-      .out_ctrl_buffer_fault        (out_ctrl_buffer_fault),
       .out_regs_chroma_corrected    (out_regs_chroma_corrected),
       .out_regs_chroma_uncorrectable(out_regs_chroma_uncorrectable),
-      .out_regs_buffer_corrected    (out_regs_buffer_corrected)
+      .out_regs_buffer              (out_regs_buffer)
   );
 
   int unsigned errors = 0;
@@ -209,7 +207,7 @@ module tb_out;
   int unsigned corrected = 0;
   int unsigned uncorrectable = 0;
   fault_t      faults            [$];
-  fault_t      buffer_faults     [$];
+  int unsigned buffer_faults = 0;
   int unsigned buffer_corrected = 0;
   int unsigned input_stalls = 0;
   int unsigned aborted_frames = 0;
@@ -249,8 +247,8 @@ module tb_out;
       corrected += out_regs_chroma_corrected;
       uncorrectable += out_regs_chroma_uncorrectable;
       if (out_ctrl_fault.valid) faults.push_back(out_ctrl_fault);
-      buffer_corrected += out_regs_buffer_corrected;
-      if (out_ctrl_buffer_fault.valid) buffer_faults.push_back(out_ctrl_buffer_fault);
+      buffer_corrected += out_regs_buffer.corrected;
+      if (out_regs_buffer.uncorrectable) buffer_faults++;
       if (tone_out_valid && !out_tone_ready) input_stalls++;
     end
   end
@@ -493,11 +491,11 @@ module tb_out;
     frame_image  image;
     int unsigned waited;
     waited = 0;
-    while (buffer_faults.size() == faults_before && waited < 20000) begin
+    while (buffer_faults == faults_before && waited < 20000) begin
       @(negedge clk);
       waited++;
     end
-    if (buffer_faults.size() == faults_before) begin
+    if (buffer_faults == faults_before) begin
       fail("no burst-buffer fault for a flagged word");
       return;
     end
@@ -639,18 +637,18 @@ module tb_out;
       join
       frames++;
       wait_done(frames);
-      if (buffer_flips != 4 || buffer_corrected != 6 || buffer_faults.size() != 0) begin
+      if (buffer_flips != 4 || buffer_corrected != 6 || buffer_faults != 0) begin
         fail($sformatf(
              "%0d buffer flips gave %0d corrected codewords and %0d faults, expected 4, 6 and 0",
              buffer_flips,
              buffer_corrected,
-             buffer_faults.size()
+             buffer_faults
              ));
       end
 
       // FLAGGED BURST BUFFER WORD
       // Three adjacent flips leave two in one codeword and one in the other.
-      // The word goes out with zero strobes and its fault names its line.
+      // The word goes out with zero strobes and is reported uncorrectable.
       begin
         int unsigned corrected_before;
         int unsigned line;
@@ -667,23 +665,14 @@ module tb_out;
           abort_on_buffer_fault(0);
         join
         watch_zero_strobes = 1'b0;
-        if (buffer_faults.size() != 1 || zero_strobe_addr.size() == 0) begin
+        if (buffer_faults != 1 || zero_strobe_addr.size() == 0) begin
           fail($sformatf(
                "%0d burst-buffer faults and %0d zero-strobe beats for one flagged word",
-               buffer_faults.size(),
+               buffer_faults,
                zero_strobe_addr.size()
                ));
         end else begin
           line = plane_line(regs_out_cfg[1], zero_strobe_addr[0]);
-          if (buffer_faults[0].cause != CAUSE_BUFFER_UNCORRECTABLE || buffer_faults[0].line != row_t'(line) ||
-              buffer_faults[0].exposure != '0) begin
-            fail($sformatf(
-                 "burst-buffer fault is cause %0d line %0d, expected line %0d",
-                 buffer_faults[0].cause,
-                 buffer_faults[0].line,
-                 line
-                 ));
-          end
           if ((line % 2 == 1) != plane) fail("flagged beat written in the other plane");
         end
         if (buffer_corrected != corrected_before + 1) begin
@@ -692,7 +681,7 @@ module tb_out;
                buffer_corrected - corrected_before
                ));
         end
-        buffer_faults.delete();
+        buffer_faults = 0;
         zero_strobe_addr.delete();
       end
 

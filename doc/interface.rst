@@ -690,9 +690,9 @@ increment.
      - chroma row pixels uncorrectable
    * - 0x0088
      - ``CNT_BUFFER_CORRECTED``
-     - codewords corrected in the elastic output buffers of every unit and
-       in the output writer's burst buffers (two per 16-byte burst-buffer
-       word)
+     - beats with a corrected codeword in the elastic output buffers of
+       every unit (one per beat), and codewords corrected in the output
+       writer's burst buffers (up to two per 16-byte burst-buffer word)
    * - 0x008C
      - ``CNT_TNR_CORRECTED``
      - temporal-denoise store: corrected
@@ -878,7 +878,7 @@ waits with ``pready`` low.
      - 128
      - [11:0] curve node
      - see the tone chapter
-   * - 0xA300
+   * - 0xA400
      - ``NOISE``
      - 32
      - [15:0] reciprocal noise sigma

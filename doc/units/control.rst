@@ -2,10 +2,10 @@ Register file and control
 =========================
 
 The register file (``da_regs``) holds the APB slave, the shadow set, the two
-contexts, the ghost, SDN and tone tables, the event counters, the error log and
-``irq``. It contains the frame sequencer (``da_ctrl``), which keeps the frames
-in flight, the commit request, the stamp of the next frame start and the abort.
-Every signal that leaves for another unit comes from a flop, except
+contexts, the ghost, SDN, tone and noise tables, the event counters, the error
+log and ``irq``. It contains the frame sequencer (``da_ctrl``), which keeps the
+frames in flight, the commit request, the stamp of the next frame start and the
+abort. Every signal that leaves for another unit comes from a flop, except
 ``ctrl_align_stamp``, which is an XOR and an OR of flops.
 
 Register accesses
@@ -25,9 +25,9 @@ event.
      - Wait states
    * - control, status, counters, shadow set, unlisted addresses
      - 0
-   * - ghost, SDN and tone windows, write
+   * - ghost, SDN, tone and noise windows, write
      - 0 once ``STATUS.init_done`` is set
-   * - ghost, SDN and tone windows, read
+   * - ghost, SDN, tone and noise windows, read
      - 1 once ``STATUS.init_done`` is set
    * - LSC window
      - until init is done, then one more than the cycles the lens-shading
@@ -56,6 +56,19 @@ the sequencer counts the sof pulses still owed by older frames and waits for
 the taking frame's own pulse. An abort that completes after the request was
 taken also ends busy. A request that is still pending survives the abort.
 
+No-history flag
+---------------
+
+The register file compares the next shadow set with the next newest context
+in every cycle and keeps the result in a flop. The fields compared are the
+frame width and height, ``TNR_CTRL.enable``, both reference bases and
+``REF_STRIDE``. The stamp's no-history bit is that flop ANDed with the pending
+request, ORed with the sequencer's own flag for the first frame after reset,
+after ``CTRL.enable`` is set and after an abort. A word that is written and
+then restored before the commit therefore changes nothing, and a commit that
+changes only ``TNR_CTRL.hist_max``, ``TNR_RAMP`` or a field outside the list
+keeps the history.
+
 Frame events
 ------------
 
@@ -72,8 +85,22 @@ The sequencer relies on these rules at its ports:
 * A start that is not accepted outside an abort comes with its stream fault,
   or the fault follows within a few cycles. The dropped start is counted as an
   abort event when that abort ends.
-* ``out_ctrl_frame_done`` ends the oldest frame in flight. A pulse with no
-  frame in flight is ignored.
+* ``out_ctrl_frame_done`` and ``ref_ctrl_frame_done`` each pulse once per
+  accepted frame, in order. Either may run ahead of the other by up to the
+  frames in flight.
+
+Each accepted start is announced to the reference DMA one cycle later on
+``ctrl_ref_valid``, with the stamp that the start carried on
+``ctrl_ref_stamp``. A start accepted in the cycle in which an abort begins is
+not announced, because that frame is aborted and the reference DMA clears its
+frame queue during the abort.
+
+The sequencer keeps two counts of frames in flight that one side has finished,
+one for the output writer and one for the reference DMA. The oldest frame
+ends, with one frame-done event, in the cycle in which both counts are above
+zero, and both counts then drop by one. A pulse that would take its count
+above the frames in flight is ignored. The abort clears both counts when it
+ends.
 
 Abort
 -----
@@ -85,8 +112,52 @@ at which 16 cycles have passed and every bit of ``all_ctrl_idle`` is high. At
 that edge the frames in flight go to zero and ``ctrl_align_enable`` rises
 again if ``CTRL.enable`` is set. One edge later ``CNT_FRAME_ABORT`` grows by
 those frames plus the dropped starts, including a start beat dropped in the
-abort's last cycle, which the aligner reports only then. A frame done that arrives during the abort ends its
-frame normally, before the remaining frames are aborted.
+abort's last cycle, which the aligner reports only then. A frame whose two
+done pulses both arrive during the abort ends normally, before the remaining
+frames are aborted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``all_ctrl_idle`` bit
+     - Unit
+   * - 0
+     - aligner
+   * - 1
+     - front end
+   * - 2
+     - merge
+   * - 3
+     - spatial denoise
+   * - 4
+     - demosaic
+   * - 5
+     - colour matrix
+   * - 6
+     - tone
+   * - 7
+     - output writer
+   * - 8
+     - temporal denoise
+   * - 9
+     - reference DMA
+
+Protected buffers
+-----------------
+
+Every protected buffer reports on one input, ``all_regs_buffer``, an array of
+``buffer_events_t`` with one entry per source: the elastic output buffers of
+the front end, merge, temporal denoise, spatial denoise, demosaic, colour
+matrix and tone units, and the output writer's burst buffers. Each entry
+carries the codewords corrected in that cycle and an uncorrectable flag. The
+register file sums the corrected counts into ``CNT_BUFFER_CORRECTED``, sets
+``PIXEL_CORRECTED`` when any count is not zero, and raises
+``BUFFER_UNCORRECTABLE`` when any flag is set.
+
+An elastic buffer's status port has one corrected bit per popped beat, so it
+counts one codeword for a beat whatever the number of codewords that were
+repaired in it. The two elastic buffers of the temporal denoiser share one
+port. The output writer counts both codewords of a 16-byte burst-buffer word.
 
 Error log
 ---------
@@ -96,12 +167,14 @@ Error log
   is one cycle.
 * When two fatal faults arrive in one cycle with the log empty, the aligner's
   is logged first, then the front end's, then the output writer's write
-  fault, then its burst-buffer fault, then an elastic buffer's.
-* Each unit with an elastic output buffer has its own input
-  (``fe_regs_buffer`` to ``tone_regs_buffer``, one corrected and one
-  uncorrectable bit each). The corrected bits are ORed into
-  ``PIXEL_CORRECTED`` and the uncorrectable bits into
-  ``BUFFER_UNCORRECTABLE``. No counter counts them.
+  fault, then a buffer fault.
+* A buffer fault logs line and exposure zero, whichever buffer raised it.
+* ``REF_READ`` and ``REF_WRITE`` come from the reference DMA's
+  ``read_error`` and ``write_error`` events. ``PIXEL_CORRECTED`` also takes
+  the temporal line store's corrected pixels and corrected reference words.
+  ``PIXEL_LOST`` also takes the temporal line store's concealed and invalid
+  pixels, flagged reference words and fallback tiles, because a fallback tile
+  loses its reference words to the blend.
 * ``ERR_FRAME`` is the number of frame starts accepted before the cycle of the
   fault.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
@@ -111,11 +184,12 @@ Error log
 Table defaults
 --------------
 
-The ghost, SDN and tone tables reset straight to their defaults in both banks
-and take no part in the init engine. The ghost table holds the merge chapter's
-noise thresholds, the SDN table holds 0 in every entry as the spatial-denoise
-chapter sets it, and the tone table holds the tone chapter's default curve.
-The YUV matrix resets to the output chapter's BT.709 values.
+The ghost, SDN, tone and noise tables reset straight to their defaults in both
+banks and take no part in the init engine. The ghost table holds the merge
+chapter's noise thresholds, the SDN table holds 0 in every entry as the
+spatial-denoise chapter sets it, the tone table holds the tone chapter's
+default curve, and the noise table holds the temporal denoiser chapter's
+reciprocal noise sigma. The YUV matrix resets to the output chapter's BT.709 values.
 
 Latencies
 ---------
@@ -131,7 +205,7 @@ Latencies
      - 1
    * - accepted frame start
      - context filled, next stamp, ``ctrl_align_hold_start``,
-       ``ctrl_lsc_bank_in_use``
+       ``ctrl_lsc_bank_in_use``, ``ctrl_ref_valid``
      - 1
    * - ``CTRL`` write ending
      - ``ctrl_align_enable``, ``ctrl_all_abort`` after a stop
@@ -146,19 +220,36 @@ Verification
 The unit testbench drives the APB port and the unit-facing pulses directly,
 and takes its register addresses from the C register header, which it also
 compares with the shared package. Expected values come from the register map
-and the unit chapters. The bound checkers watch the APB
-protocol, the frame accounting and the abort rules in every run.
+and the unit chapters. The noise defaults are computed in the testbench from
+the formula of the temporal denoiser chapter. The bound checkers watch the APB
+protocol, the frame accounting, the reference announcements and the abort
+rules in every run.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Result
-   * - access in the first cycle after reset, reset values, reserved bits
+   * - access in the first cycle after reset, reset values and masks of all 45
+       shadow words, reserved bits
      - pass
-   * - table access during init (tone, ghost, LSC)
+   * - table access during init (tone, ghost, noise, LSC)
+     - pass
+   * - noise window: defaults in both banks, read and write wait states,
+       16-bit mask, bank switch on commit, busy refusal
      - pass
    * - frames in flight, hold, LSC bank in use, tags, no-history
+     - pass
+   * - no-history for each of ``FRAME_SIZE``, ``TNR_CTRL.enable`` (set and
+       cleared), the four reference base words and ``REF_STRIDE``, and none for
+       ``TNR_CTRL.hist_max``, ``TNR_RAMP``, ``STRIDE``, the CFA order or a
+       restored word
+     - pass
+   * - reference announcements: stamp, tag, context, banks, no-history,
+       dropped starts and a start accepted into an abort
+     - pass
+   * - frame done from either side first, both in one cycle, one side ahead by
+       a frame, one-sided pulses forgotten by an abort, both during an abort
      - pass
    * - commits on alternate frames, context fill and copy
      - pass
@@ -180,13 +271,23 @@ protocol, the frame accounting and the abort rules in every run.
      - pass
    * - write and burst-buffer faults in one cycle, burst-buffer fault alone
      - pass
-   * - counter mapping, clear in the cycle of an increment
+   * - ``REF_READ`` and ``REF_WRITE``: bits 16 and 17, no abort, no log, W1C of
+       the 32-bit ``ERR_STATUS``, during an abort
      - pass
-   * - ``irq`` latency for every fatal cause
+   * - ``PIXEL_CORRECTED`` and ``PIXEL_LOST`` from the temporal line store,
+       reference words and fallback tiles
+     - pass
+   * - ``CNT_BUFFER_CORRECTED`` from each of the eight sources, all at once,
+       clear in the cycle of an increment, no count for uncorrectable words
+     - pass
+   * - counter mapping of all 27 counters, clear in the cycle of an increment
+     - pass
+   * - ``irq`` latency for every fatal cause and for ``REF_READ`` and
+       ``REF_WRITE``
      - pass, 1 cycle
    * - reset in mid-traffic, access in the first cycle after it
      - pass
-   * - random frame traffic, two seeds of 20,000 cycles
+   * - random frame traffic with both done pulses, two seeds of 20,000 cycles
      - pass
 
 Counter wrap at 2^32 is not exercised, because it cannot be reached in a

@@ -63,18 +63,15 @@ Ports
      - out
      - ``fault_t``
      - ``OUT_WRITE`` fault, one cycle per error response
-   * - ``out_ctrl_buffer_fault``
-     - out
-     - ``fault_t``
-     - ``BUFFER_UNCORRECTABLE`` fault, one cycle per uncorrectable burst-buffer word
    * - ``out_regs_chroma_corrected``, ``out_regs_chroma_uncorrectable``
      - out
      - ``event_count_t``
      - chroma row buffer events of this cycle
-   * - ``out_regs_buffer_corrected``
+   * - ``out_regs_buffer``
      - out
-     - ``event_count_t``
-     - burst-buffer codewords corrected in this cycle
+     - ``buffer_events_t``
+     - burst-buffer codewords corrected in this cycle, and an uncorrectable
+       word
 
 Colour conversion
 -----------------
@@ -213,14 +210,15 @@ an adjacent double flip in a stored word therefore leaves the written bytes
 as they were packed.
 
 * Each codeword of a loaded word that decodes with a corrected error counts
-  once in ``CNT_OUT_CORRECTED``, in the cycle after the load, and sets
+  once in ``out_regs_buffer.corrected``, in the cycle after the load. The
+  register file adds it to ``CNT_BUFFER_CORRECTED`` and sets
   ``PIXEL_CORRECTED``.
 * A loaded word with an uncorrectable codeword goes out as its beat with
-  ``wstrb`` zero and ``wdata`` zero, so no bad sample reaches memory. It
-  raises one ``BUFFER_UNCORRECTABLE`` fault in the cycle after the load, with
-  exposure 0 and the line of its burst, numbered as for ``OUT_WRITE``. The
-  fault is fatal, so the abort that follows ends the frame with a
-  frame-abort event.
+  ``wstrb`` zero and ``wdata`` zero, so no bad sample reaches memory. It sets
+  ``out_regs_buffer.uncorrectable`` for one cycle after the load, which the
+  register file logs as a ``BUFFER_UNCORRECTABLE`` fault with line and
+  exposure zero, like the fault of any other protected buffer. The fault is
+  fatal, so the abort that follows ends the frame with a frame-abort event.
 
 Words that an abort clears from the buffers are never decoded, so they count
 nothing.

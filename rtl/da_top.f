@@ -3,6 +3,8 @@
 -f rtl/align/align.f
 -f rtl/fe/fe.f
 -f rtl/merge/merge.f
+-f rtl/tnr/tnr.f
+-f rtl/ref/ref.f
 -f rtl/window/window.f
 -f rtl/sdn/sdn.f
 -f rtl/demosaic/demosaic.f

@@ -49,9 +49,19 @@ bind da_top tb_flow_tap #(
 ) u_flow_merge (
     .clk  (clk),
     .rst_n(rst_sync_n),
-    .valid(merge_sdn_valid),
-    .ready(sdn_merge_ready),
-    .mark (merge_sdn_beat.mark)
+    .valid(merge_tnr_valid),
+    .ready(tnr_merge_ready),
+    .mark (merge_tnr_beat.mark)
+);
+
+bind da_top tb_flow_tap #(
+    .STAGE(7)
+) u_flow_tnr (
+    .clk  (clk),
+    .rst_n(rst_sync_n),
+    .valid(tnr_sdn_valid),
+    .ready(sdn_tnr_ready),
+    .mark (tnr_sdn_beat.mark)
 );
 
 bind da_top tb_flow_tap #(

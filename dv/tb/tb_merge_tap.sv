@@ -29,7 +29,7 @@ endmodule
 bind da_top tb_merge_tap u_merge_tap (
     .clk            (clk),
     .rst_n          (rst_sync_n),
-    .merge_sdn_valid(merge_sdn_valid),
-    .merge_sdn_beat (merge_sdn_beat),
-    .sdn_merge_ready(sdn_merge_ready)
+    .merge_sdn_valid(merge_tnr_valid),
+    .merge_sdn_beat (merge_tnr_beat),
+    .sdn_merge_ready(tnr_merge_ready)
 );

@@ -93,7 +93,7 @@ module da_top
   output logic                    irq
 );
 
-  localparam int unsigned UNITS = 8;
+  localparam int unsigned UNITS = 10;
 
   logic rst_sync_n;
 
@@ -107,9 +107,11 @@ module da_top
   ccm_cfg_t [1:0] regs_ccm_cfg;
   tone_cfg_t [1:0] regs_tone_cfg;
   out_cfg_t [1:0] regs_out_cfg;
+  tnr_cfg_t [1:0] regs_tnr_cfg;
   ghost_lut_t [1:0] regs_merge_ghost;
   sdn_lut_t [1:0] regs_sdn_lut;
   tone_lut_t [1:0] regs_tone_lut;
+  noise_lut_t [1:0] regs_tnr_noise;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
   logic lsc_regs_init_done;
@@ -124,17 +126,22 @@ module da_top
   logic align_ctrl_frame_accept;
   logic out_ctrl_sof_passed;
   logic out_ctrl_frame_done;
+  logic ctrl_ref_valid;
+  stamp_t ctrl_ref_stamp;
+  logic ref_ctrl_frame_done;
   fault_t align_ctrl_fault;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
-  fault_t out_ctrl_buffer_fault;
   logic [UNITS-1:0] all_ctrl_idle;
+  buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer;
   ecc_status_t fe_regs_buffer;
   ecc_status_t merge_regs_buffer;
+  ecc_status_t tnr_regs_buffer;
   ecc_status_t sdn_regs_buffer;
   ecc_status_t dms_regs_buffer;
   ecc_status_t ccm_regs_buffer;
   ecc_status_t tone_regs_buffer;
+  buffer_events_t out_regs_buffer;
 
   // BEATS BETWEEN UNITS
   logic align_fe_valid;
@@ -143,9 +150,18 @@ module da_top
   logic fe_merge_valid;
   da_fe_pkg::fe_beat_t fe_merge_beat;
   logic merge_fe_ready;
-  logic merge_sdn_valid;
-  hdr_beat_t merge_sdn_beat;
-  logic sdn_merge_ready;
+  logic merge_tnr_valid;
+  hdr_beat_t merge_tnr_beat;
+  logic tnr_merge_ready;
+  logic tnr_sdn_valid;
+  hdr_beat_t tnr_sdn_beat;
+  logic sdn_tnr_ready;
+  logic ref_tnr_valid;
+  ref_col_t ref_tnr_col;
+  logic tnr_ref_col_ready;
+  logic tnr_ref_valid;
+  ref_beat_t tnr_ref_beat;
+  logic ref_tnr_ready;
   logic sdn_dms_valid;
   hdr_beat_t sdn_dms_beat;
   logic dms_sdn_ready;
@@ -176,7 +192,18 @@ module da_top
     assign regs_ccm_cfg[ctx] = regs_all_cfg[ctx].ccm;
     assign regs_tone_cfg[ctx] = regs_all_cfg[ctx].tone;
     assign regs_out_cfg[ctx] = regs_all_cfg[ctx].out;
+    assign regs_tnr_cfg[ctx] = regs_all_cfg[ctx].tnr;
   end
+
+  // PROTECTED BUFFER REPORTS
+  assign all_regs_buffer[BUF_FE] = buffer_from_ecc(fe_regs_buffer);
+  assign all_regs_buffer[BUF_MERGE] = buffer_from_ecc(merge_regs_buffer);
+  assign all_regs_buffer[BUF_TNR] = buffer_from_ecc(tnr_regs_buffer);
+  assign all_regs_buffer[BUF_SDN] = buffer_from_ecc(sdn_regs_buffer);
+  assign all_regs_buffer[BUF_DMS] = buffer_from_ecc(dms_regs_buffer);
+  assign all_regs_buffer[BUF_CCM] = buffer_from_ecc(ccm_regs_buffer);
+  assign all_regs_buffer[BUF_TONE] = buffer_from_ecc(tone_regs_buffer);
+  assign all_regs_buffer[BUF_OUT] = out_regs_buffer;
 
   // REGISTERS
   da_regs u_regs (
@@ -196,6 +223,7 @@ module da_top
     .regs_merge_ghost       (regs_merge_ghost),
     .regs_sdn_lut           (regs_sdn_lut),
     .regs_tone_lut          (regs_tone_lut),
+    .regs_tnr_noise         (regs_tnr_noise),
     .regs_lsc_req           (regs_lsc_req),
     .lsc_regs_rsp           (lsc_regs_rsp),
     .lsc_regs_init_done     (lsc_regs_init_done),
@@ -205,21 +233,18 @@ module da_top
     .ctrl_align_hold_start  (ctrl_align_hold_start),
     .ctrl_align_stamp       (ctrl_align_stamp),
     .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
+    .ctrl_ref_valid         (ctrl_ref_valid),
+    .ctrl_ref_stamp         (ctrl_ref_stamp),
     .align_ctrl_frame_start (align_ctrl_frame_start),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
     .out_ctrl_sof_passed    (out_ctrl_sof_passed),
     .out_ctrl_frame_done    (out_ctrl_frame_done),
+    .ref_ctrl_frame_done    (ref_ctrl_frame_done),
     .align_ctrl_fault       (align_ctrl_fault),
     .fe_ctrl_fault          (fe_ctrl_fault),
     .out_ctrl_fault         (out_ctrl_fault),
-    .out_ctrl_buffer_fault  (out_ctrl_buffer_fault),
     .all_ctrl_idle          (all_ctrl_idle),
-    .fe_regs_buffer         (fe_regs_buffer),
-    .merge_regs_buffer      (merge_regs_buffer),
-    .sdn_regs_buffer        (sdn_regs_buffer),
-    .dms_regs_buffer        (dms_regs_buffer),
-    .ccm_regs_buffer        (ccm_regs_buffer),
-    .tone_regs_buffer       (tone_regs_buffer),
+    .all_regs_buffer        (all_regs_buffer),
     .irq                    (irq)
   );
 
@@ -286,11 +311,94 @@ module da_top
     .fe_merge_valid  (fe_merge_valid),
     .fe_merge_beat   (fe_merge_beat),
     .merge_fe_ready  (merge_fe_ready),
-    .merge_sdn_valid (merge_sdn_valid),
-    .merge_sdn_beat  (merge_sdn_beat),
-    .sdn_merge_ready (sdn_merge_ready),
+    .merge_sdn_valid (merge_tnr_valid),
+    .merge_sdn_beat  (merge_tnr_beat),
+    .sdn_merge_ready (tnr_merge_ready),
     .merge_regs_ghost (all_regs_events.ghost),
     .merge_regs_buffer(merge_regs_buffer)
+  );
+
+  // TEMPORAL DENOISE
+  da_tnr u_tnr (
+    .clk              (clk),
+    .rst_n            (rst_sync_n),
+    .ctrl_all_abort   (ctrl_all_abort),
+    .tnr_ctrl_idle    (all_ctrl_idle[8]),
+    .regs_all_frame   (regs_all_frame),
+    .regs_tnr_cfg     (regs_tnr_cfg),
+    .regs_tnr_noise   (regs_tnr_noise),
+    .merge_tnr_valid  (merge_tnr_valid),
+    .merge_tnr_beat   (merge_tnr_beat),
+    .tnr_merge_ready  (tnr_merge_ready),
+    .tnr_sdn_valid    (tnr_sdn_valid),
+    .tnr_sdn_beat     (tnr_sdn_beat),
+    .sdn_tnr_ready    (sdn_tnr_ready),
+    .ref_tnr_valid    (ref_tnr_valid),
+    .ref_tnr_col      (ref_tnr_col),
+    .tnr_ref_col_ready(tnr_ref_col_ready),
+    .tnr_ref_valid    (tnr_ref_valid),
+    .tnr_ref_beat     (tnr_ref_beat),
+    .ref_tnr_ready    (ref_tnr_ready),
+    .tnr_regs_store   (all_regs_events.tnr_store),
+    .tnr_regs_ref     (all_regs_events.tnr_ref),
+    .tnr_regs_buffer  (tnr_regs_buffer)
+  );
+
+  // REFERENCE DMA
+  da_ref_dma u_ref_dma (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .ctrl_all_abort     (ctrl_all_abort),
+    .ref_ctrl_idle      (all_ctrl_idle[9]),
+    .regs_all_frame     (regs_all_frame),
+    .regs_tnr_cfg       (regs_tnr_cfg),
+    .ctrl_ref_valid     (ctrl_ref_valid),
+    .ctrl_ref_stamp     (ctrl_ref_stamp),
+    .ref_tnr_valid      (ref_tnr_valid),
+    .ref_tnr_col        (ref_tnr_col),
+    .tnr_ref_col_ready  (tnr_ref_col_ready),
+    .tnr_ref_valid      (tnr_ref_valid),
+    .tnr_ref_beat       (tnr_ref_beat),
+    .ref_tnr_ready      (ref_tnr_ready),
+    .m_ref_awid         (m_ref_awid),
+    .m_ref_awaddr       (m_ref_awaddr),
+    .m_ref_awlen        (m_ref_awlen),
+    .m_ref_awsize       (m_ref_awsize),
+    .m_ref_awburst      (m_ref_awburst),
+    .m_ref_awlock       (m_ref_awlock),
+    .m_ref_awcache      (m_ref_awcache),
+    .m_ref_awprot       (m_ref_awprot),
+    .m_ref_awqos        (m_ref_awqos),
+    .m_ref_awvalid      (m_ref_awvalid),
+    .m_ref_awready      (m_ref_awready),
+    .m_ref_wdata        (m_ref_wdata),
+    .m_ref_wstrb        (m_ref_wstrb),
+    .m_ref_wlast        (m_ref_wlast),
+    .m_ref_wvalid       (m_ref_wvalid),
+    .m_ref_wready       (m_ref_wready),
+    .m_ref_bid          (m_ref_bid),
+    .m_ref_bresp        (m_ref_bresp),
+    .m_ref_bvalid       (m_ref_bvalid),
+    .m_ref_bready       (m_ref_bready),
+    .m_ref_arid         (m_ref_arid),
+    .m_ref_araddr       (m_ref_araddr),
+    .m_ref_arlen        (m_ref_arlen),
+    .m_ref_arsize       (m_ref_arsize),
+    .m_ref_arburst      (m_ref_arburst),
+    .m_ref_arlock       (m_ref_arlock),
+    .m_ref_arcache      (m_ref_arcache),
+    .m_ref_arprot       (m_ref_arprot),
+    .m_ref_arqos        (m_ref_arqos),
+    .m_ref_arvalid      (m_ref_arvalid),
+    .m_ref_arready      (m_ref_arready),
+    .m_ref_rid          (m_ref_rid),
+    .m_ref_rdata        (m_ref_rdata),
+    .m_ref_rresp        (m_ref_rresp),
+    .m_ref_rlast        (m_ref_rlast),
+    .m_ref_rvalid       (m_ref_rvalid),
+    .m_ref_rready       (m_ref_rready),
+    .ref_ctrl_frame_done(ref_ctrl_frame_done),
+    .ref_regs_events    (all_regs_events.ref_dma)
   );
 
   // SPATIAL DENOISE
@@ -302,9 +410,9 @@ module da_top
     .regs_all_frame (regs_all_frame),
     .regs_sdn_cfg   (regs_sdn_cfg),
     .regs_sdn_lut   (regs_sdn_lut),
-    .merge_sdn_valid(merge_sdn_valid),
-    .merge_sdn_beat (merge_sdn_beat),
-    .sdn_merge_ready(sdn_merge_ready),
+    .merge_sdn_valid(tnr_sdn_valid),
+    .merge_sdn_beat (tnr_sdn_beat),
+    .sdn_merge_ready(sdn_tnr_ready),
     .sdn_dms_valid  (sdn_dms_valid),
     .sdn_dms_beat   (sdn_dms_beat),
     .dms_sdn_ready  (dms_sdn_ready),
@@ -396,38 +504,9 @@ module da_top
     .out_ctrl_sof_passed     (out_ctrl_sof_passed),
     .out_ctrl_frame_done     (out_ctrl_frame_done),
     .out_ctrl_fault          (out_ctrl_fault),
-    .out_ctrl_buffer_fault   (out_ctrl_buffer_fault),
     .out_regs_chroma_corrected    (all_regs_events.chroma_corrected),
     .out_regs_chroma_uncorrectable(all_regs_events.chroma_uncorrectable),
-    .out_regs_buffer_corrected    (all_regs_events.buffer_corrected)
+    .out_regs_buffer         (out_regs_buffer)
   );
-
-  // REFERENCE MASTER, IDLE IN THIS RELEASE
-  assign m_ref_awid = '0;
-  assign m_ref_awaddr = '0;
-  assign m_ref_awlen = '0;
-  assign m_ref_awsize = 3'd4;
-  assign m_ref_awburst = 2'b01;
-  assign m_ref_awlock = 1'b0;
-  assign m_ref_awcache = 4'b0011;
-  assign m_ref_awprot = '0;
-  assign m_ref_awqos = '0;
-  assign m_ref_awvalid = 1'b0;
-  assign m_ref_wdata = '0;
-  assign m_ref_wstrb = '0;
-  assign m_ref_wlast = 1'b0;
-  assign m_ref_wvalid = 1'b0;
-  assign m_ref_bready = rst_sync_n;
-  assign m_ref_arid = '0;
-  assign m_ref_araddr = '0;
-  assign m_ref_arlen = '0;
-  assign m_ref_arsize = 3'd4;
-  assign m_ref_arburst = 2'b01;
-  assign m_ref_arlock = 1'b0;
-  assign m_ref_arcache = 4'b0011;
-  assign m_ref_arprot = '0;
-  assign m_ref_arqos = '0;
-  assign m_ref_arvalid = 1'b0;
-  assign m_ref_rready = rst_sync_n;
 
 endmodule

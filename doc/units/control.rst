@@ -173,8 +173,9 @@ Error log
   ``read_error`` and ``write_error`` events. ``PIXEL_CORRECTED`` also takes
   the temporal line store's corrected pixels and corrected reference words.
   ``PIXEL_LOST`` also takes the temporal line store's concealed and invalid
-  pixels, flagged reference words and fallback tiles, because a fallback tile
-  loses its reference words to the blend.
+  pixels and the flagged reference words. A fallback tile sets no cause of
+  its own. Its read error, if it had one, sets ``REF_READ``, and its broken
+  words are not counted as flagged.
 * ``ERR_FRAME`` is the number of frame starts accepted before the cycle of the
   fault.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
@@ -274,8 +275,8 @@ rules in every run.
    * - ``REF_READ`` and ``REF_WRITE``: bits 16 and 17, no abort, no log, W1C of
        the 32-bit ``ERR_STATUS``, during an abort
      - pass
-   * - ``PIXEL_CORRECTED`` and ``PIXEL_LOST`` from the temporal line store,
-       reference words and fallback tiles
+   * - ``PIXEL_CORRECTED`` and ``PIXEL_LOST`` from the temporal line store
+       and reference words, no cause from a fallback tile alone
      - pass
    * - ``CNT_BUFFER_CORRECTED`` from each of the eight sources, all at once,
        clear in the cycle of an increment, no count for uncorrectable words

@@ -482,8 +482,7 @@ module da_regs
                         all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
                         all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
                         all_regs_events.chroma_uncorrectable, all_regs_events.tnr_store.concealed,
-                        all_regs_events.tnr_store.invalid, all_regs_events.tnr_ref.flagged,
-                        all_regs_events.ref_dma.fallback};
+                        all_regs_events.tnr_store.invalid, all_regs_events.tnr_ref.flagged};
 
   always_comb begin
     cause_set = '0;

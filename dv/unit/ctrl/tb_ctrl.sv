@@ -2042,7 +2042,7 @@ module tb_ctrl;
     all_regs_events.ref_dma.fallback = 1'b1;
     cycles(1);
     all_regs_events = '0;
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_LOST, "PIXEL_LOST from a fallback tile");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "a fallback tile alone sets no cause");
     expect_counter("DA_ISP_CNT_REF_FALLBACK", 1);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
 

@@ -55,6 +55,13 @@ Cfg decode_config(const Config& config) {
   c.uv_base = (uint64_t(w[kCwUvBaseHi] & 0xFF) << 32) | w[kCwUvBaseLo];
   c.y_stride = w[kCwStride] & 0xFFFF;
   c.uv_stride = w[kCwStride] >> 16;
+  c.tnr_enable = w[kCwTnrCtrl] & 1;
+  c.hist_max = (w[kCwTnrCtrl] >> 8) & 15;
+  c.still = w[kCwTnrRamp] & 0xFFFF;
+  c.tnr_slope = w[kCwTnrRamp] >> 16;
+  c.ref_base[0] = (uint64_t(w[kCwRefBase0Hi] & 0xFF) << 32) | w[kCwRefBase0Lo];
+  c.ref_base[1] = (uint64_t(w[kCwRefBase1Hi] & 0xFF) << 32) | w[kCwRefBase1Lo];
+  c.ref_stride = w[kCwRefStride] & 0xFFFF;
   return c;
 }
 
@@ -88,6 +95,21 @@ std::vector<ByteRow> FrameResult::uv_rows() const {
     for (int x = 0; x < pairs; ++x) {
       put_sample(rows[r].bytes, u[size_t(r) * pairs + x]);
       put_sample(rows[r].bytes, v[size_t(r) * pairs + x]);
+    }
+  }
+  return rows;
+}
+
+std::vector<ByteRow> FrameResult::ref_rows() const {
+  std::vector<ByteRow> rows;
+  if (!writes_reference) return rows;
+  rows.resize(height);
+  for (int r = 0; r < height; ++r) {
+    rows[r].addr = ref_write_base + uint64_t(r) * ref_stride;
+    rows[r].bytes.reserve(4 * width);
+    for (int x = 0; x < width; ++x) {
+      uint32_t word = reference[size_t(r) * width + x];
+      for (int byte = 0; byte < 4; ++byte) rows[r].bytes.push_back(uint8_t(word >> (8 * byte)));
     }
   }
   return rows;

@@ -60,8 +60,11 @@ double tone_double(const std::vector<uint16_t>& table, double value) {
 }  // namespace
 
 DoubleResult Model::compute_double(const Config& config, const Tables& tables,
-                                   const RawFrame& frame) {
-  FrameResult fixed = compute(config, tables, Stamp{}, frame);
+                                   const RawFrame& frame, const FrameResult* fixed_result,
+                                   const ReferenceFrame* reference) {
+  FrameResult own;
+  if (!fixed_result) own = compute(config, tables, Stamp{}, frame);
+  const FrameResult& fixed = fixed_result ? *fixed_result : own;
   Cfg cfg = decode_config(config);
   const int width = frame.width;
   const int height = frame.height;
@@ -92,17 +95,32 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
     result.saturated[i] = fixed.merged[i].cls == kClassSaturated;
   }
 
+  // Temporal blend on the fixed model's weights. A reference without
+  // double values falls back to the stored samples.
+  result.tnr = result.merged;
+  for (size_t i = 0; i < count; ++i) {
+    int weight = fixed.tnr_weight.empty() ? 0 : fixed.tnr_weight[i];
+    if (!weight) continue;
+    double previous = 0;
+    if (reference && reference->value.size() == count) {
+      previous = reference->value[i];
+    } else if (reference && reference->words.size() == count) {
+      previous = ref_decode(reference->words[i]).prot.sample.value();
+    }
+    result.tnr[i] = (result.merged[i] * (256 - weight) + previous * weight) / 256.0;
+  }
+
   // Spatial denoise on the fixed model's direction and strength
-  Plane<Sample> merged_fixed(width, height, fixed.merged);
+  Plane<Sample> temporal_fixed(width, height, fixed.tnr);
   std::vector<SdnChoice> choices;
   StoreView clean;
-  clean.base = &merged_fixed;
-  sdn_filter(cfg, tables.sdn, merged_fixed, clean, &choices);
+  clean.base = &temporal_fixed;
+  sdn_filter(cfg, tables.sdn, temporal_fixed, clean, &choices);
   std::vector<double> filtered(count);
   for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
       size_t i = size_t(y) * width + x;
-      double c = result.merged[i];
+      double c = result.tnr[i];
       if (choices[i].direction < 0) {
         filtered[i] = c;
         continue;
@@ -112,7 +130,7 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
       for (int k = 0; k < 2; ++k) {
         int r = mirror(y + pair[2 * k], height), col = mirror(x + pair[2 * k + 1], width);
         size_t j = size_t(r) * width + col;
-        tap[k] = fixed.merged[j].cls == kClassInvalid ? c : result.merged[j];
+        tap[k] = fixed.tnr[j].cls == kClassInvalid ? c : result.tnr[j];
       }
       filtered[i] = c + choices[i].strength * (tap[0] + tap[1] - 2 * c) / 256.0;
     }

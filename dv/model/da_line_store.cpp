@@ -8,7 +8,6 @@ namespace da {
 
 namespace {
 
-constexpr int kStoreRows = 4;
 constexpr int kWordPixels = 4;  // two beats per RAM word
 
 struct Flip {
@@ -27,7 +26,7 @@ const Sample& StoreView::at(int reading_row, int row, int col) const {
 }
 
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
-                     Events& events, int first_counter) {
+                     Events& events, int first_counter, int rows) {
   StoreView view;
   view.base = &input;
   if (flips.empty()) return view;
@@ -61,10 +60,10 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
     return !decoded.head_fail && !decoded.mantissa_fail;
   };
 
-  // Every reading row counts the pixel again, the two generated rows included
+  // Every reading row counts the pixel again, the generated rows included
   for (const auto& [where, unused] : flips_of) {
     auto [row, col] = where;
-    int last_reader = std::min(row + kStoreRows, height + 1);
+    int last_reader = std::min(row + rows, height + rows / 2 - 1);
     for (int reader = row + 1; reader <= last_reader; ++reader) {
       ProtDecode own = decode(reader, row, col);
       Sample output;

@@ -10,12 +10,12 @@ namespace da {
 
 // GEOMETRY AND FORMATS
 constexpr int kExposures = 3;
-constexpr int kTables = 4;
-constexpr int kCfgWords = 38;
+constexpr int kTables = 5;
+constexpr int kCfgWords = 45;
 constexpr int kRawMax = 4095;
 constexpr uint32_t kLinMax = 4095u << 14;  // largest sample, u20.6
 
-enum Table { kTableLsc = 0, kTableGhost = 1, kTableSdn = 2, kTableTone = 3 };
+enum Table { kTableLsc = 0, kTableGhost = 1, kTableSdn = 2, kTableTone = 3, kTableNoise = 4 };
 
 enum SampleClass : uint8_t {
   kClassValid = 0,
@@ -37,7 +37,9 @@ enum Cause : uint8_t {
   kCausePixelCorrected = 12,
   kCausePixelLost = 13,
   kCauseTableCorrected = 14,
-  kCauseTableUnusedBank = 15
+  kCauseTableUnusedBank = 15,
+  kCauseRefRead = 16,
+  kCauseRefWrite = 17
 };
 
 // Register addresses
@@ -51,12 +53,13 @@ constexpr uint32_t kErrCause = 0x0014;
 constexpr uint32_t kErrFrame = 0x0018;
 constexpr uint32_t kErrLine = 0x001C;
 constexpr uint32_t kCounterBase = 0x0040;
-constexpr int kCounters = 19;
+constexpr int kCounters = 27;
 constexpr uint32_t kShadowBase = 0x0100;
 constexpr uint32_t kTableLscBase = 0x8000;
 constexpr uint32_t kTableGhostBase = 0xA000;
 constexpr uint32_t kTableSdnBase = 0xA100;
 constexpr uint32_t kTableToneBase = 0xA200;
+constexpr uint32_t kTableNoiseBase = 0xA300;
 }  // namespace reg
 
 // Counter index, address kCounterBase + 4 * index
@@ -79,7 +82,15 @@ enum Counter {
   kCntDmsInvalid,
   kCntChromaCorrected,
   kCntChromaUncorrectable,
-  kCntOutCorrected
+  kCntBufferCorrected,
+  kCntTnrCorrected,
+  kCntTnrConcealed,
+  kCntTnrInvalid,
+  kCntRefCorrected,
+  kCntRefFlagged,
+  kCntRefFallback,
+  kCntRefReadError,
+  kCntRefWriteError
 };
 
 // HDR SAMPLE
@@ -156,15 +167,29 @@ struct WordFlip {
   int from_row = 0;   // line stores only
 };
 
+// A reference tile is the read burst of 16 words that holds pixels 16 * tile
+// to 16 * tile + 15 of a reference row.
+struct TileError {
+  int row = 0;
+  int tile = 0;
+  uint8_t resp = 2;  // SLVERR or DECERR on at least one beat
+};
+
 struct Injection {
   std::vector<WordFlip> pool;       // 36-bit beat word, col even
   std::vector<WordFlip> fe_window;  // 36-bit beat word, col even
+  std::vector<WordFlip> tnr_store;  // 24-bit protected word
   std::vector<WordFlip> sdn_store;  // 24-bit protected word
   std::vector<WordFlip> dms_store;  // 24-bit protected word
   std::vector<WordFlip> chroma;     // 32-bit beat word, row = UV row, col = beat
+  std::vector<WordFlip> ref_dram;   // 32-bit reference word in DRAM, before the read
+  std::vector<WordFlip> ref_cache;  // 32-bit reference word in the tile cache, seen from
+                                    // output row from_row on
+  std::vector<TileError> ref_read;  // read bursts answered with an error
   bool empty() const {
-    return pool.empty() && fe_window.empty() && sdn_store.empty() && dms_store.empty() &&
-           chroma.empty();
+    return pool.empty() && fe_window.empty() && tnr_store.empty() && sdn_store.empty() &&
+           dms_store.empty() && chroma.empty() && ref_dram.empty() && ref_cache.empty() &&
+           ref_read.empty();
   }
 };
 
@@ -176,8 +201,20 @@ struct Rgb {
 struct Stamp {
   uint8_t tag = 0;
   uint8_t ctx = 0;
-  uint8_t bank[kTables] = {0, 0, 0, 0};
+  uint8_t bank[kTables] = {0, 0, 0, 0, 0};
   bool no_history = false;
+};
+
+// REFERENCE FRAME
+// One buffer as the previous frame left it in DRAM, and the double-precision
+// values that the same frame produced.
+struct ReferenceFrame {
+  int width = 0;
+  int height = 0;
+  std::vector<uint32_t> words;  // raster order
+  std::vector<double> value;    // linear, integer RAW scale
+  bool written = false;
+  bool write_error = false;
 };
 
 struct Events {
@@ -202,6 +239,10 @@ struct FrameResult {
   std::vector<uint8_t> fe_saturated[kExposures];
   std::vector<uint32_t> lsc_gain;                // u2.16 per pixel
   std::vector<Sample> merged;
+  std::vector<Sample> tnr;
+  std::vector<uint16_t> tnr_weight;             // w, u0.8
+  std::vector<uint8_t> tnr_history;             // h_new
+  std::vector<uint8_t> ref_unusable;            // centre word unusable, flagged, broken or invalid
   std::vector<Sample> sdn;
   std::vector<Rgb> demosaic;
   std::vector<Rgb> ccm;
@@ -214,15 +255,26 @@ struct FrameResult {
 
   Events events;
 
+  // Reference frame read and written
+  bool uses_reference = false;
+  bool writes_reference = false;
+  std::vector<uint8_t> tile_fallback;  // height * (width / 16)
+  std::vector<uint32_t> reference;     // new reference words, raster order
+
   // Output layout taken from the frame's context
   uint64_t y_base = 0;
   uint64_t uv_base = 0;
   uint32_t y_stride = 0;
   uint32_t uv_stride = 0;
+  uint64_t ref_read_base = 0;
+  uint64_t ref_write_base = 0;
+  uint32_t ref_stride = 0;
 
   // Rows exactly as written to memory: sample << 6, little endian
   std::vector<ByteRow> y_rows() const;
   std::vector<ByteRow> uv_rows() const;
+  // Reference rows, 4-byte little-endian words, empty when nothing is written
+  std::vector<ByteRow> ref_rows() const;
 };
 
 // DOUBLE-PRECISION RESULT
@@ -231,6 +283,7 @@ struct DoubleResult {
   int height = 0;
   std::vector<double> merged;       // linear, integer RAW scale, before rounding
   std::vector<uint8_t> saturated;   // merged sample has class saturated
+  std::vector<double> tnr;          // after the temporal blend, same scale
   std::vector<double> y;            // 10-bit scale
   std::vector<double> u;            // (width / 2) * (height / 2)
   std::vector<double> v;
@@ -258,6 +311,7 @@ struct Tables {
   std::vector<uint16_t> ghost;  // 32
   std::vector<uint16_t> sdn;    // 16
   std::vector<uint16_t> tone;   // 128
+  std::vector<uint16_t> noise;  // 32
 };
 
 struct Config {
@@ -311,13 +365,30 @@ class Model {
   const Tables& table_bank(int bank) const { return bank_[bank]; }
   uint32_t counter(Counter index) const { return counter_[index]; }
 
-  // Pipeline alone, on a given configuration
+  // Reference frames. process() reads the buffer that the previous frame
+  // wrote where the frame uses it, and replaces the frame's own buffer.
+  // ref_write_error() marks the frame of the stamp as written with an error
+  // response, counts it and sets REF_WRITE, so that the next frame does not
+  // use the reference. Call it before process() of that next frame.
+  void ref_write_error(const Stamp& stamp, uint32_t bursts = 1);
+  bool uses_reference(const Stamp& stamp) const;
+  const ReferenceFrame& reference(int buffer) const { return reference_[buffer]; }
+
+  // Pipeline alone, on a given configuration. reference is the buffer that
+  // the frame reads, nullptr where it uses none.
   static FrameResult compute(const Config& config, const Tables& tables, const Stamp& stamp,
-                             const RawFrame& frame, const Injection& injection = {});
+                             const RawFrame& frame, const Injection& injection = {},
+                             const ReferenceFrame* reference = nullptr);
+  // The double-precision frame takes the blend weights of fixed, the result
+  // of compute() on the same frame, and blends with the reference's values.
   static DoubleResult compute_double(const Config& config, const Tables& tables,
-                                     const RawFrame& frame);
+                                     const RawFrame& frame, const FrameResult* fixed = nullptr,
+                                     const ReferenceFrame* reference = nullptr);
   DoubleResult run_double(const RawFrame& frame) const;  // newest context
   DoubleResult run_double(const Stamp& stamp, const RawFrame& frame) const;
+  // Double-precision frame of a processed one, whose values then become
+  // those of the frame's reference buffer for the next frame's blend
+  DoubleResult run_double(const FrameResult& fixed, const RawFrame& frame);
   Tables tables_for(const Stamp& stamp) const;
   const Stamp& newest_stamp() const { return newest_stamp_; }
 
@@ -362,6 +433,8 @@ class Model {
   uint32_t err_frame_ = 0;
   uint32_t err_line_ = 0;
   uint32_t counter_[reg::kCounters] = {};
+
+  ReferenceFrame reference_[2];
 };
 
 }  // namespace da

@@ -32,7 +32,14 @@ enum CfgWord {
   kCwYBaseHi = 34,
   kCwUvBaseLo = 35,
   kCwUvBaseHi = 36,
-  kCwStride = 37
+  kCwStride = 37,
+  kCwTnrCtrl = 38,
+  kCwTnrRamp = 39,
+  kCwRefBase0Lo = 40,
+  kCwRefBase0Hi = 41,
+  kCwRefBase1Lo = 42,
+  kCwRefBase1Hi = 43,
+  kCwRefStride = 44
 };
 
 constexpr int kLscNodes = 17;
@@ -40,6 +47,8 @@ constexpr int kLscEntries = 4 * kLscNodes * kLscNodes;
 constexpr int kGhostEntries = 32;
 constexpr int kSdnEntries = 16;
 constexpr int kToneEntries = 128;
+constexpr int kNoiseEntries = 32;
+constexpr int kTilePixels = 16;
 
 extern const uint32_t kYuvReset[5];
 
@@ -67,6 +76,11 @@ struct Cfg {
   int yuv_offset[3];
   uint64_t y_base, uv_base;
   uint32_t y_stride, uv_stride;
+  bool tnr_enable;
+  int hist_max;
+  int still, tnr_slope;
+  uint64_t ref_base[2];
+  uint32_t ref_stride;
 };
 
 Cfg decode_config(const Config& config);

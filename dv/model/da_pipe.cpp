@@ -13,6 +13,8 @@ Tables Model::default_tables() {
   tables.ghost.assign(kGhostDefault, kGhostDefault + kGhostEntries);
   tables.sdn.assign(kSdnEntries, 0);
   tables.tone.assign(kToneDefault, kToneDefault + kToneEntries);
+  tables.noise.resize(kNoiseEntries);
+  for (int k = 0; k < kNoiseEntries; ++k) tables.noise[k] = noise_default(k);
   return tables;
 }
 
@@ -54,7 +56,8 @@ void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
 
 // PIPELINE
 FrameResult Model::compute(const Config& config, const Tables& tables, const Stamp& stamp,
-                           const RawFrame& frame, const Injection& injection) {
+                           const RawFrame& frame, const Injection& injection,
+                           const ReferenceFrame* reference) {
   Cfg cfg = decode_config(config);
   if (frame.width != cfg.width || frame.height != cfg.height) {
     throw std::invalid_argument("frame size differs from FRAME_SIZE of the context");
@@ -81,8 +84,12 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   result.merged = merge(cfg, tables.ghost, result);
 
   Plane<Sample> merged(frame.width, frame.height, result.merged);
-  StoreView sdn_stored = line_store(merged, injection.sdn_store, result.events, kCntSdnCorrected);
-  result.sdn = sdn_filter(cfg, tables.sdn, merged, sdn_stored);
+  temporal_denoise(cfg, tables.noise, merged, injection, reference, result);
+
+  Plane<Sample> temporal(frame.width, frame.height, result.tnr);
+  StoreView sdn_stored =
+      line_store(temporal, injection.sdn_store, result.events, kCntSdnCorrected);
+  result.sdn = sdn_filter(cfg, tables.sdn, temporal, sdn_stored);
 
   Plane<Sample> filtered(frame.width, frame.height, result.sdn);
   StoreView dms_stored =

@@ -26,10 +26,18 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0x03FF03FF, 0x000003FF,
     0xFFFFFFFF, 0x000000FF, 0xFFFFFFFF, 0x000000FF,
     0xFFFFFFFF,  // STRIDE
+    0x00000F01,  // TNR_CTRL
+    0xFFFFFFFF,  // TNR_RAMP
+    0xFFFFFFFF, 0x000000FF, 0xFFFFFFFF, 0x000000FF,
+    0x0000FFFF,  // REF_STRIDE
 };
 
+// A commit that changes one of these leaves the frame without history
+constexpr int kHistoryWords[] = {kCwFrameSize, kCwRefBase0Lo, kCwRefBase0Hi, kCwRefBase1Lo,
+                                 kCwRefBase1Hi, kCwRefStride};
+
 constexpr uint32_t kIdValue = 0xDA150001;
-constexpr uint32_t kIrqEnableMask = 0xF1FF;
+constexpr uint32_t kIrqEnableMask = 0x3F1FF;
 constexpr uint32_t kFatalMask = 0x01FF;
 
 struct Window {
@@ -43,6 +51,7 @@ constexpr Window kWindow[kTables] = {
     {reg::kTableGhostBase, kGhostEntries, 0xFFFF},
     {reg::kTableSdnBase, kSdnEntries, 0xFF},
     {reg::kTableToneBase, kToneEntries, 0xFFF},
+    {reg::kTableNoiseBase, kNoiseEntries, 0xFFFF},
 };
 
 std::vector<uint16_t>& table_of(Tables& tables, int table) {
@@ -50,7 +59,8 @@ std::vector<uint16_t>& table_of(Tables& tables, int table) {
     case kTableLsc: return tables.lsc;
     case kTableGhost: return tables.ghost;
     case kTableSdn: return tables.sdn;
-    default: return tables.tone;
+    case kTableTone: return tables.tone;
+    default: return tables.noise;
   }
 }
 
@@ -106,6 +116,8 @@ void Model::reset() {
   err_frame_ = 0;
   err_line_ = 0;
   for (auto& value : counter_) value = 0;
+  reference_[0] = ReferenceFrame{};
+  reference_[1] = ReferenceFrame{};
 }
 
 void Model::finish_init() {
@@ -238,10 +250,13 @@ bool Model::frame_start(Stamp* stamp) {
   int previous = context_index_;
   context_index_ ^= 1;
   Flight flight;
-  bool size_changed = false;
+  bool history_lost = false;
   if (commit_pending_) {
     context_[context_index_] = shadow_;
-    size_changed = shadow_.word[0] != context_[previous].word[0];
+    for (int word : kHistoryWords) {
+      history_lost |= shadow_.word[word] != context_[previous].word[word];
+    }
+    history_lost |= (shadow_.word[kCwTnrCtrl] ^ context_[previous].word[kCwTnrCtrl]) & 1;
     for (int t = 0; t < kTables; ++t) {
       if (table_written_[t]) active_bank_[t] ^= 1;
       table_written_[t] = false;
@@ -255,7 +270,7 @@ bool Model::frame_start(Stamp* stamp) {
   flight.stamp.tag = frames_accepted_ & 15;
   flight.stamp.ctx = context_index_;
   for (int t = 0; t < kTables; ++t) flight.stamp.bank[t] = active_bank_[t];
-  flight.stamp.no_history = no_history_next_ || size_changed;
+  flight.stamp.no_history = no_history_next_ || history_lost;
   no_history_next_ = false;
   ++frames_accepted_;
 
@@ -280,27 +295,53 @@ void Model::frame_done() {
   count(kCntFrameDone);
 }
 
+bool Model::uses_reference(const Stamp& stamp) const {
+  const ReferenceFrame& previous = reference_[stamp.ctx ^ 1];
+  return (context_[stamp.ctx].word[kCwTnrCtrl] & 1) && !stamp.no_history && previous.written &&
+         !previous.write_error;
+}
+
 FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
                            const Injection& injection) {
+  const ReferenceFrame* read = uses_reference(stamp) ? &reference_[stamp.ctx ^ 1] : nullptr;
   FrameResult result =
-      compute(context_[stamp.ctx], tables_for(stamp), stamp, frame, injection);
+      compute(context_[stamp.ctx], tables_for(stamp), stamp, frame, injection, read);
+
+  if (result.writes_reference) {
+    ReferenceFrame& written = reference_[stamp.ctx];
+    written.width = result.width;
+    written.height = result.height;
+    written.words = result.reference;
+    written.value.clear();
+    written.written = true;
+    written.write_error = false;
+  }
 
   for (int i = kCntAlignCorrected; i < reg::kCounters; ++i) {
     if (result.events.count[i]) count(Counter(i), result.events.count[i]);
   }
   const Events& events = result.events;
   if (events.count[kCntAlignCorrected] || events.count[kCntFeCorrected] ||
-      events.count[kCntSdnCorrected] || events.count[kCntDmsCorrected] ||
-      events.count[kCntChromaCorrected] || events.count[kCntOutCorrected]) {
+      events.count[kCntTnrCorrected] || events.count[kCntSdnCorrected] ||
+      events.count[kCntDmsCorrected] || events.count[kCntChromaCorrected] ||
+      events.count[kCntBufferCorrected] || events.count[kCntRefCorrected]) {
     err_status_ |= 1u << kCausePixelCorrected;
   }
   if (events.count[kCntAlignUncorrectable] || events.count[kCntFeUncorrectable] ||
+      events.count[kCntTnrConcealed] || events.count[kCntTnrInvalid] ||
       events.count[kCntSdnConcealed] || events.count[kCntSdnInvalid] ||
       events.count[kCntDmsConcealed] || events.count[kCntDmsInvalid] ||
-      events.count[kCntChromaUncorrectable]) {
+      events.count[kCntChromaUncorrectable] || events.count[kCntRefFlagged]) {
     err_status_ |= 1u << kCausePixelLost;
   }
+  if (events.count[kCntRefReadError]) err_status_ |= 1u << kCauseRefRead;
   return result;
+}
+
+void Model::ref_write_error(const Stamp& stamp, uint32_t bursts) {
+  reference_[stamp.ctx].write_error = true;
+  count(kCntRefWriteError, bursts);
+  err_status_ |= 1u << kCauseRefWrite;
 }
 
 FrameResult Model::run_frame(const RawFrame& frame, const Injection& injection) {
@@ -318,6 +359,7 @@ Tables Model::tables_for(const Stamp& stamp) const {
   tables.ghost = bank_[stamp.bank[kTableGhost]].ghost;
   tables.sdn = bank_[stamp.bank[kTableSdn]].sdn;
   tables.tone = bank_[stamp.bank[kTableTone]].tone;
+  tables.noise = bank_[stamp.bank[kTableNoise]].noise;
   return tables;
 }
 
@@ -327,6 +369,15 @@ DoubleResult Model::run_double(const RawFrame& frame) const {
 
 DoubleResult Model::run_double(const Stamp& stamp, const RawFrame& frame) const {
   return compute_double(context_[stamp.ctx], tables_for(stamp), frame);
+}
+
+DoubleResult Model::run_double(const FrameResult& fixed, const RawFrame& frame) {
+  const Stamp& stamp = fixed.stamp;
+  const ReferenceFrame* read = fixed.uses_reference ? &reference_[stamp.ctx ^ 1] : nullptr;
+  DoubleResult result =
+      compute_double(context_[stamp.ctx], tables_for(stamp), frame, &fixed, read);
+  if (fixed.writes_reference) reference_[stamp.ctx].value = result.tnr;
+  return result;
 }
 
 // FAULTS AND ABORT
@@ -383,6 +434,9 @@ Config Model::reset_config() {
   config.word[kCwYuvOff0] = 512u << 16;
   config.word[kCwYuvOff1] = 512;
   config.word[kCwStride] = 7680 | (7680u << 16);
+  config.word[kCwTnrCtrl] = 4u << 8;
+  config.word[kCwTnrRamp] = 32 | (0x0800u << 16);
+  config.word[kCwRefStride] = 15360;
   return config;
 }
 

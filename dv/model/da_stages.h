@@ -54,6 +54,18 @@ std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input);
 
 namespace da {
 
+uint64_t wide_value(const Sample& sample);  // u20.14
+uint16_t noise_default(int entry);
+
+// The frame's temporal stage. reference is nullptr when the frame uses none.
+void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
+                      const Plane<Sample>& input, const Injection& injection,
+                      const ReferenceFrame* reference, FrameResult& result);
+
+}  // namespace da
+
+namespace da {
+
 extern const uint16_t kToneDefault[kToneEntries];
 void tone_segment(uint32_t value, int* segment, int* fraction);
 uint16_t tone_curve(const std::vector<uint16_t>& table, uint32_t value);
@@ -117,9 +129,11 @@ struct StoreView {
   const Sample& at(int reading_row, int row, int col) const;
 };
 
-// Counts go to first_counter (corrected), + 1 (concealed) and + 2 (invalid)
+// Counts go to first_counter (corrected), + 1 (concealed) and + 2 (invalid).
+// A stored row is read by each of the next rows rows, of which the last
+// rows / 2 of a frame are generated after it.
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
-                     Events& events, int first_counter);
+                     Events& events, int first_counter, int rows = 4);
 
 void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
                 Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],

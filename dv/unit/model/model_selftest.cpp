@@ -779,6 +779,138 @@ static void test_accuracy_and_speed() {
   check(psnr_y >= 48 && psnr_u >= 48 && psnr_v >= 48, "PSNR target");
 }
 
+// TEMPORAL DENOISE AND REFERENCE FRAMES
+namespace {
+
+Model temporal_model(int width, int height, uint32_t tnr_ctrl) {
+  Model model;
+  model.finish_init();
+  write_frame_size(model, width, height);
+  model.apb_write(reg::kShadowBase + 4 * 38, tnr_ctrl);
+  model.apb_write(reg::kShadowBase + 4 * 42, 0x100000);
+  model.apb_write(reg::kShadowBase + 4 * 44, 4 * width);
+  model.apb_write(reg::kCtrl, 3);
+  return model;
+}
+
+FrameResult temporal_frame(Model& model, const RawFrame& frame, const Injection& injection = {}) {
+  Stamp stamp;
+  if (!model.frame_start(&stamp)) return FrameResult{};
+  FrameResult result = model.process(stamp, frame, injection);
+  model.frame_passed_last_unit();
+  model.frame_done();
+  return result;
+}
+
+}  // namespace
+
+static void test_temporal() {
+  // Registers of the temporal path
+  Model fresh;
+  check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0x400, "TNR_CTRL reset");
+  check(fresh.apb_read(reg::kShadowBase + 4 * 39) == (32 | (0x0800u << 16)), "TNR_RAMP reset");
+  check(fresh.apb_read(reg::kShadowBase + 4 * 44) == 15360, "REF_STRIDE reset");
+  fresh.finish_init();
+  const std::vector<uint16_t>& noise = fresh.table_bank(1).noise;
+  check(noise.size() == 32 && noise[0] == 4094 && noise[6] == 3974 && noise[31] == 3,
+        "NOISE defaults");
+  fresh.apb_write(reg::kIrqEnable, 0xFFFFFFFF);
+  check(fresh.apb_read(reg::kIrqEnable) == 0x3F1FF, "IRQ_ENABLE width");
+  fresh.apb_write(reg::kShadowBase + 4 * 38, 0xFFFFFFFF);
+  check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0xF01, "TNR_CTRL reserved bits");
+
+  // A still scene builds up its history frame by frame
+  const int width = 64, height = 16;
+  RawFrame frame = flat_frame(width, height, 1000);
+  Model model = temporal_model(width, height, 0x401);
+  model.apb_write(reg::kCtrl, 1 | 2);
+  std::vector<FrameResult> results;
+  for (int n = 0; n < 6; ++n) results.push_back(temporal_frame(model, frame));
+  check(results[0].stamp.no_history && !results[0].uses_reference, "first frame without history");
+  check(results[0].writes_reference && results[0].reference.size() == size_t(width) * height,
+        "first frame writes its reference");
+  const int expected_history[6] = {0, 1, 2, 3, 4, 4};
+  const int expected_weight[6] = {0, 0, 128, 170, 192, 204};
+  for (int n = 0; n < 6; ++n) {
+    check(results[n].tnr_history[100] == expected_history[n],
+          "history of frame " + std::to_string(n) + " is " +
+              std::to_string(results[n].tnr_history[100]));
+    check(results[n].tnr_weight[100] == expected_weight[n],
+          "weight of frame " + std::to_string(n) + " is " +
+              std::to_string(results[n].tnr_weight[100]));
+    check(results[n].tnr[100] == results[n].merged[100], "a still flat scene keeps its value");
+  }
+  check(results[3].ref_rows().size() == size_t(height) &&
+            results[3].ref_rows()[1].addr == results[3].ref_write_base + 4 * width,
+        "reference rows");
+  check(results[2].ref_write_base == 0 && results[3].ref_write_base == 0x100000,
+        "buffers alternate");
+
+  // A flagged word blends nothing and leaves the neighbours' motion alone
+  Injection flagged;
+  flagged.ref_dram.push_back({0, 1, 63, uint64_t(1) << 1, 0});
+  FrameResult with_flag = temporal_frame(model, frame, flagged);
+  size_t at = size_t(1) * width + 63;
+  check(with_flag.tnr_weight[at] == 0 && with_flag.ref_unusable[at], "flagged word, weight zero");
+  check(with_flag.tnr_weight[at - 1] == 204 && with_flag.tnr_weight[at + width] == 204,
+        "neighbours still blend");
+  check(with_flag.events.count[kCntRefFlagged] == 1, "flagged word counted once");
+  check(with_flag.events.count[kCntRefFallback] == 0, "no fallback for a flagged word");
+
+  // A broken word and an error burst each make their tile fall back
+  Injection broken;
+  broken.ref_dram.push_back({0, 5, 20, (uint64_t(1) << 0) | (uint64_t(1) << 2), 0});
+  broken.ref_read.push_back({9, 3, 2});
+  FrameResult with_fallback = temporal_frame(model, frame, broken);
+  check(with_fallback.events.count[kCntRefFallback] == 2, "two fallback tiles");
+  check(with_fallback.events.count[kCntRefReadError] == 1, "one read error burst");
+  check(with_fallback.events.count[kCntRefFlagged] == 0, "no word counted in a fallback tile");
+  bool tile_clear = true;
+  for (int x = 16; x < 32; ++x) tile_clear &= with_fallback.tnr_weight[5 * width + x] == 0;
+  for (int x = 48; x < 64; ++x) tile_clear &= with_fallback.tnr_weight[9 * width + x] == 0;
+  check(tile_clear, "fallback tiles blend nothing");
+  check(with_fallback.tnr_history[5 * width + 20] == 0, "history reset in a fallback tile");
+  check(model.apb_read(reg::kErrStatus) & (1u << 16), "REF_READ set");
+
+  // A write error leaves the next frame without the reference
+  FrameResult before_error = temporal_frame(model, frame);
+  model.ref_write_error(before_error.stamp);
+  FrameResult after_error = temporal_frame(model, frame);
+  check(!after_error.uses_reference, "no reference after a write error");
+  check(model.counter(kCntRefWriteError) == 1 && (model.apb_read(reg::kErrStatus) & (1u << 17)),
+        "write error counted");
+  check(temporal_frame(model, frame).uses_reference, "reference used again");
+
+  // A commit of a new reference base starts without history
+  model.apb_write(reg::kShadowBase + 4 * 40, 0x200000);
+  model.apb_write(reg::kCtrl, 3);
+  FrameResult moved = temporal_frame(model, frame);
+  check(moved.stamp.no_history && !moved.uses_reference, "base change, no history");
+  FrameResult same = temporal_frame(model, frame);
+  check(!same.stamp.no_history && same.uses_reference, "history again");
+
+  // Double blend follows the fixed weights on a moving scene
+  Model moving = temporal_model(width, height, 0x401);
+  moving.apb_write(reg::kCtrl, 3);
+  double worst = 0;
+  for (int n = 0; n < 5; ++n) {
+    RawFrame step = flat_frame(width, height, 0);
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        uint16_t level = uint16_t(800 + 40 * ((x + 2 * n) % 7) + 3 * y);
+        for (auto& plane : step.raw) plane[size_t(y) * width + x] = level;
+      }
+    }
+    FrameResult fixed = temporal_frame(moving, step);
+    DoubleResult precise = moving.run_double(fixed, step);
+    for (size_t i = 0; i < fixed.tnr.size(); ++i) {
+      worst = std::max(worst, std::fabs(fixed.tnr[i].value() - precise.tnr[i]) /
+                                  std::max(precise.tnr[i], 1.0));
+    }
+  }
+  check(worst < 0.002, "double blend within rounding, worst " + std::to_string(worst));
+}
+
 int main() {
   run("hdr rounding", test_rounding);
   run("sec-ded codes", test_secded);
@@ -793,6 +925,7 @@ int main() {
   run("line store", test_line_store);
   run("random configurations", test_random_configurations);
   run("register model", test_registers);
+  run("temporal denoise", test_temporal);
   run("accuracy and speed", test_accuracy_and_speed);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -1,0 +1,223 @@
+#include <algorithm>
+#include <cmath>
+#include <map>
+#include <set>
+#include <stdexcept>
+#include <utility>
+
+#include "da_model_internal.h"
+#include "da_stages.h"
+
+namespace da {
+
+namespace {
+
+constexpr uint64_t kRecip[10] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282};
+
+int leading_one(uint32_t value) { return value ? 31 - __builtin_clz(value) : 0; }
+
+// One reference tap as the denoiser sees it
+struct RefTap {
+  Sample sample;
+  uint8_t history = 0;
+  bool usable = false;     // column entry usable
+  bool good = false;       // usable, neither broken nor flagged, not invalid
+  bool corrected = false;  // head or history corrected
+  bool bad_word = false;   // broken or flagged
+};
+
+// READ SIDE
+// The words of the buffer as the read side received them, the tiles that
+// fell back, and the flips that hit the tile cache afterwards.
+class ReferenceRead {
+ public:
+  ReferenceRead(const ReferenceFrame* reference, const Injection& injection, int width,
+                int height, FrameResult& result)
+      : width_(width), height_(height), tiles_(width / kTilePixels) {
+    result.tile_fallback.assign(size_t(height) * tiles_, 0);
+    if (!reference) return;
+    if (reference->width != width || reference->height != height ||
+        reference->words.size() != size_t(width) * height) {
+      throw std::invalid_argument("reference frame size differs from the frame");
+    }
+    used_ = true;
+    words_ = reference->words;
+    fallback_ = &result.tile_fallback;
+
+    // DRAM flips land before the read
+    for (const WordFlip& flip : injection.ref_dram) {
+      if (flip.row < 0 || flip.row >= height || flip.col < 0 || flip.col >= width) continue;
+      words_[size_t(flip.row) * width + flip.col] ^= uint32_t(flip.mask);
+    }
+
+    // Error beats and broken words make the tile fall back
+    std::set<std::pair<int, int>> error_tiles;
+    for (const TileError& error : injection.ref_read) {
+      if (error.row < 0 || error.row >= height || error.tile < 0 || error.tile >= tiles_) continue;
+      if (error.resp < 2) continue;
+      error_tiles.insert({error.row, error.tile});
+    }
+    for (const auto& [row, tile] : error_tiles) {
+      (*fallback_)[size_t(row) * tiles_ + tile] = 1;
+      ++result.events.count[kCntRefReadError];
+    }
+    for (int row = 0; row < height; ++row) {
+      for (int x = 0; x < width; ++x) {
+        RefDecode decoded = ref_decode(words_[size_t(row) * width + x]);
+        if (decoded.prot.head_fail || decoded.history.uncorrectable) {
+          (*fallback_)[size_t(row) * tiles_ + x / kTilePixels] = 1;
+        }
+      }
+    }
+    for (uint8_t fell_back : *fallback_) result.events.count[kCntRefFallback] += fell_back;
+
+    for (const WordFlip& flip : injection.ref_cache) {
+      if (flip.row < 0 || flip.row >= height || flip.col < 0 || flip.col >= width) continue;
+      cache_flips_[{flip.row, flip.col}].push_back({uint32_t(flip.mask), flip.from_row});
+    }
+  }
+
+  bool used() const { return used_; }
+
+  // Tap (row, col) of output row y, mirrored at the edges
+  RefTap tap(int y, int row, int col) const {
+    RefTap tap;
+    if (!used_) return tap;
+    int r = mirror(row, height_);
+    int c = mirror(col, width_);
+    tap.usable = !(*fallback_)[size_t(r) * tiles_ + c / kTilePixels];
+    if (!tap.usable) return tap;
+
+    uint32_t word = words_[size_t(r) * width_ + c];
+    auto found = cache_flips_.find({r, c});
+    if (found != cache_flips_.end()) {
+      for (const auto& [mask, from_row] : found->second) {
+        if (y >= from_row) word ^= mask;
+      }
+    }
+    RefDecode decoded = ref_decode(word);
+    bool broken = decoded.prot.head_fail || decoded.history.uncorrectable;
+    tap.bad_word = broken || decoded.prot.mantissa_fail;
+    tap.corrected = decoded.prot.corrected || decoded.history.corrected;
+    tap.sample = decoded.prot.sample;
+    tap.history = uint8_t(decoded.history.data & 15);
+    tap.good = !tap.bad_word && tap.sample.cls != kClassInvalid;
+    return tap;
+  }
+
+ private:
+  int width_;
+  int height_;
+  int tiles_;
+  bool used_ = false;
+  std::vector<uint32_t> words_;
+  std::vector<uint8_t>* fallback_ = nullptr;
+  std::map<std::pair<int, int>, std::vector<std::pair<uint32_t, int>>> cache_flips_;
+};
+
+}  // namespace
+
+uint64_t wide_value(const Sample& sample) { return uint64_t(sample.lin()) << 8; }
+
+uint16_t noise_default(int entry) {
+  double value = std::round(16384.0 / std::sqrt(16.0 + std::ldexp(1.0, entry - 6)));
+  return uint16_t(std::min(value, 65535.0));
+}
+
+// TEMPORAL DENOISE
+void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
+                      const Plane<Sample>& input, const Injection& injection,
+                      const ReferenceFrame* reference, FrameResult& result) {
+  const int width = input.width;
+  const int height = input.height;
+  const size_t count = input.data.size();
+  std::vector<uint16_t> noise = noise_table;
+  if (noise.size() != size_t(kNoiseEntries)) {
+    noise.resize(kNoiseEntries);
+    for (int k = 0; k < kNoiseEntries; ++k) noise[k] = noise_default(k);
+  }
+
+  result.uses_reference = cfg.tnr_enable && reference != nullptr;
+  result.writes_reference = cfg.tnr_enable;
+  result.ref_write_base = cfg.ref_base[result.stamp.ctx & 1];
+  result.ref_read_base = cfg.ref_base[(result.stamp.ctx & 1) ^ 1];
+  result.ref_stride = cfg.ref_stride;
+  ReferenceRead read(result.uses_reference ? reference : nullptr, injection, width, height,
+                     result);
+
+  // Two stored rows, read by the row below and the flushed row H
+  StoreView stored = line_store(input, injection.tnr_store, result.events, kCntTnrCorrected, 2);
+  auto current = [&](int y, int row, int col) -> const Sample& {
+    int r = mirror(row, height);
+    int c = mirror(col, width);
+    return (r == y + 1) ? input.at(r, c) : stored.at(y + 1, r, c);
+  };
+
+  result.tnr.resize(count);
+  result.tnr_weight.assign(count, 0);
+  result.tnr_history.assign(count, 0);
+  result.ref_unusable.assign(count, 1);
+  result.reference.resize(count);
+
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      const size_t i = size_t(y) * width + x;
+      const Sample& centre = current(y, y, x);
+      RefTap r = read.tap(y, y, x);
+
+      if (r.usable) {
+        if (r.bad_word) {
+          ++result.events.count[kCntRefFlagged];
+        } else if (r.corrected) {
+          ++result.events.count[kCntRefCorrected];
+        }
+      }
+
+      // Motion over the pairs with a good reference tap
+      uint64_t sad = 0;
+      int pairs = 0;
+      for (int dy = -1; dy <= 1; ++dy) {
+        for (int dx = -1; dx <= 1; ++dx) {
+          RefTap tap = read.tap(y, y + dy, x + dx);
+          const Sample& c = current(y, y + dy, x + dx);
+          if (!tap.good || c.cls == kClassInvalid) continue;
+          int64_t difference = int64_t(c.lin()) - int64_t(tap.sample.lin());
+          sad += uint64_t(difference < 0 ? -difference : difference);
+          ++pairs;
+        }
+      }
+      uint64_t q = std::min<uint64_t>((sad * kRecip[pairs]) >> 20, 65535);
+      int k = leading_one(centre.lin());
+      uint64_t motion = std::min<uint64_t>((q * noise[k]) >> 12, 65535);
+
+      // Weight and history
+      bool blend = cfg.tnr_enable && r.good && r.sample.cls != kClassSaturated &&
+                   (centre.cls == kClassValid || centre.cls == kClassConcealed);
+      int hist = std::min<int>(r.history, cfg.hist_max);
+      uint64_t still = uint64_t(cfg.still);
+      int ramp = 256;
+      if (motion > still) {
+        ramp = 256 - int(std::min<uint64_t>(((motion - still) * uint64_t(cfg.tnr_slope)) >> 8, 256));
+      }
+      int cap = (256 * hist) / (hist + 1);
+      int weight = blend ? std::min(ramp, cap) : 0;
+      int history = (blend && motion <= still) ? std::min(hist + 1, cfg.hist_max) : 0;
+
+      Sample out = centre;
+      if (weight > 0) {
+        uint64_t v = (wide_value(centre) * uint64_t(256 - weight) +
+                      wide_value(r.sample) * uint64_t(weight) + 128) >> 8;
+        out = round_wide(v, centre.cls);
+      }
+
+      result.tnr[i] = out;
+      result.tnr_weight[i] = uint16_t(weight);
+      result.tnr_history[i] = uint8_t(history);
+      result.ref_unusable[i] = !r.good;
+      result.reference[i] = ref_encode(out, uint8_t(history));
+    }
+  }
+  if (!result.writes_reference) result.reference.clear();
+}
+
+}  // namespace da

@@ -222,6 +222,11 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
       auto error = settings_.write_errors.find(responses_.front().number);
       response_.bvalid = true;
       response_.bresp = error == settings_.write_errors.end() ? RESP_OKAY : error->second;
+      auto by_address = settings_.write_error_addresses.find(responses_.front().record.address);
+      if (by_address != settings_.write_error_addresses.end()) {
+        response_.bresp = by_address->second;
+        settings_.write_error_addresses.erase(by_address);
+      }
       response_.bid = 0;
     }
   }
@@ -254,6 +259,9 @@ void AxiReadSlave::reset() {
   previous_valid_ = false;
   reads_.clear();
   ar_issued_ = ar_accepted_ = r_bursts_done_ = r_beats_ = 0;
+  error_bursts_ = 0;
+  first_error_cycle_ = 0;
+  log_.clear();
 }
 
 void AxiReadSlave::load_beat(ReadBurst& burst) {
@@ -277,6 +285,15 @@ void AxiReadSlave::load_beat(ReadBurst& burst) {
   }
   memory_.read_beat(address, response_.rdata);
   response_.rresp = burst.resp;
+  auto error = settings_.read_error_beats.find(address);
+  if (error != settings_.read_error_beats.end()) {
+    response_.rresp = error->second;
+    settings_.read_error_beats.erase(error);
+  }
+  if (response_.rresp != RESP_OKAY && !log_[burst.log_index].error) {
+    log_[burst.log_index].error = true;
+    error_bursts_++;
+  }
   response_.rlast = burst.sent == burst.beats - 1;
   response_.rid = 0;
 }
@@ -310,11 +327,14 @@ void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
     burst.ready_cycle = cycle + static_cast<uint64_t>(settings_.read_latency);
     auto error = settings_.read_errors.find(ar_accepted_);
     burst.resp = error == settings_.read_errors.end() ? RESP_OKAY : error->second;
+    burst.log_index = log_.size();
+    log_.push_back({pins.araddr, burst.beats, cycle, false});
     reads_.push_back(burst);
     ar_accepted_++;
   }
 
   if (r_fire) {
+    if (response_.rresp != RESP_OKAY && first_error_cycle_ == 0) first_error_cycle_ = cycle;
     r_beats_++;
     ReadBurst& burst = reads_.front();
     burst.sent++;
@@ -326,13 +346,14 @@ void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
 
   if (!response_.rvalid || r_fire) {
     response_.rvalid = false;
-    if (!reads_.empty() && reads_.front().ready_cycle <= cycle && !random_.chance(settings_.r_stall)) {
+    if (!reads_.empty() && reads_.front().ready_cycle <= cycle && !settings_.r_hold &&
+        !random_.chance(settings_.r_stall)) {
       response_.rvalid = true;
       load_beat(reads_.front());
     }
   }
   response_.arready = outstanding() < static_cast<uint64_t>(settings_.max_reads) &&
-                      !random_.chance(settings_.ar_stall);
+                      !settings_.ar_hold && !random_.chance(settings_.ar_stall);
 
   previous_ = pins;
   previous_.arvalid = pins.arvalid && !ar_fire;

@@ -56,11 +56,24 @@ struct AxiSlaveSettings {
   bool aw_hold = false;         // AWREADY forced low
   bool w_hold = false;          // WREADY forced low
   bool b_hold = false;          // no new BVALID
+  bool ar_hold = false;         // ARREADY forced low
+  bool r_hold = false;          // no new RVALID
   int write_latency = 8;        // cycles from the last W beat to BVALID
   int read_latency = 256;       // cycles from AR to the first R beat
   int max_reads = 16;           // read bursts outstanding
   std::map<uint64_t, uint8_t> write_errors;  // burst number (AW order) to BRESP
   std::map<uint64_t, uint8_t> read_errors;   // burst number (AR order) to RRESP
+  // Burst or beat address to response, each used by the first burst or beat
+  // at that address and then dropped
+  std::map<uint64_t, uint8_t> write_error_addresses;
+  std::map<uint64_t, uint8_t> read_error_beats;
+};
+
+struct ReadRecord {
+  uint64_t address = 0;
+  int beats = 0;
+  uint64_t cycle = 0;  // AR handshake
+  bool error = false;  // a beat was answered with SLVERR or DECERR
 };
 
 // PORT SIGNALS
@@ -200,6 +213,13 @@ class AxiReadSlave {
 
   uint64_t outstanding() const { return ar_accepted_ - r_bursts_done_; }
   uint64_t ar_issued() const { return ar_issued_; }
+  uint64_t ar_accepted() const { return ar_accepted_; }
+  uint64_t error_bursts() const { return error_bursts_; }
+  uint64_t first_error_cycle() const { return first_error_cycle_; }  // error beat handshake
+  const std::vector<ReadRecord>& reads() const { return log_; }
+  void clear_log() { log_.clear(); }
+  size_t pending_flips() const { return flip_log_.size(); }
+  void drop_flips() { flip_log_.clear(); }
   uint64_t r_beats() const { return r_beats_; }
   uint64_t flips_applied() const { return flips_applied_; }
 
@@ -210,6 +230,7 @@ class AxiReadSlave {
     int sent = 0;
     uint64_t ready_cycle = 0;
     uint8_t resp = 0;
+    size_t log_index = 0;
   };
   struct Flip {
     uint64_t address;
@@ -235,6 +256,9 @@ class AxiReadSlave {
   uint64_t r_bursts_done_ = 0;
   uint64_t r_beats_ = 0;
   uint64_t flips_applied_ = 0;
+  uint64_t error_bursts_ = 0;
+  uint64_t first_error_cycle_ = 0;
+  std::vector<ReadRecord> log_;
 };
 
 }  // namespace tb

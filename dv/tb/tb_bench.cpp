@@ -85,10 +85,17 @@ void Bench::apply_traffic(const Traffic& traffic) {
   settings.write_latency = traffic.write_latency;
   settings.read_latency = traffic.read_latency;
   env_.out_write.configure(settings, args_.seed * 7 + 3);
+  AxiSlaveSettings& ref_settings = env_.ref_write.settings();
+  ref_settings.aw_stall = traffic.aw_stall;
+  ref_settings.w_stall = traffic.w_stall;
+  ref_settings.b_stall = traffic.b_stall;
+  ref_settings.write_latency = traffic.write_latency;
+  env_.ref_write.configure(ref_settings, args_.seed * 11 + 5);
   AxiSlaveSettings& read_settings = env_.ref_read.settings();
   read_settings.read_latency = traffic.read_latency;
   read_settings.ar_stall = traffic.aw_stall;
   read_settings.r_stall = traffic.w_stall;
+  env_.ref_read.configure(read_settings, args_.seed * 13 + 7);
 }
 
 // REGISTERS
@@ -211,27 +218,113 @@ void Bench::wait_idle(uint64_t limit) {
 }
 
 void Bench::wait_bus_quiet(uint64_t limit) {
-  env_.wait_until([this] { return env_.out_write.quiet(); }, limit, "every AXI write to retire");
+  env_.wait_until(
+      [this] { return env_.out_write.quiet() && env_.ref_write.quiet() && env_.ref_read.outstanding() == 0; },
+      limit, "every AXI transaction to retire");
 }
 
 // FRAMES
 da::FrameResult Bench::run_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
-                                 bool compare) {
+                                 bool compare, const da::Injection& injection) {
   uint32_t done_before = model_.counter(da::kCntFrameDone);
   size_t capture = env_.merge_frames().size();
   size_t fe_capture = env_.fe_frames().size();
-  da::FrameResult expected = model_.run_frame(frame);
+  da::Stamp stamp;
+  if (!model_.frame_start(&stamp)) env_.fail("test error: the model does not accept the frame start");
+  da::FrameResult expected = model_.process(stamp, frame, injection);
+  model_.frame_passed_last_unit();
+  model_.frame_done();
+  if (expected.uses_reference) arm_reference_faults(stamp, injection);
   env_.out_memory.clear();
   int frame_id = env_.stream.last_frame_id() + 1;
   env_.stream.push_frame(frame, d1, d2, gaps, {}, frame_id);
   uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(frame.width) * (frame.height + d2) * 2;
   wait_counter(reg::kCounterFrameDone, done_before + 1, budget);
+
+  // A frame is done only when its Y, UV and reference writes have their B
+  // responses. The check runs as the counter read returns, a few cycles late.
+  if (env_.out_write.outstanding() != 0 || env_.ref_write.outstanding() != 0) {
+    env_.fail("frame done with " + std::to_string(env_.out_write.outstanding()) + " m_out and " +
+              std::to_string(env_.ref_write.outstanding()) + " m_ref write bursts without a B response");
+  }
   wait_bus_quiet(10000);
   if (!compare) return expected;
   compare_merge(expected, capture, fe_capture);
   FrameCompare result = compare_memory(expected);
   report("frame" + std::to_string(frame_id) + "_bytes_compared", static_cast<double>(result.expected_bytes));
+  if (expected.writes_reference) compare_reference(expected);
   return expected;
+}
+
+uint64_t Bench::reference_address(const da::Stamp& stamp, bool write, int row, int col) {
+  const da::Config& context = model_.context(stamp.ctx);
+  int buffer = write ? stamp.ctx : stamp.ctx ^ 1;
+  uint64_t base = (static_cast<uint64_t>(context.word[reg::kRefBase0Hi + 2 * buffer] & 0xff) << 32) |
+                  context.word[reg::kRefBase0Lo + 2 * buffer];
+  uint32_t stride = context.word[reg::kRefStride] & 0xffff;
+  return base + static_cast<uint64_t>(row) * stride + 4ull * static_cast<uint64_t>(col);
+}
+
+void Bench::arm_reference_faults(const da::Stamp& stamp, const da::Injection& injection) {
+  for (const da::WordFlip& flip : injection.ref_dram) {
+    uint64_t address = reference_address(stamp, false, flip.row, flip.col);
+    for (int bit = 0; bit < 32; bit++) {
+      if ((flip.mask >> bit) & 1) env_.ref_read.add_flip(address, bit);
+    }
+  }
+  AxiSlaveSettings& settings = env_.ref_read.settings();
+  for (const da::TileError& error : injection.ref_read) {
+    uint64_t tile = reference_address(stamp, false, error.row, 16 * error.tile);
+    int beat = static_cast<int>(random_.below(4));
+    settings.read_error_beats[tile + 16ull * static_cast<uint64_t>(beat)] = error.resp;
+  }
+}
+
+FrameCompare Bench::compare_reference(const da::FrameResult& expected, bool must_match) {
+  FrameCompare result;
+  std::string first;
+  long unusable_checked = 0;
+  std::vector<da::ByteRow> rows = expected.ref_rows();
+  for (size_t row = 0; row < rows.size(); row++) {
+    for (size_t x = 0; 4 * x < rows[row].bytes.size(); x++) {
+      uint32_t want = 0, got = 0;
+      bool present = true;
+      for (int byte = 0; byte < 4; byte++) {
+        uint8_t value = 0;
+        present &= env_.ref_memory.read_byte(rows[row].addr + 4 * x + byte, &value);
+        got |= static_cast<uint32_t>(value) << (8 * byte);
+        want |= static_cast<uint32_t>(rows[row].bytes[4 * x + byte]) << (8 * byte);
+      }
+      size_t index = row * static_cast<size_t>(expected.width) + x;
+      result.expected_bytes += 4;
+      if (!present) {
+        result.missing_bytes += 4;
+        if (first.empty()) first = "reference word (x " + std::to_string(x) + ", y " + std::to_string(row) + ") never written";
+        continue;
+      }
+      bool unusable = expected.uses_reference && expected.ref_unusable[index];
+      if (unusable) unusable_checked++;
+      if (got == want) continue;
+      result.wrong_bytes += 4;
+      if (!first.empty()) continue;
+      da::RefDecode seen = da::ref_decode(got);
+      char text[240];
+      std::snprintf(text, sizeof text,
+                    "reference word (x %zu, y %zu) is 0x%08x (sample 0x%05x, history %u), model 0x%08x "
+                    "(sample 0x%05x, history %u, weight %u%s)",
+                    x, row, got, seen.prot.sample.bits(), seen.history.data, want, expected.tnr[index].bits(),
+                    expected.tnr_history[index], expected.tnr_weight[index],
+                    unusable ? ", its reference word unusable, so the current pixel with weight 0" : "");
+      first = text;
+    }
+  }
+  report("reference_words_unusable_checked", static_cast<double>(unusable_checked));
+  if (must_match && (result.wrong_bytes || result.missing_bytes)) {
+    env_.fail("reference frame in DRAM differs from the model: " + std::to_string(result.wrong_bytes / 4) +
+              " wrong, " + std::to_string(result.missing_bytes / 4) + " missing words of " +
+              std::to_string(result.expected_bytes / 4) + "; first: " + first);
+  }
+  return result;
 }
 
 // Front-end levels and saturation against the model, checked first to name

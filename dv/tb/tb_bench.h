@@ -83,10 +83,19 @@ class Bench {
 
   // FRAMES
   // Streams a frame that the model says completes, waits for its done
-  // event and compares DRAM and the merged samples with the model.
+  // event and compares DRAM and the merged samples with the model. The
+  // reference faults of the injection are armed in the m_ref slave first.
   da::FrameResult run_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
-                            bool compare = true);
+                            bool compare = true, const da::Injection& injection = {});
   FrameCompare compare_memory(const da::FrameResult& expected, bool must_match = true);
+  // Reference frame in DRAM against the model, and the words of the pixels
+  // whose reference word was unusable, which must carry the current pixel
+  // with history 0
+  FrameCompare compare_reference(const da::FrameResult& expected, bool must_match = true);
+  // DRAM flips and error beats of an injection on the buffer that the frame
+  // of the stamp reads
+  void arm_reference_faults(const da::Stamp& stamp, const da::Injection& injection);
+  uint64_t reference_address(const da::Stamp& stamp, bool write, int row, int col);
   // Captures are numbered separately at each tap, because an aborted frame
   // can reach the front-end tap and not the merge tap.
   void compare_merge(const da::FrameResult& expected, size_t capture, size_t fe_capture = SIZE_MAX);

@@ -167,8 +167,6 @@ bool Env::ref_port_quiet() const {
   return !top_->m_ref_awvalid && !top_->m_ref_wvalid && !top_->m_ref_arvalid;
 }
 
-bool Env::ref_ready_high() const { return top_->m_ref_bready && top_->m_ref_rready; }
-
 bool Env::awvalid_waiting() const { return top_->m_out_awvalid && !top_->m_out_awready; }
 
 // CLOCK
@@ -198,7 +196,6 @@ void Env::step(uint64_t cycles) {
       if (top_->irq) high += " irq";
       if (!high.empty()) fail("high while rst_n is low:" + high);
     }
-    if (!ref_port_quiet()) fail("the reference master raised a valid, which this release never does");
 
     top_->clk = 1;
     top_->eval();

@@ -92,7 +92,6 @@ class Env {
   uint64_t flow_frames(int stage) const { return flow_[stage].frames; }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   bool ref_port_quiet() const;
-  bool ref_ready_high() const;
   bool awvalid_waiting() const;
 
   // BUS MODELS

@@ -26,7 +26,9 @@ constexpr uint32_t kStatusInFlightMask = DA_ISP_STATUS_IN_FLIGHT_MASK;
 constexpr uint32_t kStatusInFlightShift = DA_ISP_STATUS_IN_FLIGHT_SHIFT;
 constexpr uint32_t kErrCauseValid = DA_ISP_ERR_CAUSE_VALID_MASK;
 
-constexpr int kCounters = DA_ISP_CNT_COUNT;
+// The temporal path's registers are taken from the specification, because
+// the register header lists only the counters up to 0x0088.
+constexpr int kCounters = 27;
 constexpr int kCounterFrameStart = (DA_ISP_CNT_FRAME_START - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterFrameDone = (DA_ISP_CNT_FRAME_DONE - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterFrameAbort = (DA_ISP_CNT_FRAME_ABORT - DA_ISP_CNT_BASE) / 4;
@@ -38,7 +40,15 @@ constexpr int kCounterDpcReplaced = (DA_ISP_CNT_DPC_REPLACED - DA_ISP_CNT_BASE) 
 constexpr int kCounterGhost = (DA_ISP_CNT_GHOST - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaCorrected = (DA_ISP_CNT_CHROMA_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaUncorrectable = (DA_ISP_CNT_CHROMA_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterOutCorrected = (DA_ISP_CNT_OUT_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterBufferCorrected = (0x0088 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrCorrected = (0x008C - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrConcealed = (0x0090 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrInvalid = (0x0094 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefCorrected = (0x0098 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefFlagged = (0x009C - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefFallback = (0x00A0 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefReadError = (0x00A4 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefWriteError = (0x00A8 - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterTableCorrected = (DA_ISP_CNT_TABLE_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnCorrected = (DA_ISP_CNT_SDN_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnConcealed = (DA_ISP_CNT_SDN_CONCEALED - DA_ISP_CNT_BASE) / 4;
@@ -57,21 +67,35 @@ inline const char* counter_name(int index) {
       "CNT_GHOST",            "CNT_SDN_CORRECTED",     "CNT_SDN_CONCEALED",
       "CNT_SDN_INVALID",      "CNT_DMS_CORRECTED",     "CNT_DMS_CONCEALED",
       "CNT_DMS_INVALID",      "CNT_CHROMA_CORRECTED",  "CNT_CHROMA_UNCORRECTABLE",
-      "CNT_OUT_CORRECTED"};
+      "CNT_BUFFER_CORRECTED", "CNT_TNR_CORRECTED",     "CNT_TNR_CONCEALED",
+      "CNT_TNR_INVALID",      "CNT_REF_CORRECTED",     "CNT_REF_FLAGGED",
+      "CNT_REF_FALLBACK",     "CNT_REF_READ_ERROR",    "CNT_REF_WRITE_ERROR"};
   return index >= 0 && index < kCounters ? names[index] : "counter";
 }
 
 inline uint32_t shadow(int word) { return DA_ISP_CFG_ADDR(static_cast<uint32_t>(word)); }
 
-constexpr uint32_t kTableBase[4] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
-                                    DA_ISP_TBL_TONE_BASE};
-constexpr uint32_t kTableEntries[4] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
-                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES};
+constexpr uint32_t kTableBase[5] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
+                                    DA_ISP_TBL_TONE_BASE, 0xA300};
+constexpr uint32_t kTableEntries[5] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
+                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES, 32};
 
 inline uint32_t table(int table_index, int entry) {
   return DA_ISP_TBL_ADDR(kTableBase[table_index], static_cast<uint32_t>(entry));
 }
 
 inline uint32_t cause_bit(int cause) { return 1u << cause; }
+
+constexpr int kCauseRefRead = 16;
+constexpr int kCauseRefWrite = 17;
+
+// Shadow words of the temporal path
+constexpr int kTnrCtrl = 38;
+constexpr int kTnrRamp = 39;
+constexpr int kRefBase0Lo = 40;
+constexpr int kRefBase0Hi = 41;
+constexpr int kRefBase1Lo = 42;
+constexpr int kRefBase1Hi = 43;
+constexpr int kRefStride = 44;
 
 }  // namespace tb::reg

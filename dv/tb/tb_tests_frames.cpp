@@ -266,12 +266,11 @@ Registrar frames([] {
     bench.expect_state();
   });
 
-  // The reference master stays idle with its ready outputs high.
+  // With the temporal denoiser disabled the reference master issues nothing.
   add_test("ref_port_idle", [](Bench& bench) {
     cases::Geometry geometry{64, 16, 0, 0, 0};
     da::Config config = cases::basic_config(geometry, 0x2000, 0x6000);
     bring_up(bench, config, busy_traffic());
-    bench.check(bench.env().ref_ready_high(), "m_ref BREADY or RREADY is low after reset");
     da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
     bench.run_frame(frame, geometry.d1, geometry.d2, {});
     bench.check(bench.env().ref_read.ar_issued() == 0 && bench.env().ref_write.aw_issued() == 0,

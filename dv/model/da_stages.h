@@ -54,7 +54,6 @@ std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input);
 
 namespace da {
 
-uint64_t wide_value(const Sample& sample);  // u20.14
 uint16_t noise_default(int entry);
 
 // The frame's temporal stage. reference is nullptr when the frame uses none.

@@ -117,8 +117,6 @@ class ReferenceRead {
 
 }  // namespace
 
-uint64_t wide_value(const Sample& sample) { return uint64_t(sample.lin()) << 8; }
-
 uint16_t noise_default(int entry) {
   double value = std::round(16384.0 / std::sqrt(16.0 + std::ldexp(1.0, entry - 6)));
   return uint16_t(std::min(value, 65535.0));
@@ -205,8 +203,7 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
 
       Sample out = centre;
       if (weight > 0) {
-        uint64_t v = (wide_value(centre) * uint64_t(256 - weight) +
-                      wide_value(r.sample) * uint64_t(weight) + 128) >> 8;
+        uint64_t v = (centre.wide() * uint64_t(256 - weight) + r.sample.wide() * uint64_t(weight) + 128) >> 8;
         out = round_wide(v, centre.cls);
       }
 

@@ -44,9 +44,12 @@ tests by their name in ``dv/tb/tb_tests.txt``).
    * - Swapping the reference buffers at the input frame start made the
        bottom rows of frame N read stale data.
      - high
-     - The read and write sides switch separately. The temporal path is not
-       part of this release, so the rule stands in the architecture only.
-     - not built yet
+     - The read and write sides switch separately, and the reads of frame
+       N + 1 start only when every reference write of frame N has its B
+       response.
+     - ``temporal_throughput_d2_0``, ``temporal_throughput_d2_16`` (first
+       read of each buffer after the last B response of the frame that
+       wrote it, frames back to back); ``temporal_sequence_*``
    * - A line store with one beat per single-port word runs at half a beat
        per clock.
      - medium
@@ -91,8 +94,9 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        about 23 % of the tiles per frame at 4 % flips.
      - high
      - Per-word fallback for mantissa flags, tile fallback only for bus
-       errors and uncorrectable heads. Not part of this release.
-     - not built yet
+       errors and broken words (head or history uncorrectable).
+     - ``temporal_faults_one_frame`` (error tiles, broken and flagged
+       words in one frame, bit for bit), ``temporal_dram_flips``
    * - The AE histogram on a single-port RAM needs two read-modify-writes
        per clock.
      - medium
@@ -115,9 +119,32 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - ``reg_commit_abort``, ``commit_meets_abort_each_unit``; ``test_ctrl``
    * - Temporal history survived a change of frame size or reference base.
      - high
-     - A commit that changes the frame size stamps the frame with no
-       history. The reference bases come with the temporal path.
-     - ``test_ctrl`` (no-history flag); temporal use not built yet
+     - A commit that changes the frame size, the temporal enable, a
+       reference base or the reference stride stamps the frame with no
+       history, as do the first frame after reset, enable and an abort,
+       and a frame after a reference write error does not use the
+       reference.
+     - ``temporal_commit_no_history``, ``temporal_abort_no_history``,
+       ``temporal_write_error_*``, ``temporal_reset_mid_traffic``;
+       ``test_ctrl`` (no-history flag)
+   * - A read address held with ARVALID through an abort, or read data
+       still in flight, could feed the next frame's tile cache.
+     - high
+     - The read side issues no new address during an abort, holds a
+       raised ARVALID until ARREADY and collects and drops every R beat.
+       The first frame after the abort uses no reference.
+     - ``temporal_abort_ar_waiting``, ``temporal_abort_r_in_flight``,
+       ``temporal_abort_aw_waiting``, ``temporal_abort_w_in_flight``,
+       ``temporal_abort_b_pending``
+   * - The bad taps of a flagged reference tile fed the motion measure of
+       its clean neighbours, so pixels next to a fallback tile lost their
+       blend. Row 1 at the frame edge is the worst case, because output
+       row 0 reads it twice through the row mirror.
+     - high
+     - A reference tap enters the motion measure only when it is good, and
+       the mean is taken over the taps that remain.
+     - ``temporal_flagged_edge_words``, ``temporal_flagged_edge_read_error``
+       (the flagged tile in reference row 1 at the frame edge)
    * - Below a value of 8 the exponent-0 step of 2^-6 gives more than 0.1 %
        rounding error, so MaxRED on dark pixels can miss its target.
      - high

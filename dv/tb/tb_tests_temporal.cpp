@@ -156,6 +156,7 @@ da::FrameResult temporal_frame(Bench& bench, const da::RawFrame& frame, const ca
   check_reads(bench, expected, first_read);
   check_writes(bench, expected, first_burst);
   check_unusable_pixels(bench, expected);
+  bench.check(bench.env().ref_read.settings().read_error_beats.empty(), "an armed read error beat was never read");
   bench.wait_idle(20000);
   bench.expect_state();
   return expected;
@@ -622,7 +623,6 @@ void accuracy_sequence(Bench& bench) {
   cases::SceneSettings scene;
   da::Config config = cases::scene_config(geometry, scene);
   set_reference(config, geometry.width, kRefBase0, kRefBase1, kTnrOn);
-  config.word[cases::kSdnCtrl] = 0;
   bring_up(bench, config, busy_traffic());
   GapSettings gaps = busy_traffic().gaps;
   scene.noise = 0.0;

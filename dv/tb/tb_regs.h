@@ -26,9 +26,7 @@ constexpr uint32_t kStatusInFlightMask = DA_ISP_STATUS_IN_FLIGHT_MASK;
 constexpr uint32_t kStatusInFlightShift = DA_ISP_STATUS_IN_FLIGHT_SHIFT;
 constexpr uint32_t kErrCauseValid = DA_ISP_ERR_CAUSE_VALID_MASK;
 
-// The temporal path's registers are taken from the specification, because
-// the register header lists only the counters up to 0x0088.
-constexpr int kCounters = 27;
+constexpr int kCounters = DA_ISP_CNT_COUNT;
 constexpr int kCounterFrameStart = (DA_ISP_CNT_FRAME_START - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterFrameDone = (DA_ISP_CNT_FRAME_DONE - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterFrameAbort = (DA_ISP_CNT_FRAME_ABORT - DA_ISP_CNT_BASE) / 4;
@@ -40,15 +38,15 @@ constexpr int kCounterDpcReplaced = (DA_ISP_CNT_DPC_REPLACED - DA_ISP_CNT_BASE) 
 constexpr int kCounterGhost = (DA_ISP_CNT_GHOST - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaCorrected = (DA_ISP_CNT_CHROMA_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaUncorrectable = (DA_ISP_CNT_CHROMA_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterBufferCorrected = (0x0088 - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterTnrCorrected = (0x008C - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterTnrConcealed = (0x0090 - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterTnrInvalid = (0x0094 - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterRefCorrected = (0x0098 - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterRefFlagged = (0x009C - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterRefFallback = (0x00A0 - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterRefReadError = (0x00A4 - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterRefWriteError = (0x00A8 - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterBufferCorrected = (DA_ISP_CNT_BUFFER_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrCorrected = (DA_ISP_CNT_TNR_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrConcealed = (DA_ISP_CNT_TNR_CONCEALED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrInvalid = (DA_ISP_CNT_TNR_INVALID - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefCorrected = (DA_ISP_CNT_REF_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefFlagged = (DA_ISP_CNT_REF_FLAGGED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefFallback = (DA_ISP_CNT_REF_FALLBACK - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefReadError = (DA_ISP_CNT_REF_READ_ERROR - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefWriteError = (DA_ISP_CNT_REF_WRITE_ERROR - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterTableCorrected = (DA_ISP_CNT_TABLE_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnCorrected = (DA_ISP_CNT_SDN_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnConcealed = (DA_ISP_CNT_SDN_CONCEALED - DA_ISP_CNT_BASE) / 4;
@@ -76,9 +74,10 @@ inline const char* counter_name(int index) {
 inline uint32_t shadow(int word) { return DA_ISP_CFG_ADDR(static_cast<uint32_t>(word)); }
 
 constexpr uint32_t kTableBase[5] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
-                                    DA_ISP_TBL_TONE_BASE, 0xA300};
+                                    DA_ISP_TBL_TONE_BASE, DA_ISP_TBL_NOISE_BASE};
 constexpr uint32_t kTableEntries[5] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
-                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES, 32};
+                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES,
+                                       DA_ISP_TBL_NOISE_ENTRIES};
 
 inline uint32_t table(int table_index, int entry) {
   return DA_ISP_TBL_ADDR(kTableBase[table_index], static_cast<uint32_t>(entry));
@@ -86,16 +85,16 @@ inline uint32_t table(int table_index, int entry) {
 
 inline uint32_t cause_bit(int cause) { return 1u << cause; }
 
-constexpr int kCauseRefRead = 16;
-constexpr int kCauseRefWrite = 17;
+constexpr int kCauseRefRead = DA_ISP_CAUSE_REF_READ;
+constexpr int kCauseRefWrite = DA_ISP_CAUSE_REF_WRITE;
 
 // Shadow words of the temporal path
-constexpr int kTnrCtrl = 38;
-constexpr int kTnrRamp = 39;
-constexpr int kRefBase0Lo = 40;
-constexpr int kRefBase0Hi = 41;
-constexpr int kRefBase1Lo = 42;
-constexpr int kRefBase1Hi = 43;
-constexpr int kRefStride = 44;
+constexpr int kTnrCtrl = (DA_ISP_TNR_CTRL - DA_ISP_CFG_BASE) / 4;
+constexpr int kTnrRamp = (DA_ISP_TNR_RAMP - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase0Lo = (DA_ISP_REF_BASE_0_LO - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase0Hi = (DA_ISP_REF_BASE_0_HI - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase1Lo = (DA_ISP_REF_BASE_1_LO - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase1Hi = (DA_ISP_REF_BASE_1_HI - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefStride = (DA_ISP_REF_STRIDE - DA_ISP_CFG_BASE) / 4;
 
 }  // namespace tb::reg

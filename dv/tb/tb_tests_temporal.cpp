@@ -441,6 +441,55 @@ void write_error(Bench& bench, uint8_t response) {
 }
 
 
+// Frame N + 1 starts while the B responses of frame N are held back, and
+// the last burst of frame N fails, so N + 1 must not use the reference
+void write_error_in_flight(Bench& bench) {
+  cases::Geometry geometry{256, 32, 0, 0, 0};
+  Traffic traffic = busy_traffic();
+  bring_up(bench, temporal_config(geometry), traffic);
+  bench.write(reg::kIrqEnable, 0x1ff | reg::cause_bit(reg::kCauseRefWrite));
+  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, bench.random()), geometry, traffic.gaps);
+
+  Env& env = bench.env();
+  da::Stamp failing_stamp;
+  bench.model().frame_start(&failing_stamp);
+  da::RawFrame failing = moving_frame(geometry.width, geometry.height, 1, bench.random());
+  bench.model().process(failing_stamp, failing);
+  bench.model().frame_passed_last_unit();
+  uint64_t last_burst = bench.reference_address(failing_stamp, true, geometry.height - 1, geometry.width - 64);
+  env.ref_write.settings().write_error_addresses[last_burst] = RESP_SLVERR;
+  env.ref_write.settings().b_hold = true;
+  env.arm_irq_monitor();
+  env.stream.push_frame(failing, geometry.d1, geometry.d2, traffic.gaps);
+  env.wait_until([&] { return env.stream.idle(); }, 400000, "frame N streamed");
+
+  da::Stamp next_stamp;
+  bench.model().frame_start(&next_stamp);
+  bench.model().ref_write_error(failing_stamp);
+  bench.model().frame_done();
+  da::RawFrame next = moving_frame(geometry.width, geometry.height, 2, bench.random());
+  da::FrameResult expected = bench.model().process(next_stamp, next);
+  bench.check(!expected.uses_reference, "test error: the model uses a reference written with an error");
+  size_t first_read = env.ref_read.reads().size();
+  env.stream.push_frame(next, geometry.d1, geometry.d2, traffic.gaps);
+  env.step(3000);
+  env.ref_write.settings().b_hold = false;
+  bench.model().frame_passed_last_unit();
+  bench.model().frame_done();
+  bench.wait_counter(reg::kCounterFrameDone, bench.model().counter(da::kCntFrameDone), 400000);
+  bench.wait_bus_quiet(20000);
+  bench.check(env.ref_read.reads().size() == first_read, "frame N + 1 read the reference after a write error");
+  bench.check(env.irq_rose(), "no irq for the reference write error");
+  bench.compare_memory(expected);
+  bench.compare_reference(expected);
+  bench.wait_idle(20000);
+  bench.expect_state();
+  bench.clear_errors();
+  da::FrameResult after =
+      temporal_frame(bench, moving_frame(geometry.width, geometry.height, 3, bench.random()), geometry, traffic.gaps);
+  bench.check(after.uses_reference, "test error: no history after a clean frame");
+}
+
 // RESET AND ABORT WITH REFERENCE TRAFFIC
 void reset_mid_traffic(Bench& bench) {
   cases::Geometry geometry{256, 64, 0, 2, 0};
@@ -748,6 +797,7 @@ Registrar temporal_tests([] {
   add_test("temporal_read_error_decerr", [](Bench& bench) { read_error(bench, RESP_DECERR); });
   add_test("temporal_write_error_slverr", [](Bench& bench) { write_error(bench, RESP_SLVERR); });
   add_test("temporal_write_error_decerr", [](Bench& bench) { write_error(bench, RESP_DECERR); });
+  add_test("temporal_write_error_in_flight", write_error_in_flight);
   add_test("temporal_reset_mid_traffic", reset_mid_traffic);
   add_test("temporal_abort_ar_waiting", [](Bench& bench) { abort_at_stage(bench, BurstStage::kArWaiting); });
   add_test("temporal_abort_r_in_flight", [](Bench& bench) { abort_at_stage(bench, BurstStage::kRInFlight); });

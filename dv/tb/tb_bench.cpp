@@ -249,10 +249,12 @@ da::FrameResult Bench::run_frame(const da::RawFrame& frame, int d1, int d2, cons
   }
   wait_bus_quiet(10000);
   if (!compare) return expected;
+  // The reference frame holds the temporal stage's output, so it is compared
+  // before the planes to name the unit where a frame first differs
   compare_merge(expected, capture, fe_capture);
+  if (expected.writes_reference) compare_reference(expected);
   FrameCompare result = compare_memory(expected);
   report("frame" + std::to_string(frame_id) + "_bytes_compared", static_cast<double>(result.expected_bytes));
-  if (expected.writes_reference) compare_reference(expected);
   return expected;
 }
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 #include <cstdio>
 #include <functional>
 #include <set>
@@ -712,7 +713,9 @@ void accuracy_sequence(Bench& bench) {
         }
       }
     }
-    da::FrameResult expected = temporal_frame(bench, frame, geometry, gaps);
+    // The planes are compared by PSNR only, the reference frame bit for bit
+    da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, gaps, false);
+    bench.compare_reference(expected);
     da::DoubleResult precise = bench.model().run_double(expected, frame);
     if (!expected.uses_reference) continue;
     double psnr[3] = {da::psnr10(precise.y, bench.dut_plane(expected, true, 0)),
@@ -728,67 +731,160 @@ void accuracy_sequence(Bench& bench) {
 }
 
 // RESILIENCE
-// Flips in every RAM model and in every DRAM reference word, against the
-// output of a fault-free model of the same sequence
+// Every RAM macro belongs to one of these stores. Data bits per RAM word
+// and bits per stored word, the word that one code protects.
+struct StoreGroup {
+  const char* path;
+  int data_bits;
+  int word_bits;
+};
+
+constexpr StoreGroup kStoreGroups[] = {
+    {"u_align.g_slot[", 36, 36},
+    {"u_fe.g_store[", 72, 36},
+    {"u_lsc.u_table", 36, 36},
+    {"u_tnr.u_window.u_line_store", 96, 24},
+    {"u_sdn.u_window.u_line_store", 96, 24},
+    {"u_demosaic.u_window.u_line_store", 96, 24},
+    {"u_out.u_chroma", 64, 32},
+    {"u_ref_dma.u_cache", 128, 32},
+};
+
+int path_index(const std::string& path, const std::string& key) {
+  size_t at = path.find(key);
+  return at == std::string::npos ? 0 : std::atoi(path.c_str() + at + key.size());
+}
+
+uint32_t pixel_events(Bench& bench) {
+  uint32_t total = 0;
+  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+    if (index == reg::kCounterDpcReplaced || index == reg::kCounterGhost || index == reg::kCounterRefWriteError) continue;
+    total += bench.counter(index);
+  }
+  return total;
+}
+
+// Flips in every RAM macro and in every DRAM reference word, drawn per
+// stored word and frame, against the output of a fault-free model
 void resilience(Bench& bench, double single, double double_rate) {
   cases::Geometry geometry{256, 64, 0, 4, 0};
   da::Config config = temporal_config(geometry);
   Traffic traffic = busy_traffic();
   bring_up(bench, config, traffic);
+  Env& env = bench.env();
 
   da::Model clean;
   clean.finish_init();
   for (int word = 0; word < da::kCfgWords; word++) clean.apb_write(reg::shadow(word), config.word[word]);
   clean.apb_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlCommit);
 
+  // Macros, their padding and their stored words
   dv_ram_clear();
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    std::string path = dv_ram_path(handle);
+    const StoreGroup* group = nullptr;
+    for (const StoreGroup& candidate : kStoreGroups) {
+      if (path.find(candidate.path) != std::string::npos) group = &candidate;
+    }
+    if (!group) {
+      bench.check(false, "macro of no known store: " + path);
+      continue;
+    }
+    int width = dv_ram_width(handle);
+    int used = std::min(width, std::max(0, group->data_bits - path_index(path, ".gen_column[") * width));
+    if (used < width) dv_ram_limit_bits(path.c_str(), used);
+  }
+  for (const StoreGroup& group : kStoreGroups) dv_ram_stored_words(group.path, group.data_bits, group.word_bits);
+  dv_ram_hold_until_read("u_lsc.u_table");
+  dv_ram_track(1);
+
   std::vector<double> reference, measured;
-  long changed_frames = 0;
-  for (int index = 0; index < 6; index++) {
+  long changed_frames = 0, aborted = 0, dram_flip_count = 0;
+  uint64_t period = 0;
+  for (int index = 0; index < 7; index++) {
     da::RawFrame frame = moving_frame(geometry.width, geometry.height, index, bench.random());
     da::FrameResult fault_free = clean.run_frame(frame);
+
+    da::Stamp stamp;
+    bench.model().frame_start(&stamp);
     da::Injection injection;
-    if (index >= 1) {
+    if (index >= 1 && bench.model().uses_reference(stamp)) {
       injection = dram_flips(bench.random(), geometry.width, geometry.height, single, double_rate);
-      if (index == 1) dv_ram_inject_random(bench.args().seed, single, double_rate);
-      dv_ram_next_frame();
+      dram_flip_count += static_cast<long>(injection.ref_dram.size());
     }
-    uint32_t events_before = 0;
-    for (int counter = reg::kCounterAlignCorrected; counter < reg::kCounters; counter++) {
-      if (counter != reg::kCounterDpcReplaced && counter != reg::kCounterGhost) events_before += bench.counter(counter);
-    }
+    da::FrameResult expected = bench.model().process(stamp, frame, injection);
+    if (expected.uses_reference) bench.arm_reference_faults(stamp, injection);
+    if (index == 1) dv_ram_inject_live(bench.args().seed, single, double_rate);
+
+    uint32_t events_before = pixel_events(bench);
+    uint32_t done_before = bench.counter(reg::kCounterFrameDone);
     uint32_t aborts_before = bench.counter(reg::kCounterFrameAbort);
-    da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false, injection);
-    bench.check(bench.counter(reg::kCounterFrameAbort) == aborts_before,
-                "frame " + std::to_string(index) + " aborted, ERR_STATUS " + std::to_string(bench.read(reg::kErrStatus)));
-    uint32_t events = 0;
-    for (int counter = reg::kCounterAlignCorrected; counter < reg::kCounters; counter++) {
-      if (counter != reg::kCounterDpcReplaced && counter != reg::kCounterGhost) events += bench.counter(counter);
+    env.out_memory.clear();
+    uint64_t start = env.cycle();
+    dv_ram_set_cycle(start);
+    if (index >= 1) dv_ram_live_period(period);
+    env.stream.push_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
+    uint64_t end = start + 800000;
+    while (bench.counter(reg::kCounterFrameDone) == done_before && bench.counter(reg::kCounterFrameAbort) == aborts_before) {
+      if (env.cycle() >= end) env.fail("frame " + std::to_string(index) + " neither done nor aborted; " + bench.progress());
+      for (int step = 0; step < 4; step++) {
+        env.step(16);
+        dv_ram_set_cycle(env.cycle());
+      }
     }
-    events -= events_before;
+    bench.wait_bus_quiet(20000);
+    if (index == 0) period = env.cycle() - start;
+
+    if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
+      // A table word can take two flips before the scrubber repairs it
+      aborted++;
+      bench.report("frame" + std::to_string(index) + "_aborted_err_status", std::to_string(bench.read(reg::kErrStatus)));
+      env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
+      bench.wait_idle(100000);
+      bench.model().fault(da::kCauseTableFatal);
+      bench.model().abort_complete();
+      clean.apb_write(reg::kCtrl, 0);
+      clean.abort_complete();
+      clean.apb_write(reg::kCtrl, reg::kCtrlEnable);
+      dv_ram_live_drop();
+      bench.clear_errors();
+      continue;
+    }
+    bench.model().frame_passed_last_unit();
+    bench.model().frame_done();
+    bench.check(env.ref_read.pending_flips() == 0, "armed DRAM flips were never read");
+    uint32_t events = pixel_events(bench) - events_before;
 
     long differing = 0;
     const std::vector<uint16_t>* planes[3] = {&fault_free.y, &fault_free.u, &fault_free.v};
     for (int plane = 0; plane < 3; plane++) {
       std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
       for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
-        reference.push_back((*planes[plane])[i]);
-        measured.push_back(got[i]);
+        if (index >= 1) {
+          reference.push_back((*planes[plane])[i]);
+          measured.push_back(got[i]);
+        }
         differing += got[i] != (*planes[plane])[i];
       }
     }
     changed_frames += differing > 0;
     if (differing && !events) {
       bench.check(false, "frame " + std::to_string(index) + ": " + std::to_string(differing) +
-                             " output samples changed with no event counted");
+                             " output samples changed with no pixel event counted");
     }
   }
-  dv_ram_inject_random(0, 0.0, 0.0);
+  dv_ram_inject_live(0, 0.0, 0.0);
+  dv_ram_live_drop();
   da::RedStats stats = da::red(reference, measured);
-  bench.report("flipped_bits", static_cast<double>(dv_ram_flipped_bits()));
+  bench.report("frame_period_cycles", static_cast<double>(period));
+  bench.report("flips_single", static_cast<double>(dv_ram_single_flips()));
+  bench.report("flips_adjacent_double", static_cast<double>(dv_ram_double_flips()));
+  bench.report("dram_flips", static_cast<double>(dram_flip_count));
+  bench.report("frames_aborted", static_cast<double>(aborted));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("mred_percent", stats.mred);
   bench.report("max_red_percent", stats.max_red);
+  bench.check(!reference.empty(), "no measured frame completed");
   bench.check(stats.mred <= kMredLimit, "output MRED " + std::to_string(stats.mred) + " % above 0.5 %");
 }
 

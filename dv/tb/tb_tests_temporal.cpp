@@ -268,6 +268,50 @@ void faults_in_one_frame(Bench& bench) {
                  traffic.gaps);
 }
 
+// Tile-cache flips armed between frames in one word position of every slot.
+// Each slot takes its first row of the next frame, rows 0 to 3, before the
+// word is first read, and keeps it until every output row has used it, so
+// the flip is seen in rows 0 to 3 from output row 0 on. A slot word holds
+// pixels 4p to 4p + 3, pixel x in the 32-bit column x mod 4.
+void cache_flips(Bench& bench) {
+  cases::Geometry geometry{256, 64, 0, 2, 0};
+  Traffic traffic = busy_traffic();
+  bring_up(bench, temporal_config(geometry), traffic);
+  for (int index = 0; index < 2; index++) {
+    temporal_frame(bench, moving_frame(geometry.width, geometry.height, index, bench.random()), geometry,
+                   traffic.gaps);
+  }
+
+  struct CacheFlip {
+    int col;
+    uint32_t mask;
+  };
+  // Mantissa parity, single head, double head (broken), single history bit
+  const CacheFlip flips[] = {{5, 1u << 3}, {40, 1u << 0}, {101, (1u << 0) | (1u << 2)}, {198, 1u << 26}};
+  da::Injection injection;
+  dv_ram_clear();
+  for (const CacheFlip& flip : flips) {
+    int word = flip.col / 4;
+    for (int slot = 0; slot < 4; slot++) {
+      std::string path = "u_ref_dma.u_cache.gen_slot[" + std::to_string(slot) + "].u_ram.gen_macros.gen_row[" +
+                         std::to_string(word / 256) + "].gen_column[" + std::to_string(flip.col % 4) + "]";
+      for (int bit = 0; bit < 32; bit++) {
+        if (!((flip.mask >> bit) & 1)) continue;
+        int armed = dv_ram_inject(path.c_str(), word % 256, bit);
+        bench.check(armed == 1, "test error: " + std::to_string(armed) + " macros match " + path);
+      }
+      injection.ref_cache.push_back({0, slot, flip.col, flip.mask, 0});
+    }
+  }
+  da::FrameResult expected = temporal_frame(
+      bench, moving_frame(geometry.width, geometry.height, 2, bench.random()), geometry, traffic.gaps, injection);
+  bench.report("cache_bits_flipped", static_cast<double>(dv_ram_flipped_bits()));
+  bench.report("ref_corrected", bench.counter(reg::kCounterRefCorrected));
+  bench.report("ref_flagged", bench.counter(reg::kCounterRefFlagged));
+  bench.check(expected.events.count[da::kCntRefFallback] == 0, "test error: a cache flip made a tile fall back");
+  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 3, bench.random()), geometry, traffic.gaps);
+}
+
 // DRAM reference words flipped between the write and the next read, single
 // flips at rate single and adjacent doubles at rate double_rate per word
 da::Injection dram_flips(Random& random, int width, int height, double single, double double_rate) {
@@ -902,6 +946,7 @@ Registrar temporal_tests([] {
   add_test("temporal_flagged_edge_read_error", [](Bench& bench) { flagged_edge(bench, true); });
   add_test("temporal_faults_one_frame", faults_in_one_frame);
   add_test("temporal_dram_flips", [](Bench& bench) { dram_flip_sequence(bench, 0.04, 0.0008); });
+  add_test("temporal_cache_flips", cache_flips);
   add_test("temporal_abort_no_history", abort_then_no_history);
   add_test("temporal_commit_no_history", commit_then_no_history);
   add_test("temporal_ghost_stagger", ghost_sequence);

@@ -96,7 +96,9 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - Per-word fallback for mantissa flags, tile fallback only for bus
        errors and broken words (head or history uncorrectable).
      - ``temporal_faults_one_frame`` (error tiles, broken and flagged
-       words in one frame, bit for bit), ``temporal_dram_flips``
+       words in one frame, bit for bit), ``temporal_dram_flips``,
+       ``temporal_cache_flips`` (words broken in the tile cache flag only
+       their own pixel)
    * - The AE histogram on a single-port RAM needs two read-modify-writes
        per clock.
      - medium

@@ -144,12 +144,22 @@ void check_unusable_pixels(Bench& bench, const da::FrameResult& expected) {
   bench.report("unusable_reference_pixels", static_cast<double>(unusable));
 }
 
+void expect_temporal_state(Bench& bench) {
+  bench.wait_idle(20000);
+  // Counters of the temporal path first, because they name the event behind a cause bit
+  for (int index = reg::kCounterBufferCorrected; index < reg::kCounters; index++) {
+    bench.expect_register(reg::counter(index), reg::counter_name(index));
+  }
+  bench.expect_state();
+}
+
 // One frame through run_frame, with the reference checks of every temporal
 // test. write_errors is the number of reference write bursts that the slave
-// answers with an error in this frame.
+// answers with an error in this frame. Without check_state the registers are
+// left for the caller to compare.
 da::FrameResult temporal_frame(Bench& bench, const da::RawFrame& frame, const cases::Geometry& geometry,
                                const GapSettings& gaps, const da::Injection& injection = {},
-                               uint32_t write_errors = 0) {
+                               uint32_t write_errors = 0, bool check_state = true) {
   size_t first_read = bench.env().ref_read.reads().size();
   size_t first_burst = bench.env().ref_write.bursts().size();
   da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, gaps, true, injection);
@@ -158,12 +168,7 @@ da::FrameResult temporal_frame(Bench& bench, const da::RawFrame& frame, const ca
   check_writes(bench, expected, first_burst);
   check_unusable_pixels(bench, expected);
   bench.check(bench.env().ref_read.settings().read_error_beats.empty(), "an armed read error beat was never read");
-  bench.wait_idle(20000);
-  // Counters of the temporal path first, because they name the event behind a cause bit
-  for (int index = reg::kCounterBufferCorrected; index < reg::kCounters; index++) {
-    bench.expect_register(reg::counter(index), reg::counter_name(index));
-  }
-  bench.expect_state();
+  if (check_state) expect_temporal_state(bench);
   return expected;
 }
 
@@ -216,7 +221,7 @@ void flagged_edge(Bench& bench, bool read_error) {
     injection.ref_dram.push_back({0, 1, last - 1, 0x8, 0});
   }
   da::RawFrame frame = moving_frame(geometry.width, geometry.height, 0, still, 2, 0);
-  da::FrameResult expected = temporal_frame(bench, frame, geometry, traffic.gaps, injection);
+  da::FrameResult expected = temporal_frame(bench, frame, geometry, traffic.gaps, injection, 0, false);
   bench.report("fallback_tiles", bench.counter(reg::kCounterRefFallback));
   bench.report("flagged_words", bench.counter(reg::kCounterRefFlagged));
 
@@ -229,6 +234,7 @@ void flagged_edge(Bench& bench, bool read_error) {
   }
   bench.report("neighbours_blending", blended);
   bench.check(blended > 0, "test error: no neighbour of the bad taps blends");
+  expect_temporal_state(bench);
 
   da::RawFrame after = moving_frame(geometry.width, geometry.height, 0, still, 2, 0);
   temporal_frame(bench, after, geometry, traffic.gaps);
@@ -457,8 +463,9 @@ void read_error(Bench& bench, uint8_t response) {
   da::Injection injection;
   injection.ref_read.push_back({geometry.height / 2, 5, response});
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 2, bench.random()), geometry, gaps,
-                 injection);
+                 injection, 0, false);
   check_irq_latency(bench, bench.env().ref_read.first_error_cycle());
+  expect_temporal_state(bench);
   bench.clear_errors();
   for (int index = 3; index < 5; index++) {
     temporal_frame(bench, moving_frame(geometry.width, geometry.height, index, bench.random()), geometry, gaps);
@@ -477,9 +484,10 @@ void write_error(Bench& bench, uint8_t response) {
   da::Stamp newest = bench.model().newest_stamp();
   bench.env().ref_write.settings().write_error_addresses[bench.reference_address(newest, false, 20, 0)] = response;
   bench.env().arm_irq_monitor();
-  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 1, bench.random()), geometry, gaps, {}, 1);
-  bench.report("error_responses", static_cast<double>(bench.env().ref_write.error_responses()));
+  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 1, bench.random()), geometry, gaps, {}, 1,
+                 false);
   check_irq_latency(bench, bench.env().ref_write.first_error_cycle());
+  expect_temporal_state(bench);
   bench.clear_errors();
 
   da::FrameResult after =

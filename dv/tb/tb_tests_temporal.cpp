@@ -1,7 +1,7 @@
 #include <algorithm>
 #include <cmath>
-#include <cstdlib>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <set>
 #include <string>
@@ -36,7 +36,7 @@ void set_reference(da::Config& config, int width, uint64_t base0, uint64_t base1
 
 da::Config temporal_config(const cases::Geometry& geometry, uint32_t tnr_ctrl = kTnrOn) {
   da::Config config = cases::basic_config(geometry, 0x0000400000ull, 0x0000800000ull);
-  set_reference(config, geometry.width, kRefBase0, kRefBase1, kTnrOn);
+  set_reference(config, geometry.width, kRefBase0, kRefBase1, tnr_ctrl);
   return config;
 }
 
@@ -702,13 +702,16 @@ void throughput(Bench& bench, int d2) {
                                            " cycles during frame " + std::to_string(index));
   }
 
-  // Reads of a buffer start after every write of the frame before has its B response
+  // Reads of a buffer start after every write of the frame before has its B
+  // response. Frames 0 and 2 write buffer 0, so frame 0's bursts are the
+  // first bursts_per_frame answered in that buffer.
   const uint64_t bursts_per_frame = static_cast<uint64_t>(geometry.height) * (4u * geometry.width / 256u);
   auto last_response = [&](uint64_t base, int frame) {
     uint64_t seen = 0, cycle = 0;
     for (const BurstRecord& burst : bench.env().ref_write.bursts()) {
       if (burst.address < base || burst.address >= base + 64ull * ref_stride(geometry.width)) continue;
-      if (seen++ / bursts_per_frame == static_cast<uint64_t>(frame) / 2) cycle = std::max(cycle, burst.response_cycle);
+      bool of_frame = seen++ / bursts_per_frame == static_cast<uint64_t>(frame) / 2;
+      if (of_frame) cycle = std::max(cycle, burst.response_cycle);
     }
     return cycle;
   };

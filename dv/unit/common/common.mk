@@ -26,7 +26,8 @@ define common_test
 endef
 
 COMMON_STORE_SOURCES := $(COMMON_RAMS) $(REPO)/dv/checkers/da_ram_sp_checker.sv \
-  $(REPO)/dv/checkers/da_line_store_checker.sv $(COMMON_TB)/tb_line_store.sv
+  $(REPO)/dv/checkers/da_line_store_checker.sv $(COMMON_TB)/tb_sample_rule_pkg.sv \
+  $(COMMON_TB)/tb_line_store.sv
 
 common_codec:
 	$(call common_test,codec,tb_codec,$(COMMON_TB)/secded_exerciser.sv $(COMMON_TB)/tb_codec.sv)
@@ -58,7 +59,7 @@ common_elastic:
 
 # One pair with a padding bit and the deepest FIFO, as merge and sdn use
 common_elastic_narrow:
-	$(call common_test,elastic_narrow,tb_elastic,$(COMMON_ELASTIC_SOURCES),-GWIDTH=47 -GDEPTH=32 -GLATENCY=17)
+	$(call common_test,elastic_narrow,tb_elastic,$(COMMON_ELASTIC_SOURCES),-GWIDTH=47 -GDEPTH=32 -GLATENCY=21)
 
 # Three pairs, as the front end uses
 common_elastic_wide:

@@ -38,7 +38,15 @@ constexpr int kCounterDpcReplaced = (DA_ISP_CNT_DPC_REPLACED - DA_ISP_CNT_BASE) 
 constexpr int kCounterGhost = (DA_ISP_CNT_GHOST - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaCorrected = (DA_ISP_CNT_CHROMA_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterChromaUncorrectable = (DA_ISP_CNT_CHROMA_UNCORRECTABLE - DA_ISP_CNT_BASE) / 4;
-constexpr int kCounterOutCorrected = (DA_ISP_CNT_OUT_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterBufferCorrected = (DA_ISP_CNT_BUFFER_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrCorrected = (DA_ISP_CNT_TNR_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrConcealed = (DA_ISP_CNT_TNR_CONCEALED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterTnrInvalid = (DA_ISP_CNT_TNR_INVALID - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefCorrected = (DA_ISP_CNT_REF_CORRECTED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefFlagged = (DA_ISP_CNT_REF_FLAGGED - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefFallback = (DA_ISP_CNT_REF_FALLBACK - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefReadError = (DA_ISP_CNT_REF_READ_ERROR - DA_ISP_CNT_BASE) / 4;
+constexpr int kCounterRefWriteError = (DA_ISP_CNT_REF_WRITE_ERROR - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterTableCorrected = (DA_ISP_CNT_TABLE_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnCorrected = (DA_ISP_CNT_SDN_CORRECTED - DA_ISP_CNT_BASE) / 4;
 constexpr int kCounterSdnConcealed = (DA_ISP_CNT_SDN_CONCEALED - DA_ISP_CNT_BASE) / 4;
@@ -57,21 +65,36 @@ inline const char* counter_name(int index) {
       "CNT_GHOST",            "CNT_SDN_CORRECTED",     "CNT_SDN_CONCEALED",
       "CNT_SDN_INVALID",      "CNT_DMS_CORRECTED",     "CNT_DMS_CONCEALED",
       "CNT_DMS_INVALID",      "CNT_CHROMA_CORRECTED",  "CNT_CHROMA_UNCORRECTABLE",
-      "CNT_OUT_CORRECTED"};
+      "CNT_BUFFER_CORRECTED", "CNT_TNR_CORRECTED",     "CNT_TNR_CONCEALED",
+      "CNT_TNR_INVALID",      "CNT_REF_CORRECTED",     "CNT_REF_FLAGGED",
+      "CNT_REF_FALLBACK",     "CNT_REF_READ_ERROR",    "CNT_REF_WRITE_ERROR"};
   return index >= 0 && index < kCounters ? names[index] : "counter";
 }
 
 inline uint32_t shadow(int word) { return DA_ISP_CFG_ADDR(static_cast<uint32_t>(word)); }
 
-constexpr uint32_t kTableBase[4] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
-                                    DA_ISP_TBL_TONE_BASE};
-constexpr uint32_t kTableEntries[4] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
-                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES};
+constexpr uint32_t kTableBase[5] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
+                                    DA_ISP_TBL_TONE_BASE, DA_ISP_TBL_NOISE_BASE};
+constexpr uint32_t kTableEntries[5] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
+                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES,
+                                       DA_ISP_TBL_NOISE_ENTRIES};
 
 inline uint32_t table(int table_index, int entry) {
   return DA_ISP_TBL_ADDR(kTableBase[table_index], static_cast<uint32_t>(entry));
 }
 
 inline uint32_t cause_bit(int cause) { return 1u << cause; }
+
+constexpr int kCauseRefRead = DA_ISP_CAUSE_REF_READ;
+constexpr int kCauseRefWrite = DA_ISP_CAUSE_REF_WRITE;
+
+// Shadow words of the temporal path
+constexpr int kTnrCtrl = (DA_ISP_TNR_CTRL - DA_ISP_CFG_BASE) / 4;
+constexpr int kTnrRamp = (DA_ISP_TNR_RAMP - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase0Lo = (DA_ISP_REF_BASE_0_LO - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase0Hi = (DA_ISP_REF_BASE_0_HI - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase1Lo = (DA_ISP_REF_BASE_1_LO - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefBase1Hi = (DA_ISP_REF_BASE_1_HI - DA_ISP_CFG_BASE) / 4;
+constexpr int kRefStride = (DA_ISP_REF_STRIDE - DA_ISP_CFG_BASE) / 4;
 
 }  // namespace tb::reg

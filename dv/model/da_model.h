@@ -60,7 +60,7 @@ constexpr uint32_t kTableLscBase = 0x8000;
 constexpr uint32_t kTableGhostBase = 0xA000;
 constexpr uint32_t kTableSdnBase = 0xA100;
 constexpr uint32_t kTableToneBase = 0xA200;
-constexpr uint32_t kTableNoiseBase = 0xA300;
+constexpr uint32_t kTableNoiseBase = 0xA400;
 }  // namespace reg
 
 // Counter index, address kCounterBase + 4 * index

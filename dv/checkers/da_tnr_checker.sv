@@ -19,6 +19,11 @@ module da_tnr_checker
     input ref_beat_t                  tnr_ref_beat,
     input logic                       ref_tnr_ready,
     input logic                       reserve,
+    input logic                       room,
+    input logic                       issue,
+    input logic                       gap,
+    input logic                       column_valid,
+    input logic                       tail_pending,
     input logic                       col_take,
     input mark_t                      col_mark,
     input mark_t                      issue_mark,
@@ -33,8 +38,9 @@ module da_tnr_checker
   default disable iff (!rst_n || ctrl_all_abort);
 
   // HANDSHAKES HOLD UNTIL TAKEN
-  assert property (merge_tnr_valid && !tnr_merge_ready |=>
-                   merge_tnr_valid && $stable(merge_tnr_beat))
+  assert property (merge_tnr_valid && !tnr_merge_ready |=> merge_tnr_valid && $stable(
+      merge_tnr_beat
+  ))
   else $error("da_tnr %m: input beat changed or withdrawn while waiting");
 
   assert property (ref_tnr_valid && !tnr_ref_col_ready |=> ref_tnr_valid && $stable(ref_tnr_col))
@@ -49,9 +55,22 @@ module da_tnr_checker
   // NO BLEND WITH AN UNTRUSTED CENTRE WORD
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assert property (weight_valid && !weight_trusted[lane] |-> weight[lane] == '0)
-    else $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane,
-                weight[lane]);
+    else
+      $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane, weight[lane]);
   end
+
+  // ROW TAIL
+  // The last beat of a row leaves the window in the idle cycle after it, which only works if no
+  // column arrives in that cycle.
+  assert property (!(column_valid && tail_pending))
+  else $error("da_tnr %m: column arrived while a row tail was pending");
+
+  assert property (gap |-> !issue)
+  else $error("da_tnr %m: beat issued in the idle cycle after a row end");
+
+  // CREDITS
+  assert property (reserve |-> room)
+  else $error("da_tnr %m: beat issued without a free credit in every output buffer");
 
   // ONE COLUMN AND ONE REFERENCE BEAT PER OUTPUT BEAT
   assert property (col_take == reserve)
@@ -81,12 +100,22 @@ module da_tnr_checker
   end
 
   assert property (px_sent <= cols_taken && refs_sent <= cols_taken)
-  else $error("da_tnr %m: %0d pixel and %0d reference beats for %0d columns", px_sent, refs_sent,
-              cols_taken);
+  else
+    $error(
+        "da_tnr %m: %0d pixel and %0d reference beats for %0d columns",
+        px_sent,
+        refs_sent,
+        cols_taken
+    );
 
   assert property (tnr_ctrl_idle |-> px_sent == cols_taken && refs_sent == cols_taken)
-  else $error("da_tnr %m: idle after %0d pixel and %0d reference beats for %0d columns", px_sent,
-              refs_sent, cols_taken);
+  else
+    $error(
+        "da_tnr %m: idle after %0d pixel and %0d reference beats for %0d columns",
+        px_sent,
+        refs_sent,
+        cols_taken
+    );
 
   // IDLE
   assert property (tnr_ctrl_idle |-> !tnr_sdn_valid && !tnr_ref_valid)
@@ -112,6 +141,11 @@ bind da_tnr da_tnr_checker u_tnr_checker (
     .tnr_ref_beat     (tnr_ref_beat),
     .ref_tnr_ready    (ref_tnr_ready),
     .reserve          (reserve),
+    .room             (u_window.out_room),
+    .issue            (u_window.issue),
+    .gap              (u_window.gap),
+    .column_valid     (u_window.column_valid),
+    .tail_pending     (u_window.tail_pending),
     .col_take         (u_window.col_skid_ready),
     .col_mark         (u_window.col_skid.mark),
     .issue_mark       (u_window.issue_mark),

@@ -320,7 +320,7 @@ void Env::fe_beat(int flags, int exposure, const uint32_t* values) {
 
 // UNIT BOUNDARIES
 void Env::flow_mark(int stage, int flags) {
-  if (stage < 0 || stage >= 7) return;
+  if (stage < 0 || stage >= kFlowStages) return;
   static const bool trace = std::getenv("TB_TRACE_FLOW") != nullptr;
   if (trace) std::printf("flow cycle %llu stage %d marks %d\n", static_cast<unsigned long long>(cycle_), stage, flags);
   if (flags & 4) flow_[stage].frames++;
@@ -329,9 +329,9 @@ void Env::flow_mark(int stage, int flags) {
 }
 
 std::string Env::flow_report() const {
-  static const char* const names[7] = {"align", "fe", "merge", "sdn", "demosaic", "ccm", "tone"};
+  static const char* const names[kFlowStages] = {"align", "fe", "merge", "sdn", "demosaic", "ccm", "tone", "tnr"};
   std::string text = "sof/rows/eof out of";
-  for (int stage = 0; stage < 7; stage++) {
+  for (int stage = 0; stage < kFlowStages; stage++) {
     text += std::string(" ") + names[stage] + " " + std::to_string(flow_[stage].frames) + "/" +
             std::to_string(flow_[stage].rows) + "/" + std::to_string(flow_[stage].ends);
   }

@@ -44,6 +44,10 @@ struct MergeCapture {
   bool finished = false;
 };
 
+// Unit boundaries counted by the flow taps: align, fe, merge, sdn, demosaic, ccm, tone, and
+// tnr, whose tap was added last.
+constexpr int kFlowStages = 8;
+
 class Env {
  public:
   explicit Env(const EnvOptions& options);
@@ -130,7 +134,7 @@ class Env {
     uint64_t rows = 0;
     uint64_t ends = 0;
   };
-  FlowCount flow_[7];
+  FlowCount flow_[kFlowStages];
 };
 
 }  // namespace tb

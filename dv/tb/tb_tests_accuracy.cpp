@@ -232,6 +232,8 @@ void ram_flips(Bench& bench, const FlipRun& run) {
   bench.wait_idle(20000);
 }
 
+constexpr int kSdnInputStage = 7;  // the temporal denoiser's output feeds the sdn store
+
 // Line stores read a row slot before they overwrite it, and that read would
 // take a flip armed at the frame start. Flips are therefore armed in the
 // slot of a row that has just been stored, before the next row reads it, and
@@ -351,8 +353,8 @@ Registrar accuracy_tests([] {
   add_test("ram_fe_adjacent_double", [](Bench& bench) {
     ram_flips(bench, {"u_fe", 0.0, 0.02, true, "u_fe.g_store[", 72, 36});
   });
-  add_test("ram_sdn_store_single", [](Bench& bench) { line_store_flips(bench, "u_sdn", 2, false); });
-  add_test("ram_sdn_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_sdn", 2, true); });
+  add_test("ram_sdn_store_single", [](Bench& bench) { line_store_flips(bench, "u_sdn", kSdnInputStage, false); });
+  add_test("ram_sdn_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_sdn", kSdnInputStage, true); });
   add_test("ram_dms_store_single", [](Bench& bench) { line_store_flips(bench, "u_demosaic", 3, false); });
   add_test("ram_dms_store_adjacent_double", [](Bench& bench) { line_store_flips(bench, "u_demosaic", 3, true); });
   add_test("ram_chroma_single", [](Bench& bench) {

@@ -320,9 +320,9 @@ Registrar store_tests([] {
     bench.enable(true);
     dv_ram_clear();
 
-    // The sdn store takes merge rows (stage 2), the demosaic store sdn rows
+    // The sdn store takes tnr rows (stage 7), the demosaic store sdn rows
     // (stage 3). Edges are listed in the order their rows arrive.
-    const EdgeFlip edges[4] = {{"u_sdn", 2, 3, false}, {"u_sdn", 2, 6, true}, {"u_demosaic", 3, 8, false},
+    const EdgeFlip edges[4] = {{"u_sdn", 7, 3, false}, {"u_sdn", 7, 6, true}, {"u_demosaic", 3, 8, false},
                                {"u_demosaic", 3, 11, true}};
     da::Injection injection;
     for (const EdgeFlip& edge : edges) {

@@ -25,6 +25,10 @@ Pipeline
      |
    merge ------ ratio normalization, weights, ghost fallback, HDR sample
      |
+   tnr -------- 3x3 motion-adaptive recursive filter    [line store, 2 rows]
+     |   ^
+     |   ref_dma -- tile cache, reference reads and writes <-> m_ref (AXI4)
+     |
    sdn -------- 5x5 Bayer edge-preserving filter        [line store, 4 rows]
      |
    demosaic --- 5x5 gradient-corrected bilinear         [line store, 4 rows]
@@ -38,9 +42,8 @@ Pipeline
    regs + ctrl: APB4, shadow set, two contexts, tables, counters,
                 error log, abort, irq
 
-The temporal denoiser and its reference DMA go between merge and sdn in a
-later release, and use the ``m_ref`` port. Local tone mapping and the
-statistics go in front of the tone curve. Until then ``m_ref`` is idle.
+Local tone mapping and the statistics go in front of the tone curve in a
+later release.
 
 Every unit after the aligner sees one frame in raster order. A beat carries
 start-of-frame, end-of-line and end-of-frame markers, so no unit counts lines
@@ -67,7 +70,17 @@ Units
 * **merge** brings exposures 1 and 2 to exposure 0's scale, blends the three
   with weights that sum to a power of two, falls back to one exposure where
   they disagree beyond the noise model, and rounds to the HDR sample.
-* **line store** is the protected row buffer that sdn and demosaic share. It
+* **tnr** blends each pixel with the reference frame that the previous frame
+  left in DRAM. The weight falls with the mean difference over a 3x3 window,
+  scaled by a noise table, and is capped by a per-pixel history count of
+  still frames. A bad reference tap never enters a motion measure, and a
+  bad centre tap gives weight zero and resets the history.
+* **ref_dma** prefetches reference rows as 64-byte tiles into a four-row
+  cache with up to 16 reads in flight, and writes the new reference in
+  bursts of up to 256 bytes. Its read side moves to a frame only when every
+  reference write of the frame before has its B response. A tile with a bus
+  error or a broken word falls back to spatial filtering.
+* **line store** is the protected row buffer that tnr, sdn and demosaic share. It
   encodes the protected word, corrects the head and conceals a pixel whose
   mantissa or head is lost from its same-colour neighbours.
 * **sdn** averages along the direction of least gradient and blends toward
@@ -84,9 +97,12 @@ HDR sample
 ----------
 
 The sample has a 4-bit exponent, an 11-bit mantissa with a hidden one and a
-2-bit class. Binades 1 to 15 cover 32 to 2^20 with 12 significant bits. The
-exponent-0 range spends its 2,048 codes on 0 to 32 in steps of 2^-6, because
-an integer step would give up to 50 % error on a level of one. In storage the
+2-bit class. Binades 1 to 15 cover 32 to 2^20 with 12 significant bits.
+Exponent 0 spends 128 codes on 0 to 1 in steps of 2^-7 and the other 1,920
+on 80 segments of 24 codes from 1 to 32, each about a sixteenth of an octave
+wide, so that rounding costs at most 0.093 % of a value from 1 up. A constant
+table holds each segment's base and step, the decode is a base plus a
+product, and one encoder and one decoder block serve every unit. In storage the
 head (exponent and class) sits under a 5-bit SEC-DED code and the mantissa
 under two interleaved parity bits, placed so that no two adjacent bits share
 a code. An adjacent double flip therefore always ends corrected or flagged.
@@ -106,9 +122,15 @@ Storage
    * - fe window
      - 3 x 4 rows, single-port RAMs, 960 x 72
      - as the pool
-   * - sdn and demosaic line stores
-     - 4 + 4 rows, single-port RAMs, 960 x 96
+   * - tnr, sdn and demosaic line stores
+     - 2 + 4 + 4 rows, single-port RAMs, 960 x 96
      - protected word
+   * - tile cache
+     - 4 reference rows, single-port RAMs, 960 x 128
+     - reference word, checked on arrival and again on use
+   * - DRAM reference
+     - two frame buffers of one 32-bit word per pixel
+     - reference word
    * - chroma row
      - one row of U and V sums, single-port RAM
      - two SEC-DED codewords per word, interleaved
@@ -118,10 +140,14 @@ Storage
    * - LSC grid
      - two banks, single-port RAM
      - two SEC-DED codewords per word, scrubbed without pause
-   * - unit output buffers (fe, merge, sdn, demosaic, ccm, tone)
-     - one FIFO per unit, 12 to 32 beats, flops
+   * - unit output buffers (fe, merge, tnr, sdn, demosaic, ccm, tone)
+     - one FIFO per unit (two in tnr, pixels and reference words), 12 to 64
+       beats, flops
      - pairs of SEC-DED codewords per word, bit interleaved
-   * - ghost, sdn and tone tables
+   * - reference write buffer
+     - 32 reference words, flops
+     - reference word
+   * - ghost, sdn, tone and noise tables
      - two banks each, flops
      - none
 
@@ -157,17 +183,27 @@ a line-buffer read is never held.
    * - after align
      - 1 merged beat per 3 clocks on average, bursts at 1 per clock
      - 1 beat per clock
+   * - reference read
+     - 960 beats per input line time
+     - 16 bursts of 4 beats per 256-cycle latency, about 1.5 times the load
+   * - reference write
+     - 960 beats per input line time
+     - 128-bit W channel
    * - output write
      - 720 beats per input line time (5,760 clocks)
      - 128-bit W channel at 75 % availability
 
 The input never stalls while the pool's four spare slots cover every delay in
-starting a readout and the stall behind it.
+starting a readout and the stall behind it. With the temporal denoiser on,
+the reference read of a frame starts only after the last reference write of
+the frame before has its B response, and rows 0 and 1 must be fetched before
+tnr can emit its first row. The merged rows that wait meanwhile are absorbed
+by the pool and the 3x rate margin behind the aligner.
 
 Elastic output buffer
 ~~~~~~~~~~~~~~~~~~~~~
 
-The front end, merge, sdn, demosaic, ccm and tone units end in the same
+The front end, merge, tnr, sdn, demosaic, ccm and tone units end in the same
 block, ``da_elastic``. It holds a credit counter, a FIFO of protected words
 and a two-entry skid buffer:
 
@@ -220,13 +256,13 @@ and a two-entry skid buffer:
 
 Data bits beyond the beat are stored as zero and decoded like the rest. The
 block reports, one cycle after a word moves into the skid buffer, whether
-any codeword of it was corrected and whether any was uncorrectable. Each unit
-passes both to the register file on its own input. A corrected word sets
+any codeword of it was corrected and whether any was uncorrectable. Every
+unit and the output writers pass both to the register file on one common
+report port, which feeds ``CNT_BUFFER_CORRECTED``. A corrected word sets
 ``PIXEL_CORRECTED``. An uncorrectable word sets ``BUFFER_UNCORRECTABLE``,
 which is fatal and runs the normal abort. The word itself still leaves the
 unit with its data as decoded. ``ctrl_all_abort`` rises two cycles after the
-word was read, and the frame ends with a frame-abort event. The buffers have
-no event counter.
+word was read, and the frame ends with a frame-abort event.
 
 Configuration
 -------------
@@ -245,7 +281,9 @@ Faults and abort
 
 Stream faults, output write errors, uncorrectable words in a table in use and
 uncorrectable words in an elastic buffer or an output burst buffer are
-fatal. A fatal fault raises ``irq`` within a few cycles and starts an
+fatal. Reference read and write errors are not: a read error makes its tile
+fall back to spatial filtering, and a write error makes the next frame skip
+the reference. A fatal fault raises ``irq`` within a few cycles and starts an
 abort. Units drop their data, the writers finish every burst whose address
 was issued with empty strobes and collect every response, and then every frame
 in flight ends with a frame-abort event. The aligner resumes at the next clean

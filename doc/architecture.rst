@@ -234,22 +234,37 @@ and a two-entry skid buffer:
      - Stored bits per beat
      - Depth
    * - fe
-     - 271
+     - 272
      - 3 of (53,46)
      - 318
      - 12
    * - merge, sdn
-     - 47
+     - 48
      - 1 of (30,24)
      - 60
+     - 32, 40
+   * - tnr pixels
+     - 48
+     - 1 of (30,24)
+     - 60
+     - 64
+   * - tnr reference beat, pixel 0 with marks and stamp
+     - 46
+     - 1 of (29,23)
+     - 58
+     - 64
+   * - tnr reference beat, pixel 1
      - 32
+     - 1 of (22,16)
+     - 44
+     - 64
    * - demosaic, ccm
-     - 169
+     - 170
      - 2 of (50,43)
      - 200
-     - 24, 12
+     - 32, 12
    * - tone
-     - 85
+     - 86
      - 1 of (50,43)
      - 100
      - 16

@@ -88,8 +88,9 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - ``reset_mid_traffic``, ``reg_first_cycle``, ``reg_table_during_init``
    * - An integer LSB gave up to 50 % relative error on dark pixels.
      - high
-     - Exponent 0 covers 0 to 32 in steps of 2^-6.
-     - ``accuracy_*``
+     - Exponent 0 covers 0 to 32 with fractional steps: 2^-7 below 1 and
+       segments of about 0.185 % of the value above.
+     - ``accuracy_*``, ``sample_edges``
    * - Flagging a whole reference tile for one bad mantissa would reset
        about 23 % of the tiles per frame at 4 % flips.
      - high
@@ -148,16 +149,32 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - ``temporal_flagged_edge_words``, ``temporal_flagged_edge_read_error``
        (the flagged tile in reference row 1 at the frame edge)
    * - Below a value of 8 the exponent-0 step of 2^-6 gives more than 0.1 %
-       rounding error, so MaxRED on dark pixels can miss its target.
+       rounding error, so MaxRED on dark pixels missed its target (0.66 %
+       to 0.75 %).
      - high
-     - None. Exponent 0 has 2,048 codes. With steps of at most 0.19 % of
-       the value, even an ideal log spacing reaches down to 0.65 only, and
-       power-of-two steps, which keep the decode a shift, reach down to 2.
-       Values between 1 and 2 (a level of 1 under a gain near 1) would
-       still miss, so the target cannot hold on every unsaturated pixel
-       with the sample format of the requirements. The miss is listed as a
-       known issue.
-     - ``accuracy_dark``
+     - Exponent 0 keeps 128 linear codes for 0 to 1 and spends the other
+       1,920 on 80 segments of 24 codes, each about a sixteenth of an octave
+       from 1 to 32, with a step of at most 0.1854 % of its base. Rounding
+       then costs at most 0.0927 %. One encoder and one decoder block serve
+       every unit, and merge blends u20.16 values with one rounding so that
+       its arithmetic keeps within the rest.
+     - ``accuracy_mixed``, ``accuracy_dark``, ``accuracy_ghost``,
+       ``sample_edges`` (values just above 1, 2, 4, 8, 16 and at every
+       segment boundary); ``common_sample_codec`` (every code decoded,
+       every code and midpoint encoded)
+   * - A dark pixel with level 1 in exposure 0 and 0 in the others, under
+       weights that share the dark range between exposures, merged to about
+       0.5, where the linear part below 1 has a step near 1/128 and the
+       error is about 0.8 %.
+     - medium
+     - Exposure 0 keeps full weight up to its knee, and the knee never goes
+       below 64 codes. Levels and DPC replacements are integers and the
+       shading gains start at 1.0, and the merge chapter states the weight
+       and ghost settings under which every nonzero valid merged value is
+       at least 1.0.
+     - ``sample_dark`` (level 1, 0, 0 under gains from 1.0 to 1.1);
+       ``accuracy_*`` (settings drawn from the whole stated range);
+       ``test_merge``
    * - A third frame could start while the oldest still used one of the two
        contexts, so a late burst of frame N took frame N + 2's settings.
      - high

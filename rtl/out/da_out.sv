@@ -76,6 +76,7 @@ module da_out
 
   logic                          valid_s1;
   rgb_disp_t   [LANES-1:0]       px_s1;
+  coef_t                         coef_s1;
   side_t                         side_s1;
 
   logic                          csc_valid;
@@ -171,9 +172,12 @@ module da_out
     end
   end
 
+  // The coefficients of the beat's context are selected here, a stage ahead of
+  // the multiply, to keep the context mux off the multiplier inputs.
   always_ff @(posedge clk) begin
     if (accept) begin
       px_s1   <= skid_beat.px;
+      coef_s1 <= regs_out_cfg[beat_ctx].coef;
       side_s1 <= '{mark: skid_beat.mark, ctx: beat_ctx, odd: beat_odd};
     end
   end
@@ -187,6 +191,7 @@ module da_out
       .clear       (ctrl_all_abort),
       .in_valid    (valid_s1),
       .in_px       (px_s1),
+      .in_coef     (coef_s1),
       .in_ctx      (side_s1.ctx),
       .in_side     (side_s1),
       .regs_out_cfg(regs_out_cfg),

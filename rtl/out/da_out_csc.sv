@@ -10,6 +10,7 @@ module da_out_csc
     input  logic                        clear,
     input  logic                        in_valid,
     input  rgb_disp_t [ LANES-1:0]      in_px,
+    input  coef_t                       in_coef,       // of the beat's context
     input  logic                        in_ctx,
     input  logic      [SIDE_W-1:0]      in_side,
     input  out_cfg_t  [       1:0]      regs_out_cfg,
@@ -66,17 +67,17 @@ module da_out_csc
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned row = 0; row < COMPONENTS; row++) begin
           product_s1[lane][row][0] <= product_t'($signed(
-              regs_out_cfg[in_ctx].coef[row][0]
+              in_coef[row][0]
           )) * product_t'($signed(
               {1'b0, in_px[lane].r}
           ));
           product_s1[lane][row][1] <= product_t'($signed(
-              regs_out_cfg[in_ctx].coef[row][1]
+              in_coef[row][1]
           )) * product_t'($signed(
               {1'b0, in_px[lane].g}
           ));
           product_s1[lane][row][2] <= product_t'($signed(
-              regs_out_cfg[in_ctx].coef[row][2]
+              in_coef[row][2]
           )) * product_t'($signed(
               {1'b0, in_px[lane].b}
           ));

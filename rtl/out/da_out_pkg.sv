@@ -12,6 +12,7 @@ package da_out_pkg;
 
   typedef logic [YUV_W-1:0] yuv_t;
   typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [2:0][2:0][15:0] coef_t;  // [Y, U, V][R, G, B], s2.13
 
   // Two samples of one beat: Y of both pixels, or the (U, V) pair.
   typedef yuv_t [1:0] item_t;

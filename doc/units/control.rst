@@ -156,8 +156,10 @@ register file sums the corrected counts into ``CNT_BUFFER_CORRECTED``, sets
 
 An elastic buffer's status port has one corrected bit per popped beat, so it
 counts one codeword for a beat whatever the number of codewords that were
-repaired in it. The two elastic buffers of the temporal denoiser share one
-port. The output writer counts both codewords of a 16-byte burst-buffer word.
+repaired in it. The temporal denoiser reports its pixel beat and its reference
+beat on one entry, as a count of up to two per cycle. The two halves of a
+reference beat pop together and count as that one beat. The output writer
+counts both codewords of a 16-byte burst-buffer word.
 
 Error log
 ---------

@@ -79,8 +79,8 @@ Ports
      - corrected and flagged reference words per cycle
    * - ``tnr_regs_buffer``
      - out
-     - ``ecc_status_t``
-     - corrected and uncorrectable words of the elastic output buffers
+     - ``buffer_events_t``
+     - corrected beats and the uncorrectable flag of the elastic output buffers
 
 Window
 ------
@@ -184,8 +184,11 @@ unusable entries, and the rows above and below the centre, are not counted.
 
 Line-store events count as in the line-store chapter, in
 ``CNT_TNR_CORRECTED``, ``CNT_TNR_CONCEALED`` and ``CNT_TNR_INVALID``. The
-elastic output buffers report a corrected or an uncorrectable word on
-``tnr_regs_buffer``, the OR of all three buffers.
+elastic output buffers report on ``tnr_regs_buffer``. Its corrected count
+holds one for a popped pixel beat with a corrected codeword and one for a
+popped reference beat with a corrected codeword in either half, so it reaches
+two when both pop in the same cycle. The uncorrectable flag is the OR of all
+three buffers.
 
 Flow and latency
 ----------------

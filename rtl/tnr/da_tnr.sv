@@ -32,9 +32,9 @@ module da_tnr
     input  logic      ref_tnr_ready,
 
     // EVENTS
-    output store_events_t tnr_regs_store,
-    output ref_events_t   tnr_regs_ref,
-    output ecc_status_t   tnr_regs_buffer
+    output store_events_t  tnr_regs_store,
+    output ref_events_t    tnr_regs_ref,
+    output buffer_events_t tnr_regs_buffer
 );
 
   // WINDOW
@@ -195,8 +195,10 @@ module da_tnr
   assign tnr_ref_beat.word[0] = ref_head_out.word;
   assign tnr_ref_beat.word[1] = ref_tail_out;
 
-  assign tnr_regs_buffer.corrected = px_status.corrected || ref_part_status[0].corrected
-                                     || ref_part_status[1].corrected;
+  // The pixel beat and the reference beat count one each, and the two halves of a reference beat
+  // count as that one beat.
+  assign tnr_regs_buffer.corrected = event_count_t'(px_status.corrected)
+      + event_count_t'(ref_part_status[0].corrected || ref_part_status[1].corrected);
   assign tnr_regs_buffer.uncorrectable = px_status.uncorrectable
                                          || ref_part_status[0].uncorrectable
                                          || ref_part_status[1].uncorrectable;

@@ -136,7 +136,7 @@ module da_top
   buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer;
   ecc_status_t fe_regs_buffer;
   ecc_status_t merge_regs_buffer;
-  ecc_status_t tnr_regs_buffer;
+  buffer_events_t tnr_regs_buffer;
   ecc_status_t sdn_regs_buffer;
   ecc_status_t dms_regs_buffer;
   ecc_status_t ccm_regs_buffer;
@@ -198,7 +198,7 @@ module da_top
   // PROTECTED BUFFER REPORTS
   assign all_regs_buffer[BUF_FE] = buffer_from_ecc(fe_regs_buffer);
   assign all_regs_buffer[BUF_MERGE] = buffer_from_ecc(merge_regs_buffer);
-  assign all_regs_buffer[BUF_TNR] = buffer_from_ecc(tnr_regs_buffer);
+  assign all_regs_buffer[BUF_TNR] = tnr_regs_buffer;
   assign all_regs_buffer[BUF_SDN] = buffer_from_ecc(sdn_regs_buffer);
   assign all_regs_buffer[BUF_DMS] = buffer_from_ecc(dms_regs_buffer);
   assign all_regs_buffer[BUF_CCM] = buffer_from_ecc(ccm_regs_buffer);

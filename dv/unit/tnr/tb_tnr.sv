@@ -40,7 +40,7 @@ module tb_tnr;
   logic                tnr_ctrl_idle;
   store_events_t       tnr_regs_store;
   ref_events_t         tnr_regs_ref;
-  ecc_status_t         tnr_regs_buffer;
+  buffer_events_t      tnr_regs_buffer;
 
   da_tnr u_tnr (
       .clk              (clk),
@@ -79,7 +79,8 @@ module tb_tnr;
   longint unsigned want_corrected = 0;
   longint unsigned want_flagged = 0;
   longint unsigned store_events = 0;
-  longint unsigned buffer_events = 0;
+  longint unsigned buffer_corrected = 0;
+  longint unsigned buffer_uncorrectable = 0;
 
   // Statistics over the checked frames
   int unsigned     weight_histogram                                      [257];
@@ -176,7 +177,8 @@ module tb_tnr;
       got_flagged += longint'(tnr_regs_ref.flagged);
       store_events += longint'(tnr_regs_store.corrected) + longint'(tnr_regs_store.concealed)
                     + longint'(tnr_regs_store.invalid);
-      buffer_events += longint'(tnr_regs_buffer.corrected) + longint'(tnr_regs_buffer.uncorrectable);
+      buffer_corrected += longint'(tnr_regs_buffer.corrected);
+      buffer_uncorrectable += longint'(tnr_regs_buffer.uncorrectable);
     end
 
     // Credits held in the pipeline while the buffer is nearly empty mean a buffer too shallow.
@@ -185,6 +187,34 @@ module tb_tnr;
                            && !u_tnr.u_window.gap && !u_tnr.u_window.out_room
                            && u_tnr.u_px_buffer.count <= 1);
     end
+  end
+
+  // BUFFER FLIPS
+  // While buffer_flip is set, bit 0 of the first codeword pair of every beat is flipped at the
+  // falling edge after its push, in the pixel buffer and in both halves of the reference beat.
+  bit buffer_flip = 1'b0;
+  int px_written = 0;
+  int head_written = 0;
+  int tail_written = 0;
+
+  always @(negedge clk) begin
+    if (buffer_flip) begin
+      if (int'(u_tnr.u_px_buffer.g_pair[0].u_fifo.write_ptr) != px_written) begin
+        u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[px_written] =
+            u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[px_written] ^ 1'b1;
+      end
+      if (int'(u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.write_ptr) != head_written) begin
+        u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[head_written] =
+            u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[head_written] ^ 1'b1;
+      end
+      if (int'(u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.write_ptr) != tail_written) begin
+        u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[tail_written] =
+            u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[tail_written] ^ 1'b1;
+      end
+    end
+    px_written   = int'(u_tnr.u_px_buffer.g_pair[0].u_fifo.write_ptr);
+    head_written = int'(u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.write_ptr);
+    tail_written = int'(u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.write_ptr);
   end
 
   // FRAMES
@@ -497,6 +527,7 @@ module tb_tnr;
   // SEQUENCE
   initial begin
     frame_plan_t plan;
+    longint unsigned beats_before;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("col_gap=%d", col_gap_percent));
@@ -607,7 +638,28 @@ module tb_tnr;
     end
 
     if (store_events != 0) fail($sformatf("%0d line-store events without a flip", store_events));
-    if (buffer_events != 0) fail($sformatf("%0d buffer events without a flip", buffer_events));
+    if (buffer_corrected != 0 || buffer_uncorrectable != 0) begin
+      fail($sformatf("%0d corrected and %0d uncorrectable buffer events without a flip",
+                     buffer_corrected, buffer_uncorrectable));
+    end
+
+    // Flipped buffer words count once per pixel beat and once per reference beat
+    plan = plan_of(64, 16, SCENE_STILL);
+    plan.use_ref = 0;
+    beats_before = longint'(beats_checked) + longint'(ref_beats_checked);
+    buffer_flip = 1'b1;
+    run_frame(plan);
+    plan.use_ref = 1;
+    repeat (2) run_frame(plan);
+    drain();
+    buffer_flip = 1'b0;
+    if (buffer_corrected != longint'(beats_checked) + longint'(ref_beats_checked) - beats_before
+        || buffer_uncorrectable != 0) begin
+      fail($sformatf("buffer flips: %0d corrected and %0d uncorrectable, expected %0d and 0",
+                     buffer_corrected, buffer_uncorrectable,
+                     longint'(beats_checked) + longint'(ref_beats_checked) - beats_before));
+    end
+    $display("tb_tnr: %0d corrected buffer beats counted", buffer_corrected);
     if (gap_percent == 0 && stall_percent == 0 && ref_stall_percent == 0 && col_gap_percent == 0
         && credit_stalls != 0) begin
       fail($sformatf("%0d cycles stalled on credits held in the pipeline", credit_stalls));

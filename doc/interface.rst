@@ -221,9 +221,9 @@ A reference frame holds one reference word per pixel. Pixel (x, y) of
 buffer b sits at the 4-byte little-endian word at
 ``REF_BASE_b + y * REF_STRIDE + 4 * x``. A 128-bit beat therefore holds
 pixels x to x + 3, pixel x in bits [31:0]. ``REF_BASE_0``, ``REF_BASE_1``
-and ``REF_STRIDE`` must be multiples of 256, and the stride at least
-4 * width. Bytes between the end of a row and the next row are never
-written or read.
+and ``REF_STRIDE`` are multiples of 256, because their bits [7:0] are
+read-only zero. The stride must be at least 4 * width. Bytes between the end
+of a row and the next row are never written or read.
 
 A frame writes the buffer named by its context index (``stamp.ctx``) and
 reads the other one, which the previous accepted frame wrote. Both alternate
@@ -855,15 +855,15 @@ reserved, read as zero and must be written as zero.
      - 32, 0x0800
    * - 40, 41
      - ``REF_BASE_0_LO``, ``REF_BASE_0_HI``
-     - reference buffer 0 base [31:0] and [39:32]
+     - reference buffer 0 base [31:8] and [39:32], bits [7:0] read as zero
      - 0
    * - 42, 43
      - ``REF_BASE_1_LO``, ``REF_BASE_1_HI``
-     - reference buffer 1 base [31:0] and [39:32]
+     - reference buffer 1 base [31:8] and [39:32], bits [7:0] read as zero
      - 0
    * - 44
      - ``REF_STRIDE``
-     - [15:0] reference row stride, bytes
+     - [15:0] reference row stride, bytes, bits [7:0] read as zero
      - 15360
 
 Table windows

@@ -242,10 +242,11 @@
 #define DA_ISP_TNR_RAMP_SLOPE_SHIFT    16u
 #define DA_ISP_TNR_RAMP_SLOPE_MASK     0xFFFF0000u
 
-/* Reference bases and the stride must be multiples of 256 bytes. */
+/* Reference bases and the stride are multiples of 256 bytes: bits [7:0] of
+ * REF_BASE_b_LO and REF_STRIDE read as zero and ignore writes. */
 #define DA_ISP_REF_BASE_ADDR(buffer)  (DA_ISP_REF_BASE_0_LO + 8u * (buffer))
 #define DA_ISP_REF_ALIGN              256u
-#define DA_ISP_REF_STRIDE_MASK        0x0000FFFFu
+#define DA_ISP_REF_STRIDE_MASK        0x0000FF00u
 
 /* TABLE WINDOWS */
 #define DA_ISP_TBL_LSC_BASE           0x8000u

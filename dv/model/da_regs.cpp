@@ -28,8 +28,8 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0xFFFFFFFF,  // STRIDE
     0x00000F01,  // TNR_CTRL
     0xFFFFFFFF,  // TNR_RAMP
-    0xFFFFFFFF, 0x000000FF, 0xFFFFFFFF, 0x000000FF,
-    0x0000FFFF,  // REF_STRIDE
+    0xFFFFFF00, 0x000000FF, 0xFFFFFF00, 0x000000FF,
+    0x0000FF00,  // REF_STRIDE
 };
 
 // A commit that changes one of these leaves the frame without history

@@ -79,11 +79,11 @@ package da_regs_pkg;
 
   // SHADOW SET
   localparam cfg_words_t CFG_MASK = {
-    32'h0000_FFFF,  // REF_STRIDE
+    32'h0000_FF00,  // REF_STRIDE
     32'h0000_00FF,  // REF_BASE_1_HI
-    32'hFFFF_FFFF,  // REF_BASE_1_LO
+    32'hFFFF_FF00,  // REF_BASE_1_LO
     32'h0000_00FF,  // REF_BASE_0_HI
-    32'hFFFF_FFFF,  // REF_BASE_0_LO
+    32'hFFFF_FF00,  // REF_BASE_0_LO
     32'hFFFF_FFFF,  // TNR_RAMP
     32'h0000_0F01,  // TNR_CTRL
     32'hFFFF_FFFF,  // STRIDE

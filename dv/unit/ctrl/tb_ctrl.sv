@@ -257,11 +257,11 @@ module tb_ctrl;
       '{"DA_ISP_STRIDE", 32'h1E00_1E00, 32'hFFFF_FFFF},
       '{"DA_ISP_TNR_CTRL", 32'h0000_0400, 32'h0000_0F01},
       '{"DA_ISP_TNR_RAMP", 32'h0800_0020, 32'hFFFF_FFFF},
-      '{"DA_ISP_REF_BASE_0_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_REF_BASE_0_LO", 32'h0, 32'hFFFF_FF00},
       '{"DA_ISP_REF_BASE_0_HI", 32'h0, 32'h0000_00FF},
-      '{"DA_ISP_REF_BASE_1_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_REF_BASE_1_LO", 32'h0, 32'hFFFF_FF00},
       '{"DA_ISP_REF_BASE_1_HI", 32'h0, 32'h0000_00FF},
-      '{"DA_ISP_REF_STRIDE", 32'h0000_3C00, 32'h0000_FFFF}
+      '{"DA_ISP_REF_STRIDE", 32'h0000_3C00, 32'h0000_FF00}
   };
 
   function automatic cfg_words_t spec_reset_words();
@@ -648,6 +648,14 @@ module tb_ctrl;
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
     reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_F1FF, "IRQ_ENABLE implemented bits");
+
+    // Reference bases and stride keep 256-byte alignment
+    reg_write(hdr("DA_ISP_REF_BASE_0_LO"), 32'h1234_5678);
+    reg_write(hdr("DA_ISP_REF_BASE_1_LO"), 32'h0000_01FF);
+    reg_write(hdr("DA_ISP_REF_STRIDE"), 32'h0000_3C80);
+    reg_expect(hdr("DA_ISP_REF_BASE_0_LO"), 32'h1234_5600, "REF_BASE_0_LO bits [7:0]");
+    reg_expect(hdr("DA_ISP_REF_BASE_1_LO"), 32'h0000_0100, "REF_BASE_1_LO bits [7:0]");
+    reg_expect(hdr("DA_ISP_REF_STRIDE"), 32'h0000_3C00, "REF_STRIDE bits [7:0]");
 
     // Outputs out of reset
     expect_eq("ctrl_all_abort out of reset", ctrl_all_abort, 0);

@@ -893,6 +893,10 @@ static void test_temporal() {
   check(fresh.apb_read(reg::kIrqEnable) == 0x3F1FF, "IRQ_ENABLE width");
   fresh.apb_write(reg::kShadowBase + 4 * 38, 0xFFFFFFFF);
   check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0xF01, "TNR_CTRL reserved bits");
+  fresh.apb_write(reg::kShadowBase + 4 * 40, 0xFFFFFFFF);
+  check(fresh.apb_read(reg::kShadowBase + 4 * 40) == 0xFFFFFF00, "REF_BASE_0_LO bits [7:0]");
+  fresh.apb_write(reg::kShadowBase + 4 * 44, 0xFFFFFFFF);
+  check(fresh.apb_read(reg::kShadowBase + 4 * 44) == 0xFF00, "REF_STRIDE bits [7:0]");
 
   // A still scene builds up its history frame by frame
   const int width = 64, height = 16;

@@ -86,8 +86,8 @@ The sequencer relies on these rules at its ports:
   or the fault follows within a few cycles. The dropped start is counted as an
   abort event when that abort ends.
 * ``out_ctrl_frame_done`` and ``ref_ctrl_frame_done`` each pulse once per
-  accepted frame, in order. Either may run ahead of the other by up to the
-  frames in flight.
+  accepted frame, in order, and never while ``ctrl_all_abort`` is high. Either
+  may run ahead of the other by up to the frames in flight.
 
 Each accepted start is announced to the reference DMA one cycle later on
 ``ctrl_ref_valid``, with the stamp that the start carried on
@@ -99,8 +99,9 @@ The sequencer keeps two counts of frames in flight that one side has finished,
 one for the output writer and one for the reference DMA. The oldest frame
 ends, with one frame-done event, in the cycle in which both counts are above
 zero, and both counts then drop by one. A pulse that would take its count
-above the frames in flight is ignored. The abort clears both counts when it
-ends.
+above the frames in flight is ignored, and so is a pulse while the abort is
+high, because every frame in flight at an abort ends with frame-abort. The
+abort clears both counts when it ends.
 
 Abort
 -----
@@ -112,9 +113,9 @@ at which 16 cycles have passed and every bit of ``all_ctrl_idle`` is high. At
 that edge the frames in flight go to zero and ``ctrl_align_enable`` rises
 again if ``CTRL.enable`` is set. One edge later ``CNT_FRAME_ABORT`` grows by
 those frames plus the dropped starts, including a start beat dropped in the
-abort's last cycle, which the aligner reports only then. A frame whose two
-done pulses both arrive during the abort ends normally, before the remaining
-frames are aborted.
+abort's last cycle, which the aligner reports only then. Done pulses that
+arrive during the abort are ignored, so a frame whose two pulses both come
+then is aborted with the others.
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +253,8 @@ rules in every run.
        dropped starts and a start accepted into an abort
      - pass
    * - frame done from either side first, both in one cycle, one side ahead by
-       a frame, one-sided pulses forgotten by an abort, both during an abort
+       a frame, one-sided pulses forgotten by an abort, both ignored during an
+       abort
      - pass
    * - commits on alternate frames, context fill and copy
      - pass

@@ -252,7 +252,8 @@ While ``ctrl_all_abort`` is high the unit:
   other remaining beat of each issued burst with ``wstrb`` zero and
   ``wdata`` zero,
 * collects every response and raises no ``out_ctrl_frame_done``. A frame whose
-  last response arrives during the abort ends aborted with the others.
+  last response arrives during the abort, or in the cycle before it, ends
+  aborted with the others.
 
 ``out_ctrl_idle`` is high when the unit holds no beat or word and no burst is
 outstanding.

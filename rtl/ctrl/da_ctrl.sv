@@ -125,7 +125,8 @@ module da_ctrl
   // The output writer and the reference DMA each report every frame once, in
   // order, and either may run ahead of the other. Each side keeps a count of
   // the frames in flight it has finished, and the oldest frame ends once both
-  // counts hold it. A pulse beyond the frames in flight is ignored.
+  // counts hold it. A pulse beyond the frames in flight or during an abort is
+  // ignored, because the abort ends every frame in flight.
   frame_count_t in_flight_q;
   frame_count_t out_done_q;
   frame_count_t ref_done_q;
@@ -134,9 +135,9 @@ module da_ctrl
   logic frame_done;
 
   assign out_done_seen = out_done_q +
-      frame_count_t'(out_ctrl_frame_done && out_done_q != in_flight_q);
+      frame_count_t'(out_ctrl_frame_done && !abort_q && out_done_q != in_flight_q);
   assign ref_done_seen = ref_done_q +
-      frame_count_t'(ref_ctrl_frame_done && ref_done_q != in_flight_q);
+      frame_count_t'(ref_ctrl_frame_done && !abort_q && ref_done_q != in_flight_q);
   assign frame_done = out_done_seen != '0 && ref_done_seen != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin

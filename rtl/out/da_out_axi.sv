@@ -98,6 +98,7 @@ module da_out_axi
   logic y_final_seen;
   logic uv_final_seen;
   logic frame_complete;
+  logic frame_done_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic data_in_ready;  // the outstanding limit keeps both queues from filling
@@ -302,19 +303,22 @@ module da_out_axi
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      y_final             <= '0;
-      uv_final            <= '0;
-      out_ctrl_frame_done <= 1'b0;
+      y_final      <= '0;
+      uv_final     <= '0;
+      frame_done_q <= 1'b0;
     end else if (ctrl_all_abort) begin
-      y_final             <= '0;
-      uv_final            <= '0;
-      out_ctrl_frame_done <= 1'b0;
+      y_final      <= '0;
+      uv_final     <= '0;
+      frame_done_q <= 1'b0;
     end else begin
       y_final <= y_final + final_count_t'(y_final_seen) - final_count_t'(frame_complete);
       uv_final <= uv_final + final_count_t'(uv_final_seen) - final_count_t'(frame_complete);
-      out_ctrl_frame_done <= frame_complete;
+      frame_done_q <= frame_complete;
     end
   end
+
+  // A frame that completed in the cycle before an abort ends with the abort.
+  assign out_ctrl_frame_done = frame_done_q && !ctrl_all_abort;
 
   assign axi_idle = (outstanding == '0) && !m_out_wvalid;
 

@@ -274,7 +274,9 @@ module da_ref_dma
       .write_idle       (write_idle)
   );
 
-  assign ref_ctrl_frame_done = write_frame_done;
+  // The done flop was loaded in the cycle before, so the first cycle of an abort could still carry
+  // a pulse. Every frame in flight ends with the abort instead.
+  assign ref_ctrl_frame_done = write_frame_done && !ctrl_all_abort;
 
   assign ref_ctrl_idle = !queue_valid && !reading && col_empty && read_idle && write_idle;
 

@@ -1835,7 +1835,7 @@ module tb_ctrl;
     expect_eq("frame after the abort ends normally", frames_in_flight(), 0);
     expect_counter("DA_ISP_CNT_FRAME_DONE", 8);
 
-    // Both pulses during an abort end the frame normally
+    // Done pulses during an abort are ignored, so both frames end aborted
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
     pulse_start(1'b1);
     pulse_start(1'b1);
@@ -1846,8 +1846,8 @@ module tb_ctrl;
     pulse_out_done();
     all_ctrl_idle[9] = 1'b1;
     wait_abort_end(length);
-    expect_counter("DA_ISP_CNT_FRAME_DONE", 9);
-    expect_counter("DA_ISP_CNT_FRAME_ABORT", 2);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 8);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 3);
     expect_eq("nothing in flight after the abort", frames_in_flight(), 0);
   endtask
 

@@ -550,6 +550,7 @@ module tb_ref;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n && ref_ctrl_frame_done && ctrl_all_abort) fail("frame done during an abort");
     if (rst_n && ref_ctrl_frame_done) check_frame_done();
     if (rst_n) begin
       fallback_seen += 32'(ref_regs_events.fallback);
@@ -781,7 +782,8 @@ module tb_ref;
   endtask
 
   // SESSIONS
-  bit [4:0] abort_stages = '0;  // AR waiting, R in a burst, AW waiting, W in a burst, B awaited
+  bit [5:0] abort_stages = '0;  // AR waiting, R in a burst, AW waiting, W in a burst, B awaited,
+                                // frame done just before
 
   task automatic clear_session();
     announced = 0;
@@ -814,6 +816,7 @@ module tb_ref;
     abort_stages[2] |= m_ref_awvalid && !m_ref_awready;
     abort_stages[3] |= w_in_burst;
     abort_stages[4] |= aw_accepted != b_sent;
+    abort_stages[5] |= u_dut.write_frame_done;
     ctrl_all_abort = 1'b1;
     repeat ($urandom_range(200)) @(negedge clk);
     hold_ar = 0;
@@ -838,7 +841,8 @@ module tb_ref;
       1: return m_ref_rvalid && read_beat != 0;
       2: return m_ref_awvalid && !m_ref_awready;
       3: return w_in_burst;
-      default: return aw_accepted != b_sent;
+      4: return aw_accepted != b_sent;
+      default: return u_dut.write_frame_done;
     endcase
   endfunction
 
@@ -865,7 +869,7 @@ module tb_ref;
         // Addresses are left waiting while traffic runs, so that the abort meets them.
         if (!use_reset) begin
           hold_ar = ($urandom_range(2) == 0) || (target_stage == 0);
-          hold_aw = $urandom_range(1) || (target_stage == 2);
+          hold_aw = ($urandom_range(1) || (target_stage == 2)) && (target_stage != 5);
           repeat ($urandom_range(300)) @(negedge clk);
           for (
               int wait_cycles = 0; wait_cycles < 4000 && !stage_present(target_stage); wait_cycles++
@@ -931,7 +935,7 @@ module tb_ref;
     end
 
     for (int session = 0; session < int'(sessions); session++) begin
-      run_session(session != int'(sessions) - 1, session % 5);
+      run_session(session != int'(sessions) - 1, session % 6);
     end
     repeat (b_delay + 20) @(negedge clk);
 
@@ -953,7 +957,7 @@ module tb_ref;
       fail($sformatf("%0d fallback events, %0d expected", fallback_seen, fallback_expected));
     end
     if (sessions > 1 && !use_reset) begin
-      $display("tb_ref: abort stages hit %b (B wait, W burst, AW wait, R burst, AR wait)",
+      $display("tb_ref: abort stages hit %b (done, B wait, W burst, AW wait, R burst, AR wait)",
                abort_stages);
       if (abort_stages != '1) fail("an abort stage was never hit");
     end

@@ -46,7 +46,6 @@ module da_ref_read
   row_t                             row_last;
   tile_t                            tile_last;
   addr_t                            fetch_addr;
-  addr_t                            row_addr;
   addr_t                            next_row_addr;
   logic        [              15:0] stride;
   logic                             row_free;
@@ -124,20 +123,19 @@ module da_ref_read
 
   always_ff @(posedge clk) begin
     if (frame_start) begin
-      fetch_addr <= frame.base;
-      row_addr   <= frame.base;
-      stride     <= frame.stride;
-      row_last   <= frame.height - 1'b1;
-      tile_last  <= tile_t'((frame.width >> $clog2(REF_TILE_PX)) - 1'b1);
+      fetch_addr    <= frame.base;
+      next_row_addr <= frame.base + addr_t'(frame.stride);
+      stride        <= frame.stride;
+      row_last      <= frame.height - 1'b1;
+      tile_last     <= tile_t'((frame.width >> $clog2(REF_TILE_PX)) - 1'b1);
     end else if (issue) begin
       if (fetch_tile == tile_last) begin
-        fetch_addr <= next_row_addr;
-        row_addr   <= next_row_addr;
+        fetch_addr    <= next_row_addr;
+        next_row_addr <= next_row_addr + addr_t'(stride);
       end else begin
         fetch_addr <= fetch_addr + addr_t'(TILE_BYTES);
       end
     end
-    next_row_addr <= row_addr + addr_t'(stride);
   end
 
   always_ff @(posedge clk) begin

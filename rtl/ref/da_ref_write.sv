@@ -394,7 +394,8 @@ module da_ref_write
     end
   end
 
-  assign write_idle = !beat_in_valid && (outstanding == '0) && !m_ref_awvalid && !m_ref_wvalid && !job_valid &&
-                      !burst_open && !frame_open && !frame_valid && !word_valid && !burst_valid;
+  assign write_idle = !beat_in_valid && (outstanding == '0) && !m_ref_awvalid && !m_ref_wvalid &&
+                      !job_valid && !burst_open && !frame_open && !frame_valid && !word_valid &&
+                      !burst_valid;
 
 endmodule

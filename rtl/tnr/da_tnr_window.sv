@@ -6,7 +6,8 @@ module da_tnr_window
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the width, which sets the length of the flushed row
+    // Only the width is used, for the length of the flushed row.
+    /* verilator lint_off UNUSEDSIGNAL */
     input frame_cfg_t [1:0] frame_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -529,7 +530,8 @@ module da_tnr_window
   // column W - 2.
   always_comb begin
     for (int unsigned row = 0; row < TAP_ROWS; row++) begin
-      emit_window[0].cur[row][0] = cur_side.first ? cur_column.cur[row][1] : prev_column.cur[row][1];
+      emit_window[0].cur[row][0] = cur_side.first ? cur_column.cur[row][1] :
+                                                    prev_column.cur[row][1];
       emit_window[0].cur[row][1] = cur_column.cur[row][0];
       emit_window[0].cur[row][2] = cur_column.cur[row][1];
       emit_window[1].cur[row][0] = cur_column.cur[row][0];

@@ -49,7 +49,7 @@ Ports
      - in
      - ``sdn_lut_t [1:0]``
      - strength table, both banks
-   * - ``merge_sdn_valid``, ``merge_sdn_beat``, ``sdn_merge_ready``
+   * - ``tnr_sdn_valid``, ``tnr_sdn_beat``, ``sdn_tnr_ready``
      - in, in, out
      - ``hdr_beat_t``
      - input beats

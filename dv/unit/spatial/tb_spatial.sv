@@ -27,9 +27,9 @@ module tb_spatial;
   ccm_cfg_t      [1:0] regs_ccm_cfg;
 
   // CHAIN
-  logic                merge_sdn_valid = 1'b0;
-  hdr_beat_t           merge_sdn_beat;
-  logic                sdn_merge_ready;
+  logic                tnr_sdn_valid = 1'b0;
+  hdr_beat_t           tnr_sdn_beat;
+  logic                sdn_tnr_ready;
   logic                sdn_dms_valid;
   hdr_beat_t           sdn_dms_beat;
   logic                dms_sdn_ready;
@@ -56,9 +56,9 @@ module tb_spatial;
       .regs_all_frame (regs_all_frame),
       .regs_sdn_cfg   (regs_sdn_cfg),
       .regs_sdn_lut   (regs_sdn_lut),
-      .merge_sdn_valid(merge_sdn_valid),
-      .merge_sdn_beat (merge_sdn_beat),
-      .sdn_merge_ready(sdn_merge_ready),
+      .tnr_sdn_valid  (tnr_sdn_valid),
+      .tnr_sdn_beat   (tnr_sdn_beat),
+      .sdn_tnr_ready  (sdn_tnr_ready),
       .sdn_dms_valid  (sdn_dms_valid),
       .sdn_dms_beat   (sdn_dms_beat),
       .dms_sdn_ready  (dms_sdn_ready),
@@ -125,9 +125,9 @@ module tb_spatial;
 
   // STALL COUNT AT THE INPUT
   always @(posedge clk) begin
-    if (rst_n && merge_sdn_valid) begin
-      input_beats += 32'(sdn_merge_ready);
-      input_stalls += 32'(!sdn_merge_ready);
+    if (rst_n && tnr_sdn_valid) begin
+      input_beats += 32'(sdn_tnr_ready);
+      input_stalls += 32'(!sdn_tnr_ready);
     end
   end
 
@@ -499,7 +499,7 @@ module tb_spatial;
       while ($urandom_range(
           99
       ) < gap_percent) begin
-        merge_sdn_valid = 1'b0;
+        tnr_sdn_valid = 1'b0;
         @(negedge clk);
       end
       in_beat = '0;
@@ -509,12 +509,12 @@ module tb_spatial;
       in_beat.stamp = in_beat.mark.sof ? settings.stamp : stamp_t'($urandom);
       in_beat.px[0] = frame.px[2*beat];
       in_beat.px[1] = frame.px[2*beat+1];
-      merge_sdn_valid = 1'b1;
-      merge_sdn_beat = in_beat;
-      while (!sdn_merge_ready) @(negedge clk);
+      tnr_sdn_valid = 1'b1;
+      tnr_sdn_beat = in_beat;
+      while (!sdn_tnr_ready) @(negedge clk);
       @(negedge clk);
     end
-    merge_sdn_valid = 1'b0;
+    tnr_sdn_valid = 1'b0;
   endtask
 
   task automatic wait_drained();
@@ -546,7 +546,7 @@ module tb_spatial;
     join_none
     repeat (width * height / 4 + 37) @(negedge clk);
     disable fork;
-    merge_sdn_valid = 1'b0;
+    tnr_sdn_valid = 1'b0;
     ctrl_all_abort  = 1'b1;
     @(negedge clk);
     if (!(sdn_ctrl_idle && dms_ctrl_idle && ccm_ctrl_idle)) begin
@@ -637,7 +637,7 @@ module tb_spatial;
     regs_sdn_cfg   = '0;
     regs_sdn_lut   = '0;
     regs_ccm_cfg   = '0;
-    merge_sdn_beat = '0;
+    tnr_sdn_beat = '0;
     store_events   = '{default: 0};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -47,7 +47,7 @@ Ports
      - in, in, out
      - ``da_fe_pkg::fe_beat_t``
      - input beats
-   * - ``merge_sdn_valid``, ``merge_sdn_beat``, ``sdn_merge_ready``
+   * - ``merge_tnr_valid``, ``merge_tnr_beat``, ``tnr_merge_ready``
      - out, out, in
      - ``hdr_beat_t``
      - output beats

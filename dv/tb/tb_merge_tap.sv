@@ -4,11 +4,11 @@ module tb_merge_tap
 (
     input logic      clk,
     input logic      rst_n,
-    input logic      merge_sdn_valid,
+    input logic      merge_tnr_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the stamp is not needed here
-    input hdr_beat_t merge_sdn_beat,
+    input hdr_beat_t merge_tnr_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      sdn_merge_ready
+    input logic      tnr_merge_ready
 );
 
   import "DPI-C" function void tb_merge_beat(
@@ -18,9 +18,9 @@ module tb_merge_tap
   );
 
   always_ff @(posedge clk) begin
-    if (rst_n && merge_sdn_valid && sdn_merge_ready) begin
-      tb_merge_beat(int'({merge_sdn_beat.mark.sof, merge_sdn_beat.mark.eol, merge_sdn_beat.mark.eof
-                    }), int'(merge_sdn_beat.px[0]), int'(merge_sdn_beat.px[1]));
+    if (rst_n && merge_tnr_valid && tnr_merge_ready) begin
+      tb_merge_beat(int'({merge_tnr_beat.mark.sof, merge_tnr_beat.mark.eol, merge_tnr_beat.mark.eof
+                    }), int'(merge_tnr_beat.px[0]), int'(merge_tnr_beat.px[1]));
     end
   end
 
@@ -29,7 +29,7 @@ endmodule
 bind da_top tb_merge_tap u_merge_tap (
     .clk            (clk),
     .rst_n          (rst_sync_n),
-    .merge_sdn_valid(merge_tnr_valid),
-    .merge_sdn_beat (merge_tnr_beat),
-    .sdn_merge_ready(tnr_merge_ready)
+    .merge_tnr_valid(merge_tnr_valid),
+    .merge_tnr_beat (merge_tnr_beat),
+    .tnr_merge_ready(tnr_merge_ready)
 );

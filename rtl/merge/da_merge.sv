@@ -15,9 +15,9 @@ module da_merge
     input  logic      fe_merge_valid,
     input  fe_beat_t  fe_merge_beat,
     output logic      merge_fe_ready,
-    output logic      merge_sdn_valid,
-    output hdr_beat_t merge_sdn_beat,
-    input  logic      sdn_merge_ready,
+    output logic      merge_tnr_valid,
+    output hdr_beat_t merge_tnr_beat,
+    input  logic      tnr_merge_ready,
 
     output event_count_t merge_regs_ghost,
     output ecc_status_t  merge_regs_buffer
@@ -153,9 +153,9 @@ module da_merge
       .idle         (buffer_idle),
       .in_valid     (info_valid[OUT_STAGE]),
       .in_data      (beat_out),
-      .out_valid    (merge_sdn_valid),
-      .out_ready    (sdn_merge_ready),
-      .out_data     (merge_sdn_beat),
+      .out_valid    (merge_tnr_valid),
+      .out_ready    (tnr_merge_ready),
+      .out_data     (merge_tnr_beat),
       .corrected    (merge_regs_buffer.corrected),
       .uncorrectable(merge_regs_buffer.uncorrectable)
   );

@@ -311,9 +311,9 @@ module da_top
     .fe_merge_valid  (fe_merge_valid),
     .fe_merge_beat   (fe_merge_beat),
     .merge_fe_ready  (merge_fe_ready),
-    .merge_sdn_valid (merge_tnr_valid),
-    .merge_sdn_beat  (merge_tnr_beat),
-    .sdn_merge_ready (tnr_merge_ready),
+    .merge_tnr_valid (merge_tnr_valid),
+    .merge_tnr_beat  (merge_tnr_beat),
+    .tnr_merge_ready (tnr_merge_ready),
     .merge_regs_ghost (all_regs_events.ghost),
     .merge_regs_buffer(merge_regs_buffer)
   );

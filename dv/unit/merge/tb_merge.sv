@@ -15,9 +15,9 @@ module tb_merge;
   logic fe_merge_valid = 1'b0;
   fe_beat_t fe_merge_beat;
   logic merge_fe_ready;
-  logic merge_sdn_valid;
-  hdr_beat_t merge_sdn_beat;
-  logic sdn_merge_ready = 1'b1;
+  logic merge_tnr_valid;
+  hdr_beat_t merge_tnr_beat;
+  logic tnr_merge_ready = 1'b1;
   event_count_t merge_regs_ghost;
   ecc_status_t merge_regs_buffer;
 
@@ -243,34 +243,34 @@ module tb_merge;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      sdn_merge_ready <= rand_range(1, 100) > stall_percent;
+      tnr_merge_ready <= rand_range(1, 100) > stall_percent;
       ghost_seen += longint'(merge_regs_ghost);
       if (merge_regs_buffer != '0) begin
         $display("tb_merge: ERROR output buffer event %b with no flip planted", merge_regs_buffer);
         errors++;
       end
       if (fe_merge_valid && !merge_fe_ready && !ctrl_all_abort) refused_cycles++;
-      if (merge_sdn_valid && sdn_merge_ready && !ctrl_all_abort) begin
+      if (merge_tnr_valid && tnr_merge_ready && !ctrl_all_abort) begin
         if (expected.size() == 0) begin
           $display("tb_merge: ERROR unexpected beat");
           errors++;
         end else begin
           hdr_beat_t want;
           want = expected.pop_front();
-          if (!want.mark.sof) want.stamp = merge_sdn_beat.stamp;
+          if (!want.mark.sof) want.stamp = merge_tnr_beat.stamp;
           for (int lane = 0; lane < 2 && dark_checking; lane++) begin
-            if (merge_sdn_beat.px[lane] !== dark_expected[0]) begin
+            if (merge_tnr_beat.px[lane] !== dark_expected[0]) begin
               $display("tb_merge: ERROR dark pixel %h, its own gained level is %h",
-                       merge_sdn_beat.px[lane], dark_expected[0]);
+                       merge_tnr_beat.px[lane], dark_expected[0]);
               errors++;
             end
             void'(dark_expected.pop_front());
           end
-          if (merge_sdn_beat !== want) begin
+          if (merge_tnr_beat !== want) begin
             if (errors < 20) begin
               $display("tb_merge: ERROR beat %0d: marks %b/%b, lane 0 %h/%h, lane 1 %h/%h",
-                       checked, merge_sdn_beat.mark, want.mark, merge_sdn_beat.px[0], want.px[0],
-                       merge_sdn_beat.px[1], want.px[1]);
+                       checked, merge_tnr_beat.mark, want.mark, merge_tnr_beat.px[0], want.px[0],
+                       merge_tnr_beat.px[1], want.px[1]);
             end
             errors++;
           end
@@ -410,8 +410,8 @@ module tb_merge;
     beat.px[1][1] = '{sat: 1'b1, level: 12'd4095, gained: gained_t'(64'd4095 * 70000)};
     push_beat(beat);
     wait_drained("long saturated, short zero");
-    if (u_dut.merge_sdn_beat.px[0] !== '0) begin
-      $display("tb_merge: ERROR zero short exposures gave %h", u_dut.merge_sdn_beat.px[0]);
+    if (u_dut.merge_tnr_beat.px[0] !== '0) begin
+      $display("tb_merge: ERROR zero short exposures gave %h", u_dut.merge_tnr_beat.px[0]);
       errors++;
     end
 
@@ -610,7 +610,7 @@ module tb_merge;
       errors++;
     end
     repeat (40) @(posedge clk);
-    if (merge_sdn_valid) begin
+    if (merge_tnr_valid) begin
       $display("tb_merge: ERROR beat after abort");
       errors++;
     end

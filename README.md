@@ -9,12 +9,13 @@ bit flip, and every frame either completes or aborts cleanly with an
 interrupt.
 
 ```
- s_axis (32 bit, 3 exposures)                        apb ──> regs + ctrl ──> irq
+ s_axis (32 bit, 3 exposures)                              apb ──> regs + ctrl ──> irq
    │
- align ─ fe ─ merge ─ sdn ─ demosaic ─ ccm ─ tone ─ out ──> m_out (AXI4 128 bit)
- stagger  DPC  HDR     5x5    5x5       3x3   global  YUV 4:2:0
- pool     LSC  sample  denoise                 curve   Y and UV writers
-                                                       m_ref (AXI4, idle)
+ align ─ fe ─ merge ─ tnr ─ sdn ─ demosaic ─ ccm ─ tone ─ out ──> m_out (AXI4 128 bit)
+ stagger  DPC  HDR     3x3   5x5    5x5       3x3   global  YUV 4:2:0
+ pool     LSC  sample  temp. denoise                curve   Y and UV writers
+                        │
+                      ref_dma: tile cache, reference reads and writes ──> m_ref (AXI4 128 bit)
 ```
 
 ## Features
@@ -26,16 +27,30 @@ interrupt.
 - Stagger pool of 40 line slots under interleaved SEC-DED, sized so that the
   input never stalls at D2 = 16.
 - Black level, white level, 5x5 defective-pixel correction and a bilinear
-  lens-shading grid shared by the three exposures.
+  lens-shading grid shared by the three exposures, each table word held whole
+  in one RAM macro.
 - HDR merge with exposure-ratio normalization, cascaded weights that sum to a
   power of two, and ghost fallback against a noise table, into a 17-bit HDR
-  sample.
+  sample. Exponent 0 has a linear part from 0 to 1 and 80 segments from 1 to
+  32, so rounding costs at most 0.093 % of a value from 1 up. One encoder and
+  one decoder block serve every unit.
+- Temporal denoiser: a motion-adaptive recursive filter over 3x3 windows of
+  the current and the reference frame, with a noise-scaled motion measure, a
+  per-pixel history count of still frames under its own SEC-DED code, and a
+  blend weight capped by the history.
+- Reference DMA on `m_ref`: two reference buffers in DRAM, a four-row tile
+  cache filled by 64-byte reads with up to 16 in flight, 256-byte writes, and
+  reads of a frame that wait for the last write response of the frame before.
+  A tile with a bus error or a broken word falls back to spatial filtering,
+  and a flagged word loses its temporal weight at its own pixel only.
 - Protected line stores: exponent and class under SEC-DED, mantissa under two
-  interleaved parity bits, concealment from same-colour neighbours.
-- One elastic output buffer for the front end, merge, denoise, demosaic,
-  colour matrix and tone units, with every stored beat under bit-interleaved
-  SEC-DED pairs: a single or adjacent double flip is corrected, and an
-  uncorrectable word aborts the frame with `BUFFER_UNCORRECTABLE`.
+  interleaved parity bits, concealment from same-colour neighbours, and every
+  lost pixel counted once.
+- One elastic output buffer for the front end, merge, temporal denoise,
+  denoise, demosaic, colour matrix and tone units, with every stored beat
+  under bit-interleaved SEC-DED pairs: a single or adjacent double flip is
+  corrected and counted, and an uncorrectable word aborts the frame with
+  `BUFFER_UNCORRECTABLE`.
 - 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
   CFA orders, 3x3 colour matrix, log-indexed global tone curve.
 - RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with
@@ -45,10 +60,8 @@ interrupt.
   switched only when written, event counters, an error log and one interrupt.
 - Clean abort and restart at the next frame start without reset.
 
-The temporal denoiser and its reference DMA, local tone mapping, AE and AWB
-statistics, the frame watchdog and the CRC signatures are not part of this
-release. The `m_ref_*` port issues no request, and its ready outputs are high
-out of reset.
+Local tone mapping, AE and AWB statistics, the frame watchdog, bus timeouts
+and the CRC signatures are not part of this release.
 
 ## Build and test
 

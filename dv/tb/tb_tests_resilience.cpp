@@ -28,11 +28,12 @@ std::string hex(uint32_t value) {
 }
 
 // MACRO MAP
-enum class Store { kPool, kWindow, kSdn, kDms, kChroma, kLsc, kOther };
+enum class Store { kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kOther };
+constexpr int kStoreCount = 8;
 
 struct Macro {
   Store store = Store::kOther;
-  int ram = 0;       // pool slot, row RAM of a window or line store, even (0) or odd (1) LSC RAM
+  int ram = 0;       // pool slot, row RAM of a window or line store, even (0) or odd (1) LSC RAM, cache slot
   int exposure = 0;  // window only
   int tile_row = 0;
   int column = 0;
@@ -71,6 +72,12 @@ Macro classify(int handle) {
   } else if (path.find("u_lsc.u_table") != std::string::npos) {
     macro.store = Store::kLsc;
     macro.ram = path.find("u_ram_odd") != std::string::npos ? 1 : 0;
+  } else if (path.find("u_tnr.u_window.u_line_store") != std::string::npos) {
+    macro.store = Store::kTnr;
+    macro.ram = index_after(path, "gen_ram[");
+  } else if (path.find("u_ref_dma.u_cache") != std::string::npos) {
+    macro.store = Store::kCache;
+    macro.ram = index_after(path, "gen_slot[");
   }
   return macro;
 }
@@ -83,28 +90,34 @@ int data_bits(Store store) {
       return 36;
     case Store::kWindow:
       return 72;
+    case Store::kTnr:
     case Store::kSdn:
     case Store::kDms:
       return 96;
     case Store::kChroma:
       return 64;
+    case Store::kCache:
+      return 128;
     default:
       return 0;
   }
 }
 
 // Bits of the word that one code protects: the interleaved pair of the pool,
-// window, chroma row and LSC words, and the protected word of the line stores
+// window, chroma row and LSC words, the protected word of the line stores
+// and the reference word of the tile cache
 int stored_word_bits(Store store) {
   switch (store) {
     case Store::kPool:
     case Store::kWindow:
     case Store::kLsc:
       return 36;
+    case Store::kTnr:
     case Store::kSdn:
     case Store::kDms:
       return 24;
     case Store::kChroma:
+    case Store::kCache:
       return 32;
     default:
       return 0;
@@ -125,13 +138,19 @@ const char* store_path(Store store) {
       return "u_out.u_chroma";
     case Store::kLsc:
       return "u_lsc.u_table";
+    case Store::kTnr:
+      return "u_tnr.u_window.u_line_store";
+    case Store::kCache:
+      return "u_ref_dma.u_cache";
     default:
       return "";
   }
 }
 
-constexpr Store kStores[] = {Store::kPool, Store::kWindow, Store::kSdn, Store::kDms, Store::kChroma, Store::kLsc};
-const char* const kStoreNames[] = {"pool", "window", "sdn_store", "dms_store", "chroma", "lsc"};
+constexpr Store kStores[kStoreCount] = {Store::kPool,   Store::kWindow, Store::kSdn, Store::kDms,
+                                         Store::kChroma, Store::kLsc,    Store::kTnr, Store::kCache};
+const char* const kStoreNames[kStoreCount] = {"pool",   "window", "sdn_store", "dms_store",
+                                              "chroma", "lsc",    "tnr_store", "tile_cache"};
 
 void declare_stored_words() {
   for (Store store : kStores) dv_ram_stored_words(store_path(store), data_bits(store), stored_word_bits(store));
@@ -428,7 +447,7 @@ void Resilience::run() {
   uint64_t period = env.cycle() - start;
   bench_.report("frame_period_cycles", static_cast<double>(period));
   bench_.report("stored_words_in_use", static_cast<double>(dv_ram_stored_words_in_use()));
-  for (int store = 0; store < 6; store++) {
+  for (int store = 0; store < kStoreCount; store++) {
     long words = 0;
     int macros = 0;
     for (int handle : handles(kStores[store], false)) {
@@ -511,6 +530,7 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
   std::map<std::pair<int, int>, long> pool = pass_ranks(handles(Store::kPool, true), run.base);
   std::map<std::pair<int, int>, long> sdn = pass_ranks(handles(Store::kSdn, true), run.base);
   std::map<std::pair<int, int>, long> dms = pass_ranks(handles(Store::kDms, true), run.base);
+  std::map<std::pair<int, int>, long> tnr = pass_ranks(handles(Store::kTnr, true), run.base);
   std::vector<std::pair<int, int>> lines = stream_lines(geometry_);
   bool mapped = true;
   auto outside = [&](const char* store, long row) {
@@ -529,6 +549,11 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
       continue;
     }
     if (bits.empty()) continue;
+    if (macro.store == Store::kCache) {
+      problem(name + "a flip landed in " + dv_ram_path(flip.handle) + " with the temporal denoiser off");
+      mapped = false;
+      continue;
+    }
 
     // Tiles of one RAM are written together, so the first tile's passes stand for all
     int first_tile = flip.handle;
@@ -596,9 +621,11 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
         }
         break;
       }
+      case Store::kTnr:
       case Store::kSdn:
       case Store::kDms: {
-        const std::map<std::pair<int, int>, long>& ranks = macro.store == Store::kSdn ? sdn : dms;
+        const std::map<std::pair<int, int>, long>& ranks =
+            macro.store == Store::kTnr ? tnr : macro.store == Store::kSdn ? sdn : dms;
         auto found = ranks.find({first_tile, flip.write_pass});
         long row = found == ranks.end() ? -1 : found->second;
         if (row < 0 || row >= geometry_.height) {
@@ -613,7 +640,11 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
           entry.col = pixel.first;
           entry.mask = pixel.second;
           entry.from_row = static_cast<int>(row) + 1;
-          (macro.store == Store::kSdn ? injection.sdn_store : injection.dms_store).push_back(entry);
+          if (macro.store == Store::kTnr) {
+            injection.tnr_store.push_back(entry);
+          } else {
+            (macro.store == Store::kSdn ? injection.sdn_store : injection.dms_store).push_back(entry);
+          }
         }
         break;
       }
@@ -699,7 +730,9 @@ void Resilience::check_frame(const FrameRun& run) {
                                 reg::kCounterSdnCorrected,   reg::kCounterSdnConcealed,
                                 reg::kCounterSdnInvalid,     reg::kCounterDmsCorrected,
                                 reg::kCounterDmsConcealed,   reg::kCounterDmsInvalid,
-                                reg::kCounterChromaCorrected, reg::kCounterChromaUncorrectable};
+                                reg::kCounterChromaCorrected, reg::kCounterChromaUncorrectable,
+                                reg::kCounterTnrCorrected,   reg::kCounterTnrConcealed,
+                                reg::kCounterTnrInvalid};
   for (int index : pixel_counters) {
     uint32_t want = faulty.events.count[index];
     if (mapped && delta(index) != want) {
@@ -708,11 +741,12 @@ void Resilience::check_frame(const FrameRun& run) {
     }
   }
   long lost = delta(reg::kCounterAlignUncorrectable) + delta(reg::kCounterFeUncorrectable) +
-              delta(reg::kCounterSdnConcealed) + delta(reg::kCounterSdnInvalid) + delta(reg::kCounterDmsConcealed) +
-              delta(reg::kCounterDmsInvalid) + delta(reg::kCounterChromaUncorrectable);
+              delta(reg::kCounterTnrConcealed) + delta(reg::kCounterTnrInvalid) + delta(reg::kCounterSdnConcealed) +
+              delta(reg::kCounterSdnInvalid) + delta(reg::kCounterDmsConcealed) + delta(reg::kCounterDmsInvalid) +
+              delta(reg::kCounterChromaUncorrectable);
   long corrected = delta(reg::kCounterAlignCorrected) + delta(reg::kCounterFeCorrected) +
-                   delta(reg::kCounterSdnCorrected) + delta(reg::kCounterDmsCorrected) +
-                   delta(reg::kCounterChromaCorrected);
+                   delta(reg::kCounterTnrCorrected) + delta(reg::kCounterSdnCorrected) +
+                   delta(reg::kCounterDmsCorrected) + delta(reg::kCounterChromaCorrected);
   if (corrected > 0 && !(status & reg::cause_bit(da::kCausePixelCorrected))) {
     problem(name + "corrected events without PIXEL_CORRECTED");
   }
@@ -820,7 +854,7 @@ void count_draws(const std::vector<Macro>& macros, std::vector<StoreDraws>& draw
   split = tally.split_records;
   for (const auto& entry : tally.hits) {
     int store = static_cast<int>(entry.second.store);
-    if (store >= 6) continue;
+    if (store >= kStoreCount) continue;
     StoreDraws& counts = draws[static_cast<size_t>(store)];
     int bits = __builtin_popcountll(entry.second.bits);
     if (entry.second.events > 1 || bits > 2) {
@@ -841,6 +875,10 @@ void flip_rate(Bench& bench, const Rates& rates) {
   da::Config config = cases::scene_config(geometry, scene);
   config.word[cases::kLsc] = 0x80000404u;
   config.word[cases::kSdnCtrl] = 1;
+  config.word[reg::kTnrCtrl] = 0x401;
+  config.word[reg::kRefBase0Lo] = 0x10000000u;
+  config.word[reg::kRefBase1Lo] = 0x18000000u;
+  config.word[reg::kRefStride] = 4 * 256;
   bench.power_up();
   bench.load_config(config);
   bench.load_table(da::kTableLsc, smooth_lsc_table());
@@ -858,14 +896,17 @@ void flip_rate(Bench& bench, const Rates& rates) {
   }
   dv_ram_hold_until_read("u_lsc.u_table");
   dv_ram_track(1);
-  // The frame only marks the words in use, so its output is not compared
-  da::RawFrame frame = cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
-  bench.model().run_frame(frame);
-  bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, busy_traffic().gaps);
-  bench.wait_counter(reg::kCounterFrameDone, 1, kFrameLimit);
-  bench.wait_bus_quiet(10000);
+  // The frames only mark the words in use, so their output is not compared.
+  // The tile cache fills only in the second, which has history.
+  for (int index = 0; index < 2; index++) {
+    da::RawFrame frame = cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
+    bench.model().run_frame(frame);
+    bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, busy_traffic().gaps);
+    bench.wait_counter(reg::kCounterFrameDone, static_cast<uint32_t>(index + 1), kFrameLimit);
+    bench.wait_bus_quiet(10000);
+  }
 
-  std::vector<StoreDraws> words(6);
+  std::vector<StoreDraws> words(kStoreCount);
   for (size_t handle = 0; handle < macros.size(); handle++) {
     const Macro& macro = macros[handle];
     if (macro.store == Store::kOther || macro.column != 0) continue;
@@ -881,7 +922,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
   count_draws(macros, by_macro, split);
   dv_ram_live_drop();
   bench.report("per_macro_split_flips", static_cast<double>(split));
-  for (int store = 0; store < 6; store++) {
+  for (int store = 0; store < kStoreCount; store++) {
     const StoreDraws& counts = by_macro[static_cast<size_t>(store)];
     double trials = static_cast<double>(counts.words) * kPeriods;
     char text[160];
@@ -904,7 +945,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
     double mean = trials * rate;
     return std::fabs(static_cast<double>(seen) - mean) <= kSigmas * std::sqrt(mean * (1.0 - rate)) + 1.0;
   };
-  for (int store = 0; store < 6; store++) {
+  for (int store = 0; store < kStoreCount; store++) {
     const StoreDraws& counts = by_word[static_cast<size_t>(store)];
     double trials = static_cast<double>(counts.words) * kPeriods;
     char text[160];

@@ -54,6 +54,10 @@ struct Flight {
   bool faulted = false;      // its own input carries the fault
   bool took_commit = false;  // a commit was pending at its start
   bool counted = false;      // its pixel events are in the model's counters
+  da::Injection injection;   // reference read errors
+  uint32_t ref_write_errors = 0;
+  size_t ref_read_start = 0;
+  size_t ref_burst_start = 0;
 };
 
 enum class Fate { kDone, kAborted, kEither };
@@ -108,6 +112,14 @@ class Stress {
   bool stop_with_start_waiting();
   void reset_in_traffic();
   void restart_after_reset();
+  void temporal();
+
+  // TEMPORAL PATH
+  void reference_settings(da::Config& config);
+  Flight& launch_temporal(bool read_error, bool write_error);
+  void commit_temporal_change();
+  void stop_with_ref_busy();
+  void check_reference(size_t index);
 
   // CHECKS
   bool hold_abort_open(const std::function<void()>& during);
@@ -500,7 +512,7 @@ std::string Stress::locate(uint64_t address) const {
 // A third start of an episode refills the context of the first, so a frame
 // that is sure to complete has its events counted while its context holds.
 void Stress::count_events(Flight& flight) {
-  model_.process(flight.stamp, flight.raw);
+  model_.process(flight.stamp, flight.raw, flight.injection);
   flight.counted = true;
 }
 
@@ -1020,6 +1032,212 @@ void Stress::commit_behind(int id) {
   tally_["commits_behind_abort"]++;
 }
 
+// TEMPORAL PATH
+// Reference buffers of one frame each, 256-byte aligned, apart from each other
+void Stress::reference_settings(da::Config& config) {
+  Shape shape = shape_of(config);
+  uint64_t stride = (4 * static_cast<uint64_t>(shape.width) + 255) & ~uint64_t{255};
+  if (random_.chance(0.5)) stride += 256 * random_.range(1, 8);
+  if (random_.chance(0.2)) stride = std::max<uint64_t>(stride, 4096);
+  uint64_t size = stride * static_cast<uint64_t>(shape.height);
+  uint64_t base[2];
+  do {
+    for (uint64_t& value : base) value = (random_.next() % (kAddressTop - (uint64_t{1} << 24))) & ~uint64_t{255};
+    if (random_.chance(0.3)) base[1] = base[0] + ((size + 255) & ~uint64_t{255});
+  } while (base[0] < base[1] + size && base[1] < base[0] + size);
+  config.word[reg::kTnrCtrl] = 1u | (static_cast<uint32_t>(random_.range(0, 15)) << 8);
+  config.word[reg::kTnrRamp] = static_cast<uint32_t>(random_.range(0, 200)) |
+                               (static_cast<uint32_t>(random_.range(0x100, 0x2000)) << 16);
+  config.word[reg::kRefBase0Lo] = static_cast<uint32_t>(base[0]);
+  config.word[reg::kRefBase0Hi] = static_cast<uint32_t>(base[0] >> 32);
+  config.word[reg::kRefBase1Lo] = static_cast<uint32_t>(base[1]);
+  config.word[reg::kRefBase1Hi] = static_cast<uint32_t>(base[1] >> 32);
+  config.word[reg::kRefStride] = static_cast<uint32_t>(stride);
+}
+
+// Like launch_frame, with the reference that the model holds for the frame.
+// Read errors go on a tile of the buffer read, a write error on the first
+// burst of a random row of the buffer written.
+Flight& Stress::launch_temporal(bool read_error, bool write_error) {
+  bool pending = (model_.apb_read(reg::kCtrl) & reg::kCtrlCommit) != 0;
+  da::Config config = pending ? model_.shadow() : model_.context(model_.newest_stamp().ctx);
+  Shape shape = shape_of(config);
+  Flight flight;
+  flight.raw = cases::random_frame(shape.width, shape.height, random_);
+  flight.stream_id = env_.stream.last_frame_id() + 1;
+  bench_.check(model_.frame_start(&flight.stamp), "test error: the model refused a frame start");
+  took_commit_ = took_commit_ || pending;
+  flight.took_commit = pending;
+
+  const da::Config& used = model_.context(flight.stamp.ctx);
+  bool uses = model_.uses_reference(flight.stamp);
+  bool writes = (used.word[reg::kTnrCtrl] & 1) != 0;
+  std::string kind = uses ? "temporal" : writes ? "temporal, no history" : "temporal off";
+  if (uses && read_error) {
+    int errors = random_.range(1, 3);
+    for (int index = 0; index < errors; index++) {
+      da::TileError error;
+      error.row = random_.range(0, shape.height - 1);
+      error.tile = random_.range(0, shape.width / 16 - 1);
+      error.resp = random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
+      bool repeated = false;
+      for (const da::TileError& other : flight.injection.ref_read) repeated |= other.row == error.row && other.tile == error.tile;
+      if (!repeated) flight.injection.ref_read.push_back(error);
+    }
+    kind += ", read errors";
+    tally_["temporal_read_errors"]++;
+  }
+  flight.expected = da::Model::compute(used, model_.tables_for(flight.stamp), flight.stamp, flight.raw,
+                                       flight.injection, uses ? &model_.reference(flight.stamp.ctx ^ 1) : nullptr);
+  if (uses) bench_.arm_reference_faults(flight.stamp, flight.injection);
+  if (writes && write_error) {
+    uint64_t address = bench_.reference_address(flight.stamp, true, random_.range(0, shape.height - 1), 0);
+    env_.ref_write.settings().write_error_addresses[address] = random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
+    flight.ref_write_errors = 1;
+    kind += ", write error";
+    tally_["temporal_write_errors"]++;
+  }
+  tally_[uses ? "temporal_frames_with_history" : writes ? "temporal_frames_without_history" : "temporal_frames_off"]++;
+  flight.ref_read_start = env_.ref_read.reads().size();
+  flight.ref_burst_start = env_.ref_write.bursts().size();
+  env_.stream.clear_fault();
+  env_.stream.push_frame(flight.raw, shape.d1, shape.d2, gaps_for(config), {}, flight.stream_id);
+  char text[160];
+  std::snprintf(text, sizeof text, "%s, TNR_CTRL 0x%x, ref 0x%x%08x and 0x%x%08x stride %u", kind.c_str(),
+                used.word[reg::kTnrCtrl], used.word[reg::kRefBase0Hi], used.word[reg::kRefBase0Lo],
+                used.word[reg::kRefBase1Hi], used.word[reg::kRefBase1Lo], used.word[reg::kRefStride]);
+  describe(flight, text);
+  flights_.push_back(std::move(flight));
+  return flights_.back();
+}
+
+// Between frames: a new HMAX, ramp, reference place or enable, through a commit
+void Stress::commit_temporal_change() {
+  da::Config config = model_.shadow();
+  switch (random_.below(4)) {
+    case 0:
+      config.word[reg::kTnrCtrl] = (config.word[reg::kTnrCtrl] & ~0xf00u) | (random_.below(16) << 8);
+      tally_["temporal_commit_hmax"]++;
+      break;
+    case 1:
+      config.word[reg::kTnrRamp] = random_.below(200) | (static_cast<uint32_t>(random_.range(0x100, 0x2000)) << 16);
+      tally_["temporal_commit_ramp"]++;
+      break;
+    case 2:
+      reference_settings(config);
+      tally_["temporal_commit_reference"]++;
+      break;
+    default:
+      config.word[reg::kTnrCtrl] ^= 1u;
+      tally_["temporal_commit_enable"]++;
+      break;
+  }
+  bench_.load_config(config);
+  request_commit();
+}
+
+// Done frames leave their reference frame in DRAM. Only the last writer of
+// each buffer in the episode can still be seen there.
+void Stress::check_reference(size_t index) {
+  const Flight& flight = flights_[index];
+  if (!flight.expected.writes_reference) return;
+  for (size_t later = index + 1; later < flights_.size(); later++) {
+    if (flights_[later].expected.writes_reference && flights_[later].stamp.ctx == flight.stamp.ctx) return;
+  }
+  bench_.compare_reference(flight.expected);
+  const std::vector<ReadRecord>& reads = env_.ref_read.reads();
+  size_t tiles = flight.expected.uses_reference
+                     ? static_cast<size_t>(flight.expected.width / 16) * static_cast<size_t>(flight.expected.height)
+                     : 0;
+  if (index + 1 == flights_.size()) {
+    bench_.check(reads.size() - flight.ref_read_start == tiles,
+                 "frame " + std::to_string(flight.stream_id) + " read " +
+                     std::to_string(reads.size() - flight.ref_read_start) + " reference tiles, expected " +
+                     std::to_string(tiles));
+  }
+  bench_.check(env_.ref_read.settings().read_error_beats.empty(), "an armed reference read error was never read");
+  tally_["reference_frames_checked"]++;
+}
+
+// CTRL.enable cleared while m_ref has reads in flight, writes in flight or
+// a B response held back
+void Stress::stop_with_ref_busy() {
+  Flight& flight = launch_temporal(false, false);
+  int stage = static_cast<int>(random_.below(3));
+  AxiSlaveSettings& write = env_.ref_write.settings();
+  if (!flight.expected.uses_reference) stage = std::max(stage, 1);
+  if (stage == 2) write.b_hold = true;
+  uint64_t limit = 4 * frame_cycles(shape_of(model_.context(flight.stamp.ctx))) + 200000;
+  if (stage == 0) {
+    env_.wait_until([&] { return env_.ref_read.outstanding() > 0; }, limit, "a reference read in flight");
+  } else {
+    env_.wait_until([&] { return env_.ref_write.outstanding() > 0; }, limit, "a reference write in flight");
+  }
+  env_.step(random_.below(stage == 2 ? 200 : 20));
+  const char* names[] = {"stop_with_ref_read", "stop_with_ref_write", "stop_with_ref_b_held"};
+  tally_[names[stage]]++;
+  ApbResult result = env_.apb(reg::kCtrl, true, 0);
+  bench_.check(!result.error, "PSLVERR on the stop");
+  model_.apb_write(reg::kCtrl, 0);
+  uint64_t reads_at_stop = env_.ref_read.ar_issued();
+  env_.step(random_.range(20, 300));
+  write.b_hold = false;
+  settle(result.done_cycle, std::string("stop with m_ref busy (") + names[stage] + ")");
+  bench_.check(env_.ref_read.ar_issued() <= reads_at_stop + 1, "reference reads were issued after the stop");
+  bench_.enable(true);
+}
+
+// Two to four frames with the temporal denoiser on, changes between them
+// through commits, error responses on m_ref and at times a stop while it is
+// busy. The episode ends with the denoiser off again, so that the other
+// episodes, whose expected frames have no reference, stay as they were.
+void Stress::temporal() {
+  if (commit_in_episode()) {
+    clean_frames();
+    return;
+  }
+  tally_["episode_temporal"]++;
+  da::Config config = random_settings({});
+  Shape shape = shape_of(config);
+  // A narrower frame keeps its planes and strides legal, and wide ones would slow the suite
+  if (shape.width > 640) config.word[cases::kFrameSize] = (config.word[cases::kFrameSize] & ~0xfffu) | 256u;
+  reference_settings(config);
+  bench_.load_config(config);
+  request_commit();
+
+  int frames = random_.range(2, 4);
+  bool stopped = false;
+  for (int index = 0; index < frames; index++) {
+    if (index > 0 && random_.chance(0.35)) commit_temporal_change();
+    bool last = index + 1 == frames;
+    bool pending = (model_.apb_read(reg::kCtrl) & reg::kCtrlCommit) != 0;
+    const da::Config& next = pending ? model_.shadow() : model_.context(model_.newest_stamp().ctx);
+    if (last && index > 0 && (next.word[reg::kTnrCtrl] & 1) && random_.chance(0.3)) {
+      stop_with_ref_busy();
+      stopped = true;
+      break;
+    }
+    Flight& flight = launch_temporal(random_.chance(0.2), random_.chance(0.15));
+    count_events(flight);
+    finish_clean();
+    begin_episode();
+  }
+
+  // The denoiser off again through a commit, and one frame that must neither read nor write m_ref
+  if (stopped) begin_episode();
+  da::Config off = model_.shadow();
+  off.word[reg::kTnrCtrl] &= ~1u;
+  bench_.load_config(off);
+  request_commit();
+  size_t reads = env_.ref_read.reads().size();
+  uint64_t writes = env_.ref_write.aw_issued();
+  Flight& flight = launch(false, nullptr);
+  count_events(flight);
+  finish_clean();
+  bench_.check(env_.ref_read.reads().size() == reads && env_.ref_write.aw_issued() == writes,
+               "a frame with the temporal denoiser off used m_ref");
+}
+
 // CHECKS
 // With B responses held and a burst outstanding, the abort cannot end, so a
 // frame start sent now meets it.
@@ -1078,6 +1296,24 @@ Fate Stress::fate_of(const Flight& flight, uint64_t abort_cycle) {
       }
     }
   }
+
+  // A frame is done only when its reference writes are answered as well.
+  // Earlier frames wrote the same buffer, so only the frame's own bursts count.
+  if (flight.expected.writes_reference) {
+    std::set<uint64_t> beats;
+    for (const da::ByteRow& row : flight.expected.ref_rows()) {
+      for (size_t byte = 0; byte < row.bytes.size(); byte += 16) beats.insert(row.addr + byte);
+    }
+    const std::vector<BurstRecord>& ref_bursts = env_.ref_write.bursts();
+    for (size_t index = flight.ref_burst_start; index < ref_bursts.size(); index++) {
+      for (int beat = 0; beat < ref_bursts[index].beats; beat++) {
+        if (beats.erase(ref_bursts[index].address + 16 * static_cast<uint64_t>(beat))) {
+          last = std::max(last, ref_bursts[index].response_cycle);
+        }
+      }
+    }
+    if (!beats.empty()) return Fate::kAborted;
+  }
   if (last + kFateMargin < abort_cycle) return Fate::kDone;
   if (last > abort_cycle + kFateMargin) return Fate::kAborted;
   return Fate::kEither;
@@ -1129,10 +1365,12 @@ void Stress::finish_clean() {
     if (!flight.counted) count_events(flight);
     model_.frame_passed_last_unit();
     model_.frame_done();
+    if (flight.ref_write_errors) model_.ref_write_error(flight.stamp, flight.ref_write_errors);
   }
   tally_["frames_done"] += static_cast<int>(flights_.size());
   compare_captures(flights_.size());
   check_dram(std::vector<bool>(flights_.size(), true));
+  for (size_t index = 0; index < flights_.size(); index++) check_reference(index);
   bench_.wait_idle(20000);
   bench_.expect_state();
   check_frame_balance();
@@ -1258,8 +1496,10 @@ void Stress::run(int episodes) {
     begin_episode();
     uint32_t choice = random_.below(100);
     env_.note("episode " + std::to_string(episode) + " at cycle " + std::to_string(env_.cycle()));
-    if (choice < 30) {
+    if (choice < 22) {
       clean_frames();
+    } else if (choice < 30) {
+      temporal();
     } else if (choice < 40) {
       commit_at_start();
     } else if (choice < 54) {

@@ -44,6 +44,7 @@ module da_merge
   fe_beat_t beat_m1;
   logic ctx_m1;
   logic bank_m1;
+  merge_cfg_t cfg_m1;  // settings of the beat's context
   logic [OUT_STAGE:2] info_valid;
   beat_info_t info[OUT_STAGE:2];
   logic [LANES-1:0] lane_ghost;
@@ -79,6 +80,7 @@ module da_merge
       beat_m1 <= fe_merge_beat;
       ctx_m1  <= beat_ctx;
       bank_m1 <= beat_bank;
+      cfg_m1  <= regs_merge_cfg[beat_ctx];
     end
   end
 
@@ -99,6 +101,7 @@ module da_merge
         .lane_valid_m1   (valid_m1),
         .lane_px_m1      (lane_px),
         .lane_ctx_m1     (ctx_m1),
+        .lane_cfg_m1     (cfg_m1),
         .lane_bank_m1    (bank_m1),
         .lane_ghost_m10  (lane_ghost[lane]),
         .lane_sample_m21 (lane_sample[lane])

@@ -13,6 +13,9 @@ module da_merge_lane
     input logic                   lane_valid_m1,
     input fe_px_t [EXPOSURES-1:0] lane_px_m1,
     input logic                   lane_ctx_m1,
+    /* verilator lint_off UNUSEDSIGNAL */  // ghost enable is taken at M9 by context
+    input merge_cfg_t             lane_cfg_m1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                   lane_bank_m1,
 
     output logic lane_ghost_m10,
@@ -69,6 +72,7 @@ module da_merge_lane
 
   // WEIGHTS
   level_t [1:0] excess_m2;
+  logic [1:0][SLOPE_W-1:0] slope_m2;
   drop_t [1:0] drop_m3;
   logic [EXPOSURES-1:0] sat_m2;
   logic [EXPOSURES-1:0] sat_m3;
@@ -161,8 +165,8 @@ module da_merge_lane
   // The gained value is 30 bits, so the product is split in halves of 15.
   always_comb begin
     ratio_m1[0] = RATIO_ONE;
-    ratio_m1[1] = regs_merge_cfg[lane_ctx_m1].ratio1;
-    ratio_m1[2] = regs_merge_cfg[lane_ctx_m1].ratio2;
+    ratio_m1[1] = lane_cfg_m1.ratio1;
+    ratio_m1[2] = lane_cfg_m1.ratio2;
   end
 
   always_ff @(posedge clk) begin
@@ -174,9 +178,10 @@ module da_merge_lane
             norm_part_t'(ratio_m1[exposure]);
         sat_m2[exposure] <= lane_px_m1[exposure].sat;
       end
+      slope_m2 <= lane_cfg_m1.slope;
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin
         level_t knee;
-        knee = regs_merge_cfg[lane_ctx_m1].knee[exposure];
+        knee = lane_cfg_m1.knee[exposure];
         if (exposure == 0 && knee < LEVEL_KNEE_MIN) knee = LEVEL_KNEE_MIN;
         excess_m2[exposure] <= (lane_px_m1[exposure].level > knee) ?
             lane_px_m1[exposure].level - knee : '0;
@@ -195,7 +200,7 @@ module da_merge_lane
       end
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin
         drop_m3[exposure] <= drop_t'(excess_m2[exposure]) *
-            drop_t'(regs_merge_cfg[ctx[2]].slope[exposure]);
+            drop_t'(slope_m2[exposure]);
       end
       sat_m3 <= sat_m2;
     end

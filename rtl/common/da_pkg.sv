@@ -105,7 +105,7 @@ package da_pkg;
 
   // Pipeline depth of the sample decoder (da_sample_dec) and encoder (da_sample_enc).
   localparam int unsigned SAMPLE_DEC_LAT = 3;
-  localparam int unsigned SAMPLE_ENC_LAT = 6;
+  localparam int unsigned SAMPLE_ENC_LAT = 7;
 
   // Beat latency of the line store, which decodes the neighbours and encodes their mean.
   localparam int unsigned LINE_STORE_LAT = SAMPLE_DEC_LAT + SAMPLE_ENC_LAT + 6;

@@ -17,6 +17,8 @@ module da_sample_enc
   localparam int unsigned FLOAT_FIRST_LEAD = SLOT_LAST_LEAD + 1;  // hidden one of e = 1
   localparam int unsigned SEGMENT_VALUE_W = FLOAT_FIRST_LEAD;
   localparam int unsigned PRODUCT_W = OFFSET_W + RECIPROCAL_W;
+  localparam int unsigned RECIPROCAL_PART_W = RECIPROCAL_W / 2;
+  localparam int unsigned PARTIAL_W = OFFSET_W + RECIPROCAL_PART_W;
   localparam int unsigned SEGMENT_OFFSET_W = 5;
   localparam logic [CODE_W:0] CODE_LIMIT = (CODE_W + 1)'(1) << CODE_W;
 
@@ -34,6 +36,7 @@ module da_sample_enc
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [PRODUCT_W-1:0] product_t;
+  typedef logic [PARTIAL_W-1:0] partial_t;
 
   lead_t                                 lead_e0;
 
@@ -72,20 +75,28 @@ module da_sample_enc
   logic                                  direct_e5;
   code_t                                 direct_code_e5;
   code_t                                 segment_code_e5;
-  product_t                              product_e5;
+  partial_t                              high_partial_e5;
+  partial_t                              low_partial_e5;
   logic                                  up_e5;
   shift_t                                shift_e5;
 
-  logic           [SEGMENT_OFFSET_W-1:0] offset_e5;
-  code_t                                 code_e5;
-  hdr_t                                  sample_e6;
+  logic                                  direct_e6;
+  code_t                                 direct_code_e6;
+  code_t                                 segment_code_e6;
+  product_t                              product_e6;
+  logic                                  up_e6;
+  shift_t                                shift_e6;
 
-  px_class_e      [                 5:1] cls;
+  logic           [SEGMENT_OFFSET_W-1:0] offset_e6;
+  code_t                                 code_e6;
+  hdr_t                                  sample_e7;
+
+  px_class_e      [                 6:1] cls;
 
   // CLASS
   always_ff @(posedge clk) begin
     if (advance) begin
-      cls <= {cls[4:1], in_cls};
+      cls <= {cls[5:1], in_cls};
     end
   end
 
@@ -170,29 +181,44 @@ module da_sample_enc
     end
   end
 
-  // RECIPROCAL PRODUCT
+  // RECIPROCAL PARTIAL PRODUCTS
+  // The 15 x 16 product missed 600 MHz in one stage. Each reciprocal byte is
+  // multiplied here and the two halves are summed in the next stage.
   always_ff @(posedge clk) begin
     if (advance) begin
       direct_e5 <= direct_e4;
       direct_code_e5 <= direct_code_e4;
       segment_code_e5 <= code_t'(LINEAR_CODES) + (code_t'(segment_e4) << 4) + (code_t'(segment_e4) << 3);
-      product_e5 <= product_t'(biased_e4) * product_t'(reciprocal_e4);
+      high_partial_e5 <= partial_t'(biased_e4) * partial_t'(reciprocal_e4[RECIPROCAL_W-1:RECIPROCAL_PART_W]);
+      low_partial_e5 <= partial_t'(biased_e4) * partial_t'(reciprocal_e4[RECIPROCAL_PART_W-1:0]);
       up_e5 <= up_e4;
       shift_e5 <= shift_e4;
     end
   end
 
-  // CODE AND CLAMP
-  assign offset_e5 = up_e5 ? SEGMENT_OFFSET_W'(SEGMENT_CODES) : SEGMENT_OFFSET_W'(product_e5 >> shift_e5);
-  assign code_e5 = direct_e5 ? direct_code_e5 : segment_code_e5 + code_t'(offset_e5);
-
+  // PRODUCT SUM
   always_ff @(posedge clk) begin
     if (advance) begin
-      sample_e6.cls <= cls[5];
-      {sample_e6.exponent, sample_e6.mantissa} <= (code_e5 >= CODE_LIMIT) ? '1 : code_e5[CODE_W-1:0];
+      direct_e6 <= direct_e5;
+      direct_code_e6 <= direct_code_e5;
+      segment_code_e6 <= segment_code_e5;
+      product_e6 <= (product_t'(high_partial_e5) << RECIPROCAL_PART_W) + product_t'(low_partial_e5);
+      up_e6 <= up_e5;
+      shift_e6 <= shift_e5;
     end
   end
 
-  assign out_sample = sample_e6;
+  // CODE AND CLAMP
+  assign offset_e6 = up_e6 ? SEGMENT_OFFSET_W'(SEGMENT_CODES) : SEGMENT_OFFSET_W'(product_e6 >> shift_e6);
+  assign code_e6 = direct_e6 ? direct_code_e6 : segment_code_e6 + code_t'(offset_e6);
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      sample_e7.cls <= cls[6];
+      {sample_e7.exponent, sample_e7.mantissa} <= (code_e6 >= CODE_LIMIT) ? '1 : code_e6[CODE_W-1:0];
+    end
+  end
+
+  assign out_sample = sample_e7;
 
 endmodule

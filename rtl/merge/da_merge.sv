@@ -25,7 +25,7 @@ module da_merge
 
   localparam int unsigned OUT_STAGE = 15 + SAMPLE_ENC_LAT;  // stage of the lane's sample register
   localparam int unsigned GHOST_STAGE = 10;
-  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 21 stages in flight at full rate
+  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 22 stages in flight at full rate
 
   typedef struct packed {
     mark_t  mark;

@@ -354,7 +354,7 @@ unit's decision.
    * - ``da_sample_enc``
      - ``in_value`` (v, ``wide_t``), ``in_cls``
      - ``out_sample`` (``hdr_t``)
-     - ``SAMPLE_ENC_LAT`` = 6
+     - ``SAMPLE_ENC_LAT`` = 7
 
 Both blocks move every stage by one step in each cycle in which ``advance``
 is high, and hold while it is low. They have no reset.

@@ -194,10 +194,10 @@ Flow and latency
 
 The demosaic moves beats as the spatial denoiser does (see "Flow and
 latency" in the spatial denoise chapter), with 10 stages after the window in
-place of 17 (3 of tap decode and 7 of filter) and an elastic output buffer of
+place of 18 (3 of tap decode and 7 of filter) and an elastic output buffer of
 32 entries. A credit comes back LINE_STORE_LAT + 15 cycles after it was
-taken, 30 with the present line store. Its latency from an input beat to the
-output beat that it completes is 31 cycles.
+taken, 31 with the present line store. Its latency from an input beat to the
+output beat that it completes is 32 cycles.
 
 The colour matrix has no window. It takes a beat on every cycle in which its
 elastic output buffer of 12 entries has room for every beat in flight, and a beat leaves 9

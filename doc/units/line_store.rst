@@ -215,7 +215,7 @@ Latency and abort
 A beat comes out exactly ``LINE_STORE_LAT`` cycles after the cycle in which
 ``in_valid`` is high, whatever the gaps around it. The constant is kept in
 ``da_pkg`` for the callers and equals SAMPLE_DEC_LAT + SAMPLE_ENC_LAT + 6,
-which is 15 cycles with the present decoder and encoder.
+which is 16 cycles with the present decoder and encoder.
 
 .. list-table::
    :header-rows: 1
@@ -234,10 +234,10 @@ which is 15 cycles with the present decoder and encoder.
        (``da_sample_dec``, SAMPLE_DEC_LAT stages)
    * - 8
      - mean or single neighbour in W
-   * - 9 to 14
+   * - 9 to 15
      - rounding to a concealed sample (``da_sample_enc``, SAMPLE_ENC_LAT
        stages), then the choice of the output and the event counts
-   * - 15
+   * - 16
      - output registered
 
 While ``clear`` is high the store takes no beat. Every beat that has not

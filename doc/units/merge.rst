@@ -279,7 +279,7 @@ in every cycle.
    * - Path
      - Cycles
    * - input beat to the output FIFO
-     - 21
+     - 22
    * - FIFO and skid, with the next unit ready
      - 2
 

@@ -189,14 +189,14 @@ after every end-of-line beat, in which the last beat of the row leaves.
 The unit takes a beat only while its elastic output buffer has room for every
 beat in flight. The window issues a beat only while the buffer shows a free
 credit and reserves one for every window that leaves the unit. A credit comes
-back LINE_STORE_LAT + 22 cycles after it was taken, 37 with the present line
+back LINE_STORE_LAT + 23 cycles after it was taken, 39 with the present line
 store, and the FIFO has 40 entries of protected beats. A free output
 therefore never slows the input. The unit refuses to elaborate with a buffer
 shallower than the credit loop.
 
 The latency from the cycle in which an input beat is taken to the cycle in
 which the output beat that it completes is valid, with the output ready, is
-38 cycles. Output beat (y, b) is completed by input beat (y + 2, b + 1), and
+40 cycles. Output beat (y, b) is completed by input beat (y + 2, b + 1), and
 the last beat of a row by the last beat of row y + 2, one cycle later.
 
 .. list-table::
@@ -209,7 +209,7 @@ the last beat of a row by the last beat of row y + 2, one cycle later.
    * - issue register
      - 1
    * - line store
-     - 15 (``LINE_STORE_LAT``)
+     - 16 (``LINE_STORE_LAT``)
    * - vertical mirror
      - 1
    * - horizontal window
@@ -219,7 +219,7 @@ the last beat of a row by the last beat of row y + 2, one cycle later.
    * - filter
      - 8
    * - rounding
-     - 6 (``SAMPLE_ENC_LAT``)
+     - 7 (``SAMPLE_ENC_LAT``)
    * - output FIFO and skid buffer
      - 2
 

@@ -215,13 +215,13 @@ every beat that will leave the unit, so the pipeline never stalls inside.
 The reference stream is held in two buffers that move in lockstep, one with
 the mark, stamp and word of pixel 0 and one with the word of pixel 1, because
 a single buffer of 64 whole reference beats would exceed the 4,096 bits that
-synthesis builds as one memory. A credit comes back 32 cycles plus the line
-store's latency after it was taken, 41 cycles with the 9-cycle line store. With 64 entries a free output therefore never
-slows the input, and the unit testbench checks that no credit stall happens
-with free outputs. The latency from the cycle in which an input beat is taken
-to the cycle in which the output beat it completes is valid, with the output
-ready, is 33 cycles plus the line store's latency, 42 cycles with the
-9-cycle line store.
+synthesis builds as one memory. A credit comes back 33 cycles plus the line
+store's latency after it was taken, 49 cycles with the present line store.
+With 64 entries a free output therefore never slows the input, and the unit
+testbench checks that no credit stall happens with free outputs. The latency
+from the cycle in which an input beat is taken to the cycle in which the
+output beat it completes is valid, with the output ready, is 34 cycles plus the line store's latency, 50 cycles with the
+present line store.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +233,7 @@ ready, is 33 cycles plus the line store's latency, 42 cycles with the
    * - issue register
      - 1
    * - line store
-     - 9
+     - 16 (``LINE_STORE_LAT``)
    * - vertical mirror
      - 1
    * - reference-word decode
@@ -245,7 +245,7 @@ ready, is 33 cycles plus the line store's latency, 42 cycles with the
    * - motion, weight and blend
      - 16
    * - sample encode
-     - 6
+     - 7 (``SAMPLE_ENC_LAT``)
    * - new reference word
      - 1
    * - output FIFO and skid buffer

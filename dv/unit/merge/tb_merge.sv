@@ -480,7 +480,7 @@ module tb_merge;
         level = (index < 8) ? 1 : rand_range(1, 64);
         gain = 65536 + rand_range(0, 196544);
         beat.px[0][lane] = '{sat: 1'b0, level: level_t'(level), gained: gained_t'(level * gain)};
-        dark_expected.push_back(round_sample((level * gain) >> 2, CLS_VALID));
+        dark_expected.push_back(round_sample((level * gain + 2) >> 2, CLS_VALID));  // blend rounds u20.16 half up
       end
       push_beat(beat);
     end

@@ -11,21 +11,33 @@ UNIT_CAP=2  # rows per unit and kind before the cap is relaxed by one
 
 # SETTINGS
 add=0
-case "${1:-}" in
-  "") ;;
-  --add)
-    add=${2:?number of rows}
-    ;;
+seed=""
+files=""
+while [ "$#" -gt 0 ]; do
+  case "$1" in
+    --add)
+      add=${2:?number of rows}
+      shift 2
+      ;;
+    --seed)
+      seed=${2:?seed string}
+      shift 2
+      ;;
+    --files)
+      files=${2:?file patterns}
+      shift 2
+      ;;
 
-  # A line that other edits only shifted keeps its row. Its text is never changed.
-  --follow)
-    exec python3 "$here/mutate.py" follow "$table" "$repo"
-    ;;
-  *)
-    echo "usage: draw.sh [--add N | --follow]" >&2
-    exit 2
-    ;;
-esac
+    # A line that other edits only shifted keeps its row. Its text is never changed.
+    --follow)
+      exec python3 "$here/mutate.py" follow "$table" "$repo"
+      ;;
+    *)
+      echo "usage: draw.sh [--add N [--seed TEXT] [--files \"PATTERN[:COUNT] ...\"] | --follow]" >&2
+      exit 2
+      ;;
+  esac
+done
 
 if [ "$add" -eq 0 ] && [ -e "$table" ]; then
   echo "draw.sh: $table exists; rows are only ever added (draw.sh --add N)" >&2
@@ -34,6 +46,39 @@ fi
 if [ "$add" -ne 0 ] && [ ! -e "$table" ]; then
   echo "draw.sh: no table to add to" >&2
   exit 1
+fi
+if [ "$add" -eq 0 ] && [ -n "$seed$files" ]; then
+  echo "draw.sh: --seed and --files go with --add" >&2
+  exit 2
+fi
+
+# File groups, one per pattern, with the rows each must give when a count is set.
+# Either every pattern has a count and the counts add up to N, or none has one.
+groups=()
+quotas=()
+read -r -a entries <<< "$files"
+for entry in "${entries[@]}"; do
+  pattern=${entry%%:*}
+  count=""
+  [ "$pattern" != "$entry" ] && count=${entry#*:}
+  if [ -n "$count" ] && ! [[ $count =~ ^[0-9]+$ ]]; then
+    echo "draw.sh: bad count in $entry" >&2
+    exit 2
+  fi
+  groups+=("$pattern")
+  quotas+=("$count")
+done
+counted=0
+quota_sum=0
+for count in "${quotas[@]}"; do
+  if [ -n "$count" ]; then
+    counted=$((counted + 1))
+    quota_sum=$((quota_sum + count))
+  fi
+done
+if [ "$counted" -ne 0 ] && { [ "$counted" -ne "${#groups[@]}" ] || [ "$quota_sum" -ne "$add" ]; }; then
+  echo "draw.sh: give a count to every pattern, adding up to $add, or to none" >&2
+  exit 2
 fi
 
 # Byte stream for shuf, the same for the same seed string on every machine.
@@ -48,7 +93,8 @@ for block in range(1 << 15):
 ' "$1"
 }
 
-# Test per unit folder. The common blocks each have their own test.
+# Test per unit folder. The common blocks each have their own test, except the
+# reference-word codec, which only the temporal denoiser both writes and reads.
 test_for() {
   local file=$1
   case "$file" in
@@ -56,10 +102,14 @@ test_for() {
     rtl/common/da_secded_* | rtl/common/da_ecc_pair_* | rtl/common/da_prot_*) echo common_codec ;;
     rtl/common/da_ram_sp.sv) echo common_ram ;;
     rtl/common/da_line_store.sv) echo common_line_store ;;
+    rtl/common/da_sample_enc.sv | rtl/common/da_sample_dec.sv) echo common_sample_codec ;;
+    rtl/common/da_ref_enc.sv | rtl/common/da_ref_dec.sv) echo test_tnr ;;
     rtl/ctrl/*) echo test_ctrl ;;
     rtl/align/*) echo test_align ;;
     rtl/fe/*) echo test_fe ;;
     rtl/merge/*) echo test_merge ;;
+    rtl/tnr/*) echo test_tnr ;;
+    rtl/ref/*) echo test_ref ;;
     rtl/window/* | rtl/sdn/* | rtl/demosaic/* | rtl/ccm/*) echo test_spatial ;;
     rtl/tone/*) echo test_tone ;;
     rtl/out/*) echo test_out ;;
@@ -86,6 +136,21 @@ if [ "$add" -ne 0 ]; then
   mv "$work/free.tsv" "$work/candidates.tsv"
 fi
 
+# Only lines of the given files take part, each tagged with its group in an eighth column.
+if [ "${#groups[@]}" -gt 0 ]; then
+  while IFS= read -r row; do
+    IFS=$'\t' read -r _ _ file _ <<< "$row"
+    for index in "${!groups[@]}"; do
+      if [[ $file == ${groups[$index]} ]]; then
+        printf '%s\t%s\n' "$row" "$((index + 1))"
+        break
+      fi
+    done
+  done < "$work/candidates.tsv" > "$work/grouped.tsv"
+  mv "$work/grouped.tsv" "$work/candidates.tsv"
+fi
+draw_seed=${seed:-"$SEED/draw $draw"}
+
 total=$FIRST_DRAW
 [ "$add" -ne 0 ] && total=$add
 control_wanted=$(((total + 1) / 2))
@@ -101,10 +166,15 @@ fi
 # DRAW
 # Each kind is shuffled once, then walked in order, taking a line while its
 # unit is under the cap. A second walk with the cap one higher fills the rest.
+shuffle() {
+  local kind=$1
+  awk -F'\t' -v kind="$kind" '$2 == kind' "$work/candidates.tsv" \
+    | shuf --random-source=<(seeded_bytes "$draw_seed/$kind") > "$work/$kind.shuffled"
+}
+
 pick() {
   local kind=$1 wanted=$2
-  awk -F'\t' -v kind="$kind" '$2 == kind' "$work/candidates.tsv" \
-    | shuf --random-source=<(seeded_bytes "$SEED/draw $draw/$kind") > "$work/$kind.shuffled"
+  shuffle "$kind"
   awk -F'\t' -v wanted="$wanted" -v cap="$UNIT_CAP" -v kind="$kind" '
     FILENAME == ARGV[1] { if ($2 == kind) used[$1]++; next }
     { line[++lines] = $0; unit[lines] = $1 }
@@ -125,10 +195,47 @@ pick() {
     }' "$work/counts.tsv" "$work/$kind.shuffled"
 }
 
-{
+# With counts, each group gives its own count instead of the unit caps, the
+# larger half control. A kind that runs short in a group is made up from the other.
+pick_groups() {
+  shuffle control
+  shuffle data
+  awk -F'\t' -v quotas="${quotas[*]}" -v patterns="${groups[*]}" '
+    function take(kind, group, wanted,   i, got) {
+      for (i = 1; i <= lines[kind] && got < wanted; i++) {
+        if (chosen[kind, i] || group_of[kind, i] != group) continue
+        chosen[kind, i] = 1
+        got++
+        print line[kind, i]
+      }
+      return got
+    }
+    { kind = (FILENAME == ARGV[1]) ? "control" : "data" }
+    { lines[kind]++; line[kind, lines[kind]] = $0; group_of[kind, lines[kind]] = $8 }
+    END {
+      count = split(quotas, quota, " ")
+      split(patterns, pattern, " ")
+      for (group = 1; group <= count; group++) {
+        control = int((quota[group] + 1) / 2)
+        taken = take("control", group, control)
+        taken += take("data", group, quota[group] - taken)
+        taken += take("control", group, quota[group] - taken)
+        if (taken < quota[group]) {
+          printf "draw.sh: only %d of %d lines in %s\n", taken, quota[group], pattern[group] \
+            > "/dev/stderr"
+          failed = 1
+        }
+      }
+      exit failed
+    }' "$work/control.shuffled" "$work/data.shuffled"
+}
+
+if [ "$counted" -ne 0 ]; then
+  pick_groups
+else
   pick control "$control_wanted"
   pick data "$data_wanted"
-} | sort -t $'\t' -k3,3 -k4,4n > "$work/drawn.tsv"
+fi | sort -t $'\t' -k3,3 -k4,4n > "$work/drawn.tsv"
 
 # TABLE
 if [ "$add" -eq 0 ]; then
@@ -141,7 +248,11 @@ if [ "$add" -eq 0 ]; then
   } > "$table"
 fi
 
-echo "# draw $draw: seed \"$SEED/draw $draw\", $total rows" >> "$table"
+drawn_from=""
+for index in "${!groups[@]}"; do
+  drawn_from+="${drawn_from:+, }${groups[$index]}${quotas[$index]:+ (${quotas[$index]})}"
+done
+echo "# draw $draw: seed \"$draw_seed\", $total rows${drawn_from:+ from $drawn_from}" >> "$table"
 number=$last_id
 while IFS=$'\t' read -r _ kind file line old new _; do
   number=$((number + 1))

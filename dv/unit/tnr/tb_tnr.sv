@@ -475,6 +475,40 @@ module tb_tnr;
     end
   endtask
 
+  // BUFFER FLIPS
+  // The flip goes into the head word of one output buffer at a falling edge, while the word is
+  // still held, so the decoder sees it on the way out.
+  int unsigned buffer_flips = 0;
+
+  task automatic flip_held_word(input int unsigned buffer, input int unsigned position);
+    bit done;
+    done = 0;
+    while (!done) begin
+      @(negedge clk);
+      case (buffer)
+        0:
+        if (u_tnr.u_px_buffer.g_pair[0].u_fifo.count != 0) begin
+          u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[u_tnr.u_px_buffer.g_pair[0].u_fifo.read_ptr][position] =
+              !u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[u_tnr.u_px_buffer.g_pair[0].u_fifo.read_ptr][position];
+          done = 1;
+        end
+        1:
+        if (u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.count != 0) begin
+          u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.read_ptr][position] =
+              !u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.read_ptr][position];
+          done = 1;
+        end
+        default:
+        if (u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.count != 0) begin
+          u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.read_ptr][position] =
+              !u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.read_ptr][position];
+          done = 1;
+        end
+      endcase
+    end
+    buffer_flips++;
+  endtask
+
   function automatic frame_plan_t plan_of(int width, int height, scene_e scene);
     frame_plan_t plan;
     plan.width = width;
@@ -606,8 +640,24 @@ module tb_tnr;
       drain();
     end
 
+    // One single flip in each output buffer, corrected and reported on tnr_regs_buffer
+    plan = plan_of(64, 16, SCENE_STILL);
+    for (int unsigned buffer = 0; buffer < 3; buffer++) begin
+      longint unsigned events_before;
+      events_before = buffer_events;
+      run_frame(plan);
+      flip_held_word(buffer, $urandom_range(7));
+      drain();
+      if (buffer_events != events_before + 1) begin
+        fail($sformatf("%0d buffer events after a flip in output buffer %0d, expected one",
+                       buffer_events - events_before, buffer));
+      end
+    end
+
     if (store_events != 0) fail($sformatf("%0d line-store events without a flip", store_events));
-    if (buffer_events != 0) fail($sformatf("%0d buffer events without a flip", buffer_events));
+    if (buffer_events != buffer_flips) begin
+      fail($sformatf("%0d buffer events for %0d flips", buffer_events, buffer_flips));
+    end
     if (gap_percent == 0 && stall_percent == 0 && ref_stall_percent == 0 && col_gap_percent == 0
         && credit_stalls != 0) begin
       fail($sformatf("%0d cycles stalled on credits held in the pipeline", credit_stalls));

@@ -478,7 +478,7 @@ module tb_tnr;
   // BUFFER FLIPS
   // The flip goes into the head word of one output buffer at a falling edge, while the word is
   // still held, so the decoder sees it on the way out.
-  int unsigned buffer_flips = 0;
+  longint unsigned buffer_flips = 0;
 
   task automatic flip_held_word(input int unsigned buffer, input int unsigned position);
     bit done;
@@ -488,20 +488,17 @@ module tb_tnr;
       case (buffer)
         0:
         if (u_tnr.u_px_buffer.g_pair[0].u_fifo.count != 0) begin
-          u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[u_tnr.u_px_buffer.g_pair[0].u_fifo.read_ptr][position] =
-              !u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[u_tnr.u_px_buffer.g_pair[0].u_fifo.read_ptr][position];
+          u_tnr.u_px_buffer.g_pair[0].u_fifo.slots[u_tnr.u_px_buffer.g_pair[0].u_fifo.read_ptr][position] ^= 1'b1;
           done = 1;
         end
         1:
         if (u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.count != 0) begin
-          u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.read_ptr][position] =
-              !u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.read_ptr][position];
+          u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_head_buffer.g_pair[0].u_fifo.read_ptr][position] ^= 1'b1;
           done = 1;
         end
         default:
         if (u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.count != 0) begin
-          u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.read_ptr][position] =
-              !u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.read_ptr][position];
+          u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.slots[u_tnr.u_ref_tail_buffer.g_pair[0].u_fifo.read_ptr][position] ^= 1'b1;
           done = 1;
         end
       endcase
@@ -649,8 +646,11 @@ module tb_tnr;
       flip_held_word(buffer, $urandom_range(7));
       drain();
       if (buffer_events != events_before + 1) begin
-        fail($sformatf("%0d buffer events after a flip in output buffer %0d, expected one",
-                       buffer_events - events_before, buffer));
+        fail($sformatf(
+             "%0d buffer events after a flip in output buffer %0d, expected one",
+             buffer_events - events_before,
+             buffer
+             ));
       end
     end
 

@@ -175,6 +175,23 @@ module da_regs
   assign lsc_return = lsc_req_q.valid && lsc_regs_rsp.ready;
   assign apb_write = apb_psel && apb_penable && apb_pready_q && apb_pwrite && !apb_pslverr_q;
 
+  // WRITE SELECTS
+  // A write completes one cycle after its response was decided, with the same address, so the
+  // selects of the counters and the shadow words are decoded a cycle ahead. This keeps the
+  // address decode off the path from the APB inputs into those registers.
+  logic [COUNTERS-1:0] counter_select_q;
+  logic [CFG_WORDS-1:0] shadow_select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_select_q <= '0;
+      shadow_select_q  <= '0;
+    end else if (apb_psel) begin
+      counter_select_q <= COUNTERS'(target == TARGET_COUNTER) << counter_index;
+      shadow_select_q  <= CFG_WORDS'(target == TARGET_SHADOW) << cfg_index;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_pready_q  <= 1'b0;
@@ -253,7 +270,7 @@ module da_regs
   cfg_words_t shadow_q;
   logic [CFG_WORDS-1:0] shadow_write;
 
-  assign shadow_write = CFG_WORDS'(apb_write && target == TARGET_SHADOW) << cfg_index;
+  assign shadow_write = apb_write ? shadow_select_q : '0;
 
   for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow
     always_ff @(posedge clk or negedge rst_n) begin
@@ -588,7 +605,7 @@ module da_regs
 
   logic [COUNTERS-1:0] counter_clear;
 
-  assign counter_clear = COUNTERS'(apb_write && target == TARGET_COUNTER) << counter_index;
+  assign counter_clear = apb_write ? counter_select_q : '0;
 
   // A clear in the cycle of an increment keeps the increment.
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter

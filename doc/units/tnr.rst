@@ -314,7 +314,9 @@ HMAX = 0, random settings and noise tables, flagged, broken and corrected
 words, fallback tiles, every class in both frames, a disabled frame, a frame
 without reference, frames whose every tile fell back, an abort and a reset
 part way through a frame, and widths 64 to 128. The reference events are
-compared with the reference, and no line-store or buffer event may appear.
+compared with the reference, and no line-store or buffer event may appear
+until a last run flips output-buffer words on purpose, in which every
+corrected pixel beat and reference beat must count once.
 
 .. list-table::
    :header-rows: 1

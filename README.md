@@ -73,8 +73,8 @@ make mutants
 ```
 
 It needs Verilator 5.052, slang, SymbiYosys with eqy, g++, ccache and the
-synthesis tool. On an eight-core machine that a coverage build shared,
-`.ci/run` took 20 minutes, 11 of them in `make mutants`.
+synthesis tool. On an eight-core machine `.ci/run` took 24 minutes, 14 of
+them in `make mutants` and 10 in lint, elaboration, proofs and tests.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step. Further targets:
 
@@ -95,61 +95,85 @@ The specification is `doc/interface.rst` with the unit chapters in
 Software uses `sw/da_isp_regs.h`.
 
 `make coverage` is not part of CI, because it builds every testbench again
-with coverage counters and took 44 minutes at `-j4` on a shared machine. The
-coverage figures below come from one full run on this release. Eight
-exclusions had moved with the last RTL changes and two constant functions
-were new, so the list was corrected and the report step alone was run again
-on the same data.
+with coverage counters and took 44 minutes at `-j4` on a shared machine in
+the previous release. It now also runs the temporal denoiser and reference
+DMA unit tests, but was not run on this release.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput, 3840 x 64 strip, D2 = 16, D1 = 0, 8, 16, 25 % W backpressure | TREADY never low | 0 low cycles in each | `make test` (`throughput_d1_*`) |
+| Throughput, 3840 x 64 strip, D2 = 16, D1 = 0, 8, 16, 25 % W backpressure, temporal denoiser off | TREADY never low | 0 low cycles in each | `make test` (`throughput_d1_*`) |
+| Throughput, 3840 x 64 strips back to back, temporal denoiser on with history, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters, D2 = 0 and 16 | TREADY never low | 0 low cycles in each | `make test` (`temporal_throughput_d2_*`) |
 | Interrupt after a stream or output bus fault | within 5,760 cycles | 1 to 2 cycles | `make test` (`recovery_*`) |
+| Interrupt after a reference read or write error | within 5,760 cycles | 1 cycle | `make test` (`temporal_read_error_*`, `temporal_write_error_*`) |
 | First frame after the next clean start | bit exact | bit exact in every recovery test | `make test` (`recovery_*`) |
-| Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.040 % | `make test` (`accuracy_*`) |
-| Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.66 % to 0.75 % (missed, see known issues); 0.097 % or less on values of 8 and above | `make test` (`accuracy_*`) |
-| 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
-| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, nine seeds | at most 0.5 % | Y 0.021 % to 0.20 %, UV 0.0009 % to 0.0077 %, no sample changed silently; 4 of 72 frames aborted by `TABLE_FATAL` (see known issues) | `make test` (`resilience_4pct`) |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.004 % to 0.030 %, UV 0.0002 % to 0.005 %, no sample changed silently; 1 of 72 frames aborted by `TABLE_FATAL` | `make test` (`resilience_1pct`) |
-| Line coverage of the RTL, 12 exclusions listed in `dv/coverage_exclusions.txt` | at least 90 % | 100.0 % (2,766 of 2,766 lines) | `make coverage` |
-| Branch coverage of the RTL, same exclusions | at least 90 % | 99.7 % (1,155 of 1,158 arms) | `make coverage` |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | met with 26 ps to spare, 329,204 cells, 70,198 registers, worst path in merge | `make synth` |
+| Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.034 % | `make test` (`accuracy_*`) |
+| Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % across every exponent-0 segment edge, 0.091 % on the dark level-1 case | `make test` (`accuracy_*`, `sample_edges`, `sample_dark`) |
+| 10-bit YUV output PSNR per plane | at least 48 dB | 70.2 dB or more | `make test` (`accuracy_*`) |
+| The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 76.9, V 77.1 dB | `make test` (`temporal_accuracy`) |
+| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, temporal denoiser off | at most 0.5 % | Y 0.108 %, UV 0.0055 %, no sample changed silently, no frame aborted | `make test` (`resilience_4pct`) |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.053 %, UV 0.0032 %, no frame aborted | `make test` (`resilience_1pct`) |
+| Output MRED over Y, U and V, seven frames with the temporal denoiser on and history, flips in every RAM model and every DRAM reference word, F1 = 4 % / 1 % | at most 0.5 % | 0.057 % / 0.015 %, no frame aborted | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
+| Reference fallback: read errors on tiles, broken and flagged words in one frame | bit exact | bit exact, fallback tiles included | `make test` (`temporal_faults_one_frame`, `temporal_flagged_edge_*`) |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | missed by 38 ps (see known issues), 606,271 cells, 126,926 registers, worst path in merge | `make synth` |
 
-Layout (`make pnr`), the equivalence check of a routed netlist and the
-gate-level test were not run for this release. Functional cover points are not
-collected, so coverage is measured for lines and branches only.
+Nine further seeds of `resilience_4pct` and `resilience_1pct`, run by hand,
+gave Y 0.071 % to 0.17 % and 0.014 % to 0.053 %, with no frame aborted.
+
+Coverage (`make coverage`) was not run on this release. Its last figures
+(100.0 % of lines, 99.7 % of branches) were measured before the temporal
+denoiser, the reference DMA and the sample codec were added, so they do not
+apply to this design. Layout (`make pnr`), the equivalence check of a routed
+netlist and the gate-level test were not run either.
 
 ## Known issues
 
-- MaxRED of merged values misses its 0.1 % target on dark pixels (figures
-  above). Below a value of 8 the exponent-0 step of 2^-6 is more than 0.2 % of
-  the value, so rounding alone can exceed 0.1 %. The three `accuracy_*` tests
-  fail for this reason and are listed in `dv/tests/known_failures.txt`.
 - `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
   the other checks, so it is covered by the aligner's unit test only.
-- Under RAM flips at the required rates an LSC table word can still take two
-  flips in one codeword within one scrub sweep of 4,624 cycles or more. The word
-  is then uncorrectable, `TABLE_FATAL` aborts the frame, and every later frame
-  aborts until software rewrites the table. This aborted 4 of 72 frames in
-  `resilience_4pct` and 1 of 72 in `resilience_1pct` (`make test`). In each
-  of these aborts both flips landed at the same read, one in each of the two
-  RAM macros that the word spans. The frames of 256 x 64 last about 30,600
-  cycles, so a sweep is about a sixth of a frame there, and several hundred
-  sweeps fit in a 3840 x 2160 frame. Output MRED under flips covers the
-  completed frames only.
-- The ghost, SDN and tone tables (two banks each, 4.4 Kbit in all), the
-  control registers, the skid registers between units and the output
-  writers' burst descriptors are flops without a code. The resilience tests
-  flip bits in RAM macros only, so none of these takes a flip there.
-- Corrected words of the elastic output buffers set `PIXEL_CORRECTED` but
-  have no event counter.
-- The line stores count an event on every read of a bad pixel, so one bad
-  pixel counts up to four times.
-- Synthesis meets the clock by an estimate only, with 26 ps to spare.
-- CI takes about 20 minutes against an aim of ten, most of it the mutants,
-  which build and run one unit test per row.
+- Synthesis misses 600 MHz by 38 ps on this release (`make synth`, a
+  timing estimate at the slow ASAP7 corner), on a weight times value product
+  in the merge lane. The best figure of this release's work was the clock
+  met with 3 ps to spare, on the tree before the last review fixes. Four
+  paths were mended in the RTL along the way (colour-conversion and merge
+  settings selected a stage ahead of their multiplies, the sample encoder's
+  reciprocal product split in two, the register write selects decoded a
+  cycle ahead), and each run then reported a different path 10 ps to 40 ps
+  short. The misses are within the few percent by which a layout differs
+  from the estimate, and layout was not run.
+- The design grew from 329,204 to about 600,000 cells. Most of the growth is
+  the sample decoders and encoders: each four-row line store holds 16
+  decoders and 8 encoders for concealment, and sdn and demosaic decode 18
+  window positions each. Decoding each column once in the window would
+  remove about 20 decoders per unit. The temporal denoiser adds about
+  106,000 cells and the reference DMA about 32,000.
+- Front-end window words (72 bits) and line-store words (96 bits) sit on
+  32-bit RAM macros, so one pixel's codeword can span two macros. Two single
+  flips, one in each macro, at the same read then make that pixel
+  uncorrectable (lost in the window, concealed in a line store), where the
+  lens-shading table now keeps each word whole in one macro.
+- A line store counts a bad pixel once, at the read of the row directly
+  below it. A flip that lands after that read, or one in word 0 of the row,
+  which that read takes from a flop copy, is acted on but never counted.
+- The ghost, SDN, tone and noise tables (two banks each), the control
+  registers, the skid registers between units and the output writers' burst
+  descriptors are flops without a code. The resilience tests flip bits in RAM
+  macros and DRAM reference words only, so none of these takes a flip there.
+- `resilience_*` keep the temporal denoiser off so that every counter and
+  sample can be compared with the model under the same flips, and
+  `temporal_resilience_*` run with the reset settings (LSC, DPC, sdn and
+  tone off) and report one MRED over Y, U and V. No test combines flips in
+  every store with every unit on.
+- The per-frame random flip drawing has no statistical rate check of its
+  own. The live drawing, which uses the same per-stored-word draw, is checked
+  by `ram_flip_rate`.
+- The reference base and stride registers ignore their low 8 bits, so
+  software that programs a base or stride that is not a multiple of 256 gets
+  the address rounded down rather than an error.
+- CI takes about 24 minutes. Lint, elaboration, proofs and tests take about
+  10 of them, at the aim of ten; the mutants take 14, because each row builds
+  and runs one unit test, and two reference DMA rows end only on the unit
+  test's cycle watchdog.
 
 ## Repository
 

@@ -73,8 +73,9 @@ make mutants
 ```
 
 It needs Verilator 5.052, slang, SymbiYosys with eqy, g++, ccache and the
-synthesis tool. On an eight-core machine `.ci/run` took 24 minutes, 14 of
-them in `make mutants` and 10 in lint, elaboration, proofs and tests.
+synthesis tool. On an eight-core machine `.ci/run` took 24 to 26 minutes,
+14 to 15 of them in `make mutants` and 10 in lint, elaboration, proofs and
+tests.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step. Further targets:
 
@@ -170,8 +171,8 @@ netlist and the gate-level test were not run either.
 - The reference base and stride registers ignore their low 8 bits, so
   software that programs a base or stride that is not a multiple of 256 gets
   the address rounded down rather than an error.
-- CI takes about 24 minutes. Lint, elaboration, proofs and tests take about
-  10 of them, at the aim of ten; the mutants take 14, because each row builds
+- CI takes about 25 minutes. Lint, elaboration, proofs and tests take about
+  10 of them, at the aim of ten; the mutants take 15, because each row builds
   and runs one unit test, and two reference DMA rows end only on the unit
   test's cycle watchdog.
 

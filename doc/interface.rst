@@ -208,7 +208,17 @@ of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault, and a word that the
 output writer's burst buffer cannot correct is a fatal ``BUFFER_UNCORRECTABLE`` fault.
 
 A frame is done when every write of its Y and UV planes and of its
-reference frame has its B response.
+reference frame has its B response and its statistics are stored (see
+Statistics).
+
+The output writer computes a CRC-32 over the bytes of each plane in address
+order, that is the bytes of rows 0, 1, ... of the plane with the bytes of a
+row in address order and the bytes between rows left out. The CRC is the one
+of IEEE 802.3 (polynomial 0x04C11DB7, reflected input and output, initial
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF). At a frame-done event ``CRC_Y`` and
+``CRC_UV`` take the two CRCs of that frame. They are computed from the samples
+the writers pack, so a beat sent with ``wstrb`` zero after an uncorrectable
+burst-buffer word does not change them, and such a frame is aborted anyway.
 
 Reference frames
 ----------------
@@ -264,6 +274,48 @@ fall back (see the temporal denoiser chapter). It is counted in
 ``bresp`` of SLVERR or DECERR is counted in ``CNT_REF_WRITE_ERROR`` and sets
 the non-fatal cause ``REF_WRITE``, and the next frame does not use the
 reference. Neither aborts a frame.
+
+Bus timeouts
+------------
+
+Each master watches its own channels with the limit ``BUS_TIMEOUT``
+(``BUS_TIMEOUT`` zero disables the watch). A timer counts consecutive cycles
+of each of these conditions and restarts at zero when its condition is false:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Code
+     - Counting while
+   * - AW
+     - 0
+     - ``awvalid`` high and ``awready`` low
+   * - W
+     - 1
+     - ``wvalid`` high and ``wready`` low
+   * - B
+     - 2
+     - some burst has its address and its last W beat transferred and no B
+       response yet, and no B response is transferred in the cycle
+   * - AR (``m_ref`` only)
+     - 3
+     - ``arvalid`` high and ``arready`` low
+   * - R (``m_ref`` only)
+     - 4
+     - some read burst has its address transferred and not yet its last R
+       beat, and no R beat is transferred in the cycle
+
+When a timer reaches ``BUS_TIMEOUT`` the master raises a fatal
+``BUS_TIMEOUT`` fault, logged with the master in the exposure field
+(0 ``m_out``, 1 ``m_ref``) and the channel code in the line field. A timer
+that has fired raises nothing more until its condition has been false for a
+cycle. The timers run during an abort too. ``bready`` and ``rready`` are high
+in every cycle after reset, so the B and R timers count only the slave's
+delay. With the reset value of 4,096 cycles a hung slave raises ``irq``
+within 4,100 cycles of the stall, which is below one input line time
+(5,760 cycles) and far above the latency of a slave with 256-cycle reads and
+25 % backpressure.
 
 Word formats
 ------------
@@ -486,7 +538,7 @@ until one of them ends.
 Faults, abort and restart
 -------------------------
 
-Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
+Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 11 are fatal.
 
 .. list-table::
    :header-rows: 1
@@ -522,6 +574,15 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
      - ``BUFFER_UNCORRECTABLE``
      - an uncorrectable word in a unit's elastic buffer or an output burst
        buffer
+   * - 9
+     - ``WATCHDOG``
+     - a frame in flight for ``WATCHDOG`` cycles without its frame-done
+   * - 10
+     - ``BUS_TIMEOUT``
+     - a timer of either master reached ``BUS_TIMEOUT`` (see Bus timeouts)
+   * - 11
+     - ``BUS_HANG``
+     - an abort ran for ``ABORT_LIMIT`` cycles without completing
    * - 12
      - ``PIXEL_CORRECTED``
      - any corrected pixel event (pool, window, line stores, chroma row,
@@ -542,8 +603,8 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 8 are fatal.
      - ``REF_WRITE``
      - reference write burst with an SLVERR or DECERR response
 
-Bits 9 to 11 and 18 to 31 are reserved and read as zero. Causes 12 to 17
-are not fatal.
+Bits 18 to 31 are reserved and read as zero. Causes 12 to 17 are not
+fatal.
 
 A fatal fault while no abort runs starts an abort:
 
@@ -566,18 +627,43 @@ error response collected during an abort sets ``OUT_WRITE`` (or
 again during that abort takes effect when the abort completes. ``STATUS.idle``
 is set when no frame is in flight and no abort runs.
 
-The first fatal fault after ``ERR_STATUS[8:0]`` was last all clear is logged
+The first fatal fault after ``ERR_STATUS[11:0]`` was last all clear is logged
 in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_FRAME`` is the number
 of frame starts accepted since reset at the time of the fault. For a table
 fault ``ERR_LINE`` holds the table entry and the exposure field is zero. For
 a buffer fault both are zero, because a buffer word carries no line number.
+``WATCHDOG`` and ``BUS_HANG`` log exposure and line zero. ``BUS_TIMEOUT``
+logs the master and channel as given under Bus timeouts.
+
+Watchdog and bus hang
+~~~~~~~~~~~~~~~~~~~~~
+
+The watchdog keeps the age of every frame in flight, counted in cycles from
+the cycle after its start was accepted. When an age reaches or passes
+``WATCHDOG`` outside an abort, a fatal ``WATCHDOG`` fault is raised in the next cycle and
+aborts every frame in flight. ``WATCHDOG`` zero disables it. The limit is read
+in every cycle, so a write applies at once to the frames in flight.
+
+An abort that has run ``ABORT_LIMIT`` cycles without completing (some
+transaction cannot retire) sets ``STATUS.bus_hang`` and the fatal cause
+``BUS_HANG``. ``ABORT_LIMIT`` zero disables this. ``STATUS.bus_hang`` is
+cleared only by reset, and while it is set:
+
+* the abort goes on. ``ctrl_all_abort`` stays high, every address whose
+  ``valid`` is high is held, and every response that arrives is collected,
+* ``s_axis_tready`` is high and every beat is discarded. Frame-start beats
+  are not counted and end in no event,
+* if the abort later completes, the frames in flight and the dropped starts
+  counted before the hang end with frame-abort events as usual, but the block
+  takes no new frame, whatever ``CTRL.enable`` holds, until reset.
 
 Frame events
 ------------
 
 Every frame-start beat that the aligner sees while ``CTRL.enable`` is set
-counts in ``CNT_FRAME_START`` and ends in exactly one frame-done or
-frame-abort event, counted in ``CNT_FRAME_DONE`` and ``CNT_FRAME_ABORT``.
+and ``STATUS.bus_hang`` is clear counts in ``CNT_FRAME_START`` and ends in
+exactly one frame-done or frame-abort event, counted in ``CNT_FRAME_DONE`` and
+``CNT_FRAME_ABORT``, unless a bus hang keeps its abort from completing.
 This includes a frame-start beat that raises a fault and one that arrives
 during an abort. Frame events come in the order of the frame starts.
 
@@ -614,11 +700,12 @@ Control and status
      - RO
      - 0x1
      - [0] ``idle``; [1] ``busy``; [2] ``init_done``; [3] ``aborting``;
-       [5:4] frames in flight
+       [5:4] frames in flight; [6] ``bus_hang``; [7] ``results_valid``, a
+       frame has completed since reset
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
-     - 0x01FF
+     - 0x0FFF
      - one bit per cause
    * - 0x0010
      - ``ERR_STATUS``
@@ -640,9 +727,49 @@ Control and status
      - RO
      - 0
      - [11:0] line of the first fatal fault
+   * - 0x0020
+     - ``WATCHDOG``
+     - RW
+     - 0x02000000
+     - frame limit in cycles, 0 disables
+   * - 0x0024
+     - ``ABORT_LIMIT``
+     - RW
+     - 0x00010000
+     - abort limit in cycles, 0 disables
+   * - 0x0028
+     - ``BUS_TIMEOUT``
+     - RW
+     - 4096
+     - [15:0] bus timeout in cycles, 0 disables
+   * - 0x002C
+     - ``RESULT_FRAME``
+     - RO
+     - 0
+     - frame number of the last completed frame
+   * - 0x0030
+     - ``CRC_Y``
+     - RO
+     - 0
+     - Y plane CRC-32 of the last completed frame
+   * - 0x0034
+     - ``CRC_UV``
+     - RO
+     - 0
+     - UV plane CRC-32 of the last completed frame
 
-Clearing the last set bit of ``ERR_STATUS[8:0]`` clears ``ERR_CAUSE.valid``
-and rearms the first-fault log.
+Clearing the last set bit of ``ERR_STATUS[11:0]`` clears ``ERR_CAUSE.valid``
+and rearms the first-fault log. ``WATCHDOG``, ``ABORT_LIMIT`` and
+``BUS_TIMEOUT`` are not part of the shadow set. They act from the cycle after
+the write and are never refused. The reset value of ``WATCHDOG`` is
+33,554,432 cycles (56 ms), above the 20 million cycles of a 3840 x 2160 frame
+at 30 frames per second.
+
+``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV``, ``STATUS.results_valid`` and the
+statistics windows change together, at the edge that ends the cycle of a
+frame-done event. ``RESULT_FRAME`` is the number of frame starts accepted
+before that frame's start, as in ``ERR_FRAME``. An aborted frame changes none
+of them.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -821,7 +948,7 @@ reserved, read as zero and must be written as zero.
      - 0
    * - 25
      - ``TONE_CTRL``
-     - [0] enable
+     - [0] global curve enable, [1] local tone mapping enable
      - 0
    * - 26 to 30
      - ``YUV_0`` to ``YUV_4``
@@ -865,6 +992,23 @@ reserved, read as zero and must be written as zero.
      - ``REF_STRIDE``
      - [15:0] reference row stride, bytes, bits [7:0] read as zero
      - 15360
+   * - 45
+     - ``TONE_GRID``
+     - [1:0] zone width code cw, [9:8] zone height code ch; a zone is
+       32 << cw pixels wide and 32 << ch lines high
+     - 3, 3 (256 x 256)
+   * - 46
+     - ``LTM_TARGET``
+     - [11:0] target zone mean T, integer linear units
+     - 737
+   * - 47
+     - ``LTM_LIMIT``
+     - [11:0] smallest zone gain, [27:16] largest zone gain, u4.8
+     - 64, 1024
+   * - 48
+     - ``STATS_AWB``
+     - [15:0] AWB level S, integer linear units
+     - 65535
 
 Table windows
 ~~~~~~~~~~~~~
@@ -908,6 +1052,59 @@ waits with ``pready`` low.
      - [15:0] reciprocal noise sigma
      - see the temporal denoiser chapter
 
+Statistics windows
+~~~~~~~~~~~~~~~~~~
+
+The statistics of the last completed frame are read through two read-only
+windows. They are written by no APB access (a write completes without error
+and changes nothing) and are not part of the shadow banks, so busy does not
+refuse their reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Window
+     - Entries
+     - Entry
+   * - 0xB000
+     - ``HIST``
+     - 256
+     - [22:0] pixels in luminance bin i
+   * - 0xC000
+     - ``ZONES``
+     - 2048
+     - word 8z + k of zone z = 16 zy + zx: k = 0 ``RSUM``, 1 ``GSUM``,
+       2 ``BSUM``, 3 ``AWB_COUNT`` [16:0], 4 ``YSUM``, 5 ``PIXELS`` [16:0],
+       6 ``GAIN`` [11:0]; word 7 reads zero
+
+The values are defined in the statistics chapter. Both windows read zero until
+the first frame completes after reset. A read waits with ``pready`` low until
+the word has been read from the result RAM. It returns the results that were
+visible in its setup cycle, so a frame-done event during the wait does not
+mix two frames into one word. A single error in either codeword of a stored
+word is corrected. A word with an uncorrectable codeword completes with
+``pslverr`` high and ``prdata`` as read, and aborts nothing.
+
+Statistics
+----------
+
+Statistics are collected on every frame, on the linear RGB that enters the
+tone unit, and consist of a 256-bin luminance histogram and a grid of up to
+16 x 16 zones with R, G and B sums and a count over pixels below the AWB
+level, a luminance sum, a pixel count and the zone gain built from them. The
+arithmetic is in the statistics chapter. At the frame's end of frame the
+statistics unit stores them, which can take up to about 300 cycles, and
+holds the tone unit's input meanwhile. A frame's statistics are stored only
+once the frame before it has ended. They become visible to software at the
+frame's frame-done event, and an aborted frame's statistics are discarded.
+
+The zone gains of frame N come from frame N - 1 and are unity (1.0) for the
+first frame after reset, after ``CTRL.enable`` is set and after an abort, for
+a frame whose ``FRAME_SIZE`` or ``TONE_GRID`` differs from the frame before
+it, and for a frame with ``TONE_CTRL[1]`` clear. The tone chapter gives the
+exact rule.
+
 Where requests meet
 -------------------
 
@@ -949,6 +1146,24 @@ Where requests meet
        started
    * - ``REF_READ`` or ``REF_WRITE`` during an abort
      - cause bit and counter set, no other effect
+   * - ``WATCHDOG``, ``BUS_TIMEOUT`` or ``BUS_HANG`` during an abort
+     - cause bit set, no new abort (``BUS_HANG`` also sets
+       ``STATUS.bus_hang``)
+   * - two bus timers reaching the limit in one cycle
+     - one ``BUS_TIMEOUT`` fault; with the log empty the ``m_out`` timer is
+       logged before the ``m_ref`` one, and the lower channel code first
+   * - statistics read in the cycle of a frame-done event, or during the
+       frame-end store
+     - returns the results visible at its setup cycle, those of the frame
+       completed before
+   * - ``RESULT_FRAME`` or a CRC read in the cycle of a frame-done event
+     - the value before the event
+   * - write to ``WATCHDOG`` with frames in flight
+     - the new limit applies to their ages from the next cycle; a frame whose
+       age is already above it faults at once
+   * - first beat of a frame at the tone unit while the statistics of the
+       frame before are being stored
+     - held until they are stored and its zone gains are built
 
 Unit chapters
 -------------
@@ -963,5 +1178,6 @@ The pixel arithmetic that decides every output bit is given in:
 * ``doc/units/line_store.rst``: protected row buffer and concealment
 * ``doc/units/sdn.rst``: spatial denoise
 * ``doc/units/demosaic.rst``: demosaic and colour matrix
-* ``doc/units/tone.rst``: global tone curve
-* ``doc/units/out.rst``: YUV conversion, 4:2:0 and the output writer
+* ``doc/units/tone.rst``: local tone mapping and global tone curve
+* ``doc/units/stats.rst``: statistics and zone gains
+* ``doc/units/out.rst``: YUV conversion, 4:2:0, the output writer and its CRC

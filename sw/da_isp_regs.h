@@ -10,6 +10,12 @@
 #define DA_ISP_ERR_CAUSE              0x0014u
 #define DA_ISP_ERR_FRAME              0x0018u
 #define DA_ISP_ERR_LINE               0x001Cu
+#define DA_ISP_WATCHDOG               0x0020u
+#define DA_ISP_ABORT_LIMIT            0x0024u
+#define DA_ISP_BUS_TIMEOUT            0x0028u
+#define DA_ISP_RESULT_FRAME           0x002Cu
+#define DA_ISP_CRC_Y                  0x0030u
+#define DA_ISP_CRC_UV                 0x0034u
 
 #define DA_ISP_ID_VALUE               0xDA150001u
 
@@ -29,6 +35,25 @@
 #define DA_ISP_STATUS_ABORTING_MASK   0x00000008u
 #define DA_ISP_STATUS_IN_FLIGHT_SHIFT 4u
 #define DA_ISP_STATUS_IN_FLIGHT_MASK  0x00000030u
+#define DA_ISP_STATUS_BUS_HANG_SHIFT  6u
+#define DA_ISP_STATUS_BUS_HANG_MASK   0x00000040u
+#define DA_ISP_STATUS_RESULTS_VALID_SHIFT 7u
+#define DA_ISP_STATUS_RESULTS_VALID_MASK  0x00000080u
+
+#define DA_ISP_WATCHDOG_RESET         0x02000000u
+#define DA_ISP_ABORT_LIMIT_RESET      0x00010000u
+#define DA_ISP_BUS_TIMEOUT_RESET      4096u
+#define DA_ISP_BUS_TIMEOUT_MASK       0x0000FFFFu
+
+/* BUS_TIMEOUT faults log the master in the exposure field and the channel in
+   the line field. */
+#define DA_ISP_MASTER_OUT             0u
+#define DA_ISP_MASTER_REF             1u
+#define DA_ISP_CHANNEL_AW             0u
+#define DA_ISP_CHANNEL_W              1u
+#define DA_ISP_CHANNEL_B              2u
+#define DA_ISP_CHANNEL_AR             3u
+#define DA_ISP_CHANNEL_R              4u
 
 #define DA_ISP_ERR_CAUSE_CAUSE_SHIFT    0u
 #define DA_ISP_ERR_CAUSE_CAUSE_MASK     0x0000000Fu
@@ -49,6 +74,9 @@
 #define DA_ISP_CAUSE_OUT_WRITE         6u
 #define DA_ISP_CAUSE_TABLE_FATAL       7u
 #define DA_ISP_CAUSE_BUFFER_UNCORRECTABLE 8u
+#define DA_ISP_CAUSE_WATCHDOG          9u
+#define DA_ISP_CAUSE_BUS_TIMEOUT       10u
+#define DA_ISP_CAUSE_BUS_HANG          11u
 #define DA_ISP_CAUSE_PIXEL_CORRECTED   12u
 #define DA_ISP_CAUSE_PIXEL_LOST        13u
 #define DA_ISP_CAUSE_TABLE_CORRECTED   14u
@@ -56,8 +84,8 @@
 #define DA_ISP_CAUSE_REF_READ          16u
 #define DA_ISP_CAUSE_REF_WRITE         17u
 
-#define DA_ISP_CAUSE_FATAL_MASK        0x000001FFu
-#define DA_ISP_CAUSE_ALL_MASK          0x0003F1FFu
+#define DA_ISP_CAUSE_FATAL_MASK        0x00000FFFu
+#define DA_ISP_CAUSE_ALL_MASK          0x0003FFFFu
 
 /* EVENT COUNTERS */
 #define DA_ISP_CNT_FRAME_START          0x0040u
@@ -93,7 +121,7 @@
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u
-#define DA_ISP_CFG_WORDS              45u
+#define DA_ISP_CFG_WORDS              49u
 #define DA_ISP_CFG_ADDR(word)         (DA_ISP_CFG_BASE + 4u * (word))
 
 #define DA_ISP_FRAME_SIZE             0x0100u
@@ -141,6 +169,10 @@
 #define DA_ISP_REF_BASE_1_LO          0x01A8u
 #define DA_ISP_REF_BASE_1_HI          0x01ACu
 #define DA_ISP_REF_STRIDE             0x01B0u
+#define DA_ISP_TONE_GRID              0x01B4u
+#define DA_ISP_LTM_TARGET             0x01B8u
+#define DA_ISP_LTM_LIMIT              0x01BCu
+#define DA_ISP_STATS_AWB              0x01C0u
 
 /* BLACK_e_01 holds phases 0 and 1, BLACK_e_23 phases 2 and 3. */
 #define DA_ISP_BLACK_ADDR(exposure, phase) \
@@ -203,6 +235,21 @@
 #define DA_ISP_SDN_CTRL_ENABLE_MASK   0x00000001u
 #define DA_ISP_TONE_CTRL_ENABLE_SHIFT 0u
 #define DA_ISP_TONE_CTRL_ENABLE_MASK  0x00000001u
+#define DA_ISP_TONE_CTRL_LOCAL_SHIFT  1u
+#define DA_ISP_TONE_CTRL_LOCAL_MASK   0x00000002u
+
+/* A zone is 32 << code pixels wide and 32 << code lines high. */
+#define DA_ISP_TONE_GRID_WIDTH_SHIFT  0u
+#define DA_ISP_TONE_GRID_WIDTH_MASK   0x00000003u
+#define DA_ISP_TONE_GRID_HEIGHT_SHIFT 8u
+#define DA_ISP_TONE_GRID_HEIGHT_MASK  0x00000300u
+#define DA_ISP_LTM_TARGET_MASK        0x00000FFFu
+#define DA_ISP_LTM_LIMIT_MIN_SHIFT    0u
+#define DA_ISP_LTM_LIMIT_MIN_MASK     0x00000FFFu
+#define DA_ISP_LTM_LIMIT_MAX_SHIFT    16u
+#define DA_ISP_LTM_LIMIT_MAX_MASK     0x0FFF0000u
+#define DA_ISP_GAIN_UNITY             256u
+#define DA_ISP_STATS_AWB_MASK         0x0000FFFFu
 
 /* Matrix coefficient [row][col] is number 3 * row + col, two to a word,
    the even-numbered one in the low half. */
@@ -273,5 +320,26 @@
 #define DA_ISP_TBL_NOISE_ENTRY_MASK   0x0000FFFFu
 
 #define DA_ISP_TBL_ADDR(base, index)  ((base) + 4u * (index))
+
+/* STATISTICS WINDOWS, READ ONLY, LAST COMPLETED FRAME */
+#define DA_ISP_HIST_BASE              0xB000u
+#define DA_ISP_HIST_BINS              256u
+#define DA_ISP_HIST_COUNT_MASK        0x007FFFFFu
+
+#define DA_ISP_ZONES_BASE             0xC000u
+#define DA_ISP_ZONES_X                16u
+#define DA_ISP_ZONES_Y                16u
+#define DA_ISP_ZONE_WORDS             8u
+#define DA_ISP_ZONE_RSUM              0u
+#define DA_ISP_ZONE_GSUM              1u
+#define DA_ISP_ZONE_BSUM              2u
+#define DA_ISP_ZONE_AWB_COUNT         3u
+#define DA_ISP_ZONE_YSUM              4u
+#define DA_ISP_ZONE_PIXELS            5u
+#define DA_ISP_ZONE_GAIN              6u
+#define DA_ISP_ZONE_COUNT_MASK        0x0001FFFFu
+#define DA_ISP_ZONE_GAIN_MASK         0x00000FFFu
+#define DA_ISP_ZONE_ADDR(zy, zx, value) \
+  (DA_ISP_ZONES_BASE + 4u * (DA_ISP_ZONE_WORDS * (DA_ISP_ZONES_X * (zy) + (zx)) + (value)))
 
 #endif

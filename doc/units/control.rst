@@ -85,9 +85,10 @@ The sequencer relies on these rules at its ports:
 * A start that is not accepted outside an abort comes with its stream fault,
   or the fault follows within a few cycles. The dropped start is counted as an
   abort event when that abort ends.
-* ``out_ctrl_frame_done`` and ``ref_ctrl_frame_done`` each pulse once per
-  accepted frame, in order, and never while ``ctrl_all_abort`` is high. Either
-  may run ahead of the other by up to the frames in flight.
+* ``out_ctrl_frame_done``, ``ref_ctrl_frame_done`` and
+  ``stats_ctrl_frame_done`` each pulse once per accepted frame, in order, and
+  never while ``ctrl_all_abort`` is high. Any may run ahead of the others by
+  up to the frames in flight.
 
 Each accepted start is announced to the reference DMA one cycle later on
 ``ctrl_ref_valid``, with the stamp that the start carried on
@@ -95,10 +96,14 @@ Each accepted start is announced to the reference DMA one cycle later on
 not announced, because that frame is aborted and the reference DMA clears its
 frame queue during the abort.
 
-The sequencer keeps two counts of frames in flight that one side has finished,
-one for the output writer and one for the reference DMA. The oldest frame
-ends, with one frame-done event, in the cycle in which both counts are above
-zero, and both counts then drop by one. A pulse that would take its count
+The sequencer keeps three counts of frames in flight that one side has
+finished, one each for the output writer, the reference DMA and the
+statistics unit. The oldest frame ends, with one frame-done event, in the
+cycle in which all three counts are above zero, and all three then drop by
+one. In the same cycle ``ctrl_stats_frame_done`` pulses, and ``CRC_Y``,
+``CRC_UV``, ``RESULT_FRAME`` and ``STATUS.results_valid`` take that frame's
+values at the edge that ends it. The CRCs come with ``out_ctrl_frame_done``
+and wait in a queue of two until their frame is done. A pulse that would take its count
 above the frames in flight is ignored, and so is a pulse while the abort is
 high, because every frame in flight at an abort ends with frame-abort. The
 abort clears both counts when it ends.
@@ -142,6 +147,8 @@ then is aborted with the others.
      - temporal denoise
    * - 9
      - reference DMA
+   * - 10
+     - statistics
 
 Protected buffers
 -----------------
@@ -170,7 +177,8 @@ Error log
   is one cycle.
 * When two fatal faults arrive in one cycle with the log empty, the aligner's
   is logged first, then the front end's, then the output writer's write
-  fault, then a buffer fault.
+  fault, then a buffer fault, then ``WATCHDOG``, then ``BUS_TIMEOUT`` and
+  ``BUS_HANG``.
 * A buffer fault logs line and exposure zero, whichever buffer raised it.
 * ``REF_READ`` and ``REF_WRITE`` come from the reference DMA's
   ``read_error`` and ``write_error`` events. ``PIXEL_CORRECTED`` also takes

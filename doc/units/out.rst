@@ -59,6 +59,11 @@ Ports
      - out
      - logic
      - pulse when every write of the oldest open frame has its response
+   * - ``out_ctrl_crc``
+     - out
+     - ``plane_crc_t``
+     - the Y and UV CRCs of the frame of ``out_ctrl_frame_done``, valid with
+       the pulse
    * - ``out_ctrl_fault``
      - out
      - ``fault_t``
@@ -222,6 +227,19 @@ as they were packed.
 
 Words that an abort clears from the buffers are never decoded, so they count
 nothing.
+
+Signatures
+----------
+
+Each writer runs a CRC-32 (IEEE 802.3, reflected, initial value 0xFFFFFFFF,
+final XOR 0xFFFFFFFF) over the bytes of its plane in address order, as they
+enter its burst buffer: the Y writer four bytes per beat (Y(2k) low byte,
+high byte, then Y(2k + 1)), the UV writer four bytes per odd-row beat (U low,
+U high, V low, V high). A sample s is the little-endian container s << 6.
+The CRC restarts at the start-of-frame beat. When the frame's last beat has
+entered, both CRCs are queued for the frame and leave with that frame's
+``out_ctrl_frame_done`` pulse on ``out_ctrl_crc``. An abort clears the
+queue.
 
 Responses and frame events
 --------------------------

@@ -1,8 +1,10 @@
-Global tone curve
-=================
+Tone mapping
+============
 
-The tone unit maps the linear RGB of the colour matrix to 12-bit display RGB
-through one global curve. The curve is a piecewise-linear table of 128 nodes
+The tone unit maps the linear RGB of the colour matrix to 12-bit display RGB.
+Each pixel is first multiplied by a local gain, interpolated from a grid of
+zone gains that the statistics unit built from the previous frame, and then
+goes through one global curve. The curve is a piecewise-linear table of 128 nodes
 indexed by a logarithmic segment number, so every octave of the HDR range
 above 64 linear units gets eight nodes. Each of the six channel values of a
 beat (R, G and B of both pixels) goes through its own lookup in the same
@@ -57,6 +59,76 @@ Ports
      - out
      - ``ecc_status_t``
      - corrected and uncorrectable words of the elastic output buffer
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - frame size per context
+   * - ``tone_stats_valid``, ``tone_stats_beat``, ``stats_tone_ready``
+     - out, out, in
+     - logic, ``rgb_beat_t``, logic
+     - every beat the unit takes, to the statistics unit
+   * - ``stats_tone_gain_valid``, ``stats_tone_gain_zone``,
+       ``stats_tone_gain``, ``stats_tone_built``
+     - in
+     - logic, ``zone_t``, ``gain_t``, logic
+     - zone gains for the next frame, and the end of their build
+
+Local tone mapping
+------------------
+
+The unit keeps two grids of 256 zone gains (u4.8): the next grid, which takes
+every gain that the statistics unit sends, and the active grid, which the
+pixels of the frame use. When the unit takes a start-of-frame beat for frame
+N, the active grid becomes a copy of the next grid if all of these hold, and
+all unity (256) otherwise:
+
+* ``TONE_CTRL[1]`` is set in frame N's context,
+* ``stats_tone_built`` has pulsed since the start-of-frame beat of frame
+  N - 1, with no abort and no reset since, that is frame N - 1 reached its end
+  of frame at the statistics unit and its gains are complete,
+* ``FRAME_SIZE`` and ``TONE_GRID`` of frame N's context equal those of frame
+  N - 1's context.
+
+The unit takes no beat while ``stats_tone_ready`` is low, so the first beat
+of frame N waits until frame N - 1's gains are built. Output timing and DRAM
+responses therefore play no part in the choice. The gains of frame N - 1 were
+built with frame N - 1's target and limits.
+
+Each pixel's gain g is interpolated bilinearly between the zone centres. With
+Wz = 2^a and Hz = 2^b from ``TONE_GRID`` and NX, NY as in the statistics
+chapter, node (i, j) sits at pixel (i Wz + Wz / 2, j Hz + Hz / 2). For the
+column:
+
+.. code-block:: text
+
+   u = x - Wz / 2
+   u < 0:              i0 = i1 = 0,        fx = 0
+   (u >> a) >= NX - 1: i0 = i1 = NX - 1,   fx = 0
+   otherwise:          i0 = u >> a,  i1 = i0 + 1,  fx = u & (Wz - 1)
+
+and likewise j0, j1 and fy from v = y - Hz / 2 with b and NY. With G[j][i]
+the gain of zone 16 j + i in the active grid:
+
+.. code-block:: text
+
+   h0 = (G[j0][i0] * (Wz - fx) + G[j0][i1] * fx + Wz / 2) >> a
+   h1 = (G[j1][i0] * (Wz - fx) + G[j1][i1] * fx + Wz / 2) >> a
+   g  = (h0 * (Hz - fy) + h1 * fy + Hz / 2) >> b
+
+The two pixels of a beat always share i0, i1, j0 and j1, because Wz / 2 is
+even. Every channel value v of the pixel (26 bits) then becomes
+
+.. code-block:: text
+
+   v' = min((v * g + 128) >> 8, 2^26 - 1)
+
+and v' goes to the global curve, or to the bypass when ``TONE_CTRL[0]`` is
+clear. A unity grid gives v' = v exactly, so with ``TONE_CTRL[1]`` clear the
+unit gives the same output as a tone unit without a local stage.
+
+The gains of a grid are written by the statistics unit while the active grid
+is read, and the copy at the start-of-frame beat takes one cycle. Gains of a
+frame still in flight are never written into the active grid.
 
 Curve
 -----
@@ -308,8 +380,7 @@ Flow
 ----
 
 The curve of one channel is its own module with a fixed latency, fed with any
-26-bit value. A local gain can later be placed in front of it by lengthening
-the pipeline ahead of the curve, and nothing else changes.
+26-bit value. The local gain stages sit in front of it.
 
 The pipeline does not stall. The unit takes a beat from its input skid buffer
 only while its elastic output buffer (see "Flow control and rates" in the
@@ -328,5 +399,6 @@ buffer's skid register.
      - 16 beats
 
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
-buffers, pipeline and FIFO, and takes nothing. ``tone_ctrl_idle`` is high in
+buffers, pipeline and FIFO, forgets that a grid was built, and takes
+nothing. ``tone_ctrl_idle`` is high in
 the cycle after the abort first sees it high.

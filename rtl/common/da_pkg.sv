@@ -220,6 +220,9 @@ package da_pkg;
     CAUSE_OUT_WRITE            = 5'd6,
     CAUSE_TABLE_FATAL          = 5'd7,
     CAUSE_BUFFER_UNCORRECTABLE = 5'd8,
+    CAUSE_WATCHDOG             = 5'd9,
+    CAUSE_BUS_TIMEOUT          = 5'd10,
+    CAUSE_BUS_HANG             = 5'd11,
     CAUSE_PIXEL_CORRECTED      = 5'd12,
     CAUSE_PIXEL_LOST           = 5'd13,
     CAUSE_TABLE_CORRECTED      = 5'd14,
@@ -229,7 +232,23 @@ package da_pkg;
   } cause_e;
 
   localparam int unsigned CAUSES = 32;
-  localparam logic [CAUSES-1:0] FATAL_CAUSES = 32'h0000_01ff;
+  localparam logic [CAUSES-1:0] FATAL_CAUSES = 32'h0000_0fff;
+
+  // Bus timeout faults name the master in the exposure field and the channel in the line field.
+  localparam logic [EXP_IDX_W-1:0] MASTER_OUT = 2'd0;
+  localparam logic [EXP_IDX_W-1:0] MASTER_REF = 2'd1;
+
+  typedef enum logic [2:0] {
+    CHANNEL_AW = 3'd0,
+    CHANNEL_W  = 3'd1,
+    CHANNEL_B  = 3'd2,
+    CHANNEL_AR = 3'd3,
+    CHANNEL_R  = 3'd4
+  } channel_e;
+
+  localparam int unsigned TIMEOUT_W = 16;
+
+  typedef logic [TIMEOUT_W-1:0] timeout_t;
 
   typedef struct packed {
     logic valid;
@@ -291,10 +310,11 @@ package da_pkg;
     BUF_DMS   = 4,
     BUF_CCM   = 5,
     BUF_TONE  = 6,
-    BUF_OUT   = 7
+    BUF_OUT   = 7,
+    BUF_STATS = 8
   } buffer_source_e;
 
-  localparam int unsigned BUFFER_SOURCES = 8;
+  localparam int unsigned BUFFER_SOURCES = 9;
 
   function automatic buffer_events_t buffer_from_ecc(input ecc_status_t status);
     buffer_events_t events;
@@ -318,6 +338,49 @@ package da_pkg;
     logic ready;          // request taken, rdata valid for reads
     logic [31:0] rdata;
   } table_rsp_t;
+
+  typedef struct packed {
+    logic ready;          // read done, rdata valid
+    logic error;          // uncorrectable codeword in the word read
+    logic [31:0] rdata;
+  } result_rsp_t;
+
+  // STATISTICS AND ZONE GAINS
+  localparam int unsigned ZONES_X = 16;
+  localparam int unsigned ZONES_Y = 16;
+  localparam int unsigned ZONES = ZONES_X * ZONES_Y;
+  localparam int unsigned ZONE_IDX_W = $clog2(ZONES);
+  localparam int unsigned HIST_BINS = 256;
+  localparam int unsigned HIST_COUNT_W = 23;
+  localparam int unsigned STATS_SUM_W = 32;
+  localparam int unsigned STATS_COUNT_W = 17;
+  localparam int unsigned ZONE_VALUES = 7;   // RSUM, GSUM, BSUM, AWB_COUNT, YSUM, PIXELS, GAIN
+  localparam int unsigned ZONE_WORDS = 8;    // APB words per zone
+  localparam int unsigned RESULT_ENTRIES = HIST_BINS + ZONES * ZONE_WORDS;  // window index space
+  localparam int unsigned GAIN_W = 12;       // u4.8
+  localparam int unsigned TARGET_W = 12;
+  localparam int unsigned AWB_LEVEL_W = 16;
+
+  typedef logic [ZONE_IDX_W-1:0] zone_t;
+  typedef logic [GAIN_W-1:0] gain_t;
+
+  localparam gain_t GAIN_UNITY = gain_t'(256);
+
+  typedef enum int unsigned {
+    ZV_RSUM      = 0,
+    ZV_GSUM      = 1,
+    ZV_BSUM      = 2,
+    ZV_AWB_COUNT = 3,
+    ZV_YSUM      = 4,
+    ZV_PIXELS    = 5,
+    ZV_GAIN      = 6
+  } zone_value_e;
+
+  // OUTPUT SIGNATURES
+  typedef struct packed {
+    logic [31:0] y;
+    logic [31:0] uv;
+  } plane_crc_t;
 
   // Lens-shading grid: per CFA channel, LSC_NODES x LSC_NODES nodes of u2.10.
   localparam int unsigned LSC_NODES = 17;
@@ -343,7 +406,7 @@ package da_pkg;
   // CONFIGURATION WORDS
   // Word i of the shadow set sits at byte address CFG_BASE + 4 * i.
   localparam logic [15:0] CFG_BASE = 16'h0100;
-  localparam int unsigned CFG_WORDS = 45;
+  localparam int unsigned CFG_WORDS = 49;
 
   typedef enum int unsigned {
     CW_FRAME_SIZE = 0,
@@ -390,7 +453,11 @@ package da_pkg;
     CW_REF_BASE_0_HI = 41,
     CW_REF_BASE_1_LO = 42,
     CW_REF_BASE_1_HI = 43,
-    CW_REF_STRIDE    = 44
+    CW_REF_STRIDE    = 44,
+    CW_TONE_GRID     = 45,
+    CW_LTM_TARGET    = 46,
+    CW_LTM_LIMIT     = 47,
+    CW_STATS_AWB     = 48
   } cfg_word_e;
 
   typedef logic [CFG_WORDS-1:0][31:0] cfg_words_t;
@@ -435,7 +502,14 @@ package da_pkg;
   } ccm_cfg_t;
 
   typedef struct packed {
-    logic enable;
+    logic enable;                    // global curve
+    logic local_enable;              // local tone mapping
+    logic [1:0] zone_width_code;     // zone width 32 << code
+    logic [1:0] zone_height_code;    // zone height 32 << code
+    logic [TARGET_W-1:0] target;     // target zone mean, integer linear units
+    gain_t gain_min;
+    gain_t gain_max;
+    logic [AWB_LEVEL_W-1:0] awb_level;
   } tone_cfg_t;
 
   typedef struct packed {
@@ -512,6 +586,13 @@ package da_pkg;
     c.ccm.offset[2] = w[CW_CCM_OFF_1][15:0];
 
     c.tone.enable = w[CW_TONE_CTRL][0];
+    c.tone.local_enable = w[CW_TONE_CTRL][1];
+    c.tone.zone_width_code = w[CW_TONE_GRID][1:0];
+    c.tone.zone_height_code = w[CW_TONE_GRID][9:8];
+    c.tone.target = w[CW_LTM_TARGET][11:0];
+    c.tone.gain_min = w[CW_LTM_LIMIT][11:0];
+    c.tone.gain_max = w[CW_LTM_LIMIT][27:16];
+    c.tone.awb_level = w[CW_STATS_AWB][15:0];
 
     c.out.offset[0] = w[CW_YUV_OFF_0][9:0];
     c.out.offset[1] = w[CW_YUV_OFF_0][25:16];

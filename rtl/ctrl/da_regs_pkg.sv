@@ -16,12 +16,24 @@ package da_regs_pkg;
   localparam apb_addr_t ADDR_ERR_CAUSE = 16'h0014;
   localparam apb_addr_t ADDR_ERR_FRAME = 16'h0018;
   localparam apb_addr_t ADDR_ERR_LINE = 16'h001C;
+  localparam apb_addr_t ADDR_WATCHDOG = 16'h0020;
+  localparam apb_addr_t ADDR_ABORT_LIMIT = 16'h0024;
+  localparam apb_addr_t ADDR_BUS_TIMEOUT = 16'h0028;
+  localparam apb_addr_t ADDR_RESULT_FRAME = 16'h002C;
+  localparam apb_addr_t ADDR_CRC_Y = 16'h0030;
+  localparam apb_addr_t ADDR_CRC_UV = 16'h0034;
   localparam apb_addr_t ADDR_COUNTER_BASE = 16'h0040;
   localparam apb_addr_t ADDR_LSC_BASE = 16'h8000;
   localparam apb_addr_t ADDR_GHOST_BASE = 16'hA000;
   localparam apb_addr_t ADDR_SDN_BASE = 16'hA100;
   localparam apb_addr_t ADDR_TONE_BASE = 16'hA200;
   localparam apb_addr_t ADDR_NOISE_BASE = 16'hA400;
+  localparam apb_addr_t ADDR_HIST_BASE = 16'hB000;
+  localparam apb_addr_t ADDR_ZONES_BASE = 16'hC000;
+
+  localparam logic [31:0] WATCHDOG_RESET = 32'h0200_0000;
+  localparam logic [31:0] ABORT_LIMIT_RESET = 32'h0001_0000;
+  localparam timeout_t BUS_TIMEOUT_RESET = timeout_t'(4096);
 
   localparam logic [31:0] ID_VALUE = 32'hDA15_0001;
 
@@ -30,7 +42,9 @@ package da_regs_pkg;
   localparam int unsigned CTRL_COMMIT_BIT = 1;
 
   typedef struct packed {
-    logic [25:0] reserved;
+    logic [23:0] reserved;
+    logic results_valid;
+    logic bus_hang;
     logic [1:0] in_flight;
     logic aborting;
     logic init_done;
@@ -38,9 +52,9 @@ package da_regs_pkg;
     logic idle;
   } status_reg_t;
 
-  // Causes 9 to 11 and 18 up do not exist, so their bits are never stored.
-  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h0003_F1FF;
-  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 32'h0000_01FF;
+  // Causes 18 up do not exist, so their bits are never stored.
+  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h0003_FFFF;
+  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 32'h0000_0FFF;
 
   // EVENT COUNTERS
   typedef enum int unsigned {
@@ -79,6 +93,10 @@ package da_regs_pkg;
 
   // SHADOW SET
   localparam cfg_words_t CFG_MASK = {
+    32'h0000_FFFF,  // STATS_AWB
+    32'h0FFF_0FFF,  // LTM_LIMIT
+    32'h0000_0FFF,  // LTM_TARGET
+    32'h0000_0303,  // TONE_GRID
     32'h0000_FF00,  // REF_STRIDE
     32'h0000_00FF,  // REF_BASE_1_HI
     32'hFFFF_FF00,  // REF_BASE_1_LO
@@ -98,7 +116,7 @@ package da_regs_pkg;
     32'hFFFF_FFFF,  // YUV_2
     32'hFFFF_FFFF,  // YUV_1
     32'hFFFF_FFFF,  // YUV_0
-    32'h0000_0001,  // TONE_CTRL
+    32'h0000_0003,  // TONE_CTRL
     32'h0000_FFFF,  // CCM_OFF_1
     32'hFFFF_FFFF,  // CCM_OFF_0
     32'h0000_FFFF,  // CCM_4
@@ -127,6 +145,10 @@ package da_regs_pkg;
   };
 
   localparam cfg_words_t CFG_RESET = {
+    32'h0000_FFFF,  // STATS_AWB
+    32'h0400_0040,  // LTM_LIMIT
+    32'h0000_02E1,  // LTM_TARGET
+    32'h0000_0303,  // TONE_GRID
     32'h0000_3C00,  // REF_STRIDE
     32'h0000_0000,  // REF_BASE_1_HI
     32'h0000_0000,  // REF_BASE_1_LO

@@ -1,0 +1,215 @@
+Statistics and zone gains
+=========================
+
+The statistics unit watches the linear RGB beats that the tone unit takes
+from the colour matrix. For every frame it builds a 256-bin luminance
+histogram for auto exposure and, on a grid of zones, R, G and B sums over the
+pixels below the AWB level for auto white balance, a luminance sum, a pixel
+count and the zone gain that the tone unit uses for the next frame. At the
+frame's end of frame the sets are stored in result RAM, which software reads
+for the last completed frame.
+
+The unit takes its settings (``TONE_GRID``, ``LTM_TARGET``, ``LTM_LIMIT``,
+``STATS_AWB`` and ``FRAME_SIZE``) from the context in ``stamp.ctx`` of the
+frame's start-of-frame beat, and they hold for the whole frame.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``ctrl_all_abort``
+     - in
+     - logic
+     - drop the frames not yet done and return to idle
+   * - ``stats_ctrl_idle``
+     - out
+     - logic
+     - nothing collected, built or copied
+   * - ``regs_all_frame``, ``regs_tone_cfg``
+     - in
+     - ``frame_cfg_t [1:0]``, ``tone_cfg_t [1:0]``
+     - settings per context
+   * - ``tone_stats_valid``, ``tone_stats_beat``
+     - in
+     - logic, ``rgb_beat_t``
+     - a beat taken by the tone unit in this cycle
+   * - ``stats_tone_ready``
+     - out
+     - logic
+     - the tone unit may take a beat in this cycle
+   * - ``stats_tone_gain_valid``, ``stats_tone_gain_zone``,
+       ``stats_tone_gain``
+     - out
+     - logic, ``zone_t``, ``gain_t``
+     - one zone gain of the frame being collected
+   * - ``stats_tone_built``
+     - out
+     - logic
+     - pulse after the last zone gain of a frame
+   * - ``stats_ctrl_frame_done``
+     - out
+     - logic
+     - pulse when a frame's statistics are stored, once per frame, in order
+   * - ``ctrl_stats_frame_done``
+     - in
+     - logic
+     - pulse at the frame-done event of the oldest frame in flight
+   * - ``regs_stats_req``, ``stats_regs_rsp``
+     - in, out
+     - ``table_req_t``, ``result_rsp_t``
+     - APB reads of the statistics windows (index 0 to 255 histogram,
+       256 + 8z + k zones)
+   * - ``stats_regs_buffer``
+     - out
+     - ``buffer_events_t``
+     - codewords corrected by the copy or a read
+
+``stats_tone_ready`` is a flop output. It is low while a zone row is written
+and built, while a frame's statistics wait for an earlier frame or are
+copied, and during an abort. The tone unit takes a beat only in a cycle in
+which it is high.
+
+Per pixel
+---------
+
+Let R, G and B be the 26-bit u20.6 channel values of a pixel and (x, y) its
+position, counted from the frame's start-of-frame beat and ``eol`` marks
+(lane 0 of beat k of a row is x = 2k, lane 1 is x = 2k + 1).
+
+.. code-block:: text
+
+   l   = (R + 2G + B) >> 8                  luminance, integer linear units, 20 bits
+   ly  = min(l, 65535)                      luminance for the zone sum
+   r   = R >> 6,  g = G >> 6,  b = B >> 6   integer parts, 20 bits each
+   awb = r < S and g < S and b < S          S = STATS_AWB[15:0]
+
+The histogram bin of a pixel is
+
+.. code-block:: text
+
+   l < 32:   bin = l >> 1
+   l >= 32:  p = position of the leading one of l (5 to 19)
+             bin = 16 * (p - 4) + ((l >> (p - 4)) & 15)
+
+so bins 0 to 15 cover 0 to 31 units in steps of 2, and each octave from 32 up
+has 16 bins. Every pixel of the frame counts once in its bin, and both pixels
+of a beat can land in one bin.
+
+Zones
+-----
+
+With the codes cw and ch of ``TONE_GRID`` a zone is Wz = 32 << cw pixels wide
+and Hz = 32 << ch lines high, and the grid has
+
+.. code-block:: text
+
+   NX = min(ceil(width / Wz), 16)     NY = min(ceil(height / Hz), 16)
+
+zones. Pixel (x, y) belongs to zone zx = min(x >> (5 + cw), 15),
+zy = min(y >> (5 + ch), 15), which is zone z = 16 zy + zx. Software chooses a
+zone size that gives at most 16 zones in each direction. Otherwise the last
+zone column or row takes the rest of the frame and its sums can wrap.
+
+For each zone the unit accumulates, modulo 2^32 for sums and 2^17 for counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Sum over
+   * - ``RSUM``, ``GSUM``, ``BSUM``
+     - r, g and b of the pixels with awb set
+   * - ``AWB_COUNT``
+     - 1 for each pixel with awb set
+   * - ``YSUM``
+     - ly of every pixel
+   * - ``PIXELS``
+     - 1 for each pixel
+
+With S at most 65535 and zones of at most 256 x 256 pixels none of them
+wraps.
+
+Zone gain
+---------
+
+When a zone's last pixel has been summed, its gain (u4.8, 12 bits, 256 is
+1.0) is built from ``YSUM`` (Y), ``PIXELS`` (N), the target
+T = ``LTM_TARGET[11:0]`` and the limits gmin = ``LTM_LIMIT[11:0]`` and
+gmax = ``LTM_LIMIT[27:16]``. The gain is the target over the zone mean,
+T * N / Y, with the reciprocal of Y taken from a table, so no divide is
+needed:
+
+.. code-block:: text
+
+   Y = 0:   gain = gmax
+   Y > 0:   p    = position of the leading one of Y (0 to 31)
+            f    = the 7 bits of Y below its leading one, (Y << 7 >> p) & 127
+            rcp  = RCP[f]
+            q    = T * min(N, 65535)                    28 bits
+            raw  = (q * rcp + 2^(p + 6)) >> (p + 7)
+            gain = min(max(raw, gmin), gmax)
+
+   RCP[f] = floor(2^22 / (128 + f) + 1/2),   f = 0 .. 127   (32768 down to 16448)
+
+where ``Y << 7 >> p`` is computed without loss on a value wide enough to hold
+``Y << 7``. RCP is a constant table of the unit. Since 1/Y is about
+RCP[f] * 2^-(p + 15), raw is about 256 T N / Y. The comparison with gmin and
+gmax is done on the full value of raw. Software must keep gmin <= gmax.
+
+Zones outside the grid (zx >= NX or zy >= NY) get no gain and their stored
+values, gain included, are zero.
+
+The gains of frame N are sent to the tone unit as they are built, one zone per
+cycle, and the tone unit uses them for frame N + 1 (see the tone chapter).
+The unit raises ``stats_tone_built`` once the last gain of a frame has been
+sent.
+
+Storage
+-------
+
+The live histogram is held in flops, 256 counters of 23 bits, because both
+pixels of a beat need a read-modify-write in the same cycle. The zone sums of
+the zone row being collected are held in flops too, 16 sets. When a zone row
+ends (at the last row of the frame, or when the next row has another zy) the
+unit holds its input while it writes the row's 16 zone records into the live
+zone RAM and builds their gains, one zone per cycle.
+
+At the end of frame the live histogram and the live zone records are copied
+into the hidden one of two result banks, one entry of each per cycle, and the
+live histogram is cleared. The copy of frame N starts only when every earlier
+frame has ended (frame-done or abort), so at most one frame's results wait
+for their frame-done, and the first beat of frame N + 1 waits until the copy
+and the gain build are complete. When the copy is complete the unit pulses
+``stats_ctrl_frame_done``. At the frame-done event of that frame the
+controller pulses ``ctrl_stats_frame_done`` and the hidden bank becomes the
+visible one.
+
+Every stored word of the live zone RAM and the result RAMs holds one 32-bit
+value as two (22,16) SEC-DED codewords, bit-interleaved as in "RAW pool and
+window word" of the interface specification, with A = value[15:0] and
+B = value[31:16]. The copy decodes and encodes again, so a single error in
+the live RAM is corrected on the way. Each codeword corrected by the copy or
+by an APB read counts once on the unit's buffer report
+(``CNT_BUFFER_CORRECTED``, ``PIXEL_CORRECTED``). A value with an
+uncorrectable codeword is copied as read and read over APB with ``pslverr``.
+The unit's buffer report never raises ``BUFFER_UNCORRECTABLE``, because a
+statistics word feeds no pixel.
+
+Abort
+-----
+
+While ``ctrl_all_abort`` is high the unit takes no beat, clears its live
+histogram, zone sums, any gain build and any copy in progress, and forgets
+the frames that had not reached frame-done. The visible bank and what
+software reads from it do not change. ``stats_ctrl_idle`` is high when no
+frame is being collected, built or copied.

@@ -37,8 +37,11 @@ module da_merge_lane
   localparam int unsigned DROP_W = LEVEL_W + SLOPE_W;
   localparam int unsigned DROP_SHIFT = 8;
   localparam int unsigned BLEND_SHIFT = 12;
-  localparam int unsigned PIECE_W = 11;  // the fine value is split as 14 + 11 + 11 bits
-  localparam int unsigned TOP_PIECE_W = FINE_W - 2 * PIECE_W;
+  localparam int unsigned PIECES = 4;
+  localparam int unsigned PIECE_W = FINE_W / PIECES;  // the fine value is split as 4 x 9 bits
+  localparam int unsigned PRODUCT_W = PIECE_W + WEIGHT_W;
+  localparam int unsigned HALF_W = 2 * PIECE_W;
+  localparam int unsigned HALF_SUM_W = HALF_W + WEIGHT_W;
   localparam int unsigned BLEND_W = FINE_W + BLEND_SHIFT;
   localparam int unsigned ROUND_SHIFT = BLEND_SHIFT + FINE_W - NORM_W;
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
@@ -97,11 +100,8 @@ module da_merge_lane
 
   // BLEND
   weight_t [EXPOSURES-1:0] weight_m10;
-  logic [EXPOSURES-1:0][TOP_PIECE_W+WEIGHT_W-1:0] piece_high_m11;
-  logic [EXPOSURES-1:0][PIECE_W+WEIGHT_W-1:0] piece_mid_m11;
-  logic [EXPOSURES-1:0][PIECE_W+WEIGHT_W-1:0] piece_low_m11;
-  logic [EXPOSURES-1:0][BLEND_W-PIECE_W-1:0] upper_m12;
-  logic [EXPOSURES-1:0][PIECE_W+WEIGHT_W-1:0] piece_low_m12;
+  logic [EXPOSURES-1:0][PIECES-1:0][PRODUCT_W-1:0] piece_m11;
+  logic [EXPOSURES-1:0][1:0][HALF_SUM_W-1:0] half_m12;
   blend_t [EXPOSURES-1:0] term_m13;
   blend_t partial_m14;
   blend_t term2_m14;
@@ -356,16 +356,15 @@ module da_merge_lane
     end
   end
 
-  // M10: BLEND PRODUCTS, FINE VALUE SPLIT INTO 14 + 11 + 11 BITS
+  // M10: BLEND PRODUCTS, FINE VALUE SPLIT INTO FOUR 9-BIT PIECES
+  // Narrow pieces keep the weight's fanout and the product depth inside one cycle.
   always_ff @(posedge clk) begin
     if (valid[10]) begin
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        piece_high_m11[exposure] <= (TOP_PIECE_W + WEIGHT_W)'(fine_m10[exposure][FINE_W-1:2*PIECE_W]) *
-            (TOP_PIECE_W + WEIGHT_W)'(weight_m10[exposure]);
-        piece_mid_m11[exposure] <= (PIECE_W + WEIGHT_W)'(fine_m10[exposure][2*PIECE_W-1:PIECE_W]) *
-            (PIECE_W + WEIGHT_W)'(weight_m10[exposure]);
-        piece_low_m11[exposure] <= (PIECE_W + WEIGHT_W)'(fine_m10[exposure][PIECE_W-1:0]) *
-            (PIECE_W + WEIGHT_W)'(weight_m10[exposure]);
+        for (int unsigned piece = 0; piece < PIECES; piece++) begin
+          piece_m11[exposure][piece] <= PRODUCT_W'(fine_m10[exposure][piece*PIECE_W+:PIECE_W]) *
+              PRODUCT_W'(weight_m10[exposure]);
+        end
       end
       class_m11 <= class_m10;
     end
@@ -375,16 +374,17 @@ module da_merge_lane
   always_ff @(posedge clk) begin
     if (valid[11]) begin
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        upper_m12[exposure] <= ((BLEND_W - PIECE_W)'(piece_high_m11[exposure]) << PIECE_W) +
-            (BLEND_W - PIECE_W)'(piece_mid_m11[exposure]);
+        for (int unsigned half = 0; half < 2; half++) begin
+          half_m12[exposure][half] <= (HALF_SUM_W'(piece_m11[exposure][2*half+1]) << PIECE_W) +
+              HALF_SUM_W'(piece_m11[exposure][2*half]);
+        end
       end
-      piece_low_m12 <= piece_low_m11;
       class_m12 <= class_m11;
     end
     if (valid[12]) begin
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        term_m13[exposure] <= (blend_t'(upper_m12[exposure]) << PIECE_W) +
-            blend_t'(piece_low_m12[exposure]);
+        term_m13[exposure] <= (blend_t'(half_m12[exposure][1]) << HALF_W) +
+            blend_t'(half_m12[exposure][0]);
       end
       class_m13 <= class_m12;
     end

@@ -35,15 +35,15 @@ Pipeline
      |
    ccm -------- 3x3 colour matrix with offsets
      |
-   tone ------- global tone curve, log-indexed
+   tone ------- local gain from a zone grid, global tone curve
+     |   \
+     |    stats -- AE histogram, AWB zone sums, zone gains for the next frame
      |
-   out -------- RGB to YUV, 4:2:0, Y and UV writers -> m_out (AXI4)
+   out -------- RGB to YUV, 4:2:0, Y and UV writers, CRC-32 -> m_out (AXI4)
 
    regs + ctrl: APB4, shadow set, two contexts, tables, counters,
-                error log, abort, irq
-
-Local tone mapping and the statistics go in front of the tone curve in a
-later release.
+                error log, frame watchdog, abort, irq
+   bus watchers on m_out and m_ref: timeouts on every channel
 
 Every unit after the aligner sees one frame in raster order. A beat carries
 start-of-frame, end-of-line and end-of-frame markers, so no unit counts lines
@@ -86,12 +86,28 @@ Units
 * **sdn** averages along the direction of least gradient and blends toward
   the centre by a strength from a noise table.
 * **demosaic** interpolates full RGB, and **ccm** applies the colour matrix.
-* **tone** maps linear RGB to 12-bit display values through a piecewise-linear
-  curve indexed by the logarithm of the value.
+* **tone** multiplies each pixel by a gain interpolated bilinearly between
+  the zone centres of a 16 x 16 grid, then maps linear RGB to 12-bit display
+  values through a piecewise-linear curve indexed by the logarithm of the
+  value. Frame N uses the zone gains built from frame N - 1, or unity when
+  frame N - 1 was aborted or had another size or zone layout.
+* **stats** watches every beat that tone takes. It counts a 256-bin
+  logarithmic luminance histogram (two updates per clock, in flops), sums R,
+  G and B over the pixels below the AWB level and the luminance per zone,
+  builds each zone's gain as the target over the zone mean with a reciprocal
+  table as soon as the zone is complete, and at the end of frame copies the
+  results into the hidden one of two result banks. The banks swap at the
+  frame's frame-done event, so software always reads a completed frame.
 * **out** converts to YUV, averages chroma over 2 x 2, and writes Y and UV
-  rows in bursts of up to 256 bytes that never cross 4 KB.
+  rows in bursts of up to 256 bytes that never cross 4 KB. A CRC-32 of each
+  plane's bytes goes to the register file with the frame's last response.
 * **regs and ctrl** hold the shadow set, the two contexts and the tables, run
-  the frame sequencer and the abort, keep the error log and drive ``irq``.
+  the frame sequencer, the frame watchdog and the abort, keep the error log
+  and drive ``irq``. A frame is done when its output and reference writes
+  have their responses and its statistics are stored.
+* **bus watchers** time every VALID that waits for READY and every
+  outstanding response on both masters, so a hung slave raises ``irq`` within
+  one input line time.
 
 HDR sample
 ----------
@@ -150,6 +166,12 @@ Storage
    * - ghost, sdn, tone and noise tables
      - two banks each, flops
      - none
+   * - live histogram, zone-row sums, zone gain grids
+     - flops
+     - none (rebuilt every frame)
+   * - live zone records and two result banks (histogram, zones)
+     - single-port RAMs, one 32-bit value per word
+     - two (22,16) SEC-DED codewords per word, interleaved
 
 Every RAM goes through ``da_ram_sp``, which maps an array of more than 4,096
 bits onto ASAP7 fakeram macros and a smaller one onto flops. A line buffer
@@ -298,11 +320,20 @@ Stream faults, output write errors, uncorrectable words in a table in use and
 uncorrectable words in an elastic buffer or an output burst buffer are
 fatal. Reference read and write errors are not: a read error makes its tile
 fall back to spatial filtering, and a write error makes the next frame skip
-the reference. A fatal fault raises ``irq`` within a few cycles and starts an
-abort. Units drop their data, the writers finish every burst whose address
+the reference. The frame watchdog, a bus timeout on either master and a bus
+hang are fatal too. A fatal fault raises ``irq`` within a few cycles and
+starts an abort. Units drop their data, the writers finish every burst whose address
 was issued with empty strobes and collect every response, and then every frame
 in flight ends with a frame-abort event. The aligner resumes at the next clean
 frame start, without a reset.
+
+The watchdog bounds each frame from its start to its frame-done, and must be
+longer than a frame, so it alone would find a hung slave a frame late. Each
+master therefore has its own watcher with a limit of a few thousand cycles on
+every VALID waiting for READY and on the oldest outstanding response. When an
+abort cannot retire a transaction within a second limit, the block sets a
+sticky bus-hang status, keeps the abort running and takes no new frame until
+reset.
 
 On both AXI masters an address counts as issued from the cycle its valid
 rises, and valid and payload stay until ready, through an abort too. Write

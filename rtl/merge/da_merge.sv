@@ -44,7 +44,7 @@ module da_merge
   fe_beat_t beat_m1;
   logic ctx_m1;
   logic bank_m1;
-  merge_cfg_t cfg_m1;  // settings of the beat's context
+  merge_cfg_t [LANES-1:0] cfg_m1;  // settings of the beat's context, one copy per lane
   logic [OUT_STAGE:2] info_valid;
   beat_info_t info[OUT_STAGE:2];
   logic [LANES-1:0] lane_ghost;
@@ -80,7 +80,10 @@ module da_merge
       beat_m1 <= fe_merge_beat;
       ctx_m1  <= beat_ctx;
       bank_m1 <= beat_bank;
-      cfg_m1  <= regs_merge_cfg[beat_ctx];
+      // One copy per lane halves the fanout of the ratio bits into the multipliers.
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        cfg_m1[lane] <= regs_merge_cfg[beat_ctx];
+      end
     end
   end
 
@@ -101,7 +104,7 @@ module da_merge
         .lane_valid_m1   (valid_m1),
         .lane_px_m1      (lane_px),
         .lane_ctx_m1     (ctx_m1),
-        .lane_cfg_m1     (cfg_m1),
+        .lane_cfg_m1     (cfg_m1[lane]),
         .lane_bank_m1    (bank_m1),
         .lane_ghost_m10  (lane_ghost[lane]),
         .lane_sample_m21 (lane_sample[lane])

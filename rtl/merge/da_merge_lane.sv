@@ -30,8 +30,9 @@ module da_merge_lane
   localparam int unsigned FINE_W = NORM_W + 2;  // u20.16, blended before the one rounding
   localparam int unsigned FINE_SHIFT = 8;
   localparam int unsigned KNEE_MIN = 64;  // exposure 0 keeps its full weight at least this far
-  localparam int unsigned GAINED_HALF_W = GAINED_W / 2;
-  localparam int unsigned NORM_PART_W = GAINED_HALF_W + RATIO_W;
+  localparam int unsigned GAINED_PIECES = 3;
+  localparam int unsigned GAINED_PIECE_W = GAINED_W / GAINED_PIECES;
+  localparam int unsigned NORM_PART_W = GAINED_PIECE_W + RATIO_W;
   localparam int unsigned NORM_SUM_W = GAINED_W + RATIO_W;
   localparam int unsigned QUOTIENT_W = NORM_SUM_W - FINE_SHIFT;
   localparam int unsigned DROP_W = LEVEL_W + SLOPE_W;
@@ -67,8 +68,7 @@ module da_merge_lane
 
   // NORMALIZATION
   logic [RATIO_W-1:0] ratio_m1[EXPOSURES];
-  norm_part_t [EXPOSURES-1:0] norm_high_m2;
-  norm_part_t [EXPOSURES-1:0] norm_low_m2;
+  norm_part_t [EXPOSURES-1:0][GAINED_PIECES-1:0] norm_part_m2;
   quotient_t [EXPOSURES-1:0] quotient_m3;
   fine_t [EXPOSURES-1:0] fine_m4;
   logic [EXPOSURES-1:0] clip_m4;
@@ -162,7 +162,7 @@ module da_merge_lane
   end
 
   // M1: RATIO PRODUCTS AND KNEE EXCESS
-  // The gained value is 30 bits, so the product is split in halves of 15.
+  // The gained value is 30 bits, so the product is split in three pieces of 10.
   always_comb begin
     ratio_m1[0] = RATIO_ONE;
     ratio_m1[1] = lane_cfg_m1.ratio1;
@@ -172,10 +172,11 @@ module da_merge_lane
   always_ff @(posedge clk) begin
     if (lane_valid_m1) begin
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        norm_high_m2[exposure] <= norm_part_t'(lane_px_m1[exposure].gained[GAINED_W-1:GAINED_HALF_W]) *
-            norm_part_t'(ratio_m1[exposure]);
-        norm_low_m2[exposure] <= norm_part_t'(lane_px_m1[exposure].gained[GAINED_HALF_W-1:0]) *
-            norm_part_t'(ratio_m1[exposure]);
+        for (int unsigned piece = 0; piece < GAINED_PIECES; piece++) begin
+          norm_part_m2[exposure][piece] <=
+              norm_part_t'(lane_px_m1[exposure].gained[piece*GAINED_PIECE_W+:GAINED_PIECE_W]) *
+              norm_part_t'(ratio_m1[exposure]);
+        end
         sat_m2[exposure] <= lane_px_m1[exposure].sat;
       end
       slope_m2 <= lane_cfg_m1.slope;
@@ -194,8 +195,9 @@ module da_merge_lane
     if (valid[2]) begin
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         logic [NORM_SUM_W-1:0] product;
-        product = (NORM_SUM_W'(norm_high_m2[exposure]) << GAINED_HALF_W) +
-            NORM_SUM_W'(norm_low_m2[exposure]);
+        product = (NORM_SUM_W'(norm_part_m2[exposure][2]) << (2 * GAINED_PIECE_W)) +
+            (NORM_SUM_W'(norm_part_m2[exposure][1]) << GAINED_PIECE_W) +
+            NORM_SUM_W'(norm_part_m2[exposure][0]);
         quotient_m3[exposure] <= quotient_t'(product >> FINE_SHIFT);
       end
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin

@@ -310,7 +310,10 @@ When a timer reaches ``BUS_TIMEOUT`` the master raises a fatal
 ``BUS_TIMEOUT`` fault, logged with the master in the exposure field
 (0 ``m_out``, 1 ``m_ref``) and the channel code in the line field. A timer
 that has fired raises nothing more until its condition has been false for a
-cycle. The timers run during an abort too. ``bready`` and ``rready`` are high
+cycle. When several timers of a master reach the limit in the same cycle,
+the master raises one fault per cycle, in the order of the channel codes,
+lowest first, so the lowest channel is logged. The timers run during an abort
+too. ``bready`` and ``rready`` are high
 in every cycle after reset, so the B and R timers count only the slave's
 delay. With the reset value of 4,096 cycles a hung slave raises ``irq``
 within 4,100 cycles of the stall, which is below one input line time

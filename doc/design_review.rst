@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported faults that they
-could show. A second reading of the plan added six cases. The table keeps
+could show. A second reading of the plan added six cases, and a review of
+the statistics, tone-grid, watchdog and bus-timeout plan added the last
+four. The table keeps
 every case that held, with its fix and the test or run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
 tests by their name in ``dv/tb/tb_tests.txt``).
@@ -103,9 +105,9 @@ tests by their name in ``dv/tb/tb_tests.txt``).
    * - The AE histogram on a single-port RAM needs two read-modify-writes
        per clock.
      - medium
-     - Live histogram in flops, copied at frame end. Not part of this
-       release.
-     - not built yet
+     - Live histogram in flops, 256 counters that each take 0, 1 or 2 per
+       clock, copied at frame end.
+     - ``tone_hist_runs`` (whole lines in one bin); ``test_stats``
    * - Both AXI masters waited for AWREADY before sending write data, which
        deadlocks with a slave that waits for WVALID before AWREADY.
      - high
@@ -188,3 +190,45 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - An uncorrectable word is fatal only in a bank that a frame in flight
        uses, and only logged in an unused bank.
      - ``test_fe`` (in-use and unused bank)
+   * - The output slave held AWREADY low forever, or the reference slave
+       never returned R or B. No error response came, the pool filled, and
+       only the frame watchdog, set longer than a frame, ever fired, far
+       beyond the 5,760-cycle interrupt target.
+     - medium
+     - A watcher per master times every VALID waiting for READY and the
+       oldest outstanding B or R response against ``BUS_TIMEOUT`` (4,096
+       cycles after reset), as the fatal cause ``BUS_TIMEOUT``. An abort
+       that still cannot retire its transactions sets the sticky bus-hang
+       status.
+     - ``bus_timeout_out_aw``, ``bus_timeout_out_w``, ``bus_timeout_out_b``,
+       ``bus_timeout_ref_aw``, ``bus_timeout_ref_w``, ``bus_timeout_ref_b``,
+       ``bus_timeout_ref_ar``, ``bus_timeout_ref_r`` (irq latency, abort,
+       clean frame after release), ``bus_hang_out_b``, ``bus_hang_ref_r``;
+       ``common_axi_timeout``
+   * - A long output AWREADY stall decided whether frame N's tone grid came
+       from frame N - 1 or N - 2, because the rule used frame-done, so no
+       untimed model could match the output.
+     - low
+     - Frame N's grid comes from frame N - 1's statistics when frame N - 1
+       reached its end of frame at the statistics unit without an abort,
+       and is unity otherwise. The tone unit holds frame N's first beat
+       until those gains are built.
+     - ``tone_ltm_aw_stall``, ``tone_ltm_w_backpressure``,
+       ``tone_stats_sequence``; ``test_tone``
+   * - A commit that changed the frame size kept the tone grid, so the new
+       frame was mapped with zone gains of other scene regions.
+     - low
+     - A frame whose frame size or zone layout differs from the frame
+       before it uses a unity grid.
+     - ``tone_ltm_size_change``; ``test_tone`` (grid choice cases)
+   * - Statistics written into the result bank during the frame overwrote
+       the bank that software reads for the last completed frame whenever
+       the previous frame had not yet had its frame-done, and two banks
+       cannot hold a visible, a waiting and a live set.
+     - medium
+     - The live histogram and zone records are separate from the two result
+       banks. At the end of frame they are copied into the hidden bank only
+       once every earlier frame has ended, and the banks swap at the
+       frame-done event.
+     - ``tone_stats_read_during_store``, ``tone_stats_sequence``;
+       ``test_stats`` (frame-done delayed past the next end of frame)

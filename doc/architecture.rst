@@ -289,7 +289,7 @@ and a two-entry skid buffer:
      - 86
      - 1 of (50,43)
      - 100
-     - 16
+     - 32
 
 Data bits beyond the beat are stored as zero and decoded like the rest. The
 block reports, one cycle after a word moves into the skid buffer, whether

@@ -324,7 +324,7 @@ package da_pkg;
   endfunction
 
   // TABLE ACCESS FROM THE REGISTER FILE
-  localparam int unsigned TABLE_ADDR_W = 11;
+  localparam int unsigned TABLE_ADDR_W = 12;  // the statistics windows take 2,304 indices
 
   typedef struct packed {
     logic valid;

@@ -1,5 +1,7 @@
-// APB4 protocol checks on the register port.
-module da_apb_checker #(
+// APB4 protocol checks on the register port and its statistics window requests.
+module da_apb_checker
+  import da_pkg::*;
+#(
     parameter int unsigned ADDR_W = 16
 ) (
     input logic              clk,
@@ -11,7 +13,9 @@ module da_apb_checker #(
     input logic [      31:0] apb_pwdata,
     input logic [      31:0] apb_prdata,
     input logic              apb_pready,
-    input logic              apb_pslverr
+    input logic              apb_pslverr,
+    input table_req_t        regs_stats_req,
+    input result_rsp_t       stats_regs_rsp
 );
 
   default clocking cb @(posedge clk);
@@ -69,17 +73,37 @@ module da_apb_checker #(
   assert property (apb_pready && !apb_pwrite |-> !$isunknown(apb_prdata))
   else $error("read data unknown");
 
+  // STATISTICS WINDOW REQUESTS
+  a_stats_request_held :
+  assert property (regs_stats_req.valid && !stats_regs_rsp.ready |=> regs_stats_req.valid &&
+                   $stable(regs_stats_req.index) && $stable(regs_stats_req.bank))
+  else $error("statistics request changed before its response");
+
+  a_stats_request_read :
+  assert property (regs_stats_req.valid |-> !regs_stats_req.write)
+  else $error("write request to the statistics windows");
+
+  a_stats_response_requested :
+  assert property (stats_regs_rsp.ready |-> regs_stats_req.valid)
+  else $error("statistics response without a request");
+
+  a_stats_request_ends :
+  assert property (regs_stats_req.valid && stats_regs_rsp.ready |=> !regs_stats_req.valid)
+  else $error("statistics request held after its response");
+
 endmodule
 
 bind da_regs da_apb_checker u_apb_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_paddr  (apb_paddr),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_pwdata (apb_pwdata),
-    .apb_prdata (apb_prdata),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .apb_paddr     (apb_paddr),
+    .apb_psel      (apb_psel),
+    .apb_penable   (apb_penable),
+    .apb_pwrite    (apb_pwrite),
+    .apb_pwdata    (apb_pwdata),
+    .apb_prdata    (apb_prdata),
+    .apb_pready    (apb_pready),
+    .apb_pslverr   (apb_pslverr),
+    .regs_stats_req(regs_stats_req),
+    .stats_regs_rsp(stats_regs_rsp)
 );

@@ -1,6 +1,6 @@
 // Frame accounting and abort checks on the frame sequencer.
 module da_frame_checker #(
-    parameter int unsigned UNITS = 10
+    parameter int unsigned UNITS = 11
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -8,6 +8,8 @@ module da_frame_checker #(
     input logic             align_ctrl_frame_accept,
     input logic             out_ctrl_frame_done,
     input logic             ref_ctrl_frame_done,
+    input logic             stats_ctrl_frame_done,
+    input logic             ctrl_stats_frame_done,
     input logic [UNITS-1:0] all_ctrl_idle,
     input logic             ctrl_all_abort,
     input logic             ctrl_align_enable,
@@ -19,6 +21,7 @@ module da_frame_checker #(
     input logic             ctrl_regs_pending,
     input logic             ctrl_regs_take,
     input logic             ctrl_regs_busy,
+    input logic             ctrl_regs_bus_hang,
     input logic             ctrl_ref_valid
 );
 
@@ -85,6 +88,14 @@ module da_frame_checker #(
   assert property (ref_ctrl_frame_done |-> accepted_open_q != '0 && !abort_fell)
   else $error("reference frame done with no accepted frame open");
 
+  a_stats_done_needs_frame :
+  assert property (stats_ctrl_frame_done |-> accepted_open_q != '0 && !abort_fell)
+  else $error("statistics frame done with no accepted frame open");
+
+  a_stats_pulse_at_done :
+  assert property (ctrl_stats_frame_done == ctrl_regs_done_event)
+  else $error("statistics frame-done pulse apart from the frame-done event");
+
   a_accept_after_drop :
   assert property (start_accepted && !abort_fell |-> dropped_open_q == '0)
   else $error("frame accepted behind a dropped start");
@@ -130,6 +141,23 @@ module da_frame_checker #(
   assert property (ctrl_all_abort |-> !ctrl_align_enable)
   else $error("aligner enabled during an abort");
 
+  // BUS HANG
+  a_hang_sticky :
+  assert property (ctrl_regs_bus_hang |=> ctrl_regs_bus_hang)
+  else $error("bus hang cleared without reset");
+
+  a_hang_in_abort :
+  assert property ($rose(ctrl_regs_bus_hang) |-> $past(ctrl_all_abort))
+  else $error("bus hang outside an abort");
+
+  a_no_enable_in_hang :
+  assert property (ctrl_regs_bus_hang |-> !ctrl_align_enable)
+  else $error("aligner enabled during a bus hang");
+
+  a_no_start_counted_in_hang :
+  assert property (ctrl_regs_bus_hang |-> !ctrl_regs_start_event)
+  else $error("frame start counted during a bus hang");
+
   // COMMIT
   a_pending_until_taken :
   assert property (ctrl_regs_pending && !ctrl_regs_take |=> ctrl_regs_pending)
@@ -150,6 +178,8 @@ bind da_ctrl da_frame_checker #(
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
     .out_ctrl_frame_done    (out_ctrl_frame_done),
     .ref_ctrl_frame_done    (ref_ctrl_frame_done),
+    .stats_ctrl_frame_done  (stats_ctrl_frame_done),
+    .ctrl_stats_frame_done  (ctrl_stats_frame_done),
     .all_ctrl_idle          (all_ctrl_idle),
     .ctrl_all_abort         (ctrl_all_abort),
     .ctrl_align_enable      (ctrl_align_enable),
@@ -161,5 +191,6 @@ bind da_ctrl da_frame_checker #(
     .ctrl_regs_pending      (ctrl_regs_pending),
     .ctrl_regs_take         (ctrl_regs_take),
     .ctrl_regs_busy         (ctrl_regs_busy),
+    .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
     .ctrl_ref_valid         (ctrl_ref_valid)
 );

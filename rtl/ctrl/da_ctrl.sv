@@ -2,7 +2,7 @@
 module da_ctrl
   import da_pkg::*;
 #(
-    parameter int unsigned UNITS = 10
+    parameter int unsigned UNITS = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +14,8 @@ module da_ctrl
     input  logic [TABLES-1:0] regs_ctrl_written,
     input  logic              regs_ctrl_history_change,
     input  logic              regs_ctrl_fatal,
+    input  logic [      31:0] regs_ctrl_watchdog,
+    input  logic [      31:0] regs_ctrl_abort_limit,
     output logic              ctrl_regs_enable,
     output logic              ctrl_regs_pending,
     output logic              ctrl_regs_busy,
@@ -26,6 +28,12 @@ module da_ctrl
     output logic              ctrl_regs_start_event,
     output logic              ctrl_regs_done_event,
     output logic [      31:0] ctrl_regs_abort_events,
+    output logic              ctrl_regs_bus_hang,
+    output fault_t            ctrl_regs_watchdog_fault,
+    output fault_t            ctrl_regs_hang_fault,
+    output logic              ctrl_regs_results_valid,
+    output logic [      31:0] ctrl_regs_result_frame,
+    output plane_crc_t        ctrl_regs_crc,
 
     // UNITS
     input  logic               lsc_regs_init_done,
@@ -34,6 +42,8 @@ module da_ctrl
     input  logic               out_ctrl_sof_passed,
     input  logic               out_ctrl_frame_done,
     input  logic               ref_ctrl_frame_done,
+    input  logic               stats_ctrl_frame_done,
+    input  plane_crc_t         out_ctrl_crc,
     input  logic   [UNITS-1:0] all_ctrl_idle,
     output logic               ctrl_all_abort,
     output logic               ctrl_align_enable,
@@ -41,7 +51,8 @@ module da_ctrl
     output stamp_t             ctrl_align_stamp,
     output logic   [      1:0] ctrl_lsc_bank_in_use,
     output logic               ctrl_ref_valid,
-    output stamp_t             ctrl_ref_stamp
+    output stamp_t             ctrl_ref_stamp,
+    output logic               ctrl_stats_frame_done
 );
 
   localparam int unsigned ABORT_MIN_CYCLES = 16;
@@ -50,6 +61,13 @@ module da_ctrl
 
   typedef logic [ABORT_TIMER_W-1:0] abort_timer_t;
   typedef logic [1:0] frame_count_t;
+  typedef logic [31:0] age_t;
+
+  typedef struct packed {
+    logic lsc_bank;
+    logic [31:0] number;  // frame starts accepted before this one
+    age_t age;            // cycles since the accepted start
+  } flight_t;
 
   // ENABLE
   logic enable_q;
@@ -74,6 +92,7 @@ module da_ctrl
   logic abort_start;
   logic abort_done;
   logic abort_next;
+  logic hang_next;
   abort_timer_t abort_timer_q;
 
   assign abort_start = !abort_q && (regs_ctrl_fatal || enable_fall);
@@ -113,7 +132,8 @@ module da_ctrl
     if (!rst_n) begin
       start_gate_q <= 1'b0;
     end else begin
-      start_gate_q <= ctrl_align_enable || (abort_q && enable_q && lsc_regs_init_done);
+      start_gate_q <= !hang_next &&
+          (ctrl_align_enable || (abort_q && enable_q && lsc_regs_init_done));
     end
   end
 
@@ -122,54 +142,93 @@ module da_ctrl
   assign start_dropped = start_seen && !align_ctrl_frame_accept;
 
   // FRAME DONE
-  // The output writer and the reference DMA each report every frame once, in
-  // order, and either may run ahead of the other. Each side keeps a count of
-  // the frames in flight it has finished, and the oldest frame ends once both
-  // counts hold it. A pulse beyond the frames in flight or during an abort is
-  // ignored, because the abort ends every frame in flight.
+  // The output writer, the reference DMA and the statistics unit each report
+  // every frame once, in order, and any may run ahead of the others. Each side
+  // keeps a count of the frames in flight it has finished, and the oldest frame
+  // ends once all three counts hold it. A pulse beyond the frames in flight or
+  // during an abort is ignored, because the abort ends every frame in flight.
   frame_count_t in_flight_q;
   frame_count_t out_done_q;
   frame_count_t ref_done_q;
+  frame_count_t stats_done_q;
   frame_count_t out_done_seen;
   frame_count_t ref_done_seen;
+  frame_count_t stats_done_seen;
+  logic out_done_taken;
   logic frame_done;
 
-  assign out_done_seen = out_done_q +
-      frame_count_t'(out_ctrl_frame_done && !abort_q && out_done_q != in_flight_q);
+  assign out_done_taken = out_ctrl_frame_done && !abort_q && out_done_q != in_flight_q;
+  assign out_done_seen = out_done_q + frame_count_t'(out_done_taken);
   assign ref_done_seen = ref_done_q +
       frame_count_t'(ref_ctrl_frame_done && !abort_q && ref_done_q != in_flight_q);
-  assign frame_done = out_done_seen != '0 && ref_done_seen != '0;
+  assign stats_done_seen = stats_done_q +
+      frame_count_t'(stats_ctrl_frame_done && !abort_q && stats_done_q != in_flight_q);
+  assign frame_done = out_done_seen != '0 && ref_done_seen != '0 && stats_done_seen != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_done_q <= '0;
-      ref_done_q <= '0;
+      out_done_q   <= '0;
+      ref_done_q   <= '0;
+      stats_done_q <= '0;
     end else if (abort_done) begin
-      out_done_q <= '0;
-      ref_done_q <= '0;
+      out_done_q   <= '0;
+      ref_done_q   <= '0;
+      stats_done_q <= '0;
     end else begin
-      out_done_q <= out_done_seen - frame_count_t'(frame_done);
-      ref_done_q <= ref_done_seen - frame_count_t'(frame_done);
+      out_done_q   <= out_done_seen - frame_count_t'(frame_done);
+      ref_done_q   <= ref_done_seen - frame_count_t'(frame_done);
+      stats_done_q <= stats_done_seen - frame_count_t'(frame_done);
+    end
+  end
+
+  // CRC QUEUE
+  // Entry i holds the CRCs of the i-th oldest frame that the output writer has
+  // finished, so the queue holds out_done_q entries.
+  plane_crc_t [MAX_IN_FLIGHT-1:0] crc_q;
+  plane_crc_t [MAX_IN_FLIGHT-1:0] crc_seen;
+
+  always_comb begin
+    crc_seen = crc_q;
+    if (out_done_taken) begin
+      crc_seen[out_done_q[0]] = out_ctrl_crc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q <= '0;
+    end else if (out_done_taken || frame_done) begin
+      crc_q[0] <= frame_done ? crc_seen[1] : crc_seen[0];
+      crc_q[1] <= crc_seen[1];
     end
   end
 
   // FRAMES IN FLIGHT
-  // Entry 0 is the oldest frame, and an entry keeps only the frame's LSC bank.
+  // Entry 0 is the oldest frame. An entry keeps the frame's LSC bank, its
+  // frame number and its age.
   frame_count_t in_flight_next;
   frame_count_t in_flight_kept;
-  logic [MAX_IN_FLIGHT-1:0] flight_bank_q;
-  logic [MAX_IN_FLIGHT-1:0] flight_bank_next;
+  flight_t [MAX_IN_FLIGHT-1:0] flight_q;
+  flight_t [MAX_IN_FLIGHT-1:0] flight_next;
+  logic [31:0] accepted_q;
   stamp_t stamp;
 
   assign in_flight_kept = in_flight_q - frame_count_t'(frame_done);
 
   always_comb begin
-    flight_bank_next = flight_bank_q;
+    flight_next = flight_q;
     if (frame_done) begin
-      flight_bank_next[0] = flight_bank_q[1];
+      flight_next[0] = flight_q[1];
+    end
+    for (int unsigned entry = 0; entry < MAX_IN_FLIGHT; entry++) begin
+      if (frame_count_t'(entry) < in_flight_kept && flight_next[entry].age != '1) begin
+        flight_next[entry].age = flight_next[entry].age + 1'b1;
+      end
     end
     if (start_accepted) begin
-      flight_bank_next[in_flight_kept[0]] = stamp.bank[TBL_LSC];
+      flight_next[in_flight_kept[0]].lsc_bank = stamp.bank[TBL_LSC];
+      flight_next[in_flight_kept[0]].number = accepted_q;
+      flight_next[in_flight_kept[0]].age = age_t'(1);
     end
   end
 
@@ -177,12 +236,93 @@ module da_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q   <= '0;
-      flight_bank_q <= '0;
+      in_flight_q <= '0;
+      flight_q    <= '0;
     end else begin
-      in_flight_q   <= in_flight_next;
-      flight_bank_q <= flight_bank_next;
+      in_flight_q <= in_flight_next;
+      flight_q    <= flight_next;
     end
+  end
+
+  // RESULTS OF THE LAST COMPLETED FRAME
+  logic results_valid_q;
+  logic [31:0] result_frame_q;
+  plane_crc_t result_crc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_valid_q <= 1'b0;
+      result_frame_q  <= '0;
+      result_crc_q    <= '0;
+    end else if (frame_done) begin
+      results_valid_q <= 1'b1;
+      result_frame_q  <= flight_q[0].number;
+      result_crc_q    <= crc_seen[0];
+    end
+  end
+
+  // WATCHDOG
+  // The oldest frame has the largest age, so the second entry matters only
+  // when the oldest ends in this cycle. The fault is registered, and it is
+  // one pulse because the abort it starts follows in the next cycle.
+  logic watchdog_hit;
+  logic watchdog_fault_q;
+
+  assign watchdog_hit = regs_ctrl_watchdog != '0 && !abort_q && !watchdog_fault_q &&
+      (frame_done ? in_flight_q == frame_count_t'(MAX_IN_FLIGHT) &&
+                    flight_q[1].age >= regs_ctrl_watchdog :
+                    in_flight_q != '0 && flight_q[0].age >= regs_ctrl_watchdog);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_fault_q <= 1'b0;
+    end else begin
+      watchdog_fault_q <= watchdog_hit;
+    end
+  end
+
+  always_comb begin
+    ctrl_regs_watchdog_fault = '0;
+    ctrl_regs_watchdog_fault.valid = watchdog_fault_q;
+    ctrl_regs_watchdog_fault.cause = CAUSE_WATCHDOG;
+  end
+
+  // BUS HANG
+  // The abort age is 1 in the first cycle of the abort. Once the hang is set
+  // only reset clears it, and the abort is left to complete if it can.
+  age_t abort_age_q;
+  logic hang_hit;
+  logic bus_hang_q;
+  logic hang_fault_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_age_q <= '0;
+    end else if (abort_start) begin
+      abort_age_q <= age_t'(1);
+    end else if (abort_q && abort_age_q != '1) begin
+      abort_age_q <= abort_age_q + 1'b1;
+    end
+  end
+
+  assign hang_hit = abort_q && !abort_done && !bus_hang_q && regs_ctrl_abort_limit != '0 &&
+      abort_age_q >= regs_ctrl_abort_limit;
+  assign hang_next = bus_hang_q || hang_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_hang_q   <= 1'b0;
+      hang_fault_q <= 1'b0;
+    end else begin
+      bus_hang_q   <= hang_next;
+      hang_fault_q <= hang_hit;
+    end
+  end
+
+  always_comb begin
+    ctrl_regs_hang_fault = '0;
+    ctrl_regs_hang_fault.valid = hang_fault_q;
+    ctrl_regs_hang_fault.cause = CAUSE_BUS_HANG;
   end
 
   // DROPPED STARTS
@@ -265,7 +405,6 @@ module da_ctrl
   logic ctx_q;
   logic [TABLES-1:0] bank_q;
   logic no_history_q;
-  logic [31:0] accepted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,12 +471,12 @@ module da_ctrl
       hold_start_q   <= 1'b0;
       bank_in_use_q  <= '0;
     end else begin
-      align_enable_q <= enable_next && lsc_regs_init_done && !abort_next;
+      align_enable_q <= enable_next && lsc_regs_init_done && !abort_next && !hang_next;
       hold_start_q   <= in_flight_next == frame_count_t'(MAX_IN_FLIGHT);
       for (int unsigned bank = 0; bank < 2; bank++) begin
         bank_in_use_q[bank] <=
-            (in_flight_next != '0 && flight_bank_next[0] == bank[0]) ||
-            (in_flight_next == frame_count_t'(MAX_IN_FLIGHT) && flight_bank_next[1] == bank[0]);
+            (in_flight_next != '0 && flight_next[0].lsc_bank == bank[0]) ||
+            (in_flight_next == frame_count_t'(MAX_IN_FLIGHT) && flight_next[1].lsc_bank == bank[0]);
       end
     end
   end
@@ -346,6 +485,11 @@ module da_ctrl
   assign ctrl_align_enable = align_enable_q;
   assign ctrl_align_hold_start = hold_start_q;
   assign ctrl_lsc_bank_in_use = bank_in_use_q;
+
+  // The statistics unit flips its visible bank at the edge that ends the
+  // frame-done cycle, together with the result registers, so this pulse
+  // leaves without a flop.
+  assign ctrl_stats_frame_done = frame_done;
 
   // REGISTER FILE OUTPUTS
   assign ctrl_regs_enable = enable_q;
@@ -357,5 +501,9 @@ module da_ctrl
   assign ctrl_regs_ctx = ctx_q;
   assign ctrl_regs_bank = bank_q;
   assign ctrl_regs_accepted = accepted_q;
+  assign ctrl_regs_bus_hang = bus_hang_q;
+  assign ctrl_regs_results_valid = results_valid_q;
+  assign ctrl_regs_result_frame = result_frame_q;
+  assign ctrl_regs_crc = result_crc_q;
 
 endmodule

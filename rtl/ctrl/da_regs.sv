@@ -3,7 +3,7 @@ module da_regs
   import da_pkg::*;
   import da_regs_pkg::*;
 #(
-    parameter int unsigned UNITS = 10
+    parameter int unsigned UNITS = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,9 +29,12 @@ module da_regs
     output sdn_lut_t   [1:0] regs_sdn_lut,
     output tone_lut_t  [1:0] regs_tone_lut,
     output noise_lut_t [1:0] regs_tnr_noise,
+    output timeout_t         regs_all_timeout,
     output table_req_t       regs_lsc_req,
     input  table_rsp_t       lsc_regs_rsp,
     input  logic             lsc_regs_init_done,
+    output table_req_t       regs_stats_req,
+    input  result_rsp_t      stats_regs_rsp,
     input  events_t          all_regs_events,
 
     // FRAME CONTROL
@@ -42,14 +45,19 @@ module da_regs
     output logic   [      1:0] ctrl_lsc_bank_in_use,
     output logic               ctrl_ref_valid,
     output stamp_t             ctrl_ref_stamp,
+    output logic               ctrl_stats_frame_done,
     input  logic               align_ctrl_frame_start,
     input  logic               align_ctrl_frame_accept,
     input  logic               out_ctrl_sof_passed,
     input  logic               out_ctrl_frame_done,
     input  logic               ref_ctrl_frame_done,
+    input  logic               stats_ctrl_frame_done,
+    input  plane_crc_t         out_ctrl_crc,
     input  fault_t             align_ctrl_fault,
     input  fault_t             fe_ctrl_fault,
     input  fault_t             out_ctrl_fault,
+    input  fault_t             out_ctrl_timeout_fault,
+    input  fault_t             ref_ctrl_timeout_fault,
     input  logic   [UNITS-1:0] all_ctrl_idle,
 
     // PROTECTED BUFFERS
@@ -58,14 +66,15 @@ module da_regs
     output logic irq
 );
 
-  localparam int unsigned SOURCES = 4;  // fault inputs, highest priority first
+  localparam int unsigned LOG_SOURCES = 7;  // fault inputs besides the buffers
+  localparam int unsigned CONTROL_WORDS = 16;
   localparam int unsigned CFG_INDEX_W = $clog2(CFG_WORDS);
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
   localparam int unsigned SDN_INDEX_W = $clog2(SDN_ENTRIES);
   localparam int unsigned TONE_INDEX_W = $clog2(TONE_ENTRIES);
   localparam int unsigned NOISE_INDEX_W = $clog2(NOISE_ENTRIES);
-  localparam int unsigned BUFFER_SUM_W = $clog2(BUFFER_SOURCES * ((1 << EVENT_W) - 1) + 1);
+  localparam int unsigned ZONE_ENTRIES = ZONES * ZONE_WORDS;
 
   typedef enum logic [3:0] {
     TARGET_NONE,
@@ -76,7 +85,9 @@ module da_regs
     TARGET_GHOST,
     TARGET_SDN,
     TARGET_TONE,
-    TARGET_NOISE
+    TARGET_NOISE,
+    TARGET_HIST,
+    TARGET_ZONES
   } target_e;
 
   function automatic logic in_window(input apb_addr_t addr, input apb_addr_t base,
@@ -97,6 +108,12 @@ module da_regs
   logic ctrl_regs_start_event;
   logic ctrl_regs_done_event;
   logic [31:0] ctrl_regs_abort_events;
+  logic ctrl_regs_bus_hang;
+  fault_t ctrl_regs_watchdog_fault;
+  fault_t ctrl_regs_hang_fault;
+  logic ctrl_regs_results_valid;
+  logic [31:0] ctrl_regs_result_frame;
+  plane_crc_t ctrl_regs_crc;
   logic regs_ctrl_enable_write;
   logic regs_ctrl_commit;
   logic [TABLES-1:0] regs_ctrl_written;
@@ -113,13 +130,14 @@ module da_regs
   logic [SDN_INDEX_W-1:0] sdn_index;
   logic [TONE_INDEX_W-1:0] tone_index;
   logic [NOISE_INDEX_W-1:0] noise_index;
+  logic [TABLE_ADDR_W-1:0] result_index;
   apb_addr_t word_addr;
 
   assign word_addr = {apb_paddr[APB_ADDR_W-1:2], 2'b00};
 
   always_comb begin
     target = TARGET_NONE;
-    if (in_window(word_addr, ADDR_ID, 8)) target = TARGET_CONTROL;
+    if (in_window(word_addr, ADDR_ID, CONTROL_WORDS)) target = TARGET_CONTROL;
     if (in_window(word_addr, ADDR_COUNTER_BASE, COUNTERS)) target = TARGET_COUNTER;
     if (in_window(word_addr, CFG_BASE, CFG_WORDS)) target = TARGET_SHADOW;
     if (in_window(word_addr, ADDR_LSC_BASE, LSC_ENTRIES)) target = TARGET_LSC;
@@ -127,6 +145,8 @@ module da_regs
     if (in_window(word_addr, ADDR_SDN_BASE, SDN_ENTRIES)) target = TARGET_SDN;
     if (in_window(word_addr, ADDR_TONE_BASE, TONE_ENTRIES)) target = TARGET_TONE;
     if (in_window(word_addr, ADDR_NOISE_BASE, NOISE_ENTRIES)) target = TARGET_NOISE;
+    if (in_window(word_addr, ADDR_HIST_BASE, HIST_BINS)) target = TARGET_HIST;
+    if (in_window(word_addr, ADDR_ZONES_BASE, ZONE_ENTRIES)) target = TARGET_ZONES;
   end
 
   // The counter window is 27 words from word 16, so five address bits
@@ -139,12 +159,22 @@ module da_regs
   assign tone_index = apb_paddr[2+:TONE_INDEX_W];
   assign noise_index = apb_paddr[2+:NOISE_INDEX_W];
 
+  // Histogram bins take indices 0 to 255 and zone words follow from 256. The
+  // zone window starts at a multiple of its own size, so its offset is the
+  // low eleven word-address bits.
+  assign result_index = target == TARGET_ZONES ?
+      TABLE_ADDR_W'(HIST_BINS) + TABLE_ADDR_W'(apb_paddr[2+:$clog2(ZONE_ENTRIES)]) :
+      TABLE_ADDR_W'(apb_paddr[2+:$clog2(HIST_BINS)]);
+
   // APB RESPONSE
   // The response is decided in the setup or wait cycle and registered, so
   // PREADY rises one cycle later. Writes take effect at the edge that ends
   // the transfer, never earlier. Reads of the flop tables take one wait state
   // to give the 256-way entry select a cycle of its own.
   logic table_target;
+  logic stats_target;
+  logic stats_issue;
+  logic stats_return;
   logic flop_table_read;
   logic table_read_q;
   logic [GHOST_W-1:0] table_data_q;
@@ -161,18 +191,22 @@ module da_regs
   logic [31:0] apb_prdata_q;
   logic [31:0] read_data;
   table_req_t lsc_req_q;
+  table_req_t stats_req_q;
 
   assign table_target = target inside {TARGET_LSC, TARGET_GHOST, TARGET_SDN, TARGET_TONE,
                                        TARGET_NOISE};
   assign refuse = apb_pwrite && ctrl_regs_busy && (table_target || target == TARGET_SHADOW);
   assign flop_table_read = !apb_pwrite &&
       target inside {TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE};
+  assign stats_target = target inside {TARGET_HIST, TARGET_ZONES};
   assign held = table_target && !lsc_regs_init_done;
-  assign apb_open = apb_psel && !apb_pready_q && !lsc_req_q.valid && !held;
+  assign apb_open = apb_psel && !apb_pready_q && !lsc_req_q.valid && !stats_req_q.valid && !held;
   assign respond_now = apb_open && (target != TARGET_LSC || refuse) &&
-      (!flop_table_read || table_read_q);
+      !(stats_target && !apb_pwrite) && (!flop_table_read || table_read_q);
   assign lsc_issue = apb_open && target == TARGET_LSC && !refuse;
   assign lsc_return = lsc_req_q.valid && lsc_regs_rsp.ready;
+  assign stats_issue = apb_open && stats_target && !apb_pwrite;
+  assign stats_return = stats_req_q.valid && stats_regs_rsp.ready;
   assign apb_write = apb_psel && apb_penable && apb_pready_q && apb_pwrite && !apb_pslverr_q;
 
   // WRITE SELECTS
@@ -197,17 +231,19 @@ module da_regs
       apb_pready_q  <= 1'b0;
       apb_pslverr_q <= 1'b0;
     end else begin
-      apb_pready_q  <= respond_now || lsc_return;
-      apb_pslverr_q <= respond_now && refuse;
+      apb_pready_q  <= respond_now || lsc_return || stats_return;
+      apb_pslverr_q <= (respond_now && refuse) || (stats_return && stats_regs_rsp.error);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_prdata_q <= '0;
-    end else if (respond_now || lsc_return) begin
+    end else if (respond_now || lsc_return || stats_return) begin
       if (lsc_return) begin
         apb_prdata_q <= lsc_req_q.write ? '0 : lsc_regs_rsp.rdata & LSC_ENTRY_MASK;
+      end else if (stats_return) begin
+        apb_prdata_q <= stats_regs_rsp.rdata;
       end else begin
         apb_prdata_q <= apb_pwrite ? '0 : read_data;
       end
@@ -247,10 +283,43 @@ module da_regs
 
   assign regs_lsc_req = lsc_req_q;
 
+  // STATISTICS WINDOWS
+  // The request names the result bank that was visible in the setup cycle,
+  // so a frame-done event during the wait does not change the frame read.
+  // Bank 0 is visible after reset and every frame-done event flips it.
+  logic stats_visible_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_visible_q <= 1'b0;
+    end else if (ctrl_stats_frame_done) begin
+      stats_visible_q <= !stats_visible_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_req_q <= '0;
+    end else if (stats_issue) begin
+      stats_req_q.valid <= 1'b1;
+      stats_req_q.write <= 1'b0;
+      stats_req_q.bank  <= stats_visible_q;
+      stats_req_q.index <= result_index;
+      stats_req_q.wdata <= '0;
+    end else if (stats_return) begin
+      stats_req_q.valid <= 1'b0;
+    end
+  end
+
+  assign regs_stats_req = stats_req_q;
+
   // CONTROL REGISTERS
   logic control_write;
   logic [CAUSES-1:0] irq_enable_q;
   logic [CAUSES-1:0] irq_enable_next;
+  logic [31:0] watchdog_q;
+  logic [31:0] abort_limit_q;
+  timeout_t bus_timeout_q;
 
   assign control_write = apb_write && target == TARGET_CONTROL;
   assign regs_ctrl_enable_write = control_write && word_addr == ADDR_CTRL;
@@ -265,6 +334,33 @@ module da_regs
       irq_enable_q <= irq_enable_next;
     end
   end
+
+  // Limits are not shadowed and act from the cycle after the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_q <= WATCHDOG_RESET;
+    end else if (control_write && word_addr == ADDR_WATCHDOG) begin
+      watchdog_q <= apb_pwdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_limit_q <= ABORT_LIMIT_RESET;
+    end else if (control_write && word_addr == ADDR_ABORT_LIMIT) begin
+      abort_limit_q <= apb_pwdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_timeout_q <= BUS_TIMEOUT_RESET;
+    end else if (control_write && word_addr == ADDR_BUS_TIMEOUT) begin
+      bus_timeout_q <= apb_pwdata[TIMEOUT_W-1:0];
+    end
+  end
+
+  assign regs_all_timeout = bus_timeout_q;
 
   // SHADOW SET
   cfg_words_t shadow_q;
@@ -446,177 +542,53 @@ module da_regs
     if (target == TARGET_NOISE) table_data = noise_read;
   end
 
-  // ERROR LOG
-  fault_t [SOURCES-1:0] fault;
-  logic [SOURCES-1:0] fault_fatal;
-  logic [CAUSES-1:0] cause_set;
-  logic [CAUSES-1:0] cause_clear;
-  logic [CAUSES-1:0] err_status_q;
-  logic [CAUSES-1:0] err_status_next;
-  logic log_armed;
-  logic log_fault;
-  fault_t first_fault;
-  logic err_valid_q;
-  logic [3:0] err_cause_q;  // fatal causes only
-  logic [EXP_IDX_W-1:0] err_exposure_q;
-  logic [31:0] err_frame_q;
-  row_t err_line_q;
-  logic pixel_corrected;
-  logic pixel_lost;
-  fault_t buffer_fault;
+  // ERROR LOG AND COUNTERS
+  fault_t [LOG_SOURCES-1:0] regs_log_fault;
+  logic [CAUSES-1:0] regs_log_cause_clear;
+  logic [COUNTERS-1:0] regs_log_counter_clear;
+  logic [CAUSES-1:0] log_regs_err_status;
+  logic [31:0] log_regs_err_cause;
+  logic [31:0] log_regs_err_frame;
+  row_t log_regs_err_line;
+  counter_t [COUNTERS-1:0] log_regs_counter;
 
-  // PROTECTED BUFFERS
-  logic buffer_corrected_any;
-  logic buffer_uncorrectable_any;
-  logic [BUFFER_SUM_W-1:0] buffer_corrected_sum;
+  // The log inserts the buffer fault after the output writer's.
+  assign regs_log_fault = {
+    ctrl_regs_hang_fault,
+    ref_ctrl_timeout_fault,
+    out_ctrl_timeout_fault,
+    ctrl_regs_watchdog_fault,
+    out_ctrl_fault,
+    fe_ctrl_fault,
+    align_ctrl_fault
+  };
+  assign regs_log_cause_clear = control_write && word_addr == ADDR_ERR_STATUS ?
+      apb_pwdata[CAUSES-1:0] : '0;
+  assign regs_log_counter_clear = apb_write ? counter_select_q : '0;
 
-  always_comb begin
-    buffer_corrected_any = 1'b0;
-    buffer_uncorrectable_any = 1'b0;
-    buffer_corrected_sum = '0;
-    for (int unsigned source = 0; source < BUFFER_SOURCES; source++) begin
-      buffer_corrected_any |= all_regs_buffer[source].corrected != '0;
-      buffer_uncorrectable_any |= all_regs_buffer[source].uncorrectable;
-      buffer_corrected_sum += BUFFER_SUM_W'(all_regs_buffer[source].corrected);
-    end
-  end
-
-  // A buffer word carries no line, so the fault logs line and exposure zero.
-  always_comb begin
-    buffer_fault = '0;
-    buffer_fault.valid = buffer_uncorrectable_any;
-    buffer_fault.cause = CAUSE_BUFFER_UNCORRECTABLE;
-  end
-
-  assign fault = {buffer_fault, out_ctrl_fault, fe_ctrl_fault, align_ctrl_fault};
-
-  assign pixel_corrected = |{all_regs_events.align_corrected, all_regs_events.fe_corrected,
-                             all_regs_events.sdn_store.corrected,
-                             all_regs_events.dms_store.corrected,
-                             all_regs_events.chroma_corrected, all_regs_events.tnr_store.corrected,
-                             all_regs_events.tnr_ref.corrected, buffer_corrected_any};
-  assign pixel_lost = |{all_regs_events.align_uncorrectable, all_regs_events.fe_uncorrectable,
-                        all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
-                        all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
-                        all_regs_events.chroma_uncorrectable, all_regs_events.tnr_store.concealed,
-                        all_regs_events.tnr_store.invalid, all_regs_events.tnr_ref.flagged};
-
-  always_comb begin
-    cause_set = '0;
-    cause_set[CAUSE_PIXEL_CORRECTED] = pixel_corrected;
-    cause_set[CAUSE_PIXEL_LOST] = pixel_lost;
-    cause_set[CAUSE_TABLE_CORRECTED] = all_regs_events.table_corrected != '0;
-    cause_set[CAUSE_REF_READ] = all_regs_events.ref_dma.read_error;
-    cause_set[CAUSE_REF_WRITE] = all_regs_events.ref_dma.write_error;
-    for (int unsigned source = 0; source < SOURCES; source++) begin
-      fault_fatal[source] = fault[source].valid && FATAL_CAUSES[fault[source].cause];
-      if (fault[source].valid) cause_set[fault[source].cause] = 1'b1;
-    end
-    cause_set &= CAUSE_MASK;
-  end
-
-  always_comb begin
-    first_fault = '0;
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (fault_fatal[source]) first_fault = fault[source];
-    end
-  end
-
-  assign cause_clear = control_write && word_addr == ADDR_ERR_STATUS ? apb_pwdata[CAUSES-1:0] : '0;
-  assign err_status_next = (err_status_q & ~cause_clear) | cause_set;
-
-  // A clear and a new fault in one cycle count as the clear first, so the
-  // new fault is logged when the clear empties the fatal bits.
-  assign log_armed = (err_status_q & ~cause_clear & FATAL_CAUSES) == '0;
-  assign log_fault = log_armed && first_fault.valid;
-  assign regs_ctrl_fatal = first_fault.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_status_q <= '0;
-      err_valid_q  <= 1'b0;
-    end else begin
-      err_status_q <= err_status_next;
-      err_valid_q  <= log_fault || (err_valid_q && (err_status_next & FATAL_CAUSES) != '0);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_cause_q <= '0;
-      err_exposure_q <= '0;
-      err_frame_q <= '0;
-      err_line_q <= '0;
-    end else if (log_fault) begin
-      err_cause_q <= first_fault.cause[3:0];
-      err_exposure_q <= first_fault.exposure;
-      err_frame_q <= ctrl_regs_accepted;
-      err_line_q <= first_fault.line;
-    end
-  end
-
-  // INTERRUPT
-  logic irq_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= (err_status_next & irq_enable_next) != '0;
-    end
-  end
-
-  assign irq = irq_q;
-
-  // EVENT COUNTERS
-  counter_t [COUNTERS-1:0] counter_q;
-  counter_t [COUNTERS-1:0] increment;
-
-  always_comb begin
-    increment = '0;
-    increment[CNT_FRAME_START] = counter_t'(ctrl_regs_start_event);
-    increment[CNT_FRAME_DONE] = counter_t'(ctrl_regs_done_event);
-    increment[CNT_FRAME_ABORT] = ctrl_regs_abort_events;
-    increment[CNT_ALIGN_CORRECTED] = counter_t'(all_regs_events.align_corrected);
-    increment[CNT_ALIGN_UNCORRECTABLE] = counter_t'(all_regs_events.align_uncorrectable);
-    increment[CNT_FE_CORRECTED] = counter_t'(all_regs_events.fe_corrected);
-    increment[CNT_FE_UNCORRECTABLE] = counter_t'(all_regs_events.fe_uncorrectable);
-    increment[CNT_DPC_REPLACED] = counter_t'(all_regs_events.dpc_replaced);
-    increment[CNT_TABLE_CORRECTED] = counter_t'(all_regs_events.table_corrected);
-    increment[CNT_GHOST] = counter_t'(all_regs_events.ghost);
-    increment[CNT_SDN_CORRECTED] = counter_t'(all_regs_events.sdn_store.corrected);
-    increment[CNT_SDN_CONCEALED] = counter_t'(all_regs_events.sdn_store.concealed);
-    increment[CNT_SDN_INVALID] = counter_t'(all_regs_events.sdn_store.invalid);
-    increment[CNT_DMS_CORRECTED] = counter_t'(all_regs_events.dms_store.corrected);
-    increment[CNT_DMS_CONCEALED] = counter_t'(all_regs_events.dms_store.concealed);
-    increment[CNT_DMS_INVALID] = counter_t'(all_regs_events.dms_store.invalid);
-    increment[CNT_CHROMA_CORRECTED] = counter_t'(all_regs_events.chroma_corrected);
-    increment[CNT_CHROMA_UNCORRECTABLE] = counter_t'(all_regs_events.chroma_uncorrectable);
-    increment[CNT_BUFFER_CORRECTED] = counter_t'(buffer_corrected_sum);
-    increment[CNT_TNR_CORRECTED] = counter_t'(all_regs_events.tnr_store.corrected);
-    increment[CNT_TNR_CONCEALED] = counter_t'(all_regs_events.tnr_store.concealed);
-    increment[CNT_TNR_INVALID] = counter_t'(all_regs_events.tnr_store.invalid);
-    increment[CNT_REF_CORRECTED] = counter_t'(all_regs_events.tnr_ref.corrected);
-    increment[CNT_REF_FLAGGED] = counter_t'(all_regs_events.tnr_ref.flagged);
-    increment[CNT_REF_FALLBACK] = counter_t'(all_regs_events.ref_dma.fallback);
-    increment[CNT_REF_READ_ERROR] = counter_t'(all_regs_events.ref_dma.read_error);
-    increment[CNT_REF_WRITE_ERROR] = counter_t'(all_regs_events.ref_dma.write_error);
-  end
-
-  logic [COUNTERS-1:0] counter_clear;
-
-  assign counter_clear = apb_write ? counter_select_q : '0;
-
-  // A clear in the cycle of an increment keeps the increment.
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter_q[index] <= '0;
-      end else if (counter_clear[index] || increment[index] != '0) begin
-        counter_q[index] <= (counter_clear[index] ? '0 : counter_q[index]) + increment[index];
-      end
-    end
-  end
+  da_regs_log #(
+      .SOURCES(LOG_SOURCES)
+  ) u_log (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_log_fault        (regs_log_fault),
+      .all_regs_events       (all_regs_events),
+      .all_regs_buffer       (all_regs_buffer),
+      .regs_log_cause_clear  (regs_log_cause_clear),
+      .regs_log_irq_enable   (irq_enable_next),
+      .regs_log_counter_clear(regs_log_counter_clear),
+      .log_regs_err_status   (log_regs_err_status),
+      .log_regs_err_cause    (log_regs_err_cause),
+      .log_regs_err_frame    (log_regs_err_frame),
+      .log_regs_err_line     (log_regs_err_line),
+      .log_regs_counter      (log_regs_counter),
+      .log_regs_fatal        (regs_ctrl_fatal),
+      .ctrl_regs_accepted    (ctrl_regs_accepted),
+      .ctrl_regs_start_event (ctrl_regs_start_event),
+      .ctrl_regs_done_event  (ctrl_regs_done_event),
+      .ctrl_regs_abort_events(ctrl_regs_abort_events),
+      .irq                   (irq)
+  );
 
   // READ DATA
   status_reg_t status;
@@ -628,28 +600,36 @@ module da_regs
     status.init_done = lsc_regs_init_done;
     status.aborting = ctrl_all_abort;
     status.in_flight = ctrl_regs_in_flight;
+    status.bus_hang = ctrl_regs_bus_hang;
+    status.results_valid = ctrl_regs_results_valid;
   end
 
   always_comb begin
     read_data = '0;
     unique case (target)
-      TARGET_NONE, TARGET_LSC: read_data = '0;
+      TARGET_NONE, TARGET_LSC, TARGET_HIST, TARGET_ZONES: read_data = '0;
       TARGET_CONTROL: begin
         case (word_addr)
           ADDR_ID: read_data = ID_VALUE;
           ADDR_CTRL: read_data = 32'({ctrl_regs_pending, ctrl_regs_enable});
           ADDR_STATUS: read_data = status;
           ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_q);
-          ADDR_ERR_STATUS: read_data = 32'(err_status_q);
-          ADDR_ERR_CAUSE: read_data = {err_valid_q, 21'd0, err_exposure_q, 4'd0, err_cause_q};
-          ADDR_ERR_FRAME: read_data = err_frame_q;
-          ADDR_ERR_LINE: read_data = 32'(err_line_q);
+          ADDR_ERR_STATUS: read_data = 32'(log_regs_err_status);
+          ADDR_ERR_CAUSE: read_data = log_regs_err_cause;
+          ADDR_ERR_FRAME: read_data = log_regs_err_frame;
+          ADDR_ERR_LINE: read_data = 32'(log_regs_err_line);
+          ADDR_WATCHDOG: read_data = watchdog_q;
+          ADDR_ABORT_LIMIT: read_data = abort_limit_q;
+          ADDR_BUS_TIMEOUT: read_data = 32'(bus_timeout_q);
+          ADDR_RESULT_FRAME: read_data = ctrl_regs_result_frame;
+          ADDR_CRC_Y: read_data = ctrl_regs_crc.y;
+          ADDR_CRC_UV: read_data = ctrl_regs_crc.uv;
           default: read_data = '0;
         endcase
       end
       TARGET_COUNTER: begin
         for (int unsigned index = 0; index < COUNTERS; index++) begin
-          if (counter_index == COUNTER_INDEX_W'(index)) read_data = counter_q[index];
+          if (counter_index == COUNTER_INDEX_W'(index)) read_data = log_regs_counter[index];
         end
       end
       TARGET_SHADOW: begin
@@ -673,6 +653,8 @@ module da_regs
       .regs_ctrl_written      (regs_ctrl_written),
       .regs_ctrl_history_change(regs_ctrl_history_change),
       .regs_ctrl_fatal        (regs_ctrl_fatal),
+      .regs_ctrl_watchdog     (watchdog_q),
+      .regs_ctrl_abort_limit  (abort_limit_q),
       .ctrl_regs_enable       (ctrl_regs_enable),
       .ctrl_regs_pending      (ctrl_regs_pending),
       .ctrl_regs_busy         (ctrl_regs_busy),
@@ -685,12 +667,20 @@ module da_regs
       .ctrl_regs_start_event  (ctrl_regs_start_event),
       .ctrl_regs_done_event   (ctrl_regs_done_event),
       .ctrl_regs_abort_events (ctrl_regs_abort_events),
+      .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
+      .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
+      .ctrl_regs_hang_fault   (ctrl_regs_hang_fault),
+      .ctrl_regs_results_valid(ctrl_regs_results_valid),
+      .ctrl_regs_result_frame (ctrl_regs_result_frame),
+      .ctrl_regs_crc          (ctrl_regs_crc),
       .lsc_regs_init_done     (lsc_regs_init_done),
       .align_ctrl_frame_start (align_ctrl_frame_start),
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
       .out_ctrl_sof_passed    (out_ctrl_sof_passed),
       .out_ctrl_frame_done    (out_ctrl_frame_done),
       .ref_ctrl_frame_done    (ref_ctrl_frame_done),
+      .stats_ctrl_frame_done  (stats_ctrl_frame_done),
+      .out_ctrl_crc           (out_ctrl_crc),
       .all_ctrl_idle          (all_ctrl_idle),
       .ctrl_all_abort         (ctrl_all_abort),
       .ctrl_align_enable      (ctrl_align_enable),
@@ -698,7 +688,8 @@ module da_regs
       .ctrl_align_stamp       (ctrl_align_stamp),
       .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
       .ctrl_ref_valid         (ctrl_ref_valid),
-      .ctrl_ref_stamp         (ctrl_ref_stamp)
+      .ctrl_ref_stamp         (ctrl_ref_stamp),
+      .ctrl_stats_frame_done  (ctrl_stats_frame_done)
   );
 
 endmodule

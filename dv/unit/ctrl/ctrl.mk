@@ -14,7 +14,7 @@ UNIT_TESTS += test_ctrl
 .PHONY: test_ctrl
 test_ctrl:
 	@mkdir -p $(CTRL_BUILD)
-	cd $(REPO) && $(VERILATOR) --binary --timing --assert -j 0 \
+	cd $(REPO) && $(VERILATOR) --binary --timing --assert -j 2 \
 	  --x-assign unique --x-initial unique -Wno-fatal \
 	  --top-module tb_ctrl --Mdir $(CTRL_BUILD)/obj \
 	  -CFLAGS "-O1 -I$(REPO)/sw" $(CTRL_FILES) > $(CTRL_BUILD)/build.log 2>&1 \

@@ -38,8 +38,13 @@ module tb_ctrl;
     input int unsigned index
   );
   import "DPI-C" function int unsigned tb_ref_base_addr(input int unsigned buffer);
+  import "DPI-C" function int unsigned tb_zone_addr(
+    input int unsigned zy,
+    input int unsigned zx,
+    input int unsigned value
+  );
 
-  localparam int unsigned UNITS = 10;
+  localparam int unsigned UNITS = 11;
   localparam int unsigned TIMEOUT = 100_000;
 
   int errors = 0;
@@ -89,9 +94,12 @@ module tb_ctrl;
   sdn_lut_t [1:0] regs_sdn_lut;
   tone_lut_t [1:0] regs_tone_lut;
   noise_lut_t [1:0] regs_tnr_noise;
+  timeout_t regs_all_timeout;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
   logic lsc_regs_init_done;
+  table_req_t regs_stats_req;
+  result_rsp_t stats_regs_rsp;
   events_t all_regs_events;
   logic ctrl_all_abort;
   logic ctrl_align_enable;
@@ -100,14 +108,19 @@ module tb_ctrl;
   logic [1:0] ctrl_lsc_bank_in_use;
   logic ctrl_ref_valid;
   stamp_t ctrl_ref_stamp;
+  logic ctrl_stats_frame_done;
   logic align_ctrl_frame_start;
   logic align_ctrl_frame_accept;
   logic out_ctrl_sof_passed;
   logic out_ctrl_frame_done;
   logic ref_ctrl_frame_done;
+  logic stats_ctrl_frame_done;
+  plane_crc_t out_ctrl_crc;
   fault_t align_ctrl_fault;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
+  fault_t out_ctrl_timeout_fault;
+  fault_t ref_ctrl_timeout_fault;
   logic [UNITS-1:0] all_ctrl_idle;
   buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer;
   logic irq;
@@ -134,9 +147,12 @@ module tb_ctrl;
       .regs_sdn_lut           (regs_sdn_lut),
       .regs_tone_lut          (regs_tone_lut),
       .regs_tnr_noise         (regs_tnr_noise),
+      .regs_all_timeout       (regs_all_timeout),
       .regs_lsc_req           (regs_lsc_req),
       .lsc_regs_rsp           (lsc_regs_rsp),
       .lsc_regs_init_done     (lsc_regs_init_done),
+      .regs_stats_req         (regs_stats_req),
+      .stats_regs_rsp         (stats_regs_rsp),
       .all_regs_events        (all_regs_events),
       .ctrl_all_abort         (ctrl_all_abort),
       .ctrl_align_enable      (ctrl_align_enable),
@@ -145,14 +161,19 @@ module tb_ctrl;
       .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
       .ctrl_ref_valid         (ctrl_ref_valid),
       .ctrl_ref_stamp         (ctrl_ref_stamp),
+      .ctrl_stats_frame_done  (ctrl_stats_frame_done),
       .align_ctrl_frame_start (align_ctrl_frame_start),
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
       .out_ctrl_sof_passed    (out_ctrl_sof_passed),
       .out_ctrl_frame_done    (out_ctrl_frame_done),
       .ref_ctrl_frame_done    (ref_ctrl_frame_done),
+      .stats_ctrl_frame_done  (stats_ctrl_frame_done),
+      .out_ctrl_crc           (out_ctrl_crc),
       .align_ctrl_fault       (align_ctrl_fault),
       .fe_ctrl_fault          (fe_ctrl_fault),
       .out_ctrl_fault         (out_ctrl_fault),
+      .out_ctrl_timeout_fault (out_ctrl_timeout_fault),
+      .ref_ctrl_timeout_fault (ref_ctrl_timeout_fault),
       .all_ctrl_idle          (all_ctrl_idle),
       .all_regs_buffer        (all_regs_buffer),
       .irq                    (irq)
@@ -242,7 +263,7 @@ module tb_ctrl;
       '{"DA_ISP_CCM_4", 32'h0000_1000, 32'h0000_FFFF},
       '{"DA_ISP_CCM_OFF_0", 32'h0, 32'hFFFF_FFFF},
       '{"DA_ISP_CCM_OFF_1", 32'h0, 32'h0000_FFFF},
-      '{"DA_ISP_TONE_CTRL", 32'h0, 32'h0000_0001},
+      '{"DA_ISP_TONE_CTRL", 32'h0, 32'h0000_0003},
       '{"DA_ISP_YUV_0", 32'h16E3_06CE, 32'hFFFF_FFFF},
       '{"DA_ISP_YUV_1", 32'hFC55_024F, 32'hFFFF_FFFF},
       '{"DA_ISP_YUV_2", 32'h1000_F3AB, 32'hFFFF_FFFF},
@@ -261,7 +282,11 @@ module tb_ctrl;
       '{"DA_ISP_REF_BASE_0_HI", 32'h0, 32'h0000_00FF},
       '{"DA_ISP_REF_BASE_1_LO", 32'h0, 32'hFFFF_FF00},
       '{"DA_ISP_REF_BASE_1_HI", 32'h0, 32'h0000_00FF},
-      '{"DA_ISP_REF_STRIDE", 32'h0000_3C00, 32'h0000_FF00}
+      '{"DA_ISP_REF_STRIDE", 32'h0000_3C00, 32'h0000_FF00},
+      '{"DA_ISP_TONE_GRID", 32'h0000_0303, 32'h0000_0303},
+      '{"DA_ISP_LTM_TARGET", 32'd737, 32'h0000_0FFF},
+      '{"DA_ISP_LTM_LIMIT", 32'h0400_0040, 32'h0FFF_0FFF},
+      '{"DA_ISP_STATS_AWB", 32'h0000_FFFF, 32'h0000_FFFF}
   };
 
   function automatic cfg_words_t spec_reset_words();
@@ -302,9 +327,13 @@ module tb_ctrl;
     out_ctrl_sof_passed = 1'b0;
     out_ctrl_frame_done = 1'b0;
     ref_ctrl_frame_done = 1'b0;
+    stats_ctrl_frame_done = 1'b0;
+    out_ctrl_crc = '0;
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    out_ctrl_timeout_fault = '0;
+    ref_ctrl_timeout_fault = '0;
     all_ctrl_idle = '1;
     clear_buffers();
   endtask
@@ -407,13 +436,21 @@ module tb_ctrl;
     out_ctrl_sof_passed = 1'b0;
   endtask
 
-  // Both writers finish the frame in the same cycle.
+  // Every side finishes the frame in the same cycle.
   task automatic pulse_done();
     out_ctrl_frame_done = 1'b1;
     ref_ctrl_frame_done = 1'b1;
+    stats_ctrl_frame_done = 1'b1;
     @(negedge clk);
     out_ctrl_frame_done = 1'b0;
     ref_ctrl_frame_done = 1'b0;
+    stats_ctrl_frame_done = 1'b0;
+  endtask
+
+  task automatic pulse_stats_done();
+    stats_ctrl_frame_done = 1'b1;
+    @(negedge clk);
+    stats_ctrl_frame_done = 1'b0;
   endtask
 
   task automatic pulse_out_done();
@@ -422,10 +459,16 @@ module tb_ctrl;
     out_ctrl_frame_done = 1'b0;
   endtask
 
+  // Tests written for two sides let the statistics unit finish with the
+  // reference DMA.
+  bit stats_with_ref = 1'b1;
+
   task automatic pulse_ref_done();
     ref_ctrl_frame_done = 1'b1;
+    stats_ctrl_frame_done = stats_with_ref;
     @(negedge clk);
     ref_ctrl_frame_done = 1'b0;
+    stats_ctrl_frame_done = 1'b0;
   endtask
 
   function automatic fault_t make_fault(input cause_e cause, input int unsigned exposure,
@@ -461,12 +504,16 @@ module tb_ctrl;
     case (source)
       0: align_ctrl_fault = fault;
       1: fe_ctrl_fault = fault;
+      4: out_ctrl_timeout_fault = fault;
+      5: ref_ctrl_timeout_fault = fault;
       default: out_ctrl_fault = fault;
     endcase
     @(negedge clk);
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    out_ctrl_timeout_fault = '0;
+    ref_ctrl_timeout_fault = '0;
   endtask
 
   task automatic enable_block();
@@ -490,9 +537,17 @@ module tb_ctrl;
     @(negedge clk);
   endtask
 
+  // STATUS.results_valid follows the first frame-done event after reset.
+  bit results_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) results_seen <= 1'b0;
+    else if (ctrl_stats_frame_done) results_seen <= 1'b1;
+  end
+
   function automatic logic [31:0] status_word(input bit idle, input bit busy, input bit init_done,
                                               input bit aborting, input int in_flight);
-    return (idle ? hdr("DA_ISP_STATUS_IDLE_MASK") : 0) | (busy ? hdr("DA_ISP_STATUS_BUSY_MASK") : 0)
+    return (results_seen ? hdr("DA_ISP_STATUS_RESULTS_VALID_MASK") : 0) | (idle ? hdr("DA_ISP_STATUS_IDLE_MASK") : 0) | (busy ? hdr("DA_ISP_STATUS_BUSY_MASK") : 0)
         | (init_done ? hdr("DA_ISP_STATUS_INIT_DONE_MASK") : 0) |
         (aborting ? hdr("DA_ISP_STATUS_ABORTING_MASK") : 0) |
         (in_flight << hdr("DA_ISP_STATUS_IN_FLIGHT_SHIFT"));
@@ -566,9 +621,9 @@ module tb_ctrl;
     expect_eq("header CNT_REF_WRITE_ERROR", hdr("DA_ISP_CNT_REF_WRITE_ERROR"), 32'hA8);
     expect_eq("header TONE base", hdr("DA_ISP_TBL_TONE_BASE"), 32'hA200);
     expect_eq("header NOISE base", hdr("DA_ISP_TBL_NOISE_BASE"), 32'hA400);
-    expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_01FF);
-    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h0003_F1FF);
-    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 45);
+    expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_0FFF);
+    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h0003_FFFF);
+    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 49);
   endtask
 
   // RESET AND FIRST ACCESS
@@ -577,11 +632,11 @@ module tb_ctrl;
     bit slverr;
     int waits;
     logic [15:0] unlisted[12] = '{
-        16'h0020,
+        16'h0038,
         16'h003C,
         16'h00AC,
         16'h00FC,
-        16'h01B4,
+        16'h01C4,
         16'h01FC,
         16'h9210,
         16'hA080,
@@ -600,7 +655,7 @@ module tb_ctrl;
 
     reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL reset");
     reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS reset");
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h01FF, "IRQ_ENABLE reset");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0FFF, "IRQ_ENABLE reset");
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS reset");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE reset");
     reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME reset");
@@ -647,7 +702,7 @@ module tb_ctrl;
                  shadow_spec[word].name, " implemented bits"});
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_F1FF, "IRQ_ENABLE implemented bits");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_FFFF, "IRQ_ENABLE implemented bits");
 
     // Reference bases and stride keep 256-byte alignment
     reg_write(hdr("DA_ISP_REF_BASE_0_LO"), 32'h1234_5678);
@@ -1047,7 +1102,7 @@ module tb_ctrl;
     reg_read(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), rdata);
     expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_01FF);
-    reg_write(16'h01B4, 32'h1);
+    reg_write(16'h01C4, 32'h1);
     expect_eq("refused writes left no table written", ctrl_align_stamp.bank, 0);
 
     pulse_start(1'b1);
@@ -1428,7 +1483,8 @@ module tb_ctrl;
                  "PIXEL_CORRECTED from the buffer of unit %0d", unit));
       reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
     end
-    for (int unit = 0; unit < BUFFER_SOURCES; unit++) begin
+    // The statistics report never aborts, which the statistics window test covers.
+    for (int unit = 0; unit < BUF_STATS; unit++) begin
       pulse_buffer(unit, buffer_event(0, 1'b1));
       expect_eq($sformatf("abort after an uncorrectable buffer word of unit %0d", unit),
                 ctrl_all_abort, 1);
@@ -1585,6 +1641,8 @@ module tb_ctrl;
       3: all_regs_buffer[BUF_OUT].uncorrectable = fault.valid;
       4: all_regs_events.ref_dma.read_error = fault.valid;
       5: all_regs_events.ref_dma.write_error = fault.valid;
+      8: out_ctrl_timeout_fault = fault;
+      9: ref_ctrl_timeout_fault = fault;
       default: all_regs_buffer[BUF_MERGE].uncorrectable = fault.valid;
     endcase
     latency = 0;
@@ -1592,6 +1650,8 @@ module tb_ctrl;
     align_ctrl_fault = '0;
     fe_ctrl_fault = '0;
     out_ctrl_fault = '0;
+    out_ctrl_timeout_fault = '0;
+    ref_ctrl_timeout_fault = '0;
     all_regs_events = '0;
     clear_buffers();
     latency = 1;
@@ -1617,6 +1677,12 @@ module tb_ctrl;
       cycles(1);
       expect_eq("irq cleared with ERR_STATUS", irq, 0);
     end
+    for (int master = 0; master < 2; master++) begin
+      measure_irq(8 + master, make_fault(CAUSE_BUS_TIMEOUT, master, 0),
+                  $sformatf("BUS_TIMEOUT of master %0d", master));
+      wait_abort_end(length);
+      reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    end
 
     // Non-fatal cause, enabled later
     all_regs_events.fe_uncorrectable = 3'd1;
@@ -1631,7 +1697,7 @@ module tb_ctrl;
     cycles(1);
     expect_eq("irq once the cause is disabled", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_F1FF);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_FFFF);
     cycles(1);
     expect_eq("irq with every cause clear", irq, 0);
     measure_irq(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0), "TABLE_UNUSED_BANK");
@@ -2141,6 +2207,7 @@ module tb_ctrl;
     int sof_pending = 0;
     int out_finished = 0;
     int ref_finished = 0;
+    int stats_finished = 0;
     int length;
     int waits;
     bit enabled = 1'b1;
@@ -2196,9 +2263,15 @@ module tb_ctrl;
         ref_ctrl_frame_done = 1'b1;
         ref_finished++;
       end
-      if (out_finished > 0 && ref_finished > 0) begin
+      if (in_flight - int'(align_ctrl_frame_accept) > stats_finished && !ctrl_all_abort &&
+          $urandom_range(99, 0) < 6) begin
+        stats_ctrl_frame_done = 1'b1;
+        stats_finished++;
+      end
+      if (out_finished > 0 && ref_finished > 0 && stats_finished > 0) begin
         out_finished--;
         ref_finished--;
+        stats_finished--;
         in_flight--;
         dones++;
       end
@@ -2217,6 +2290,7 @@ module tb_ctrl;
         sof_pending = 0;
         out_finished = 0;
         ref_finished = 0;
+        stats_finished = 0;
       end
       if (cycle % 997 == 996) begin
         idle_inputs();
@@ -2228,6 +2302,7 @@ module tb_ctrl;
           sof_pending = 0;
           out_finished = 0;
           ref_finished = 0;
+          stats_finished = 0;
         end
         idle_inputs();
         enable_prev = ctrl_align_enable;
@@ -2245,6 +2320,697 @@ module tb_ctrl;
     reg_read(hdr("DA_ISP_CNT_FRAME_ABORT"), aborted);
     expect_eq("every start ends once", starts, dones + aborted + status[5:4]);
     $display("  %0d starts, %0d accepted, %0d done, %0d aborted", starts, accepted, dones, aborted);
+  endtask
+
+  // STATISTICS UNIT MODEL
+  // Answers each window read after stats_delay cycles from two result banks,
+  // with an uncorrectable word at stats_error_index.
+  logic [31:0] stats_memory[2][RESULT_ENTRIES];
+  int stats_delay = 2;
+  int stats_wait = -1;
+  int stats_count = 0;
+  int stats_error_index = -1;
+  table_req_t stats_last;
+  bit stats_visible = 1'b0;
+  int stats_done_pulses = 0;
+
+  always @(negedge clk) begin
+    stats_regs_rsp <= '0;
+    if (!rst_n) begin
+      stats_wait = -1;
+    end else if (regs_stats_req.valid) begin
+      if (stats_wait < 0) stats_wait = stats_delay;
+      if (stats_wait == 0) begin
+        stats_last = regs_stats_req;
+        stats_count++;
+        stats_regs_rsp.ready <= 1'b1;
+        stats_regs_rsp.rdata <= stats_memory[regs_stats_req.bank][regs_stats_req.index];
+        stats_regs_rsp.error <= int'(regs_stats_req.index) == stats_error_index;
+      end
+      stats_wait--;
+    end
+  end
+
+  // The visible bank flips at the edge that ends a frame-done event.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_visible <= 1'b0;
+    end else if (ctrl_stats_frame_done) begin
+      stats_visible <= !stats_visible;
+      stats_done_pulses <= stats_done_pulses + 1;
+    end
+  end
+
+  function automatic logic [31:0] stats_word(input int unsigned bank, input int unsigned index);
+    return {8'(bank), 8'(index >> 8), 8'(index), 8'hA5};
+  endfunction
+
+  // NEW CONTROL REGISTERS
+  task automatic test_limit_registers();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: watchdog, abort limit, bus timeout and result registers");
+    expect_eq("header WATCHDOG", hdr("DA_ISP_WATCHDOG"), da_regs_pkg::ADDR_WATCHDOG);
+    expect_eq("header ABORT_LIMIT", hdr("DA_ISP_ABORT_LIMIT"), da_regs_pkg::ADDR_ABORT_LIMIT);
+    expect_eq("header BUS_TIMEOUT", hdr("DA_ISP_BUS_TIMEOUT"), da_regs_pkg::ADDR_BUS_TIMEOUT);
+    expect_eq("header RESULT_FRAME", hdr("DA_ISP_RESULT_FRAME"), da_regs_pkg::ADDR_RESULT_FRAME);
+    expect_eq("header CRC_Y", hdr("DA_ISP_CRC_Y"), da_regs_pkg::ADDR_CRC_Y);
+    expect_eq("header CRC_UV", hdr("DA_ISP_CRC_UV"), da_regs_pkg::ADDR_CRC_UV);
+    expect_eq("header HIST_BASE", hdr("DA_ISP_HIST_BASE"), da_regs_pkg::ADDR_HIST_BASE);
+    expect_eq("header ZONES_BASE", hdr("DA_ISP_ZONES_BASE"), da_regs_pkg::ADDR_ZONES_BASE);
+    expect_eq("header WATCHDOG reset", hdr("DA_ISP_WATCHDOG_RESET"), 32'h0200_0000);
+    expect_eq("header ABORT_LIMIT reset", hdr("DA_ISP_ABORT_LIMIT_RESET"), 32'h0001_0000);
+    expect_eq("header BUS_TIMEOUT reset", hdr("DA_ISP_BUS_TIMEOUT_RESET"), 4096);
+    expect_eq("header BUS_TIMEOUT mask", hdr("DA_ISP_BUS_TIMEOUT_MASK"), 32'h0000_FFFF);
+    expect_eq("header bus hang bit", hdr("DA_ISP_STATUS_BUS_HANG_MASK"), 32'h40);
+    expect_eq("header results valid bit", hdr("DA_ISP_STATUS_RESULTS_VALID_MASK"), 32'h80);
+    expect_eq("header WATCHDOG cause", hdr("DA_ISP_CAUSE_WATCHDOG"), CAUSE_WATCHDOG);
+    expect_eq("header BUS_TIMEOUT cause", hdr("DA_ISP_CAUSE_BUS_TIMEOUT"), CAUSE_BUS_TIMEOUT);
+    expect_eq("header BUS_HANG cause", hdr("DA_ISP_CAUSE_BUS_HANG"), CAUSE_BUS_HANG);
+    expect_eq("header m_ref master", hdr("DA_ISP_MASTER_REF"), MASTER_REF);
+    expect_eq("header R channel", hdr("DA_ISP_CHANNEL_R"), CHANNEL_R);
+    expect_eq("header zone address", tb_zone_addr(15, 15, 6), 16'hDFF8);
+    expect_eq("header zone words", hdr("DA_ISP_ZONE_WORDS"), ZONE_WORDS);
+    expect_eq("header histogram bins", hdr("DA_ISP_HIST_BINS"), HIST_BINS);
+
+    do_reset(1'b0);
+    reg_expect(hdr("DA_ISP_WATCHDOG"), 32'h0200_0000, "WATCHDOG reset");
+    reg_expect(hdr("DA_ISP_ABORT_LIMIT"), 32'h0001_0000, "ABORT_LIMIT reset");
+    reg_expect(hdr("DA_ISP_BUS_TIMEOUT"), 4096, "BUS_TIMEOUT reset");
+    reg_expect(hdr("DA_ISP_RESULT_FRAME"), 0, "RESULT_FRAME reset");
+    reg_expect(hdr("DA_ISP_CRC_Y"), 0, "CRC_Y reset");
+    reg_expect(hdr("DA_ISP_CRC_UV"), 0, "CRC_UV reset");
+    expect_eq("bus timeout limit out of reset", regs_all_timeout, 4096);
+
+    // Read-write, whole words except BUS_TIMEOUT
+    reg_write(hdr("DA_ISP_WATCHDOG"), '1);
+    reg_write(hdr("DA_ISP_ABORT_LIMIT"), '1);
+    apb_xfer(1'b1, hdr("DA_ISP_BUS_TIMEOUT"), 32'hFFFF_1234, rdata, slverr, waits);
+    expect_eq("bus timeout limit in the cycle after the write", regs_all_timeout, 16'h1234);
+    reg_expect(hdr("DA_ISP_WATCHDOG"), '1, "WATCHDOG implemented bits");
+    reg_expect(hdr("DA_ISP_ABORT_LIMIT"), '1, "ABORT_LIMIT implemented bits");
+    reg_expect(hdr("DA_ISP_BUS_TIMEOUT"), 32'h1234, "BUS_TIMEOUT implemented bits");
+
+    // Read-only result registers
+    reg_write(hdr("DA_ISP_RESULT_FRAME"), '1);
+    reg_write(hdr("DA_ISP_CRC_Y"), '1);
+    reg_write(hdr("DA_ISP_CRC_UV"), '1);
+    reg_expect(hdr("DA_ISP_RESULT_FRAME"), 0, "RESULT_FRAME after a write");
+    reg_expect(hdr("DA_ISP_CRC_Y"), 0, "CRC_Y after a write");
+    reg_expect(hdr("DA_ISP_CRC_UV"), 0, "CRC_UV after a write");
+
+    // Not shadowed, so never refused while busy
+    lsc_regs_init_done = 1'b1;
+    enable_block();
+    commit();
+    expect_busy(1, "commit pending");
+    reg_write(hdr("DA_ISP_WATCHDOG"), 32'h1234_5678);
+    reg_write(hdr("DA_ISP_ABORT_LIMIT"), 32'h0000_0100);
+    reg_write(hdr("DA_ISP_BUS_TIMEOUT"), 32'h0000_0010);
+    reg_expect(hdr("DA_ISP_WATCHDOG"), 32'h1234_5678, "WATCHDOG written while busy");
+    reg_expect(hdr("DA_ISP_ABORT_LIMIT"), 32'h0000_0100, "ABORT_LIMIT written while busy");
+    reg_expect(hdr("DA_ISP_BUS_TIMEOUT"), 32'h0000_0010, "BUS_TIMEOUT written while busy");
+    expect_eq("bus timeout limit while busy", regs_all_timeout, 16);
+    reg_expect(hdr("DA_ISP_TONE_GRID"), 32'h0303, "TONE_GRID reset");
+    reg_write_refused(hdr("DA_ISP_TONE_GRID"), 32'h0101);
+    reg_write_refused(hdr("DA_ISP_STATS_AWB"), 32'h0101);
+    reg_expect(hdr("DA_ISP_STATS_AWB"), 32'hFFFF, "STATS_AWB unchanged by a refused write");
+  endtask
+
+  // THREE-SIDED FRAME DONE AND RESULTS
+  typedef enum int {
+    SIDE_OUT,
+    SIDE_REF,
+    SIDE_STATS
+  } side_e;
+
+  task automatic pulse_sides(input bit out_side, input bit ref_side, input bit stats_side,
+                             input plane_crc_t crc);
+    out_ctrl_frame_done = out_side;
+    ref_ctrl_frame_done = ref_side;
+    stats_ctrl_frame_done = stats_side;
+    out_ctrl_crc = out_side ? crc : plane_crc_t'($urandom());
+    @(negedge clk);
+    out_ctrl_frame_done = 1'b0;
+    ref_ctrl_frame_done = 1'b0;
+    stats_ctrl_frame_done = 1'b0;
+    out_ctrl_crc = '0;
+  endtask
+
+  function automatic plane_crc_t crc_of(input int unsigned frame);
+    plane_crc_t crc;
+    crc.y = 32'h1000_0000 + frame * 32'h0101_0101;
+    crc.uv = ~crc.y ^ 32'h5A5A_0000;
+    return crc;
+  endfunction
+
+  task automatic expect_results(input int unsigned frame, input plane_crc_t crc, input string what);
+    logic [31:0] status;
+    reg_expect(hdr("DA_ISP_RESULT_FRAME"), frame, {what, ": RESULT_FRAME"});
+    reg_expect(hdr("DA_ISP_CRC_Y"), crc.y, {what, ": CRC_Y"});
+    reg_expect(hdr("DA_ISP_CRC_UV"), crc.uv, {what, ": CRC_UV"});
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq({what, ": STATUS.results_valid"}, status[7], 1);
+  endtask
+
+  task automatic test_done_three();
+    int unsigned frame;
+    int length;
+    int pulses;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    side_e order[6][3] = '{
+        '{SIDE_OUT, SIDE_REF, SIDE_STATS},
+        '{SIDE_OUT, SIDE_STATS, SIDE_REF},
+        '{SIDE_REF, SIDE_OUT, SIDE_STATS},
+        '{SIDE_REF, SIDE_STATS, SIDE_OUT},
+        '{SIDE_STATS, SIDE_OUT, SIDE_REF},
+        '{SIDE_STATS, SIDE_REF, SIDE_OUT}
+    };
+
+    $display("test: frame done from three sides, CRC and frame-number queues");
+    do_reset(1'b1);
+    stats_with_ref = 1'b0;
+    enable_block();
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("results_valid out of reset", status[7], 0);
+
+    // Every order of the three sides, one frame at a time
+    frame = 0;
+    foreach (order[index]) begin
+      pulse_start(1'b1);
+      pulses = stats_done_pulses;
+      for (int step = 0; step < 3; step++) begin
+        pulse_sides(order[index][step] == SIDE_OUT, order[index][step] == SIDE_REF,
+                    order[index][step] == SIDE_STATS, crc_of(frame));
+        expect_eq($sformatf("order %0d step %0d: frames in flight", index, step),
+                  frames_in_flight(), step == 2 ? 0 : 1);
+        expect_eq($sformatf("order %0d step %0d: statistics done pulses", index, step),
+                  stats_done_pulses - pulses, step == 2 ? 1 : 0);
+      end
+      expect_results(frame, crc_of(frame), $sformatf("order %0d", index));
+      frame++;
+    end
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 6);
+
+    // All three in one cycle
+    pulse_start(1'b1);
+    pulse_sides(1, 1, 1, crc_of(frame));
+    expect_eq("three sides in one cycle", frames_in_flight(), 0);
+    expect_results(frame, crc_of(frame), "three sides in one cycle");
+    frame++;
+
+    // Two frames with both output CRCs queued ahead of the others
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    pulse_sides(1, 0, 0, crc_of(frame));
+    pulse_sides(1, 0, 0, crc_of(frame + 1));
+    pulse_sides(1, 0, 0, crc_of(99));
+    expect_eq("output done beyond the frames in flight ignored", frames_in_flight(), 2);
+    pulse_sides(0, 1, 1, crc_of(99));
+    expect_results(frame, crc_of(frame), "older frame from the CRC queue");
+    pulse_sides(0, 1, 1, crc_of(99));
+    expect_results(frame + 1, crc_of(frame + 1), "newer frame from the CRC queue");
+    frame += 2;
+
+    // The output done of the newer frame in the cycle in which the older ends
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    pulse_sides(1, 0, 1, crc_of(frame));
+    pulse_sides(1, 1, 0, crc_of(frame + 1));
+    expect_results(frame, crc_of(frame), "queue written and read in one cycle");
+    pulse_sides(0, 1, 1, crc_of(99));
+    expect_results(frame + 1, crc_of(frame + 1), "CRC written as the older frame ended");
+    frame += 2;
+
+    // The output done of a frame in the cycle in which it ends
+    pulse_start(1'b1);
+    pulse_sides(0, 1, 1, crc_of(99));
+    pulse_sides(1, 0, 0, crc_of(frame));
+    expect_results(frame, crc_of(frame), "CRC passed straight through");
+    frame++;
+
+    // An abort empties the queue and changes no result
+    pulse_start(1'b1);
+    pulse_sides(1, 0, 0, crc_of(98));
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 0));
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    expect_results(frame - 1, crc_of(frame - 1), "after an abort");
+    frame++;
+    pulse_start(1'b1);
+    pulse_sides(0, 1, 1, crc_of(97));
+    expect_eq("output done from before the abort is gone", frames_in_flight(), 1);
+    pulse_sides(1, 0, 0, crc_of(frame));
+    expect_results(frame, crc_of(frame), "first frame after an abort");
+    frame++;
+
+    // A read in the cycle of the frame-done event returns the value before
+    for (int unsigned which = 0; which < 3; which++) begin
+      logic [15:0] address;
+      logic [31:0] previous;
+      address = which == 0 ? hdr("DA_ISP_RESULT_FRAME") : which == 1 ? hdr("DA_ISP_CRC_Y") :
+          hdr("DA_ISP_CRC_UV");
+      reg_read(address, previous);
+      pulse_start(1'b1);
+      pulse_sides(1, 1, 0, crc_of(frame));
+      fork
+        apb_xfer(1'b0, address, '0, rdata, slverr, waits);
+        pulse_sides(0, 0, 1, crc_of(99));
+      join
+      expect_eq($sformatf("register %0d read in the frame-done cycle", which), rdata, previous);
+      expect_results(frame, crc_of(frame), "after a read that met the frame-done event");
+      frame++;
+    end
+    stats_with_ref = 1'b1;
+  endtask
+
+  // STATISTICS WINDOWS
+  task automatic stats_read(input int unsigned index, input int unsigned bank,
+                            input int delay, input string what);
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    int count;
+    logic [15:0] address;
+    address = index < HIST_BINS ? 16'(hdr("DA_ISP_HIST_BASE") + 4 * index) :
+        16'(hdr("DA_ISP_ZONES_BASE") + 4 * (index - HIST_BINS));
+    stats_delay = delay;
+    count = stats_count;
+    apb_xfer(1'b0, address, '0, rdata, slverr, waits);
+    expect_eq({what, ": one request"}, stats_count, count + 1);
+    expect_eq({what, ": index"}, stats_last.index, index);
+    expect_eq({what, ": bank"}, stats_last.bank, bank);
+    expect_eq({what, ": read request"}, stats_last.write, 0);
+    expect_eq({what, ": data"}, rdata, stats_memory[bank][index]);
+    expect_eq({what, ": PSLVERR"}, slverr, int'(index) == stats_error_index);
+    expect_eq({what, ": wait states"}, waits, delay + 1);
+  endtask
+
+  task automatic test_stats_window();
+    logic [31:0] rdata;
+    logic [31:0] status;
+    bit slverr;
+    int waits;
+    int count;
+    int length;
+
+    $display("test: statistics windows");
+    foreach (stats_memory[bank, index]) stats_memory[bank][index] = stats_word(bank, index);
+    stats_error_index = -1;
+
+    // No wait for init, because the windows are not tables
+    do_reset(1'b0);
+    stats_read(0, 0, 2, "histogram bin 0 before init");
+    lsc_regs_init_done = 1'b1;
+    stats_read(255, 0, 0, "histogram bin 255");
+    stats_read(HIST_BINS, 0, 3, "zone word 0");
+    stats_read(HIST_BINS + 8 * 37 + 6, 0, 1, "gain of zone 37");
+    stats_read(RESULT_ENTRIES - 1, 0, 5, "last zone word");
+
+    // Writes complete at once, change nothing and raise no request
+    count = stats_count;
+    foreach (stats_memory[0][index]) begin
+      if (index == 0 || index == 255 || index == 256 || index == RESULT_ENTRIES - 1) begin
+        logic [15:0] address;
+        address = index < HIST_BINS ? 16'(hdr("DA_ISP_HIST_BASE") + 4 * index) :
+            16'(hdr("DA_ISP_ZONES_BASE") + 4 * (index - HIST_BINS));
+        apb_xfer(1'b1, address, '1, rdata, slverr, waits);
+        expect_eq($sformatf("write to window entry %0d: PSLVERR", index), slverr, 0);
+        expect_eq($sformatf("write to window entry %0d: wait states", index), waits, 0);
+      end
+    end
+    expect_eq("no request for window writes", stats_count, count);
+    expect_true("no request raised by a write", !regs_stats_req.valid);
+    stats_read(0, 0, 0, "bin 0 after a write");
+
+    // An uncorrectable word completes with PSLVERR and aborts nothing
+    enable_block();
+    pulse_start(1'b1);
+    stats_error_index = HIST_BINS + 100;
+    stats_read(HIST_BINS + 100, 0, 2, "uncorrectable word");
+    cycles(2);
+    expect_eq("no abort from a statistics read", ctrl_all_abort, 0);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "no cause from a statistics read");
+    stats_error_index = -1;
+
+    // Busy does not refuse the windows
+    commit();
+    expect_busy(1, "commit pending");
+    stats_read(17, 0, 1, "read while busy");
+    apb_xfer(1'b1, 16'(hdr("DA_ISP_HIST_BASE") + 4 * 17), '1, rdata, slverr, waits);
+    expect_eq("write to the window while busy: PSLVERR", slverr, 0);
+
+    // A frame-done event flips the bank that reads name
+    pulse_done();
+    expect_eq("frame done", frames_in_flight(), 0);
+    stats_read(17, 1, 1, "read after the first frame-done event");
+
+    // A frame-done event in the setup cycle or during the wait does not
+    // change the bank of the read
+    for (int offset = 0; offset < 4; offset++) begin
+      pulse_start(1'b1);
+      stats_delay = 4;
+      count = stats_count;
+      fork
+        apb_xfer(1'b0, 16'(hdr("DA_ISP_ZONES_BASE") + 4 * 5), '0, rdata, slverr, waits);
+        begin
+          cycles(offset);
+          pulse_done();
+        end
+      join
+      expect_eq($sformatf("frame done %0d cycles into a read: bank", offset), stats_last.bank, 1);
+      expect_eq($sformatf("frame done %0d cycles into a read: data", offset), rdata,
+                stats_memory[1][HIST_BINS+5]);
+      expect_eq("statistics bank after the frame done", stats_visible, 0);
+      stats_read(HIST_BINS + 5, 0, 0, "read after the frame done");
+      pulse_start(1'b1);
+      pulse_done();
+      stats_read(HIST_BINS + 5, 1, 0, "read after the second frame done");
+    end
+
+    // An abort leaves the visible bank
+    pulse_start(1'b1);
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 0));
+    wait_abort_end(length);
+    stats_read(3, 1, 0, "read after an abort");
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("results_valid after frames", status[7], 1);
+
+    // The statistics buffer report counts corrections and raises no fault
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_write(hdr("DA_ISP_CNT_BUFFER_CORRECTED"), 0);
+    pulse_buffer(BUF_STATS, buffer_event(2, 1'b1));
+    expect_counter("DA_ISP_CNT_BUFFER_CORRECTED", 2);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
+               "statistics buffer report sets PIXEL_CORRECTED only");
+    expect_eq("no abort from the statistics buffer report", ctrl_all_abort, 0);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+  endtask
+
+  // WATCHDOG
+  // In the k-th cycle after the accepted start pulse a frame's age is k. The
+  // fault pulse follows the cycle in which the age reaches the limit, and
+  // ERR_STATUS and the abort follow the pulse.
+  task automatic expect_abort_after(input int wait_cycles, input string what);
+    for (int cycle = 0; cycle < wait_cycles; cycle++) begin
+      if (ctrl_all_abort) begin
+        expect_true($sformatf("%s: abort %0d cycles early", what, wait_cycles - cycle), 0);
+        return;
+      end
+      @(negedge clk);
+    end
+    expect_eq({what, ": abort"}, ctrl_all_abort, 1);
+  endtask
+
+  task automatic test_watchdog();
+    int length;
+    int rises;
+    logic [31:0] status;
+    logic [31:0] aborted;
+
+    $display("test: frame watchdog");
+    do_reset(1'b1);
+    enable_block();
+    reg_write(hdr("DA_ISP_WATCHDOG"), 100);
+    rises = abort_rises;
+
+    // One frame in flight
+    pulse_start(1'b1);
+    expect_abort_after(101, "one frame, limit 100");
+    reg_read(hdr("DA_ISP_ERR_STATUS"), status);
+    expect_eq("WATCHDOG cause", status, 1 << CAUSE_WATCHDOG);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0000 | CAUSE_WATCHDOG, "WATCHDOG logged");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "WATCHDOG logs line zero");
+    reg_expect(hdr("DA_ISP_ERR_FRAME"), 1, "WATCHDOG frame number");
+    expect_eq("irq with WATCHDOG", irq, 1);
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
+    expect_eq("one abort", abort_rises - rises, 1);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // Two frames in flight, the oldest times out and both abort
+    pulse_start(1'b1);
+    cycles(20);
+    pulse_start(1'b1);
+    expect_abort_after(101 - 21, "two frames, the oldest at the limit");
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 3);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // The oldest ends in time, and the newer one times out on its own age
+    pulse_start(1'b1);
+    cycles(30);
+    pulse_start(1'b1);
+    cycles(40);
+    pulse_done();
+    expect_abort_after(101 - 41, "the newer frame at the limit");
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 1);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 4);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // A frame that ends in the cycle its age reaches the limit does not fault
+    pulse_start(1'b1);
+    cycles(99);
+    pulse_done();
+    cycles(5);
+    expect_eq("frame done at the limit", ctrl_all_abort, 0);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "no WATCHDOG for a frame done at its limit");
+
+    // A limit written below a running age faults at once
+    reg_write(hdr("DA_ISP_WATCHDOG"), 0);
+    pulse_start(1'b1);
+    cycles(300);
+    expect_eq("no fault with the watchdog off", ctrl_all_abort, 0);
+    reg_write(hdr("DA_ISP_WATCHDOG"), 250);
+    expect_abort_after(2, "limit written below the age");
+    wait_abort_end(length);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_WATCHDOG, "WATCHDOG after the write");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // Ages keep running in an abort, but the watchdog raises nothing there
+    reg_write(hdr("DA_ISP_WATCHDOG"), 40);
+    pulse_start(1'b1);
+    all_ctrl_idle[3] = 1'b0;
+    pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 0, 5));
+    cycles(100);
+    all_ctrl_idle[3] = 1'b1;
+    wait_abort_end(length);
+    reg_read(hdr("DA_ISP_ERR_STATUS"), status);
+    expect_eq("no WATCHDOG during an abort", status, 1 << CAUSE_TABLE_FATAL);
+    cycles(60);
+    expect_eq("no WATCHDOG with no frame in flight", ctrl_all_abort, 0);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_read(hdr("DA_ISP_CNT_FRAME_ABORT"), aborted);
+    expect_eq("frames aborted by the watchdog test", aborted, 6);
+  endtask
+
+  // ABORT LIMIT AND BUS HANG
+  task automatic test_bus_hang();
+    int length;
+    logic [31:0] status;
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: abort limit and bus hang");
+    do_reset(1'b1);
+    enable_block();
+
+    // Limit zero never hangs
+    reg_write(hdr("DA_ISP_ABORT_LIMIT"), 0);
+    pulse_start(1'b1);
+    all_ctrl_idle[7] = 1'b0;
+    pulse_fault(2, make_fault(CAUSE_OUT_WRITE, 0, 0));
+    cycles(300);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("no bus hang with the limit off", status[6], 0);
+    all_ctrl_idle[7] = 1'b1;
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // The abort age is 1 in the first abort cycle. The hang flag rises at the
+    // edge that ends the cycle at the limit, and the cause one cycle later.
+    reg_write(hdr("DA_ISP_ABORT_LIMIT"), 40);
+    pulse_start(1'b1);
+    pulse_start(1'b1);
+    all_ctrl_idle[9] = 1'b0;
+    pulse_fault(0, make_fault(CAUSE_LINE_ORDER, 2, 9));
+    expect_eq("abort in its first cycle", ctrl_all_abort, 1);
+    pulse_start(1'b0);
+    cycles(38);
+    expect_eq("no hang before the limit", dut.ctrl_regs_bus_hang, 0);
+    cycles(1);
+    expect_eq("bus hang after the limit", dut.ctrl_regs_bus_hang, 1);
+    expect_eq("BUS_HANG one cycle after the flag",
+              dut.u_log.log_regs_err_status[CAUSE_BUS_HANG], 0);
+    cycles(1);
+    expect_eq("BUS_HANG set", dut.u_log.log_regs_err_status[CAUSE_BUS_HANG], 1);
+    expect_eq("irq with BUS_HANG", irq, 1);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("STATUS.bus_hang", status[6], 1);
+    expect_eq("STATUS.aborting during the hang", status[3], 1);
+    reg_read(hdr("DA_ISP_ERR_STATUS"), status);
+    expect_eq("causes with the hang", status, (1 << CAUSE_LINE_ORDER) | (1 << CAUSE_BUS_HANG));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0201, "first fault stays logged");
+
+    // Starts during the hang are neither counted nor ended. The count holds
+    // the start of the first case, the two accepted starts and the dropped one.
+    for (int start = 0; start < 3; start++) begin
+      pulse_start(1'b0);
+      cycles(3);
+    end
+    expect_counter("DA_ISP_CNT_FRAME_START", 4);
+    cycles(500);
+    expect_eq("abort goes on during the hang", ctrl_all_abort, 1);
+    expect_eq("aligner disabled during the hang", ctrl_align_enable, 0);
+
+    // The abort completes later, and ends the frames and the start from before the hang
+    all_ctrl_idle[9] = 1'b1;
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 4);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("bus hang stays after the abort", status[6], 1);
+    expect_eq("idle after the abort", status[0], 1);
+    expect_eq("aligner stays disabled", ctrl_align_enable, 0);
+
+    // No frame until reset, whatever CTRL.enable holds
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_CTRL"), 1);
+    cycles(5);
+    expect_eq("aligner disabled after enable", ctrl_align_enable, 0);
+    pulse_start(1'b0);
+    cycles(30);
+    expect_counter("DA_ISP_CNT_FRAME_START", 4);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("ERR_STATUS clear leaves the hang", status[6], 1);
+
+    // Reset clears it
+    do_reset(1'b1);
+    reg_read(hdr("DA_ISP_STATUS"), status);
+    expect_eq("bus hang cleared by reset", status[6], 0);
+    enable_block();
+
+    // A stop with a stuck unit logs BUS_HANG first, and a bus timeout in the
+    // same cycle ranks ahead of it
+    reg_write(hdr("DA_ISP_ABORT_LIMIT"), 40);
+    pulse_start(1'b1);
+    all_ctrl_idle[7] = 1'b0;
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    cycles(40);
+    expect_eq("hang flag in the timeout cycle", dut.ctrl_regs_bus_hang, 1);
+    pulse_fault(5, make_fault(CAUSE_BUS_TIMEOUT, 1, 4));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_010A, "BUS_TIMEOUT logged ahead of BUS_HANG");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 4, "channel of the timeout");
+    do_reset(1'b1);
+    enable_block();
+    reg_write(hdr("DA_ISP_ABORT_LIMIT"), 40);
+    pulse_start(1'b1);
+    all_ctrl_idle[7] = 1'b0;
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    cycles(45);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000B, "BUS_HANG logged after a stop");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "BUS_HANG logs line zero");
+    all_ctrl_idle[7] = 1'b1;
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
+    do_reset(1'b1);
+  endtask
+
+  // FAULT ORDER OF THE NEW CAUSES
+  task automatic expect_logged(input cause_e cause, input int exposure, input int line,
+                               input logic [31:0] causes, input string what);
+    int length;
+    wait_abort_end(length);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0000 | (exposure << 8) | cause,
+               {what, ": ERR_CAUSE"});
+    reg_expect(hdr("DA_ISP_ERR_LINE"), line, {what, ": ERR_LINE"});
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), causes, {what, ": ERR_STATUS"});
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+  endtask
+
+  task automatic test_new_causes();
+    int length;
+
+    $display("test: bus timeout and watchdog logging and order");
+    do_reset(1'b1);
+    enable_block();
+
+    // Each master alone
+    pulse_fault(4, make_fault(CAUSE_BUS_TIMEOUT, 0, 2));
+    expect_logged(CAUSE_BUS_TIMEOUT, 0, 2, 1 << CAUSE_BUS_TIMEOUT, "m_out B timeout");
+    pulse_fault(5, make_fault(CAUSE_BUS_TIMEOUT, 1, 4));
+    expect_logged(CAUSE_BUS_TIMEOUT, 1, 4, 1 << CAUSE_BUS_TIMEOUT, "m_ref R timeout");
+
+    // Both masters in one cycle: m_out first
+    out_ctrl_timeout_fault = make_fault(CAUSE_BUS_TIMEOUT, 0, 1);
+    ref_ctrl_timeout_fault = make_fault(CAUSE_BUS_TIMEOUT, 1, 0);
+    cycles(1);
+    idle_inputs();
+    expect_logged(CAUSE_BUS_TIMEOUT, 0, 1, 1 << CAUSE_BUS_TIMEOUT, "both masters");
+
+    // A buffer fault ranks ahead of the timeouts, the output writer ahead of both
+    all_regs_buffer[BUF_SDN] = buffer_event(0, 1'b1);
+    ref_ctrl_timeout_fault = make_fault(CAUSE_BUS_TIMEOUT, 1, 3);
+    cycles(1);
+    idle_inputs();
+    expect_logged(CAUSE_BUFFER_UNCORRECTABLE, 0, 0,
+                  (1 << CAUSE_BUFFER_UNCORRECTABLE) | (1 << CAUSE_BUS_TIMEOUT),
+                  "buffer fault and timeout");
+    out_ctrl_fault = make_fault(CAUSE_OUT_WRITE, 0, 33);
+    out_ctrl_timeout_fault = make_fault(CAUSE_BUS_TIMEOUT, 0, 0);
+    cycles(1);
+    idle_inputs();
+    expect_logged(CAUSE_OUT_WRITE, 0, 33, (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_BUS_TIMEOUT),
+                  "write fault and timeout");
+
+    // The watchdog pulse meets a timeout, then a buffer fault. The pulse
+    // comes 101 cycles after the accept pulse with a limit of 100.
+    reg_write(hdr("DA_ISP_WATCHDOG"), 100);
+    pulse_start(1'b1);
+    cycles(100);
+    out_ctrl_timeout_fault = make_fault(CAUSE_BUS_TIMEOUT, 0, 0);
+    ref_ctrl_timeout_fault = make_fault(CAUSE_BUS_TIMEOUT, 1, 3);
+    cycles(1);
+    idle_inputs();
+    expect_logged(CAUSE_WATCHDOG, 0, 0, (1 << CAUSE_WATCHDOG) | (1 << CAUSE_BUS_TIMEOUT),
+                  "watchdog and timeouts");
+    pulse_start(1'b1);
+    cycles(100);
+    all_regs_buffer[BUF_TONE] = buffer_event(0, 1'b1);
+    cycles(1);
+    idle_inputs();
+    expect_logged(CAUSE_BUFFER_UNCORRECTABLE, 0, 0,
+                  (1 << CAUSE_WATCHDOG) | (1 << CAUSE_BUFFER_UNCORRECTABLE),
+                  "buffer fault and watchdog");
+    reg_write(hdr("DA_ISP_WATCHDOG"), 0);
+
+    // ERR_STATUS[11:0] rearms the log: bit 10 alone keeps it armed off
+    pulse_fault(4, make_fault(CAUSE_BUS_TIMEOUT, 0, 0));
+    wait_abort_end(length);
+    pulse_fault(0, make_fault(CAUSE_BEAT_GAP, 2, 77));
+    wait_abort_end(length);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000A, "log held by bit 10");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_BEAT_GAP);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000A, "log held while bit 10 stays");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_BUS_TIMEOUT);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_000A, "log rearmed by clearing bit 10");
+    pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 0, 12));
+    expect_logged(CAUSE_TABLE_FATAL, 0, 12, 1 << CAUSE_TABLE_FATAL, "fault after the rearm");
+
+    // Timeouts during an abort set the cause and start nothing new
+    pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 3));
+    cycles(2);
+    pulse_fault(5, make_fault(CAUSE_BUS_TIMEOUT, 1, 1));
+    expect_logged(CAUSE_LINE_LENGTH, 0, 3, (1 << CAUSE_LINE_LENGTH) | (1 << CAUSE_BUS_TIMEOUT),
+                  "timeout during an abort");
   endtask
 
   // SEQUENCE
@@ -2278,6 +3044,12 @@ module tb_ctrl;
     test_noise_table();
     test_ref_causes();
     test_buffer_counter();
+    test_limit_registers();
+    test_done_three();
+    test_stats_window();
+    test_watchdog();
+    test_bus_hang();
+    test_new_causes();
     test_random(1, 20000);
     test_random(7, 20000);
 

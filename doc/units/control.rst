@@ -2,11 +2,18 @@ Register file and control
 =========================
 
 The register file (``da_regs``) holds the APB slave, the shadow set, the two
-contexts, the ghost, SDN, tone and noise tables, the event counters, the error
-log and ``irq``. It contains the frame sequencer (``da_ctrl``), which keeps the
-frames in flight, the commit request, the stamp of the next frame start and the
-abort. Every signal that leaves for another unit comes from a flop, except
-``ctrl_align_stamp``, which is an XOR and an OR of flops.
+contexts, the ghost, SDN, tone and noise tables, the limit registers and the
+window logic of the LSC and statistics tables. The error log, ``irq`` and the
+event counters sit in ``da_regs_log``. The frame sequencer (``da_ctrl``) keeps
+the frames in flight with their ages, the commit request, the stamp of the next
+frame start, the abort with its bus-hang watch, and the results of the last
+completed frame.
+
+Every signal that leaves for another unit comes from a flop, with two
+exceptions. ``ctrl_align_stamp`` is an XOR and an OR of flops, and
+``ctrl_stats_frame_done`` is the frame-done decision itself, a few gates from
+the done pulses and the sequencer's counts, because the statistics unit must
+flip its visible bank at the same edge as the result registers.
 
 Register accesses
 -----------------
@@ -23,7 +30,8 @@ event.
 
    * - Access
      - Wait states
-   * - control, status, counters, shadow set, unlisted addresses
+   * - control, status, limits, results, counters, shadow set, unlisted
+       addresses
      - 0
    * - ghost, SDN, tone and noise windows, write
      - 0 once ``STATUS.init_done`` is set
@@ -34,11 +42,38 @@ event.
        unit takes to raise ``lsc_regs_rsp.ready``
    * - refused write (busy)
      - 0 once init is done for a table window
+   * - statistics windows, read
+     - one more than the cycles the statistics unit takes to raise
+       ``stats_regs_rsp.ready``
+   * - statistics windows, write
+     - 0
 
 An LSC access raises ``regs_lsc_req`` in the cycle after the setup cycle (or
 after init completes) and holds it until ``lsc_regs_rsp.ready``. The bank is
 the shadow bank of the LSC table when the request is raised. Write data and
 read data are masked to the 12 bits of an entry.
+
+A read of the statistics windows raises ``regs_stats_req`` in the cycle after
+the setup cycle and holds it until ``stats_regs_rsp.ready``. The index is
+the histogram bin (0 to 255) or 256 plus the zone word number
+((address - 0xC000) / 4). ``regs_stats_req.bank`` names the result bank that
+was visible in the setup cycle. The register file keeps that bit itself. It is
+0 after reset and flips at every ``ctrl_stats_frame_done``. The statistics
+unit picks the bank by the same rule on its own, so a frame-done event in the
+setup cycle or during the wait does not change the frame that the read
+returns, and the field serves the checks. ``prdata`` is ``stats_regs_rsp.rdata`` as the unit gives it and
+``pslverr`` is ``stats_regs_rsp.error``. The windows wait neither for init nor
+for busy, because they are not tables. A write to them completes in the next
+cycle without error and raises no request.
+
+Limits
+------
+
+``WATCHDOG`` (32 bits), ``ABORT_LIMIT`` (32 bits) and ``BUS_TIMEOUT``
+(16 bits) are plain flops outside the shadow set. A write is never refused and
+the new value acts from the cycle after the edge that ends the write.
+``BUS_TIMEOUT`` leaves on ``regs_all_timeout`` for the two bus watchers, and
+the other two go to the sequencer, which compares them in every cycle.
 
 Commit and busy
 ---------------
@@ -102,11 +137,20 @@ statistics unit. The oldest frame ends, with one frame-done event, in the
 cycle in which all three counts are above zero, and all three then drop by
 one. In the same cycle ``ctrl_stats_frame_done`` pulses, and ``CRC_Y``,
 ``CRC_UV``, ``RESULT_FRAME`` and ``STATUS.results_valid`` take that frame's
-values at the edge that ends it. The CRCs come with ``out_ctrl_frame_done``
-and wait in a queue of two until their frame is done. A pulse that would take its count
-above the frames in flight is ignored, and so is a pulse while the abort is
-high, because every frame in flight at an abort ends with frame-abort. The
-abort clears both counts when it ends.
+values at the edge that ends it.
+
+The CRCs come on ``out_ctrl_crc`` with ``out_ctrl_frame_done`` and wait in a
+queue of two, whose entries are the frames that the output writer has finished
+and that have not ended yet. When the output writer's pulse for the oldest frame
+comes in the cycle of its frame-done event, the CRCs pass straight to
+``CRC_Y`` and ``CRC_UV``. ``RESULT_FRAME`` takes the frame number that the
+sequencer stored with the frame at its accepted start, which is the count of
+accepted starts before it.
+
+A pulse that would take its count above the frames in flight is ignored, and
+so is a pulse while the abort is high, because every frame in flight at an
+abort ends with frame-abort. The abort clears the three counts and the CRC
+queue when it ends, and changes none of the result registers.
 
 Abort
 -----
@@ -116,7 +160,7 @@ raises ``ctrl_all_abort`` at the next edge. ``ctrl_align_enable`` falls at the
 same edge. The abort is high for at least 16 cycles and ends at the first edge
 at which 16 cycles have passed and every bit of ``all_ctrl_idle`` is high. At
 that edge the frames in flight go to zero and ``ctrl_align_enable`` rises
-again if ``CTRL.enable`` is set. One edge later ``CNT_FRAME_ABORT`` grows by
+again if ``CTRL.enable`` is set and no bus hang was seen. One edge later ``CNT_FRAME_ABORT`` grows by
 those frames plus the dropped starts, including a start beat dropped in the
 abort's last cycle, which the aligner reports only then. Done pulses that
 arrive during the abort are ignored, so a frame whose two pulses both come
@@ -150,17 +194,74 @@ then is aborted with the others.
    * - 10
      - statistics
 
+Watchdog
+--------
+
+Each frame in flight carries an age, which is 1 in the cycle after its
+accepted start pulse and grows by one in every cycle, also during an abort. It
+saturates at 2^32 - 1. In every cycle outside an abort the sequencer compares
+the ages with ``WATCHDOG`` when it is not zero. A frame whose frame-done event
+falls in the cycle takes no part, so a frame that ends in the cycle its age
+reaches the limit does not fault. The oldest frame has the largest age, so
+only it, or the second frame in the cycle the oldest ends, is compared.
+
+When an age reaches or passes the limit, the sequencer raises a one-cycle
+``WATCHDOG`` fault (exposure and line zero) at the next edge, and the error
+log and the abort follow at the edge after. With a limit of N, a frame whose
+start pulse came in cycle c therefore raises ``ctrl_all_abort`` and
+``ERR_STATUS[9]`` in cycle c + N + 2. A limit written below a running age
+raises them in the third cycle after the write ends. A hit in the cycle in
+which another fatal fault starts an abort still gives the fault pulse, which
+then sets the cause bit during the abort.
+
+Bus hang
+--------
+
+The sequencer counts the cycles of every abort. The count is 1 in the first
+cycle in which ``ctrl_all_abort`` is high. In a cycle in which the count has
+reached ``ABORT_LIMIT`` (not zero) and the abort does not end,
+``STATUS.bus_hang`` is set at the edge, a one-cycle ``BUS_HANG`` fault
+(exposure and line zero) follows in the next cycle, and ``ERR_STATUS[11]`` and
+``irq`` one edge later. Because an abort lasts at least 16 cycles, a limit of
+16 or less always hangs, so software keeps it well above that.
+
+While the flag is set:
+
+* the abort goes on until every unit is idle, which may never happen,
+* ``ctrl_align_enable`` stays low, so the aligner discards every beat and
+  accepts no start,
+* the start gate is closed, so frame-start pulses are neither counted nor
+  dropped into the abort,
+* ``CTRL.enable`` writes change the stored bit and can start a stop abort,
+  but no frame is taken.
+
+If the abort completes, the frames that were in flight and the starts dropped
+before the flag rose end with frame-abort events as usual. Only reset clears
+the flag.
+
+Bus timeouts
+------------
+
+The two bus watchers (``da_axi_timeout`` on ``m_out`` and ``m_ref``) report
+on ``out_ctrl_timeout_fault`` and ``ref_ctrl_timeout_fault``. Each watcher
+names the master in the exposure field and the channel in the line field,
+and picks the lowest channel code when two of its timers fire together. The
+error log ranks ``m_out`` ahead of ``m_ref``.
+
 Protected buffers
 -----------------
 
 Every protected buffer reports on one input, ``all_regs_buffer``, an array of
 ``buffer_events_t`` with one entry per source: the elastic output buffers of
 the front end, merge, temporal denoise, spatial denoise, demosaic, colour
-matrix and tone units, and the output writer's burst buffers. Each entry
+matrix and tone units, the output writer's burst buffers and the statistics
+unit's result RAMs. Each entry
 carries the codewords corrected in that cycle and an uncorrectable flag. The
 register file sums the corrected counts into ``CNT_BUFFER_CORRECTED``, sets
 ``PIXEL_CORRECTED`` when any count is not zero, and raises
-``BUFFER_UNCORRECTABLE`` when any flag is set.
+``BUFFER_UNCORRECTABLE`` when any flag is set, except the statistics entry's
+flag. A statistics word feeds no pixel, and its read reports the error with
+``pslverr``, so that flag is left unused.
 
 An elastic buffer's status port has one corrected bit per popped beat, so it
 counts one codeword for a beat whatever the number of codewords that were
@@ -177,8 +278,9 @@ Error log
   is one cycle.
 * When two fatal faults arrive in one cycle with the log empty, the aligner's
   is logged first, then the front end's, then the output writer's write
-  fault, then a buffer fault, then ``WATCHDOG``, then ``BUS_TIMEOUT`` and
-  ``BUS_HANG``.
+  fault, then a buffer fault, then ``WATCHDOG``, then ``BUS_TIMEOUT`` of
+  ``m_out``, of ``m_ref``, then ``BUS_HANG``. ``WATCHDOG`` and ``BUS_HANG``
+  come from the sequencer and ``BUS_TIMEOUT`` from the bus watchers.
 * A buffer fault logs line and exposure zero, whichever buffer raised it.
 * ``REF_READ`` and ``REF_WRITE`` come from the reference DMA's
   ``read_error`` and ``write_error`` events. ``PIXEL_CORRECTED`` also takes
@@ -191,7 +293,7 @@ Error log
   fault.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
-  left ``ERR_STATUS[8:0]`` empty.
+  left ``ERR_STATUS[11:0]`` empty.
 
 Table defaults
 --------------
@@ -225,6 +327,19 @@ Latencies
    * - ``all_ctrl_idle`` all high (after 16 abort cycles)
      - ``ctrl_all_abort`` low
      - 1
+   * - last of the three done pulses
+     - ``ctrl_stats_frame_done``; ``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV``,
+       ``STATUS.results_valid``
+     - 0; 1
+   * - age reaching ``WATCHDOG``
+     - ``WATCHDOG`` fault pulse; ``ERR_STATUS[9]``, ``ctrl_all_abort``
+     - 1; 2
+   * - abort count reaching ``ABORT_LIMIT``
+     - ``STATUS.bus_hang``; ``ERR_STATUS[11]``, ``irq``
+     - 1; 2
+   * - ``BUS_TIMEOUT`` write ending
+     - ``regs_all_timeout``
+     - 1
 
 Verification
 ------------
@@ -233,16 +348,17 @@ The unit testbench drives the APB port and the unit-facing pulses directly,
 and takes its register addresses from the C register header, which it also
 compares with the shared package. Expected values come from the register map
 and the unit chapters. The noise defaults are computed in the testbench from
-the formula of the temporal denoiser chapter. The bound checkers watch the APB
-protocol, the frame accounting, the reference announcements and the abort
-rules in every run.
+the formula of the temporal denoiser chapter. A model of the statistics unit
+answers window reads from two banks after a chosen delay. The bound checkers
+watch the APB protocol, the statistics requests, the frame accounting, the
+reference announcements, the abort rules and the bus-hang rules in every run.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Result
-   * - access in the first cycle after reset, reset values and masks of all 45
+   * - access in the first cycle after reset, reset values and masks of all 49
        shadow words, reserved bits
      - pass
    * - table access during init (tone, ghost, noise, LSC)
@@ -290,7 +406,7 @@ rules in every run.
    * - ``PIXEL_CORRECTED`` and ``PIXEL_LOST`` from the temporal line store
        and reference words, no cause from a fallback tile alone
      - pass
-   * - ``CNT_BUFFER_CORRECTED`` from each of the eight sources, all at once,
+   * - ``CNT_BUFFER_CORRECTED`` from each of the nine sources, all at once,
        clear in the cycle of an increment, no count for uncorrectable words
      - pass
    * - counter mapping of all 27 counters, clear in the cycle of an increment
@@ -300,7 +416,38 @@ rules in every run.
      - pass, 1 cycle
    * - reset in mid-traffic, access in the first cycle after it
      - pass
-   * - random frame traffic with both done pulses, two seeds of 20,000 cycles
+   * - ``WATCHDOG``, ``ABORT_LIMIT``, ``BUS_TIMEOUT``: header, reset, mask,
+       ``regs_all_timeout`` in the cycle after the write, writes while busy;
+       ``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV`` read-only
+     - pass
+   * - frame done in each of the six orders of the three sides and with all
+       three in one cycle, ``ctrl_stats_frame_done`` only at the event
+     - pass
+   * - CRC queue with two frames, queue written and read in one cycle, CRC
+       passed straight through, abort emptying the queue and keeping the
+       results, ``RESULT_FRAME`` and CRC reads in the frame-done cycle
+     - pass
+   * - statistics windows: first and last entry of each window, index and bank,
+       wait states for delays 0 to 5, no wait for init or busy, writes
+       ignored with no request, uncorrectable word with ``pslverr`` and no
+       abort, frame-done event in the setup cycle and in each wait cycle,
+       bank after an abort, statistics buffer report
+     - pass
+   * - watchdog with one frame, two frames (oldest at the limit, newer at its
+       own limit), a frame done at its limit, a limit written below a running
+       age, limit zero, no fault during an abort
+     - pass
+   * - bus hang: limit zero, flag and cause timing, first fault kept, abort
+       going on, starts not counted, abort completing with the frames and the
+       dropped start, no frame after it whatever ``CTRL.enable`` holds, reset
+       clearing it, ``BUS_HANG`` logged after a stop and behind a bus timeout
+     - pass
+   * - ``BUS_TIMEOUT`` of each master, both in one cycle, behind a buffer fault
+       and a write fault, ``WATCHDOG`` ahead of timeouts and behind a buffer
+       fault, rearm by ``ERR_STATUS[10]``, timeout during an abort
+     - pass
+   * - random frame traffic with the three done pulses, two seeds of 20,000
+       cycles
      - pass
 
 Counter wrap at 2^32 is not exercised, because it cannot be reached in a

@@ -10,5 +10,6 @@
 -f rtl/demosaic/demosaic.f
 -f rtl/ccm/ccm.f
 -f rtl/tone/tone.f
+-f rtl/stats/stats.f
 -f rtl/out/out.f
 rtl/top/da_top.sv

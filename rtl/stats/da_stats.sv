@@ -128,6 +128,7 @@ module da_stats
         row_last_q <= ends_zone_row(row_in + 1'b1, ZONE_SHIFT + 32'(frame_cfg.height_code));
       end else begin
         column_next_q <= column_in + 1'b1;
+        row_next_q <= row_in;
         row_last_q <= row_last_in;
       end
       in_frame_q <= !eof_in;
@@ -379,9 +380,11 @@ module da_stats
 
   // Seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [3:0] check_unused;
+  logic       check_building;
+  logic [4:0] check_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign check_unused = {check_copy_write, check_read};
+  assign check_building = state_q == ST_ISSUE || state_q == ST_BUILD;
+  assign check_unused = {check_copy_write, check_read, check_building};
 
 endmodule

@@ -154,7 +154,7 @@ module da_stats_gain
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       sum_g6 <= SUM_W'({partial_high_g5, COUNT_W'(0)}) + SUM_W'(partial_low_g5) +
-          (SUM_W'(1) << (lead_g5 + LEAD_W'(6)));
+          (SUM_W'(1) << (32'(lead_g5) + 6));
       lead_g6 <= lead_g5;
       zero_g6 <= zero_g5;
     end

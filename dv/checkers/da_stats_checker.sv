@@ -1,0 +1,80 @@
+// Assertions bound into the statistics unit.
+module da_stats_checker
+  import da_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctrl_all_abort,
+    input logic        tone_stats_valid,
+    input rgb_beat_t   tone_stats_beat,
+    input logic        stats_tone_ready,
+    input logic        stats_tone_gain_valid,
+    input logic        stats_ctrl_frame_done,
+    input table_req_t  regs_stats_req,
+    input result_rsp_t stats_regs_rsp,
+    input logic        visible_bank_q,
+    input logic [1:0]  check_copy_write,
+    input logic [1:0]  check_read,
+    input logic        check_building
+);
+
+  // Frames whose last beat was taken and whose statistics are not yet stored
+  logic [1:0] ended_q;
+  logic       eof_taken;
+  logic       sof_taken;
+
+  assign eof_taken = tone_stats_valid && stats_tone_ready && !ctrl_all_abort &&
+      tone_stats_beat.mark.eof;
+  assign sof_taken = tone_stats_valid && stats_tone_ready && !ctrl_all_abort &&
+      tone_stats_beat.mark.sof;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+    end else if (ctrl_all_abort) begin
+      ended_q <= '0;
+    end else begin
+      ended_q <= ended_q + 2'(eof_taken) - 2'(stats_ctrl_frame_done);
+    end
+  end
+
+  // HANDSHAKE
+  assert property (@(posedge clk) disable iff (!rst_n) tone_stats_valid |-> stats_tone_ready)
+  else $error("da_stats %m: beat taken while ready is low");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_abort |=> !stats_tone_ready)
+  else $error("da_stats %m: ready high after an abort cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({stats_tone_ready,
+                                                                    stats_tone_gain_valid,
+                                                                    stats_ctrl_frame_done}))
+  else $error("da_stats %m: unknown control output");
+
+  // FRAME DONE
+  assert property (@(posedge clk) disable iff (!rst_n) stats_ctrl_frame_done |-> ended_q != '0)
+  else $error("da_stats %m: frame done without a frame that reached its end");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stats_ctrl_frame_done |-> !ctrl_all_abort)
+  else $error("da_stats %m: frame done during an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sof_taken |-> ended_q == '0 || (ended_q == 2'd1 && stats_ctrl_frame_done))
+  else $error("da_stats %m: a frame started before the previous frame was stored");
+
+  // RESULT BANKS
+  assert property (@(posedge clk) disable iff (!rst_n) !check_copy_write[visible_bank_q])
+  else $error("da_stats %m: copy writes the visible bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (check_copy_write & check_read) == '0)
+  else $error("da_stats %m: window read and copy on one RAM in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stats_regs_rsp.ready |-> regs_stats_req.valid)
+  else $error("da_stats %m: window response without a request");
+
+  // GAINS
+  assert property (@(posedge clk) disable iff (!rst_n) stats_tone_gain_valid |-> check_building)
+  else $error("da_stats %m: zone gain outside a gain build");
+
+endmodule
+
+bind da_stats da_stats_checker u_stats_checker (.*);

@@ -77,7 +77,7 @@ Ports
 ``stats_tone_ready`` is a flop output. It is low while a zone row is written
 and built, while a frame's statistics wait for an earlier frame or are
 copied, and during an abort. The tone unit takes a beat only in a cycle in
-which it is high.
+which it is high. The hold times are given under Timing.
 
 Per pixel
 ---------
@@ -172,7 +172,8 @@ values, gain included, are zero.
 The gains of frame N are sent to the tone unit as they are built, one zone per
 cycle, and the tone unit uses them for frame N + 1 (see the tone chapter).
 The unit raises ``stats_tone_built`` once the last gain of a frame has been
-sent.
+sent, in the cycle after it. ``stats_tone_gain_valid`` is high only while a
+zone row is being built, and never for a zone outside the grid.
 
 Storage
 -------
@@ -205,6 +206,90 @@ uncorrectable codeword is copied as read and read over APB with ``pslverr``.
 The unit's buffer report never raises ``BUFFER_UNCORRECTABLE``, because a
 statistics word feeds no pixel.
 
+We hold the RAMs as follows. Each is a single-port RAM of 256 entries behind
+the project's RAM wrapper, and the histogram counts and the counts of a zone
+record are zero-extended to 32 bits before they are encoded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Entry
+     - Word
+   * - live zone RAM
+     - zone z
+     - the seven values ``RSUM`` to ``GAIN`` of zone z, value k at word
+       bits [44k + 43 : 44k]
+   * - histogram bank 0 and 1
+     - bin i
+     - the count of bin i
+   * - zone bank 0 and 1
+     - zone z
+     - as the live zone RAM
+
+A zone row writes the records of all 16 zone columns, those outside the grid
+included, and the copy writes every entry of the hidden bank. For a zone
+outside the grid the copy writes zero words (which are valid codewords) and
+counts no correction, whatever the live RAM holds. "Copied as read" applies
+to the whole value: if either codeword of a value is uncorrectable, the
+44-bit word of that value goes to the result bank unchanged, and the other
+values of the record are re-encoded as usual.
+
+The copy can correct up to 14 codewords in one cycle, more than one report
+carries. The unit keeps the count and hands it on at most seven per cycle,
+so every correction is reported, a few cycles late at worst.
+
+Timing
+------
+
+Let the beat that ends a zone row be taken in cycle t. Its sums are complete
+at the end of cycle t + 3, the 16 zone columns enter the gain pipeline in
+cycles t + 5 to t + 20, and the gain of zone column c leaves on
+``stats_tone_gain_valid`` in cycle t + 13 + c. The last record is written in
+cycle t + 30, and ``stats_tone_ready`` is low from cycle t + 1 to t + 31,
+so the next beat can be taken in cycle t + 32. For the last zone row of a
+frame ``stats_tone_built`` pulses in cycle t + 29.
+
+At the end of frame the copy follows. If no earlier frame is waiting for its
+frame-done, the copy reads entry i in cycle t + 33 + i and writes it in cycle
+t + 37 + i. ``stats_ctrl_frame_done`` pulses in cycle t + 294, and
+``stats_tone_ready`` is high again in the same cycle, so the input is held
+for 293 cycles. A frame-done of the earlier frame that comes in cycle
+u >= t + 31 delays the copy to start in cycle u + 2 instead, and every later
+step by the same amount.
+
+Window reads
+------------
+
+The register file holds ``regs_stats_req.valid`` high from the cycle after the
+APB setup cycle until the cycle in which ``stats_regs_rsp.ready`` is high,
+which is the fourth cycle of the request. The index is decoded as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Word
+   * - 0 to 255
+     - histogram bin i
+   * - 256 + 8z + k, k < 7
+     - value k of zone z, in the order of the ``ZONES`` window
+   * - 256 + 8z + 7
+     - zero
+   * - 2304 and above
+     - zero
+
+A read returns the bank that was visible in the cycle before its first
+request cycle, that is its APB setup cycle. A ``ctrl_stats_frame_done`` in
+that cycle makes the other bank visible only for later reads. The RAM is read
+in the first request cycle, and since a copy never starts before the cycle
+after the frame-done that precedes it and writes its first entry four cycles
+after its start, a read and a copy never meet on one RAM. Before the first
+frame-done after reset every read returns zero without reading a RAM. A
+write request completes in the same number of cycles with zero data and no
+error, and changes nothing. Neither abort nor ``bank`` of the request affects
+a read.
+
 Abort
 -----
 
@@ -213,3 +298,10 @@ histogram, zone sums, any gain build and any copy in progress, and forgets
 the frames that had not reached frame-done. The visible bank and what
 software reads from it do not change. ``stats_ctrl_idle`` is high when no
 frame is being collected, built or copied.
+
+The abort takes effect at the edge that ends its first cycle. From the next
+cycle on, no gain is sent, ``stats_ctrl_frame_done`` stays low, the unit is
+idle and ``stats_tone_ready`` stays low until the cycle after the abort ends.
+A frame whose statistics were stored but whose frame-done had not come is
+forgotten, so its results never become visible, and the next frame's copy
+does not wait for it. A window read in progress completes normally.

@@ -60,6 +60,16 @@ module tb_stats;
   int late_frames;
   bit pause_reader;
 
+  // Timing of the chapter, measured from the cycle a beat is taken
+  localparam longint unsigned ROW_HOLD = 31;
+  localparam longint unsigned BUILT_DELAY = 29;
+  localparam longint unsigned DONE_DELAY = 294;
+  longint unsigned row_end_cycle;
+  longint unsigned eof_cycle;
+  bit eof_timed;
+  int timing_checks;
+  bit force_late;
+
   task automatic fail(string message);
     errors++;
     $display("tb_stats: ERROR at cycle %0d: %s", cycle, message);
@@ -110,6 +120,24 @@ module tb_stats;
           gain_index++;
         end
       end
+      if (row_end_cycle != 0 && !ctrl_all_abort && cycle == row_end_cycle + ROW_HOLD) begin
+        timing_checks++;
+        if (stats_tone_ready) fail("ready high before the zone row is stored");
+      end
+      if (row_end_cycle != 0 && !ctrl_all_abort && cycle == row_end_cycle + ROW_HOLD + 1) begin
+        timing_checks++;
+        if (!stats_tone_ready) fail("ready low after the zone row is stored");
+      end
+      if (stats_tone_built && eof_cycle != 0 && cycle != eof_cycle + BUILT_DELAY) begin
+        fail($sformatf("built %0d cycles after the last beat", cycle - eof_cycle));
+      end
+      if (stats_ctrl_frame_done && eof_timed) begin
+        timing_checks++;
+        if (cycle != eof_cycle + DONE_DELAY) begin
+          fail($sformatf("frame done %0d cycles after the last beat", cycle - eof_cycle));
+        end
+        eof_timed = 1'b0;
+      end
       if (stats_tone_built) begin
         if (build_queue.size() == 0) begin
           fail("built with no frame in build");
@@ -127,7 +155,8 @@ module tb_stats;
           fail("frame done with no frame built");
         end else begin
           done_queue.push_back(store_queue.pop_front());
-          if ($urandom_range(99) < late_percent) begin
+          if (force_late || $urandom_range(99) < late_percent) begin
+            force_late = 1'b0;
             done_due.push_back(cycle + $urandom_range(3000, 1500));
             late_frames++;
           end else begin
@@ -188,6 +217,14 @@ module tb_stats;
         tone_stats_beat = beat;
         tone_stats_valid = 1'b1;
         sent++;
+        row_end_cycle = 0;
+        if (beat.mark.eof) begin
+          eof_cycle = cycle;
+          eof_timed = done_queue.size() == 0 && store_queue.size() == 0;
+        end else if (beat.mark.eol && (row + 1) % (32 << frame.height_code) == 0 &&
+                     (row >> (5 + frame.height_code)) < 15) begin
+          row_end_cycle = cycle;
+        end
         if (beat.mark.eol) begin
           column = 0;
           row++;
@@ -277,7 +314,7 @@ module tb_stats;
   endtask
 
   // FRAME CHOICE
-  function automatic stats_frame new_frame(int id, pattern_e pattern);
+  function automatic stats_frame new_frame(int id, pattern_e pattern, bit compact = 1'b0);
     stats_frame frame;
     frame = new(id);
     frame.pattern = pattern;
@@ -294,6 +331,10 @@ module tb_stats;
     if ($urandom_range(2) == 0) begin
       frame.gain_min = 0;
       frame.gain_max = 4095;
+    end
+    if (compact) begin
+      frame.width = 2 * $urandom_range(48, 32);
+      frame.height = $urandom_range(24, 16);
     end
     case (pattern)
       PATTERN_LARGEST: begin
@@ -348,11 +389,17 @@ module tb_stats;
       visible_frame.delete();
       visible_cycle.delete();
       forget_frames();
+      eof_timed = 1'b0;
+      eof_cycle = 0;
+      row_end_cycle = 0;
       rst_n = 1'b1;
     end else begin
       ctrl_all_abort = 1'b1;
       repeat ($urandom_range(20, 1)) @(negedge clk);
       forget_frames();
+      eof_timed = 1'b0;
+      eof_cycle = 0;
+      row_end_cycle = 0;
       checks++;
       if (!stats_ctrl_idle) fail("not idle during abort");
       if (visible_in(cycle + 1) != count_before) fail("abort changed the visible frame");
@@ -564,6 +611,12 @@ module tb_stats;
       frame = new_frame(id, pick_pattern(id));
       abort = ABORT_NONE;
       if (aborts && id % 3 == 2) abort = abort_e'(1 + (id / 3) % 5);
+      if (abort == ABORT_WAIT) begin
+        // An earlier frame whose frame-done comes late keeps this one waiting
+        force_late = 1'b1;
+        run_frame(new_frame(3000 + id, PATTERN_RANDOM, 1'b1), ABORT_NONE);
+        frame = new_frame(id, pick_pattern(id), 1'b1);
+      end
       if (flips && id % 2 == 1) begin
         longint unsigned count_before;
         settle();
@@ -593,6 +646,7 @@ module tb_stats;
         $display("tb_stats: aborts of kind %0d: %0d", kind, abort_seen[kind]);
       end
     end
+    $display("tb_stats: %0d timing checks", timing_checks);
     $display("tb_stats: %0d frames, %0d late frame-done events, %0d reads set up in a flip cycle, %0d in the cycle after",
              frames, late_frames, reads_in_flip_cycle, reads_after_flip_cycle);
     if (errors == 0) begin

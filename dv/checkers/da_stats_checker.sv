@@ -2,20 +2,20 @@
 module da_stats_checker
   import da_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        ctrl_all_abort,
-    input logic        tone_stats_valid,
-    input rgb_beat_t   tone_stats_beat,
-    input logic        stats_tone_ready,
-    input logic        stats_tone_gain_valid,
-    input logic        stats_ctrl_frame_done,
-    input table_req_t  regs_stats_req,
-    input result_rsp_t stats_regs_rsp,
-    input logic        visible_bank_q,
-    input logic [1:0]  check_copy_write,
-    input logic [1:0]  check_read,
-    input logic        check_building
+    input logic              clk,
+    input logic              rst_n,
+    input logic              ctrl_all_abort,
+    input logic              tone_stats_valid,
+    input rgb_beat_t         tone_stats_beat,
+    input logic              stats_tone_ready,
+    input logic              stats_tone_gain_valid,
+    input logic              stats_ctrl_frame_done,
+    input table_req_t        regs_stats_req,
+    input result_rsp_t       stats_regs_rsp,
+    input logic              visible_bank_q,
+    input logic        [1:0] check_copy_write,
+    input logic        [1:0] check_read,
+    input logic              check_building
 );
 
   // Frames whose last beat was taken and whose statistics are not yet stored
@@ -45,9 +45,9 @@ module da_stats_checker
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_abort |=> !stats_tone_ready)
   else $error("da_stats %m: ready high after an abort cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({stats_tone_ready,
-                                                                    stats_tone_gain_valid,
-                                                                    stats_ctrl_frame_done}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {stats_tone_ready, stats_tone_gain_valid, stats_ctrl_frame_done}
+  ))
   else $error("da_stats %m: unknown control output");
 
   // FRAME DONE
@@ -68,7 +68,8 @@ module da_stats_checker
   assert property (@(posedge clk) disable iff (!rst_n) (check_copy_write & check_read) == '0)
   else $error("da_stats %m: window read and copy on one RAM in one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stats_regs_rsp.ready |-> regs_stats_req.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stats_regs_rsp.ready |-> regs_stats_req.valid)
   else $error("da_stats %m: window response without a request");
 
   // GAINS

@@ -28,9 +28,9 @@ module da_stats
     input  logic ctrl_stats_frame_done,
 
     // WINDOWS
-    input  table_req_t      regs_stats_req,
-    output result_rsp_t     stats_regs_rsp,
-    output buffer_events_t  stats_regs_buffer
+    input  table_req_t     regs_stats_req,
+    output result_rsp_t    stats_regs_rsp,
+    output buffer_events_t stats_regs_buffer
 );
 
   typedef enum logic [2:0] {
@@ -44,8 +44,8 @@ module da_stats
 
   localparam int unsigned ZONE_SHIFT = 5;
 
-  state_e state_q;
-  state_e state_d;
+  state_e    state_q;
+  state_e    state_d;
 
   // INPUT
   logic      take;
@@ -58,7 +58,7 @@ module da_stats
   logic      flush_in;
   beat_idx_t column_next_q;
   row_t      row_next_q;
-  logic      row_last_q;     // row ends its zone row
+  logic      row_last_q;  // row ends its zone row
   logic      in_frame_q;
 
   assign take = tone_stats_valid && stats_tone_ready && !ctrl_all_abort;
@@ -170,24 +170,24 @@ module da_stats
   logic                   pipe_busy;
 
   da_stats_pixel u_pixel (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .ctrl_all_abort        (ctrl_all_abort),
-      .frame_width_code      (frame_cfg.width_code),
-      .frame_height_code     (frame_cfg.height_code),
-      .frame_awb_level       (frame_cfg.awb_level),
-      .input_pixel_valid_s1  (valid_s1),
-      .input_pixel_px_s1     (px_s1),
-      .input_pixel_column_s1 (column_s1),
-      .input_pixel_row_s1    (row_s1),
-      .input_pixel_flush_s1  (flush_s1),
-      .pixel_valid_s3        (valid_s3),
-      .pixel_bin_s3          (bin_s3),
-      .pixel_sums_s3         (sums_s3),
-      .pixel_zone_x_s3       (zone_x_s3),
-      .pixel_zone_y_s3       (zone_y_s3),
-      .pixel_flush_s3        (flush_s3),
-      .pixel_ctrl_busy       (pixel_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_all_abort       (ctrl_all_abort),
+      .frame_width_code     (frame_cfg.width_code),
+      .frame_height_code    (frame_cfg.height_code),
+      .frame_awb_level      (frame_cfg.awb_level),
+      .input_pixel_valid_s1 (valid_s1),
+      .input_pixel_px_s1    (px_s1),
+      .input_pixel_column_s1(column_s1),
+      .input_pixel_row_s1   (row_s1),
+      .input_pixel_flush_s1 (flush_s1),
+      .pixel_valid_s3       (valid_s3),
+      .pixel_bin_s3         (bin_s3),
+      .pixel_sums_s3        (sums_s3),
+      .pixel_zone_x_s3      (zone_x_s3),
+      .pixel_zone_y_s3      (zone_y_s3),
+      .pixel_flush_s3       (flush_s3),
+      .pixel_ctrl_busy      (pixel_busy)
   );
 
   assign pipe_busy = valid_s1 || pixel_busy;
@@ -202,26 +202,26 @@ module da_stats
   assign hist_clear = ctrl_all_abort || copy_done;
 
   da_stats_hist u_hist (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pixel_hist_valid_s3 (valid_s3),
-      .pixel_hist_bin_s3   (bin_s3),
-      .ctrl_hist_clear     (hist_clear),
-      .copy_hist_read_c0   (copy_hist_read_c0),
-      .copy_hist_index_c0  (copy_hist_index_c0),
-      .hist_copy_count_c1  (hist_copy_count_c1)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pixel_hist_valid_s3(valid_s3),
+      .pixel_hist_bin_s3  (bin_s3),
+      .ctrl_hist_clear    (hist_clear),
+      .copy_hist_read_c0  (copy_hist_read_c0),
+      .copy_hist_index_c0 (copy_hist_index_c0),
+      .hist_copy_count_c1 (hist_copy_count_c1)
   );
 
   // ZONE ROW
-  logic       row_stored;
-  logic       row_clear;
-  zone_axis_t issue_x_q;
-  zone_axis_t flush_y_q;
-  logic       flush_eof_q;
-  logic [STATS_SUM_W-1:0] row_issue_ysum;
-  logic [STATS_COUNT_W-1:0] row_issue_pixels;
-  zone_axis_t write_row_zone_x;
-  zone_sums_t row_write_sums;
+  logic                           row_stored;
+  logic                           row_clear;
+  zone_axis_t                     issue_x_q;
+  zone_axis_t                     flush_y_q;
+  logic                           flush_eof_q;
+  logic       [  STATS_SUM_W-1:0] row_issue_ysum;
+  logic       [STATS_COUNT_W-1:0] row_issue_pixels;
+  zone_axis_t                     write_row_zone_x;
+  zone_sums_t                     row_write_sums;
 
   assign row_clear = ctrl_all_abort || row_stored;
 
@@ -250,23 +250,23 @@ module da_stats
   assign issue_valid = state_q == ST_ISSUE;
 
   da_stats_gain u_gain (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .ctrl_all_abort        (ctrl_all_abort),
-      .frame_target          (frame_cfg.target),
-      .frame_gain_min        (frame_cfg.gain_min),
-      .frame_gain_max        (frame_cfg.gain_max),
-      .issue_gain_valid      (issue_valid),
-      .issue_gain_zone       ({flush_y_q, issue_x_q}),
-      .issue_gain_in_grid    (GRID_W'(issue_x_q) < zones_x_q),
-      .issue_gain_last       (issue_x_q == zone_axis_t'(ZONES_X - 1)),
-      .issue_gain_ysum       (row_issue_ysum),
-      .issue_gain_pixels     (row_issue_pixels),
-      .gain_write_valid_g8   (gain_valid_g8),
-      .gain_write_zone_g8    (gain_zone_g8),
-      .gain_write_in_grid_g8 (gain_in_grid_g8),
-      .gain_write_last_g8    (gain_last_g8),
-      .gain_write_gain_g8    (gain_g8)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_all_abort       (ctrl_all_abort),
+      .frame_target         (frame_cfg.target),
+      .frame_gain_min       (frame_cfg.gain_min),
+      .frame_gain_max       (frame_cfg.gain_max),
+      .issue_gain_valid     (issue_valid),
+      .issue_gain_zone      ({flush_y_q, issue_x_q}),
+      .issue_gain_in_grid   (GRID_W'(issue_x_q) < zones_x_q),
+      .issue_gain_last      (issue_x_q == zone_axis_t'(ZONES_X - 1)),
+      .issue_gain_ysum      (row_issue_ysum),
+      .issue_gain_pixels    (row_issue_pixels),
+      .gain_write_valid_g8  (gain_valid_g8),
+      .gain_write_zone_g8   (gain_zone_g8),
+      .gain_write_in_grid_g8(gain_in_grid_g8),
+      .gain_write_last_g8   (gain_last_g8),
+      .gain_write_gain_g8   (gain_g8)
   );
 
   assign stats_tone_gain_valid = gain_valid_g8 && gain_in_grid_g8;
@@ -274,46 +274,46 @@ module da_stats
   assign stats_tone_gain = gain_g8;
 
   // RESULT BANKS AND WINDOWS
-  logic         copy_start;
-  logic         visible_bank_q;
-  logic         visible_bank_prev_q;
-  logic         results_valid_q;
-  logic         results_valid_prev_q;
-  logic [PENDING_W-1:0] pending_q;   // frames stored, not yet done
-  logic         frame_done_taken;
-  event_count_t store_corrected;
-  logic [1:0]   check_copy_write;
-  logic [1:0]   check_read;
+  logic                         copy_start;
+  logic                         visible_bank_q;
+  logic                         visible_bank_prev_q;
+  logic                         results_valid_q;
+  logic                         results_valid_prev_q;
+  logic         [PENDING_W-1:0] pending_q;  // frames stored, not yet done
+  logic                         frame_done_taken;
+  event_count_t                 store_corrected;
+  logic         [          1:0] check_copy_write;
+  logic         [          1:0] check_read;
 
   assign copy_start = state_q == ST_WAIT && pending_q == '0 && !ctrl_all_abort;
   assign frame_done_taken = ctrl_stats_frame_done && pending_q != '0 && !ctrl_all_abort;
 
   da_stats_store u_store (
-      .clk                           (clk),
-      .rst_n                         (rst_n),
-      .ctrl_all_abort                (ctrl_all_abort),
-      .frame_zones_x                 (zones_x_q),
-      .frame_zones_y                 (zones_y_q),
-      .gain_write_valid_g8           (gain_valid_g8),
-      .gain_write_zone_g8            (gain_zone_g8),
-      .gain_write_last_g8            (gain_last_g8),
-      .gain_write_gain_g8            (gain_in_grid_g8 ? gain_g8 : '0),
-      .write_row_zone_x              (write_row_zone_x),
-      .row_write_sums                (row_write_sums),
-      .store_ctrl_row_stored         (row_stored),
-      .ctrl_store_copy_start         (copy_start),
-      .ctrl_store_copy_bank          (!visible_bank_q),
-      .copy_hist_read_c0             (copy_hist_read_c0),
-      .copy_hist_index_c0            (copy_hist_index_c0),
-      .hist_copy_count_c1            (hist_copy_count_c1),
-      .store_ctrl_copy_done          (copy_done),
-      .ctrl_store_visible_bank_prev  (visible_bank_prev_q),
-      .ctrl_store_results_valid_prev (results_valid_prev_q),
-      .regs_stats_req                (regs_stats_req),
-      .stats_regs_rsp                (stats_regs_rsp),
-      .store_regs_corrected          (store_corrected),
-      .store_check_copy_write        (check_copy_write),
-      .store_check_read              (check_read)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .ctrl_all_abort               (ctrl_all_abort),
+      .frame_zones_x                (zones_x_q),
+      .frame_zones_y                (zones_y_q),
+      .gain_write_valid_g8          (gain_valid_g8),
+      .gain_write_zone_g8           (gain_zone_g8),
+      .gain_write_last_g8           (gain_last_g8),
+      .gain_write_gain_g8           (gain_in_grid_g8 ? gain_g8 : '0),
+      .write_row_zone_x             (write_row_zone_x),
+      .row_write_sums               (row_write_sums),
+      .store_ctrl_row_stored        (row_stored),
+      .ctrl_store_copy_start        (copy_start),
+      .ctrl_store_copy_bank         (!visible_bank_q),
+      .copy_hist_read_c0            (copy_hist_read_c0),
+      .copy_hist_index_c0           (copy_hist_index_c0),
+      .hist_copy_count_c1           (hist_copy_count_c1),
+      .store_ctrl_copy_done         (copy_done),
+      .ctrl_store_visible_bank_prev (visible_bank_prev_q),
+      .ctrl_store_results_valid_prev(results_valid_prev_q),
+      .regs_stats_req               (regs_stats_req),
+      .stats_regs_rsp               (stats_regs_rsp),
+      .store_regs_corrected         (store_corrected),
+      .store_check_copy_write       (check_copy_write),
+      .store_check_read             (check_read)
   );
 
   assign stats_regs_buffer.corrected = store_corrected;
@@ -327,10 +327,10 @@ module da_stats
       results_valid_prev_q <= 1'b0;
       pending_q <= '0;
     end else begin
-      visible_bank_prev_q <= visible_bank_q;
+      visible_bank_prev_q  <= visible_bank_q;
       results_valid_prev_q <= results_valid_q;
       if (frame_done_taken) begin
-        visible_bank_q <= !visible_bank_q;
+        visible_bank_q  <= !visible_bank_q;
         results_valid_q <= 1'b1;
       end
       if (ctrl_all_abort) begin
@@ -385,6 +385,6 @@ module da_stats
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign check_building = state_q == ST_ISSUE || state_q == ST_BUILD;
-  assign check_unused = {check_copy_write, check_read, check_building};
+  assign check_unused   = {check_copy_write, check_read, check_building};
 
 endmodule

@@ -7,16 +7,16 @@ module da_stats_gain
     input logic rst_n,
     input logic ctrl_all_abort,
 
-    input logic [TARGET_W-1:0] frame_target,
-    input gain_t               frame_gain_min,
-    input gain_t               frame_gain_max,
+    input logic  [TARGET_W-1:0] frame_target,
+    input gain_t                frame_gain_min,
+    input gain_t                frame_gain_max,
 
-    input logic                     issue_gain_valid,
-    input zone_t                    issue_gain_zone,
-    input logic                     issue_gain_in_grid,
-    input logic                     issue_gain_last,      // zone 15 of the row
-    input logic [  STATS_SUM_W-1:0] issue_gain_ysum,
-    input logic [STATS_COUNT_W-1:0] issue_gain_pixels,
+    input logic                      issue_gain_valid,
+    input zone_t                     issue_gain_zone,
+    input logic                      issue_gain_in_grid,
+    input logic                      issue_gain_last,     // zone 15 of the row
+    input logic  [  STATS_SUM_W-1:0] issue_gain_ysum,
+    input logic  [STATS_COUNT_W-1:0] issue_gain_pixels,
 
     output logic  gain_write_valid_g8,
     output zone_t gain_write_zone_g8,
@@ -28,17 +28,17 @@ module da_stats_gain
   localparam int unsigned STAGES = 8;
   localparam int unsigned LEAD_W = $clog2(STATS_SUM_W);
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned PRODUCT_W = TARGET_W + COUNT_W;             // q
-  localparam int unsigned HIGH_W = PRODUCT_W - COUNT_W;               // q above bit 16
-  localparam int unsigned SUM_W = PRODUCT_W + RCP_W + 1;              // q * rcp and rounding
+  localparam int unsigned PRODUCT_W = TARGET_W + COUNT_W;  // q
+  localparam int unsigned HIGH_W = PRODUCT_W - COUNT_W;  // q above bit 16
+  localparam int unsigned SUM_W = PRODUCT_W + RCP_W + 1;  // q * rcp and rounding
   localparam int unsigned RAW_GAIN_W = SUM_W - 7;
   localparam int unsigned FRACTION_W = 7;
   localparam logic [RCP_ENTRIES-1:0][RCP_W-1:0] RCP = reciprocal_table();
 
   typedef struct packed {
     zone_t zone;
-    logic in_grid;
-    logic last;
+    logic  in_grid;
+    logic  last;
   } side_t;
 
   logic  [STAGES:1] valid_q;
@@ -62,12 +62,12 @@ module da_stats_gain
   end
 
   // STAGE 1: OPERANDS
-  logic [STATS_SUM_W-1:0] ysum_g1;
+  logic [  STATS_SUM_W-1:0] ysum_g1;
   logic [STATS_COUNT_W-1:0] pixels_g1;
 
   always_ff @(posedge clk) begin
     if (issue_gain_valid) begin
-      ysum_g1 <= issue_gain_ysum;
+      ysum_g1   <= issue_gain_ysum;
       pixels_g1 <= issue_gain_pixels;
     end
   end
@@ -88,9 +88,9 @@ module da_stats_gain
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      ysum_g2 <= ysum_g1;
-      lead_g2 <= lead_d;
-      zero_g2 <= ysum_g1 == '0;
+      ysum_g2  <= ysum_g1;
+      lead_g2  <= lead_d;
+      zero_g2  <= ysum_g1 == '0;
       count_g2 <= (pixels_g1 > STATS_COUNT_W'(65535)) ? COUNT_W'(65535) : pixels_g1[COUNT_W-1:0];
     end
   end
@@ -166,7 +166,7 @@ module da_stats_gain
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      raw_g7 <= RAW_GAIN_W'(sum_g6 >> (32'(lead_g6) + 7));
+      raw_g7  <= RAW_GAIN_W'(sum_g6 >> (32'(lead_g6) + 7));
       zero_g7 <= zero_g6;
     end
   end

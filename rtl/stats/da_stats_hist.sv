@@ -6,9 +6,9 @@ module da_stats_hist
     input logic clk,
     input logic rst_n,
 
-    input logic                  pixel_hist_valid_s3,
-    input bin_t      [LANES-1:0] pixel_hist_bin_s3,
-    input logic                  ctrl_hist_clear,      // abort or copy complete
+    input logic             pixel_hist_valid_s3,
+    input bin_t [LANES-1:0] pixel_hist_bin_s3,
+    input logic             ctrl_hist_clear,      // abort or copy complete
 
     // COPY READ
     input  logic                    copy_hist_read_c0,

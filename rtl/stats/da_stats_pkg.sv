@@ -3,13 +3,13 @@ package da_stats_pkg;
 
   import da_pkg::*;
 
-  localparam int unsigned LUMA_W = 20;                  // integer linear units
-  localparam int unsigned LUMA_ZONE_W = 16;             // luminance clamped for the zone sum
+  localparam int unsigned LUMA_W = 20;  // integer linear units
+  localparam int unsigned LUMA_ZONE_W = 16;  // luminance clamped for the zone sum
   localparam int unsigned COLOUR_W = LIN_W - LIN_FRAC_W;
   localparam int unsigned BIN_W = $clog2(HIST_BINS);
   localparam int unsigned ZONE_AXIS_W = $clog2(ZONES_X);
-  localparam int unsigned GRID_W = ZONE_AXIS_W + 1;     // 1 to 16 zones per axis
-  localparam int unsigned VALUE_W = 32;                 // one stored value
+  localparam int unsigned GRID_W = ZONE_AXIS_W + 1;  // 1 to 16 zones per axis
+  localparam int unsigned VALUE_W = 32;  // one stored value
   localparam int unsigned VALUE_HALF_W = VALUE_W / 2;
   localparam int unsigned VALUE_CODE_W = secded_width(VALUE_HALF_W);
   localparam int unsigned VALUE_WORD_W = 2 * VALUE_CODE_W;
@@ -21,7 +21,7 @@ package da_stats_pkg;
   localparam int unsigned PENDING_W = 2;
 
   typedef logic [VALUE_WORD_W-1:0] value_word_t;
-  typedef logic [RECORD_W-1:0] record_word_t;
+  typedef value_word_t [ZONE_VALUES-1:0] record_word_t;  // value k in element k
   typedef logic [BIN_W-1:0] bin_t;
   typedef logic [ZONE_AXIS_W-1:0] zone_axis_t;
   typedef logic [GRID_W-1:0] grid_t;
@@ -40,11 +40,11 @@ package da_stats_pkg;
 
   // Sums of one zone
   typedef struct packed {
-    logic [STATS_SUM_W-1:0] rsum;
-    logic [STATS_SUM_W-1:0] gsum;
-    logic [STATS_SUM_W-1:0] bsum;
+    logic [STATS_SUM_W-1:0]   rsum;
+    logic [STATS_SUM_W-1:0]   gsum;
+    logic [STATS_SUM_W-1:0]   bsum;
     logic [STATS_COUNT_W-1:0] awb_count;
-    logic [STATS_SUM_W-1:0] ysum;
+    logic [STATS_SUM_W-1:0]   ysum;
     logic [STATS_COUNT_W-1:0] pixels;
   } zone_sums_t;
 

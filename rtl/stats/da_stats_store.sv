@@ -17,7 +17,7 @@ module da_stats_store
     input  gain_t      gain_write_gain_g8,
     output zone_axis_t write_row_zone_x,
     input  zone_sums_t row_write_sums,
-    output logic       store_ctrl_row_stored,  // last record of the zone row written
+    output logic       store_ctrl_row_stored, // last record of the zone row written
 
     // END-OF-FRAME COPY
     input  logic                    ctrl_store_copy_start,
@@ -28,10 +28,10 @@ module da_stats_store
     output logic                    store_ctrl_copy_done,
 
     // WINDOW READS
-    input  logic        ctrl_store_visible_bank_prev,  // visible in the previous cycle
-    input  logic        ctrl_store_results_valid_prev,
-    input  table_req_t  regs_stats_req,
-    output result_rsp_t stats_regs_rsp,
+    input  logic         ctrl_store_visible_bank_prev,   // visible in the previous cycle
+    input  logic         ctrl_store_results_valid_prev,
+    input  table_req_t   regs_stats_req,
+    output result_rsp_t  stats_regs_rsp,
     output event_count_t store_regs_corrected,
 
     // CHECKER VIEW
@@ -47,15 +47,15 @@ module da_stats_store
   typedef logic [STATS_SUM_W-1:0] value_t;
 
   // ZONE RECORD WRITE
-  logic                                   write_valid_w1;
-  zone_t                                  write_zone_w1;
-  logic                                   write_last_w1;
-  value_t      [ZONE_VALUES-1:0]          write_values_w1;
-  logic                                   write_valid_w2;
-  zone_t                                  write_zone_w2;
-  logic                                   write_last_w2;
-  record_word_t                           write_record_w2;
-  record_word_t                           write_record_d;
+  logic                           write_valid_w1;
+  zone_t                          write_zone_w1;
+  logic                           write_last_w1;
+  value_t       [ZONE_VALUES-1:0] write_values_w1;
+  logic                           write_valid_w2;
+  zone_t                          write_zone_w2;
+  logic                           write_last_w2;
+  record_word_t                   write_record_w2;
+  record_word_t                   write_record_d;
 
   assign write_row_zone_x = gain_write_zone_g8[ZONE_AXIS_W-1:0];
 
@@ -84,8 +84,8 @@ module da_stats_store
       write_values_w1[ZV_GAIN] <= value_t'(gain_write_gain_g8);
     end
     if (write_valid_w1) begin
-      write_zone_w2 <= write_zone_w1;
-      write_last_w2 <= write_last_w1;
+      write_zone_w2   <= write_zone_w1;
+      write_last_w2   <= write_last_w1;
       write_record_w2 <= write_record_d;
     end
   end
@@ -96,18 +96,18 @@ module da_stats_store
     ) u_enc (
         .data_a(write_values_w1[value][VALUE_HALF_W-1:0]),
         .data_b(write_values_w1[value][VALUE_W-1:VALUE_HALF_W]),
-        .word  (write_record_d[value*VALUE_WORD_W+:VALUE_WORD_W])
+        .word  (write_record_d[value])
     );
   end
 
   // COPY ISSUE
-  logic                    copy_active;
-  zone_t                   copy_index;
-  logic                    copy_bank;
-  logic [COPY_STAGES:1]    copy_valid_q;
-  zone_t [COPY_STAGES:1]   copy_zone_q;
-  logic [COPY_STAGES:1]    copy_in_grid_q;
-  logic                    copy_in_grid_d;
+  logic                  copy_active;
+  zone_t                 copy_index;
+  logic                  copy_bank;
+  logic  [COPY_STAGES:1] copy_valid_q;
+  zone_t [COPY_STAGES:1] copy_zone_q;
+  logic  [COPY_STAGES:1] copy_in_grid_q;
+  logic                  copy_in_grid_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,8 +124,8 @@ module da_stats_store
     end else begin
       if (ctrl_store_copy_start) begin
         copy_active <= 1'b1;
-        copy_index <= '0;
-        copy_bank <= ctrl_store_copy_bank;
+        copy_index  <= '0;
+        copy_bank   <= ctrl_store_copy_bank;
       end else if (copy_active) begin
         copy_index <= copy_index + 1'b1;
         if (copy_index == zone_t'(ZONES - 1)) copy_active <= 1'b0;
@@ -156,8 +156,8 @@ module da_stats_store
   zone_t        live_addr;
   record_word_t live_rdata;
 
-  assign live_en = write_valid_w2 || copy_active;
-  assign live_we = write_valid_w2;
+  assign live_en   = write_valid_w2 || copy_active;
+  assign live_we   = write_valid_w2;
   assign live_addr = write_valid_w2 ? write_zone_w2 : copy_index;
 
   da_ram_sp #(
@@ -173,26 +173,26 @@ module da_stats_store
   );
 
   // COPY DECODE AND ENCODE
-  record_word_t                                     record_c2;
-  logic         [HIST_COUNT_W-1:0]                  hist_c2;
-  value_t       [ZONE_VALUES-1:0]                   decoded_d;
-  ecc_status_t  [ZONE_VALUES-1:0][1:0]              decoded_status_d;
-  value_t       [ZONE_VALUES-1:0]                   values_c3;
-  logic         [ZONE_VALUES-1:0]                   keep_c3;        // copied as read
-  record_word_t                                     record_c3;
-  logic         [COPY_FIX_W-1:0]                    fixed_c3;
-  logic         [HIST_COUNT_W-1:0]                  hist_c3;
-  record_word_t                                     record_c4;
-  value_word_t                                      hist_word_c4;
-  logic         [COPY_FIX_W-1:0]                    fixed_d;
-  record_word_t                                     copy_record_d;
-  value_word_t                                      hist_word_d;
-  value_t                                           hist_value_c3;
+  record_word_t                         record_c2;
+  logic         [HIST_COUNT_W-1:0]      hist_c2;
+  value_t       [ ZONE_VALUES-1:0]      decoded_d;
+  ecc_status_t  [ ZONE_VALUES-1:0][1:0] decoded_status_d;
+  value_t       [ ZONE_VALUES-1:0]      values_c3;
+  logic         [ ZONE_VALUES-1:0]      keep_c3;  // copied as read
+  record_word_t                         record_c3;
+  logic         [  COPY_FIX_W-1:0]      fixed_c3;
+  logic         [HIST_COUNT_W-1:0]      hist_c3;
+  record_word_t                         record_c4;
+  value_word_t                          hist_word_c4;
+  logic         [  COPY_FIX_W-1:0]      fixed_d;
+  record_word_t                         copy_record_d;
+  value_word_t                          hist_word_d;
+  value_t                               hist_value_c3;
 
   always_ff @(posedge clk) begin
     if (copy_valid_q[1]) begin
       record_c2 <= live_rdata;
-      hist_c2 <= hist_copy_count_c1;
+      hist_c2   <= hist_copy_count_c1;
     end
   end
 
@@ -200,7 +200,7 @@ module da_stats_store
     da_ecc_pair_dec #(
         .DATA_W(VALUE_HALF_W)
     ) u_dec (
-        .word    (record_c2[value*VALUE_WORD_W+:VALUE_WORD_W]),
+        .word    (record_c2[value]),
         .data_a  (decoded_d[value][VALUE_HALF_W-1:0]),
         .data_b  (decoded_d[value][VALUE_W-1:VALUE_HALF_W]),
         .status_a(decoded_status_d[value][0]),
@@ -228,7 +228,7 @@ module da_stats_store
     if (copy_valid_q[2]) begin
       values_c3 <= decoded_d;
       record_c3 <= record_c2;
-      hist_c3 <= hist_c2;
+      hist_c3   <= hist_c2;
       for (int unsigned value = 0; value < ZONE_VALUES; value++) begin
         keep_c3[value] <= decoded_status_d[value][0].uncorrectable ||
             decoded_status_d[value][1].uncorrectable;
@@ -252,7 +252,7 @@ module da_stats_store
     ) u_enc (
         .data_a(values_c3[value][VALUE_HALF_W-1:0]),
         .data_b(values_c3[value][VALUE_W-1:VALUE_HALF_W]),
-        .word  (copy_record_d[value*VALUE_WORD_W+:VALUE_WORD_W])
+        .word  (copy_record_d[value])
     );
   end
 
@@ -261,38 +261,38 @@ module da_stats_store
       hist_word_c4 <= hist_word_d;
       for (int unsigned value = 0; value < ZONE_VALUES; value++) begin
         if (!copy_in_grid_q[3]) begin
-          record_c4[value*VALUE_WORD_W+:VALUE_WORD_W] <= '0;
+          record_c4[value] <= '0;
         end else if (keep_c3[value]) begin
-          record_c4[value*VALUE_WORD_W+:VALUE_WORD_W] <= record_c3[value*VALUE_WORD_W+:VALUE_WORD_W];
+          record_c4[value] <= record_c3[value];
         end else begin
-          record_c4[value*VALUE_WORD_W+:VALUE_WORD_W] <= copy_record_d[value*VALUE_WORD_W+:VALUE_WORD_W];
+          record_c4[value] <= copy_record_d[value];
         end
       end
     end
   end
 
   // WINDOW READ REQUEST
-  logic                        read_busy;
-  logic                        read_start;
-  logic                        read_ram;          // request needs a RAM read
-  logic                        read_zone_d;
-  logic [RESULT_INDEX_W-1:0]   read_index_d;
-  zone_t                       read_entry_d;
-  logic                        read_bank_r1;
-  logic                        read_ram_r1;
-  logic                        read_zone_r1;
-  logic [WORD_SELECT_W-1:0]    read_word_r1;
-  logic                        read_pending_r1;
-  logic                        read_pending_r2;
-  logic                        read_ram_r2;
-  value_word_t                 read_word_r2;
-  value_t                      read_value_d;
-  ecc_status_t [1:0]           read_status_d;
+  logic                             read_busy;
+  logic                             read_start;
+  logic                             read_ram;  // request needs a RAM read
+  logic                             read_zone_d;
+  logic        [RESULT_INDEX_W-1:0] read_index_d;
+  zone_t                            read_entry_d;
+  logic                             read_bank_r1;
+  logic                             read_ram_r1;
+  logic                             read_zone_r1;
+  logic        [ WORD_SELECT_W-1:0] read_word_r1;
+  logic                             read_pending_r1;
+  logic                             read_pending_r2;
+  logic                             read_ram_r2;
+  value_word_t                      read_word_r2;
+  value_t                           read_value_d;
+  ecc_status_t [               1:0] read_status_d;
 
   // The windows are read-only and have one bank as seen by software
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] write_data_unused;
-  logic        request_bank_unused;
+  logic        [              31:0] write_data_unused;
+  logic                             request_bank_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_data_unused = regs_stats_req.wdata;
@@ -386,7 +386,7 @@ module da_stats_store
   // WINDOW READ RETURN
   always_ff @(posedge clk) begin
     if (read_ram_r1) begin
-      read_word_r2 <= read_zone_r1 ? zone_rdata[read_bank_r1][32'(read_word_r1)*VALUE_WORD_W+:VALUE_WORD_W]
+      read_word_r2 <= read_zone_r1 ? zone_rdata[read_bank_r1][read_word_r1]
                                    : hist_rdata[read_bank_r1];
     end
   end
@@ -404,9 +404,9 @@ module da_stats_store
   // CORRECTION REPORT
   // The copy can repair up to 14 codewords in one cycle, more than one report carries, so the
   // count is kept and handed on at most seven per cycle.
-  logic [BACKLOG_W-1:0] backlog_q;
-  logic [BACKLOG_W-1:0] backlog_d;
-  event_count_t         report_d;
+  logic         [BACKLOG_W-1:0] backlog_q;
+  logic         [BACKLOG_W-1:0] backlog_d;
+  event_count_t                 report_d;
 
   always_comb begin
     backlog_d = backlog_q + BACKLOG_W'(fixed_c3);

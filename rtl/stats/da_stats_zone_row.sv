@@ -9,13 +9,13 @@ module da_stats_zone_row
     input logic       pixel_row_valid_s3,
     input beat_sums_t pixel_row_sums_s3,
     input zone_axis_t pixel_row_zone_x_s3,
-    input logic       ctrl_row_clear,      // abort or zone row stored
+    input logic       ctrl_row_clear,       // abort or zone row stored
 
     // ZONE ROW READS
-    input  zone_axis_t issue_row_zone_x,
-    output logic [  STATS_SUM_W-1:0] row_issue_ysum,
+    input zone_axis_t issue_row_zone_x,
+    output logic [STATS_SUM_W-1:0] row_issue_ysum,
     output logic [STATS_COUNT_W-1:0] row_issue_pixels,
-    input  zone_axis_t write_row_zone_x,
+    input zone_axis_t write_row_zone_x,
     output zone_sums_t row_write_sums
 );
 
@@ -42,8 +42,8 @@ module da_stats_zone_row
     end
   end
 
-  assign row_issue_ysum = sums_q[issue_row_zone_x].ysum;
+  assign row_issue_ysum   = sums_q[issue_row_zone_x].ysum;
   assign row_issue_pixels = sums_q[issue_row_zone_x].pixels;
-  assign row_write_sums = sums_q[write_row_zone_x];
+  assign row_write_sums   = sums_q[write_row_zone_x];
 
 endmodule

@@ -8,24 +8,24 @@ module tb_stats;
   localparam int TIMEOUT = 20_000_000;
 
   // DUT
-  logic           clk;
-  logic           rst_n;
-  logic           ctrl_all_abort;
-  logic           stats_ctrl_idle;
+  logic                 clk;
+  logic                 rst_n;
+  logic                 ctrl_all_abort;
+  logic                 stats_ctrl_idle;
   frame_cfg_t     [1:0] regs_all_frame;
   tone_cfg_t      [1:0] regs_tone_cfg;
-  logic           tone_stats_valid;
-  rgb_beat_t      tone_stats_beat;
-  logic           stats_tone_ready;
-  logic           stats_tone_gain_valid;
-  zone_t          stats_tone_gain_zone;
-  gain_t          stats_tone_gain;
-  logic           stats_tone_built;
-  logic           stats_ctrl_frame_done;
-  logic           ctrl_stats_frame_done;
-  table_req_t     regs_stats_req;
-  result_rsp_t    stats_regs_rsp;
-  buffer_events_t stats_regs_buffer;
+  logic                 tone_stats_valid;
+  rgb_beat_t            tone_stats_beat;
+  logic                 stats_tone_ready;
+  logic                 stats_tone_gain_valid;
+  zone_t                stats_tone_gain_zone;
+  gain_t                stats_tone_gain;
+  logic                 stats_tone_built;
+  logic                 stats_ctrl_frame_done;
+  logic                 ctrl_stats_frame_done;
+  table_req_t           regs_stats_req;
+  result_rsp_t          stats_regs_rsp;
+  buffer_events_t       stats_regs_buffer;
 
   da_stats u_dut (.*);
 
@@ -106,16 +106,22 @@ module tb_stats;
         if (build_queue.size() == 0) begin
           fail("gain with no frame in build");
         end else if (gain_index >= build_queue[0].gain_zone.size()) begin
-          fail($sformatf("frame %0d: gain beyond the grid, zone %0d", build_queue[0].id,
-                         stats_tone_gain_zone));
+          fail($sformatf(
+               "frame %0d: gain beyond the grid, zone %0d", build_queue[0].id, stats_tone_gain_zone
+               ));
         end else begin
           checks++;
           if (int'(stats_tone_gain_zone) != build_queue[0].gain_zone[gain_index] ||
               int'(stats_tone_gain) != build_queue[0].gain_value[gain_index]) begin
-            fail($sformatf("frame %0d gain %0d: zone %0d gain %0d, expected zone %0d gain %0d",
-                           build_queue[0].id, gain_index, stats_tone_gain_zone, stats_tone_gain,
-                           build_queue[0].gain_zone[gain_index],
-                           build_queue[0].gain_value[gain_index]));
+            fail($sformatf(
+                 "frame %0d gain %0d: zone %0d gain %0d, expected zone %0d gain %0d",
+                 build_queue[0].id,
+                 gain_index,
+                 stats_tone_gain_zone,
+                 stats_tone_gain,
+                 build_queue[0].gain_zone[gain_index],
+                 build_queue[0].gain_value[gain_index]
+                 ));
           end
           gain_index++;
         end
@@ -143,8 +149,12 @@ module tb_stats;
           fail("built with no frame in build");
         end else begin
           if (gain_index != build_queue[0].gain_zone.size()) begin
-            fail($sformatf("frame %0d built after %0d of %0d gains", build_queue[0].id, gain_index,
-                           build_queue[0].gain_zone.size()));
+            fail($sformatf(
+                 "frame %0d built after %0d of %0d gains",
+                 build_queue[0].id,
+                 gain_index,
+                 build_queue[0].gain_zone.size()
+                 ));
           end
           store_queue.push_back(build_queue.pop_front());
           gain_index = 0;
@@ -202,7 +212,9 @@ module tb_stats;
       end
       if (stats_tone_ready && $urandom_range(99) >= gap_percent) begin
         rgb_beat_t beat;
-        beat = rgb_beat_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+        beat = rgb_beat_t'({
+          $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+        });
         beat.mark.sof = row == 0 && column == 0;
         beat.mark.eol = column == beats - 1;
         beat.mark.eof = beat.mark.eol && row == frame.height - 1;
@@ -214,7 +226,7 @@ module tb_stats;
           beat.px[lane].g = lin_t'(frame.green[index]);
           beat.px[lane].b = lin_t'(frame.blue[index]);
         end
-        tone_stats_beat = beat;
+        tone_stats_beat  = beat;
         tone_stats_valid = 1'b1;
         sent++;
         row_end_cycle = 0;
@@ -252,7 +264,7 @@ module tb_stats;
     regs_stats_req.wdata = $urandom();
     first_cycle = cycle;
     do @(negedge clk); while (!stats_regs_rsp.ready);
-    data = stats_regs_rsp.rdata;
+    data  = stats_regs_rsp.rdata;
     error = stats_regs_rsp.error;
     @(negedge clk);
     regs_stats_req.valid = 1'b0;
@@ -276,9 +288,17 @@ module tb_stats;
     end
     checks++;
     if (data != (expected_word(frame, index) ^ flip_mask) || error != expect_error) begin
-      fail($sformatf("read %0d (frame %0d): %08x error %0d, expected %08x error %0d", index,
-                     (frame == null) ? -1 : frame.id, data, error,
-                     expected_word(frame, index) ^ flip_mask, expect_error));
+      fail($sformatf(
+           "read %0d (frame %0d): %08x error %0d, expected %08x error %0d",
+           index,
+           (frame == null) ? -1 : frame.id,
+           data,
+           error,
+           expected_word(
+               frame, index
+           ) ^ flip_mask,
+           expect_error
+           ));
     end
   endtask
 
@@ -325,7 +345,7 @@ module tb_stats;
     frame.height = $urandom_range(200, 16);
     frame.awb_level = (pattern == PATTERN_LARGEST) ? 65535 : $urandom_range(65535, 2);
     if ($urandom_range(3) == 0) frame.awb_level = $urandom_range(4096, 2);
-    frame.target = $urandom_range(4095);
+    frame.target   = $urandom_range(4095);
     frame.gain_min = $urandom_range(4095);
     frame.gain_max = $urandom_range(4095, frame.gain_min);
     if ($urandom_range(2) == 0) begin
@@ -333,7 +353,7 @@ module tb_stats;
       frame.gain_max = 4095;
     end
     if (compact) begin
-      frame.width = 2 * $urandom_range(48, 32);
+      frame.width  = 2 * $urandom_range(48, 32);
       frame.height = $urandom_range(24, 16);
     end
     case (pattern)
@@ -344,7 +364,7 @@ module tb_stats;
         frame.height = 256;
       end
       PATTERN_DARK_ZONES: begin
-        frame.width_code = $urandom_range(1);
+        frame.width_code  = $urandom_range(1);
         frame.height_code = $urandom_range(1);
       end
       default: ;
@@ -427,11 +447,15 @@ module tb_stats;
               @(negedge clk);
               if ((abort == ABORT_BUILD && (u_dut.state_q == u_dut.ST_ISSUE ||
                                             u_dut.state_q == u_dut.ST_BUILD) &&
-                   $urandom_range(7) == 0) ||
-                  (abort == ABORT_COPY && u_dut.state_q == u_dut.ST_COPY &&
-                   $urandom_range(63) == 0) ||
-                  (abort == ABORT_WAIT && u_dut.state_q == u_dut.ST_WAIT &&
-                   $urandom_range(15) == 0)) begin
+                   $urandom_range(
+                      7
+                  ) == 0) ||
+                      (abort == ABORT_COPY && u_dut.state_q == u_dut.ST_COPY && $urandom_range(
+                      63
+                  ) == 0) ||
+                      (abort == ABORT_WAIT && u_dut.state_q == u_dut.ST_WAIT && $urandom_range(
+                      15
+                  ) == 0)) begin
                 abort_now(1'b0);
                 abort_seen[abort]++;
                 watching = 1'b0;
@@ -464,7 +488,8 @@ module tb_stats;
 
   function automatic int inject(string ram, int word_width, int addr, int bit_index);
     string path;
-    path = $sformatf("u_dut.u_store.%s.gen_macros.gen_row[0].gen_column[%0d].", ram, bit_index / 32);
+    path =
+        $sformatf("u_dut.u_store.%s.gen_macros.gen_row[0].gen_column[%0d].", ram, bit_index / 32);
     if (bit_index >= word_width) return 0;
     return dv_ram_inject(path, addr, bit_index % 32);
   endfunction
@@ -499,16 +524,17 @@ module tb_stats;
       index = $urandom_range(READABLE - 1);
       if (index >= 256 && (index - 256) % 8 == 7) index--;
       if (index < 256) begin
-        ram = {bank_name[bank], ".u_hist_ram"};
+        ram   = {bank_name[bank], ".u_hist_ram"};
         entry = index;
-        slot = 0;
+        slot  = 0;
       end else begin
-        ram = {bank_name[bank], ".u_zone_ram"};
+        ram   = {bank_name[bank], ".u_zone_ram"};
         entry = (index - 256) / 8;
-        slot = (index - 256) % 8;
+        slot  = (index - 256) % 8;
       end
       if (trial < 4) begin
-        armed = inject(ram, (index < 256) ? 44 : 308, entry, word_bit(slot, 1'($urandom()), $urandom_range(21)));
+        armed = inject(ram, (index < 256) ? 44 : 308, entry,
+                       word_bit(slot, 1'($urandom()), $urandom_range(21)));
         check_read(index, 0, 1'b0);
         expected_fixes++;
       end else begin
@@ -521,8 +547,11 @@ module tb_stats;
     repeat (8) @(negedge clk);
     checks++;
     if (corrected_total - count_before != longint'(expected_fixes)) begin
-      fail($sformatf("%0d corrections reported for %0d single flips", corrected_total - count_before,
-                     expected_fixes));
+      fail($sformatf(
+           "%0d corrections reported for %0d single flips",
+           corrected_total - count_before,
+           expected_fixes
+           ));
     end
     pause_reader = 1'b0;
   endtask
@@ -549,7 +578,9 @@ module tb_stats;
         void'(inject("u_live_ram", 308, zones[i], word_bit(slot, 1'b0, 3)));
         void'(inject("u_live_ram", 308, zones[i], word_bit(slot, 1'b0, 5)));
       end else begin
-        void'(inject("u_live_ram", 308, zones[i], word_bit(slot, 1'($urandom()), $urandom_range(21))));
+        void'(inject(
+            "u_live_ram", 308, zones[i], word_bit(slot, 1'($urandom()), $urandom_range(21))
+        ));
         live_fixes_expected++;
       end
     end
@@ -560,8 +591,11 @@ module tb_stats;
     repeat (8) @(negedge clk);
     checks++;
     if (corrected_total - count_before != longint'(live_fixes_expected)) begin
-      fail($sformatf("copy reported %0d corrections for %0d single flips", corrected_total - count_before,
-                     live_fixes_expected));
+      fail($sformatf(
+           "copy reported %0d corrections for %0d single flips",
+           corrected_total - count_before,
+           live_fixes_expected
+           ));
     end
     if (live_double_zone >= 0 && 256 + 8 * live_double_zone < READABLE) begin
       check_read(256 + 8 * live_double_zone + live_double_slot, 32'h3, 1'b1);
@@ -580,9 +614,9 @@ module tb_stats;
     if (!$value$plusargs("frames=%d", frames)) frames = 24;
     if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("late=%d", late_percent)) late_percent = 0;
-    flips = $test$plusargs("flips");
+    flips  = $test$plusargs("flips");
     aborts = $test$plusargs("aborts");
-    reads = !$test$plusargs("noreads") && !flips;
+    reads  = !$test$plusargs("noreads") && !flips;
     void'($urandom(seed));
     rst_n = 1'b0;
     ctrl_all_abort = 1'b0;
@@ -592,8 +626,9 @@ module tb_stats;
     regs_tone_cfg = '0;
     pause_reader = 1'b0;
     if (READABLE < RESULT_ENTRIES) begin
-      $display("tb_stats: note: window indices %0d to %0d are not read, the request index has %0d bits",
-               READABLE, RESULT_ENTRIES - 1, TABLE_ADDR_W);
+      $display(
+          "tb_stats: note: window indices %0d to %0d are not read, the request index has %0d bits",
+          READABLE, RESULT_ENTRIES - 1, TABLE_ADDR_W);
     end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -647,8 +682,9 @@ module tb_stats;
       end
     end
     $display("tb_stats: %0d timing checks", timing_checks);
-    $display("tb_stats: %0d frames, %0d late frame-done events, %0d reads set up in a flip cycle, %0d in the cycle after",
-             frames, late_frames, reads_in_flip_cycle, reads_after_flip_cycle);
+    $display(
+        "tb_stats: %0d frames, %0d late frame-done events, %0d reads set up in a flip cycle, %0d in the cycle after",
+        frames, late_frames, reads_in_flip_cycle, reads_after_flip_cycle);
     if (errors == 0) begin
       $display("tb_stats: PASS seed %0d, %0d checks", seed, checks);
     end else begin

@@ -9,12 +9,12 @@ package tb_stats_ref_pkg;
 
   // Pixel patterns
   typedef enum int {
-    PATTERN_RANDOM,     // each channel log-uniform
-    PATTERN_LINES,      // one colour per row, so one bin per row
-    PATTERN_AWB_EDGE,   // channels around the AWB level
-    PATTERN_LARGEST,    // channels just below the AWB level of 65535
-    PATTERN_DARK_ZONES, // some zones black
-    PATTERN_FLAT        // one colour for the frame
+    PATTERN_RANDOM,      // each channel log-uniform
+    PATTERN_LINES,       // one colour per row, so one bin per row
+    PATTERN_AWB_EDGE,    // channels around the AWB level
+    PATTERN_LARGEST,     // channels just below the AWB level of 65535
+    PATTERN_DARK_ZONES,  // some zones black
+    PATTERN_FLAT         // one colour for the frame
   } pattern_e;
 
   function automatic int unsigned leading_one(u64_t value);
@@ -76,10 +76,10 @@ package tb_stats_ref_pkg;
       int size;
       int unsigned line_colour[3];
       bit dark[ZONE_GRID*ZONE_GRID];
-      size = width * height;
-      red = new[size];
+      size  = width * height;
+      red   = new[size];
       green = new[size];
-      blue = new[size];
+      blue  = new[size];
       foreach (dark[z]) dark[z] = $urandom_range(2, 0) == 0;
       line_colour = '{random_channel(), random_channel(), random_channel()};
       for (int y = 0; y < height; y++) begin
@@ -91,19 +91,19 @@ package tb_stats_ref_pkg;
           index = y * width + x;
           case (pattern)
             PATTERN_LINES, PATTERN_FLAT: begin
-              red[index] = line_colour[0];
+              red[index]   = line_colour[0];
               green[index] = line_colour[1];
-              blue[index] = line_colour[2];
+              blue[index]  = line_colour[2];
             end
             PATTERN_AWB_EDGE: begin
-              red[index] = near_level(awb_level);
+              red[index]   = near_level(awb_level);
               green[index] = near_level(awb_level);
-              blue[index] = near_level(awb_level);
+              blue[index]  = near_level(awb_level);
             end
             PATTERN_LARGEST: begin
-              red[index] = (65534 << 6) | $urandom_range(63, 0);
+              red[index]   = (65534 << 6) | $urandom_range(63, 0);
               green[index] = (65534 << 6) | $urandom_range(63, 0);
-              blue[index] = (65534 << 6) | $urandom_range(63, 0);
+              blue[index]  = (65534 << 6) | $urandom_range(63, 0);
             end
             PATTERN_DARK_ZONES: begin
               int zone;
@@ -113,9 +113,9 @@ package tb_stats_ref_pkg;
               blue[index] = dark[zone] ? 0 : random_channel();
             end
             default: begin
-              red[index] = random_channel();
+              red[index]   = random_channel();
               green[index] = random_channel();
-              blue[index] = random_channel();
+              blue[index]  = random_channel();
             end
           endcase
         end
@@ -161,14 +161,14 @@ package tb_stats_ref_pkg;
       foreach (sums[z, v]) sums[z][v] = 0;
       for (int y = 0; y < height; y++) begin
         for (int x = 0; x < width; x++) begin
-          int index;
-          int zone;
+          int   index;
+          int   zone;
           u64_t luma;
           u64_t r;
           u64_t g;
           u64_t b;
           index = y * width + x;
-          luma = (u64_t'(red[index]) + 2 * u64_t'(green[index]) + u64_t'(blue[index])) >> 8;
+          luma  = (u64_t'(red[index]) + 2 * u64_t'(green[index]) + u64_t'(blue[index])) >> 8;
           hist[bin_of(int'(luma))]++;
           r = red[index] >> 6;
           g = green[index] >> 6;
@@ -209,7 +209,7 @@ package tb_stats_ref_pkg;
       int zone_index;
       if (index < BINS) return hist[index];
       zone_index = index - BINS;
-      return zone_value[zone_index / WORDS_PER_ZONE][zone_index % WORDS_PER_ZONE];
+      return zone_value[zone_index/WORDS_PER_ZONE][zone_index%WORDS_PER_ZONE];
     endfunction
   endclass
 

@@ -34,3 +34,5 @@ $(addprefix test_stats_,$(STATS_RUNS)): test_stats_%: $(STATS_BIN)
 	  || { tail -n 30 $(STATS_BUILD)/$*.log; exit 1; }
 	@grep "tb_stats:" $(STATS_BUILD)/$*.log
 	@grep -q "tb_stats: PASS" $(STATS_BUILD)/$*.log
+
+UNIT_TESTS += test_stats

@@ -69,6 +69,9 @@ module tb_stats;
   bit eof_timed;
   int timing_checks;
   bit force_late;
+  int gains_at_min;
+  int gains_at_max;
+  int dark_zones;
 
   task automatic fail(string message);
     errors++;
@@ -123,6 +126,9 @@ module tb_stats;
                  build_queue[0].gain_value[gain_index]
                  ));
           end
+          if (stats_tone_gain == gain_t'(build_queue[0].gain_min)) gains_at_min++;
+          if (stats_tone_gain == gain_t'(build_queue[0].gain_max)) gains_at_max++;
+          if (build_queue[0].zone_value[stats_tone_gain_zone][4] == 0) dark_zones++;
           gain_index++;
         end
       end
@@ -380,7 +386,7 @@ module tb_stats;
       1: return PATTERN_LINES;
       2: return PATTERN_AWB_EDGE;
       3: return PATTERN_DARK_ZONES;
-      4: return PATTERN_RANDOM;
+      4: return PATTERN_DIM;
       5: return PATTERN_FLAT;
       6: return (id % 16 == 6) ? PATTERN_LARGEST : PATTERN_RANDOM;
       default: return PATTERN_AWB_EDGE;
@@ -682,6 +688,8 @@ module tb_stats;
       end
     end
     $display("tb_stats: %0d timing checks", timing_checks);
+    $display("tb_stats: gains at the lower limit %0d, at the upper limit %0d, zones with Y = 0 %0d",
+             gains_at_min, gains_at_max, dark_zones);
     $display(
         "tb_stats: %0d frames, %0d late frame-done events, %0d reads set up in a flip cycle, %0d in the cycle after",
         frames, late_frames, reads_in_flip_cycle, reads_after_flip_cycle);

@@ -14,7 +14,8 @@ package tb_stats_ref_pkg;
     PATTERN_AWB_EDGE,    // channels around the AWB level
     PATTERN_LARGEST,     // channels just below the AWB level of 65535
     PATTERN_DARK_ZONES,  // some zones black
-    PATTERN_FLAT         // one colour for the frame
+    PATTERN_FLAT,        // one colour for the frame
+    PATTERN_DIM          // low light, gains above the upper limit
   } pattern_e;
 
   function automatic int unsigned leading_one(u64_t value);
@@ -111,6 +112,11 @@ package tb_stats_ref_pkg;
               red[index] = dark[zone] ? 0 : random_channel();
               green[index] = dark[zone] ? 0 : random_channel();
               blue[index] = dark[zone] ? 0 : random_channel();
+            end
+            PATTERN_DIM: begin
+              red[index]   = random_channel() & 'h3fff;
+              green[index] = random_channel() & 'h3fff;
+              blue[index]  = random_channel() & 'h3fff;
             end
             default: begin
               red[index]   = random_channel();

@@ -1,4 +1,4 @@
-// Global tone curve from linear RGB to 12-bit display RGB.
+// Local zone gain and global tone curve from linear RGB to 12-bit display RGB.
 module da_tone
   import da_pkg::*;
 (
@@ -8,8 +8,9 @@ module da_tone
     output logic tone_ctrl_idle,
 
     // SETTINGS
-    input tone_cfg_t [1:0] regs_tone_cfg,
-    input tone_lut_t [1:0] regs_tone_lut,
+    input tone_cfg_t  [1:0] regs_tone_cfg,
+    input tone_lut_t  [1:0] regs_tone_lut,
+    input frame_cfg_t [1:0] regs_all_frame,
 
     // BEATS
     input  logic       ccm_tone_valid,
@@ -19,21 +20,49 @@ module da_tone
     output disp_beat_t tone_out_beat,
     input  logic       out_tone_ready,
 
+    // STATISTICS
+    output logic      tone_stats_valid,
+    output rgb_beat_t tone_stats_beat,
+    input  logic      stats_tone_ready,
+    input  logic      stats_tone_gain_valid,
+    input  zone_t     stats_tone_gain_zone,
+    input  gain_t     stats_tone_gain,
+    input  logic      stats_tone_built,
+
     output ecc_status_t tone_regs_buffer
 );
 
+  localparam int unsigned GAIN_STAGES = 7;  // take to zone gain
+  localparam int unsigned APPLY_STAGES = 2;
   localparam int unsigned CURVE_STAGES = 6;
+  localparam int unsigned LOCAL_STAGES = GAIN_STAGES + APPLY_STAGES;
+  localparam int unsigned STAGES = LOCAL_STAGES + CURVE_STAGES;
   localparam int unsigned CHANNELS = 3;
-  localparam int unsigned BUFFER_DEPTH = 16;
+  localparam int unsigned BUFFER_DEPTH = 32;
+  localparam int unsigned ZONE_LOG_MIN = 5;
+  localparam int unsigned ZONE_COUNT_W = COL_W + 1 - ZONE_LOG_MIN;
 
   typedef struct packed {
     mark_t  mark;
     stamp_t stamp;
+    logic   enable;
+    logic   bank;
   } side_t;
+
+  typedef struct packed {
+    logic [1:0] width_code;
+    logic [1:0] height_code;
+    logic [3:0] last_x;
+    logic [3:0] last_y;
+  } grid_t;
+
+  typedef logic [ZONE_COUNT_W-1:0] zone_count_t;
 
   logic skid_valid;
   rgb_beat_t skid_beat;
   logic accept;
+  logic take_sof;
+  logic take_eol;
   logic buffer_room;
   logic buffer_idle;
 
@@ -41,17 +70,34 @@ module da_tone
   logic frame_bank;
   logic beat_enable;
   logic beat_bank;
-
-  logic valid_s1;
-  rgb_beat_t beat_s1;
-  logic enable_s1;
-  logic bank_s1;
-  side_t [CURVE_STAGES-1:0] side_q;
-  logic [CURVE_STAGES-1:0] side_valid_q;
-
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [LANES-1:0][CHANNELS-1:0] curve_valid;  // in step with side_valid_q
+  tone_cfg_t beat_tone;  // target, limits and AWB level belong to the statistics unit
+  frame_cfg_t beat_frame;  // the CFA order plays no part here
   /* verilator lint_on UNUSEDSIGNAL */
+  grid_t beat_grid;
+  grid_t frame_grid;
+
+  col_t column_q;
+  col_t beat_column;
+  row_t row_q;
+  logic [3:0] row_first_q;
+  logic [3:0] row_second_q;
+  logic [7:0] row_fraction_q;
+  logic [3:0] next_row_first;
+  logic [3:0] next_row_second;
+  logic [7:0] next_row_fraction;
+
+  gain_t [ZONES-1:0] active_gain;
+  gain_t [LANES-1:0] zone_gain;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic gain_valid;  // in step with valid_q
+  logic [LANES-1:0][CHANNELS-1:0] curve_valid;  // in step with valid_q
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [STAGES-1:0] valid_q;
+  side_t [STAGES-1:0] side_q;
+  rgb_lin_t [GAIN_STAGES-1:0][LANES-1:0] pixel_q;
+
   logic [LANES-1:0][CHANNELS-1:0][DISP_W-1:0] curve_value;
   disp_beat_t out_beat;
 
@@ -71,55 +117,181 @@ module da_tone
   );
 
   // CREDITS
-  // A beat is taken only when the buffer can hold it and every beat ahead of it.
-  assign accept = skid_valid && !ctrl_all_abort && buffer_room;
+  // A beat is taken only when the buffer can hold it and every beat ahead of it, and while
+  // the statistics unit can watch it.
+  assign accept   = skid_valid && !ctrl_all_abort && buffer_room && stats_tone_ready;
+  assign take_sof = accept && skid_beat.mark.sof;
+  assign take_eol = accept && skid_beat.mark.eol;
+
+  assign tone_stats_valid = accept;
+  assign tone_stats_beat  = skid_beat;
 
   // FRAME SETTINGS
   assign beat_enable = skid_beat.mark.sof ? regs_tone_cfg[skid_beat.stamp.ctx].enable : frame_enable;
   assign beat_bank = skid_beat.mark.sof ? skid_beat.stamp.bank[TBL_TONE] : frame_bank;
 
+  assign beat_tone  = regs_tone_cfg[skid_beat.stamp.ctx];
+  assign beat_frame = regs_all_frame[skid_beat.stamp.ctx];
+
+  always_comb begin
+    zone_count_t columns;
+    zone_count_t rows;
+    columns = zone_count_t'(({1'b0, beat_frame.width} + (13'd32 << beat_tone.zone_width_code) - 1'b1)
+        >> (ZONE_LOG_MIN + 32'(beat_tone.zone_width_code)));
+    rows = zone_count_t'(({1'b0, beat_frame.height} + (13'd32 << beat_tone.zone_height_code) - 1'b1)
+        >> (ZONE_LOG_MIN + 32'(beat_tone.zone_height_code)));
+    beat_grid.width_code  = beat_tone.zone_width_code;
+    beat_grid.height_code = beat_tone.zone_height_code;
+    beat_grid.last_x      = (columns > zone_count_t'(ZONES_X)) ? 4'(ZONES_X - 1)
+                          : (columns == '0) ? 4'd0 : 4'(columns - 1'b1);
+    beat_grid.last_y      = (rows > zone_count_t'(ZONES_Y)) ? 4'(ZONES_Y - 1)
+                          : (rows == '0) ? 4'd0 : 4'(rows - 1'b1);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_enable <= 1'b0;
       frame_bank   <= 1'b0;
-    end else if (accept && skid_beat.mark.sof) begin
+      frame_grid   <= '0;
+    end else if (take_sof) begin
       frame_enable <= beat_enable;
       frame_bank   <= beat_bank;
+      frame_grid   <= beat_grid;
     end
   end
 
-  // INPUT STAGE
+  // PIXEL POSITION
+  // The start-of-frame beat never ends a row, because a frame is at least 64 pixels wide.
+  assign beat_column = skid_beat.mark.sof ? '0 : column_q;
+
+  da_tone_locate #(
+      .POSITION_W(ROW_W + 1)
+  ) u_row (
+      .position   ({1'b0, row_q} + 1'b1),
+      .zone_code  (frame_grid.height_code),
+      .zone_last  (frame_grid.last_y),
+      .zone_first (next_row_first),
+      .zone_second(next_row_second),
+      .fraction   (next_row_fraction)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
-    end else begin
-      valid_s1 <= accept;
+      column_q       <= '0;
+      row_q          <= '0;
+      row_first_q    <= '0;
+      row_second_q   <= '0;
+      row_fraction_q <= '0;
+    end else if (take_sof) begin
+      column_q       <= col_t'(LANES);
+      row_q          <= '0;
+      row_first_q    <= '0;
+      row_second_q   <= '0;
+      row_fraction_q <= '0;
+    end else if (take_eol) begin
+      column_q       <= '0;
+      row_q          <= row_q + 1'b1;
+      row_first_q    <= next_row_first;
+      row_second_q   <= next_row_second;
+      row_fraction_q <= next_row_fraction;
+    end else if (accept) begin
+      column_q <= column_q + col_t'(LANES);
     end
   end
 
+  // ZONE GAINS
+  da_tone_grid u_grid (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_all_abort       (ctrl_all_abort),
+      .take_sof             (take_sof),
+      .frame_local          (beat_tone.local_enable),
+      .frame_width          (beat_frame.width),
+      .frame_height         (beat_frame.height),
+      .zone_width_code      (beat_tone.zone_width_code),
+      .zone_height_code     (beat_tone.zone_height_code),
+      .stats_tone_gain_valid(stats_tone_gain_valid),
+      .stats_tone_gain_zone (stats_tone_gain_zone),
+      .stats_tone_gain      (stats_tone_gain),
+      .stats_tone_built     (stats_tone_built),
+      .active_gain          (active_gain)
+  );
+
+  // The first stage reads the frame registers and the active grid, which change at the edge
+  // that moves the start-of-frame beat into it, so every beat sees its own frame's values.
+  da_tone_interp u_interp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (ctrl_all_abort),
+      .zone_width_code (frame_grid.width_code),
+      .zone_height_code(frame_grid.height_code),
+      .zone_last_x     (frame_grid.last_x),
+      .active_gain     (active_gain),
+      .in_valid        (accept),
+      .in_column       (beat_column),
+      .in_row_first    (skid_beat.mark.sof ? 4'd0 : row_first_q),
+      .in_row_second   (skid_beat.mark.sof ? 4'd0 : row_second_q),
+      .in_row_fraction (skid_beat.mark.sof ? 8'd0 : row_fraction_q),
+      .out_valid       (gain_valid),
+      .out_gain        (zone_gain)
+  );
+
+  // VALID CHAIN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (ctrl_all_abort) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], accept};
+    end
+  end
+
+  // MARKS AND SETTINGS ALONGSIDE
   always_ff @(posedge clk) begin
     if (accept) begin
-      beat_s1   <= skid_beat;
-      enable_s1 <= beat_enable;
-      bank_s1   <= beat_bank;
+      side_q[0] <= '{mark: skid_beat.mark, stamp: skid_beat.stamp, enable: beat_enable, bank: beat_bank};
+    end
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) side_q[stage] <= side_q[stage-1];
     end
   end
 
-  // CURVES
+  // PIXELS WAITING FOR THEIR GAIN
+  always_ff @(posedge clk) begin
+    if (accept) pixel_q[0] <= skid_beat.px;
+    for (int unsigned stage = 1; stage < GAIN_STAGES; stage++) begin
+      if (valid_q[stage-1]) pixel_q[stage] <= pixel_q[stage-1];
+    end
+  end
+
+  // GAIN AND CURVE PER CHANNEL
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     lin_t [CHANNELS-1:0] channel_value;
+    lin_t [CHANNELS-1:0] scaled_value;
 
-    assign channel_value = {beat_s1.px[lane].r, beat_s1.px[lane].g, beat_s1.px[lane].b};
+    assign channel_value = {
+      pixel_q[GAIN_STAGES-1][lane].r, pixel_q[GAIN_STAGES-1][lane].g, pixel_q[GAIN_STAGES-1][lane].b
+    };
 
     for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+      da_tone_apply u_apply (
+          .clk      (clk),
+          .in_valid (valid_q[GAIN_STAGES-1]),
+          .in_value (channel_value[channel]),
+          .in_gain  (zone_gain[lane]),
+          .mid_valid(valid_q[GAIN_STAGES]),
+          .out_value(scaled_value[channel])
+      );
+
       da_tone_curve u_curve (
           .clk          (clk),
           .rst_n        (rst_n),
           .clear        (ctrl_all_abort),
-          .in_valid     (valid_s1),
-          .in_value     (channel_value[channel]),
-          .in_enable    (enable_s1),
-          .in_bank      (bank_s1),
+          .in_valid     (valid_q[LOCAL_STAGES-1]),
+          .in_value     (scaled_value[channel]),
+          .in_enable    (side_q[LOCAL_STAGES-1].enable),
+          .in_bank      (side_q[LOCAL_STAGES-1].bank),
           .regs_tone_lut(regs_tone_lut),
           .out_valid    (curve_valid[lane][channel]),
           .out_value    (curve_value[lane][channel])
@@ -129,26 +301,8 @@ module da_tone
     assign out_beat.px[lane] = {curve_value[lane][2], curve_value[lane][1], curve_value[lane][0]};
   end
 
-  // MARKS ALONGSIDE THE CURVES
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_valid_q <= '0;
-    end else if (ctrl_all_abort) begin
-      side_valid_q <= '0;
-    end else begin
-      side_valid_q <= {side_valid_q[CURVE_STAGES-2:0], valid_s1};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) side_q[0] <= '{mark: beat_s1.mark, stamp: beat_s1.stamp};
-    for (int unsigned stage = 1; stage < CURVE_STAGES; stage++) begin
-      if (side_valid_q[stage-1]) side_q[stage] <= side_q[stage-1];
-    end
-  end
-
-  assign out_beat.mark  = side_q[CURVE_STAGES-1].mark;
-  assign out_beat.stamp = side_q[CURVE_STAGES-1].stamp;
+  assign out_beat.mark  = side_q[STAGES-1].mark;
+  assign out_beat.stamp = side_q[STAGES-1].stamp;
 
   // OUTPUT BUFFER
   da_elastic #(
@@ -161,7 +315,7 @@ module da_tone
       .reserve      (accept),
       .room         (buffer_room),
       .idle         (buffer_idle),
-      .in_valid     (side_valid_q[CURVE_STAGES-1]),
+      .in_valid     (valid_q[STAGES-1]),
       .in_data      (out_beat),
       .out_valid    (tone_out_valid),
       .out_ready    (out_tone_ready),

@@ -31,6 +31,14 @@ module tb_tone;
   logic              out_tone_ready = 1'b0;
   logic              tone_ctrl_idle;
   ecc_status_t       tone_regs_buffer;
+  frame_cfg_t  [1:0] regs_all_frame;
+  logic              tone_stats_valid;
+  rgb_beat_t         tone_stats_beat;
+  logic              stats_tone_ready = 1'b1;
+  logic              stats_tone_gain_valid = 1'b0;
+  zone_t             stats_tone_gain_zone = '0;
+  gain_t             stats_tone_gain = '0;
+  logic              stats_tone_built = 1'b0;
 
   da_tone u_tone (
       .clk             (clk),
@@ -45,6 +53,14 @@ module tb_tone;
       .tone_out_valid  (tone_out_valid),
       .tone_out_beat   (tone_out_beat),
       .out_tone_ready  (out_tone_ready),
+      .regs_all_frame  (regs_all_frame),
+      .tone_stats_valid(tone_stats_valid),
+      .tone_stats_beat (tone_stats_beat),
+      .stats_tone_ready(stats_tone_ready),
+      .stats_tone_gain_valid(stats_tone_gain_valid),
+      .stats_tone_gain_zone(stats_tone_gain_zone),
+      .stats_tone_gain(stats_tone_gain),
+      .stats_tone_built(stats_tone_built),
       .tone_regs_buffer(tone_regs_buffer)
   );
 
@@ -226,6 +242,8 @@ module tb_tone;
     // Bank 0 holds the default curve, bank 1 a random one that need not rise.
     regs_tone_lut[0] = default_table();
     for (int s = 0; s < TONE_ENTRIES; s++) regs_tone_lut[1][s] = 12'($urandom);
+    regs_tone_cfg = '0;
+    regs_all_frame = '0;
     regs_tone_cfg[0].enable = 1'b1;
     regs_tone_cfg[1].enable = 1'b0;
 

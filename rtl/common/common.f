@@ -2,6 +2,7 @@ rtl/common/da_pkg.sv
 rtl/common/da_sample_table_pkg.sv
 rtl/common/da_reset_sync.sv
 rtl/common/da_skid.sv
+rtl/common/da_axi_timeout.sv
 rtl/common/da_fifo.sv
 rtl/common/da_ram_sp.sv
 rtl/common/da_secded_enc.sv

@@ -42,6 +42,7 @@ module da_out
     // CONTROL AND EVENTS
     output logic         out_ctrl_sof_passed,
     output logic         out_ctrl_frame_done,
+    output plane_crc_t   out_ctrl_crc,
     output fault_t       out_ctrl_fault,
     output event_count_t out_regs_chroma_corrected,
     output event_count_t out_regs_chroma_uncorrectable,
@@ -104,6 +105,11 @@ module da_out
   ecc_status_t [      1:0][ 1:0] word_status;
   logic        [      1:0]       word_ready;
   logic                          axi_idle;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      1:0]       crc_valid;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  crc_t        [      1:0]       crc;
 
   assign frame_unused = regs_all_frame;
 
@@ -278,6 +284,35 @@ module da_out
       .word_status(word_status[PLANE_UV]),
       .word_ready (word_ready[PLANE_UV])
   );
+
+  // PLANE SIGNATURES
+  da_out_crc u_y_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (csc_valid),
+      .in_item  (y_item),
+      .in_sof   (csc_side.mark.sof),
+      .in_eof   (csc_side.mark.eof),
+      .crc_valid(crc_valid[PLANE_Y]),
+      .crc      (crc[PLANE_Y]),
+      .crc_pop  (out_ctrl_frame_done)
+  );
+
+  da_out_crc u_uv_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (uv_valid),
+      .in_item  (uv_item),
+      .in_sof   (uv_mark.sof),
+      .in_eof   (uv_mark.eof),
+      .crc_valid(crc_valid[PLANE_UV]),
+      .crc      (crc[PLANE_UV]),
+      .crc_pop  (out_ctrl_frame_done)
+  );
+
+  assign out_ctrl_crc = '{y: crc[PLANE_Y], uv: crc[PLANE_UV]};
 
   // WRITE MASTER
   da_out_axi u_axi (

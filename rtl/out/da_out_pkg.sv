@@ -32,4 +32,22 @@ package da_out_pkg;
     PLANE_UV = 1'b1
   } plane_e;
 
+  // PLANE SIGNATURES
+  localparam int unsigned CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLY_REFLECTED = 32'hEDB88320;  // IEEE 802.3
+  localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
+
+  typedef logic [CRC_W-1:0] crc_t;
+
+  // Advances a reflected CRC-32 by four bytes, lowest byte first and each
+  // byte from its least significant bit, so bit 0 of data goes in first.
+  function automatic crc_t crc_step(input crc_t crc, input logic [31:0] data);
+    crc_t state;
+    state = crc ^ data;
+    for (int unsigned index = 0; index < 32; index++) begin
+      state = state[0] ? ((state >> 1) ^ CRC_POLY_REFLECTED) : (state >> 1);
+    end
+    return state;
+  endfunction
+
 endpackage

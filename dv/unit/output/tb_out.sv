@@ -56,6 +56,7 @@ module tb_out;
 
   logic                 out_ctrl_sof_passed;
   logic                 out_ctrl_frame_done;
+  plane_crc_t           out_ctrl_crc;
   fault_t               out_ctrl_fault;
   event_count_t         out_regs_chroma_corrected;
   event_count_t         out_regs_chroma_uncorrectable;
@@ -93,6 +94,7 @@ module tb_out;
       .m_out_bready                 (m_out_bready),
       .out_ctrl_sof_passed          (out_ctrl_sof_passed),
       .out_ctrl_frame_done          (out_ctrl_frame_done),
+      .out_ctrl_crc                 (out_ctrl_crc),
       .out_ctrl_fault               (out_ctrl_fault),
       .out_regs_chroma_corrected    (out_regs_chroma_corrected),
       .out_regs_chroma_uncorrectable(out_regs_chroma_uncorrectable),
@@ -211,6 +213,7 @@ module tb_out;
   int unsigned buffer_corrected = 0;
   int unsigned input_stalls = 0;
   int unsigned aborted_frames = 0;
+  int unsigned crc_checked = 0;
   bit          stop_input = 0;
 
   function automatic void check_image(frame_image image, input bit partial);
@@ -236,12 +239,29 @@ module tb_out;
     if (wrong != 0) fail($sformatf("%0d bytes wrong", wrong));
   endfunction
 
+  function automatic void check_crc(frame_image image);
+    if (out_ctrl_crc.y != image.crc_y || out_ctrl_crc.uv != image.crc_uv) begin
+      fail($sformatf(
+           "plane CRCs %08h %08h, expected %08h %08h",
+           out_ctrl_crc.y,
+           out_ctrl_crc.uv,
+           image.crc_y,
+           image.crc_uv
+           ));
+    end
+    crc_checked++;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (out_ctrl_frame_done) begin
         frames_done++;
-        if (pending.size() == 0) fail("frame done with no frame open");
-        else check_image(pending.pop_front(), 1'b0);
+        if (pending.size() == 0) begin
+          fail("frame done with no frame open");
+        end else begin
+          check_crc(pending[0]);
+          check_image(pending.pop_front(), 1'b0);
+        end
       end
       if (out_ctrl_sof_passed) sof_passed++;
       corrected += out_regs_chroma_corrected;
@@ -308,6 +328,9 @@ module tb_out;
       for (int unsigned column = 0; column < width; column++) pixels[row][column] = random_pixel();
     end
     image = build_image(regs_out_cfg[ctx], pixels, width, height, lost);
+
+    // At most two frames are in flight.
+    while (pending.size() >= 2) @(negedge clk);
     pending.push_back(image);
     index = 0;
     for (int unsigned row = 0; row < height; row++) begin
@@ -347,6 +370,41 @@ module tb_out;
       end
     end
     tone_out_valid = 1'b0;
+  endtask
+
+  // Both signatures of the frame are queued when the abort comes, and its
+  // last address is held, so no frame-done can take them first. The queue
+  // must drop them for the next frame-done.
+  task automatic abort_after_last_beat();
+    frame_image  image;
+    int unsigned waited;
+    int unsigned done_before;
+    done_before = frames_done;
+    image = pending[$];
+    waited = 0;
+    while (u_out.crc_valid != 2'b11 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    aw_hold = 1'b1;
+    if (u_out.crc_valid != 2'b11) fail("signatures of the frame never queued");
+    repeat (40) @(negedge clk);
+    if (frames_done != done_before) fail("frame done with its last address held");
+    ctrl_all_abort = 1'b1;
+    repeat (12) @(negedge clk);
+    aw_hold = 1'b0;
+    waited = 0;
+    while ((!out_ctrl_idle || waited < 16) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!out_ctrl_idle) fail("not idle after the abort drained");
+    if (u_out.crc_valid != 2'b00) fail("signatures left queued after the abort");
+    ctrl_all_abort = 1'b0;
+    @(negedge clk);
+    aborted_frames++;
+    void'(pending.pop_back());
+    check_image(image, 1'b1);
   endtask
 
   // The abort lands while an address waits for awready, which stays low a
@@ -527,6 +585,11 @@ module tb_out;
     throughput = $test$plusargs("throughput");
     void'($urandom(seed));
 
+    // CRC REFERENCE AGAINST THE KNOWN VECTOR
+    if (crc_of_string("123456789") != 32'hCBF43926) begin
+      fail($sformatf("reference CRC-32 of \"123456789\" is %08h", crc_of_string("123456789")));
+    end
+
     regs_all_frame  = '0;
     regs_out_cfg[0] = default_cfg(40'h12_3456_7000, 40'h12_3460_0000, 128, 128);
     regs_out_cfg[1] = default_cfg(40'h00_0000_0000, 40'h00_0100_0000, 128, 128);
@@ -692,14 +755,25 @@ module tb_out;
       send_frame(1'b0, 64, 16, none, -1, 1'b0);
       frames++;
       wait_done(frames);
+
+      // ABORT AFTER THE LAST BEAT, THEN A CLEAN FRAME
+      send_frame(1'b1, 64, 16, none, -1, 1'b0);
+      abort_after_last_beat();
+      send_frame(1'b0, 128, 18, none, -1, 1'b0);
+      frames++;
+      wait_done(frames);
     end
 
+    if (crc_checked != frames_done) begin
+      fail($sformatf("%0d CRC checks for %0d frames", crc_checked, frames_done));
+    end
     if (sof_passed != frames + aborted_frames + (throughput ? 0 : 1)) begin
       fail($sformatf("%0d start-of-frame pulses", sof_passed));
     end
     if (memory.size() != 0) fail($sformatf("%0d bytes written outside every frame", memory.size()));
-    $display("tb_out: seed %0d gap %0d frames %0d bursts %0d zero-strobe beats %0d errors %0d",
-             seed, gap_percent, frames_done, bursts_written, zero_strobe_beats, errors);
+    $display(
+        "tb_out: seed %0d gap %0d frames %0d bursts %0d zero-strobe beats %0d CRC checks %0d errors %0d",
+        seed, gap_percent, frames_done, bursts_written, zero_strobe_beats, crc_checked, errors);
     if (errors != 0) $fatal(1, "tb_out: FAILED");
     $display("tb_out: PASSED");
     $finish;

@@ -14,7 +14,56 @@ package tb_out_ref;
     int unsigned uv_stride;
     int unsigned width;
     int unsigned height;
+    int unsigned crc_y;
+    int unsigned crc_uv;
   endclass
+
+  // CRC-32 OF IEEE 802.3
+  // Written in the standard's MSB-first form with reflected bytes and result,
+  // unlike the design's LSB-first four-byte step.
+  localparam int unsigned CRC_POLY = 32'h04C11DB7;
+
+  function automatic byte unsigned reflect_byte(input byte unsigned value);
+    byte unsigned result;
+    result = 0;
+    for (int index = 0; index < 8; index++) result[7-index] = value[index];
+    return result;
+  endfunction
+
+  function automatic int unsigned reflect_word(input int unsigned value);
+    int unsigned result;
+    result = 0;
+    for (int index = 0; index < 32; index++) result[31-index] = value[index];
+    return result;
+  endfunction
+
+  // Register without the final reflection and inversion, so bytes can be added.
+  function automatic int unsigned crc_add(input int unsigned crc, input byte unsigned value);
+    crc = crc ^ (32'(reflect_byte(value)) << 24);
+    for (int index = 0; index < 8; index++) begin
+      crc = crc[31] ? ((crc << 1) ^ CRC_POLY) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  function automatic int unsigned crc_final(input int unsigned crc);
+    return reflect_word(crc) ^ 32'hFFFFFFFF;
+  endfunction
+
+  function automatic int unsigned crc_of_string(input string text);
+    int unsigned crc;
+    crc = 32'hFFFFFFFF;
+    for (int index = 0; index < text.len(); index++) crc = crc_add(crc, text[index]);
+    return crc_final(crc);
+  endfunction
+
+  function automatic int unsigned crc_add_sample(input int unsigned crc,
+                                                 input int unsigned sample);
+    logic [15:0] container;
+    container = 16'(sample) << 6;
+    crc = crc_add(crc, container[7:0]);
+    return crc_add(crc, container[15:8]);
+  endfunction
 
   function automatic int signed coef_value(input logic [15:0] coef);
     return int'(shortint'(coef));
@@ -50,6 +99,8 @@ package tb_out_ref;
                                              input lost_t lost);
     frame_image image;
     int unsigned yuv[][][];
+    int unsigned crc_y;
+    int unsigned crc_uv;
     image = new();
     image.y_base = addr_t'(cfg.y_base);
     image.uv_base = addr_t'(cfg.uv_base);
@@ -70,14 +121,19 @@ package tb_out_ref;
     end
 
     // LUMA
+    // The CRCs follow the samples in address order, so a test whose rows
+    // overlap in memory still expects the bytes that were sent.
+    crc_y = 32'hFFFFFFFF;
     for (int unsigned row = 0; row < height; row++) begin
       for (int unsigned column = 0; column < width; column++) begin
         put_sample(image, image.y_base + addr_t'(row) * image.y_stride + 2 * column,
                    yuv[row][column][0]);
+        crc_y = crc_add_sample(crc_y, yuv[row][column][0]);
       end
     end
 
     // CHROMA
+    crc_uv = 32'hFFFFFFFF;
     for (int unsigned pair_row = 0; pair_row < height / 2; pair_row++) begin
       for (int unsigned beat = 0; beat < width / 2; beat++) begin
         int unsigned upper;
@@ -97,9 +153,14 @@ package tb_out_ref;
           end
           quad = (upper + lower + 2) >> 2;
           put_sample(image, addr + 2 * addr_t'(component - 1), quad);
+          crc_uv = crc_add_sample(crc_uv, quad);
         end
       end
     end
+
+    // SIGNATURES
+    image.crc_y  = crc_final(crc_y);
+    image.crc_uv = crc_final(crc_uv);
     return image;
   endfunction
 

@@ -2,13 +2,13 @@
 module da_axi_timeout
   import da_pkg::*;
 #(
-    parameter logic [EXP_IDX_W-1:0] MASTER   = MASTER_OUT,
-    parameter bit                   HAS_READ = 1'b0,
-    parameter int unsigned          COUNT_W  = 5           // bursts tracked per count
+    parameter logic        [EXP_IDX_W-1:0] MASTER   = MASTER_OUT,
+    parameter bit                          HAS_READ = 1'b0,
+    parameter int unsigned                 COUNT_W  = 5            // bursts tracked per count
 ) (
     input logic     clk,
     input logic     rst_n,
-    input timeout_t regs_timeout,  // zero disables
+    input timeout_t regs_timeout, // zero disables
 
     // WRITE CHANNELS
     input logic axi_awvalid,
@@ -34,28 +34,28 @@ module da_axi_timeout
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CHANNELS-1:0] channel_set_t;
 
-  logic                      aw_done;
-  logic                      w_last_done;
-  logic                      b_done;
-  logic                      ar_done;
-  logic                      r_done;
-  logic                      r_last_done;
+  logic                        aw_done;
+  logic                        w_last_done;
+  logic                        b_done;
+  logic                        ar_done;
+  logic                        r_done;
+  logic                        r_last_done;
 
-  count_t                    write_addr_count;  // addresses transferred, no response yet
-  count_t                    write_last_count;  // last W beats transferred, no response yet
-  count_t                    read_count;  // read addresses transferred, last beat not yet
+  count_t                      write_addr_count;  // addresses transferred, no response yet
+  count_t                      write_last_count;  // last W beats transferred, no response yet
+  count_t                      read_count;  // read addresses transferred, last beat not yet
 
-  channel_set_t              waiting;
+  channel_set_t                waiting;
   timeout_t     [CHANNELS-1:0] timer;
   timeout_t     [CHANNELS-1:0] timer_next;
-  channel_set_t              reached;
-  channel_set_t              fired;
-  channel_set_t              expired;
-  channel_set_t              pending;
-  channel_set_t              candidates;
-  channel_set_t              raised;
-  channel_e                  raised_channel;
-  logic                      enabled;
+  channel_set_t                reached;
+  channel_set_t                fired;
+  channel_set_t                expired;
+  channel_set_t                pending;
+  channel_set_t                candidates;
+  channel_set_t                raised;
+  channel_e                    raised_channel;
+  logic                        enabled;
 
   function automatic count_t count_step(input count_t count, input logic up, input logic down);
     if (up && !down) return (count == '1) ? count : count + 1'b1;
@@ -88,10 +88,10 @@ module da_axi_timeout
 
   // CONDITIONS
   assign waiting[CHANNEL_AW] = axi_awvalid && !axi_awready;
-  assign waiting[CHANNEL_W]  = axi_wvalid && !axi_wready;
-  assign waiting[CHANNEL_B]  = (write_addr_count != '0) && (write_last_count != '0) && !b_done;
+  assign waiting[CHANNEL_W] = axi_wvalid && !axi_wready;
+  assign waiting[CHANNEL_B] = (write_addr_count != '0) && (write_last_count != '0) && !b_done;
   assign waiting[CHANNEL_AR] = HAS_READ && axi_arvalid && !axi_arready;
-  assign waiting[CHANNEL_R]  = HAS_READ && (read_count != '0) && !r_done;
+  assign waiting[CHANNEL_R] = HAS_READ && (read_count != '0) && !r_done;
 
   // TIMERS
   // A timer holds the waiting cycles before this one, so it reaches the limit
@@ -117,7 +117,7 @@ module da_axi_timeout
     end
   end
 
-  assign expired = enabled ? (reached & ~fired) : '0;
+  assign expired    = enabled ? (reached & ~fired) : '0;
 
   // FAULTS, LOWEST CHANNEL FIRST
   // Expiries of one cycle leave one per cycle, and a limit of zero drops

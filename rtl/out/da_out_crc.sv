@@ -23,21 +23,19 @@ module da_out_crc
 
   localparam int unsigned CONTAINER_W = 16;
 
-  crc_t              running;
-  crc_t              start;
-  crc_t              step;
-  logic [      31:0] bytes;
-  logic              push;
+  crc_t                             running;
+  crc_t                             start;
+  crc_t                             step;
+  logic [                     31:0] bytes;
+  logic                             push;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              push_ready;  // at most FRAME_DEPTH frames are open
+  logic                             push_ready;  // at most FRAME_DEPTH frames are open
   logic [$clog2(FRAME_DEPTH+1)-1:0] queued;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Two little-endian containers, sample << 6, the first at the lower address.
-  assign bytes = {
-    in_item[1], (CONTAINER_W - YUV_W)'(0), in_item[0], (CONTAINER_W - YUV_W)'(0)
-  };
+  assign bytes = {in_item[1], (CONTAINER_W - YUV_W)'(0), in_item[0], (CONTAINER_W - YUV_W)'(0)};
 
   assign start = in_sof ? CRC_INIT : running;
   assign step  = crc_step(start, bytes);

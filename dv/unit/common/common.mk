@@ -7,7 +7,8 @@ COMMON_RAMS  := $(REPO)/dv/ram/dv_ram_pkg.sv -f $(REPO)/dv/ram/dv_ram.f $(REPO)/
 COMMON_VERILATOR := $(or $(VERILATOR),verilator) --binary --timing --assert --timescale 1ns/1ps -j 0
 
 COMMON_TESTS := common_codec common_flow common_ram common_line_store common_line_store_2 \
-  common_elastic common_elastic_narrow common_elastic_wide common_sample_codec common_lint
+  common_elastic common_elastic_narrow common_elastic_wide common_sample_codec common_axi_timeout \
+  common_lint
 UNIT_TESTS += $(COMMON_TESTS)
 
 .PHONY: $(COMMON_TESTS)
@@ -43,6 +44,10 @@ common_ram:
 	$(call common_test,ram,tb_ram,$(COMMON_RAMS) $(REPO)/dv/checkers/da_ram_sp_checker.sv \
 	  $(COMMON_TB)/ram_exerciser.sv $(COMMON_TB)/tb_ram.sv)
 
+common_axi_timeout:
+	$(call common_test,axi_timeout,tb_axi_timeout,$(REPO)/dv/checkers/da_axi_timeout_checker.sv \
+	  $(COMMON_TB)/tb_axi_timeout.sv)
+
 common_line_store:
 	$(call common_test,line_store,tb_line_store,$(COMMON_STORE_SOURCES))
 
@@ -68,7 +73,7 @@ common_elastic_wide:
 # Lint of every common block on its own, so blocks not yet in the top are covered too.
 COMMON_MODULES := da_reset_sync da_skid da_fifo da_ram_sp da_secded_enc da_secded_dec \
   da_ecc_pair_enc da_ecc_pair_dec da_elastic da_prot_enc da_prot_dec da_line_store \
-  da_sample_dec da_sample_enc
+  da_sample_dec da_sample_enc da_axi_timeout
 
 common_lint:
 	@mkdir -p $(COMMON_BUILD)/lint

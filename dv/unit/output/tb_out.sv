@@ -26,41 +26,41 @@ module tb_out;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DEVICE UNDER TEST
-  frame_cfg_t   [  1:0] regs_all_frame;
-  out_cfg_t     [  1:0] regs_out_cfg;
-  logic                 tone_out_valid = 1'b0;
-  disp_beat_t           tone_out_beat;
-  logic                 out_tone_ready;
-  logic                 out_ctrl_idle;
+  frame_cfg_t     [  1:0] regs_all_frame;
+  out_cfg_t       [  1:0] regs_out_cfg;
+  logic                   tone_out_valid = 1'b0;
+  disp_beat_t             tone_out_beat;
+  logic                   out_tone_ready;
+  logic                   out_ctrl_idle;
 
-  logic         [  3:0] m_out_awid;
-  logic         [ 39:0] m_out_awaddr;
-  logic         [  7:0] m_out_awlen;
-  logic         [  2:0] m_out_awsize;
-  logic         [  1:0] m_out_awburst;
-  logic                 m_out_awlock;
-  logic         [  3:0] m_out_awcache;
-  logic         [  2:0] m_out_awprot;
-  logic         [  3:0] m_out_awqos;
-  logic                 m_out_awvalid;
-  logic                 m_out_awready = 1'b0;
-  logic         [127:0] m_out_wdata;
-  logic         [ 15:0] m_out_wstrb;
-  logic                 m_out_wlast;
-  logic                 m_out_wvalid;
-  logic                 m_out_wready = 1'b0;
-  logic         [  3:0] m_out_bid = '0;
-  logic         [  1:0] m_out_bresp = '0;
-  logic                 m_out_bvalid = 1'b0;
-  logic                 m_out_bready;
+  logic           [  3:0] m_out_awid;
+  logic           [ 39:0] m_out_awaddr;
+  logic           [  7:0] m_out_awlen;
+  logic           [  2:0] m_out_awsize;
+  logic           [  1:0] m_out_awburst;
+  logic                   m_out_awlock;
+  logic           [  3:0] m_out_awcache;
+  logic           [  2:0] m_out_awprot;
+  logic           [  3:0] m_out_awqos;
+  logic                   m_out_awvalid;
+  logic                   m_out_awready = 1'b0;
+  logic           [127:0] m_out_wdata;
+  logic           [ 15:0] m_out_wstrb;
+  logic                   m_out_wlast;
+  logic                   m_out_wvalid;
+  logic                   m_out_wready = 1'b0;
+  logic           [  3:0] m_out_bid = '0;
+  logic           [  1:0] m_out_bresp = '0;
+  logic                   m_out_bvalid = 1'b0;
+  logic                   m_out_bready;
 
-  logic                 out_ctrl_sof_passed;
-  logic                 out_ctrl_frame_done;
-  plane_crc_t           out_ctrl_crc;
-  fault_t               out_ctrl_fault;
-  event_count_t         out_regs_chroma_corrected;
-  event_count_t         out_regs_chroma_uncorrectable;
-  buffer_events_t       out_regs_buffer;
+  logic                   out_ctrl_sof_passed;
+  logic                   out_ctrl_frame_done;
+  plane_crc_t             out_ctrl_crc;
+  fault_t                 out_ctrl_fault;
+  event_count_t           out_regs_chroma_corrected;
+  event_count_t           out_regs_chroma_uncorrectable;
+  buffer_events_t         out_regs_buffer;
 
   da_out u_out (
       .clk                          (clk),
@@ -203,12 +203,12 @@ module tb_out;
   end
 
   // FRAME BOOKKEEPING
-  frame_image  pending           [$];
+  frame_image  pending              [$];
   int unsigned frames_done = 0;
   int unsigned sof_passed = 0;
   int unsigned corrected = 0;
   int unsigned uncorrectable = 0;
-  fault_t      faults            [$];
+  fault_t      faults               [$];
   int unsigned buffer_faults = 0;
   int unsigned buffer_corrected = 0;
   int unsigned input_stalls = 0;
@@ -393,7 +393,7 @@ module tb_out;
     ctrl_all_abort = 1'b1;
     repeat (12) @(negedge clk);
     aw_hold = 1'b0;
-    waited = 0;
+    waited  = 0;
     while ((!out_ctrl_idle || waited < 16) && waited < 20000) begin
       @(negedge clk);
       waited++;
@@ -483,10 +483,11 @@ module tb_out;
   function automatic void flip(input int word, input int bit_index);
     int width;
     int column;
-    width = dv_ram_pkg::dv_ram_width(ram_handle[0]);
+    width  = dv_ram_pkg::dv_ram_width(ram_handle[0]);
     column = bit_index / width;
-    if (column > 1 || ram_handle[column] < 0 ||
-        word >= dv_ram_pkg::dv_ram_depth(ram_handle[column])) begin
+    if (column > 1 || ram_handle[column] < 0 || word >= dv_ram_pkg::dv_ram_depth(
+            ram_handle[column]
+        )) begin
       fail("flip outside the first row of tiles of the row buffer");
     end else if (dv_ram_pkg::dv_ram_inject(
             dv_ram_pkg::dv_ram_path(ram_handle[column]), word, bit_index % width
@@ -526,7 +527,7 @@ module tb_out;
     for (int unsigned offset = 0; offset < bits; offset++) mask[first+offset] = 1'b1;
     while (buffer_count(plane) < 2) @(negedge clk);
     pushes = buffer_pushes(plane);
-    slot = (pushes + WORD_DEPTH - 1) % WORD_DEPTH;
+    slot   = (pushes + WORD_DEPTH - 1) % WORD_DEPTH;
     if (plane) begin
       u_out.u_uv_writer.u_words.slots[slot] <= u_out.u_uv_writer.u_words.slots[slot] ^ mask;
     end else begin

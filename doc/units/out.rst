@@ -241,6 +241,20 @@ entered, both CRCs are queued for the frame and leave with that frame's
 ``out_ctrl_frame_done`` pulse on ``out_ctrl_crc``. An abort clears the
 queue.
 
+We compute the CRC where the writer takes its item, so every item advances
+it by four bytes in one cycle, bit 0 of the little-endian 32-bit item first.
+The register holds the CRC before the final XOR. A beat that later goes out
+with ``wstrb`` zero because its burst-buffer word is uncorrectable has
+already been counted as packed, as the interface specification requires.
+
+Each plane has a queue of two CRCs. Two are enough, because at most two
+frames are in flight and a frame's entry leaves with its frame-done pulse.
+``out_ctrl_crc`` shows the oldest entry of both queues in every cycle and is
+meaningful only with ``out_ctrl_frame_done``. A frame whose last beat has
+entered, but whose last response has not arrived before an abort, loses its
+entry with the abort, so the next frame-done after the abort carries the
+next frame's CRCs.
+
 Responses and frame events
 --------------------------
 
@@ -262,8 +276,8 @@ Abort
 
 While ``ctrl_all_abort`` is high the unit:
 
-* takes no beat, clears its skid buffer, pipeline, chroma state and both
-  writers' buffers, and issues no new address,
+* takes no beat, clears its skid buffer, pipeline, chroma state, both
+  writers' buffers and both CRC queues, and issues no new address,
 * keeps an address whose ``awvalid`` is high, with its payload, until
   ``awready``,
 * keeps a W beat that is already presented until ``wready``, and sends every
@@ -300,3 +314,90 @@ At one beat per cycle on a 3840-wide frame, with ``wready`` low in 25 % of
 the cycles, ``awready`` low in 40 % and B responses delayed by up to 400
 cycles at random, the input never stalls. With delays of up to 800 cycles it
 stalls at times, because 16 bursts are then outstanding.
+
+Bus timeout watcher
+-------------------
+
+``da_axi_timeout`` watches the handshakes of one AXI4 master and runs the
+timers of "Bus timeouts" in the interface specification. The top level places
+one on ``m_out`` and one on ``m_ref``. The watcher only observes the bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter or port
+     - Direction
+     - Type
+     - Meaning
+   * - ``MASTER``
+     - parameter
+     - ``logic [1:0]``
+     - exposure field of the fault (``MASTER_OUT`` 0, ``MASTER_REF`` 1)
+   * - ``HAS_READ``
+     - parameter
+     - ``bit``
+     - AR and R timers present (set on ``m_ref``)
+   * - ``COUNT_W``
+     - parameter
+     - ``int unsigned``
+     - width of the burst counts, 5 by default
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - clock and synchronized reset
+   * - ``regs_timeout``
+     - in
+     - ``timeout_t``
+     - ``BUS_TIMEOUT`` limit in cycles, zero disables
+   * - ``axi_awvalid``, ``axi_awready``
+     - in
+     - logic
+     - write address handshake
+   * - ``axi_wvalid``, ``axi_wready``, ``axi_wlast``
+     - in
+     - logic
+     - write data handshake
+   * - ``axi_bvalid``, ``axi_bready``
+     - in
+     - logic
+     - write response handshake
+   * - ``axi_arvalid``, ``axi_arready``
+     - in
+     - logic
+     - read address handshake, tied low without ``HAS_READ``
+   * - ``axi_rvalid``, ``axi_rready``, ``axi_rlast``
+     - in
+     - logic
+     - read data handshake, tied low without ``HAS_READ``
+   * - ``timeout_fault``
+     - out
+     - ``fault_t``
+     - one cycle per expiry, cause ``BUS_TIMEOUT``, exposure ``MASTER``,
+       line the channel code
+
+The B condition needs the number of bursts whose address and last W beat are
+both transferred and whose response is not. We keep two counts, addresses
+and last W beats, each less the responses, and the condition holds while both
+are above zero. A last W beat transferred before its address therefore
+starts nothing until the address is transferred. The R condition uses the
+count of read addresses less last R beats. A handshake is counted at the end
+of its cycle, so B and R can wait from the cycle after the handshake that
+completes the burst or address. The counts saturate instead of wrapping,
+which never happens with at most 16 bursts outstanding per master.
+
+A timer counts the waiting cycles of its channel, the present one included,
+and compares the count with ``regs_timeout`` in every cycle. The fault leaves
+a register, so a condition that holds from cycle s on with limit L gives
+``timeout_fault`` in cycle s + L. With limit 1 that is the cycle after the
+first waiting cycle. A limit written below a running count expires the timer
+in the cycle it is seen.
+
+* A timer that has expired raises nothing more until its condition has been
+  false for a cycle.
+* When several timers expire in one cycle, their faults leave one per cycle
+  in the order of the channel codes, lowest first. The others wait in a
+  register of five bits.
+* A channel that expires again while its earlier fault still waits there is
+  merged with it. This can happen only with a limit of a few cycles and
+  several channels expiring close together.
+* Writing zero to ``BUS_TIMEOUT`` drops the faults that still wait.

@@ -398,10 +398,10 @@ module tb_axi_timeout;
   task automatic limit_zero();
     seen_t wanted[$];
     drain();
-    limit   = 0;
-    awvalid = 1'b1;
-    wvalid  = 1'b1;
-    arvalid = 1'b1;
+
+    limit = 0;
+
+    // Every channel waits 200 cycles with the watch off.
     address_handshake();
     last_beat_handshake();
     read_address_handshake();
@@ -420,6 +420,7 @@ module tb_axi_timeout;
     seen_t wanted[$];
     int unsigned start;
     drain();
+
     limit   = 1;
 
     // A single stalled cycle is enough, and a long one raises once.
@@ -464,6 +465,7 @@ module tb_axi_timeout;
     seen_t wanted[$];
     int unsigned start;
     drain();
+
     limit   = 10;
 
     // Ready in the tenth cycle restarts the count, so the fault comes ten
@@ -512,6 +514,7 @@ module tb_axi_timeout;
     seen_t wanted[$];
     int unsigned start;
     drain();
+
     limit = 6;
 
     // The last W beat comes first, so nothing waits on B until the address.
@@ -534,6 +537,7 @@ module tb_axi_timeout;
     seen_t wanted[$];
     int unsigned start;
     drain();
+
     limit = 40;
 
     // Sixteen bursts, their responses in gaps below the limit, then a gap
@@ -577,6 +581,7 @@ module tb_axi_timeout;
     seen_t wanted[$];
     int unsigned start;
     drain();
+
     limit = 5;
 
     // The last beat and the read address go in together, so all five
@@ -623,6 +628,7 @@ module tb_axi_timeout;
     seen_t wanted[$];
     int unsigned start;
     drain();
+
     limit   = 100;
 
     // A limit written below a running timer expires it in the next cycle.
@@ -667,6 +673,7 @@ module tb_axi_timeout;
     int unsigned responses;
     int unsigned reads;
     drain();
+
     addresses = 0;
     lasts = 0;
     responses = 0;

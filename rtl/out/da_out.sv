@@ -40,11 +40,12 @@ module da_out
     output logic              m_out_bready,
 
     // CONTROL AND EVENTS
-    output logic         out_ctrl_sof_passed,
-    output logic         out_ctrl_frame_done,
-    output fault_t       out_ctrl_fault,
-    output event_count_t out_regs_chroma_corrected,
-    output event_count_t out_regs_chroma_uncorrectable,
+    output logic           out_ctrl_sof_passed,
+    output logic           out_ctrl_frame_done,
+    output plane_crc_t     out_ctrl_crc,
+    output fault_t         out_ctrl_fault,
+    output event_count_t   out_regs_chroma_corrected,
+    output event_count_t   out_regs_chroma_uncorrectable,
     output buffer_events_t out_regs_buffer
 );
 
@@ -104,6 +105,11 @@ module da_out
   ecc_status_t [      1:0][ 1:0] word_status;
   logic        [      1:0]       word_ready;
   logic                          axi_idle;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      1:0]       crc_valid;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  crc_t        [      1:0]       crc;
 
   assign frame_unused = regs_all_frame;
 
@@ -279,42 +285,71 @@ module da_out
       .word_ready (word_ready[PLANE_UV])
   );
 
+  // PLANE SIGNATURES
+  da_out_crc u_y_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (csc_valid),
+      .in_item  (y_item),
+      .in_sof   (csc_side.mark.sof),
+      .in_eof   (csc_side.mark.eof),
+      .crc_valid(crc_valid[PLANE_Y]),
+      .crc      (crc[PLANE_Y]),
+      .crc_pop  (out_ctrl_frame_done)
+  );
+
+  da_out_crc u_uv_crc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (uv_valid),
+      .in_item  (uv_item),
+      .in_sof   (uv_mark.sof),
+      .in_eof   (uv_mark.eof),
+      .crc_valid(crc_valid[PLANE_UV]),
+      .crc      (crc[PLANE_UV]),
+      .crc_pop  (out_ctrl_frame_done)
+  );
+
+  assign out_ctrl_crc = '{y: crc[PLANE_Y], uv: crc[PLANE_UV]};
+
   // WRITE MASTER
   da_out_axi u_axi (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctrl_all_abort           (ctrl_all_abort),
-      .burst_valid              (burst_valid),
-      .burst                    (burst),
-      .burst_ready              (burst_ready),
-      .word_valid               (word_valid),
-      .word                     (word),
-      .word_status              (word_status),
-      .word_ready               (word_ready),
-      .m_out_awid               (m_out_awid),
-      .m_out_awaddr             (m_out_awaddr),
-      .m_out_awlen              (m_out_awlen),
-      .m_out_awsize             (m_out_awsize),
-      .m_out_awburst            (m_out_awburst),
-      .m_out_awlock             (m_out_awlock),
-      .m_out_awcache            (m_out_awcache),
-      .m_out_awprot             (m_out_awprot),
-      .m_out_awqos              (m_out_awqos),
-      .m_out_awvalid            (m_out_awvalid),
-      .m_out_awready            (m_out_awready),
-      .m_out_wdata              (m_out_wdata),
-      .m_out_wstrb              (m_out_wstrb),
-      .m_out_wlast              (m_out_wlast),
-      .m_out_wvalid             (m_out_wvalid),
-      .m_out_wready             (m_out_wready),
-      .m_out_bid                (m_out_bid),
-      .m_out_bresp              (m_out_bresp),
-      .m_out_bvalid             (m_out_bvalid),
-      .m_out_bready             (m_out_bready),
-      .out_ctrl_frame_done      (out_ctrl_frame_done),
-      .out_ctrl_fault           (out_ctrl_fault),
-      .out_regs_buffer          (out_regs_buffer),
-      .axi_idle                 (axi_idle)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctrl_all_abort     (ctrl_all_abort),
+      .burst_valid        (burst_valid),
+      .burst              (burst),
+      .burst_ready        (burst_ready),
+      .word_valid         (word_valid),
+      .word               (word),
+      .word_status        (word_status),
+      .word_ready         (word_ready),
+      .m_out_awid         (m_out_awid),
+      .m_out_awaddr       (m_out_awaddr),
+      .m_out_awlen        (m_out_awlen),
+      .m_out_awsize       (m_out_awsize),
+      .m_out_awburst      (m_out_awburst),
+      .m_out_awlock       (m_out_awlock),
+      .m_out_awcache      (m_out_awcache),
+      .m_out_awprot       (m_out_awprot),
+      .m_out_awqos        (m_out_awqos),
+      .m_out_awvalid      (m_out_awvalid),
+      .m_out_awready      (m_out_awready),
+      .m_out_wdata        (m_out_wdata),
+      .m_out_wstrb        (m_out_wstrb),
+      .m_out_wlast        (m_out_wlast),
+      .m_out_wvalid       (m_out_wvalid),
+      .m_out_wready       (m_out_wready),
+      .m_out_bid          (m_out_bid),
+      .m_out_bresp        (m_out_bresp),
+      .m_out_bvalid       (m_out_bvalid),
+      .m_out_bready       (m_out_bready),
+      .out_ctrl_frame_done(out_ctrl_frame_done),
+      .out_ctrl_fault     (out_ctrl_fault),
+      .out_regs_buffer    (out_regs_buffer),
+      .axi_idle           (axi_idle)
   );
 
   assign out_ctrl_idle = !skid_valid && (y_used == '0) && (uv_used == '0) && axi_idle;

@@ -93,7 +93,7 @@ module da_top
   output logic                    irq
 );
 
-  localparam int unsigned UNITS = 10;
+  localparam int unsigned UNITS = 11;
 
   logic rst_sync_n;
 
@@ -114,6 +114,9 @@ module da_top
   noise_lut_t [1:0] regs_tnr_noise;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
+  table_req_t regs_stats_req;
+  result_rsp_t stats_regs_rsp;
+  timeout_t regs_all_timeout;
   logic lsc_regs_init_done;
   logic [1:0] ctrl_lsc_bank_in_use;
   events_t all_regs_events;
@@ -126,12 +129,17 @@ module da_top
   logic align_ctrl_frame_accept;
   logic out_ctrl_sof_passed;
   logic out_ctrl_frame_done;
+  plane_crc_t out_ctrl_crc;
+  logic stats_ctrl_frame_done;
+  logic ctrl_stats_frame_done;
   logic ctrl_ref_valid;
   stamp_t ctrl_ref_stamp;
   logic ref_ctrl_frame_done;
   fault_t align_ctrl_fault;
   fault_t fe_ctrl_fault;
   fault_t out_ctrl_fault;
+  fault_t out_ctrl_timeout_fault;
+  fault_t ref_ctrl_timeout_fault;
   logic [UNITS-1:0] all_ctrl_idle;
   buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer;
   ecc_status_t fe_regs_buffer;
@@ -142,6 +150,7 @@ module da_top
   ecc_status_t ccm_regs_buffer;
   ecc_status_t tone_regs_buffer;
   buffer_events_t out_regs_buffer;
+  buffer_events_t stats_regs_buffer;
 
   // BEATS BETWEEN UNITS
   logic align_fe_valid;
@@ -171,6 +180,13 @@ module da_top
   logic ccm_tone_valid;
   rgb_beat_t ccm_tone_beat;
   logic tone_ccm_ready;
+  logic tone_stats_valid;
+  rgb_beat_t tone_stats_beat;
+  logic stats_tone_ready;
+  logic stats_tone_gain_valid;
+  zone_t stats_tone_gain_zone;
+  gain_t stats_tone_gain;
+  logic stats_tone_built;
   logic tone_out_valid;
   disp_beat_t tone_out_beat;
   logic out_tone_ready;
@@ -204,6 +220,7 @@ module da_top
   assign all_regs_buffer[BUF_CCM] = buffer_from_ecc(ccm_regs_buffer);
   assign all_regs_buffer[BUF_TONE] = buffer_from_ecc(tone_regs_buffer);
   assign all_regs_buffer[BUF_OUT] = out_regs_buffer;
+  assign all_regs_buffer[BUF_STATS] = stats_regs_buffer;
 
   // REGISTERS
   da_regs u_regs (
@@ -224,9 +241,12 @@ module da_top
     .regs_sdn_lut           (regs_sdn_lut),
     .regs_tone_lut          (regs_tone_lut),
     .regs_tnr_noise         (regs_tnr_noise),
+    .regs_all_timeout       (regs_all_timeout),
     .regs_lsc_req           (regs_lsc_req),
     .lsc_regs_rsp           (lsc_regs_rsp),
     .lsc_regs_init_done     (lsc_regs_init_done),
+    .regs_stats_req         (regs_stats_req),
+    .stats_regs_rsp         (stats_regs_rsp),
     .all_regs_events        (all_regs_events),
     .ctrl_all_abort         (ctrl_all_abort),
     .ctrl_align_enable      (ctrl_align_enable),
@@ -235,14 +255,19 @@ module da_top
     .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
     .ctrl_ref_valid         (ctrl_ref_valid),
     .ctrl_ref_stamp         (ctrl_ref_stamp),
+    .ctrl_stats_frame_done  (ctrl_stats_frame_done),
     .align_ctrl_frame_start (align_ctrl_frame_start),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
     .out_ctrl_sof_passed    (out_ctrl_sof_passed),
     .out_ctrl_frame_done    (out_ctrl_frame_done),
     .ref_ctrl_frame_done    (ref_ctrl_frame_done),
+    .stats_ctrl_frame_done  (stats_ctrl_frame_done),
+    .out_ctrl_crc           (out_ctrl_crc),
     .align_ctrl_fault       (align_ctrl_fault),
     .fe_ctrl_fault          (fe_ctrl_fault),
     .out_ctrl_fault         (out_ctrl_fault),
+    .out_ctrl_timeout_fault (out_ctrl_timeout_fault),
+    .ref_ctrl_timeout_fault (ref_ctrl_timeout_fault),
     .all_ctrl_idle          (all_ctrl_idle),
     .all_regs_buffer        (all_regs_buffer),
     .irq                    (irq)
@@ -453,21 +478,51 @@ module da_top
     .ccm_regs_buffer(ccm_regs_buffer)
   );
 
-  // TONE CURVE
+  // TONE MAPPING
   da_tone u_tone (
-    .clk           (clk),
-    .rst_n         (rst_sync_n),
-    .ctrl_all_abort(ctrl_all_abort),
-    .tone_ctrl_idle(all_ctrl_idle[6]),
-    .regs_tone_cfg (regs_tone_cfg),
-    .regs_tone_lut (regs_tone_lut),
-    .ccm_tone_valid(ccm_tone_valid),
-    .ccm_tone_beat (ccm_tone_beat),
-    .tone_ccm_ready(tone_ccm_ready),
-    .tone_out_valid(tone_out_valid),
-    .tone_out_beat (tone_out_beat),
-    .out_tone_ready  (out_tone_ready),
-    .tone_regs_buffer(tone_regs_buffer)
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .ctrl_all_abort       (ctrl_all_abort),
+    .tone_ctrl_idle       (all_ctrl_idle[6]),
+    .regs_all_frame       (regs_all_frame),
+    .regs_tone_cfg        (regs_tone_cfg),
+    .regs_tone_lut        (regs_tone_lut),
+    .ccm_tone_valid       (ccm_tone_valid),
+    .ccm_tone_beat        (ccm_tone_beat),
+    .tone_ccm_ready       (tone_ccm_ready),
+    .tone_stats_valid     (tone_stats_valid),
+    .tone_stats_beat      (tone_stats_beat),
+    .stats_tone_ready     (stats_tone_ready),
+    .stats_tone_gain_valid(stats_tone_gain_valid),
+    .stats_tone_gain_zone (stats_tone_gain_zone),
+    .stats_tone_gain      (stats_tone_gain),
+    .stats_tone_built     (stats_tone_built),
+    .tone_out_valid       (tone_out_valid),
+    .tone_out_beat        (tone_out_beat),
+    .out_tone_ready       (out_tone_ready),
+    .tone_regs_buffer     (tone_regs_buffer)
+  );
+
+  // STATISTICS
+  da_stats u_stats (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .ctrl_all_abort       (ctrl_all_abort),
+    .stats_ctrl_idle      (all_ctrl_idle[10]),
+    .regs_all_frame       (regs_all_frame),
+    .regs_tone_cfg        (regs_tone_cfg),
+    .tone_stats_valid     (tone_stats_valid),
+    .tone_stats_beat      (tone_stats_beat),
+    .stats_tone_ready     (stats_tone_ready),
+    .stats_tone_gain_valid(stats_tone_gain_valid),
+    .stats_tone_gain_zone (stats_tone_gain_zone),
+    .stats_tone_gain      (stats_tone_gain),
+    .stats_tone_built     (stats_tone_built),
+    .stats_ctrl_frame_done(stats_ctrl_frame_done),
+    .ctrl_stats_frame_done(ctrl_stats_frame_done),
+    .regs_stats_req       (regs_stats_req),
+    .stats_regs_rsp       (stats_regs_rsp),
+    .stats_regs_buffer    (stats_regs_buffer)
   );
 
   // OUTPUT WRITER
@@ -503,10 +558,56 @@ module da_top
     .m_out_bready            (m_out_bready),
     .out_ctrl_sof_passed     (out_ctrl_sof_passed),
     .out_ctrl_frame_done     (out_ctrl_frame_done),
+    .out_ctrl_crc            (out_ctrl_crc),
     .out_ctrl_fault          (out_ctrl_fault),
     .out_regs_chroma_corrected    (all_regs_events.chroma_corrected),
     .out_regs_chroma_uncorrectable(all_regs_events.chroma_uncorrectable),
     .out_regs_buffer         (out_regs_buffer)
+  );
+
+  // BUS WATCHERS
+  da_axi_timeout #(
+    .MASTER  (MASTER_OUT),
+    .HAS_READ(1'b0)
+  ) u_out_timeout (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .regs_timeout (regs_all_timeout),
+    .axi_awvalid  (m_out_awvalid),
+    .axi_awready  (m_out_awready),
+    .axi_wvalid   (m_out_wvalid),
+    .axi_wready   (m_out_wready),
+    .axi_wlast    (m_out_wlast),
+    .axi_bvalid   (m_out_bvalid),
+    .axi_bready   (m_out_bready),
+    .axi_arvalid  (1'b0),
+    .axi_arready  (1'b0),
+    .axi_rvalid   (1'b0),
+    .axi_rready   (1'b0),
+    .axi_rlast    (1'b0),
+    .timeout_fault(out_ctrl_timeout_fault)
+  );
+
+  da_axi_timeout #(
+    .MASTER  (MASTER_REF),
+    .HAS_READ(1'b1)
+  ) u_ref_timeout (
+    .clk          (clk),
+    .rst_n        (rst_sync_n),
+    .regs_timeout (regs_all_timeout),
+    .axi_awvalid  (m_ref_awvalid),
+    .axi_awready  (m_ref_awready),
+    .axi_wvalid   (m_ref_wvalid),
+    .axi_wready   (m_ref_wready),
+    .axi_wlast    (m_ref_wlast),
+    .axi_bvalid   (m_ref_bvalid),
+    .axi_bready   (m_ref_bready),
+    .axi_arvalid  (m_ref_arvalid),
+    .axi_arready  (m_ref_arready),
+    .axi_rvalid   (m_ref_rvalid),
+    .axi_rready   (m_ref_rready),
+    .axi_rlast    (m_ref_rlast),
+    .timeout_fault(ref_ctrl_timeout_fault)
   );
 
 endmodule

@@ -263,8 +263,9 @@ module da_ctrl
 
   // WATCHDOG
   // The oldest frame has the largest age, so the second entry matters only
-  // when the oldest ends in this cycle. The fault is registered, and it is
-  // one pulse because the abort it starts follows in the next cycle.
+  // when the oldest ends in this cycle. The fault is registered and held off
+  // in the cycle of its own pulse, and the abort it starts follows, so it is
+  // one pulse.
   logic watchdog_hit;
   logic watchdog_fault_q;
 

@@ -172,16 +172,24 @@ module da_stats_gain
   end
 
   // STAGE 8: LIMITS
-  logic [RAW_GAIN_W-1:0] raised_d;
+  // The three comparisons run side by side. With gmin above gmax, min(max(raw, gmin), gmax) is
+  // gmax whatever raw is, so that case joins the upper clamp.
+  logic below_d;
+  logic above_d;
+  logic crossed_d;
 
-  assign raised_d = (raw_g7 < RAW_GAIN_W'(frame_gain_min)) ? RAW_GAIN_W'(frame_gain_min) : raw_g7;
+  assign below_d   = raw_g7 < RAW_GAIN_W'(frame_gain_min);
+  assign above_d   = raw_g7 > RAW_GAIN_W'(frame_gain_max);
+  assign crossed_d = frame_gain_min > frame_gain_max;
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      if (zero_g7 || raised_d > RAW_GAIN_W'(frame_gain_max)) begin
+      if (zero_g7 || above_d || crossed_d) begin
         gain_write_gain_g8 <= frame_gain_max;
+      end else if (below_d) begin
+        gain_write_gain_g8 <= frame_gain_min;
       end else begin
-        gain_write_gain_g8 <= gain_t'(raised_d);
+        gain_write_gain_g8 <= gain_t'(raw_g7);
       end
     end
   end

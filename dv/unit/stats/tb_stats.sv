@@ -358,6 +358,11 @@ module tb_stats;
       frame.gain_min = 0;
       frame.gain_max = 4095;
     end
+    // Limits the wrong way round, outside the software rule but defined by the formula
+    if ($urandom_range(15) == 0) begin
+      frame.gain_min = $urandom_range(4095, 1);
+      frame.gain_max = $urandom_range(frame.gain_min - 1);
+    end
     if (compact) begin
       frame.width  = 2 * $urandom_range(48, 32);
       frame.height = $urandom_range(24, 16);

@@ -384,10 +384,14 @@ module da_stats_store
   end
 
   // WINDOW READ RETURN
+  // Word 7 is padded with zero so that every select value names a word.
+  value_word_t [ZONE_WORDS-1:0] zone_words_r1;
+
+  assign zone_words_r1 = {value_word_t'(0), zone_rdata[read_bank_r1]};
+
   always_ff @(posedge clk) begin
     if (read_ram_r1) begin
-      read_word_r2 <= read_zone_r1 ? zone_rdata[read_bank_r1][read_word_r1]
-                                   : hist_rdata[read_bank_r1];
+      read_word_r2 <= read_zone_r1 ? zone_words_r1[read_word_r1] : hist_rdata[read_bank_r1];
     end
   end
 

@@ -367,6 +367,13 @@ module tb_stats;
       frame.width  = 2 * $urandom_range(48, 32);
       frame.height = $urandom_range(24, 16);
     end
+    // A full-width frame whose last zone column takes the rest of each row, so its counts wrap
+    if (id % 24 == 16) begin
+      frame.width = MAX_WIDTH;
+      frame.height = 264;
+      frame.width_code = 0;
+      frame.height_code = 3;
+    end
     case (pattern)
       PATTERN_LARGEST: begin
         frame.width_code = 3;

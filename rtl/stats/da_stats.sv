@@ -75,6 +75,7 @@ module da_stats
   grid_t      zones_x_q;
   grid_t      zones_y_q;
   logic       frame_ctx;
+  logic       settings_taken_q;
 
   assign frame_ctx = tone_stats_beat.stamp.ctx;
 
@@ -98,9 +99,19 @@ module da_stats
   endfunction
 
   // Zone counts follow the settings a cycle later, long before the first zone row ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_taken_q <= 1'b0;
+    end else begin
+      settings_taken_q <= take && sof_in;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    zones_x_q <= zone_count(frame_cfg.width, ZONE_SHIFT + 32'(frame_cfg.width_code));
-    zones_y_q <= zone_count(frame_cfg.height, ZONE_SHIFT + 32'(frame_cfg.height_code));
+    if (settings_taken_q) begin
+      zones_x_q <= zone_count(frame_cfg.width, ZONE_SHIFT + 32'(frame_cfg.width_code));
+      zones_y_q <= zone_count(frame_cfg.height, ZONE_SHIFT + 32'(frame_cfg.height_code));
+    end
   end
 
   // POSITION
@@ -342,6 +353,9 @@ module da_stats
   end
 
   // SEQUENCE
+  logic built_q;
+  logic frame_done_q;
+
   always_comb begin
     state_d = state_q;
     case (state_q)
@@ -363,18 +377,22 @@ module da_stats
       issue_x_q <= '0;
       flush_y_q <= '0;
       flush_eof_q <= 1'b0;
-      stats_tone_built <= 1'b0;
-      stats_ctrl_frame_done <= 1'b0;
+      built_q <= 1'b0;
+      frame_done_q <= 1'b0;
     end else begin
       state_q <= state_d;
       stats_tone_ready <= state_d == ST_RUN && !ctrl_all_abort;
       if (take && flush_in) flush_eof_q <= eof_in;
       if (valid_s3 && flush_s3) flush_y_q <= zone_y_s3;
       issue_x_q <= (state_q == ST_ISSUE) ? issue_x_q + 1'b1 : '0;
-      stats_tone_built <= gain_valid_g8 && gain_last_g8 && flush_eof_q && !ctrl_all_abort;
-      stats_ctrl_frame_done <= copy_done && !ctrl_all_abort;
+      built_q <= gain_valid_g8 && gain_last_g8 && flush_eof_q && !ctrl_all_abort;
+      frame_done_q <= copy_done && !ctrl_all_abort;
     end
   end
+
+  // An abort that begins in the cycle of either pulse drops it, as the frame is aborted.
+  assign stats_tone_built = built_q && !ctrl_all_abort;
+  assign stats_ctrl_frame_done = frame_done_q && !ctrl_all_abort;
 
   assign stats_ctrl_idle = state_q == ST_RUN && !in_frame_q && !pipe_busy;
 

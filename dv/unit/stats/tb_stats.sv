@@ -433,6 +433,7 @@ module tb_stats;
       rst_n = 1'b1;
     end else begin
       ctrl_all_abort = 1'b1;
+      if (u_dut.frame_done_q) pulses_dropped++;
       repeat ($urandom_range(20, 1)) @(negedge clk);
       forget_frames();
       eof_timed = 1'b0;
@@ -445,9 +446,29 @@ module tb_stats;
     end
   endtask
 
+  // Moment for an abort of the given kind, drawn at random within its phase. Every other copy
+  // abort lands in the cycle of the frame-done pulse instead, which the abort must drop.
+  bit copy_edge;
+  int pulses_dropped;
+
+  function automatic bit abort_due(abort_e abort);
+    bit building;
+    building = u_dut.state_q == u_dut.ST_ISSUE || u_dut.state_q == u_dut.ST_BUILD;
+    case (abort)
+      ABORT_BUILD: return building && $urandom_range(7) == 0;
+      ABORT_COPY: begin
+        if (copy_edge) return u_dut.copy_done;
+        return u_dut.state_q == u_dut.ST_COPY && $urandom_range(63) == 0;
+      end
+      ABORT_WAIT: return u_dut.state_q == u_dut.ST_WAIT && $urandom_range(15) == 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   task automatic run_frame(stats_frame frame, abort_e abort);
     int beats;
     beats = frame.width / 2 * frame.height;
+    if (abort == ABORT_COPY) copy_edge = !copy_edge;
     case (abort)
       ABORT_NONE: drive_frame(frame, -1);
       ABORT_FRAME, ABORT_RESET: begin
@@ -463,17 +484,7 @@ module tb_stats;
             watching = 1'b1;
             while (watching) begin
               @(negedge clk);
-              if ((abort == ABORT_BUILD && (u_dut.state_q == u_dut.ST_ISSUE ||
-                                            u_dut.state_q == u_dut.ST_BUILD) &&
-                   $urandom_range(
-                      7
-                  ) == 0) ||
-                      (abort == ABORT_COPY && u_dut.state_q == u_dut.ST_COPY && $urandom_range(
-                      63
-                  ) == 0) ||
-                      (abort == ABORT_WAIT && u_dut.state_q == u_dut.ST_WAIT && $urandom_range(
-                      15
-                  ) == 0)) begin
+              if (abort_due(abort)) begin
                 abort_now(1'b0);
                 abort_seen[abort]++;
                 watching = 1'b0;
@@ -695,6 +706,7 @@ module tb_stats;
     for (int i = 0; i < READABLE; i++) check_read(i, 0, 1'b0);
 
     if (aborts) begin
+      $display("tb_stats: aborts in the cycle of a frame-done pulse: %0d", pulses_dropped);
       for (int kind = ABORT_FRAME; kind <= ABORT_RESET; kind++) begin
         $display("tb_stats: aborts of kind %0d: %0d", kind, abort_seen[kind]);
       end

@@ -56,6 +56,7 @@ module tb_stats;
   int gain_index;
   longint unsigned corrected_total;
   int reads_in_flip_cycle;
+  int reads_during_copy;
   int reads_after_flip_cycle;
   int late_frames;
   bit pause_reader;
@@ -269,6 +270,7 @@ module tb_stats;
     regs_stats_req.index = TABLE_ADDR_W'(index);
     regs_stats_req.wdata = $urandom();
     first_cycle = cycle;
+    if (u_dut.state_q == u_dut.ST_COPY) reads_during_copy++;
     do @(negedge clk); while (!stats_regs_rsp.ready);
     data  = stats_regs_rsp.rdata;
     error = stats_regs_rsp.error;
@@ -711,7 +713,8 @@ module tb_stats;
         $display("tb_stats: aborts of kind %0d: %0d", kind, abort_seen[kind]);
       end
     end
-    $display("tb_stats: %0d timing checks", timing_checks);
+    $display("tb_stats: %0d timing checks, %0d reads started during a copy", timing_checks,
+             reads_during_copy);
     $display("tb_stats: gains at the lower limit %0d, at the upper limit %0d, zones with Y = 0 %0d",
              gains_at_min, gains_at_max, dark_zones);
     $display(

@@ -14,14 +14,16 @@ OUT_FILES := -f rtl/common/common.f -f rtl/out/out.f -f dv/ram/dv_ram.f dv/ram/d
   dv/unit/output/tb_out_ref.sv dv/unit/output/tb_out.sv
 
 TONE_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/tone/*.sv $(REPO)/rtl/tone/*.f) \
-  $(OUTPUT_DIR)/tb_tone.sv $(REPO)/dv/checkers/da_elastic_checker.sv
+  $(OUTPUT_DIR)/tb_tone.sv $(addprefix $(REPO)/,$(OUTPUT_CHECKERS))
 OUT_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/out/*.sv $(REPO)/rtl/out/*.f \
   $(REPO)/dv/ram/* $(REPO)/dv/checkers/*.sv) $(OUTPUT_DIR)/tb_out_ref.sv $(OUTPUT_DIR)/tb_out.sv
 
-# Runs: full rate, then gaps and output stalls.
+# Runs: full rate, then gaps, output stalls and statistics holds.
 TONE_RUNS := +seed=1 \
   +seed=2+gap=30+stall=40 \
-  +seed=3+gap=5+stall=70
+  +seed=3+gap=5+stall=70 \
+  +seed=4+hold=20 \
+  +seed=5+gap=10+stall=20+hold=10
 
 # Runs: scenarios at three input gap rates, then the wide strip at full rate.
 OUT_RUNS := +seed=1 \

@@ -7,14 +7,14 @@ OUTPUT_CHECKERS := dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv
   dv/checkers/da_elastic_checker.sv
 
 TONE_FILES := -f rtl/common/common.f -f rtl/tone/tone.f $(OUTPUT_CHECKERS) \
-  dv/unit/output/tb_tone.sv
+  dv/checkers/da_tone_checker.sv dv/unit/output/tb_tone.sv
 
 OUT_FILES := -f rtl/common/common.f -f rtl/out/out.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv $(OUTPUT_CHECKERS) \
   dv/checkers/da_ram_sp_checker.sv dv/checkers/da_axi_write_checker.sv \
   dv/unit/output/tb_out_ref.sv dv/unit/output/tb_out.sv
 
 TONE_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/tone/*.sv $(REPO)/rtl/tone/*.f) \
-  $(OUTPUT_DIR)/tb_tone.sv $(addprefix $(REPO)/,$(OUTPUT_CHECKERS))
+  $(OUTPUT_DIR)/tb_tone.sv $(addprefix $(REPO)/,$(OUTPUT_CHECKERS)) $(REPO)/dv/checkers/da_tone_checker.sv
 OUT_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/out/*.sv $(REPO)/rtl/out/*.f \
   $(REPO)/dv/ram/* $(REPO)/dv/checkers/*.sv) $(OUTPUT_DIR)/tb_out_ref.sv $(OUTPUT_DIR)/tb_out.sv
 

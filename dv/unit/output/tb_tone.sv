@@ -221,6 +221,13 @@ module tb_tone;
   int unsigned ready_run = 0;  // cycles since stats_tone_ready was last low
   int unsigned takes = 0;
 
+  // Latency of the flow table, input handshake to output valid with an empty pipeline.
+  localparam int unsigned LATENCY = 18;
+  int unsigned cycle = 0;
+  int unsigned first_in_cycle = 0;
+  logic first_in_seen = 1'b0;
+  logic first_out_seen = 1'b0;
+
   // STATISTICS UNIT STAND-IN
   // Gains go out one zone per cycle from a queue. After the end of frame of an armed frame
   // stats_tone_ready stays low until the queue is empty and built has pulsed.
@@ -374,6 +381,19 @@ module tb_tone;
       if (tone_stats_valid) model_take(tone_stats_beat);
       if (stats_tone_gain_valid) model_next[stats_tone_gain_zone] = int'(stats_tone_gain);
       if (ccm_tone_valid && tone_ccm_ready) sent.push_back(ccm_tone_beat);
+      cycle++;
+      if (ccm_tone_valid && tone_ccm_ready && !first_in_seen) begin
+        first_in_seen  = 1'b1;
+        first_in_cycle = cycle;
+      end
+      if (tone_out_valid && !first_out_seen) begin
+        first_out_seen = 1'b1;
+        if (cycle - first_in_cycle != LATENCY) begin
+          errors++;
+          $error("tb_tone: first beat out %0d cycles after it went in, want %0d",
+                 cycle - first_in_cycle, LATENCY);
+        end
+      end
       if (tone_out_valid && out_tone_ready) begin
         if (expected.size() == 0) begin
           errors++;

@@ -96,8 +96,9 @@ built with frame N - 1's target and limits.
 
 Each pixel's gain g is interpolated bilinearly between the zone centres. With
 Wz = 2^a and Hz = 2^b from ``TONE_GRID`` and NX, NY as in the statistics
-chapter, node (i, j) sits at pixel (i Wz + Wz / 2, j Hz + Hz / 2). For the
-column:
+chapter, node (i, j) sits at pixel (i Wz + Wz / 2, j Hz + Hz / 2). The pixel
+position (x, y) is counted from the start-of-frame beat and the ``eol`` marks,
+as in the statistics chapter. For the column:
 
 .. code-block:: text
 
@@ -127,8 +128,18 @@ clear. A unity grid gives v' = v exactly, so with ``TONE_CTRL[1]`` clear the
 unit gives the same output as a tone unit without a local stage.
 
 The gains of a grid are written by the statistics unit while the active grid
-is read, and the copy at the start-of-frame beat takes one cycle. Gains of a
-frame still in flight are never written into the active grid.
+is read. The copy is made at the clock edge that takes the start-of-frame
+beat, so that beat already uses the new active grid, and gains of a frame
+still in flight never reach the active grid. Where several events meet at
+that edge:
+
+* a ``stats_tone_built`` pulse in the cycle of the take counts for the frame
+  being taken, and the flag is cleared for the frame after it,
+* a gain that arrives in the cycle of the take goes into the next grid only,
+* an abort in the cycle of a gain drops the gain.
+
+Only the NX x NY zones of the frame's grid are read. The zones outside it
+keep whatever they last held, and the statistics unit need not send them.
 
 Curve
 -----
@@ -379,14 +390,51 @@ the short exposures. The values, eight nodes a row, are:
 Flow
 ----
 
-The curve of one channel is its own module with a fixed latency, fed with any
-26-bit value. The local gain stages sit in front of it.
-
-The pipeline does not stall. The unit takes a beat from its input skid buffer
-only while its elastic output buffer (see "Flow control and rates" in the
-architecture) has room for every beat in flight, so a full rate of one beat
-per cycle is sustained while the next unit takes beats. Beats leave from the
+The unit takes a beat from its input skid buffer only while its elastic
+output buffer (see "Flow control and rates" in the architecture) has room for
+every beat in flight and ``stats_tone_ready`` is high. Within the unit the
+pipeline does not stall, so a full rate of one beat per cycle is sustained
+while the next unit and the statistics unit take beats. Beats leave from the
 buffer's skid register.
+
+The local gain stages sit in front of the curve. The frame settings, the
+position counters and the grid choice are kept at the take, and every later
+stage carries what it needs with the beat. We read the two grid rows of a
+beat into registers and pick the four corners from them in the next stage,
+rather than reading four corners from the whole grid at once. The curve of
+one channel is its own module with a fixed latency, fed with any 26-bit
+value. Each multiply has a stage of its own, and its sum is formed in the
+stage after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - take
+     - credit, ``stats_tone_ready``, grid choice and copy at the
+       start-of-frame beat, row zones of the beat
+   * - 1
+     - column zones and fractions of both lanes, the two grid rows j0 and j1
+   * - 2
+     - four corner gains, the weights Wz - fx and Hz - fy
+   * - 3
+     - eight horizontal products (12 x 9 bits)
+   * - 4
+     - h0 and h1 of both lanes
+   * - 5
+     - four vertical products (12 x 9 bits)
+   * - 6
+     - g of both lanes
+   * - 7
+     - partial products of v g with v split into two 13-bit halves
+       (twelve of 13 x 12 bits)
+   * - 8
+     - sum, rounding and clip of v'
+   * - 9 to 14
+     - curve or bypass
+   * - 15
+     - encoder of the elastic buffer
 
 .. list-table::
    :header-rows: 1
@@ -394,11 +442,11 @@ buffer's skid register.
    * - Path
      - Cycles
    * - input handshake to output valid, empty FIFO
-     - 10
+     - 18
    * - output FIFO
-     - 16 beats
+     - 32 beats
 
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
 buffers, pipeline and FIFO, forgets that a grid was built, and takes
-nothing. ``tone_ctrl_idle`` is high in
-the cycle after the abort first sees it high.
+nothing. ``tone_ctrl_idle`` is high in the cycle after the abort first sees
+it high.

@@ -6,18 +6,18 @@ module da_tone_checker #(
     parameter int unsigned CHANNELS = 3,
     parameter int unsigned GRID_W = 3072
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            ctrl_all_abort,
-    input logic                            skid_valid,
-    input logic                            accept,
-    input logic                            take_sof,
-    input logic                            stats_tone_ready,
-    input logic                            tone_stats_valid,
-    input logic [              GRID_W-1:0] active_gain,
-    input logic                            gain_valid,
-    input logic [              STAGES-1:0] valid_q,
-    input logic [LANES*CHANNELS-1:0]       curve_valid
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      ctrl_all_abort,
+    input logic                      skid_valid,
+    input logic                      accept,
+    input logic                      take_sof,
+    input logic                      stats_tone_ready,
+    input logic                      tone_stats_valid,
+    input logic [        GRID_W-1:0] active_gain,
+    input logic                      gain_valid,
+    input logic [        STAGES-1:0] valid_q,
+    input logic [LANES*CHANNELS-1:0] curve_valid
 );
 
   default clocking @(posedge clk);

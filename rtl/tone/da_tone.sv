@@ -119,18 +119,18 @@ module da_tone
   // CREDITS
   // A beat is taken only when the buffer can hold it and every beat ahead of it, and while
   // the statistics unit can watch it.
-  assign accept   = skid_valid && !ctrl_all_abort && buffer_room && stats_tone_ready;
+  assign accept = skid_valid && !ctrl_all_abort && buffer_room && stats_tone_ready;
   assign take_sof = accept && skid_beat.mark.sof;
   assign take_eol = accept && skid_beat.mark.eol;
 
   assign tone_stats_valid = accept;
-  assign tone_stats_beat  = skid_beat;
+  assign tone_stats_beat = skid_beat;
 
   // FRAME SETTINGS
   assign beat_enable = skid_beat.mark.sof ? regs_tone_cfg[skid_beat.stamp.ctx].enable : frame_enable;
   assign beat_bank = skid_beat.mark.sof ? skid_beat.stamp.bank[TBL_TONE] : frame_bank;
 
-  assign beat_tone  = regs_tone_cfg[skid_beat.stamp.ctx];
+  assign beat_tone = regs_tone_cfg[skid_beat.stamp.ctx];
   assign beat_frame = regs_all_frame[skid_beat.stamp.ctx];
 
   always_comb begin
@@ -140,7 +140,7 @@ module da_tone
         >> (ZONE_LOG_MIN + 32'(beat_tone.zone_width_code)));
     rows = zone_count_t'(({1'b0, beat_frame.height} + (13'd32 << beat_tone.zone_height_code) - 1'b1)
         >> (ZONE_LOG_MIN + 32'(beat_tone.zone_height_code)));
-    beat_grid.width_code  = beat_tone.zone_width_code;
+    beat_grid.width_code = beat_tone.zone_width_code;
     beat_grid.height_code = beat_tone.zone_height_code;
     beat_grid.last_x      = (columns > zone_count_t'(ZONES_X)) ? 4'(ZONES_X - 1)
                           : (columns == '0) ? 4'd0 : 4'(columns - 1'b1);
@@ -250,7 +250,12 @@ module da_tone
   // MARKS AND SETTINGS ALONGSIDE
   always_ff @(posedge clk) begin
     if (accept) begin
-      side_q[0] <= '{mark: skid_beat.mark, stamp: skid_beat.stamp, enable: beat_enable, bank: beat_bank};
+      side_q[0] <= '{
+          mark: skid_beat.mark,
+          stamp: skid_beat.stamp,
+          enable: beat_enable,
+          bank: beat_bank
+      };
     end
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
       if (valid_q[stage-1]) side_q[stage] <= side_q[stage-1];

@@ -6,7 +6,7 @@ module da_tone_apply
     input  logic  in_valid,
     input  lin_t  in_value,
     input  gain_t in_gain,
-    input  logic  mid_valid,   // in_valid one cycle later
+    input  logic  mid_valid,  // in_valid one cycle later
     output lin_t  out_value
 );
 

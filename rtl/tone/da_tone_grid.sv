@@ -7,8 +7,8 @@ module da_tone_grid
     input logic ctrl_all_abort,
 
     // FRAME START
-    input logic             take_sof,          // a start-of-frame beat is taken
-    input logic             frame_local,       // TONE_CTRL[1] of its context
+    input logic             take_sof,         // a start-of-frame beat is taken
+    input logic             frame_local,      // TONE_CTRL[1] of its context
     input logic [COL_W-1:0] frame_width,
     input logic [ROW_W-1:0] frame_height,
     input logic [      1:0] zone_width_code,

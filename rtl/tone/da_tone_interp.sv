@@ -7,10 +7,10 @@ module da_tone_interp
     input logic clear,
 
     // FRAME SETTINGS, READ WITH THE FIRST STAGE
-    input logic       [      1:0] zone_width_code,
-    input logic       [      1:0] zone_height_code,
-    input logic       [      3:0] zone_last_x,
-    input gain_t      [ZONES-1:0] active_gain,
+    input logic  [      1:0] zone_width_code,
+    input logic  [      1:0] zone_height_code,
+    input logic  [      3:0] zone_last_x,
+    input gain_t [ZONES-1:0] active_gain,
 
     // BEAT AT THE TAKE
     input logic             in_valid,
@@ -19,8 +19,8 @@ module da_tone_interp
     input logic [      3:0] in_row_second,
     input logic [      7:0] in_row_fraction,
 
-    output logic                    out_valid,
-    output gain_t       [LANES-1:0] out_gain
+    output logic              out_valid,
+    output gain_t [LANES-1:0] out_gain
 );
 
   localparam int unsigned STAGES = 7;
@@ -42,50 +42,50 @@ module da_tone_interp
     BOTTOM_RIGHT = 3
   } corner_e;
 
-  logic [STAGES-1:0] valid_q;
+  logic      [ STAGES-1:0]              valid_q;
 
-  logic      [COL_W-1:0] column_s1;
-  logic      [      3:0] row_first_s1;
-  logic      [      3:0] row_second_s1;
-  fraction_t             fraction_y_s1;
+  logic      [  COL_W-1:0]              column_s1;
+  logic      [        3:0]              row_first_s1;
+  logic      [        3:0]              row_second_s1;
+  fraction_t                            fraction_y_s1;
 
-  grid_row_t                         row_top_s2;
-  grid_row_t                         row_bottom_s2;
-  logic      [                  3:0] column_first_s2;
-  logic      [                  3:0] column_second_s2;
-  fraction_t [            LANES-1:0] fraction_x_s2;
-  fraction_t                         fraction_y_s2;
-  logic      [                  1:0] width_code_s2;
-  logic      [                  1:0] height_code_s2;
+  grid_row_t                            row_top_s2;
+  grid_row_t                            row_bottom_s2;
+  logic      [        3:0]              column_first_s2;
+  logic      [        3:0]              column_second_s2;
+  fraction_t [  LANES-1:0]              fraction_x_s2;
+  fraction_t                            fraction_y_s2;
+  logic      [        1:0]              width_code_s2;
+  logic      [        1:0]              height_code_s2;
 
-  gain_t     [          CORNERS-1:0] corner_s3;
-  fraction_t [            LANES-1:0] fraction_x_s3;
-  weight_t   [            LANES-1:0] rest_x_s3;
-  fraction_t                         fraction_y_s3;
-  weight_t                           rest_y_s3;
-  logic      [                  1:0] width_code_s3;
-  logic      [                  1:0] height_code_s3;
+  gain_t     [CORNERS-1:0]              corner_s3;
+  fraction_t [  LANES-1:0]              fraction_x_s3;
+  weight_t   [  LANES-1:0]              rest_x_s3;
+  fraction_t                            fraction_y_s3;
+  weight_t                              rest_y_s3;
+  logic      [        1:0]              width_code_s3;
+  logic      [        1:0]              height_code_s3;
 
-  product_t  [LANES-1:0][CORNERS-1:0] product_x_s4;
-  fraction_t                          fraction_y_s4;
-  weight_t                            rest_y_s4;
-  logic      [                   1:0] width_code_s4;
-  logic      [                   1:0] height_code_s4;
+  product_t  [  LANES-1:0][CORNERS-1:0] product_x_s4;
+  fraction_t                            fraction_y_s4;
+  weight_t                              rest_y_s4;
+  logic      [        1:0]              width_code_s4;
+  logic      [        1:0]              height_code_s4;
 
-  gain_t     [LANES-1:0]              top_s5;
-  gain_t     [LANES-1:0]              bottom_s5;
-  fraction_t                          fraction_y_s5;
-  weight_t                            rest_y_s5;
-  logic      [                   1:0] height_code_s5;
+  gain_t     [  LANES-1:0]              top_s5;
+  gain_t     [  LANES-1:0]              bottom_s5;
+  fraction_t                            fraction_y_s5;
+  weight_t                              rest_y_s5;
+  logic      [        1:0]              height_code_s5;
 
-  product_t  [LANES-1:0]              product_top_s6;
-  product_t  [LANES-1:0]              product_bottom_s6;
-  logic      [                   1:0] height_code_s6;
+  product_t  [  LANES-1:0]              product_top_s6;
+  product_t  [  LANES-1:0]              product_bottom_s6;
+  logic      [        1:0]              height_code_s6;
 
-  logic      [                   3:0] column_first;
-  logic      [                   3:0] column_second;
-  fraction_t                          column_fraction;
-  logic                               column_inside;
+  logic      [        3:0]              column_first;
+  logic      [        3:0]              column_second;
+  fraction_t                            column_fraction;
+  logic                                 column_inside;
 
   // VALID CHAIN
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,8 +3,8 @@ module da_tone_locate #(
     parameter int unsigned POSITION_W = 13
 ) (
     input  logic [POSITION_W-1:0] position,
-    input  logic [           1:0] zone_code,   // zone size 32 << code
-    input  logic [           3:0] zone_last,   // last zone in the frame, NX - 1 or NY - 1
+    input  logic [           1:0] zone_code,    // zone size 32 << code
+    input  logic [           3:0] zone_last,    // last zone in the frame, NX - 1 or NY - 1
     output logic [           3:0] zone_first,
     output logic [           3:0] zone_second,
     output logic [           7:0] fraction

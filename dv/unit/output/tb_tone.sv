@@ -128,7 +128,7 @@ module tb_tone;
                                  output int first, output int second, output int fraction);
     int size;
     int offset;
-    size = 1 << zone_log;
+    size   = 1 << zone_log;
     offset = position - size / 2;
     if (offset < 0) begin
       first = 0;
@@ -185,7 +185,9 @@ module tb_tone;
   endfunction
 
   function automatic int pick_gain();
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: return 0;
       1: return 4095;
       2: return 256;
@@ -196,28 +198,28 @@ module tb_tone;
 
   // MODEL STATE
   // Updated at every clock edge from the values the unit samples at that edge.
-  rgb_beat_t  sent[$];
-  disp_beat_t expected[$];
+  rgb_beat_t   sent                                                         [    $];
+  disp_beat_t  expected                                                     [    $];
 
-  int         model_next[ZONES];
-  int         model_active[ZONES];
-  logic       model_built = 1'b0;
-  logic       model_have_last = 1'b0;
-  tone_cfg_t  model_last_tone;
-  frame_cfg_t model_last_frame;
-  layout_t    model_layout;
-  logic       model_unity;
-  logic       model_enable;
-  logic       model_bank;
-  int         model_column;
-  int         model_row;
+  int          model_next                                                   [ZONES];
+  int          model_active                                                 [ZONES];
+  logic        model_built = 1'b0;
+  logic        model_have_last = 1'b0;
+  tone_cfg_t   model_last_tone;
+  frame_cfg_t  model_last_frame;
+  layout_t     model_layout;
+  logic        model_unity;
+  logic        model_enable;
+  logic        model_bank;
+  int          model_column;
+  int          model_row;
 
   int unsigned errors = 0;
   int unsigned beats_out = 0;
   int unsigned stalls = 0;
   int unsigned frames_local = 0;  // frames that took the built grid
   int unsigned frames_unity = 0;
-  logic rate_check = 1'b1;  // count input stalls as failures
+  logic        rate_check = 1'b1;  // count input stalls as failures
   int unsigned ready_run = 0;  // cycles since stats_tone_ready was last low
   int unsigned takes = 0;
 
@@ -236,7 +238,7 @@ module tb_tone;
     int gain;
   } gain_write_t;
 
-  gain_write_t gain_queue[$];
+  gain_write_t gain_queue                                                       [$];
   logic        gains_open = 1'b0;  // the queue may send while the frame streams
   logic        build_armed = 1'b0;
   logic        building = 1'b0;
@@ -258,8 +260,8 @@ module tb_tone;
       logic start_build;
       logic send;
       start_build = tone_stats_valid && tone_stats_beat.mark.eof && build_armed;
-      send = (gains_open || building || start_build) && gain_queue.size() != 0
-          && $urandom_range(3) != 0;
+      send = (gains_open || building || start_build) && gain_queue.size() != 0 &&
+          $urandom_range(3) != 0;
       stats_tone_gain_valid <= send;
       if (send) begin
         gain_write_t item;
@@ -276,7 +278,9 @@ module tb_tone;
         stats_tone_built <= 1'b1;
       end
       stats_tone_ready <= !(start_build || (building && !stats_tone_built) || scenario_hold)
-          && ($urandom_range(99) >= hold_percent);
+          && ($urandom_range(
+          99
+      ) >= hold_percent);
       // Built and ready together in the cycle that takes a waiting start-of-frame beat.
       if (built_at_next_take && sent.size() != 0 && sent[0].mark.sof) begin
         stats_tone_built <= 1'b1;
@@ -347,7 +351,7 @@ module tb_tone;
     for (int lane = 0; lane < LANES; lane++) begin
       int gain;
       rgb_lin_t value;
-      gain = pixel_gain(model_column + lane, model_row, model_layout, model_active);
+      gain  = pixel_gain(model_column + lane, model_row, model_layout, model_active);
       value = beat.px[lane];
       // A unity grid must give the output of the curve alone.
       if (!model_unity) begin
@@ -465,7 +469,9 @@ module tb_tone;
     for (int row = 0; row < height; row++) begin
       for (int column = 0; column < width / 2; column++) begin
         rgb_beat_t beat;
-        while ($urandom_range(99) < gap_percent) begin
+        while ($urandom_range(
+            99
+        ) < gap_percent) begin
           ccm_tone_valid = 1'b0;
           @(negedge clk);
         end
@@ -538,8 +544,8 @@ module tb_tone;
   task automatic expect_choice(input int local_frames, input int unity_frames, input string what);
     if (frames_local != local_frames || frames_unity != unity_frames) begin
       errors++;
-      $error("tb_tone: %s: %0d frames on the built grid and %0d on unity, want %0d and %0d",
-             what, frames_local, frames_unity, local_frames, unity_frames);
+      $error("tb_tone: %s: %0d frames on the built grid and %0d on unity, want %0d and %0d", what,
+             frames_local, frames_unity, local_frames, unity_frames);
     end
     frames_local = 0;
     frames_unity = 0;
@@ -571,7 +577,7 @@ module tb_tone;
     // Bank 0 holds the default curve, bank 1 a random one that need not rise.
     regs_tone_lut[0] = default_table();
     for (int s = 0; s < TONE_ENTRIES; s++) regs_tone_lut[1][s] = 12'($urandom);
-    regs_tone_cfg = '0;
+    regs_tone_cfg  = '0;
     regs_all_frame = '0;
     set_context(1'b0, 64, 16, 0, 0, 1'b0);
     set_context(1'b1, 64, 16, 0, 0, 1'b0);
@@ -699,7 +705,8 @@ module tb_tone;
     // BUILT IN THE CYCLE OF THE START-OF-FRAME TAKE
     send_frame(make_stamp(1'b0, 1'b0), -1, 1'b0, 1'b0);
     drain();
-    for (int zone = 0; zone < ZONES; zone++) gain_queue.push_back('{zone: zone, gain: pick_gain()});
+    for (int zone = 0; zone < ZONES; zone++)
+    gain_queue.push_back('{zone: zone, gain: pick_gain()});
     gains_open = 1'b1;
     while (gain_queue.size() != 0) @(negedge clk);
     gains_open = 1'b0;

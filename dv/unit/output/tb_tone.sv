@@ -224,10 +224,13 @@ module tb_tone;
   int unsigned takes = 0;
 
   // Latency of the flow table, input handshake to output valid with an empty pipeline.
+  // Cycles in which stats_tone_ready holds the first beat in the skid are left out.
   localparam int unsigned LATENCY = 18;
   int unsigned cycle = 0;
   int unsigned first_in_cycle = 0;
+  int unsigned first_take_cycle = 0;
   logic first_in_seen = 1'b0;
+  logic first_take_seen = 1'b0;
   logic first_out_seen = 1'b0;
 
   // STATISTICS UNIT STAND-IN
@@ -390,12 +393,18 @@ module tb_tone;
         first_in_seen  = 1'b1;
         first_in_cycle = cycle;
       end
+      if (tone_stats_valid && !first_take_seen) begin
+        first_take_seen  = 1'b1;
+        first_take_cycle = cycle;
+      end
       if (tone_out_valid && !first_out_seen) begin
+        int unsigned held;
         first_out_seen = 1'b1;
-        if (cycle - first_in_cycle != LATENCY) begin
+        held = first_take_cycle - first_in_cycle - 1;
+        if (cycle - first_in_cycle - held != LATENCY) begin
           errors++;
-          $error("tb_tone: first beat out %0d cycles after it went in, want %0d",
-                 cycle - first_in_cycle, LATENCY);
+          $error("tb_tone: first beat out %0d cycles after it went in, %0d of them held, want %0d",
+                 cycle - first_in_cycle, held, LATENCY);
         end
       end
       if (tone_out_valid && out_tone_ready) begin

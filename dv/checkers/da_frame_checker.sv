@@ -1,5 +1,7 @@
 // Frame accounting and abort checks on the frame sequencer.
-module da_frame_checker #(
+module da_frame_checker
+  import da_pkg::*;
+#(
     parameter int unsigned UNITS = 11
 ) (
     input logic             clk,
@@ -22,6 +24,8 @@ module da_frame_checker #(
     input logic             ctrl_regs_take,
     input logic             ctrl_regs_busy,
     input logic             ctrl_regs_bus_hang,
+    input fault_t           ctrl_regs_watchdog_fault,
+    input fault_t           ctrl_regs_hang_fault,
     input logic             ctrl_ref_valid
 );
 
@@ -158,6 +162,21 @@ module da_frame_checker #(
   assert property (ctrl_regs_bus_hang |-> !ctrl_regs_start_event)
   else $error("frame start counted during a bus hang");
 
+  // WATCHDOG AND HANG FAULTS
+  a_watchdog_one_pulse :
+  assert property (ctrl_regs_watchdog_fault.valid |=> !ctrl_regs_watchdog_fault.valid)
+  else $error("watchdog fault longer than one cycle");
+
+  a_watchdog_needs_frame :
+  assert property (ctrl_regs_watchdog_fault.valid |-> $past(
+      ctrl_regs_in_flight != '0 && !ctrl_all_abort
+  ))
+  else $error("watchdog fault with no frame in flight or during an abort");
+
+  a_hang_fault_with_flag :
+  assert property (ctrl_regs_hang_fault.valid == $rose(ctrl_regs_bus_hang))
+  else $error("bus hang fault apart from the rise of the hang flag");
+
   // COMMIT
   a_pending_until_taken :
   assert property (ctrl_regs_pending && !ctrl_regs_take |=> ctrl_regs_pending)
@@ -192,5 +211,7 @@ bind da_ctrl da_frame_checker #(
     .ctrl_regs_take         (ctrl_regs_take),
     .ctrl_regs_busy         (ctrl_regs_busy),
     .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
+    .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
+    .ctrl_regs_hang_fault   (ctrl_regs_hang_fault),
     .ctrl_ref_valid         (ctrl_ref_valid)
 );

@@ -573,6 +573,12 @@ module tb_tone;
     drain();
   endtask
 
+  // A unit that stops taking beats would leave the stimulus waiting for ever.
+  initial begin
+    #20ms;
+    $fatal(1, "tb_tone: FAILED, no end after 20 ms");
+  end
+
   initial begin
     tone_lut_t ramp;
     void'($value$plusargs("seed=%d", seed));
@@ -726,13 +732,15 @@ module tb_tone;
     expect_choice(1, 1, "built at the take");
 
     // START OF FRAME HELD WHILE THE STATISTICS UNIT IS NOT READY
+    // The hold starts once the frame before has been taken and built, so that it holds the
+    // start-of-frame beat alone.
     send_frame(make_stamp(1'b0, 1'b0), -1, 1'b1, 1'b0);
+    while (building || build_armed) @(negedge clk);
     scenario_hold = 1'b1;
     fork
       send_frame(make_stamp(1'b0, 1'b0), -1, 1'b0, 1'b0);
       begin
         int unsigned takes_before;
-        while (building || build_armed) @(negedge clk);
         takes_before = takes;
         repeat (40) @(negedge clk);
         if (takes != takes_before || tone_ccm_ready || sent.size() != 2 || !sent[0].mark.sof) begin

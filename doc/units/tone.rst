@@ -399,12 +399,13 @@ buffer's skid register.
 
 The local gain stages sit in front of the curve. The frame settings, the
 position counters and the grid choice are kept at the take, and every later
-stage carries what it needs with the beat. We read the two grid rows of a
-beat into registers and pick the four corners from them in the next stage,
-rather than reading four corners from the whole grid at once. The curve of
-one channel is its own module with a fixed latency, fed with any 26-bit
-value. Each multiply has a stage of its own, and its sum is formed in the
-stage after it.
+stage carries what it needs with the beat. Both grids are held in flops,
+because the copy at the take moves all 256 gains in one cycle. We read the
+two grid rows of a beat into registers and pick the four corners from them
+in the next stage, rather than reading four corners from the whole grid at
+once. The curve of one channel is its own module with a fixed latency, fed
+with any 26-bit value. Each multiply has a stage of its own, and its sum is
+formed in the stage after it.
 
 .. list-table::
    :header-rows: 1

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "da_model_internal.h"
 
 namespace da {
@@ -47,6 +49,16 @@ Cfg decode_config(const Config& config) {
   c.ccm_offset[1] = s16(w[kCwCcmOff0] >> 16);
   c.ccm_offset[2] = s16(w[kCwCcmOff1]);
   c.tone_enable = w[kCwToneCtrl] & 1;
+  c.ltm_enable = (w[kCwToneCtrl] >> 1) & 1;
+  c.zone_log2_x = 5 + (w[kCwToneGrid] & 3);
+  c.zone_log2_y = 5 + ((w[kCwToneGrid] >> 8) & 3);
+  int zone_w = 1 << c.zone_log2_x, zone_h = 1 << c.zone_log2_y;
+  c.zones_x = std::min((c.width + zone_w - 1) / zone_w, 16);
+  c.zones_y = std::min((c.height + zone_h - 1) / zone_h, 16);
+  c.ltm_target = w[kCwLtmTarget] & 0xFFF;
+  c.ltm_min = w[kCwLtmLimit] & 0xFFF;
+  c.ltm_max = (w[kCwLtmLimit] >> 16) & 0xFFF;
+  c.awb_level = w[kCwStatsAwb] & 0xFFFF;
 
   c.yuv_offset[0] = w[kCwYuvOff0] & 0x3FF;
   c.yuv_offset[1] = (w[kCwYuvOff0] >> 16) & 0x3FF;

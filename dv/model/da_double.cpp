@@ -61,7 +61,8 @@ double tone_double(const std::vector<uint16_t>& table, double value) {
 
 DoubleResult Model::compute_double(const Config& config, const Tables& tables,
                                    const RawFrame& frame, const FrameResult* fixed_result,
-                                   const ReferenceFrame* reference) {
+                                   const ReferenceFrame* reference,
+                                   const std::vector<double>* grid) {
   FrameResult own;
   if (!fixed_result) own = compute(config, tables, Stamp{}, frame);
   const FrameResult& fixed = fixed_result ? *fixed_result : own;
@@ -166,13 +167,79 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
     }
   }
 
-  std::vector<double> display[3];
-  for (auto& plane : display) plane.resize(count);
+  std::vector<double> linear[3];
+  for (auto& plane : linear) plane.resize(count);
   for (size_t i = 0; i < count; ++i) {
     for (int row = 0; row < 3; ++row) {
       double value = cfg.ccm_offset[row];
       for (int col = 0; col < 3; ++col) value += cfg.ccm[row][col] / 4096.0 * rgb[col][i];
-      value = clamp_value(value);
+      linear[row][i] = clamp_value(value);
+    }
+  }
+
+  // Zone gains T * N / Y for the next frame
+  result.zone_gain.assign(kZones, 1.0);
+  {
+    std::vector<double> ysum(kZones, 0.0), pixels(kZones, 0.0);
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        size_t i = size_t(y) * width + x;
+        int z = 16 * std::min(y >> cfg.zone_log2_y, 15) + std::min(x >> cfg.zone_log2_x, 15);
+        double luminance = (linear[0][i] + 2 * linear[1][i] + linear[2][i]) / 4;
+        ysum[z] += std::min(luminance, 65535.0);
+        pixels[z] += 1;
+      }
+    }
+    double low = cfg.ltm_min / 256.0, high = cfg.ltm_max / 256.0;
+    for (int zy = 0; zy < cfg.zones_y; ++zy) {
+      for (int zx = 0; zx < cfg.zones_x; ++zx) {
+        int z = 16 * zy + zx;
+        double gain = ysum[z] > 0 ? cfg.ltm_target * pixels[z] / ysum[z] : high;
+        result.zone_gain[z] = std::clamp(gain, low, high);
+      }
+    }
+  }
+
+  // Local gain, bilinear between the zone centres
+  if (grid) {
+    auto axis = [](int position, int log2_size, int nodes, int* first, int* second) {
+      double size = 1 << log2_size;
+      double offset = position - size / 2;
+      if (offset < 0) {
+        *first = *second = 0;
+        return 0.0;
+      }
+      int node = int(offset / size);
+      if (node >= nodes - 1) {
+        *first = *second = nodes - 1;
+        return 0.0;
+      }
+      *first = node;
+      *second = node + 1;
+      return (offset - node * size) / size;
+    };
+    constexpr double kTop = ((1 << 26) - 1) / 64.0;
+    for (int y = 0; y < height; ++y) {
+      int j0, j1;
+      double fy = axis(y, cfg.zone_log2_y, cfg.zones_y, &j0, &j1);
+      for (int x = 0; x < width; ++x) {
+        int i0, i1;
+        double fx = axis(x, cfg.zone_log2_x, cfg.zones_x, &i0, &i1);
+        auto node = [&](int j, int i) { return (*grid)[16 * j + i]; };
+        double h0 = node(j0, i0) * (1 - fx) + node(j0, i1) * fx;
+        double h1 = node(j1, i0) * (1 - fx) + node(j1, i1) * fx;
+        double gain = h0 * (1 - fy) + h1 * fy;
+        size_t i = size_t(y) * width + x;
+        for (auto& plane : linear) plane[i] = std::min(plane[i] * gain, kTop);
+      }
+    }
+  }
+
+  std::vector<double> display[3];
+  for (auto& plane : display) plane.resize(count);
+  for (size_t i = 0; i < count; ++i) {
+    for (int row = 0; row < 3; ++row) {
+      double value = linear[row][i];
       display[row][i] = cfg.tone_enable ? tone_double(tables.tone, value)
                                         : std::min(value, 4095.0);
     }

@@ -11,7 +11,7 @@ namespace da {
 // GEOMETRY AND FORMATS
 constexpr int kExposures = 3;
 constexpr int kTables = 5;
-constexpr int kCfgWords = 45;
+constexpr int kCfgWords = 49;
 constexpr int kRawMax = 4095;
 constexpr uint32_t kLinMax = 4095u << 14;             // largest sample, u20.6
 constexpr uint64_t kWideMax = uint64_t(4095) << 22;  // largest sample, u20.14
@@ -53,6 +53,9 @@ constexpr uint32_t kErrStatus = 0x0010;
 constexpr uint32_t kErrCause = 0x0014;
 constexpr uint32_t kErrFrame = 0x0018;
 constexpr uint32_t kErrLine = 0x001C;
+constexpr uint32_t kResultFrame = 0x002C;
+constexpr uint32_t kCrcY = 0x0030;
+constexpr uint32_t kCrcUv = 0x0034;
 constexpr uint32_t kCounterBase = 0x0040;
 constexpr int kCounters = 27;
 constexpr uint32_t kShadowBase = 0x0100;
@@ -61,6 +64,9 @@ constexpr uint32_t kTableGhostBase = 0xA000;
 constexpr uint32_t kTableSdnBase = 0xA100;
 constexpr uint32_t kTableToneBase = 0xA200;
 constexpr uint32_t kTableNoiseBase = 0xA400;
+constexpr uint32_t kHistBase = 0xB000;
+constexpr uint32_t kZonesBase = 0xC000;
+constexpr uint32_t kStatusResultsValid = 0x80;
 }  // namespace reg
 
 // Counter index, address kCounterBase + 4 * index
@@ -202,6 +208,37 @@ struct Injection {
   }
 };
 
+// STATISTICS
+constexpr int kHistBins = 256;
+constexpr int kZones = 256;        // 16 x 16
+constexpr int kZoneWords = 8;      // RSUM, GSUM, BSUM, AWB_COUNT, YSUM, PIXELS, GAIN, zero
+constexpr uint16_t kUnityGain = 256;
+
+enum ZoneWord {
+  kZoneRsum = 0,
+  kZoneGsum,
+  kZoneBsum,
+  kZoneAwbCount,
+  kZoneYsum,
+  kZonePixels,
+  kZoneGain
+};
+
+// One frame's statistics as the windows read them
+struct FrameStats {
+  std::vector<uint32_t> hist = std::vector<uint32_t>(kHistBins, 0);
+  std::vector<uint32_t> zones = std::vector<uint32_t>(kZones * kZoneWords, 0);
+  uint32_t zone(int z, int word) const { return zones[size_t(z) * kZoneWords + word]; }
+};
+
+int histogram_bin(uint32_t luminance);
+uint32_t zone_rcp(int fraction);  // RCP[f], f = 0 .. 127
+uint16_t zone_gain(uint32_t ysum, uint32_t pixels, uint32_t target, uint32_t gain_min,
+                   uint32_t gain_max);
+
+// CRC-32 of IEEE 802.3, continued from crc (0 to start)
+uint32_t crc32_ieee(const uint8_t* data, size_t size, uint32_t crc = 0);
+
 // FRAME RESULT
 struct Rgb {
   uint32_t r = 0, g = 0, b = 0;
@@ -255,6 +292,7 @@ struct FrameResult {
   std::vector<Sample> sdn;
   std::vector<Rgb> demosaic;
   std::vector<Rgb> ccm;
+  std::vector<Rgb> ltm;                          // after the local gain
   std::vector<Rgb> display;                      // 12-bit codes
   std::vector<uint16_t> y;                       // 10-bit
   std::vector<uint16_t> u_full;                  // 10-bit, before 4:2:0
@@ -263,6 +301,17 @@ struct FrameResult {
   std::vector<uint16_t> v;
 
   Events events;
+
+  // Statistics and local tone mapping. zone_gain holds the gains that the
+  // frame builds (zones outside the grid 256), ltm_grid the grid it used.
+  FrameStats stats;
+  std::vector<uint16_t> zone_gain;
+  std::vector<uint16_t> ltm_grid;
+  bool ltm_active = false;
+
+  // Plane signatures
+  uint32_t crc_y = 0;
+  uint32_t crc_uv = 0;
 
   // Reference frame read and written
   bool uses_reference = false;
@@ -293,6 +342,7 @@ struct DoubleResult {
   std::vector<double> merged;       // linear, integer RAW scale, before rounding
   std::vector<uint8_t> saturated;   // merged sample has class saturated
   std::vector<double> tnr;          // after the temporal blend, same scale
+  std::vector<double> zone_gain;    // gains built from this frame, 1.0 is unity
   std::vector<double> y;            // 10-bit scale
   std::vector<double> u;            // (width / 2) * (height / 2)
   std::vector<double> v;
@@ -385,14 +435,18 @@ class Model {
 
   // Pipeline alone, on a given configuration. reference is the buffer that
   // the frame reads, nullptr where it uses none.
+  // grid is the active grid of 256 zone gains, nullptr for unity.
   static FrameResult compute(const Config& config, const Tables& tables, const Stamp& stamp,
                              const RawFrame& frame, const Injection& injection = {},
-                             const ReferenceFrame* reference = nullptr);
+                             const ReferenceFrame* reference = nullptr,
+                             const std::vector<uint16_t>* grid = nullptr);
   // The double-precision frame takes the blend weights of fixed, the result
   // of compute() on the same frame, and blends with the reference's values.
+  // grid holds the double zone gains of the previous frame, nullptr for unity.
   static DoubleResult compute_double(const Config& config, const Tables& tables,
                                      const RawFrame& frame, const FrameResult* fixed = nullptr,
-                                     const ReferenceFrame* reference = nullptr);
+                                     const ReferenceFrame* reference = nullptr,
+                                     const std::vector<double>* grid = nullptr);
   DoubleResult run_double(const RawFrame& frame) const;  // newest context
   DoubleResult run_double(const Stamp& stamp, const RawFrame& frame) const;
   // Double-precision frame of a processed one, whose values then become
@@ -400,6 +454,18 @@ class Model {
   DoubleResult run_double(const FrameResult& fixed, const RawFrame& frame);
   Tables tables_for(const Stamp& stamp) const;
   const Stamp& newest_stamp() const { return newest_stamp_; }
+
+  // Results of the last completed frame: RESULT_FRAME, CRC_Y, CRC_UV and the
+  // statistics windows. results_known() is false where that frame was never
+  // given to process().
+  bool results_valid() const { return results_valid_; }
+  bool results_known() const { return results_known_; }
+  uint32_t result_frame() const { return result_frame_; }
+  uint32_t result_crc_y() const { return result_crc_y_; }
+  uint32_t result_crc_uv() const { return result_crc_uv_; }
+  const FrameStats& result_stats() const { return result_stats_; }
+  // Whether the next processed frame may use the gains built so far
+  bool ltm_built() const { return ltm_built_; }
 
   static Config reset_config();
   static Tables default_tables();
@@ -410,6 +476,11 @@ class Model {
     bool took_commit = false;
     bool passed = false;
     bool dropped = false;  // start that was never accepted
+    uint32_t number = 0;   // frame starts accepted before it
+    bool processed = false;
+    FrameStats stats;
+    uint32_t crc_y = 0;
+    uint32_t crc_uv = 0;
   };
 
   void count(Counter index, uint32_t amount = 1);
@@ -444,6 +515,20 @@ class Model {
   uint32_t counter_[reg::kCounters] = {};
 
   ReferenceFrame reference_[2];
+
+  // Zone gains for the next frame and the settings they were built with
+  bool ltm_built_ = false;
+  std::vector<uint16_t> ltm_next_ = std::vector<uint16_t>(kZones, kUnityGain);
+  std::vector<double> ltm_next_double_ = std::vector<double>(kZones, 1.0);
+  uint32_t ltm_frame_size_ = 0;
+  uint32_t ltm_tone_grid_ = 0;
+
+  bool results_valid_ = false;
+  bool results_known_ = true;
+  uint32_t result_frame_ = 0;
+  uint32_t result_crc_y_ = 0;
+  uint32_t result_crc_uv_ = 0;
+  FrameStats result_stats_;
 };
 
 }  // namespace da

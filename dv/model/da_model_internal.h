@@ -39,7 +39,11 @@ enum CfgWord {
   kCwRefBase0Hi = 41,
   kCwRefBase1Lo = 42,
   kCwRefBase1Hi = 43,
-  kCwRefStride = 44
+  kCwRefStride = 44,
+  kCwToneGrid = 45,
+  kCwLtmTarget = 46,
+  kCwLtmLimit = 47,
+  kCwStatsAwb = 48
 };
 
 constexpr int kLscNodes = 17;
@@ -72,6 +76,11 @@ struct Cfg {
   int ccm[3][3];  // s3.12
   int ccm_offset[3];
   bool tone_enable;
+  bool ltm_enable;
+  int zone_log2_x, zone_log2_y;  // 5 + cw, 5 + ch
+  int zones_x, zones_y;          // NX, NY
+  uint32_t ltm_target, ltm_min, ltm_max;
+  uint32_t awb_level;
   int yuv[3][3];  // s2.13
   int yuv_offset[3];
   uint64_t y_base, uv_base;

@@ -57,7 +57,8 @@ void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
 // PIPELINE
 FrameResult Model::compute(const Config& config, const Tables& tables, const Stamp& stamp,
                            const RawFrame& frame, const Injection& injection,
-                           const ReferenceFrame* reference) {
+                           const ReferenceFrame* reference,
+                           const std::vector<uint16_t>* grid) {
   Cfg cfg = decode_config(config);
   if (frame.width != cfg.width || frame.height != cfg.height) {
     throw std::invalid_argument("frame size differs from FRAME_SIZE of the context");
@@ -96,9 +97,20 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
       line_store(filtered, injection.dms_store, result.events, kCntDmsCorrected);
   result.demosaic = demosaic(cfg, filtered, dms_stored);
   result.ccm = colour_matrix(cfg, result.demosaic);
-  result.display = tone_map(cfg, tables.tone, result.ccm);
+  collect_statistics(cfg, result.ccm, result);
+  result.ltm_active = grid != nullptr;
+  result.ltm_grid = grid ? *grid : std::vector<uint16_t>(kZones, kUnityGain);
+  result.ltm = local_gain(cfg, result.ltm_grid, result.ccm);
+  result.display = tone_map(cfg, tables.tone, result.ltm);
   yuv_convert(cfg, result.display, result);
   chroma_subsample(injection.chroma, result);
+
+  for (const ByteRow& row : result.y_rows()) {
+    result.crc_y = crc32_ieee(row.bytes.data(), row.bytes.size(), result.crc_y);
+  }
+  for (const ByteRow& row : result.uv_rows()) {
+    result.crc_uv = crc32_ieee(row.bytes.data(), row.bytes.size(), result.crc_uv);
+  }
   return result;
 }
 

@@ -21,7 +21,7 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0x00000001,  // SDN_CTRL
     0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0x0000FFFF,
     0xFFFFFFFF, 0x0000FFFF,
-    0x00000001,  // TONE_CTRL
+    0x00000003,  // TONE_CTRL
     0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0x0000FFFF,
     0x03FF03FF, 0x000003FF,
     0xFFFFFFFF, 0x000000FF, 0xFFFFFFFF, 0x000000FF,
@@ -30,6 +30,10 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0xFFFFFFFF,  // TNR_RAMP
     0xFFFFFF00, 0x000000FF, 0xFFFFFF00, 0x000000FF,
     0x0000FF00,  // REF_STRIDE
+    0x00000303,  // TONE_GRID
+    0x00000FFF,  // LTM_TARGET
+    0x0FFF0FFF,  // LTM_LIMIT
+    0x0000FFFF,  // STATS_AWB
 };
 
 // A commit that changes one of these leaves the frame without history
@@ -118,6 +122,16 @@ void Model::reset() {
   for (auto& value : counter_) value = 0;
   reference_[0] = ReferenceFrame{};
   reference_[1] = ReferenceFrame{};
+
+  ltm_built_ = false;
+  ltm_next_.assign(kZones, kUnityGain);
+  ltm_next_double_.assign(kZones, 1.0);
+  results_valid_ = false;
+  results_known_ = true;
+  result_frame_ = 0;
+  result_crc_y_ = 0;
+  result_crc_uv_ = 0;
+  result_stats_ = FrameStats{};
 }
 
 void Model::finish_init() {
@@ -125,6 +139,7 @@ void Model::finish_init() {
   if (ctrl_enable_bit_ && !aborting_ && !enable_) {
     enable_ = true;
     no_history_next_ = true;
+    ltm_built_ = false;
   }
 }
 
@@ -190,8 +205,12 @@ uint32_t Model::apb_read(uint32_t addr) const {
       uint32_t flights = in_flight_.size();
       bool idle = flights == 0 && !aborting_;
       return (idle ? 1u : 0u) | (busy() ? 2u : 0u) | (init_done_ ? 4u : 0u) |
-             (aborting_ ? 8u : 0u) | (flights << 4);
+             (aborting_ ? 8u : 0u) | (flights << 4) |
+             (results_valid_ ? reg::kStatusResultsValid : 0u);
     }
+    case reg::kResultFrame: return result_frame_;
+    case reg::kCrcY: return result_crc_y_;
+    case reg::kCrcUv: return result_crc_uv_;
     case reg::kIrqEnable: return irq_enable_;
     case reg::kErrStatus: return err_status_;
     case reg::kErrCause: return err_cause_;
@@ -211,6 +230,12 @@ uint32_t Model::apb_read(uint32_t addr) const {
   if (find_entry(addr, &table, &entry)) {
     int shadow_bank = active_bank_[table] ^ 1;
     return table_of(bank_[shadow_bank], table)[entry];
+  }
+  if (addr >= reg::kHistBase && addr < reg::kHistBase + 4 * kHistBins) {
+    return result_stats_.hist[(addr - reg::kHistBase) / 4];
+  }
+  if (addr >= reg::kZonesBase && addr < reg::kZonesBase + 4 * kZones * kZoneWords) {
+    return result_stats_.zones[(addr - reg::kZonesBase) / 4];
   }
   return 0;
 }
@@ -232,6 +257,7 @@ void Model::set_enable(bool enable) {
   if (enable_ || aborting_ || !init_done_) return;
   enable_ = true;
   no_history_next_ = true;
+  ltm_built_ = false;
 }
 
 // FRAME SEQUENCE
@@ -272,6 +298,7 @@ bool Model::frame_start(Stamp* stamp) {
   for (int t = 0; t < kTables; ++t) flight.stamp.bank[t] = active_bank_[t];
   flight.stamp.no_history = no_history_next_ || history_lost;
   no_history_next_ = false;
+  flight.number = frames_accepted_;
   ++frames_accepted_;
 
   in_flight_.push_back(flight);
@@ -291,6 +318,15 @@ void Model::frame_passed_last_unit() {
 
 void Model::frame_done() {
   if (in_flight_.empty()) return;
+  Flight& flight = in_flight_.front();
+  results_valid_ = true;
+  results_known_ = flight.processed;
+  result_frame_ = flight.number;
+  if (flight.processed) {
+    result_crc_y_ = flight.crc_y;
+    result_crc_uv_ = flight.crc_uv;
+    result_stats_ = flight.stats;
+  }
   in_flight_.pop_front();
   count(kCntFrameDone);
 }
@@ -304,8 +340,31 @@ bool Model::uses_reference(const Stamp& stamp) const {
 FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
                            const Injection& injection) {
   const ReferenceFrame* read = uses_reference(stamp) ? &reference_[stamp.ctx ^ 1] : nullptr;
-  FrameResult result =
-      compute(context_[stamp.ctx], tables_for(stamp), stamp, frame, injection, read);
+
+  // Local tone mapping takes the previous frame's gains only where that frame
+  // built them under the same frame size and grid
+  const Config& config = context_[stamp.ctx];
+  bool ltm_active = (config.word[kCwToneCtrl] & 2) && ltm_built_ &&
+                    config.word[kCwFrameSize] == ltm_frame_size_ &&
+                    config.word[kCwToneGrid] == ltm_tone_grid_;
+  FrameResult result = compute(config, tables_for(stamp), stamp, frame, injection, read,
+                               ltm_active ? &ltm_next_ : nullptr);
+  Cfg cfg = decode_config(config);
+  for (int zy = 0; zy < cfg.zones_y; ++zy) {
+    for (int zx = 0; zx < cfg.zones_x; ++zx) ltm_next_[16 * zy + zx] = result.zone_gain[16 * zy + zx];
+  }
+  ltm_built_ = true;
+  ltm_frame_size_ = config.word[kCwFrameSize];
+  ltm_tone_grid_ = config.word[kCwToneGrid];
+
+  for (Flight& flight : in_flight_) {
+    if (flight.processed || flight.stamp.tag != stamp.tag || flight.stamp.ctx != stamp.ctx) continue;
+    flight.processed = true;
+    flight.stats = result.stats;
+    flight.crc_y = result.crc_y;
+    flight.crc_uv = result.crc_uv;
+    break;
+  }
 
   if (result.writes_reference) {
     ReferenceFrame& written = reference_[stamp.ctx];
@@ -374,9 +433,15 @@ DoubleResult Model::run_double(const Stamp& stamp, const RawFrame& frame) const 
 DoubleResult Model::run_double(const FrameResult& fixed, const RawFrame& frame) {
   const Stamp& stamp = fixed.stamp;
   const ReferenceFrame* read = fixed.uses_reference ? &reference_[stamp.ctx ^ 1] : nullptr;
-  DoubleResult result =
-      compute_double(context_[stamp.ctx], tables_for(stamp), frame, &fixed, read);
+  DoubleResult result = compute_double(context_[stamp.ctx], tables_for(stamp), frame, &fixed, read,
+                                       fixed.ltm_active ? &ltm_next_double_ : nullptr);
   if (fixed.writes_reference) reference_[stamp.ctx].value = result.tnr;
+  Cfg cfg = decode_config(context_[stamp.ctx]);
+  for (int zy = 0; zy < cfg.zones_y; ++zy) {
+    for (int zx = 0; zx < cfg.zones_x; ++zx) {
+      ltm_next_double_[16 * zy + zx] = result.zone_gain[16 * zy + zx];
+    }
+  }
   return result;
 }
 
@@ -415,6 +480,7 @@ void Model::abort_complete() {
   dropped_.clear();
   aborting_ = false;
   no_history_next_ = true;
+  ltm_built_ = false;
   enable_ = ctrl_enable_bit_ && init_done_;
 }
 
@@ -437,6 +503,10 @@ Config Model::reset_config() {
   config.word[kCwTnrCtrl] = 4u << 8;
   config.word[kCwTnrRamp] = 32 | (0x0800u << 16);
   config.word[kCwRefStride] = 15360;
+  config.word[kCwToneGrid] = 3 | (3u << 8);
+  config.word[kCwLtmTarget] = 737;
+  config.word[kCwLtmLimit] = 64 | (1024u << 16);
+  config.word[kCwStatsAwb] = 65535;
   return config;
 }
 

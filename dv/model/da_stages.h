@@ -71,6 +71,13 @@ uint16_t tone_curve(const std::vector<uint16_t>& table, uint32_t value);
 std::vector<Rgb> tone_map(const Cfg& cfg, const std::vector<uint16_t>& table,
                           const std::vector<Rgb>& input);
 
+// Gain of pixel (x, y) interpolated from a grid of 256 zone gains, u4.8
+uint32_t ltm_pixel_gain(const Cfg& cfg, const std::vector<uint16_t>& grid, int x, int y);
+std::vector<Rgb> local_gain(const Cfg& cfg, const std::vector<uint16_t>& grid,
+                            const std::vector<Rgb>& input);
+// Histogram, zone records and the gains built from them
+void collect_statistics(const Cfg& cfg, const std::vector<Rgb>& input, FrameResult& result);
+
 }  // namespace da
 
 namespace da {

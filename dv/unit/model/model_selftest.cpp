@@ -702,7 +702,7 @@ static void test_registers() {
   check(!((model.apb_read(reg::kCtrl) >> 1) & 1), "one request taken");
   model.frame_start(&stamp);
   check(!stamp.no_history, "next frame has history");
-  check(model.apb_read(reg::kStatus) >> 4 == 2, "two in flight");
+  check(((model.apb_read(reg::kStatus) >> 4) & 3) == 2, "two in flight");
 
   // Counters
   check(model.counter(kCntFrameStart) == 5 && model.counter(kCntFrameDone) == 3, "frame counters");
@@ -722,7 +722,7 @@ static void test_registers() {
   check(model.counter(kCntFrameStart) == 6, "dropped start counted");
   model.abort_complete();
   check(model.counter(kCntFrameAbort) == 3, "two in flight and one dropped aborted");
-  check(model.apb_read(reg::kStatus) == 0x5, "idle after abort");
+  check(model.apb_read(reg::kStatus) == (0x5 | reg::kStatusResultsValid), "idle after abort");
   model.frame_start(&stamp);
   check(stamp.no_history, "first frame after abort has no history");
   model.frame_done();
@@ -990,6 +990,189 @@ static void test_temporal() {
   check(worst < 0.002, "double blend within rounding, worst " + std::to_string(worst));
 }
 
+// SIGNATURES
+static void test_signatures() {
+  const char* text = "123456789";
+  check(crc32_ieee(reinterpret_cast<const uint8_t*>(text), 9) == 0xCBF43926u,
+        "CRC-32 check value");
+  uint32_t split = crc32_ieee(reinterpret_cast<const uint8_t*>(text), 4);
+  split = crc32_ieee(reinterpret_cast<const uint8_t*>(text) + 4, 5, split);
+  check(split == 0xCBF43926u, "CRC-32 continued over two parts");
+  check(crc32_ieee(nullptr, 0) == 0, "CRC-32 of nothing");
+
+  // The planes of a frame in address order, rows without the padding
+  Model model;
+  model.finish_init();
+  model.apb_write(reg::kShadowBase, 64 | (16u << 16));
+  model.apb_write(reg::kShadowBase + 4 * kCwStride, 256 | (192u << 16));
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame frame = flat_frame(64, 16, 0);
+  for (size_t i = 0; i < frame.raw[0].size(); ++i) frame.raw[0][i] = uint16_t((i * 37) % 4096);
+  FrameResult result = model.run_frame(frame);
+  std::vector<uint8_t> bytes;
+  for (const ByteRow& row : result.y_rows()) bytes.insert(bytes.end(), row.bytes.begin(), row.bytes.end());
+  check(bytes.size() == 64 * 16 * 2, "Y bytes");
+  check(result.crc_y == crc32_ieee(bytes.data(), bytes.size()), "Y plane CRC");
+  bytes.clear();
+  for (const ByteRow& row : result.uv_rows()) bytes.insert(bytes.end(), row.bytes.begin(), row.bytes.end());
+  check(result.crc_uv == crc32_ieee(bytes.data(), bytes.size()), "UV plane CRC");
+  check(model.apb_read(reg::kCrcY) == result.crc_y && model.apb_read(reg::kCrcUv) == result.crc_uv,
+        "CRC registers after frame done");
+  check(model.apb_read(reg::kResultFrame) == 0 &&
+            (model.apb_read(reg::kStatus) & reg::kStatusResultsValid),
+        "RESULT_FRAME and results_valid");
+  model.run_frame(frame);
+  check(model.apb_read(reg::kResultFrame) == 1, "RESULT_FRAME counts accepted starts");
+
+  // An aborted frame changes nothing
+  uint32_t crc_before = model.apb_read(reg::kCrcY);
+  Stamp stamp;
+  model.frame_start(&stamp);
+  for (auto& plane : frame.raw) plane.assign(plane.size(), 2000);
+  model.process(stamp, frame);
+  model.fault(kCauseLineLength, 0, 3);
+  model.abort_complete();
+  check(model.apb_read(reg::kCrcY) == crc_before && model.apb_read(reg::kResultFrame) == 1,
+        "aborted frame leaves the results");
+}
+
+// STATISTICS
+static void test_statistics() {
+  // Reciprocal table ends and the gain at edge values
+  check(zone_rcp(0) == 32768 && zone_rcp(127) == 16448 && zone_rcp(64) == 21845, "RCP ends");
+  for (int f = 0; f < 128; ++f) {
+    double exact = 4194304.0 / (128 + f);
+    check(std::fabs(zone_rcp(f) - exact) <= 0.5, "RCP rounding at " + std::to_string(f));
+  }
+  check(zone_gain(0, 100, 737, 64, 1024) == 1024, "Y = 0 gives gmax");
+  check(zone_gain(737, 1, 737, 0, 4095) == 256, "mean at target is unity");
+  check(zone_gain(1, 1, 1, 0, 4095) == 256, "Y = 1, T = 1");
+  check(zone_gain(1, 65535, 4095, 0, 4095) == 4095, "largest raw clamps to gmax");
+  check(zone_gain(0xFFFFFFFFu, 1, 1, 0, 4095) == 0, "largest Y with one pixel rounds to zero");
+  check(zone_gain(0xFFFFFFFFu, 1, 1, 7, 4095) == 7, "gmin floor");
+  check(zone_gain(65535u * 65536u, 65536, 4095, 0, 4095) == 16, "full zone at the top");
+  check(zone_gain(100, 70000, 1, 0, 4095) == zone_gain(100, 65535, 1, 0, 4095), "N above 65535");
+  // The table reads Y to eight significant bits, so the gain is within 1/128
+  // of T * N / Y and half a step
+  std::mt19937 random(5);
+  int worst = 0;
+  for (int n = 0; n < 200000; ++n) {
+    uint32_t ysum = random() >> (random() % 32);
+    uint32_t pixels = 1 + random() % 65536;
+    uint32_t target = random() % 4096;
+    if (!ysum) continue;
+    double exact = 256.0 * target * std::min<uint32_t>(pixels, 65535) / ysum;
+    if (exact > 4000) continue;
+    int got = zone_gain(ysum, pixels, target, 0, 4095);
+    worst += std::fabs(got - exact) > 0.5 + exact / 128;
+  }
+  check(!worst, "table gain near the quotient, " + std::to_string(worst) + " outside");
+
+  // Histogram bins
+  check(histogram_bin(0) == 0 && histogram_bin(31) == 15 && histogram_bin(32) == 16 &&
+            histogram_bin(33) == 16 && histogram_bin(34) == 17 && histogram_bin(63) == 31 &&
+            histogram_bin(64) == 32 && histogram_bin((1u << 20) - 1) == 255,
+        "histogram bin edges");
+
+  // Flat grey frame, 96 x 40 on 32 x 32 zones: a 3 x 2 grid
+  Model model;
+  model.finish_init();
+  model.apb_write(reg::kShadowBase, 96 | (40u << 16));
+  model.apb_write(reg::kShadowBase + 4 * kCwToneGrid, 0);
+  model.apb_write(reg::kShadowBase + 4 * kCwStatsAwb, 1000);
+  model.apb_write(reg::kCtrl, 3);
+  FrameResult result = model.run_frame(flat_frame(96, 40, 500));
+  const FrameStats& stats = result.stats;
+  uint32_t level = result.ccm[0].g >> 6;
+  check(level == 500 && result.ccm[0].r >> 6 == 500, "flat grey level");
+  check(stats.hist[histogram_bin(500)] == 96 * 40, "one bin holds the frame");
+  check(stats.zone(0, kZonePixels) == 1024 && stats.zone(2, kZonePixels) == 1024 &&
+            stats.zone(16, kZonePixels) == 256 && stats.zone(18, kZonePixels) == 256,
+        "zone pixel counts, last row short");
+  check(stats.zone(3, kZonePixels) == 0 && stats.zone(32, kZonePixels) == 0 &&
+            stats.zone(3, kZoneGain) == 0,
+        "zones outside the grid are zero");
+  check(stats.zone(0, kZoneRsum) == 500u * 1024 && stats.zone(0, kZoneAwbCount) == 1024 &&
+            stats.zone(0, kZoneYsum) == 500u * 1024,
+        "zone sums");
+  check(stats.zone(0, kZoneGain) == zone_gain(500 * 1024, 1024, 737, 64, 1024) &&
+            stats.zone(0, kZoneGain) == 377,
+        "zone gain 737 / 500");
+  check(stats.zone(0, 7) == 0, "word 7 zero");
+  check(model.apb_read(reg::kZonesBase + 4 * (8 * 16 + kZonePixels)) == 256 &&
+            model.apb_read(reg::kHistBase + 4 * histogram_bin(500)) == 96 * 40,
+        "windows read the last frame");
+
+  // AWB level at the pixel value excludes it
+  model.apb_write(reg::kShadowBase + 4 * kCwStatsAwb, 500);
+  model.apb_write(reg::kCtrl, 3);
+  result = model.run_frame(flat_frame(96, 40, 500));
+  check(result.stats.zone(0, kZoneAwbCount) == 0 && result.stats.zone(0, kZoneRsum) == 0 &&
+            result.stats.zone(0, kZoneYsum) == 500u * 1024,
+        "AWB level is exclusive");
+}
+
+// LOCAL TONE MAPPING
+static void test_local_tone() {
+  Model model;
+  model.finish_init();
+  model.apb_write(reg::kShadowBase, 128 | (64u << 16));
+  model.apb_write(reg::kShadowBase + 4 * kCwToneGrid, 0);
+  model.apb_write(reg::kShadowBase + 4 * kCwToneCtrl, 3);
+  model.apb_write(reg::kCtrl, 3);
+
+  RawFrame frame = flat_frame(128, 64, 0);
+  for (int y = 0; y < 64; ++y) {
+    for (int x = 0; x < 128; ++x) frame.raw[0][size_t(y) * 128 + x] = x < 64 ? 200 : 3000;
+  }
+  for (int e = 1; e < 3; ++e) frame.raw[e] = frame.raw[0];
+  FrameResult first = model.run_frame(frame);
+  check(!first.ltm_active, "first frame after reset is unity");
+  bool same = first.ltm.size() == first.ccm.size();
+  for (size_t i = 0; same && i < first.ltm.size(); ++i) {
+    same = first.ltm[i].r == first.ccm[i].r && first.ltm[i].g == first.ccm[i].g &&
+           first.ltm[i].b == first.ccm[i].b;
+  }
+  check(same, "unity grid leaves the values");
+  FrameResult second = model.run_frame(frame);
+  check(second.ltm_active, "second frame uses the gains");
+  check(second.ltm_grid[0] == first.zone_gain[0] && second.ltm_grid[0] > 256, "dark zone lifted");
+  check(second.ltm_grid[3] < 256, "bright zone lowered");
+  Cfg cfg = decode_config(model.context(second.stamp.ctx));
+  check(ltm_pixel_gain(cfg, second.ltm_grid, 0, 0) == second.ltm_grid[0], "corner takes its zone");
+  check(ltm_pixel_gain(cfg, second.ltm_grid, 127, 63) == second.ltm_grid[16 + 3], "far corner");
+  uint32_t mid = ltm_pixel_gain(cfg, second.ltm_grid, 32, 16);
+  uint32_t expect = (second.ltm_grid[0] + second.ltm_grid[1] + 1) / 2;
+  check(mid == expect, "half way between two zone centres: " + std::to_string(mid));
+
+  // Double model against the fixed one
+  DoubleResult precise_first = model.run_double(first, frame);
+  DoubleResult precise = model.run_double(second, frame);
+  check(std::fabs(precise_first.zone_gain[0] * 256 - first.zone_gain[0]) < 1.0, "double zone gain");
+  check(psnr10(precise.y, second.y) > 48, "double Y with local gains");
+
+  // Frame size change, grid change and TONE_CTRL[1] clear each give unity
+  model.apb_write(reg::kShadowBase + 4 * kCwToneGrid, 1);
+  model.apb_write(reg::kCtrl, 3);
+  check(!model.run_frame(frame).ltm_active, "grid change");
+  check(model.run_frame(frame).ltm_active, "same grid again");
+  model.apb_write(reg::kShadowBase + 4 * kCwToneCtrl, 1);
+  model.apb_write(reg::kCtrl, 3);
+  check(!model.run_frame(frame).ltm_active, "local tone mapping off");
+  model.apb_write(reg::kShadowBase + 4 * kCwToneCtrl, 3);
+  model.apb_write(reg::kCtrl, 3);
+  check(model.run_frame(frame).ltm_active, "on again with the gains of the frame before");
+  Stamp stamp;
+  model.frame_start(&stamp);
+  model.fault(kCauseLineOrder, 0, 1);
+  model.abort_complete();
+  check(!model.run_frame(frame).ltm_active, "after an abort");
+  model.apb_write(reg::kCtrl, 0);
+  model.abort_complete();
+  model.apb_write(reg::kCtrl, 1);
+  check(!model.run_frame(frame).ltm_active, "after enable");
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -1008,6 +1191,9 @@ int main() {
   run("register model", test_registers);
   run("temporal denoise", test_temporal);
   run("accuracy and speed", test_accuracy_and_speed);
+  run("signatures", test_signatures);
+  run("statistics and zone gains", test_statistics);
+  run("local tone mapping", test_local_tone);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

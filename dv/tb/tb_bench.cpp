@@ -150,6 +150,11 @@ void Bench::expect_state() {
   for (int index = 0; index < reg::kCounters; index++) {
     expect_register(reg::counter(index), reg::counter_name(index));
   }
+  expect_register(reg::kResultFrame, "RESULT_FRAME");
+  if (model_.results_known()) {
+    expect_register(reg::kCrcY, "CRC_Y");
+    expect_register(reg::kCrcUv, "CRC_UV");
+  }
   if (env_.irq() != model_.irq()) {
     env_.fail(std::string("irq is ") + (env_.irq() ? "high" : "low") + ", model " +
               (model_.irq() ? "high" : "low"));
@@ -255,7 +260,63 @@ da::FrameResult Bench::run_frame(const da::RawFrame& frame, int d1, int d2, cons
   if (expected.writes_reference) compare_reference(expected);
   FrameCompare result = compare_memory(expected);
   report("frame" + std::to_string(frame_id) + "_bytes_compared", static_cast<double>(result.expected_bytes));
+  compare_results();
   return expected;
+}
+
+// RESULTS
+void Bench::compare_results() {
+  uint32_t status = env_.read(reg::kStatus);
+  if ((status & reg::kStatusResultsValid) != (model_.results_valid() ? reg::kStatusResultsValid : 0u)) {
+    env_.fail(std::string("STATUS.results_valid is ") + ((status & reg::kStatusResultsValid) ? "set" : "clear") +
+              " after frame done " + std::to_string(model_.counter(da::kCntFrameDone)));
+  }
+  expect_register(reg::kResultFrame, "RESULT_FRAME");
+  if (model_.results_known()) {
+    uint32_t crc_y = env_.read(reg::kCrcY);
+    uint32_t crc_uv = env_.read(reg::kCrcUv);
+    if (crc_y != model_.result_crc_y() || crc_uv != model_.result_crc_uv()) {
+      env_.fail("frame " + std::to_string(model_.result_frame()) + ": CRC_Y " + hex32(crc_y) + " CRC_UV " +
+                hex32(crc_uv) + ", model " + hex32(model_.result_crc_y()) + " and " +
+                hex32(model_.result_crc_uv()));
+    }
+  }
+  if (statistics_check_ && model_.results_known()) {
+    compare_statistics(model_.result_stats(), "frame " + std::to_string(model_.result_frame()));
+  }
+}
+
+long Bench::compare_statistics(const da::FrameStats& expected, const std::string& what, bool must_match) {
+  static const char* const kZoneNames[8] = {"RSUM", "GSUM", "BSUM", "AWB_COUNT", "YSUM", "PIXELS", "GAIN", "word 7"};
+  long wrong = 0;
+  std::string first;
+  for (int bin = 0; bin < da::kHistBins; bin++) {
+    uint32_t got = env_.read(reg::kHistBase + 4u * static_cast<uint32_t>(bin));
+    if (got == expected.hist[bin]) continue;
+    if (!wrong++) {
+      first = "HIST bin " + std::to_string(bin) + " reads " + std::to_string(got) + ", model " +
+              std::to_string(expected.hist[bin]);
+    }
+  }
+  for (int index = 0; index < da::kZones * da::kZoneWords; index++) {
+    uint32_t got = env_.read(reg::kZonesBase + 4u * static_cast<uint32_t>(index));
+    uint32_t want = expected.zones[index];
+    if (got == want) continue;
+    if (!wrong++) {
+      int zone = index / da::kZoneWords;
+      first = "zone (" + std::to_string(zone % 16) + ", " + std::to_string(zone / 16) + ") " +
+              kZoneNames[index % da::kZoneWords] + " reads " + std::to_string(got) + ", model " +
+              std::to_string(want);
+      if (index % da::kZoneWords == da::kZoneGain) {
+        first += " (YSUM " + std::to_string(expected.zone(zone, da::kZoneYsum)) + ", PIXELS " +
+                 std::to_string(expected.zone(zone, da::kZonePixels)) + ")";
+      }
+    }
+  }
+  if (must_match && wrong) {
+    env_.fail("statistics of " + what + ": " + std::to_string(wrong) + " of 2304 words differ; first: " + first);
+  }
+  return wrong;
 }
 
 uint64_t Bench::reference_address(const da::Stamp& stamp, bool write, int row, int col) {

@@ -103,12 +103,23 @@ class Bench {
   std::string fe_gained_note(const da::FrameResult& expected, size_t capture, size_t index);
   std::vector<uint16_t> dut_plane(const da::FrameResult& layout, bool luma, int component);
 
+  // RESULTS OF THE LAST COMPLETED FRAME
+  // RESULT_FRAME, CRC_Y, CRC_UV and STATUS.results_valid against the model,
+  // after every compared frame. The statistics windows (2,304 reads) only
+  // where a test turns them on.
+  void compare_results();
+  void set_statistics_check(bool on) { statistics_check_ = on; }
+  // Both windows against expected; returns the number of words that differ
+  long compare_statistics(const da::FrameStats& expected, const std::string& what,
+                          bool must_match = true);
+
  private:
   TestArgs args_;
   Env env_;
   da::Model model_;
   Random random_;
   uint32_t frames_done_ = 0;
+  bool statistics_check_ = false;
 };
 
 // TEST REGISTRY

@@ -15,6 +15,12 @@ constexpr uint32_t kErrStatus = DA_ISP_ERR_STATUS;
 constexpr uint32_t kErrCause = DA_ISP_ERR_CAUSE;
 constexpr uint32_t kErrFrame = DA_ISP_ERR_FRAME;
 constexpr uint32_t kErrLine = DA_ISP_ERR_LINE;
+constexpr uint32_t kResultFrame = DA_ISP_RESULT_FRAME;
+constexpr uint32_t kCrcY = DA_ISP_CRC_Y;
+constexpr uint32_t kCrcUv = DA_ISP_CRC_UV;
+constexpr uint32_t kBusTimeout = DA_ISP_BUS_TIMEOUT;
+constexpr uint32_t kHistBase = DA_ISP_HIST_BASE;
+constexpr uint32_t kZonesBase = DA_ISP_ZONES_BASE;
 
 constexpr uint32_t kCtrlEnable = DA_ISP_CTRL_ENABLE_MASK;
 constexpr uint32_t kCtrlCommit = DA_ISP_CTRL_COMMIT_MASK;
@@ -24,6 +30,7 @@ constexpr uint32_t kStatusInitDone = DA_ISP_STATUS_INIT_DONE_MASK;
 constexpr uint32_t kStatusAborting = DA_ISP_STATUS_ABORTING_MASK;
 constexpr uint32_t kStatusInFlightMask = DA_ISP_STATUS_IN_FLIGHT_MASK;
 constexpr uint32_t kStatusInFlightShift = DA_ISP_STATUS_IN_FLIGHT_SHIFT;
+constexpr uint32_t kStatusResultsValid = DA_ISP_STATUS_RESULTS_VALID_MASK;
 constexpr uint32_t kErrCauseValid = DA_ISP_ERR_CAUSE_VALID_MASK;
 
 constexpr int kCounters = DA_ISP_CNT_COUNT;
@@ -96,5 +103,12 @@ constexpr int kRefBase0Hi = (DA_ISP_REF_BASE_0_HI - DA_ISP_CFG_BASE) / 4;
 constexpr int kRefBase1Lo = (DA_ISP_REF_BASE_1_LO - DA_ISP_CFG_BASE) / 4;
 constexpr int kRefBase1Hi = (DA_ISP_REF_BASE_1_HI - DA_ISP_CFG_BASE) / 4;
 constexpr int kRefStride = (DA_ISP_REF_STRIDE - DA_ISP_CFG_BASE) / 4;
+
+// Shadow words of tone mapping and statistics
+constexpr int kToneCtrl = (DA_ISP_TONE_CTRL - DA_ISP_CFG_BASE) / 4;
+constexpr int kToneGrid = (DA_ISP_TONE_GRID - DA_ISP_CFG_BASE) / 4;
+constexpr int kLtmTarget = (DA_ISP_LTM_TARGET - DA_ISP_CFG_BASE) / 4;
+constexpr int kLtmLimit = (DA_ISP_LTM_LIMIT - DA_ISP_CFG_BASE) / 4;
+constexpr int kStatsAwb = (DA_ISP_STATS_AWB - DA_ISP_CFG_BASE) / 4;
 
 }  // namespace tb::reg

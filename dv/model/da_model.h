@@ -35,6 +35,9 @@ enum Cause : uint8_t {
   kCauseOutWrite = 6,
   kCauseTableFatal = 7,
   kCauseOutBuffer = 8,
+  kCauseWatchdog = 9,
+  kCauseBusTimeout = 10,
+  kCauseBusHang = 11,
   kCausePixelCorrected = 12,
   kCausePixelLost = 13,
   kCauseTableCorrected = 14,
@@ -53,6 +56,9 @@ constexpr uint32_t kErrStatus = 0x0010;
 constexpr uint32_t kErrCause = 0x0014;
 constexpr uint32_t kErrFrame = 0x0018;
 constexpr uint32_t kErrLine = 0x001C;
+constexpr uint32_t kWatchdog = 0x0020;
+constexpr uint32_t kAbortLimit = 0x0024;
+constexpr uint32_t kBusTimeout = 0x0028;
 constexpr uint32_t kResultFrame = 0x002C;
 constexpr uint32_t kCrcY = 0x0030;
 constexpr uint32_t kCrcUv = 0x0034;
@@ -507,7 +513,10 @@ class Model {
   std::deque<Flight> dropped_;
   Stamp newest_stamp_;
 
-  uint32_t irq_enable_ = 0x1FF;
+  uint32_t irq_enable_ = 0xFFF;
+  uint32_t watchdog_ = 0x02000000;
+  uint32_t abort_limit_ = 0x00010000;
+  uint32_t bus_timeout_ = 4096;
   uint32_t err_status_ = 0;
   uint32_t err_cause_ = 0;
   uint32_t err_frame_ = 0;

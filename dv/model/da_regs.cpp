@@ -41,8 +41,8 @@ constexpr int kHistoryWords[] = {kCwFrameSize, kCwRefBase0Lo, kCwRefBase0Hi, kCw
                                  kCwRefBase1Hi, kCwRefStride};
 
 constexpr uint32_t kIdValue = 0xDA150001;
-constexpr uint32_t kIrqEnableMask = 0x3F1FF;
-constexpr uint32_t kFatalMask = 0x01FF;
+constexpr uint32_t kIrqEnableMask = 0x3FFFF;
+constexpr uint32_t kFatalMask = 0x0FFF;
 
 struct Window {
   uint32_t base;
@@ -114,7 +114,10 @@ void Model::reset() {
   dropped_.clear();
   newest_stamp_ = Stamp{};
 
-  irq_enable_ = 0x1FF;
+  irq_enable_ = 0xFFF;
+  watchdog_ = 0x02000000;
+  abort_limit_ = 0x00010000;
+  bus_timeout_ = 4096;
   err_status_ = 0;
   err_cause_ = 0;
   err_frame_ = 0;
@@ -166,6 +169,18 @@ bool Model::apb_write(uint32_t addr, uint32_t data) {
     irq_enable_ = data & kIrqEnableMask;
     return true;
   }
+  if (addr == reg::kWatchdog) {
+    watchdog_ = data;
+    return true;
+  }
+  if (addr == reg::kAbortLimit) {
+    abort_limit_ = data;
+    return true;
+  }
+  if (addr == reg::kBusTimeout) {
+    bus_timeout_ = data & 0xFFFF;
+    return true;
+  }
   if (addr == reg::kErrStatus) {
     bool fatal_before = err_status_ & kFatalMask;
     err_status_ &= ~data;
@@ -208,6 +223,9 @@ uint32_t Model::apb_read(uint32_t addr) const {
              (aborting_ ? 8u : 0u) | (flights << 4) |
              (results_valid_ ? reg::kStatusResultsValid : 0u);
     }
+    case reg::kWatchdog: return watchdog_;
+    case reg::kAbortLimit: return abort_limit_;
+    case reg::kBusTimeout: return bus_timeout_;
     case reg::kResultFrame: return result_frame_;
     case reg::kCrcY: return result_crc_y_;
     case reg::kCrcUv: return result_crc_uv_;

@@ -341,6 +341,8 @@ void read_during_store(Bench& bench) {
   bench.set_statistics_check(true);
   frame_with(bench, scene(bench, 64, 16), false, traffic);
 
+  // The held B responses would otherwise raise a bus timeout
+  bench.write(DA_ISP_BUS_TIMEOUT, 0);
   da::FrameStats previous = bench.model().result_stats();
   uint32_t previous_frame = bench.model().result_frame();
   uint32_t previous_crc = bench.model().result_crc_y();

@@ -631,7 +631,10 @@ static void test_registers() {
   Model model;
   check(model.apb_read(reg::kId) == 0xDA150001, "ID");
   check(model.apb_read(reg::kStatus) == 0x1, "STATUS reset");
-  check(model.apb_read(reg::kIrqEnable) == 0x1FF, "IRQ_ENABLE reset");
+  check(model.apb_read(reg::kIrqEnable) == 0xFFF, "IRQ_ENABLE reset");
+  check(model.apb_read(reg::kWatchdog) == 0x02000000 && model.apb_read(reg::kAbortLimit) == 0x10000 &&
+            model.apb_read(reg::kBusTimeout) == 4096,
+        "WATCHDOG, ABORT_LIMIT and BUS_TIMEOUT reset");
   check(model.apb_read(reg::kShadowBase) == (3840 | (2160u << 16)), "FRAME_SIZE reset");
   check(model.apb_read(reg::kShadowBase + 4 * 26) == 0x16E306CE, "YUV_0 reset");
   check(model.apb_read(reg::kShadowBase + 4 * 12) == 0, "LSC reset");
@@ -890,7 +893,7 @@ static void test_temporal() {
   check(noise.size() == 32 && noise[0] == 4094 && noise[6] == 3974 && noise[31] == 3,
         "NOISE defaults");
   fresh.apb_write(reg::kIrqEnable, 0xFFFFFFFF);
-  check(fresh.apb_read(reg::kIrqEnable) == 0x3F1FF, "IRQ_ENABLE width");
+  check(fresh.apb_read(reg::kIrqEnable) == 0x3FFFF, "IRQ_ENABLE width");
   fresh.apb_write(reg::kShadowBase + 4 * 38, 0xFFFFFFFF);
   check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0xF01, "TNR_CTRL reserved bits");
   fresh.apb_write(reg::kShadowBase + 4 * 40, 0xFFFFFFFF);

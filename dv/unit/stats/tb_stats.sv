@@ -56,6 +56,7 @@ module tb_stats;
   int gain_index;
   longint unsigned corrected_total;
   int reads_in_flip_cycle;
+  int reads_during_copy;
   int reads_after_flip_cycle;
   int late_frames;
   bit pause_reader;
@@ -269,6 +270,7 @@ module tb_stats;
     regs_stats_req.index = TABLE_ADDR_W'(index);
     regs_stats_req.wdata = $urandom();
     first_cycle = cycle;
+    if (u_dut.state_q == u_dut.ST_COPY) reads_during_copy++;
     do @(negedge clk); while (!stats_regs_rsp.ready);
     data  = stats_regs_rsp.rdata;
     error = stats_regs_rsp.error;
@@ -358,9 +360,21 @@ module tb_stats;
       frame.gain_min = 0;
       frame.gain_max = 4095;
     end
+    // Limits the wrong way round, outside the software rule but defined by the formula
+    if ($urandom_range(15) == 0) begin
+      frame.gain_min = $urandom_range(4095, 1);
+      frame.gain_max = $urandom_range(frame.gain_min - 1);
+    end
     if (compact) begin
       frame.width  = 2 * $urandom_range(48, 32);
       frame.height = $urandom_range(24, 16);
+    end
+    // A full-width frame whose last zone column takes the rest of each row, so its counts wrap
+    if (id % 24 == 16) begin
+      frame.width = MAX_WIDTH;
+      frame.height = 264;
+      frame.width_code = 0;
+      frame.height_code = 3;
     end
     case (pattern)
       PATTERN_LARGEST: begin
@@ -421,6 +435,7 @@ module tb_stats;
       rst_n = 1'b1;
     end else begin
       ctrl_all_abort = 1'b1;
+      if (u_dut.frame_done_q) pulses_dropped++;
       repeat ($urandom_range(20, 1)) @(negedge clk);
       forget_frames();
       eof_timed = 1'b0;
@@ -433,9 +448,29 @@ module tb_stats;
     end
   endtask
 
+  // Moment for an abort of the given kind, drawn at random within its phase. Every other copy
+  // abort lands in the cycle of the frame-done pulse instead, which the abort must drop.
+  bit copy_edge;
+  int pulses_dropped;
+
+  function automatic bit abort_due(abort_e abort);
+    bit building;
+    building = u_dut.state_q == u_dut.ST_ISSUE || u_dut.state_q == u_dut.ST_BUILD;
+    case (abort)
+      ABORT_BUILD: return building && $urandom_range(7) == 0;
+      ABORT_COPY: begin
+        if (copy_edge) return u_dut.copy_done;
+        return u_dut.state_q == u_dut.ST_COPY && $urandom_range(63) == 0;
+      end
+      ABORT_WAIT: return u_dut.state_q == u_dut.ST_WAIT && $urandom_range(15) == 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   task automatic run_frame(stats_frame frame, abort_e abort);
     int beats;
     beats = frame.width / 2 * frame.height;
+    if (abort == ABORT_COPY) copy_edge = !copy_edge;
     case (abort)
       ABORT_NONE: drive_frame(frame, -1);
       ABORT_FRAME, ABORT_RESET: begin
@@ -451,17 +486,7 @@ module tb_stats;
             watching = 1'b1;
             while (watching) begin
               @(negedge clk);
-              if ((abort == ABORT_BUILD && (u_dut.state_q == u_dut.ST_ISSUE ||
-                                            u_dut.state_q == u_dut.ST_BUILD) &&
-                   $urandom_range(
-                      7
-                  ) == 0) ||
-                      (abort == ABORT_COPY && u_dut.state_q == u_dut.ST_COPY && $urandom_range(
-                      63
-                  ) == 0) ||
-                      (abort == ABORT_WAIT && u_dut.state_q == u_dut.ST_WAIT && $urandom_range(
-                      15
-                  ) == 0)) begin
+              if (abort_due(abort)) begin
                 abort_now(1'b0);
                 abort_seen[abort]++;
                 watching = 1'b0;
@@ -683,11 +708,13 @@ module tb_stats;
     for (int i = 0; i < READABLE; i++) check_read(i, 0, 1'b0);
 
     if (aborts) begin
+      $display("tb_stats: aborts in the cycle of a frame-done pulse: %0d", pulses_dropped);
       for (int kind = ABORT_FRAME; kind <= ABORT_RESET; kind++) begin
         $display("tb_stats: aborts of kind %0d: %0d", kind, abort_seen[kind]);
       end
     end
-    $display("tb_stats: %0d timing checks", timing_checks);
+    $display("tb_stats: %0d timing checks, %0d reads started during a copy", timing_checks,
+             reads_during_copy);
     $display("tb_stats: gains at the lower limit %0d, at the upper limit %0d, zones with Y = 0 %0d",
              gains_at_min, gains_at_max, dark_zones);
     $display(

@@ -13,7 +13,63 @@ std::string hex(uint64_t value) {
   return text;
 }
 
+// Whether a hang holds its channel in the cycle after this one
+bool hang_step(Hang& hang, uint64_t cycle, uint64_t burst, int beat) {
+  if (!hang.armed) return false;
+  if (hang.since == 0) {
+    if (cycle < hang.from_cycle) return false;
+    if (burst < hang.from_burst || (burst == hang.from_burst && beat < hang.from_beat)) return false;
+    hang.since = cycle + 1;
+  }
+  if (hang.cycles != 0 && cycle + 1 >= hang.since + hang.cycles) {
+    hang.armed = false;
+    hang.released = cycle + 1;
+    return false;
+  }
+  return true;
+}
+
+void arm_hang(Hang& hang, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
+  hang = Hang{};
+  hang.armed = true;
+  hang.from_burst = from_burst;
+  hang.from_beat = from_beat;
+  hang.from_cycle = from_cycle;
+  hang.cycles = cycles;
+}
+
+void end_hang(Hang& hang, uint64_t cycle) {
+  if (!hang.armed) return;
+  hang.armed = false;
+  hang.released = cycle;
+}
+
 }  // namespace
+
+const char* channel_name(Channel channel) {
+  switch (channel) {
+    case Channel::kAw: return "aw";
+    case Channel::kW: return "w";
+    case Channel::kB: return "b";
+    case Channel::kAr: return "ar";
+    case Channel::kR: return "r";
+  }
+  return "?";
+}
+
+void StallWatch::tick(uint64_t cycle, bool counting) {
+  if (!counting) {
+    run_start = 0;
+    return;
+  }
+  if (run_start == 0) run_start = cycle;
+  uint64_t length = cycle - run_start + 1;
+  if (length > longest) {
+    longest = length;
+    longest_start = run_start;
+  }
+  if (mark != 0 && length >= mark && first_reaching == 0) first_reaching = run_start;
+}
 
 // SPARSE MEMORY
 void SparseMemory::write_beat(uint64_t address, const uint8_t* data, uint16_t strobes) {
@@ -74,6 +130,38 @@ void AxiWriteSlave::reset() {
   w_bursts_presented_ = 0;
   w_in_burst_ = false;
   w_first_seen_ = false;
+  w_beats_in_burst_ = 0;
+  for (int channel = 0; channel < kChannels; channel++) {
+    hangs_[channel] = Hang{};
+    holding_[channel] = false;
+    uint64_t mark = stalls_[channel].mark;
+    stalls_[channel] = StallWatch{};
+    stalls_[channel].mark = mark;
+  }
+}
+
+// HANGS
+void AxiWriteSlave::hang(Channel channel, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
+  arm_hang(hangs_[static_cast<int>(channel)], from_burst, from_beat, from_cycle, cycles);
+}
+
+void AxiWriteSlave::release(Channel channel) { end_hang(hangs_[static_cast<int>(channel)], now_); }
+
+void AxiWriteSlave::release_all() {
+  for (Hang& hang : hangs_) end_hang(hang, now_);
+}
+
+void AxiWriteSlave::set_stall_mark(uint64_t cycles) {
+  for (StallWatch& watch : stalls_) {
+    watch.mark = cycles;
+    watch.first_reaching = 0;
+  }
+}
+
+bool AxiWriteSlave::hang_holds(Channel channel, uint64_t cycle, uint64_t burst, int beat) {
+  int index = static_cast<int>(channel);
+  holding_[index] = hang_step(hangs_[index], cycle, burst, beat);
+  return holding_[index];
 }
 
 bool AxiWriteSlave::quiet() const {
@@ -148,9 +236,15 @@ void AxiWriteSlave::retire_complete(uint64_t cycle) {
 }
 
 void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
+  now_ = cycle;
   bool aw_fire = pins.awvalid && response_.awready;
   bool w_fire = pins.wvalid && response_.wready;
   bool b_fire = response_.bvalid && pins.bready;
+
+  // Bus timeout conditions, on the values before the edge
+  stalls_[static_cast<int>(Channel::kAw)].tick(cycle, pins.awvalid && !response_.awready);
+  stalls_[static_cast<int>(Channel::kW)].tick(cycle, pins.wvalid && !response_.wready);
+  stalls_[static_cast<int>(Channel::kB)].tick(cycle, !responses_.empty() && !b_fire);
 
   // Stability while waiting for ready
   bool aw_waiting = previous_valid_ && previous_.awvalid;
@@ -196,6 +290,7 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
   if (w_fire) {
     accept_beat(cycle, pins);
     w_in_burst_ = !pins.wlast;
+    w_beats_in_burst_ = pins.wlast ? 0 : w_beats_in_burst_ + 1;
     if (pins.wlast) w_first_seen_ = false;
   }
   retire_complete(cycle);
@@ -214,9 +309,11 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
   }
 
   // Drive the next cycle
+  uint64_t next_response = responses_.empty() ? b_sent_ : responses_.front().number;
+  bool b_held = hang_holds(Channel::kB, cycle, next_response, 0);
   if (!response_.bvalid || b_fire) {
     response_.bvalid = false;
-    if (!responses_.empty() && responses_.front().ready_cycle <= cycle && !settings_.b_hold &&
+    if (!responses_.empty() && responses_.front().ready_cycle <= cycle && !settings_.b_hold && !b_held &&
         !random_.chance(settings_.b_stall)) {
       // The response code is chosen when BVALID rises, so a test can set it late.
       auto error = settings_.write_errors.find(responses_.front().number);
@@ -233,8 +330,10 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
   bool aw_ready = !random_.chance(settings_.aw_stall);
   if (settings_.aw_waits_for_w) aw_ready = aw_ready && w_bursts_presented_ > aw_accepted_;
   if (settings_.aw_hold) aw_ready = false;
+  if (hang_holds(Channel::kAw, cycle, aw_accepted_, 0)) aw_ready = false;
   response_.awready = aw_ready;
-  response_.wready = !settings_.w_hold && !random_.chance(settings_.w_stall);
+  bool w_held = hang_holds(Channel::kW, cycle, data_burst_count_, w_beats_in_burst_);
+  response_.wready = !settings_.w_hold && !w_held && !random_.chance(settings_.w_stall);
 
   previous_ = pins;
   previous_.awvalid = pins.awvalid && !aw_fire;
@@ -262,6 +361,37 @@ void AxiReadSlave::reset() {
   error_bursts_ = 0;
   first_error_cycle_ = 0;
   log_.clear();
+  for (int channel = 0; channel < kChannels; channel++) {
+    hangs_[channel] = Hang{};
+    holding_[channel] = false;
+    uint64_t mark = stalls_[channel].mark;
+    stalls_[channel] = StallWatch{};
+    stalls_[channel].mark = mark;
+  }
+}
+
+// HANGS
+void AxiReadSlave::hang(Channel channel, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
+  arm_hang(hangs_[static_cast<int>(channel)], from_burst, from_beat, from_cycle, cycles);
+}
+
+void AxiReadSlave::release(Channel channel) { end_hang(hangs_[static_cast<int>(channel)], now_); }
+
+void AxiReadSlave::release_all() {
+  for (Hang& hang : hangs_) end_hang(hang, now_);
+}
+
+void AxiReadSlave::set_stall_mark(uint64_t cycles) {
+  for (StallWatch& watch : stalls_) {
+    watch.mark = cycles;
+    watch.first_reaching = 0;
+  }
+}
+
+bool AxiReadSlave::hang_holds(Channel channel, uint64_t cycle, uint64_t burst, int beat) {
+  int index = static_cast<int>(channel);
+  holding_[index] = hang_step(hangs_[index], cycle, burst, beat);
+  return holding_[index];
 }
 
 void AxiReadSlave::load_beat(ReadBurst& burst) {
@@ -299,9 +429,13 @@ void AxiReadSlave::load_beat(ReadBurst& burst) {
 }
 
 void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
+  now_ = cycle;
   bool ar_fire = pins.arvalid && response_.arready;
   bool r_fire = response_.rvalid && pins.rready;
   bool ar_waiting = previous_valid_ && previous_.arvalid;
+
+  stalls_[static_cast<int>(Channel::kAr)].tick(cycle, pins.arvalid && !response_.arready);
+  stalls_[static_cast<int>(Channel::kR)].tick(cycle, !reads_.empty() && !r_fire);
 
   if (ar_waiting) {
     if (!pins.arvalid) {
@@ -344,16 +478,18 @@ void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
     }
   }
 
+  bool r_held = hang_holds(Channel::kR, cycle, r_bursts_done_, reads_.empty() ? 0 : reads_.front().sent);
   if (!response_.rvalid || r_fire) {
     response_.rvalid = false;
-    if (!reads_.empty() && reads_.front().ready_cycle <= cycle && !settings_.r_hold &&
+    if (!reads_.empty() && reads_.front().ready_cycle <= cycle && !settings_.r_hold && !r_held &&
         !random_.chance(settings_.r_stall)) {
       response_.rvalid = true;
       load_beat(reads_.front());
     }
   }
-  response_.arready = outstanding() < static_cast<uint64_t>(settings_.max_reads) &&
-                      !settings_.ar_hold && !random_.chance(settings_.ar_stall);
+  bool ar_held = hang_holds(Channel::kAr, cycle, ar_accepted_, 0);
+  response_.arready = outstanding() < static_cast<uint64_t>(settings_.max_reads) && !settings_.ar_hold &&
+                      !ar_held && !random_.chance(settings_.ar_stall);
 
   previous_ = pins;
   previous_.arvalid = pins.arvalid && !ar_fire;

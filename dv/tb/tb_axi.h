@@ -45,6 +45,37 @@ class SparseMemory {
   std::unordered_map<uint64_t, Line> lines_;
 };
 
+// HANGS
+// Channel codes as the bus timeout log gives them
+enum class Channel { kAw = 0, kW = 1, kB = 2, kAr = 3, kR = 4 };
+constexpr int kChannels = 5;
+const char* channel_name(Channel channel);
+
+// A channel that stops answering from a chosen burst (numbered on that
+// channel since reset) and beat, not before a chosen cycle, for a number of
+// cycles or until released. AW and AR hold their READY low, W holds WREADY
+// low, B and R raise no new VALID.
+struct Hang {
+  bool armed = false;
+  uint64_t from_burst = 0;
+  int from_beat = 0;         // W and R only: beats of that burst let through first
+  uint64_t from_cycle = 0;
+  uint64_t cycles = 0;       // 0 holds until release
+  uint64_t since = 0;        // first cycle held, 0 before
+  uint64_t released = 0;     // cycle of the release or the end of the duration
+};
+
+// Runs of consecutive cycles in which the bus timeout of a channel counts,
+// as the specification defines its condition, seen from the slave.
+struct StallWatch {
+  uint64_t run_start = 0;    // first cycle of the run in progress, 0 when none
+  uint64_t longest = 0;
+  uint64_t longest_start = 0;
+  uint64_t first_reaching = 0;  // start of the first run that reached the mark
+  uint64_t mark = 0;
+  void tick(uint64_t cycle, bool counting);
+};
+
 // SLAVE BEHAVIOUR
 struct AxiSlaveSettings {
   double aw_stall = 0.0;        // probability of AWREADY low in a cycle
@@ -148,6 +179,16 @@ class AxiWriteSlave {
   // Address of the burst whose B response comes next, 0 when none waits.
   uint64_t next_response_address() const { return responses_.empty() ? 0 : responses_.front().record.address; }
 
+  // Hangs on AW, W and B
+  void hang(Channel channel, uint64_t from_burst, int from_beat = 0, uint64_t from_cycle = 0, uint64_t cycles = 0);
+  void release(Channel channel);
+  void release_all();
+  const Hang& hang_state(Channel channel) const { return hangs_[static_cast<int>(channel)]; }
+  bool holding(Channel channel) const { return holding_[static_cast<int>(channel)]; }
+  StallWatch& stall(Channel channel) { return stalls_[static_cast<int>(channel)]; }
+  void set_stall_mark(uint64_t cycles);
+  uint64_t completed_waiting() const { return responses_.size(); }  // bursts with address and last W beat, no B yet
+
  private:
   struct PendingBurst {
     uint64_t number = 0;
@@ -194,6 +235,13 @@ class AxiWriteSlave {
   uint64_t error_responses_ = 0;
   uint64_t first_error_cycle_ = 0;
   uint64_t awvalid_wait_cycles_ = 0;
+  int w_beats_in_burst_ = 0;         // beats of the current W burst transferred
+  uint64_t now_ = 0;
+  Hang hangs_[kChannels];
+  bool holding_[kChannels] = {};
+  StallWatch stalls_[kChannels];
+
+  bool hang_holds(Channel channel, uint64_t cycle, uint64_t burst, int beat);
 };
 
 // READ SLAVE
@@ -222,6 +270,15 @@ class AxiReadSlave {
   void drop_flips() { flip_log_.clear(); }
   uint64_t r_beats() const { return r_beats_; }
   uint64_t flips_applied() const { return flips_applied_; }
+
+  // Hangs on AR and R
+  void hang(Channel channel, uint64_t from_burst, int from_beat = 0, uint64_t from_cycle = 0, uint64_t cycles = 0);
+  void release(Channel channel);
+  void release_all();
+  const Hang& hang_state(Channel channel) const { return hangs_[static_cast<int>(channel)]; }
+  bool holding(Channel channel) const { return holding_[static_cast<int>(channel)]; }
+  StallWatch& stall(Channel channel) { return stalls_[static_cast<int>(channel)]; }
+  void set_stall_mark(uint64_t cycles);
 
  private:
   struct ReadBurst {
@@ -259,6 +316,12 @@ class AxiReadSlave {
   uint64_t error_bursts_ = 0;
   uint64_t first_error_cycle_ = 0;
   std::vector<ReadRecord> log_;
+  uint64_t now_ = 0;
+  Hang hangs_[kChannels];
+  bool holding_[kChannels] = {};
+  StallWatch stalls_[kChannels];
+
+  bool hang_holds(Channel channel, uint64_t cycle, uint64_t burst, int beat);
 };
 
 }  // namespace tb

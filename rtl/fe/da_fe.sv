@@ -35,7 +35,7 @@ module da_fe
 );
 
   localparam int unsigned BUFFER_DEPTH = 12;  // covers the beats in flight at full rate
-  localparam int unsigned GAIN_HALF_W = GAIN_W / 2;
+  localparam int unsigned GAIN_HALF_W = SHADING_GAIN_W / 2;
   localparam int unsigned PART_W = LEVEL_W + GAIN_HALF_W;
 
   typedef enum logic [1:0] {
@@ -171,7 +171,7 @@ module da_fe
   logic [EXPOSURES-1:0][LANES-1:0] replaced_s6;
   level_t [EXPOSURES-1:0][LANES-1:0] level_s7;
   logic [EXPOSURES-1:0][LANES-1:0] sat_s7;
-  gain_t [LANES-1:0] gain_s7;
+  shading_gain_t [LANES-1:0] gain_s7;
   logic [EXPOSURES-1:0][LANES-1:0][PART_W-1:0] gained_high_s8;
   logic [EXPOSURES-1:0][LANES-1:0][PART_W-1:0] gained_low_s8;
   level_t [EXPOSURES-1:0][LANES-1:0] level_s8;
@@ -546,7 +546,7 @@ module da_fe
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           gained_high_s8[exposure][lane] <= PART_W'(level_s7[exposure][lane]) *
-              PART_W'(gain_s7[lane][GAIN_W-1:GAIN_HALF_W]);
+              PART_W'(gain_s7[lane][SHADING_GAIN_W-1:GAIN_HALF_W]);
           gained_low_s8[exposure][lane] <= PART_W'(level_s7[exposure][lane]) *
               PART_W'(gain_s7[lane][GAIN_HALF_W-1:0]);
           level_s8[exposure][lane] <= level_s7[exposure][lane];

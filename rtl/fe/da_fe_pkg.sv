@@ -4,9 +4,9 @@ package da_fe_pkg;
   import da_pkg::*;
 
   localparam int unsigned LEVEL_W = RAW_W;
-  localparam int unsigned GAIN_W = 18;  // u2.16 shading gain
+  localparam int unsigned SHADING_GAIN_W = 18;  // u2.16 shading gain
   localparam int unsigned GAIN_FRAC_W = 16;
-  localparam int unsigned GAINED_W = LEVEL_W + GAIN_W;  // u14.16
+  localparam int unsigned GAINED_W = LEVEL_W + SHADING_GAIN_W;  // u14.16
 
   // Window rows hold two beats per RAM word.
   localparam int unsigned STORE_WORDS = MAX_BEATS / 2;
@@ -39,10 +39,10 @@ package da_fe_pkg;
     return (field == 3'd0) ? 4'd8 : {1'b0, field};
   endfunction
 
-  localparam logic [GAIN_W-1:0] GAIN_ONE = GAIN_W'(1) << GAIN_FRAC_W;
+  localparam logic [SHADING_GAIN_W-1:0] GAIN_ONE = SHADING_GAIN_W'(1) << GAIN_FRAC_W;
 
   typedef logic [LEVEL_W-1:0] level_t;
-  typedef logic [GAIN_W-1:0] gain_t;
+  typedef logic [SHADING_GAIN_W-1:0] shading_gain_t;
   typedef logic [GAINED_W-1:0] gained_t;
 
   typedef struct packed {

@@ -31,7 +31,7 @@ module da_lsc
     input  logic                  fe_lsc_odd_row_s2,
     input  logic                  fe_lsc_ctx_s2,
     input  logic                  fe_lsc_eol_s2,
-    output gain_t     [LANES-1:0] lsc_fe_gain_s7
+    output shading_gain_t     [LANES-1:0] lsc_fe_gain_s7
 );
 
   typedef enum logic [1:0] {
@@ -389,7 +389,7 @@ module da_lsc
         interp_t interpolated;
         interpolated = (interp_t'(pixel_high_s6[lane]) << HALF_W) + interp_t'(pixel_low_s6[lane]);
         lsc_fe_gain_s7[lane] <= regs_fe_cfg[pixel_ctx_s6].lsc_enable ?
-            gain_t'(interpolated >> (cell_log2 + 4'd2)) : GAIN_ONE;
+            shading_gain_t'(interpolated >> (cell_log2 + 4'd2)) : GAIN_ONE;
       end
     end
   end

@@ -549,6 +549,48 @@ void bus_timeout(Bench& bench, const HangPlan& plan) {
   finish_after_release(bench, hung);
 }
 
+// A stall just below the reset limit passes. At a programmed limit of 1,000
+// a W stall of 1,500 cycles, which then ends by itself, times out.
+void timeout_limit(Bench& bench) {
+  const uint32_t limit = 1000;
+  cases::Geometry geometry{64, 32, 2, 5, 1};
+  Traffic traffic = busy_traffic();
+  bring_up(bench, cases::basic_config(geometry, 0x30000, 0x50000), traffic);
+  Env& env = bench.env();
+  env.out_write.hang(Channel::kAw, env.out_write.aw_accepted() + 4, 0, 0, kBusTimeoutReset - 96);
+  bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
+                  traffic.gaps);
+  bench.wait_idle(20000);
+  uint64_t longest = env.out_write.stall(Channel::kAw).longest;
+  bench.report("stall_below_limit_cycles", static_cast<double>(longest));
+  bench.check(longest >= 3000, "test error: the AW stall was only " + std::to_string(longest) + " cycles");
+  bench.check(bench.read(reg::kErrStatus) == 0, "a stall below BUS_TIMEOUT raised a fault");
+
+  bench.write(DA_ISP_BUS_TIMEOUT, limit);
+  set_stall_marks(bench, limit);
+  env.out_write.hang(Channel::kW, env.out_write.bursts_done() + 4, 2, 0, 1500);
+  env.arm_irq_monitor();
+  env.stream.push_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1,
+                        geometry.d2, traffic.gaps);
+  bench.model().frame_start();
+  env.wait_until([&] { return env.irq_rose(); }, 400000, "irq from the W stall");
+  model_fault(bench);
+  StallWatch& watch = env.out_write.stall(Channel::kW);
+  bench.check(watch.first_reaching != 0, "irq rose before the W stall reached " + std::to_string(limit) + " cycles");
+  uint64_t latency = measure_irq(bench, "bus_timeout_limit_1000", watch.first_reaching, limit + 4);
+  bench.check(latency + 1 >= limit, "irq rose " + std::to_string(latency) + " cycles into a stall, below BUS_TIMEOUT");
+  settle_abort(bench);
+  expect_log(bench, DA_ISP_CAUSE_BUS_TIMEOUT, kMasterOut, static_cast<int>(Channel::kW));
+  bench.clear_errors();
+  bench.expect_state_after_abort();
+
+  bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
+                  traffic.gaps);
+  bench.wait_idle(20000);
+  bench.expect_state();
+  expect_events_balanced(bench);
+}
+
 // BUS HANG
 // The slave never answers, so the abort cannot finish. After ABORT_LIMIT
 // cycles the block declares the bus hung and takes no frame until reset.
@@ -676,6 +718,7 @@ Registrar recovery_timeouts([] {
     add_test("bus_timeout_" + hang_name(plan), [plan](Bench& bench) { bus_timeout(bench, plan); });
   }
   add_test("bus_timeout_quiet_traffic", timeouts_quiet, 4'000'000);
+  add_test("bus_timeout_limit", timeout_limit);
   add_test("bus_hang_out_b", [](Bench& bench) { bus_hang(bench, {kMasterOut, Channel::kB}); });
   add_test("bus_hang_ref_r", [](Bench& bench) { bus_hang(bench, {kMasterRef, Channel::kR}); });
 

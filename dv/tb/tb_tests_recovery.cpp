@@ -591,6 +591,58 @@ void timeout_limit(Bench& bench) {
   expect_events_balanced(bench);
 }
 
+// A stream fault starts the abort while B responses are held back from the
+// first burst of the frame on. The B timer then fires inside the abort: its
+// cause bit is set, the log keeps the stream fault, and no second abort runs.
+void timeout_during_abort(Bench& bench) {
+  cases::Geometry geometry{64, 32, 2, 5, 0};
+  Traffic traffic = busy_traffic();
+  bring_up(bench, cases::basic_config(geometry, 0x30000, 0x50000), traffic);
+  bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
+                  traffic.gaps);
+  bench.wait_idle(20000);
+
+  Env& env = bench.env();
+  set_stall_marks(bench, kBusTimeoutReset);
+  env.out_write.hang(Channel::kB, env.out_write.bursts_done());
+  FaultPlan plan;
+  plan.kind = StreamFault::kRepeatedLine;
+  plan.exposure = 1;
+  plan.line = 6;
+  env.arm_irq_monitor();
+  env.stream.clear_fault();
+  ExpectedFault expected = env.stream.push_frame(cases::random_frame(geometry.width, geometry.height, bench.random()),
+                                                 geometry.d1, geometry.d2, traffic.gaps, plan);
+  bench.model().frame_start();
+  bench.model().fault(expected.cause, expected.exposure, expected.line);
+  env.wait_until([&] { return env.stream.fault_seen(); }, 400000, "the faulting beat");
+  measure_irq(bench, "line_order_with_b_held", env.stream.fault_cycle(), kStreamIrqCycles);
+  bench.check(env.out_write.stall(Channel::kB).first_reaching == 0,
+              "test error: the B stall reached BUS_TIMEOUT before the stream fault");
+
+  env.wait_until([&] { return (bench.read(reg::kErrStatus) & reg::cause_bit(DA_ISP_CAUSE_BUS_TIMEOUT)) != 0; },
+                 3 * kBusTimeoutReset, "BUS_TIMEOUT inside the abort");
+  bench.check(env.out_write.stall(Channel::kB).first_reaching != 0, "BUS_TIMEOUT set before the B stall reached the limit");
+  bench.check(aborting(bench), "the abort ended with B responses held back");
+  uint32_t modelled = bench.model().apb_read(reg::kErrStatus) | reg::cause_bit(DA_ISP_CAUSE_BUS_TIMEOUT);
+  uint32_t status = bench.read(reg::kErrStatus);
+  bench.check(status == modelled, "ERR_STATUS reads " + hex(status) + ", expected " + hex(modelled));
+  bench.expect_register(reg::kErrCause, "ERR_CAUSE");
+  bench.expect_register(reg::kErrFrame, "ERR_FRAME");
+  bench.expect_register(reg::kErrLine, "ERR_LINE");
+
+  env.out_write.release(Channel::kB);
+  settle_abort(bench);
+  bench.check(bench.counter(reg::kCounterFrameAbort) == 1, "the faulted frame did not end in one abort");
+  bench.clear_errors();
+  bench.expect_state_after_abort();
+  bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
+                  traffic.gaps);
+  bench.wait_idle(20000);
+  bench.expect_state();
+  expect_events_balanced(bench);
+}
+
 // BUS HANG
 // The slave never answers, so the abort cannot finish. After ABORT_LIMIT
 // cycles the block declares the bus hung and takes no frame until reset.
@@ -719,6 +771,7 @@ Registrar recovery_timeouts([] {
   }
   add_test("bus_timeout_quiet_traffic", timeouts_quiet, 4'000'000);
   add_test("bus_timeout_limit", timeout_limit);
+  add_test("bus_timeout_during_abort", timeout_during_abort);
   add_test("bus_hang_out_b", [](Bench& bench) { bus_hang(bench, {kMasterOut, Channel::kB}); });
   add_test("bus_hang_ref_r", [](Bench& bench) { bus_hang(bench, {kMasterRef, Channel::kR}); });
 

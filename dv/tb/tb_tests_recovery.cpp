@@ -102,6 +102,56 @@ std::string hex(uint32_t value) {
   return text;
 }
 
+// What the block keeps of such a log after ERR_STATUS is cleared, which the
+// model cannot hold: the cause and exposure fields and ERR_LINE
+struct HeldLog {
+  bool held = false;
+  uint32_t cause = 0;
+  uint32_t line = 0;
+};
+
+HeldLog& held_log() {
+  static HeldLog log;
+  return log;
+}
+
+// The bench's register check, with the log fields of a cause 9 to 11 taken
+// from the specification instead of the model
+void expect_registers(Bench& bench) {
+  if (!held_log().held) {
+    bench.expect_state();
+    return;
+  }
+  bench.expect_register(reg::kCtrl, "CTRL");
+  bench.expect_register(reg::kStatus, "STATUS");
+  bench.expect_register(reg::kErrStatus, "ERR_STATUS");
+  bench.expect_register(reg::kErrFrame, "ERR_FRAME");
+  uint32_t err_cause = (bench.model().apb_read(reg::kErrCause) & reg::kErrCauseValid) | held_log().cause;
+  uint32_t got_cause = bench.read(reg::kErrCause);
+  uint32_t got_line = bench.read(reg::kErrLine);
+  bench.check(got_cause == err_cause, "ERR_CAUSE reads " + hex(got_cause) + ", expected " + hex(err_cause));
+  bench.check(got_line == held_log().line,
+              "ERR_LINE reads " + std::to_string(got_line) + ", expected " + std::to_string(held_log().line));
+  for (int index = 0; index < reg::kCounters; index++) {
+    bench.expect_register(reg::counter(index), reg::counter_name(index));
+  }
+  bench.check(bench.env().irq() == bench.model().irq(), std::string("irq is ") + (bench.env().irq() ? "high" : "low") +
+                                                            ", model " + (bench.model().irq() ? "high" : "low"));
+}
+
+// Pixel events of an aborted frame need only reach the model's count, as in
+// the bench's own check after an abort
+void expect_registers_after_abort(Bench& bench) {
+  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+    uint32_t got = bench.read(reg::counter(index));
+    uint32_t expected = bench.model().counter(static_cast<da::Counter>(index));
+    bench.check(got >= expected, std::string(reg::counter_name(index)) + " reads " + std::to_string(got) +
+                                     ", below the model's " + std::to_string(expected));
+    bench.write(reg::counter(index), 0);
+  }
+  expect_registers(bench);
+}
+
 void expect_log(Bench& bench, int cause, int exposure, int line, uint32_t other_causes = 0) {
   uint32_t modelled = bench.model().apb_read(reg::kErrStatus) & ~reg::cause_bit(da::kCauseOutBuffer);
   uint32_t status = modelled | reg::cause_bit(cause) | other_causes;
@@ -116,6 +166,9 @@ void expect_log(Bench& bench, int cause, int exposure, int line, uint32_t other_
   bench.check(got_frame == frame, "ERR_FRAME reads " + std::to_string(got_frame) + ", expected " + std::to_string(frame));
   bench.check(got_line == static_cast<uint32_t>(line),
               "ERR_LINE reads " + std::to_string(got_line) + ", expected " + std::to_string(line));
+  held_log().held = true;
+  held_log().cause = err_cause & ~reg::kErrCauseValid;
+  held_log().line = static_cast<uint32_t>(line);
   bool irq = (status & bench.read(reg::kIrqEnable)) != 0;
   bench.check(bench.env().irq() == irq, std::string("irq is ") + (bench.env().irq() ? "high" : "low") +
                                            " with ERR_STATUS " + hex(got_status));
@@ -174,13 +227,13 @@ void stream_fault(Bench& bench, StreamFault kind, int amount) {
   bench.env().wait_until([&] { return bench.env().stream.fault_seen(); }, 400000, "the faulting beat");
   measure_irq(bench, fault_name(kind), bench.env().stream.fault_cycle(), kStreamIrqCycles);
   settle_abort(bench);
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
   bench.clear_errors();
 
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -212,13 +265,13 @@ void out_write_error(Bench& bench) {
   bench.model().fault(da::kCauseOutWrite, 0, line);
   measure_irq(bench, "out_write", env.out_write.first_error_cycle(), kLineTime);
   settle_abort(bench);
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
   bench.clear_errors();
 
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -251,7 +304,7 @@ void ref_error(Bench& bench, bool write) {
   bench.check(cause_cycle != 0, "test error: no error response was given");
   measure_irq(bench, write ? "ref_write" : "ref_read", cause_cycle, kLineTime);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   bench.clear_errors();
 
   for (int index = 0; index < 2; index++) {
@@ -260,7 +313,7 @@ void ref_error(Bench& bench, bool write) {
     bench.check(index == 1 || after.uses_reference != write, "test error: history after the error is not as planned");
   }
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -297,12 +350,12 @@ void watchdog_expiry(Bench& bench) {
   settle_abort(bench);
   expect_log(bench, DA_ISP_CAUSE_WATCHDOG, 0, 0);
   bench.clear_errors();
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
 
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -335,7 +388,7 @@ void watchdog_disabled(Bench& bench) {
   bench.compare_merge(expected, 0);
   bench.compare_memory(expected);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -368,12 +421,12 @@ void watchdog_lowered(Bench& bench) {
   settle_abort(bench);
   expect_log(bench, DA_ISP_CAUSE_WATCHDOG, 0, 0);
   bench.clear_errors();
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
 
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -418,13 +471,13 @@ void watchdog_two_frames(Bench& bench) {
   settle_abort(bench);
   expect_log(bench, DA_ISP_CAUSE_WATCHDOG, 0, 0);
   bench.clear_errors();
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
   bench.check(bench.counter(reg::kCounterFrameAbort) == 2, "the watchdog abort did not end both frames");
 
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -529,7 +582,7 @@ void finish_after_release(Bench& bench, const HungFrame& hung) {
     bench.check(again.uses_reference, "test error: the second frame after the abort has no history");
   }
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -545,7 +598,7 @@ void bus_timeout(Bench& bench, const HangPlan& plan) {
   settle_abort(bench);
   expect_log(bench, DA_ISP_CAUSE_BUS_TIMEOUT, plan.master, static_cast<int>(plan.channel));
   bench.clear_errors();
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
   finish_after_release(bench, hung);
 }
 
@@ -582,12 +635,12 @@ void timeout_limit(Bench& bench) {
   settle_abort(bench);
   expect_log(bench, DA_ISP_CAUSE_BUS_TIMEOUT, kMasterOut, static_cast<int>(Channel::kW));
   bench.clear_errors();
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
 
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -635,11 +688,11 @@ void timeout_during_abort(Bench& bench) {
   settle_abort(bench);
   bench.check(bench.counter(reg::kCounterFrameAbort) == 1, "the faulted frame did not end in one abort");
   bench.clear_errors();
-  bench.expect_state_after_abort();
+  expect_registers_after_abort(bench);
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
                   traffic.gaps);
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 
@@ -701,6 +754,7 @@ void bus_hang(Bench& bench, const HangPlan& plan) {
 
   // Reset of the block and the bus models, then a clean frame
   bench.power_up();
+  held_log() = HeldLog{};
   bench.check((bench.status() & DA_ISP_STATUS_BUS_HANG_MASK) == 0, "STATUS.bus_hang survived reset");
   bench.apply_traffic(hung.traffic);
   da::Config config = hung.temporal ? temporal_config(geometry) : cases::basic_config(geometry, 0x30000, 0x50000);
@@ -740,7 +794,7 @@ void timeouts_quiet(Bench& bench) {
   bench.check((status & reg::cause_bit(DA_ISP_CAUSE_BUS_TIMEOUT)) == 0, "BUS_TIMEOUT set in normal traffic");
   bench.check((status & DA_ISP_CAUSE_FATAL_MASK) == 0, "a fatal cause set in normal traffic: " + hex(status));
   bench.wait_idle(20000);
-  bench.expect_state();
+  expect_registers(bench);
   expect_events_balanced(bench);
 }
 

@@ -644,9 +644,10 @@ void timeout_limit(Bench& bench) {
   expect_events_balanced(bench);
 }
 
-// A stream fault starts the abort while B responses are held back from the
-// first burst of the frame on. The B timer then fires inside the abort: its
-// cause bit is set, the log keeps the stream fault, and no second abort runs.
+// B responses are held back from the end of a frame's input on, and a stream
+// fault early in the next frame starts the abort of both. The B timer then
+// fires inside the abort: its cause bit is set, the log keeps the stream
+// fault, and no second abort runs.
 void timeout_during_abort(Bench& bench) {
   cases::Geometry geometry{64, 32, 2, 5, 0};
   Traffic traffic = busy_traffic();
@@ -657,21 +658,28 @@ void timeout_during_abort(Bench& bench) {
 
   Env& env = bench.env();
   set_stall_marks(bench, kBusTimeoutReset);
-  env.out_write.hang(Channel::kB, env.out_write.bursts_done());
+  int first = env.stream.last_frame_id() + 1;
+  env.stream.push_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1,
+                        geometry.d2, traffic.gaps, {}, first);
   FaultPlan plan;
   plan.kind = StreamFault::kRepeatedLine;
-  plan.exposure = 1;
-  plan.line = 6;
-  env.arm_irq_monitor();
+  plan.exposure = 0;
+  plan.line = 2;
   env.stream.clear_fault();
   ExpectedFault expected = env.stream.push_frame(cases::random_frame(geometry.width, geometry.height, bench.random()),
                                                  geometry.d1, geometry.d2, traffic.gaps, plan);
   bench.model().frame_start();
+  bench.model().frame_start();
   bench.model().fault(expected.cause, expected.exposure, expected.line);
+  env.wait_until([&] { return env.stream.traffic(first).finished; }, 100000, "the input of the first frame");
+  env.out_write.hang(Channel::kB, env.out_write.bursts_done());
+  env.arm_irq_monitor();
   env.wait_until([&] { return env.stream.fault_seen(); }, 400000, "the faulting beat");
   measure_irq(bench, "line_order_with_b_held", env.stream.fault_cycle(), kStreamIrqCycles);
   bench.check(env.out_write.stall(Channel::kB).first_reaching == 0,
               "test error: the B stall reached BUS_TIMEOUT before the stream fault");
+  bench.check(bench.counter(reg::kCounterFrameDone) == 1, "test error: the first frame was done before its B responses were held");
+  env.wait_until([&] { return env.out_write.completed_waiting() > 0; }, 20000, "a burst waiting for its B response");
 
   env.wait_until([&] { return (bench.read(reg::kErrStatus) & reg::cause_bit(DA_ISP_CAUSE_BUS_TIMEOUT)) != 0; },
                  3 * kBusTimeoutReset, "BUS_TIMEOUT inside the abort");
@@ -686,7 +694,7 @@ void timeout_during_abort(Bench& bench) {
 
   env.out_write.release(Channel::kB);
   settle_abort(bench);
-  bench.check(bench.counter(reg::kCounterFrameAbort) == 1, "the faulted frame did not end in one abort");
+  bench.check(bench.counter(reg::kCounterFrameAbort) == 2, "the two frames in flight did not end in two aborts");
   bench.clear_errors();
   expect_registers_after_abort(bench);
   bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,

@@ -704,6 +704,56 @@ void timeout_during_abort(Bench& bench) {
   expect_events_balanced(bench);
 }
 
+// AW and W of m_out hang from the same burst, so both stalls start within a
+// cycle or two and both timers expire close together. The stall that started
+// first must be logged, on a tie the lower channel code, and the second
+// expiry falls inside the abort and changes nothing.
+void timeout_two_channels(Bench& bench) {
+  cases::Geometry geometry{64, 32, 2, 5, 1};
+  Traffic traffic = busy_traffic();
+  traffic.aw_stall = 0.0;
+  traffic.w_stall = 0.0;
+  bring_up(bench, cases::basic_config(geometry, 0x30000, 0x50000), traffic);
+  bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
+                  traffic.gaps);
+  bench.wait_idle(20000);
+
+  Env& env = bench.env();
+  set_stall_marks(bench, kBusTimeoutReset);
+  uint64_t burst = env.out_write.bursts_done() + 4;
+  env.out_write.hang(Channel::kAw, burst);
+  env.out_write.hang(Channel::kW, burst);
+  env.arm_irq_monitor();
+  env.stream.push_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1,
+                        geometry.d2, traffic.gaps);
+  bench.model().frame_start();
+  env.wait_until([&] { return env.irq_rose(); }, 400000, "irq from the hung AW and W channels");
+  model_fault(bench);
+  env.step(200);
+  uint64_t aw_start = env.out_write.stall(Channel::kAw).first_reaching;
+  uint64_t w_start = env.out_write.stall(Channel::kW).first_reaching;
+  bench.report("aw_stall_start", static_cast<double>(aw_start));
+  bench.report("w_stall_start", static_cast<double>(w_start));
+  bench.check(aw_start != 0 || w_start != 0, "irq rose before either stall reached BUS_TIMEOUT");
+  bench.check(aw_start != 0 && w_start != 0, "test error: only one of the stalls reached BUS_TIMEOUT");
+  Channel first = w_start != 0 && (aw_start == 0 || w_start < aw_start) ? Channel::kW : Channel::kAw;
+  measure_irq(bench, std::string("bus_timeout_two_channels_") + channel_name(first),
+              first == Channel::kAw ? aw_start : w_start, kTimeoutIrqCycles);
+  bench.check(aborting(bench), "the abort ended while AW and W hang");
+  env.out_write.release_all();
+  settle_abort(bench);
+  expect_log(bench, DA_ISP_CAUSE_BUS_TIMEOUT, kMasterOut, static_cast<int>(first));
+  bench.clear_errors();
+  expect_registers_after_abort(bench);
+  bench.check(bench.counter(reg::kCounterFrameAbort) == 1, "the frame did not end in one abort");
+
+  bench.run_frame(cases::random_frame(geometry.width, geometry.height, bench.random()), geometry.d1, geometry.d2,
+                  traffic.gaps);
+  bench.wait_idle(20000);
+  expect_registers(bench);
+  expect_events_balanced(bench);
+}
+
 // BUS HANG
 // The slave never answers, so the abort cannot finish. After ABORT_LIMIT
 // cycles the block declares the bus hung and takes no frame until reset.
@@ -834,6 +884,7 @@ Registrar recovery_timeouts([] {
   add_test("bus_timeout_quiet_traffic", timeouts_quiet, 4'000'000);
   add_test("bus_timeout_limit", timeout_limit);
   add_test("bus_timeout_during_abort", timeout_during_abort);
+  add_test("bus_timeout_two_channels", timeout_two_channels);
   add_test("bus_hang_out_b", [](Bench& bench) { bus_hang(bench, {kMasterOut, Channel::kB}); });
   add_test("bus_hang_ref_r", [](Bench& bench) { bus_hang(bench, {kMasterRef, Channel::kR}); });
 

@@ -104,6 +104,7 @@ test_for() {
     rtl/common/da_line_store.sv) echo common_line_store ;;
     rtl/common/da_sample_enc.sv | rtl/common/da_sample_dec.sv) echo common_sample_codec ;;
     rtl/common/da_ref_enc.sv | rtl/common/da_ref_dec.sv) echo test_tnr ;;
+    rtl/common/da_axi_timeout.sv) echo common_axi_timeout ;;
     rtl/ctrl/*) echo test_ctrl ;;
     rtl/align/*) echo test_align ;;
     rtl/fe/*) echo test_fe ;;
@@ -112,6 +113,7 @@ test_for() {
     rtl/ref/*) echo test_ref ;;
     rtl/window/* | rtl/sdn/* | rtl/demosaic/* | rtl/ccm/*) echo test_spatial ;;
     rtl/tone/*) echo test_tone ;;
+    rtl/stats/*) echo test_stats ;;
     rtl/out/*) echo test_out ;;
     *) echo tb-test ;;
   esac

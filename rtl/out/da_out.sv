@@ -50,7 +50,6 @@ module da_out
 );
 
   localparam int unsigned WORD_DEPTH = 32;
-  localparam int unsigned COMPONENTS = 3;  // Y, U, V
   localparam int unsigned CREDITS = WORD_DEPTH * ITEMS_PER_WORD;
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
 
@@ -77,7 +76,7 @@ module da_out
   credit_t                       uv_used;
 
   logic                          valid_s1;
-  rgb_disp_t   [COMPONENTS-1:0][LANES-1:0] px_s1;  // one copy per output component
+  rgb_disp_t   [LANES-1:0]       px_s1;
   coef_t                         coef_s1;
   side_t                         side_s1;
 
@@ -183,10 +182,7 @@ module da_out
   // the multiply, to keep the context mux off the multiplier inputs.
   always_ff @(posedge clk) begin
     if (accept) begin
-      // One pixel copy per matrix row keeps the fanout into the multipliers low.
-      for (int unsigned row = 0; row < COMPONENTS; row++) begin
-        px_s1[row] <= skid_beat.px;
-      end
+      px_s1   <= skid_beat.px;
       coef_s1 <= regs_out_cfg[beat_ctx].coef;
       side_s1 <= '{mark: skid_beat.mark, ctx: beat_ctx, odd: beat_odd};
     end

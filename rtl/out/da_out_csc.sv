@@ -9,7 +9,7 @@ module da_out_csc
     input  logic                        rst_n,
     input  logic                        clear,
     input  logic                        in_valid,
-    input  rgb_disp_t [       2:0][LANES-1:0] in_px,  // [Y, U, V copy][lane]
+    input  rgb_disp_t [ LANES-1:0]      in_px,
     input  coef_t                       in_coef,       // of the beat's context
     input  logic                        in_ctx,
     input  logic      [SIDE_W-1:0]      in_side,
@@ -69,17 +69,17 @@ module da_out_csc
           product_s1[lane][row][0] <= product_t'($signed(
               in_coef[row][0]
           )) * product_t'($signed(
-              {1'b0, in_px[row][lane].r}
+              {1'b0, in_px[lane].r}
           ));
           product_s1[lane][row][1] <= product_t'($signed(
               in_coef[row][1]
           )) * product_t'($signed(
-              {1'b0, in_px[row][lane].g}
+              {1'b0, in_px[lane].g}
           ));
           product_s1[lane][row][2] <= product_t'($signed(
               in_coef[row][2]
           )) * product_t'($signed(
-              {1'b0, in_px[row][lane].b}
+              {1'b0, in_px[lane].b}
           ));
         end
       end

@@ -10,7 +10,7 @@ coverage_file = $(if $(COVERAGE_DATA),+verilator+coverage+file+$(COVERAGE_DATA)/
 
 # UNIT RUNS
 COVERAGE_UNIT_TARGETS := test_align $(filter-out common_lint,$(COMMON_TESTS)) test_ctrl \
-  test_fe test_merge test_tone test_out test_spatial test_tnr test_ref
+  test_fe test_merge test_tone test_out test_spatial test_tnr test_ref test_stats
 
 run_name = run$(subst =,-,$(subst +,_,$(1)))
 
@@ -22,7 +22,8 @@ COVERAGE_UNIT_NAMES := $(addprefix align_,$(ALIGN_RUNS)) \
   $(foreach run,$(OUT_RUNS),out_$(call run_name,$(run))) \
   $(addprefix spatial_,$(SPATIAL_RUNS)) \
   $(addprefix tnr_,$(TNR_RUNS)) \
-  $(foreach run,$(REF_RUNS),ref_$(call run_name,$(run)))
+  $(foreach run,$(REF_RUNS),ref_$(call run_name,$(run))) \
+  $(addprefix stats_,$(STATS_RUNS))
 
 COVERAGE_FILES := $(addprefix $(COVERAGE_RAW)/,$(addsuffix .dat,$(COVERAGE_UNIT_NAMES))) \
   $(addprefix $(COVERAGE_BUILD)/tb/coverage_,$(addsuffix .dat,$(TB_TESTS)))

@@ -62,6 +62,7 @@ void Bench::reset_both() {
   env_.reset(8);
   model_.reset();
   frames_done_ = 0;
+  long_holds_ = 0;
   env_.merge_frames().clear();
   env_.fe_frames().clear();
 }
@@ -185,6 +186,18 @@ void Bench::clear_errors() { write(reg::kErrStatus, 0xffffffffu); }
 uint32_t Bench::counter(int index) { return env_.read(reg::counter(index)); }
 
 uint32_t Bench::status() { return env_.read(reg::kStatus); }
+
+// A reset sets BUS_TIMEOUT back by itself, so it ends every hold.
+void Bench::long_hold(bool on) {
+  if (on) {
+    if (long_holds_++ > 0) return;
+    bus_timeout_before_hold_ = model_.apb_read(reg::kBusTimeout);
+    write(reg::kBusTimeout, 0);
+    return;
+  }
+  if (long_holds_ == 0 || --long_holds_ > 0) return;
+  write(reg::kBusTimeout, bus_timeout_before_hold_);
+}
 
 // Where the traffic stands, for a timeout message
 std::string Bench::progress() {

@@ -75,6 +75,12 @@ class Bench {
   uint32_t counter(int index);
   uint32_t status();
 
+  // HOLDS PAST THE BUS TIMEOUT
+  // A test that holds a slave channel on purpose for longer than
+  // BUS_TIMEOUT turns the watch off with long_hold(true) as the hold starts
+  // and sets it back with long_hold(false) after the release. Holds may nest.
+  void long_hold(bool on);
+
   // WAITS
   std::string progress();
   void wait_counter(int index, uint32_t value, uint64_t limit);
@@ -119,6 +125,8 @@ class Bench {
   da::Model model_;
   Random random_;
   uint32_t frames_done_ = 0;
+  int long_holds_ = 0;
+  uint32_t bus_timeout_before_hold_ = 0;
   bool statistics_check_ = false;
 };
 

@@ -250,6 +250,7 @@ Registrar recovery([] {
       bench.wait_idle(20000);
 
       // B responses held, so the abort cannot finish
+      bench.long_hold(true);
       bench.env().out_write.settings().b_hold = true;
       FaultPlan plan;
       plan.kind = StreamFault::kRepeatedLine;
@@ -283,6 +284,7 @@ Registrar recovery([] {
       bench.env().step(200);
       bench.check((bench.status() & reg::kStatusAborting) != 0, "the abort ended with writes outstanding");
       bench.env().out_write.settings().b_hold = false;
+      bench.long_hold(false);
       bench.wait_idle(100000);
       bench.model().abort_complete();
       bench.wait_bus_quiet(10000);
@@ -311,6 +313,7 @@ Registrar recovery([] {
     da::Config config = cases::basic_config(geometry, 0x5000, 0x9000);
     Traffic traffic = quiet_traffic();
     bring_up(bench, config, traffic);
+    bench.long_hold(true);
     bench.env().out_write.settings().w_hold = true;
     da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
     da::FrameResult expected = bench.model().run_frame(frame);
@@ -321,6 +324,7 @@ Registrar recovery([] {
     bench.report("tready_low_while_held", static_cast<double>(low));
     bench.check(bench.read(reg::kErrStatus) == 0, "a fault was raised while the output was held");
     bench.env().out_write.settings().w_hold = false;
+    bench.long_hold(false);
     bench.wait_counter(reg::kCounterFrameDone, 1, 400000);
     bench.wait_bus_quiet(10000);
     bench.compare_merge(expected, 0);

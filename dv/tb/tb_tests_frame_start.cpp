@@ -210,6 +210,7 @@ void missing_in_flight(Bench& bench, int exposure, uint32_t gap) {
 
   Env& env = bench.env();
   uint32_t aborts = bench.counter(reg::kCounterFrameAbort);
+  bench.long_hold(true);
   env.out_write.settings().b_hold = true;
   arm_fault_monitors(bench);
   int second = 0;
@@ -240,6 +241,7 @@ void missing_in_flight(Bench& bench, int exposure, uint32_t gap) {
 
   env.out_write.settings().b_hold = false;
   settle_abort(bench);
+  bench.long_hold(false);
   check_fault_pulse(bench, handshake);
   check_aborts(bench, aborts, 2);
   bench.clear_errors();
@@ -258,6 +260,7 @@ void misplaced_waiting(Bench& bench) {
   Env& env = bench.env();
   uint32_t aborts = bench.counter(reg::kCounterFrameAbort);
   uint32_t done = bench.counter(reg::kCounterFrameDone);
+  bench.long_hold(true);
   env.out_write.settings().b_hold = true;
   arm_fault_monitors(bench);
   int second = 0;
@@ -286,6 +289,7 @@ void misplaced_waiting(Bench& bench) {
   check_irq_latency(bench, handshake);
   env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
   bench.wait_idle(100000);
+  bench.long_hold(false);
   uint32_t ended = bench.counter(reg::kCounterFrameDone) - done;
   bench.report("frames_done_before_abort", ended);
   bench.check(ended >= 1, "the flagged beat was taken before a frame in flight had ended");

@@ -222,6 +222,7 @@ Registrar frames([] {
     da::Config config = cases::basic_config(geometry, 0x40000, 0x80000);
     Traffic traffic = quiet_traffic();
     bring_up(bench, config, traffic);
+    bench.long_hold(true);
     bench.env().out_write.settings().w_hold = true;
     std::vector<da::FrameResult> expected;
     for (int index = 0; index < 3; index++) {
@@ -241,6 +242,7 @@ Registrar frames([] {
     bench.check(bench.env().stream.traffic(2).started == false,
                 "the third frame start was taken while two frames were in flight");
     bench.env().out_write.settings().w_hold = false;
+    bench.long_hold(false);
     bench.wait_counter(reg::kCounterFrameDone, 3, 400000);
     bench.wait_bus_quiet(10000);
     for (int index = 0; index < 3; index++) bench.compare_merge(expected[index], index);

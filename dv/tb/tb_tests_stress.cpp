@@ -928,9 +928,11 @@ bool Stress::stop_with_start_waiting() {
   if (commit_in_episode()) return false;
   // WREADY held from the start keeps both frames in flight, so the third start waits.
   env_.out_write.settings().w_hold = true;
+  bench_.long_hold(true);
   Flight& first = launch(false, nullptr);
   if (!settings_for_second(first)) {
     env_.out_write.settings().w_hold = false;
+    bench_.long_hold(false);
     finish_clean();
     begin_episode();
     return false;
@@ -968,10 +970,12 @@ bool Stress::stop_with_start_waiting() {
   for (int cycle = 0; cycle < 60000 && !waiting(); cycle++) env_.step();
   if (!waiting()) {
     env_.out_write.settings().w_hold = false;
+    bench_.long_hold(false);
     env_.wait_until(waiting, 2'000'000, "the third frame start to wait");
   }
   if (env_.stream.traffic(id).started) {
     env_.out_write.settings().w_hold = false;
+    bench_.long_hold(false);
     accept_third();
     count_events(flights_.back());
     finish_clean();
@@ -981,6 +985,7 @@ bool Stress::stop_with_start_waiting() {
   ApbResult result = env_.apb(reg::kCtrl, true, 0);
   bench_.check(!result.error, "PSLVERR on the stop");
   env_.out_write.settings().w_hold = false;
+  bench_.long_hold(false);
   env_.wait_until([&] { return env_.stream.traffic(id).started; }, 2'000'000, "the waiting frame-start beat");
   long offset = static_cast<long>(result.done_cycle) - static_cast<long>(env_.stream.traffic(id).first_cycle);
   if (offset >= 0) accept_third();
@@ -1244,6 +1249,7 @@ void Stress::temporal() {
 bool Stress::hold_abort_open(const std::function<void()>& during) {
   if (!random_.chance(0.4)) return false;
   env_.out_write.settings().b_hold = true;
+  bench_.long_hold(true);
   env_.step(4);
   bool open = env_.out_write.outstanding() > 0 && (bench_.status() & reg::kStatusAborting) != 0;
   if (open) {
@@ -1267,6 +1273,7 @@ bool Stress::hold_abort_open(const std::function<void()>& during) {
     tally_["aborts_held_open"]++;
   }
   env_.out_write.settings().b_hold = false;
+  bench_.long_hold(false);
   return open;
 }
 

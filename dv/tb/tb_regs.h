@@ -18,7 +18,10 @@ constexpr uint32_t kErrLine = DA_ISP_ERR_LINE;
 constexpr uint32_t kResultFrame = DA_ISP_RESULT_FRAME;
 constexpr uint32_t kCrcY = DA_ISP_CRC_Y;
 constexpr uint32_t kCrcUv = DA_ISP_CRC_UV;
+constexpr uint32_t kWatchdog = DA_ISP_WATCHDOG;
+constexpr uint32_t kAbortLimit = DA_ISP_ABORT_LIMIT;
 constexpr uint32_t kBusTimeout = DA_ISP_BUS_TIMEOUT;
+constexpr uint32_t kBusTimeoutReset = DA_ISP_BUS_TIMEOUT_RESET;
 constexpr uint32_t kHistBase = DA_ISP_HIST_BASE;
 constexpr uint32_t kZonesBase = DA_ISP_ZONES_BASE;
 

@@ -117,14 +117,47 @@ Registrar registers([] {
         bench.expect_register(reg::table(table, static_cast<int>(entry)), "default table entry");
       }
     }
-    const uint32_t unlisted[] = {0x0020, 0x003c, 0x0088, 0x00fc, 0x0198, 0x0400,
-                                 0x9300, 0xa080, 0xa140, 0xa400, 0xfffc};
+    const uint32_t unlisted[] = {0x0038, 0x003c, 0x00ac, 0x00fc, 0x01c4, 0x0400, 0x9300,
+                                 0xa080, 0xa140, 0xa480, 0xb400, 0xe000, 0xfffc};
     for (uint32_t address : unlisted) {
       bench.write(address, 0xffffffffu);
       bench.expect_register(address, "unlisted address");
     }
+
+    // Limits and results
+    const std::pair<uint32_t, const char*> limits[] = {
+        {reg::kWatchdog, "WATCHDOG"}, {reg::kAbortLimit, "ABORT_LIMIT"}, {reg::kBusTimeout, "BUS_TIMEOUT"}};
+    for (const auto& limit : limits) bench.expect_register(limit.first, limit.second);
+    bench.check(bench.read(reg::kWatchdog) == DA_ISP_WATCHDOG_RESET, "WATCHDOG reset value");
+    bench.check(bench.read(reg::kAbortLimit) == DA_ISP_ABORT_LIMIT_RESET, "ABORT_LIMIT reset value");
+    bench.check(bench.read(reg::kBusTimeout) == DA_ISP_BUS_TIMEOUT_RESET, "BUS_TIMEOUT reset value");
+    const std::pair<uint32_t, const char*> read_only[] = {
+        {reg::kId, "ID"},           {reg::kStatus, "STATUS"},         {reg::kErrCause, "ERR_CAUSE"},
+        {reg::kErrFrame, "ERR_FRAME"}, {reg::kErrLine, "ERR_LINE"},     {reg::kResultFrame, "RESULT_FRAME"},
+        {reg::kCrcY, "CRC_Y"},      {reg::kCrcUv, "CRC_UV"}};
+    for (const auto& entry : read_only) {
+      bench.write(entry.first, 0xffffffffu);
+      bench.expect_register(entry.first, std::string(entry.second) + " after a write of all ones");
+    }
+
+    // Statistics windows read zero before the first frame and take no write
+    for (uint32_t offset : {0u, 4u, 0x3fcu}) {
+      bench.write(reg::kHistBase + offset, 0xffffffffu);
+      bench.expect_register(reg::kHistBase + offset, "HIST window");
+    }
+    for (uint32_t offset : {0u, 0x18u, 0x1cu, 0x1ffcu}) {
+      bench.write(reg::kZonesBase + offset, 0xffffffffu);
+      bench.expect_register(reg::kZonesBase + offset, "ZONES window");
+    }
+
     bench.write(reg::kIrqEnable, 0xffffffffu);
     bench.expect_register(reg::kIrqEnable, "IRQ_ENABLE after all ones");
+    for (const auto& limit : limits) {
+      bench.write(limit.first, 0xffffffffu);
+      bench.expect_register(limit.first, std::string(limit.second) + " after all ones");
+      bench.write(limit.first, 0);
+      bench.expect_register(limit.first, std::string(limit.second) + " after zero");
+    }
     bench.expect_state();
   });
 

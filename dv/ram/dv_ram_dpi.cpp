@@ -241,6 +241,25 @@ void build_mask(Injector &inj, Ram &ram, int addr) {
   }
 }
 
+// Another tile of the RAM word holds a flip of the same stored word from
+// another period, either on the data already or due before this one. The
+// flip then waits, so that a stored word that lives through several periods
+// still takes one flip per write.
+bool sibling_holds(const Injector &inj, const Ram &ram, int addr, const LiveFlip &flip) {
+  const Group &group = inj.groups[size_t(ram.group)];
+  for (const auto &tile : group.tiles) {
+    const Ram &other = inj.rams[size_t(tile.second)];
+    if (tile.first.first != ram.tile_row || &other == &ram) continue;
+    auto range = other.live.equal_range(addr);
+    for (auto it = range.first; it != range.second; ++it) {
+      const LiveFlip &held = it->second;
+      if (held.stored_word != flip.stored_word || held.period == flip.period) continue;
+      if (held.written || (held.armed_cycle <= inj.cycle && held.period < flip.period)) return true;
+    }
+  }
+  return false;
+}
+
 void reset_tracking(Ram &ram) {
   std::fill(ram.in_use.begin(), ram.in_use.end(), uint8_t{0});
   std::fill(ram.word_pass.begin(), ram.word_pass.end(), -1);
@@ -310,6 +329,7 @@ void dv_ram_write(int handle, int addr) {
   for (auto it = range.first; it != range.second && taken == nullptr; ++it) {
     LiveFlip &flip = it->second;
     if (flip.armed_cycle > inj.cycle) continue;
+    if (ram.group >= 0 && sibling_holds(inj, ram, addr, flip)) continue;
     flip.written = true;
     flip.write_pass = pass;
     taken = &flip;

@@ -59,7 +59,9 @@ void dv_ram_next_frame(void);
  * otherwise nothing. A drawn flip is armed at a cycle spread evenly over
  * period_cycles from the cycle of the call. It then waits for the next write
  * of the word and lands at the first read after that write, so it always
- * meets data that a read still uses and is seen by every read of it. In
+ * meets data that a read still uses and is seen by every read of it. A word
+ * takes one flip per write, so in a word that lives through several periods
+ * a later flip waits while an earlier one is due or sits on the data. In
  * macros marked by dv_ram_hold_until_read, which the pipeline never rewrites,
  * it lands at the first read after it is armed. dv_ram_limit_bits keeps the
  * flipped bits below a bound, for the tiles whose top bits hold no data. The

@@ -28,12 +28,18 @@ std::string hex(uint32_t value) {
 }
 
 // MACRO MAP
-enum class Store { kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kOther };
-constexpr int kStoreCount = 8;
+enum class Store { kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kStats, kOther };
+constexpr int kStoreCount = 9;
+
+// Statistics RAMs, as Macro::ram gives them
+enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kZoneBank1 = 2, kHistBank0 = 3, kHistBank1 = 4 };
+constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
+constexpr int kZoneRecordBits = 7 * kStatsValueBits;
 
 struct Macro {
   Store store = Store::kOther;
-  int ram = 0;       // pool slot, row RAM of a window or line store, even (0) or odd (1) LSC RAM, cache slot
+  int ram = 0;       // pool slot, row RAM of a window or line store, even (0) or odd (1) LSC RAM, cache slot,
+                     // StatsRam
   int exposure = 0;  // window only
   int tile_row = 0;
   int column = 0;
@@ -78,6 +84,18 @@ Macro classify(int handle) {
   } else if (path.find("u_ref_dma.u_cache") != std::string::npos) {
     macro.store = Store::kCache;
     macro.ram = index_after(path, "gen_slot[");
+  } else if (path.find("u_stats.u_store") != std::string::npos) {
+    macro.store = Store::kStats;
+    int bank = std::max(0, index_after(path, "gen_bank["));
+    if (path.find(".u_live_ram.") != std::string::npos) {
+      macro.ram = kLiveZones;
+    } else if (path.find(".u_zone_ram.") != std::string::npos) {
+      macro.ram = kZoneBank0 + bank;
+    } else if (path.find(".u_hist_ram.") != std::string::npos) {
+      macro.ram = kHistBank0 + bank;
+    } else {
+      macro.store = Store::kOther;
+    }
   }
   return macro;
 }
@@ -98,9 +116,16 @@ int data_bits(Store store) {
       return 64;
     case Store::kCache:
       return 128;
+    case Store::kStats:
+      return kZoneRecordBits;
     default:
       return 0;
   }
+}
+
+int data_bits(const Macro& macro) {
+  if (macro.store == Store::kStats && macro.ram >= kHistBank0) return kStatsValueBits;
+  return data_bits(macro.store);
 }
 
 // Bits of the word that one code protects: the interleaved pair of the pool,
@@ -119,6 +144,8 @@ int stored_word_bits(Store store) {
     case Store::kChroma:
     case Store::kCache:
       return 32;
+    case Store::kStats:
+      return kStatsValueBits;
     default:
       return 0;
   }
@@ -142,18 +169,27 @@ const char* store_path(Store store) {
       return "u_tnr.u_window.u_line_store";
     case Store::kCache:
       return "u_ref_dma.u_cache";
+    case Store::kStats:
+      return "u_stats.u_store";
     default:
       return "";
   }
 }
 
-constexpr Store kStores[kStoreCount] = {Store::kPool,   Store::kWindow, Store::kSdn, Store::kDms,
-                                         Store::kChroma, Store::kLsc,    Store::kTnr, Store::kCache};
-const char* const kStoreNames[kStoreCount] = {"pool",   "window", "sdn_store", "dms_store",
-                                              "chroma", "lsc",    "tnr_store", "tile_cache"};
+constexpr Store kStores[kStoreCount] = {Store::kPool, Store::kWindow, Store::kSdn,   Store::kDms,  Store::kChroma,
+                                         Store::kLsc,  Store::kTnr,    Store::kCache, Store::kStats};
+const char* const kStoreNames[kStoreCount] = {"pool",      "window", "sdn_store",  "dms_store", "chroma",
+                                              "lsc",       "tnr_store", "tile_cache", "statistics"};
 
+// The histogram banks hold one value per word, the zone RAMs a record of seven
 void declare_stored_words() {
-  for (Store store : kStores) dv_ram_stored_words(store_path(store), data_bits(store), stored_word_bits(store));
+  for (Store store : kStores) {
+    if (store == Store::kStats) continue;
+    dv_ram_stored_words(store_path(store), data_bits(store), stored_word_bits(store));
+  }
+  dv_ram_stored_words("u_stats.u_store.u_live_ram.", kZoneRecordBits, kStatsValueBits);
+  dv_ram_stored_words(".u_zone_ram.", kZoneRecordBits, kStatsValueBits);
+  dv_ram_stored_words(".u_hist_ram.", kStatsValueBits, kStatsValueBits);
 }
 
 // Flipped data bits of a landed flip, numbered in the whole RAM word
@@ -162,7 +198,7 @@ std::vector<int> word_bits(const Macro& macro, const dv_ram_landed_flip& flip) {
   for (int bit = 0; bit < macro.width && bit < 64; bit++) {
     if (!((flip.mask >> bit) & 1u)) continue;
     int word_bit = macro.column * macro.width + bit;
-    if (word_bit < data_bits(macro.store)) bits.push_back(word_bit);
+    if (word_bit < data_bits(macro)) bits.push_back(word_bit);
   }
   return bits;
 }
@@ -351,11 +387,15 @@ class Resilience {
   bool map_flips(const FrameRun& run, da::Injection& injection, long& landed);
   void table_abort(const FrameRun& run, uint32_t status);
   void check_frame(const FrameRun& run);
+  void read_windows(const std::string& name, da::FrameStats& windows);
+  bool zone_in_grid(int zone) const;
+  long statistics_corrections(int landed_from) const;
   std::vector<int> handles(Store store, bool first_tile) const;
 
   Bench& bench_;
   Rates rates_;
   cases::Geometry geometry_{256, 64, 2, 6, 0};
+  uint32_t tone_grid_ = 0;
   std::vector<Macro> macros_;
   std::vector<std::string> problems_;
   PlaneError luma_;
@@ -416,6 +456,7 @@ void Resilience::run() {
   config.word[cases::kSdnCtrl] = 1;
   config.word[cases::kToneCtrl] = 1;
   config.word[cases::kDpc] = 0x80000000u | 800u;
+  tone_grid_ = config.word[reg::kToneGrid];
 
   bench_.power_up();
   bench_.apply_traffic(busy_traffic());
@@ -431,7 +472,7 @@ void Resilience::run() {
     Macro macro = classify(handle);
     macros_.push_back(macro);
     if (macro.store == Store::kOther) problem(std::string("macro of no known store: ") + dv_ram_path(handle));
-    int used = std::min(macro.width, std::max(0, data_bits(macro.store) - macro.column * macro.width));
+    int used = std::min(macro.width, std::max(0, data_bits(macro) - macro.column * macro.width));
     if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
   }
   declare_stored_words();
@@ -453,7 +494,7 @@ void Resilience::run() {
     for (int handle : handles(kStores[store], false)) {
       int used = dv_ram_words_in_use_of(handle);
       const Macro& macro = macros_[static_cast<size_t>(handle)];
-      if (macro.column == 0) words += used * (data_bits(macro.store) / stored_word_bits(macro.store));
+      if (macro.column == 0) words += used * (data_bits(macro) / stored_word_bits(macro.store));
       macros += used > 0;
     }
     bench_.report(std::string("stored_words_in_use_") + kStoreNames[store],
@@ -544,6 +585,7 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
     std::vector<int> bits = word_bits(macro, flip);
     int word = macro.tile_row * macro.depth + flip.addr;
     if (flip.part == 0) landed++;
+    if (macro.store == Store::kStats) continue;
     if (macro.store == Store::kLsc) {
       if (flip.part == 0) table_flips_++;
       continue;
@@ -698,6 +740,9 @@ void Resilience::table_abort(const FrameRun& run, uint32_t status) {
 void Resilience::check_frame(const FrameRun& run) {
   Env& env = bench_.env();
   std::string name = "frame " + std::to_string(run.index) + ": ";
+  bool completed = bench_.counter(reg::kCounterFrameAbort) == run.before.value[reg::kCounterFrameAbort];
+  da::FrameStats windows;
+  if (completed) read_windows(name, windows);
   Counts after = read_counts(bench_);
   auto delta = [&](int index) { return after.value[index] - run.before.value[index]; };
   uint32_t status = bench_.read(reg::kErrStatus);
@@ -713,7 +758,7 @@ void Resilience::check_frame(const FrameRun& run) {
             std::to_string(tally.split_records) + " flips spread over two stored words");
   }
 
-  if (status & 0x7f) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
+  if (status & 0xf7f) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
   if (delta(reg::kCounterFrameAbort) != 0) {
     table_abort(run, status);
     return;
@@ -753,6 +798,25 @@ void Resilience::check_frame(const FrameRun& run) {
   bool pixel_lost = (status & reg::cause_bit(da::kCausePixelLost)) != 0;
   if (lost > 0 && !pixel_lost) problem(name + "lost-pixel events without PIXEL_LOST");
   if (lost == 0 && pixel_lost) problem(name + "PIXEL_LOST without a lost-pixel event");
+
+  // STATISTICS
+  // The copy and the window reads correct every flip of the statistics RAMs.
+  long statistics_corrected = statistics_corrections(run.landed_from);
+  if (delta(reg::kCounterBufferCorrected) != static_cast<uint32_t>(statistics_corrected)) {
+    problem(name + "CNT_BUFFER_CORRECTED grew by " + std::to_string(delta(reg::kCounterBufferCorrected)) + ", " +
+            std::to_string(statistics_corrected) + " statistics codewords were corrected");
+  }
+  if (statistics_corrected > 0 && !(status & reg::cause_bit(da::kCausePixelCorrected))) {
+    problem(name + "corrected statistics codewords without PIXEL_CORRECTED");
+  }
+  if (mapped) {
+    long wrong = 0;
+    for (int bin = 0; bin < da::kHistBins; bin++) wrong += windows.hist[bin] != faulty.stats.hist[bin];
+    for (int index = 0; index < da::kZones * da::kZoneWords; index++) {
+      wrong += windows.zones[index] != faulty.stats.zones[index];
+    }
+    if (wrong) problem(name + std::to_string(wrong) + " statistics words differ from the model with the same flips");
+  }
 
   // MERGED SAMPLES
   if (run.capture >= env.merge_frames().size()) {
@@ -837,6 +901,50 @@ void Resilience::check_frame(const FrameRun& run) {
   bench_.clear_errors();
 }
 
+// Both windows once after a completed frame, so that the flips drawn in the
+// result banks land. No stored value can take two flips between two writes,
+// so no read may end with PSLVERR.
+void Resilience::read_windows(const std::string& name, da::FrameStats& windows) {
+  Env& env = bench_.env();
+  long errors = 0;
+  for (int bin = 0; bin < da::kHistBins; bin++) {
+    ApbResult result = env.apb(reg::kHistBase + 4u * static_cast<uint32_t>(bin), false, 0);
+    windows.hist[bin] = result.data;
+    errors += result.error;
+  }
+  for (int index = 0; index < da::kZones * da::kZoneWords; index++) {
+    ApbResult result = env.apb(reg::kZonesBase + 4u * static_cast<uint32_t>(index), false, 0);
+    windows.zones[index] = result.data;
+    errors += result.error;
+  }
+  if (errors) problem(name + std::to_string(errors) + " statistics window reads ended with PSLVERR");
+}
+
+bool Resilience::zone_in_grid(int zone) const {
+  int zone_width = 32 << (tone_grid_ & 3);
+  int zone_height = 32 << ((tone_grid_ >> 8) & 3);
+  int columns = std::min(16, (geometry_.width + zone_width - 1) / zone_width);
+  int rows = std::min(16, (geometry_.height + zone_height - 1) / zone_height);
+  return zone % 16 < columns && zone / 16 < rows;
+}
+
+// Codewords corrected by the flips landed since landed_from. The copy reads
+// the live zone RAM and counts nothing for a zone outside the grid. The
+// window reads meet the flips of the result banks, one read per value.
+long Resilience::statistics_corrections(int landed_from) const {
+  long count = 0;
+  for (int index = landed_from; index < dv_ram_landed_count(); index++) {
+    const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+    const Macro& macro = macros_[static_cast<size_t>(flip.handle)];
+    if (macro.store != Store::kStats) continue;
+    if (macro.ram == kLiveZones && !zone_in_grid(macro.tile_row * macro.depth + flip.addr)) continue;
+    std::set<int> codewords;
+    for (int bit : word_bits(macro, flip)) codewords.insert(2 * (bit / kStatsValueBits) + bit % 2);
+    count += static_cast<long>(codewords.size());
+  }
+  return count;
+}
+
 // DRAW RATE
 // Draws many periods on the words that a fault-free frame put in use, with
 // no clock in between, so every drawn flip is still pending when counted.
@@ -891,7 +999,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
     Macro macro = classify(handle);
     macros.push_back(macro);
     bench.check(macro.store != Store::kOther, std::string("macro of no known store: ") + dv_ram_path(handle));
-    int used = std::min(macro.width, std::max(0, data_bits(macro.store) - macro.column * macro.width));
+    int used = std::min(macro.width, std::max(0, data_bits(macro) - macro.column * macro.width));
     if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
   }
   dv_ram_hold_until_read("u_lsc.u_table");
@@ -911,7 +1019,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
     const Macro& macro = macros[handle];
     if (macro.store == Store::kOther || macro.column != 0) continue;
     words[static_cast<size_t>(macro.store)].words += static_cast<unsigned long long>(
-        dv_ram_words_in_use_of(static_cast<int>(handle)) * (data_bits(macro.store) / stored_word_bits(macro.store)));
+        dv_ram_words_in_use_of(static_cast<int>(handle)) * (data_bits(macro) / stored_word_bits(macro.store)));
   }
 
   // Per macro word, as the macros alone would draw: reported only

@@ -803,6 +803,9 @@ constexpr StoreGroup kStoreGroups[] = {
     {"u_demosaic.u_window.u_line_store", 96, 24},
     {"u_out.u_chroma", 64, 32},
     {"u_ref_dma.u_cache", 128, 32},
+    {"u_stats.u_store.u_live_ram.", 308, 44},
+    {".u_zone_ram.", 308, 44},
+    {".u_hist_ram.", 44, 44},
 };
 
 int path_index(const std::string& path, const std::string& key) {

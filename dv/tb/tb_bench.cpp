@@ -196,6 +196,21 @@ void Bench::long_hold(bool on) {
     return;
   }
   if (long_holds_ == 0 || --long_holds_ > 0) return;
+
+  // A stall that began in the hold can outlast the release, for example an
+  // address that waits for its first W beat. The limit is set back only when
+  // every such run has ended, because its timer would be past the limit.
+  uint64_t limit = bus_timeout_before_hold_ & reg::kBusTimeoutMask;
+  if (limit != 0) {
+    auto young = [&](StallWatch& watch) { return watch.run_start == 0 || env_.cycle() - watch.run_start + 64 < limit; };
+    auto settled = [&] {
+      for (Channel channel : {Channel::kAw, Channel::kW, Channel::kB}) {
+        if (!young(env_.out_write.stall(channel)) || !young(env_.ref_write.stall(channel))) return false;
+      }
+      return young(env_.ref_read.stall(Channel::kAr)) && young(env_.ref_read.stall(Channel::kR));
+    };
+    env_.wait_until(settled, 400000, "every stall of a long hold to end");
+  }
   write(reg::kBusTimeout, bus_timeout_before_hold_);
 }
 

@@ -22,6 +22,7 @@ constexpr uint32_t kWatchdog = DA_ISP_WATCHDOG;
 constexpr uint32_t kAbortLimit = DA_ISP_ABORT_LIMIT;
 constexpr uint32_t kBusTimeout = DA_ISP_BUS_TIMEOUT;
 constexpr uint32_t kBusTimeoutReset = DA_ISP_BUS_TIMEOUT_RESET;
+constexpr uint32_t kBusTimeoutMask = DA_ISP_BUS_TIMEOUT_MASK;
 constexpr uint32_t kHistBase = DA_ISP_HIST_BASE;
 constexpr uint32_t kZonesBase = DA_ISP_ZONES_BASE;
 

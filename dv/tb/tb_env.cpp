@@ -325,7 +325,10 @@ void Env::flow_mark(int stage, int flags) {
   if (trace) std::printf("flow cycle %llu stage %d marks %d\n", static_cast<unsigned long long>(cycle_), stage, flags);
   if (flags & 4) flow_[stage].frames++;
   if (flags & 2) flow_[stage].rows++;
-  if (flags & 1) flow_[stage].ends++;
+  if (flags & 1) {
+    flow_[stage].ends++;
+    flow_[stage].end_cycles.push_back(cycle_);
+  }
 }
 
 std::string Env::flow_report() const {

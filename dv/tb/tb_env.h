@@ -94,6 +94,11 @@ class Env {
   std::string flow_report() const;
   uint64_t flow_rows(int stage) const { return flow_[stage].rows; }
   uint64_t flow_frames(int stage) const { return flow_[stage].frames; }
+  uint64_t flow_ends(int stage) const { return flow_[stage].ends; }
+  // Cycle of the index-th end of frame at a stage since the start, 0 before it
+  uint64_t flow_end_cycle(int stage, uint64_t index) const {
+    return index < flow_[stage].end_cycles.size() ? flow_[stage].end_cycles[index] : 0;
+  }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   bool ref_port_quiet() const;
   bool awvalid_waiting() const;
@@ -133,6 +138,7 @@ class Env {
     uint64_t frames = 0;
     uint64_t rows = 0;
     uint64_t ends = 0;
+    std::vector<uint64_t> end_cycles;
   };
   FlowCount flow_[kFlowStages];
 };

@@ -16,6 +16,15 @@ constexpr uint64_t kLineTime = 5760;
 // A frame whose last B response lies this close to the start of an abort may
 // end either way, because the done pulse and the abort are a few cycles apart.
 constexpr uint64_t kFateMargin = 8;
+// A frame is done only once its statistics are stored too. The copy starts
+// 33 cycles after the frame's last beat into the tone unit, or 2 cycles after
+// the frame-done of the frame before if that is later, and ends 261 cycles
+// after its start. The bench sees that beat at the colour matrix's output
+// and estimates the earlier frame-done, so a band around the store is either.
+constexpr uint64_t kStatsAfterLastBeat = 294;
+constexpr uint64_t kStatsAfterDoneBefore = 263;
+constexpr uint64_t kStatsMargin = 48;
+constexpr int kToneInputStage = 5;
 constexpr uint64_t kAddressTop = uint64_t{1} << 40;
 
 uint32_t pack(int low, int high) {
@@ -126,7 +135,7 @@ class Stress {
   void commit_behind(int id);
   void settle(uint64_t abort_cycle, const std::string& what);
   void finish_clean();
-  Fate fate_of(const Flight& flight, uint64_t abort_cycle);
+  Fate fate_of(const Flight& flight, uint64_t abort_cycle, uint64_t stored, uint64_t* ended);
   void compare_captures(size_t done);
   void check_dram(const std::vector<bool>& done);
   void check_irq(bool was_low, int cause, uint64_t fault_cycle, uint64_t limit);
@@ -144,6 +153,7 @@ class Stress {
   size_t fe_capture_start_ = 0;
   size_t burst_start_ = 0;
   uint32_t done_start_ = 0;
+  uint64_t tone_ends_start_ = 0;
   bool took_commit_ = false;
   std::map<std::string, int> tally_;
   bool start_fault_next_ = false;
@@ -342,6 +352,7 @@ void Stress::begin_episode() {
   fe_capture_start_ = env_.fe_frames().size();
   burst_start_ = env_.out_write.bursts().size();
   done_start_ = bench_.counter(reg::kCounterFrameDone);
+  tone_ends_start_ = env_.flow_ends(kToneInputStage);
   if (random_.chance(0.15)) {
     uint32_t mask = random_.below(256) | (random_.below(16) << 12);
     if (random_.chance(0.5)) mask |= 0xff;
@@ -1280,8 +1291,9 @@ bool Stress::hold_abort_open(const std::function<void()>& during) {
 // A frame whose every byte is in DRAM and whose last response came well
 // before the abort must end done; one that is incomplete, or answered well
 // after, must end aborted.
-Fate Stress::fate_of(const Flight& flight, uint64_t abort_cycle) {
-  if (flight.faulted) return Fate::kAborted;
+Fate Stress::fate_of(const Flight& flight, uint64_t abort_cycle, uint64_t stored, uint64_t* ended) {
+  *ended = UINT64_MAX / 2;
+  if (flight.faulted || stored == UINT64_MAX) return Fate::kAborted;
   std::set<uint64_t> words;
   bool complete = true;
   for (const std::vector<da::ByteRow>& rows : {flight.expected.y_rows(), flight.expected.uv_rows()}) {
@@ -1321,8 +1333,9 @@ Fate Stress::fate_of(const Flight& flight, uint64_t abort_cycle) {
     }
     if (!beats.empty()) return Fate::kAborted;
   }
-  if (last + kFateMargin < abort_cycle) return Fate::kDone;
-  if (last > abort_cycle + kFateMargin) return Fate::kAborted;
+  *ended = std::max(last, stored);
+  if (last > abort_cycle + kFateMargin || stored > abort_cycle + kStatsMargin) return Fate::kAborted;
+  if (last + kFateMargin < abort_cycle && stored + kStatsMargin < abort_cycle) return Fate::kDone;
   return Fate::kEither;
 }
 
@@ -1333,8 +1346,12 @@ void Stress::settle(uint64_t abort_cycle, const std::string& what) {
 
   uint32_t done = bench_.counter(reg::kCounterFrameDone) - done_start_;
   std::vector<bool> ended_done;
+  uint64_t ended_before = 0;
   for (size_t index = 0; index < flights_.size(); index++) {
-    Fate fate = fate_of(flights_[index], abort_cycle);
+    uint64_t last_beat = env_.flow_end_cycle(kToneInputStage, tone_ends_start_ + index);
+    uint64_t stored = last_beat ? std::max(last_beat + kStatsAfterLastBeat, ended_before + kStatsAfterDoneBefore)
+                                : UINT64_MAX;
+    Fate fate = fate_of(flights_[index], abort_cycle, stored, &ended_before);
     bool is_done = index < done;
     if ((is_done && fate == Fate::kAborted) || (!is_done && fate == Fate::kDone)) {
       bench_.check(false, "after a " + what + ", frame " + std::to_string(index + 1) + " of " +

@@ -62,6 +62,7 @@ void Bench::reset_both() {
   env_.reset(8);
   model_.reset();
   frames_done_ = 0;
+  long_holds_ = 0;
   env_.merge_frames().clear();
   env_.fe_frames().clear();
 }
@@ -185,6 +186,33 @@ void Bench::clear_errors() { write(reg::kErrStatus, 0xffffffffu); }
 uint32_t Bench::counter(int index) { return env_.read(reg::counter(index)); }
 
 uint32_t Bench::status() { return env_.read(reg::kStatus); }
+
+// A reset sets BUS_TIMEOUT back by itself, so it ends every hold.
+void Bench::long_hold(bool on) {
+  if (on) {
+    if (long_holds_++ > 0) return;
+    bus_timeout_before_hold_ = model_.apb_read(reg::kBusTimeout);
+    write(reg::kBusTimeout, 0);
+    return;
+  }
+  if (long_holds_ == 0 || --long_holds_ > 0) return;
+
+  // A stall that began in the hold can outlast the release, for example an
+  // address that waits for its first W beat. The limit is set back only when
+  // every such run has ended, because its timer would be past the limit.
+  uint64_t limit = bus_timeout_before_hold_ & reg::kBusTimeoutMask;
+  if (limit != 0) {
+    auto young = [&](StallWatch& watch) { return watch.run_start == 0 || env_.cycle() - watch.run_start + 64 < limit; };
+    auto settled = [&] {
+      for (Channel channel : {Channel::kAw, Channel::kW, Channel::kB}) {
+        if (!young(env_.out_write.stall(channel)) || !young(env_.ref_write.stall(channel))) return false;
+      }
+      return young(env_.ref_read.stall(Channel::kAr)) && young(env_.ref_read.stall(Channel::kR));
+    };
+    env_.wait_until(settled, 400000, "every stall of a long hold to end");
+  }
+  write(reg::kBusTimeout, bus_timeout_before_hold_);
+}
 
 // Where the traffic stands, for a timeout message
 std::string Bench::progress() {

@@ -310,7 +310,8 @@ When a timer reaches ``BUS_TIMEOUT`` the master raises a fatal
 ``BUS_TIMEOUT`` fault, logged with the master in the exposure field
 (0 ``m_out``, 1 ``m_ref``) and the channel code in the line field. A timer
 that has fired raises nothing more until its condition has been false for a
-cycle. When several timers of a master reach the limit in the same cycle,
+cycle. A write of ``BUS_TIMEOUT`` below the count of a running timer makes
+that timer fire at once. When several timers of a master reach the limit in the same cycle,
 the master raises one fault per cycle, in the order of the channel codes,
 lowest first, so the lowest channel is logged. The timers run during an abort
 too. ``bready`` and ``rready`` are high

@@ -201,7 +201,9 @@ window word" of the interface specification, with A = value[15:0] and
 B = value[31:16]. The copy decodes and encodes again, so a single error in
 the live RAM is corrected on the way. Each codeword corrected by the copy or
 by an APB read counts once on the unit's buffer report
-(``CNT_BUFFER_CORRECTED``, ``PIXEL_CORRECTED``). A value with an
+(``CNT_BUFFER_CORRECTED``, ``PIXEL_CORRECTED``). A read counts only the
+codewords of the value it returns, although the RAM word read holds the whole
+zone record. A value with an
 uncorrectable codeword is copied as read and read over APB with ``pslverr``.
 The unit's buffer report never raises ``BUFFER_UNCORRECTABLE``, because a
 statistics word feeds no pixel.

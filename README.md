@@ -9,13 +9,17 @@ bit flip, and every frame either completes or aborts cleanly with an
 interrupt.
 
 ```
- s_axis (32 bit, 3 exposures)                              apb ──> regs + ctrl ──> irq
+ s_axis (32 bit, 3 exposures)                      apb ──> regs + ctrl (watchdog) ──> irq
    │
- align ─ fe ─ merge ─ tnr ─ sdn ─ demosaic ─ ccm ─ tone ─ out ──> m_out (AXI4 128 bit)
- stagger  DPC  HDR     3x3   5x5    5x5       3x3   global  YUV 4:2:0
- pool     LSC  sample  temp. denoise                curve   Y and UV writers
-                        │
+ align ─ fe ─ merge ─ tnr ─ sdn ─ demosaic ─ ccm ─ tone ─── out ──> m_out (AXI4 128 bit)
+ stagger  DPC  HDR     3x3   5x5    5x5       3x3   local     YUV 4:2:0, Y and UV
+ pool     LSC  sample  temp. denoise                gain,     writers, CRC-32
+                        │                           curve
+                        │                             │
+                        │                           stats: AE histogram, AWB zones,
+                        │                                  zone gains for the next frame
                       ref_dma: tile cache, reference reads and writes ──> m_ref (AXI4 128 bit)
+ bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
 ## Features
@@ -53,15 +57,26 @@ interrupt.
   `BUFFER_UNCORRECTABLE`.
 - 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
   CFA orders, 3x3 colour matrix, log-indexed global tone curve.
+- Local tone mapping: a per-pixel gain interpolated bilinearly between the
+  zone centres of a grid of up to 16 x 16 zones (32 to 256 pixels a side),
+  built from the previous frame's statistics as a target over the zone mean,
+  clamped to programmable limits. The grid is unity after reset, enable and
+  abort and across a change of frame size or zone layout, so output timing
+  never decides which statistics a frame uses.
+- AE and AWB statistics on the linear RGB entering tone: a 256-bin
+  logarithmic luminance histogram that takes both pixels of a beat every
+  clock, and per zone the R, G and B sums and count over pixels below the AWB
+  level, the luminance sum and the pixel count. Results of the last completed
+  frame are read over APB from two result banks under interleaved SEC-DED.
 - RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with
   burst buffers under interleaved SEC-DED, up to 16 bursts outstanding and no
-  burst across 4 KB.
+  burst across 4 KB. A CRC-32 per plane per frame is readable at frame done.
 - APB4 registers with a shadow set, two contexts, double-banked tables
   switched only when written, event counters, an error log and one interrupt.
-- Clean abort and restart at the next frame start without reset.
-
-Local tone mapping, AE and AWB statistics, the frame watchdog, bus timeouts
-and the CRC signatures are not part of this release.
+- Clean abort and restart at the next frame start without reset. A frame
+  watchdog, a timeout on every channel of both AXI masters (4,096 cycles
+  after reset) and a sticky bus-hang status when an abort cannot retire its
+  transactions.
 
 ## Build and test
 
@@ -106,18 +121,24 @@ DMA unit tests, but was not run on this release.
 |---|---|---|---|
 | Throughput, 3840 x 64 strip, D2 = 16, D1 = 0, 8, 16, 25 % W backpressure, temporal denoiser off | TREADY never low | 0 low cycles in each | `make test` (`throughput_d1_*`) |
 | Throughput, 3840 x 64 strips back to back, temporal denoiser on with history, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters, D2 = 0 and 16 | TREADY never low | 0 low cycles in each | `make test` (`temporal_throughput_d2_*`) |
-| Interrupt after a stream or output bus fault | within 5,760 cycles | 1 to 2 cycles | `make test` (`recovery_*`) |
-| Interrupt after a reference read or write error | within 5,760 cycles | 1 cycle | `make test` (`temporal_read_error_*`, `temporal_write_error_*`) |
-| First frame after the next clean start | bit exact | bit exact in every recovery test | `make test` (`recovery_*`) |
+| Interrupt after a stream fault (every kind) or an output write error | within 5,760 cycles | 1 cycle, 2 for a beat gap | `make test` (`recovery_*`, `recovery_latency_*`) |
+| Interrupt after a reference read or write error | within 5,760 cycles | 2 and 1 cycles | `make test` (`recovery_latency_ref_read`, `recovery_latency_ref_write`, `temporal_read_error_*`, `temporal_write_error_*`) |
+| Interrupt after a watchdog expiry, input stopped mid-frame | within 5,760 cycles | 2 cycles after the limit, one or two frames in flight | `make test` (`recovery_latency_watchdog`, `watchdog_*`) |
+| Interrupt after a hung slave (AWREADY, WREADY or B on `m_out`; AWREADY, WREADY, B, ARREADY or R on `m_ref`), reset bus timeout | within 5,760 cycles | 4,096 cycles from the first cycle of the stall, every channel | `make test` (`bus_timeout_out_*`, `bus_timeout_ref_*`) |
+| Bus timeouts in normal traffic, 256-cycle reads, 25 % backpressure | none | none; longest waits AW 5, W 8, B 70, AR 6, R 257 cycles | `make test` (`bus_timeout_quiet_traffic`) |
+| First frame after the next clean start | bit exact | bit exact in every recovery, watchdog and bus-timeout test, CRCs and result frame included | `make test` (`recovery_*`, `bus_timeout_*`, `watchdog_*`) |
+| Statistics, zone gains and CRCs of every completed frame, with content, zone layout, target, limits, AWB level and frame size changing and frames aborted in between | bit exact | bit exact over 14 frames, 3 aborted | `make test` (`tone_stats_sequence`) |
+| Local tone mapping, dark and bright zones, six grid settings, 25 % W backpressure, a 50,000-cycle AWREADY stall, a frame-size change | bit exact | bit exact | `make test` (`tone_ltm_*`) |
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.034 % | `make test` (`accuracy_*`) |
 | Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % across every exponent-0 segment edge, 0.091 % on the dark level-1 case | `make test` (`accuracy_*`, `sample_edges`, `sample_dark`) |
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.2 dB or more | `make test` (`accuracy_*`) |
 | The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 76.9, V 77.1 dB | `make test` (`temporal_accuracy`) |
+| The same with local tone mapping on, gains at both limits | at least 48 dB | Y 69.0, U 72.3, V 72.3 dB | `make test` (`tone_ltm_psnr`) |
 | Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, temporal denoiser off | at most 0.5 % | Y 0.108 %, UV 0.0055 %, no sample changed silently, no frame aborted | `make test` (`resilience_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.053 %, UV 0.0032 %, no frame aborted | `make test` (`resilience_1pct`) |
 | Output MRED over Y, U and V, seven frames with the temporal denoiser on and history, flips in every RAM model and every DRAM reference word, F1 = 4 % / 1 % | at most 0.5 % | 0.057 % / 0.015 %, no frame aborted | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
 | Reference fallback: read errors on tiles, broken and flagged words in one frame | bit exact | bit exact, fallback tiles included | `make test` (`temporal_faults_one_frame`, `temporal_flagged_edge_*`) |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | missed by 38 ps (see known issues), 606,271 cells, 126,926 registers, worst path in merge | `make synth` |
+| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | missed by 6 ps (see known issues), 710,375 cells, 149,738 registers, worst path in the output colour conversion | `make synth` |
 
 Nine further seeds of `resilience_4pct` and `resilience_1pct`, run by hand,
 gave Y 0.071 % to 0.17 % and 0.014 % to 0.053 %, with no frame aborted.

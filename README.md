@@ -153,22 +153,32 @@ netlist and the gate-level test were not run either.
 
 - `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
   the other checks, so it is covered by the aligner's unit test only.
-- Synthesis misses 600 MHz by 38 ps on this release (`make synth`, a
-  timing estimate at the slow ASAP7 corner), on a weight times value product
-  in the merge lane. The best figure of this release's work was the clock
-  met with 3 ps to spare, on the tree before the last review fixes. Four
-  paths were mended in the RTL along the way (colour-conversion and merge
-  settings selected a stage ahead of their multiplies, the sample encoder's
-  reciprocal product split in two, the register write selects decoded a
-  cycle ahead), and each run then reported a different path 10 ps to 40 ps
-  short. The misses are within the few percent by which a layout differs
-  from the estimate, and layout was not run.
-- The design grew from 329,204 to about 600,000 cells. Most of the growth is
+- The reference model does not run the watchdog, the bus timeouts or the bus
+  hang. The top-level tests of those check `ERR_STATUS`, `ERR_CAUSE`,
+  `ERR_LINE` and `STATUS.bus_hang` against the interface specification
+  directly, and let the model abort its frames through another fatal cause.
+- Two bus timers of one master cannot be made to expire in the same cycle
+  from the ports, because the writer raises W a cycle after AW. The order of
+  faults that expire together is covered by `common_axi_timeout` only.
+- Synthesis misses 600 MHz by 6 ps on this release (`make synth`, a timing
+  estimate at the slow ASAP7 corner), on the colour-conversion product in
+  the output unit, a 16 x 13 multiply alone in its stage. The previous
+  release's 38 ps path (the merge blend product) is gone: the blend now
+  multiplies four 9-bit pieces of the value, and the ratio products three
+  10-bit pieces with one settings register per lane. Between those runs the
+  worst path moved to a merge ratio product (82 ps short) and to the spatial
+  denoiser's tap select (14 ps short, on the tree before the new units). A
+  pixel register per matrix row in front of the colour conversion did not
+  help, because synthesis merged the copies, so it was taken out again. Per
+  the rule of two attempts the miss is listed. Paths move by 10 ps to 80 ps
+  from run to run, and layout was not run.
+- The design grew from 329,204 to about 710,000 cells. Most of the growth is
   the sample decoders and encoders: each four-row line store holds 16
   decoders and 8 encoders for concealment, and sdn and demosaic decode 18
   window positions each. Decoding each column once in the window would
   remove about 20 decoders per unit. The temporal denoiser adds about
-  106,000 cells and the reference DMA about 32,000.
+  106,000 cells, the reference DMA about 32,000 and the statistics unit
+  about 57,000, most of it the histogram's 256 counters in flops.
 - Front-end window words (72 bits) and line-store words (96 bits) sit on
   32-bit RAM macros, so one pixel's codeword can span two macros. Two single
   flips, one in each macro, at the same read then make that pixel
@@ -178,8 +188,10 @@ netlist and the gate-level test were not run either.
   below it. A flip that lands after that read, or one in word 0 of the row,
   which that read takes from a flop copy, is acted on but never counted.
 - The ghost, SDN, tone and noise tables (two banks each), the control
-  registers, the skid registers between units and the output writers' burst
-  descriptors are flops without a code. The resilience tests flip bits in RAM
+  registers, the skid registers between units, the output writers' burst
+  descriptors, the live histogram, the zone-row sums and both zone-gain
+  grids are flops without a code. The statistics flops are rebuilt every
+  frame, so a flip there lasts one frame of statistics or gains. The resilience tests flip bits in RAM
   macros and DRAM reference words only, so none of these takes a flip there.
 - `resilience_*` keep the temporal denoiser off so that every counter and
   sample can be compared with the model under the same flips, and

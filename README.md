@@ -88,9 +88,10 @@ make mutants
 ```
 
 It needs Verilator 5.052, slang, SymbiYosys with eqy, g++, ccache and the
-synthesis tool. On an eight-core machine `.ci/run` took 24 to 26 minutes,
-14 to 15 of them in `make mutants` and 10 in lint, elaboration, proofs and
-tests.
+synthesis tool. On an eight-core machine `.ci/run` took 29 minutes on a
+clean clone of this release, 18.5 of them in `make mutants` (46 rows, 42
+killed or proved, 4 skipped) and 10 in lint, elaboration, proofs and 198
+top-level tests.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step. Further targets:
 
@@ -111,9 +112,9 @@ The specification is `doc/interface.rst` with the unit chapters in
 Software uses `sw/da_isp_regs.h`.
 
 `make coverage` is not part of CI, because it builds every testbench again
-with coverage counters and took 44 minutes at `-j4` on a shared machine in
-the previous release. It now also runs the temporal denoiser and reference
-DMA unit tests, but was not run on this release.
+with coverage counters and took 44 minutes at `-j4` on a shared machine two
+releases ago, for a design half the present size. It now also runs the
+temporal denoiser, reference DMA and statistics unit tests.
 
 ## Measured results
 
@@ -143,10 +144,12 @@ DMA unit tests, but was not run on this release.
 Nine further seeds of `resilience_4pct` and `resilience_1pct`, run by hand,
 gave Y 0.071 % to 0.17 % and 0.014 % to 0.053 %, with no frame aborted.
 
-Coverage (`make coverage`) was not run on this release. Its last figures
-(100.0 % of lines, 99.7 % of branches) were measured before the temporal
-denoiser, the reference DMA and the sample codec were added, so they do not
-apply to this design. Layout (`make pnr`), the equivalence check of a routed
+Coverage (`make coverage`) was started on this release's tree and stopped
+after 45 minutes, still inside the build of the instrumented top-level
+testbench, to leave the machine to the CI run, so this release has no
+coverage figures. The last ones (100.0 % of lines, 99.7 % of branches) were
+measured before the temporal denoiser, the reference DMA, the sample codec
+and the statistics unit were added, so they do not apply to this design. Layout (`make pnr`), the equivalence check of a routed
 netlist and the gate-level test were not run either.
 
 ## Known issues
@@ -204,10 +207,13 @@ netlist and the gate-level test were not run either.
 - The reference base and stride registers ignore their low 8 bits, so
   software that programs a base or stride that is not a multiple of 256 gets
   the address rounded down rather than an error.
-- CI takes about 25 minutes. Lint, elaboration, proofs and tests take about
-  10 of them, at the aim of ten; the mutants take 15, because each row builds
-  and runs one unit test, and two reference DMA rows end only on the unit
-  test's cycle watchdog.
+- CI takes about 29 minutes. Lint, elaboration, proofs and tests take about
+  10 of them, at the aim of ten; the mutants take 18.5, because each row
+  builds and runs one unit test, and two reference DMA rows end only on the
+  unit test's cycle watchdog.
+- Coverage is not part of CI, although every unit now runs at the top
+  level, and its 90 % line and branch target was not measured on this
+  release (see Measured results).
 
 ## Repository
 

@@ -8,6 +8,12 @@ of cycles later together with the same column of the ROWS rows above it. The
 stored rows are kept as protected words, so a flip in a RAM is corrected in
 the head or hidden by concealment before a filter sees it.
 
+Every pixel leaves the store decoded, as a tap that holds its class, its
+wide value W and its linear value L (see "HDR sample" in the interface
+specification). Each stored pixel is decoded once per read, by one decoder
+per lane and row, and the units behind the store take the decoded taps and
+decode nothing themselves.
+
 A beat carries two horizontally adjacent pixels, pixel 0 on the left. Rows
 are in raster order. The store has no backpressure and takes at most one
 beat per cycle, with gaps of any length between beats.
@@ -66,11 +72,11 @@ Ports
      - out
      - logic
      - a beat is present
-   * - ``out_px``
+   * - ``out_tap``
      - out
-     - ``hdr_t [ROWS:0][1:0]``
-     - ``[0]`` is the input beat as it came in, ``[i]`` the same beat
-       position i rows above
+     - ``tap_t [ROWS:0][1:0]``
+     - ``[0]`` is the input beat, decoded, ``[i]`` the same beat position
+       i rows above, corrected or concealed
    * - ``out_row_valid``
      - out
      - ``[ROWS:0]``
@@ -98,7 +104,28 @@ them the row directly above is not valid while the rows above that are.
 
 ``out_row_valid[i]`` is therefore set when the row i rows above the current
 one exists in this frame and was sent with ``in_store`` high. Where it is
-clear, ``out_px[i]`` is zero and the row counts no events.
+clear, ``out_tap[i]`` is zero and the row counts no events.
+
+A tap (``tap_t`` in ``da_pkg``) has three fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``cls``
+     - ``px_class_e``
+     - class of the pixel
+   * - ``wide``
+     - ``wide_t``
+     - W, u20.14
+   * - ``lin``
+     - ``lin_t``
+     - L = (W + 128) >> 8, u20.6
+
+The input beat's taps (``out_tap[0]``) are the decoded input pixels with
+their classes as they came in.
 
 The caller must keep these rules, which the bound checker asserts:
 
@@ -151,46 +178,54 @@ Correction and concealment
 
 Every stored pixel is decoded with the protected-word decoder. A pixel is
 good when neither ``head_fail`` nor ``mantissa_fail`` is set, and a corrected
-head still counts as good. A good pixel comes out as decoded, with its head
-corrected and its class as it was stored.
+head still counts as good. A good pixel comes out with its head corrected,
+its class as it was stored, and the W and L of its exponent and mantissa.
 
 A pixel that is not good is concealed from its neighbours of the same colour
 in the same stored row, at x - 2 and x + 2. These are the same pixel of the
 previous and of the next beat. In the first beat of a row, x - 2 is replaced
-by x + 2, and in the last beat, x + 2 by x - 2. The neighbours are decoded to
-their wide values W (u20.14, see "HDR sample" in the interface specification)
-with ``da_sample_dec``, and the pixel becomes:
+by x + 2, and in the last beat, x + 2 by x - 2. The concealed value is
+formed in W and is not rounded to a sample:
 
 .. list-table::
    :header-rows: 1
 
    * - Good neighbours
-     - Output
+     - W of the output
+     - Class
    * - both
-     - the rounding of v = (W(left) + W(right)) >> 1, with class concealed
+     - (W(left) + W(right)) >> 1
+     - concealed
    * - one
-     - the rounding of v = W of that neighbour, with class concealed
+     - W of that neighbour
+     - concealed
    * - none
-     - class invalid, exponent 0, mantissa 0
+     - 0
+     - invalid
 
-The rounding is that of "HDR sample", done by ``da_sample_enc``. A single
-good neighbour therefore gives back its own exponent and mantissa, and so
-does the mean of two equal neighbours. A pixel at a row end whose mirrored
-neighbours coincide takes that neighbour's value.
+L of a concealed or invalid pixel is (W + 128) >> 8 of the W in the table.
+A pixel at a row end whose mirrored neighbours coincide takes that
+neighbour's value. The neighbours' own classes do not pass to the output.
 
 Events
 ------
 
-Each stored pixel counts at most once, at the first read of its row. That
-read comes from the row directly below it, where the stored row sits at
-distance 1 (``out_px[1]``). Reads at distances 2 and up correct and conceal
-the same way but count nothing.
+Every stored pixel is read once by each of the rows below it that the
+store serves, at distances 1 to ROWS. Each read corrects and conceals as the
+section above says. A read finds a pixel clean when the decoder reports
+neither a corrected head nor a failure.
+
+Each stored pixel counts exactly once per frame, at the first of its reads
+that finds it not clean, with the kind found at that read. Later reads of
+the same stored pixel count nothing, whatever they find. A flip that lands
+in a RAM word after some reads of it is therefore counted at the next read
+that sees it, unless an earlier read has already counted that pixel.
 
 .. list-table::
    :header-rows: 1
 
    * - Count
-     - Pixel at distance 1
+     - Pixel at the counting read
    * - corrected
      - good, with the head corrected
    * - concealed
@@ -198,14 +233,17 @@ the same way but count nothing.
    * - invalid
      - not good, no good neighbour
 
-Nothing counts where ``out_row_valid[1]`` is clear, so the rows after a row
-sent with ``in_store`` low count nothing, and neither does the last stored
-row of a frame that no further row reads. A flip that reaches a RAM word only
-after its distance-1 read is handled by the later reads but never counted.
-The same holds for a flip in word 0 of the row directly above, because that
-word comes from the flop copy at distance 1 (see Storage).
+The store keeps one seen bit per stored pixel for this. The seen bits are
+held in a RAM of their own under bit-interleaved SEC-DED pairs, so a single
+or adjacent double flip there is corrected and changes no count. Corrections
+of seen bits are not counted anywhere. A seen word that is uncorrectable is
+taken as all clear, so its pixels may count again.
 
-A beat counts at most two of each kind, one per lane. Its counts appear in
+Nothing counts where ``out_row_valid[i]`` is clear, so the rows after a row
+sent with ``in_store`` low read nothing, and the last stored rows of a frame
+are read, and counted, only by the rows that follow them in that frame.
+
+A beat counts at most ROWS of each kind per lane. Its counts appear in
 ``out_events`` in the cycle after its ``out_valid``, and are zero in every
 other cycle.
 

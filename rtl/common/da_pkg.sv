@@ -103,6 +103,13 @@ package da_pkg;
   typedef logic [WIDE_W-1:0] wide_t;
   typedef logic [$clog2(WIDE_W)-1:0] lead_t;
 
+  // Decoded pixel, as the line store hands it to the windows
+  typedef struct packed {
+    px_class_e cls;
+    wide_t     wide;  // W
+    lin_t      lin;   // L = (W + 128) >> 8
+  } tap_t;
+
   // Pipeline depth of the sample decoder (da_sample_dec) and encoder (da_sample_enc).
   localparam int unsigned SAMPLE_DEC_LAT = 3;
   localparam int unsigned SAMPLE_ENC_LAT = 7;
@@ -258,7 +265,7 @@ package da_pkg;
   } fault_t;
 
   // EVENT INCREMENTS, ONE CYCLE EACH
-  localparam int unsigned EVENT_W = 3;
+  localparam int unsigned EVENT_W = 4;  // up to 4 rows x 2 lanes of one kind per beat
 
   typedef logic [EVENT_W-1:0] event_count_t;
 

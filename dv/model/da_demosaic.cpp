@@ -46,7 +46,7 @@ std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const Stor
     auto tap = [&](int dy, int col) -> int64_t {
       int row = rows[dy + 2];
       int c = mirror(col, width);
-      return (row == y + 2 ? input.at(row, c) : stored.at(y + 2, row, c)).lin();
+      return row == y + 2 ? input.at(row, c).lin() : stored.at(y + 2, row, c).lin();
     };
 
     for (int x = 0; x < width; ++x) {

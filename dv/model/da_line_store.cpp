@@ -15,14 +15,27 @@ struct Flip {
   int from_row;
 };
 
+enum Kind { kNone = -1, kCorrected = 0, kConcealed = 1, kInvalid = 2 };
+
 }  // namespace
 
-const Sample& StoreView::at(int reading_row, int row, int col) const {
+int store_seen_from(int row, int col, int reads) {
+  int first_ram_reader = col < kWordPixels ? row + 2 : row + 1;
+  return first_ram_reader + std::max(reads, 0);
+}
+
+int Tap::exponent() const {
+  if (wide < (uint64_t(1) << 19)) return 0;
+  int lead = 63 - __builtin_clzll(wide);
+  return std::min(lead - 18, 15);
+}
+
+Tap StoreView::at(int reading_row, int row, int col) const {
   if (!affected.data.empty() && affected.at(row, col)) {
     auto found = overrides.find({reading_row, row, col});
     if (found != overrides.end()) return found->second;
   }
-  return base->at(row, col);
+  return tap_of(base->at(row, col));
 }
 
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
@@ -38,7 +51,8 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
   std::map<std::pair<int, int>, std::vector<Flip>> flips_of;
   for (const WordFlip& flip : flips) {
     if (flip.row < 0 || flip.row >= height || flip.col < 0 || flip.col >= width) continue;
-    flips_of[{flip.row, flip.col}].push_back({uint32_t(flip.mask) & 0xFFFFFF, flip.from_row});
+    int from_row = flip.reads >= 0 ? store_seen_from(flip.row, flip.col, flip.reads) : flip.from_row;
+    flips_of[{flip.row, flip.col}].push_back({uint32_t(flip.mask) & 0xFFFFFF, from_row});
     view.affected.at(flip.row, flip.col) = 1;
   }
 
@@ -60,19 +74,19 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
     return !decoded.head_fail && !decoded.mantissa_fail;
   };
 
-  // Only the row directly below counts, so a flip seen later, or one in word
-  // 0 that this row takes from the flop copy, is never counted
+  // Every read from distance 1 to rows corrects and conceals. A pixel counts
+  // once, at its first read that is not clean, with the kind of that read.
   for (const auto& [where, unused] : flips_of) {
     auto [row, col] = where;
-    int first_reader = row + 1;
     int last_reader = std::min(row + rows, height + rows / 2 - 1);
+    bool counted = false;
     for (int reader = row + 1; reader <= last_reader; ++reader) {
       ProtDecode own = decode(reader, row, col);
-      Sample output;
-      int event = -1;
+      Tap output;
+      Kind kind = kNone;
       if (good(own)) {
-        output = own.sample;
-        if (own.corrected) event = 0;
+        output = tap_of(own.sample);
+        if (own.corrected) kind = kCorrected;
       } else {
         int left_col = col - 2, right_col = col + 2;
         if (left_col < 0) left_col = right_col;
@@ -80,15 +94,20 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
         ProtDecode left = decode(reader, row, left_col);
         ProtDecode right = decode(reader, row, right_col);
         if (good(left) && good(right)) {
-          output = round_wide((left.sample.wide() + right.sample.wide()) >> 1, kClassConcealed);
+          output = Tap{kClassConcealed, (left.sample.wide() + right.sample.wide()) >> 1};
+          kind = kConcealed;
         } else if (good(left) || good(right)) {
-          output = round_wide((good(left) ? left : right).sample.wide(), kClassConcealed);
+          output = Tap{kClassConcealed, (good(left) ? left : right).sample.wide()};
+          kind = kConcealed;
         } else {
-          output = Sample{kClassInvalid, 0, 0};
+          output = Tap{kClassInvalid, 0};
+          kind = kInvalid;
         }
-        event = output.cls == kClassInvalid ? 2 : 1;
       }
-      if (reader == first_reader && event >= 0) ++events.count[first_counter + event];
+      if (!counted && kind != kNone) {
+        ++events.count[first_counter + kind];
+        counted = true;
+      }
       view.overrides[{reader, row, col}] = output;
     }
   }

@@ -179,14 +179,25 @@ struct RawFrame {
 // Flips applied to a stored word for as long as the pixel is held. Rows and
 // columns are frame coordinates of the pixel (or of the beat's left pixel).
 // In the line stores a flip is seen by reading rows from from_row on, the
-// two rows generated after the frame being rows H and H + 1.
+// rows generated after the frame being rows H and up. A line-store flip may
+// instead be placed by the RAM reads of its word that come before it
+// (reads >= 0), as the RAM models place it, and from_row then follows from
+// the read order of the store.
 struct WordFlip {
   int exposure = 0;  // pool and fe window only
   int row = 0;
   int col = 0;
   uint64_t mask = 0;  // XOR on the stored word
   int from_row = 0;   // line stores only
+  int reads = -1;     // line stores only, RAM reads of the word before the flip lands
 };
+
+// LINE STORE READ ORDER
+// Word p of a stored row holds columns 4p to 4p + 3 and is read from its RAM
+// once by each row below it. Word 0 is read from the RAM only from the
+// second row below on, because the row directly below takes it from a copy
+// in flops. A flip after n RAM reads is therefore seen from this row on.
+int store_seen_from(int row, int col, int reads);
 
 // A reference tile is the read burst of 16 words that holds pixels 16 * tile
 // to 16 * tile + 15 of a reference row.

@@ -22,20 +22,22 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
   if (choices) choices->assign(input.data.size(), SdnChoice{});
 
   // Row y + 2 is the incoming row, the rest come from the line store
-  auto tap = [&](int y, int row, int col) -> const Sample& {
+  auto tap = [&](int y, int row, int col) -> Tap {
     int r = mirror(row, height);
     int c = mirror(col, width);
-    return (r == y + 2) ? input.at(r, c) : stored.at(y + 2, r, c);
+    return (r == y + 2) ? tap_of(input.at(r, c)) : stored.at(y + 2, r, c);
   };
 
+  // A concealed centre need not be a sample. Its strength is taken from the
+  // binade of its W, and a bypassed one leaves as the rounding of its W.
   for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
-      const Sample& centre = stored.at(y + 2, y, x);
+      const Tap centre = stored.at(y + 2, y, x);
       Sample& out = output[size_t(y) * width + x];
-      int64_t strength = std::min<int64_t>(table[centre.exponent & 15], 128);
+      int64_t strength = std::min<int64_t>(table[centre.exponent()], 128);
       if (!cfg.sdn_enable || strength == 0 || centre.cls == kClassSaturated ||
           centre.cls == kClassInvalid) {
-        out = centre;
+        out = centre.sample();
         continue;
       }
 
@@ -45,8 +47,8 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
       int best_direction = 0;
       for (int direction = 0; direction < 4; ++direction) {
         const int* pair = kSdnPair[direction];
-        const Sample& pa = tap(y, y + pair[0], x + pair[1]);
-        const Sample& pb = tap(y, y + pair[2], x + pair[3]);
+        const Tap pa = tap(y, y + pair[0], x + pair[1]);
+        const Tap pb = tap(y, y + pair[2], x + pair[3]);
         int64_t a = pa.cls == kClassInvalid ? c : int64_t(pa.lin());
         int64_t b = pb.cls == kClassInvalid ? c : int64_t(pb.lin());
         int64_t gradient = std::llabs(a - c) + std::llabs(b - c);

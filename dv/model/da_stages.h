@@ -30,6 +30,21 @@ inline int mirror(int index, int size) {
   return index;
 }
 
+// Decoded pixel as the line store hands it on: class and W. A concealed
+// pixel carries the mean of its neighbours, which need not be a sample.
+struct Tap {
+  uint8_t cls = kClassValid;
+  uint64_t wide = 0;
+
+  uint32_t lin() const { return uint32_t((wide + 128) >> 8); }
+  int exponent() const;  // binade of W, as the exponent of a sample
+  Sample sample() const { return round_wide(wide, cls); }
+  bool operator==(const Tap& other) const { return cls == other.cls && wide == other.wide; }
+  bool operator!=(const Tap& other) const { return !(*this == other); }
+};
+
+inline Tap tap_of(const Sample& sample) { return Tap{sample.cls, sample.wide()}; }
+
 // Direction and strength of a filtered pixel, direction -1 where bypassed
 struct SdnChoice {
   int direction = -1;
@@ -131,9 +146,9 @@ namespace da {
 struct StoreView {
   const Plane<Sample>* base = nullptr;
   Plane<uint8_t> affected;
-  std::map<std::tuple<int, int, int>, Sample> overrides;  // reading row, row, col
+  std::map<std::tuple<int, int, int>, Tap> overrides;  // reading row, row, col
 
-  const Sample& at(int reading_row, int row, int col) const;
+  Tap at(int reading_row, int row, int col) const;
 };
 
 // Counts go to first_counter (corrected), + 1 (concealed) and + 2 (invalid).

@@ -145,10 +145,10 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
 
   // Two stored rows, read by the row below and the flushed row H
   StoreView stored = line_store(input, injection.tnr_store, result.events, kCntTnrCorrected, 2);
-  auto current = [&](int y, int row, int col) -> const Sample& {
+  auto current = [&](int y, int row, int col) -> Tap {
     int r = mirror(row, height);
     int c = mirror(col, width);
-    return (r == y + 1) ? input.at(r, c) : stored.at(y + 1, r, c);
+    return (r == y + 1) ? tap_of(input.at(r, c)) : stored.at(y + 1, r, c);
   };
 
   result.tnr.resize(count);
@@ -160,7 +160,7 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
   for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
       const size_t i = size_t(y) * width + x;
-      const Sample& centre = current(y, y, x);
+      const Tap centre = current(y, y, x);
       RefTap r = read.tap(y, y, x);
 
       if (r.usable) {
@@ -177,7 +177,7 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
       for (int dy = -1; dy <= 1; ++dy) {
         for (int dx = -1; dx <= 1; ++dx) {
           RefTap tap = read.tap(y, y + dy, x + dx);
-          const Sample& c = current(y, y + dy, x + dx);
+          const Tap c = current(y, y + dy, x + dx);
           if (!tap.good || c.cls == kClassInvalid) continue;
           int64_t difference = int64_t(c.lin()) - int64_t(tap.sample.lin());
           sad += uint64_t(difference < 0 ? -difference : difference);
@@ -201,9 +201,10 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
       int weight = blend ? std::min(ramp, cap) : 0;
       int history = (blend && motion <= still) ? std::min(hist + 1, cfg.hist_max) : 0;
 
-      Sample out = centre;
+      // An unblended concealed centre leaves as the rounding of its W
+      Sample out = centre.sample();
       if (weight > 0) {
-        uint64_t v = (centre.wide() * uint64_t(256 - weight) + r.sample.wide() * uint64_t(weight) + 128) >> 8;
+        uint64_t v = (centre.wide * uint64_t(256 - weight) + r.sample.wide() * uint64_t(weight) + 128) >> 8;
         out = round_wide(v, centre.cls);
       }
 

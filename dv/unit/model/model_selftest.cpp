@@ -542,19 +542,19 @@ static void test_line_store() {
   injection.sdn_store = {
       {0, 5, 10, 1u << 0, 0},    // head, corrected
       {0, 5, 20, 1u << 1, 0},    // mantissa, concealed
-      {0, 5, 2, 1u << 1, 0},     // word 0, not seen by row 6 and never counted
+      {0, 5, 2, 1u << 1, 0},     // word 0, first seen and counted by row 7
       {0, 15, 30, 1u << 3, 0},   // last row, read by the two generated rows
       {0, 8, 38, 1u << 5, 0},    // three in a row, the middle one invalid
       {0, 8, 40, 1u << 5, 0},
       {0, 8, 42, 1u << 5, 0},
-      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on, after the counting row
+      {0, 10, 50, 1u << 7, 13},  // seen from row 13 on, counted there
   };
   injection.dms_store = injection.sdn_store;
   FrameResult result = model.process(stamp, frame, injection);
 
   for (int first : {kCntSdnCorrected, kCntDmsCorrected}) {
     check(result.events.count[first] == 1, "corrected once");
-    check(result.events.count[first + 1] == 4, "concealed once each, word 0 and the late flip not counted");
+    check(result.events.count[first + 1] == 6, "concealed once each, word 0 and the late flip included");
     check(result.events.count[first + 2] == 1, "invalid once");
   }
   check(result.sdn[5 * 64 + 10] == result.merged[5 * 64 + 10], "corrected head");
@@ -565,7 +565,7 @@ static void test_line_store() {
   check(result.sdn[8 * 64 + 38].cls == kClassConcealed, "one good neighbour");
   check(result.demosaic[8 * 64 + 40].g < (1000u << 6), "invalid zero enters the demosaic");
 
-  // Mean of two different neighbours
+  // Mean of two different neighbours, rounded by the bypassed denoiser
   frame.raw[0][3 * 64 + 8] = 1001;
   frame.raw[0][3 * 64 + 12] = 1003;
   Injection single;
@@ -576,6 +576,71 @@ static void test_line_store() {
   check(result.sdn[3 * 64 + 10] == expected, "concealed mean of two neighbours");
   model.frame_passed_last_unit();
   model.frame_done();
+}
+
+// The store alone: taps in W, reads placed by RAM reads, one count per pixel
+static void test_line_store_taps() {
+  const int width = 16, height = 12;
+  Plane<Sample> input(width, height);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) input.at(y, x) = Sample{kClassValid, 6, uint16_t(100 + 7 * x + y)};
+  }
+  input.at(2, 4) = Sample{kClassSaturated, 6, 1};
+  input.at(2, 8) = Sample{kClassValid, 6, 4};
+  Sample a = input.at(2, 4), b = input.at(2, 8);
+
+  check(store_seen_from(3, 5, 0) == 4 && store_seen_from(3, 5, 2) == 6, "word 1 is read from the row below");
+  check(store_seen_from(3, 0, 0) == 5 && store_seen_from(3, 3, 1) == 6, "word 0 is read from the RAM two rows below");
+
+  // Mean of W that is not a sample, L of that W, classes of the neighbours dropped
+  Events events;
+  StoreView view = line_store(input, {{0, 2, 6, 1u << 1, 0, 0}}, events, kCntSdnCorrected);
+  Tap mean = view.at(3, 2, 6);
+  check(mean.cls == kClassConcealed && mean.wide == (a.wide() + b.wide()) >> 1, "mean in W");
+  check(mean.wide % (uint64_t(1) << 13) != 0 && round_wide(mean.wide, kClassConcealed).wide() != mean.wide,
+        "mean is not a sample and is not rounded");
+  check(mean.lin() == uint32_t((mean.wide + 128) >> 8), "L of the mean");
+  check(events.count[kCntSdnConcealed] == 1 && events.count[kCntSdnCorrected] == 0, "one concealed count");
+
+  // Row end: the mirrored neighbour alone, its value taken whole
+  events = Events{};
+  view = line_store(input, {{0, 4, width - 1, 1u << 3, 0, 0}, {0, 6, 1, 1u << 3, 0, 0}}, events,
+                    kCntSdnCorrected);
+  check(view.at(5, 4, width - 1) == (Tap{kClassConcealed, input.at(4, width - 3).wide()}), "right end mirrored");
+  check(view.at(8, 6, 1) == (Tap{kClassConcealed, input.at(6, 3).wide()}) && view.at(7, 6, 1) == tap_of(input.at(6, 1)),
+        "left end mirrored, from the second row below");
+  check(events.count[kCntSdnConcealed] == 2, "both row ends counted");
+
+  // Head first, mantissa after two more reads: one corrected count
+  events = Events{};
+  view = line_store(input, {{0, 3, 9, 1u << 2, 0, 0}, {0, 3, 9, 1u << 3, 0, 2}}, events, kCntSdnCorrected);
+  check(view.at(4, 3, 9) == tap_of(input.at(3, 9)) && view.at(5, 3, 9) == tap_of(input.at(3, 9)),
+        "corrected at distances 1 and 2");
+  check(view.at(6, 3, 9).cls == kClassConcealed && view.at(7, 3, 9).cls == kClassConcealed,
+        "concealed at distances 3 and 4");
+  check(events.count[kCntSdnCorrected] == 1 && events.count[kCntSdnConcealed] == 0, "counted once, as corrected");
+
+  // A flip after the first read counts at the second
+  events = Events{};
+  view = line_store(input, {{0, 3, 9, 1u << 1, 0, 1}}, events, kCntSdnCorrected);
+  check(view.at(4, 3, 9) == tap_of(input.at(3, 9)) && view.at(5, 3, 9).cls == kClassConcealed,
+        "clean at distance 1, concealed from distance 2");
+  check(events.count[kCntSdnConcealed] == 1, "counted at distance 2");
+
+  // Two rows: the last row of a frame is read once, by the flushed row
+  events = Events{};
+  view = line_store(input, {{0, height - 1, 5, 1u << 0, 0, 0}, {0, height - 1, 9, 1u << 0, 0, 1}}, events,
+                    kCntTnrCorrected, 2);
+  check(events.count[kCntTnrCorrected] == 1, "a flip after the last read of a row is not counted");
+  check(view.at(height, height - 1, 5) == tap_of(input.at(height - 1, 5)), "corrected in the flushed row");
+
+  // Neighbours both bad
+  events = Events{};
+  view = line_store(input, {{0, 7, 6, 1u << 1, 0, 0}, {0, 7, 8, 1u << 1, 0, 0}, {0, 7, 10, 1u << 1, 0, 0}}, events,
+                    kCntDmsCorrected);
+  check(view.at(8, 7, 8) == (Tap{kClassInvalid, 0}) && view.at(8, 7, 8).lin() == 0, "invalid with W = 0");
+  check(view.at(8, 7, 6) == (Tap{kClassConcealed, input.at(7, 4).wide()}), "one good neighbour");
+  check(events.count[kCntDmsInvalid] == 1 && events.count[kCntDmsConcealed] == 2, "one invalid, two concealed");
 }
 
 static void test_random_configurations() {
@@ -1190,6 +1255,7 @@ int main() {
   run("chroma and stores", test_chroma_and_stores);
   run("merge dark pixels and blend", test_merge_dark_and_blend);
   run("line store", test_line_store);
+  run("line store taps", test_line_store_taps);
   run("random configurations", test_random_configurations);
   run("register model", test_registers);
   run("temporal denoise", test_temporal);

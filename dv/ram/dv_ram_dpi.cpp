@@ -23,6 +23,13 @@ struct LiveFlip {
   int part = 0;  // a flip across two tiles has a part in each
 };
 
+// A flip placed by the writes and reads of its word
+struct Placed {
+  int bit = 0;
+  int writes_left = 0;
+  int reads_left = 0;
+};
+
 struct Ram {
   std::string path;
   int width = 0;
@@ -33,6 +40,7 @@ struct Ram {
   int bit_limit = 0;
   std::vector<uint32_t> drawn_frame;      // frame + 1 of the last random draw per word
   std::multimap<int, int> armed;          // addr -> bit, one-shot
+  std::multimap<int, Placed> placed;      // addr -> flip after reads
   std::vector<uint32_t> mask;             // mask of the read in progress
   std::vector<uint8_t> in_use;
   std::vector<int> word_pass;             // pass of the last write per word
@@ -68,6 +76,8 @@ struct Injector {
   uint64_t flipped_bits = 0;
   uint64_t single_flips = 0;
   uint64_t double_flips = 0;
+  uint64_t placed_waiting = 0;
+  uint64_t placed_dropped = 0;
 
   // Live injection
   bool tracking = false;
@@ -200,6 +210,34 @@ void build_mask(Injector &inj, Ram &ram, int addr) {
   }
   ram.armed.erase(range.first, range.second);
 
+  auto placed = ram.placed.equal_range(addr);
+  for (auto it = placed.first; it != placed.second;) {
+    Placed &flip = it->second;
+    if (flip.writes_left > 0) {
+      ++it;
+    } else if (flip.reads_left > 0) {
+      flip.reads_left--;
+      ++it;
+    } else {
+      flip_bit(ram, flip.bit);
+      inj.flipped_bits++;
+      inj.single_flips++;
+      inj.armed_total--;
+      inj.placed_waiting--;
+      dv_ram_landed_flip record{};
+      record.handle = int(&ram - inj.rams.data());
+      record.addr = addr;
+      record.mask = uint64_t{1} << flip.bit;
+      record.period = -1;
+      record.write_pass = -1;
+      record.armed_cycle = inj.cycle;
+      record.landed_cycle = inj.cycle;
+      record.stored_word = -1;
+      inj.landed.push_back(record);
+      it = ram.placed.erase(it);
+    }
+  }
+
   if (addr < 0 || addr >= ram.depth) return;
   if (inj.tracking && ram.hold_until_read) ram.in_use[size_t(addr)] = 1;
   if (!ram.live.empty()) land_live(inj, ram, addr);
@@ -305,9 +343,25 @@ unsigned int dv_ram_flip(int handle, int addr, int chunk) {
 void dv_ram_write(int handle, int addr) {
   Injector &inj = injector();
   std::lock_guard<std::mutex> guard(inj.lock);
-  if (!inj.tracking || handle < 0 || size_t(handle) >= inj.rams.size()) return;
+  if (handle < 0 || size_t(handle) >= inj.rams.size()) return;
   Ram &ram = inj.rams[size_t(handle)];
   if (addr < 0 || addr >= ram.depth) return;
+
+  // A placed flip whose data is overwritten before it lands is lost
+  auto placed = ram.placed.equal_range(addr);
+  for (auto it = placed.first; it != placed.second;) {
+    if (it->second.writes_left > 0) {
+      it->second.writes_left--;
+      ++it;
+    } else {
+      inj.armed_total--;
+      inj.placed_waiting--;
+      inj.placed_dropped++;
+      it = ram.placed.erase(it);
+    }
+  }
+
+  if (!inj.tracking) return;
   inj.write_order++;
   if (ram.last_write_addr < 0 || addr <= ram.last_write_addr) ram.pass_order.push_back(inj.write_order);
   ram.last_write_addr = addr;
@@ -347,6 +401,7 @@ void dv_ram_clear(void) {
   std::lock_guard<std::mutex> guard(inj.lock);
   for (Ram &ram : inj.rams) {
     ram.armed.clear();
+    ram.placed.clear();
     std::fill(ram.drawn_frame.begin(), ram.drawn_frame.end(), 0u);
     reset_tracking(ram);
     ram.group = -1;
@@ -361,6 +416,8 @@ void dv_ram_clear(void) {
   inj.live_pending = 0;
   inj.landed.clear();
   inj.armed_total = 0;
+  inj.placed_waiting = 0;
+  inj.placed_dropped = 0;
   inj.random_on = false;
   inj.single_rate = 0.0;
   inj.double_rate = 0.0;
@@ -382,6 +439,37 @@ int dv_ram_inject(const char *path_substring, int addr, int bit) {
     armed++;
   }
   return armed;
+}
+
+int dv_ram_inject_after_reads(const char *path_substring, int addr, int bit, int writes, int reads) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  int armed = 0;
+  for (Ram &ram : inj.rams) {
+    if (!matches(ram.path, path_substring)) continue;
+    if (addr < 0 || addr >= ram.depth || bit < 0 || bit >= ram.width) continue;
+    Placed flip;
+    flip.bit = bit;
+    flip.writes_left = std::max(writes, 0);
+    flip.reads_left = std::max(reads, 0);
+    ram.placed.emplace(addr, flip);
+    inj.armed_total++;
+    inj.placed_waiting++;
+    armed++;
+  }
+  return armed;
+}
+
+unsigned long long dv_ram_placed_waiting(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  return inj.placed_waiting;
+}
+
+unsigned long long dv_ram_placed_dropped(void) {
+  Injector &inj = injector();
+  std::lock_guard<std::mutex> guard(inj.lock);
+  return inj.placed_dropped;
 }
 
 void dv_ram_inject_random(unsigned long long seed, double single_rate, double adjacent_double_rate) {

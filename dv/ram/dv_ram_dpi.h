@@ -34,6 +34,21 @@ void dv_ram_clear(void);
 int dv_ram_inject(const char *path_substring, int addr, int bit);
 
 /*
+ * Arms one flip of bit `bit` in word `addr` of every macro whose path
+ * contains `path_substring`, placed by the accesses of that word. The flip
+ * waits for `writes` further writes of the word (0 takes the data held now),
+ * then lets `reads` reads of that data pass clean and lands at the next one,
+ * so every later read sees it. Reads before the arming are not counted. A
+ * write of the word after the data was chosen and before the flip lands
+ * drops the flip. Returns the number of macros armed.
+ */
+int dv_ram_inject_after_reads(const char *path_substring, int addr, int bit, int writes, int reads);
+
+/* Flips of dv_ram_inject_after_reads still waiting, and those dropped. */
+unsigned long long dv_ram_placed_waiting(void);
+unsigned long long dv_ram_placed_dropped(void);
+
+/*
  * Random flips in the macros chosen by dv_ram_select (all of them by
  * default). Each word of each chosen macro, or each stored word where
  * dv_ram_stored_words groups the macros, is drawn once per frame, at its

@@ -25,6 +25,13 @@ package dv_ram_pkg;
     input int addr,
     input int bit_index
   );
+  import "DPI-C" function int dv_ram_inject_after_reads(
+    input string path_substring,
+    input int addr,
+    input int bit_index,
+    input int writes,
+    input int reads
+  );
   import "DPI-C" function void dv_ram_inject_random(
     input longint unsigned seed,
     input real single_rate,

@@ -356,13 +356,12 @@ Registrar store_tests([] {
       bench.report(std::string(reg::counter_name(index)) + "_model",
                    bench.model().counter(static_cast<da::Counter>(index)));
     }
-    // Each edge has one invalid and one concealed pixel. A stored pixel counts once, at the
-    // read of the row directly below, and the left edge sits in word 0, which that read takes
-    // from the flop copy, so only the right edge counts.
+    // Each edge has one invalid and one concealed pixel. The left edge sits in word 0, which
+    // the row directly below takes from the flop copy, so it counts at the read after that.
     for (int index : {reg::kCounterSdnConcealed, reg::kCounterSdnInvalid, reg::kCounterDmsConcealed,
                       reg::kCounterDmsInvalid}) {
       uint32_t got = bench.counter(index);
-      bench.check(got == 1, std::string(reg::counter_name(index)) + " is " + std::to_string(got) + ", not 1");
+      bench.check(got == 2, std::string(reg::counter_name(index)) + " is " + std::to_string(got) + ", not 2");
     }
     bench.compare_merge(expected, capture);
     bench.compare_memory(expected);

@@ -1,0 +1,262 @@
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "dv_ram_dpi.h"
+#include "tb_bench.h"
+#include "tb_regs.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kWidth = 64;
+constexpr int kHeight = 16;
+constexpr int kWordPixels = 4;     // protected words per RAM word
+constexpr int kProtectedBits = 24;
+constexpr int kMacroBits = 32;
+constexpr int kMacroWords = 256;
+
+struct Store {
+  const char* name;
+  const char* unit;  // instance under da_top
+  int rows;
+  int first_counter;  // corrected, then concealed and invalid
+};
+
+const Store kSdn{"sdn", "u_sdn", 4, reg::kCounterSdnCorrected};
+const Store kDms{"dms", "u_demosaic", 4, reg::kCounterDmsCorrected};
+const Store kTnr{"tnr", "u_tnr", 2, reg::kCounterTnrCorrected};
+
+// One bit of the protected word of pixel (row, col), landing after `reads`
+// RAM reads of its word
+struct Placement {
+  int row;
+  int col;
+  int bit;
+  int reads;
+};
+
+struct Counts {
+  uint32_t corrected = 0;
+  uint32_t concealed = 0;
+  uint32_t invalid = 0;
+};
+
+int head_bit(Random& random) { return 2 * random.range(0, 10); }
+int mantissa_bit(Random& random) { return 2 * random.range(0, 10) + 1; }
+
+std::vector<da::WordFlip>& store_flips(const Store& store, da::Injection& injection) {
+  if (store.rows == 2) return injection.tnr_store;
+  return std::string(store.unit) == "u_sdn" ? injection.sdn_store : injection.dms_store;
+}
+
+// Row r of the first frame after reset is row r / ROWS of RAM r mod ROWS, so
+// its data is the (r / ROWS + 1)-th write of each of its words.
+void arm(Bench& bench, const Store& store, const Placement& placement) {
+  int word = placement.col / kWordPixels;
+  int bit = kProtectedBits * (placement.col % kWordPixels) + placement.bit;
+  char path[200];
+  std::snprintf(path, sizeof path, "%s.u_window.u_line_store.gen_ram[%d].u_ram.gen_macros.gen_row[%d].gen_column[%d].",
+                store.unit, placement.row % store.rows, word / kMacroWords, bit / kMacroBits);
+  int armed = dv_ram_inject_after_reads(path, word % kMacroWords, bit % kMacroBits,
+                                        placement.row / store.rows + 1, placement.reads);
+  bench.check(armed == 1, std::string("no single macro matches ") + path);
+}
+
+void run_store(Bench& bench, const Store& store, const std::vector<Placement>& plan, const Counts& expected) {
+  cases::Geometry geometry{kWidth, kHeight, 0, 0, bench.random().range(0, 3)};
+  da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
+  config.word[cases::kSdnCtrl] = 1;
+  bench.power_up();
+  bench.apply_traffic(busy_traffic());
+  bench.load_config(config);
+  bench.load_table(da::kTableSdn, cases::random_sdn_table(bench.random()));
+  bench.commit();
+  bench.enable(true);
+
+  // Armed by the writes of their words, so no wait for a row is needed
+  dv_ram_clear();
+  da::Injection injection;
+  for (const Placement& placement : plan) {
+    arm(bench, store, placement);
+    da::WordFlip flip;
+    flip.row = placement.row;
+    flip.col = placement.col;
+    flip.mask = uint64_t{1} << placement.bit;
+    flip.reads = placement.reads;
+    store_flips(store, injection).push_back(flip);
+  }
+
+  da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
+  size_t capture = bench.env().merge_frames().size();
+  da::FrameResult model = bench.model().run_frame(frame, injection);
+  bench.env().out_memory.clear();
+  bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, busy_traffic().gaps);
+  bench.wait_counter(reg::kCounterFrameDone, 1, 400000);
+  bench.wait_bus_quiet(10000);
+
+  const char* kinds[3] = {"corrected", "concealed", "invalid"};
+  const uint32_t wanted[3] = {expected.corrected, expected.concealed, expected.invalid};
+  uint32_t got[3];
+  for (int kind = 0; kind < 3; kind++) {
+    got[kind] = bench.counter(store.first_counter + kind);
+    bench.report(reg::counter_name(store.first_counter + kind), got[kind]);
+    bench.report(std::string(kinds[kind]) + "_expected", wanted[kind]);
+  }
+  uint32_t status = bench.read(reg::kErrStatus);
+  bench.report("err_status", status);
+  bench.report("flips", static_cast<double>(plan.size()));
+  bench.report("flipped_bits", static_cast<double>(dv_ram_flipped_bits()));
+  FrameCompare memory = bench.compare_memory(model, false);
+  bench.report("differing_bytes", static_cast<double>(memory.wrong_bytes));
+
+  bench.check(dv_ram_placed_waiting() == 0 && dv_ram_placed_dropped() == 0,
+              std::to_string(dv_ram_placed_waiting()) + " flips never landed and " +
+                  std::to_string(dv_ram_placed_dropped()) + " were overwritten first");
+  for (int kind = 0; kind < 3; kind++) {
+    uint32_t predicted = model.events.count[store.first_counter + kind];
+    bench.check(predicted == wanted[kind], std::string("test error: the model counts ") + std::to_string(predicted) +
+                                               " " + kinds[kind] + ", the plan " + std::to_string(wanted[kind]));
+  }
+  for (int kind = 0; kind < 3; kind++) {
+    bench.check(got[kind] == wanted[kind], std::string(reg::counter_name(store.first_counter + kind)) + " is " +
+                                               std::to_string(got[kind]) + ", not " + std::to_string(wanted[kind]));
+  }
+
+  // Only this store takes flips, so the other stores count nothing
+  for (const Store* other : {&kSdn, &kDms, &kTnr}) {
+    if (other->first_counter == store.first_counter) continue;
+    for (int kind = 0; kind < 3; kind++) {
+      uint32_t count = bench.counter(other->first_counter + kind);
+      bench.check(count == 0, std::string(reg::counter_name(other->first_counter + kind)) + " is " +
+                                  std::to_string(count));
+    }
+  }
+  bool corrected = expected.corrected > 0;
+  bool lost = expected.concealed + expected.invalid > 0;
+  bench.check(((status >> DA_ISP_CAUSE_PIXEL_CORRECTED) & 1u) == (corrected ? 1u : 0u),
+              std::string("PIXEL_CORRECTED is ") + (corrected ? "clear" : "set"));
+  bench.check(((status >> DA_ISP_CAUSE_PIXEL_LOST) & 1u) == (lost ? 1u : 0u),
+              std::string("PIXEL_LOST is ") + (lost ? "clear" : "set"));
+  bench.check((status & 0xfffu) == 0, "a fatal cause was raised by line-store flips");
+
+  bench.compare_merge(model, capture);
+  bench.compare_memory(model);
+  bench.compare_results();
+  bench.wait_idle(20000);
+  bench.expect_state();
+}
+
+// Rows of a plan kept apart, so that no flip is the neighbour of another
+std::vector<int> rows(Bench& bench, int count) {
+  std::vector<int> picked;
+  int first = bench.random().range(1, 3);
+  for (int index = 0; index < count; index++) picked.push_back(first + 3 * index);
+  return picked;
+}
+
+// HEAD AND MANTISSA AFTER THE FIRST READ
+void late_flips(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 4);
+  std::vector<Placement> plan = {
+      {row[0], random.range(kWordPixels, kWidth - 1), head_bit(random), 1},
+      {row[1], random.range(kWordPixels, kWidth - 1), mantissa_bit(random), 1},
+  };
+  Counts counts{1, 1, 0};
+  if (store.rows == 4) {
+    plan.push_back({row[2], random.range(kWordPixels, kWidth - 1), mantissa_bit(random), 2});
+    plan.push_back({row[3], random.range(kWordPixels, kWidth - 1), head_bit(random), 3});
+    counts = {2, 2, 0};
+  }
+  run_store(bench, store, plan, counts);
+}
+
+// WORD 0, FIRST READ FROM THE FLOP COPY
+void word0_flips(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 3);
+  std::vector<Placement> plan = {
+      {row[0], random.range(0, kWordPixels - 1), head_bit(random), 0},
+      {row[1], random.range(0, kWordPixels - 1), mantissa_bit(random), 0},
+  };
+  Counts counts{1, 1, 0};
+  if (store.rows == 4) {
+    plan.push_back({row[2], random.range(0, kWordPixels - 1), mantissa_bit(random), 1});
+    counts = {1, 2, 0};
+  }
+  run_store(bench, store, plan, counts);
+}
+
+// CORRECTED FIRST, THEN BROKEN BETWEEN LATER READS
+void counted_once(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 2);
+  int late = random.range(1, store.rows - 1);
+  int col = random.range(kWordPixels, kWidth - 1);
+  std::vector<Placement> plan = {
+      {row[0], col, head_bit(random), 0},
+      {row[0], col, mantissa_bit(random), late},
+  };
+  if (store.rows == 4) {
+    // Word 0: corrected from distance 2, concealed from distance 3
+    int first = random.range(0, kWordPixels - 1);
+    plan.push_back({row[1], first, head_bit(random), 0});
+    plan.push_back({row[1], first, mantissa_bit(random), 1});
+  } else {
+    int other = random.range(kWordPixels, kWidth - 1);
+    plan.push_back({row[1], other, head_bit(random), 0});
+    plan.push_back({row[1], other, mantissa_bit(random), 1});
+  }
+  run_store(bench, store, plan, {2, 0, 0});
+}
+
+// ROW ENDS, ONE MIRRORED NEIGHBOUR
+void row_end_flips(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 3);
+  std::vector<Placement> plan = {
+      {row[0], kWidth - 1, mantissa_bit(random), 0},
+      {row[1], kWidth - 2, mantissa_bit(random), 1},
+      {row[2], random.range(0, 1), mantissa_bit(random), 0},
+  };
+  run_store(bench, store, plan, {0, 3, 0});
+}
+
+// NEIGHBOURS BOTH BAD
+void invalid_flips(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 3);
+  int x = random.range(6, kWidth - 7);
+  int y = random.range(6, kWidth - 7);
+  std::vector<Placement> plan = {
+      // Three in a row: the middle one invalid
+      {row[0], x - 2, mantissa_bit(random), 0},
+      {row[0], x, mantissa_bit(random), 0},
+      {row[0], x + 2, mantissa_bit(random), 0},
+      // Concealed at distance 1, invalid later, counted as concealed
+      {row[1], y, mantissa_bit(random), 0},
+      {row[1], y - 2, mantissa_bit(random), 1},
+      {row[1], y + 2, mantissa_bit(random), 1},
+      // Right end: the mirrored neighbour is bad as well
+      {row[2], kWidth - 1, mantissa_bit(random), 0},
+      {row[2], kWidth - 3, mantissa_bit(random), 0},
+  };
+  run_store(bench, store, plan, {0, 6, 2});
+}
+
+Registrar store_tests([] {
+  for (const Store* store : {&kSdn, &kDms, &kTnr}) {
+    std::string prefix = std::string("store_") + store->name + "_";
+    add_test(prefix + "late_flips", [store](Bench& bench) { late_flips(bench, *store); });
+    add_test(prefix + "word0", [store](Bench& bench) { word0_flips(bench, *store); });
+    add_test(prefix + "counted_once", [store](Bench& bench) { counted_once(bench, *store); });
+    add_test(prefix + "row_end", [store](Bench& bench) { row_end_flips(bench, *store); });
+    add_test(prefix + "invalid", [store](Bench& bench) { invalid_flips(bench, *store); });
+  }
+});
+
+}  // namespace
+
+}  // namespace tb

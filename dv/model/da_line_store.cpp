@@ -24,12 +24,6 @@ int store_seen_from(int row, int col, int reads) {
   return first_ram_reader + std::max(reads, 0);
 }
 
-int Tap::exponent() const {
-  if (wide < (uint64_t(1) << 19)) return 0;
-  int lead = 63 - __builtin_clzll(wide);
-  return std::min(lead - 18, 15);
-}
-
 Tap StoreView::at(int reading_row, int row, int col) const {
   if (!affected.data.empty() && affected.at(row, col)) {
     auto found = overrides.find({reading_row, row, col});

@@ -28,13 +28,13 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
     return (r == y + 2) ? tap_of(input.at(r, c)) : stored.at(y + 2, r, c);
   };
 
-  // A concealed centre need not be a sample. Its strength is taken from the
-  // binade of its W, and a bypassed one leaves as the rounding of its W.
+  // A concealed centre need not be a sample. Its exponent and a bypassed
+  // output are those of the rounding of its W.
   for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
       const Tap centre = stored.at(y + 2, y, x);
       Sample& out = output[size_t(y) * width + x];
-      int64_t strength = std::min<int64_t>(table[centre.exponent()], 128);
+      int64_t strength = std::min<int64_t>(table[centre.sample().exponent & 15], 128);
       if (!cfg.sdn_enable || strength == 0 || centre.cls == kClassSaturated ||
           centre.cls == kClassInvalid) {
         out = centre.sample();

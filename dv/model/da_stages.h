@@ -37,7 +37,6 @@ struct Tap {
   uint64_t wide = 0;
 
   uint32_t lin() const { return uint32_t((wide + 128) >> 8); }
-  int exponent() const;  // binade of W, as the exponent of a sample
   Sample sample() const { return round_wide(wide, cls); }
   bool operator==(const Tap& other) const { return cls == other.cls && wide == other.wide; }
   bool operator!=(const Tap& other) const { return !(*this == other); }

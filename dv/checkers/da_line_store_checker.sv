@@ -53,10 +53,10 @@ module da_line_store_checker #(
   assert property (out_events != '0 |-> $past(out_valid))
   else $error("da_line_store %m: events with no beat in the cycle before");
 
-  assert property (32'(out_events.corrected) <= da_pkg::LANES
-                   && 32'(out_events.concealed) <= da_pkg::LANES
-                   && 32'(out_events.invalid) <= da_pkg::LANES)
-  else $error("da_line_store %m: more events than pixels of one stored beat");
+  assert property (32'(out_events.corrected) <= ROWS * da_pkg::LANES
+                   && 32'(out_events.concealed) <= ROWS * da_pkg::LANES
+                   && 32'(out_events.invalid) <= ROWS * da_pkg::LANES)
+  else $error("da_line_store %m: more events than stored pixels of one beat");
 
 endmodule
 

@@ -15,7 +15,7 @@ module da_line_store
   input  logic                                  in_eol,
   input  logic                                  in_store,
   output logic                                  out_valid,
-  output hdr_t          [    ROWS:0][LANES-1:0] out_px,
+  output tap_t          [    ROWS:0][LANES-1:0] out_tap,
   output logic          [    ROWS:0]            out_row_valid,
   output logic          [SIDE_W-1:0]            out_side,
   output store_events_t                         out_events
@@ -193,9 +193,7 @@ module da_line_store
   // BEAT PIPELINE
   localparam int unsigned PICK_STAGE = 4;
   localparam int unsigned DECODED_STAGE = PICK_STAGE + SAMPLE_DEC_LAT;
-  localparam int unsigned MEAN_STAGE = DECODED_STAGE + 1;
-  localparam int unsigned ENCODED_STAGE = MEAN_STAGE + SAMPLE_ENC_LAT;
-  localparam int unsigned LAST_STAGE = ENCODED_STAGE + 1;
+  localparam int unsigned LAST_STAGE = DECODED_STAGE + 1;
 
   if (LAST_STAGE != LINE_STORE_LAT) begin : gen_latency_mismatch
     $error("da_line_store: pipeline of %0d stages, LINE_STORE_LAT is %0d", LAST_STAGE,
@@ -203,9 +201,9 @@ module da_line_store
   end
 
   logic     [LAST_STAGE:2] valid_pipe;
-  hdr_t     [   LANES-1:0] px_pipe       [ENCODED_STAGE:2];
-  logic     [  SIDE_W-1:0] side_pipe     [ENCODED_STAGE:2];
-  logic     [      ROWS:1] row_valid_pipe[ENCODED_STAGE:2];
+  hdr_t     [   LANES-1:0] px_pipe       [DECODED_STAGE:2];
+  logic     [  SIDE_W-1:0] side_pipe     [DECODED_STAGE:2];
+  logic     [      ROWS:1] row_valid_pipe[DECODED_STAGE:2];
   logic     [         3:2] odd_pipe;
   logic     [         3:2] first_pipe;
   logic     [         3:2] last_pipe;
@@ -237,7 +235,7 @@ module da_line_store
       last_pipe[3]      <= last_pipe[2];
       write_ram_pipe[3] <= write_ram_pipe[2];
     end
-    for (int unsigned stage = 3; stage <= ENCODED_STAGE; stage++) begin
+    for (int unsigned stage = 3; stage <= DECODED_STAGE; stage++) begin
       if (valid_pipe[stage-1]) begin
         px_pipe[stage]        <= px_pipe[stage-1];
         side_pipe[stage]      <= side_pipe[stage-1];
@@ -379,31 +377,46 @@ module da_line_store
     end
   end
 
-  // WIDE VALUES OF THE NEIGHBOURS
-  // The decoder and the encoder move whenever a beat is inside them, so every beat keeps the
-  // fixed latency and bubbles pass through as don't-care.
+  // WIDE VALUES
+  // The decoders move whenever a beat is inside them, so every beat keeps the fixed latency and
+  // bubbles pass through as don't-care.
   logic decode_advance;
-  logic encode_advance;
 
   assign decode_advance = |valid_pipe[PICK_STAGE+:SAMPLE_DEC_LAT];
-  assign encode_advance = |valid_pipe[MEAN_STAGE+:SAMPLE_ENC_LAT];
 
+  wide_t [ROWS:0][LANES-1:0] self_wide;
+  lin_t  [ROWS:0][LANES-1:0] self_lin;
   wide_t [ROWS:1][LANES-1:0] left_wide;
+  lin_t  [ROWS:1][LANES-1:0] left_lin;
   wide_t [ROWS:1][LANES-1:0] right_wide;
+  lin_t  [ROWS:1][LANES-1:0] right_lin;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_input_dec
+    da_sample_dec u_dec (
+        .clk      (clk),
+        .advance  (decode_advance),
+        .in_sample(px_pipe[PICK_STAGE][lane]),
+        .out_wide (self_wide[0][lane]),
+        .out_lin  (self_lin[0][lane])
+    );
+  end
 
   for (genvar distance = 1; distance <= ROWS; distance++) begin : gen_row_above
     for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-      /* verilator lint_off UNUSEDSIGNAL */
-      lin_t left_lin;  // concealment averages in W
-      lin_t right_lin;
-      /* verilator lint_on UNUSEDSIGNAL */
+      da_sample_dec u_self_dec (
+          .clk      (clk),
+          .advance  (decode_advance),
+          .in_sample(self_s4[distance][lane].sample),
+          .out_wide (self_wide[distance][lane]),
+          .out_lin  (self_lin[distance][lane])
+      );
 
       da_sample_dec u_left_dec (
           .clk      (clk),
           .advance  (decode_advance),
           .in_sample(left_s4[distance][lane].sample),
           .out_wide (left_wide[distance][lane]),
-          .out_lin  (left_lin)
+          .out_lin  (left_lin[distance][lane])
       );
 
       da_sample_dec u_right_dec (
@@ -411,74 +424,70 @@ module da_line_store
           .advance  (decode_advance),
           .in_sample(right_s4[distance][lane].sample),
           .out_wide (right_wide[distance][lane]),
-          .out_lin  (right_lin)
-      );
-    end
-  end
-
-  // MEAN IN W
-  typedef logic [WIDE_W:0] wide_sum_t;
-
-  wide_t [ROWS:1][LANES-1:0] mean_wide;
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[DECODED_STAGE]) begin
-      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          logic      left_good;
-          logic      right_good;
-          wide_sum_t sum;
-          left_good  = choice_pipe[DECODED_STAGE][distance][lane].left_good;
-          right_good = choice_pipe[DECODED_STAGE][distance][lane].right_good;
-          sum = wide_sum_t'(left_wide[distance][lane]) + wide_sum_t'(right_wide[distance][lane]);
-          if (left_good && right_good) begin
-            mean_wide[distance][lane] <= wide_t'(sum >> 1);
-          end else if (left_good) begin
-            mean_wide[distance][lane] <= left_wide[distance][lane];
-          end else begin
-            mean_wide[distance][lane] <= right_wide[distance][lane];
-          end
-        end
-      end
-    end
-  end
-
-  // ROUND TO A CONCEALED SAMPLE
-  hdr_t [ROWS:1][LANES-1:0] concealed_sample;
-
-  for (genvar distance = 1; distance <= ROWS; distance++) begin : gen_conceal
-    for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-      da_sample_enc u_enc (
-          .clk       (clk),
-          .advance   (encode_advance),
-          .in_value  (mean_wide[distance][lane]),
-          .in_cls    (CLS_CONCEALED),
-          .out_sample(concealed_sample[distance][lane])
+          .out_lin  (right_lin[distance][lane])
       );
     end
   end
 
   // CHOOSE AND MASK
-  hdr_t [ROWS:1][LANES-1:0] final_px;
+  // L of the mean is (Wl + Wr + 256) >> 9, which equals ((Wl + Wr) >> 1 + 128) >> 8.
+  typedef logic [WIDE_W:0] wide_sum_t;
+
+  localparam wide_sum_t MEAN_LIN_HALF = wide_sum_t'(1) << GUARD_W;
+
+  tap_t [ROWS:0][LANES-1:0] final_tap;
 
   always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      final_tap[0][lane] = '{
+          cls: px_pipe[DECODED_STAGE][lane].cls,
+          wide: self_wide[0][lane],
+          lin: self_lin[0][lane]
+      };
+    end
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        hdr_t self;
-        logic good;
-        logic any_good;
-        self     = choice_pipe[ENCODED_STAGE][distance][lane].self;
-        good     = choice_pipe[ENCODED_STAGE][distance][lane].self_good;
-        any_good = choice_pipe[ENCODED_STAGE][distance][lane].left_good
-            || choice_pipe[ENCODED_STAGE][distance][lane].right_good;
-        if (!row_valid_pipe[ENCODED_STAGE][distance]) begin
-          final_px[distance][lane] = '0;
-        end else if (good) begin
-          final_px[distance][lane] = self;
-        end else if (any_good) begin
-          final_px[distance][lane] = concealed_sample[distance][lane];
+        logic      self_good;
+        logic      left_good;
+        logic      right_good;
+        px_class_e self_cls;
+        wide_sum_t sum;
+        wide_sum_t lin_sum;
+        self_good  = choice_pipe[DECODED_STAGE][distance][lane].self_good;
+        left_good  = choice_pipe[DECODED_STAGE][distance][lane].left_good;
+        right_good = choice_pipe[DECODED_STAGE][distance][lane].right_good;
+        self_cls   = choice_pipe[DECODED_STAGE][distance][lane].self.cls;
+        sum     = wide_sum_t'(left_wide[distance][lane]) + wide_sum_t'(right_wide[distance][lane]);
+        lin_sum = wide_sum_t'(left_wide[distance][lane]) + wide_sum_t'(right_wide[distance][lane])
+            + MEAN_LIN_HALF;
+        if (!row_valid_pipe[DECODED_STAGE][distance]) begin
+          final_tap[distance][lane] = '0;
+        end else if (self_good) begin
+          final_tap[distance][lane] = '{
+              cls: self_cls,
+              wide: self_wide[distance][lane],
+              lin: self_lin[distance][lane]
+          };
+        end else if (left_good && right_good) begin
+          final_tap[distance][lane] = '{
+              cls: CLS_CONCEALED,
+              wide: wide_t'(sum >> 1),
+              lin: lin_t'(lin_sum >> (GUARD_W + 1))
+          };
+        end else if (left_good) begin
+          final_tap[distance][lane] = '{
+              cls: CLS_CONCEALED,
+              wide: left_wide[distance][lane],
+              lin: left_lin[distance][lane]
+          };
+        end else if (right_good) begin
+          final_tap[distance][lane] = '{
+              cls: CLS_CONCEALED,
+              wide: right_wide[distance][lane],
+              lin: right_lin[distance][lane]
+          };
         end else begin
-          final_px[distance][lane] = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
+          final_tap[distance][lane] = '{cls: CLS_INVALID, wide: '0, lin: '0};
         end
       end
     end
@@ -499,12 +508,12 @@ module da_line_store
       logic counted;
       logic good;
       logic any_good;
-      counted  = row_valid_pipe[ENCODED_STAGE][1];
-      good     = choice_pipe[ENCODED_STAGE][1][lane].self_good;
-      any_good = choice_pipe[ENCODED_STAGE][1][lane].left_good
-          || choice_pipe[ENCODED_STAGE][1][lane].right_good;
+      counted  = row_valid_pipe[DECODED_STAGE][1];
+      good     = choice_pipe[DECODED_STAGE][1][lane].self_good;
+      any_good = choice_pipe[DECODED_STAGE][1][lane].left_good
+          || choice_pipe[DECODED_STAGE][1][lane].right_good;
       corrected_count += count_t'(counted && good
-                                  && choice_pipe[ENCODED_STAGE][1][lane].self_corrected);
+                                  && choice_pipe[DECODED_STAGE][1][lane].self_corrected);
       concealed_count += count_t'(counted && !good && any_good);
       invalid_count += count_t'(counted && !good && !any_good);
     end
@@ -512,13 +521,10 @@ module da_line_store
 
   // OUTPUT
   always_ff @(posedge clk) begin
-    if (valid_pipe[ENCODED_STAGE]) begin
-      out_px[0] <= px_pipe[ENCODED_STAGE];
-      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-        out_px[distance] <= final_px[distance];
-      end
-      out_row_valid <= {row_valid_pipe[ENCODED_STAGE], 1'b1};
-      out_side      <= side_pipe[ENCODED_STAGE];
+    if (valid_pipe[DECODED_STAGE]) begin
+      out_tap <= final_tap;
+      out_row_valid <= {row_valid_pipe[DECODED_STAGE], 1'b1};
+      out_side      <= side_pipe[DECODED_STAGE];
     end
   end
 
@@ -536,7 +542,7 @@ module da_line_store
       out_events  <= '0;
     end else begin
       beat_events <= '0;
-      if (valid_pipe[ENCODED_STAGE]) begin
+      if (valid_pipe[DECODED_STAGE]) begin
         beat_events.corrected <= event_count_t'(corrected_count);
         beat_events.concealed <= event_count_t'(concealed_count);
         beat_events.invalid   <= event_count_t'(invalid_count);

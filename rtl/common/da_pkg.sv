@@ -114,8 +114,8 @@ package da_pkg;
   localparam int unsigned SAMPLE_DEC_LAT = 3;
   localparam int unsigned SAMPLE_ENC_LAT = 7;
 
-  // Beat latency of the line store, which decodes the neighbours and encodes their mean.
-  localparam int unsigned LINE_STORE_LAT = SAMPLE_DEC_LAT + SAMPLE_ENC_LAT + 6;
+  // Beat latency of the line store, which hands out decoded taps.
+  localparam int unsigned LINE_STORE_LAT = SAMPLE_DEC_LAT + 5;
 
   // PROTECTED AND REFERENCE WORDS
   localparam int unsigned PROT_W = 24;

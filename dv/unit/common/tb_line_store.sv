@@ -28,7 +28,7 @@ module tb_line_store #(
   logic                                  in_eol = 1'b0;
   logic                                  in_store = 1'b0;
   logic                                  out_valid;
-  hdr_t          [    ROWS:0][LANES-1:0] out_px;
+  tap_t          [    ROWS:0][LANES-1:0] out_tap;
   logic          [    ROWS:0]            out_row_valid;
   logic          [SIDE_W-1:0]            out_side;
   store_events_t                         out_events;
@@ -47,7 +47,7 @@ module tb_line_store #(
     .in_eol       (in_eol),
     .in_store     (in_store),
     .out_valid    (out_valid),
-    .out_px       (out_px),
+    .out_tap      (out_tap),
     .out_row_valid(out_row_valid),
     .out_side     (out_side),
     .out_events   (out_events)
@@ -157,7 +157,7 @@ module tb_line_store #(
 
   typedef struct {
     longint unsigned          cycle;
-    hdr_t [ROWS:0][LANES-1:0] px;
+    tap_t [ROWS:0][LANES-1:0] tap;
     logic [ROWS:0]            row_valid;
     logic [SIDE_W-1:0]        side;
   } expected_t;
@@ -194,7 +194,11 @@ module tb_line_store #(
 
   // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. Events count
   // only when `counted` is set, at the first read of the row.
-  function automatic hdr_t delivered(input int unsigned row, input int unsigned beat,
+  function automatic tap_t tap_of(input longint unsigned wide, input px_class_e cls);
+    return '{cls: cls, wide: wide_t'(wide), lin: lin_t'((wide + 128) >> 8)};
+  endfunction
+
+  function automatic tap_t delivered(input int unsigned row, input int unsigned beat,
                                      input int unsigned lane, input bit counted,
                                      inout int unsigned corrected, inout int unsigned concealed,
                                      inout int unsigned invalid);
@@ -202,23 +206,23 @@ module tb_line_store #(
     decoded_t    left;
     decoded_t    right;
     int unsigned beats;
-    hdr_t        result;
+    tap_t        result;
     beats = frame_rows[row].beats;
     self  = stored_px(row, beat, lane);
     if (self.good) begin
       if (self.corrected && counted) corrected++;
-      return self.sample;
+      return tap_of(wide_of(self.sample), self.sample.cls);
     end
     left  = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
     right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
     if (left.good && right.good) begin
-      result = nearest((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
+      result = tap_of((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
       if (counted) concealed++;
     end else if (left.good || right.good) begin
-      result = nearest(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
+      result = tap_of(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
       if (counted) concealed++;
     end else begin
-      result = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
+      result = '{cls: CLS_INVALID, wide: '0, lin: '0};
       if (counted) invalid++;
     end
     return result;
@@ -264,15 +268,17 @@ module tb_line_store #(
     corrected = 0;
     concealed = 0;
     invalid = 0;
-    expected.px = '0;
-    expected.px[0] = px;
+    expected.tap = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      expected.tap[0][lane] = tap_of(wide_of(px[lane]), px[lane].cls);
+    end
     expected.row_valid = '0;
     expected.row_valid[0] = 1'b1;
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
         expected.row_valid[distance] = 1'b1;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          expected.px[distance][lane] = delivered(frame_row - distance, beat, lane,
+          expected.tap[distance][lane] = delivered(frame_row - distance, beat, lane,
                                                   distance == 1, corrected, concealed, invalid);
         end
       end
@@ -454,13 +460,13 @@ module tb_line_store #(
                  ));
           end
           for (int unsigned distance = 0; distance <= ROWS; distance++) begin
-            if (out_px[distance] !== expected.px[distance]) begin
+            if (out_tap[distance] !== expected.tap[distance]) begin
               fail($sformatf(
                    "beat %0d row -%0d: %h, expected %h",
                    expected.side,
                    distance,
-                   out_px[distance],
-                   expected.px[distance]
+                   out_tap[distance],
+                   expected.tap[distance]
                    ));
             end
           end

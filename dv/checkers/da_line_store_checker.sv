@@ -12,6 +12,10 @@ module da_line_store_checker #(
   input da_pkg::beat_idx_t            beat_now,
   input logic              [ROWS-1:0] ram_read_s1,
   input logic              [ROWS-1:0] ram_write_s1,
+  input logic                         seen_read_s1,
+  input logic                         seen_write_s1,
+  input logic                         seen_update_s3,
+  input logic                         seen_full,
   input logic                         out_valid,
   input da_pkg::store_events_t        out_events
 );
@@ -26,6 +30,13 @@ module da_line_store_checker #(
     assert property (disable iff (!rst_n) !(ram_read_s1[ram] && ram_write_s1[ram]))
     else $error("da_line_store %m: RAM %0d read and written in one cycle", ram);
   end
+
+  assert property (disable iff (!rst_n) !(seen_read_s1 && seen_write_s1))
+  else $error("da_line_store %m: seen RAM read and written in one cycle");
+
+  // SEEN RECORDS, AT MOST TWO WAITING
+  assert property (seen_update_s3 && seen_full |-> seen_write_s1)
+  else $error("da_line_store %m: seen record lost");
 
   // ROWS OF AN EVEN NUMBER OF BEATS
   assert property (in_valid && in_eol |-> beat_now[0])

@@ -14,6 +14,7 @@ rtl/common/da_prot_enc.sv
 rtl/common/da_prot_dec.sv
 rtl/common/da_ref_enc.sv
 rtl/common/da_ref_dec.sv
+rtl/common/da_line_store_seen.sv
 rtl/common/da_line_store.sv
 rtl/common/da_sample_dec.sv
 rtl/common/da_sample_enc.sv

@@ -27,7 +27,7 @@ module da_line_store
   localparam int unsigned RAM_DEPTH = MAX_BEATS / BEATS_PER_WORD;
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned RAM_SEL_W = (ROWS > 1) ? $unsigned($clog2(ROWS)) : 32'd1;
-  localparam int unsigned COUNT_W = $unsigned($clog2(LANES + 1));
+  localparam int unsigned COUNT_W = $unsigned($clog2(ROWS * LANES + 1));
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [RAM_SEL_W-1:0] ram_sel_t;
@@ -39,11 +39,6 @@ module da_line_store
     logic         corrected;
     logic         good;       // neither head nor mantissa failed
   } stored_px_t;
-
-  typedef struct packed {
-    hdr_t sample;
-    logic good;
-  } neighbour_t;
 
   typedef stored_px_t [BEATS_PER_WORD-1:0][LANES-1:0] stored_word_t;  // [beat][lane]
 
@@ -191,6 +186,8 @@ module da_line_store
   end
 
   // BEAT PIPELINE
+  // Stage 3 picks the stored pixel after the beat's own, stages 4 to 7 decode it, and stage 7
+  // forms the taps from a delay line over beats.
   localparam int unsigned PICK_STAGE = 4;
   localparam int unsigned DECODED_STAGE = PICK_STAGE + SAMPLE_DEC_LAT;
   localparam int unsigned LAST_STAGE = DECODED_STAGE + 1;
@@ -200,14 +197,16 @@ module da_line_store
            LINE_STORE_LAT);
   end
 
-  logic     [LAST_STAGE:2] valid_pipe;
-  hdr_t     [   LANES-1:0] px_pipe       [DECODED_STAGE:2];
-  logic     [  SIDE_W-1:0] side_pipe     [DECODED_STAGE:2];
-  logic     [      ROWS:1] row_valid_pipe[DECODED_STAGE:2];
-  logic     [         3:2] odd_pipe;
-  logic     [         3:2] first_pipe;
-  logic     [         3:2] last_pipe;
-  ram_sel_t                write_ram_pipe[         3:2];
+  logic      [  LAST_STAGE:2]            valid_pipe;
+  hdr_t      [     LANES-1:0]            px_pipe       [PICK_STAGE:2];
+  logic      [    SIDE_W-1:0]            side_pipe     [DECODED_STAGE:2];
+  logic      [        ROWS:1]            row_valid_pipe[DECODED_STAGE:2];
+  logic      [DECODED_STAGE:2]           first_pipe;
+  logic      [DECODED_STAGE:2]           last_pipe;
+  px_class_e [     LANES-1:0]            cls_pipe      [DECODED_STAGE:PICK_STAGE+1];
+  logic      [         3:2]              odd_pipe;
+  addr_t                                 word_pipe     [3:2];
+  ram_sel_t                              write_ram_pipe[3:2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,22 +223,34 @@ module da_line_store
       px_pipe[2]        <= px_s1;
       side_pipe[2]      <= side_s1;
       row_valid_pipe[2] <= row_valid_s1;
-      odd_pipe[2]       <= odd_s1;
       first_pipe[2]     <= beat_s1 == '0;
       last_pipe[2]      <= eol_s1;
+      odd_pipe[2]       <= odd_s1;
+      word_pipe[2]      <= word_s1;
       write_ram_pipe[2] <= write_ram_s1;
     end
     if (valid_pipe[2]) begin
       odd_pipe[3]       <= odd_pipe[2];
-      first_pipe[3]     <= first_pipe[2];
-      last_pipe[3]      <= last_pipe[2];
+      word_pipe[3]      <= word_pipe[2];
       write_ram_pipe[3] <= write_ram_pipe[2];
+    end
+    for (int unsigned stage = 3; stage <= PICK_STAGE; stage++) begin
+      if (valid_pipe[stage-1]) px_pipe[stage] <= px_pipe[stage-1];
+    end
+    if (valid_pipe[PICK_STAGE]) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        cls_pipe[PICK_STAGE+1][lane] <= px_pipe[PICK_STAGE][lane].cls;
+      end
+    end
+    for (int unsigned stage = PICK_STAGE + 2; stage <= DECODED_STAGE; stage++) begin
+      if (valid_pipe[stage-1]) cls_pipe[stage] <= cls_pipe[stage-1];
     end
     for (int unsigned stage = 3; stage <= DECODED_STAGE; stage++) begin
       if (valid_pipe[stage-1]) begin
-        px_pipe[stage]        <= px_pipe[stage-1];
         side_pipe[stage]      <= side_pipe[stage-1];
         row_valid_pipe[stage] <= row_valid_pipe[stage-1];
+        first_pipe[stage]     <= first_pipe[stage-1];
+        last_pipe[stage]      <= last_pipe[stage-1];
       end
     end
   end
@@ -272,12 +283,12 @@ module da_line_store
     end
   end
 
-  // STAGE 3, DECODE INTO THE WINDOW AND PICK THE NEIGHBOURS
-  // The window holds two words per RAM. A beat samples it one cycle before its own read lands,
-  // so an even beat finds its word in `next` and an odd beat finds its word in `current`.
+  // STAGE 3, DECODE AND PICK
+  // `window` holds the word that the last reading beat brought in. An even beat 2p finds word p
+  // there and an odd beat finds word p + 1. The last beat of a row picks pixel 0 of the next row
+  // from its own read of word 0.
   stored_word_t [ROWS-1:0] decoded_s3;
-  stored_word_t [ROWS-1:0] window_current;
-  stored_word_t [ROWS-1:0] window_next;
+  stored_word_t [ROWS-1:0] window;
 
   for (genvar ram = 0; ram < ROWS; ram++) begin : gen_decode
     for (genvar beat = 0; beat < BEATS_PER_WORD; beat++) begin : gen_beat
@@ -297,83 +308,133 @@ module da_line_store
   end
 
   always_ff @(posedge clk) begin
-    if (shift_s3) begin
-      window_current <= window_next;
-      window_next    <= decoded_s3;
-    end
+    if (shift_s3) window <= decoded_s3;
   end
 
-  stored_px_t [ROWS:1][LANES-1:0] self_s3;
-  neighbour_t [ROWS:1][LANES-1:0] left_s3;
-  neighbour_t [ROWS:1][LANES-1:0] right_s3;
+  ram_sel_t                       next_write_ram_s3;
+  stored_px_t [ROWS:1][LANES-1:0] pick_s3;
+
+  assign next_write_ram_s3 = (32'(write_ram_pipe[3]) == ROWS - 1) ? '0 : write_ram_pipe[3] + 1'b1;
 
   always_comb begin
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        ram_sel_t   ram;
-        neighbour_t left;
-        neighbour_t right;
-        ram = ram_above(write_ram_pipe[3], distance);
-        if (odd_pipe[3]) begin
-          self_s3[distance][lane] = window_current[ram][1][lane];
-          left = '{window_current[ram][0][lane].sample, window_current[ram][0][lane].good};
-          right = '{window_next[ram][0][lane].sample, window_next[ram][0][lane].good};
+        if (last_pipe[3]) begin
+          pick_s3[distance][lane] = decoded_s3[ram_above(next_write_ram_s3, distance)][0][lane];
+        end else if (odd_pipe[3]) begin
+          pick_s3[distance][lane] = window[ram_above(write_ram_pipe[3], distance)][0][lane];
         end else begin
-          self_s3[distance][lane] = window_next[ram][0][lane];
-          left = '{window_current[ram][1][lane].sample, window_current[ram][1][lane].good};
-          right = '{window_next[ram][1][lane].sample, window_next[ram][1][lane].good};
+          pick_s3[distance][lane] = window[ram_above(write_ram_pipe[3], distance)][1][lane];
         end
-
-        // Mirror at the row ends
-        left_s3[distance][lane]  = first_pipe[3] ? right : left;
-        right_s3[distance][lane] = last_pipe[3] ? left : right;
       end
+    end
+  end
+
+  // SEEN BITS
+  // An even beat reads the seen word of its own word p and records what its reads of word p
+  // found. The odd beat after it uses the same seen word.
+  typedef logic [BEATS_PER_WORD-1:0][ROWS-1:0][LANES-1:0] seen_word_t;  // [beat][ram][lane]
+
+  seen_word_t                      found_s3;
+  seen_word_t                      seen_word_s3;
+  logic       [  ROWS-1:0][LANES-1:0] seen_odd_held;
+  logic       [  ROWS-1:0]         keep_s3;
+  logic       [  ROWS-1:0]         ram_valid_s3;
+  logic       [ROWS:1][LANES-1:0]  seen_s3;
+  logic       [ROWS:1][LANES-1:0]  seen_pipe     [DECODED_STAGE:PICK_STAGE];
+  logic                            seen_read_s1;
+  logic                            seen_write_s1;
+  logic                            seen_update_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            seen_full;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seen_read_s1 = valid_s1 && !odd_s1;
+  assign seen_write_s1 = valid_s1 && odd_s1;
+  assign seen_update_s3 = valid_pipe[3] && !odd_pipe[3];
+
+  always_comb begin
+    ram_valid_s3 = '0;
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      ram_valid_s3[ram_above(write_ram_pipe[3], distance)] = row_valid_pipe[3][distance];
+    end
+    for (int unsigned ram = 0; ram < ROWS; ram++) begin
+      keep_s3[ram] = ram_sel_t'(ram) != write_ram_pipe[3];
+      for (int unsigned beat = 0; beat < BEATS_PER_WORD; beat++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          found_s3[beat][ram][lane] = ram_valid_s3[ram]
+              && (!window[ram][beat][lane].good || window[ram][beat][lane].corrected);
+        end
+      end
+    end
+  end
+
+  da_line_store_seen #(
+    .ROWS (ROWS),
+    .DEPTH(RAM_DEPTH)
+  ) u_seen (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .read_s1     (seen_read_s1),
+    .write_s1    (seen_write_s1),
+    .word_s1     (word_s1),
+    .capture_s2  (valid_pipe[2] && !odd_pipe[2]),
+    .update_s3   (seen_update_s3),
+    .word_s3     (word_pipe[3]),
+    .found_s3    (found_s3),
+    .keep_s3     (keep_s3),
+    .seen_s3     (seen_word_s3),
+    .records_full(seen_full)
+  );
+
+  always_ff @(posedge clk) begin
+    if (seen_update_s3) seen_odd_held <= seen_word_s3[1];
+  end
+
+  always_comb begin
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        ram_sel_t ram;
+        ram = ram_above(write_ram_pipe[3], distance);
+        seen_s3[distance][lane] = odd_pipe[3] ? seen_odd_held[ram][lane]
+                                              : seen_word_s3[0][ram][lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[3]) seen_pipe[PICK_STAGE] <= seen_s3;
+    for (int unsigned stage = PICK_STAGE + 1; stage <= DECODED_STAGE; stage++) begin
+      if (valid_pipe[stage-1]) seen_pipe[stage] <= seen_pipe[stage-1];
     end
   end
 
   // STAGE 4, PICKED PIXELS
-  stored_px_t [ROWS:1][LANES-1:0] self_s4;
-  neighbour_t [ROWS:1][LANES-1:0] left_s4;
-  neighbour_t [ROWS:1][LANES-1:0] right_s4;
+  typedef struct packed {
+    px_class_e cls;
+    logic      corrected;
+    logic      good;
+  } flags_t;
+
+  stored_px_t [ROWS:1][LANES-1:0] pick_s4;
+  flags_t     [ROWS:1][LANES-1:0] flags_pipe[DECODED_STAGE:PICK_STAGE+1];
 
   always_ff @(posedge clk) begin
-    if (valid_pipe[PICK_STAGE-1]) begin
-      self_s4  <= self_s3;
-      left_s4  <= left_s3;
-      right_s4 <= right_s3;
-    end
-  end
-
-  // Per-pixel state carried beside the decoder and the encoder
-  typedef struct packed {
-    hdr_t self;
-    logic self_good;
-    logic self_corrected;
-    logic left_good;
-    logic right_good;
-  } choice_t;
-
-  choice_t [ROWS:1][LANES-1:0] choice_s4;
-  choice_t [ROWS:1][LANES-1:0] choice_pipe[LAST_STAGE-1:PICK_STAGE+1];
-
-  always_comb begin
-    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        choice_s4[distance][lane] = '{
-            self: self_s4[distance][lane].sample,
-            self_good: self_s4[distance][lane].good,
-            self_corrected: self_s4[distance][lane].corrected,
-            left_good: left_s4[distance][lane].good,
-            right_good: right_s4[distance][lane].good
-        };
+    if (valid_pipe[PICK_STAGE-1]) pick_s4 <= pick_s3;
+    if (valid_pipe[PICK_STAGE]) begin
+      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          flags_pipe[PICK_STAGE+1][distance][lane] <= '{
+              cls: pick_s4[distance][lane].sample.cls,
+              corrected: pick_s4[distance][lane].corrected,
+              good: pick_s4[distance][lane].good
+          };
+        end
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_pipe[PICK_STAGE]) choice_pipe[PICK_STAGE+1] <= choice_s4;
-    for (int unsigned stage = PICK_STAGE + 2; stage < LAST_STAGE; stage++) begin
-      if (valid_pipe[stage-1]) choice_pipe[stage] <= choice_pipe[stage-1];
+    for (int unsigned stage = PICK_STAGE + 2; stage <= DECODED_STAGE; stage++) begin
+      if (valid_pipe[stage-1]) flags_pipe[stage] <= flags_pipe[stage-1];
     end
   end
 
@@ -384,145 +445,132 @@ module da_line_store
 
   assign decode_advance = |valid_pipe[PICK_STAGE+:SAMPLE_DEC_LAT];
 
-  wide_t [ROWS:0][LANES-1:0] self_wide;
-  lin_t  [ROWS:0][LANES-1:0] self_lin;
-  wide_t [ROWS:1][LANES-1:0] left_wide;
-  lin_t  [ROWS:1][LANES-1:0] left_lin;
-  wide_t [ROWS:1][LANES-1:0] right_wide;
-  lin_t  [ROWS:1][LANES-1:0] right_lin;
+  wide_t [ROWS:0][LANES-1:0] decoded_wide;
+  lin_t  [ROWS:0][LANES-1:0] decoded_lin;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_input_dec
     da_sample_dec u_dec (
-        .clk      (clk),
-        .advance  (decode_advance),
-        .in_sample(px_pipe[PICK_STAGE][lane]),
-        .out_wide (self_wide[0][lane]),
-        .out_lin  (self_lin[0][lane])
+      .clk      (clk),
+      .advance  (decode_advance),
+      .in_sample(px_pipe[PICK_STAGE][lane]),
+      .out_wide (decoded_wide[0][lane]),
+      .out_lin  (decoded_lin[0][lane])
     );
   end
 
   for (genvar distance = 1; distance <= ROWS; distance++) begin : gen_row_above
     for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
-      da_sample_dec u_self_dec (
-          .clk      (clk),
-          .advance  (decode_advance),
-          .in_sample(self_s4[distance][lane].sample),
-          .out_wide (self_wide[distance][lane]),
-          .out_lin  (self_lin[distance][lane])
-      );
-
-      da_sample_dec u_left_dec (
-          .clk      (clk),
-          .advance  (decode_advance),
-          .in_sample(left_s4[distance][lane].sample),
-          .out_wide (left_wide[distance][lane]),
-          .out_lin  (left_lin[distance][lane])
-      );
-
-      da_sample_dec u_right_dec (
-          .clk      (clk),
-          .advance  (decode_advance),
-          .in_sample(right_s4[distance][lane].sample),
-          .out_wide (right_wide[distance][lane]),
-          .out_lin  (right_lin[distance][lane])
+      da_sample_dec u_dec (
+        .clk      (clk),
+        .advance  (decode_advance),
+        .in_sample(pick_s4[distance][lane].sample),
+        .out_wide (decoded_wide[distance][lane]),
+        .out_lin  (decoded_lin[distance][lane])
       );
     end
   end
 
-  // CHOOSE AND MASK
+  // DELAY LINE OVER BEATS
+  // The decoder output of a beat is its right neighbour, and becomes the pixel itself one beat
+  // later and the left neighbour two beats later.
+  typedef struct packed {
+    flags_t flags;
+    wide_t  wide;
+    lin_t   lin;
+  } line_px_t;
+
+  line_px_t [ROWS:1][LANES-1:0] next_px;
+  line_px_t [ROWS:1][LANES-1:0] self_px;
+  line_px_t [ROWS:1][LANES-1:0] previous_px;
+
+  always_comb begin
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        next_px[distance][lane] = '{
+            flags: flags_pipe[DECODED_STAGE][distance][lane],
+            wide: decoded_wide[distance][lane],
+            lin: decoded_lin[distance][lane]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[DECODED_STAGE]) begin
+      self_px     <= next_px;
+      previous_px <= self_px;
+    end
+  end
+
+  // STAGE 7, CONCEALMENT
   // L of the mean is (Wl + Wr + 256) >> 9, which equals ((Wl + Wr) >> 1 + 128) >> 8.
   typedef logic [WIDE_W:0] wide_sum_t;
 
   localparam wide_sum_t MEAN_LIN_HALF = wide_sum_t'(1) << GUARD_W;
 
   tap_t [ROWS:0][LANES-1:0] final_tap;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      final_tap[0][lane] = '{
-          cls: px_pipe[DECODED_STAGE][lane].cls,
-          wide: self_wide[0][lane],
-          lin: self_lin[0][lane]
-      };
-    end
-    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        logic      self_good;
-        logic      left_good;
-        logic      right_good;
-        px_class_e self_cls;
-        wide_sum_t sum;
-        wide_sum_t lin_sum;
-        self_good  = choice_pipe[DECODED_STAGE][distance][lane].self_good;
-        left_good  = choice_pipe[DECODED_STAGE][distance][lane].left_good;
-        right_good = choice_pipe[DECODED_STAGE][distance][lane].right_good;
-        self_cls   = choice_pipe[DECODED_STAGE][distance][lane].self.cls;
-        sum     = wide_sum_t'(left_wide[distance][lane]) + wide_sum_t'(right_wide[distance][lane]);
-        lin_sum = wide_sum_t'(left_wide[distance][lane]) + wide_sum_t'(right_wide[distance][lane])
-            + MEAN_LIN_HALF;
-        if (!row_valid_pipe[DECODED_STAGE][distance]) begin
-          final_tap[distance][lane] = '0;
-        end else if (self_good) begin
-          final_tap[distance][lane] = '{
-              cls: self_cls,
-              wide: self_wide[distance][lane],
-              lin: self_lin[distance][lane]
-          };
-        end else if (left_good && right_good) begin
-          final_tap[distance][lane] = '{
-              cls: CLS_CONCEALED,
-              wide: wide_t'(sum >> 1),
-              lin: lin_t'(lin_sum >> (GUARD_W + 1))
-          };
-        end else if (left_good) begin
-          final_tap[distance][lane] = '{
-              cls: CLS_CONCEALED,
-              wide: left_wide[distance][lane],
-              lin: left_lin[distance][lane]
-          };
-        end else if (right_good) begin
-          final_tap[distance][lane] = '{
-              cls: CLS_CONCEALED,
-              wide: right_wide[distance][lane],
-              lin: right_lin[distance][lane]
-          };
-        end else begin
-          final_tap[distance][lane] = '{cls: CLS_INVALID, wide: '0, lin: '0};
-        end
-      end
-    end
-  end
-
-  // COUNT
-  // Only the first read of a stored row, from the row directly below it, counts its events, so
-  // a bad pixel counts once however many rows read it.
-  count_t corrected_count;
-  count_t concealed_count;
-  count_t invalid_count;
+  count_t                   corrected_count;
+  count_t                   concealed_count;
+  count_t                   invalid_count;
 
   always_comb begin
     corrected_count = '0;
     concealed_count = '0;
     invalid_count   = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      logic counted;
-      logic good;
-      logic any_good;
-      counted  = row_valid_pipe[DECODED_STAGE][1];
-      good     = choice_pipe[DECODED_STAGE][1][lane].self_good;
-      any_good = choice_pipe[DECODED_STAGE][1][lane].left_good
-          || choice_pipe[DECODED_STAGE][1][lane].right_good;
-      corrected_count += count_t'(counted && good
-                                  && choice_pipe[DECODED_STAGE][1][lane].self_corrected);
-      concealed_count += count_t'(counted && !good && any_good);
-      invalid_count += count_t'(counted && !good && !any_good);
+      final_tap[0][lane] = '{
+          cls: cls_pipe[DECODED_STAGE][lane],
+          wide: decoded_wide[0][lane],
+          lin: decoded_lin[0][lane]
+      };
+    end
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        line_px_t  self;
+        line_px_t  left;
+        line_px_t  right;
+        wide_sum_t sum;
+        wide_sum_t lin_sum;
+        logic      counted;
+        self  = self_px[distance][lane];
+        left  = first_pipe[DECODED_STAGE] ? next_px[distance][lane] : previous_px[distance][lane];
+        right = last_pipe[DECODED_STAGE] ? previous_px[distance][lane] : next_px[distance][lane];
+        sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide);
+        lin_sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide) + MEAN_LIN_HALF;
+
+        if (!row_valid_pipe[DECODED_STAGE][distance]) begin
+          final_tap[distance][lane] = '0;
+        end else if (self.flags.good) begin
+          final_tap[distance][lane] = '{cls: self.flags.cls, wide: self.wide, lin: self.lin};
+        end else if (left.flags.good && right.flags.good) begin
+          final_tap[distance][lane] = '{
+              cls: CLS_CONCEALED,
+              wide: wide_t'(sum >> 1),
+              lin: lin_t'(lin_sum >> (GUARD_W + 1))
+          };
+        end else if (left.flags.good) begin
+          final_tap[distance][lane] = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
+        end else if (right.flags.good) begin
+          final_tap[distance][lane] = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
+        end else begin
+          final_tap[distance][lane] = '{cls: CLS_INVALID, wide: '0, lin: '0};
+        end
+
+        // Count at the first read that is not clean
+        counted = row_valid_pipe[DECODED_STAGE][distance] && !seen_pipe[DECODED_STAGE][distance][lane];
+        corrected_count += count_t'(counted && self.flags.good && self.flags.corrected);
+        concealed_count += count_t'(counted && !self.flags.good
+                                    && (left.flags.good || right.flags.good));
+        invalid_count += count_t'(counted && !self.flags.good
+                                  && !left.flags.good && !right.flags.good);
+      end
     end
   end
 
   // OUTPUT
   always_ff @(posedge clk) begin
     if (valid_pipe[DECODED_STAGE]) begin
-      out_tap <= final_tap;
+      out_tap       <= final_tap;
       out_row_valid <= {row_valid_pipe[DECODED_STAGE], 1'b1};
       out_side      <= side_pipe[DECODED_STAGE];
     end

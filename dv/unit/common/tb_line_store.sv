@@ -138,6 +138,7 @@ module tb_line_store #(
     int unsigned beats;
     prot_word_t  word  [$];  // [beat * LANES + lane]
     prot_word_t  flips [$];
+    bit          seen  [$];  // counted in this frame
   endclass
 
   typedef struct {
@@ -192,40 +193,39 @@ module tb_line_store #(
     return ref_decode(record.word[beat*LANES+lane] ^ record.flips[beat*LANES+lane]);
   endfunction
 
-  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. Events count
-  // only when `counted` is set, at the first read of the row.
   function automatic tap_t tap_of(input longint unsigned wide, input px_class_e cls);
     return '{cls: cls, wide: wide_t'(wide), lin: lin_t'((wide + 128) >> 8)};
   endfunction
 
+  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. A pixel counts
+  // at the first of its reads that finds it not clean.
   function automatic tap_t delivered(input int unsigned row, input int unsigned beat,
-                                     input int unsigned lane, input bit counted,
-                                     inout int unsigned corrected, inout int unsigned concealed,
-                                     inout int unsigned invalid);
+                                     input int unsigned lane, inout int unsigned corrected,
+                                     inout int unsigned concealed, inout int unsigned invalid);
     decoded_t    self;
     decoded_t    left;
     decoded_t    right;
     int unsigned beats;
-    tap_t        result;
-    beats = frame_rows[row].beats;
-    self  = stored_px(row, beat, lane);
+    bit          counted;
+    beats   = frame_rows[row].beats;
+    self    = stored_px(row, beat, lane);
+    counted = !frame_rows[row].seen[beat*LANES+lane] && (self.corrected || !self.good);
+    if (counted) frame_rows[row].seen[beat*LANES+lane] = 1'b1;
     if (self.good) begin
-      if (self.corrected && counted) corrected++;
+      if (counted) corrected++;
       return tap_of(wide_of(self.sample), self.sample.cls);
     end
     left  = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
     right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
     if (left.good && right.good) begin
-      result = tap_of((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
       if (counted) concealed++;
+      return tap_of((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
     end else if (left.good || right.good) begin
-      result = tap_of(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
       if (counted) concealed++;
-    end else begin
-      result = '{cls: CLS_INVALID, wide: '0, lin: '0};
-      if (counted) invalid++;
+      return tap_of(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
     end
-    return result;
+    if (counted) invalid++;
+    return '{cls: CLS_INVALID, wide: '0, lin: '0};
   endfunction
 
   // DRIVER
@@ -278,8 +278,8 @@ module tb_line_store #(
       if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
         expected.row_valid[distance] = 1'b1;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          expected.tap[distance][lane] = delivered(frame_row - distance, beat, lane,
-                                                  distance == 1, corrected, concealed, invalid);
+          expected.tap[distance][lane] = delivered(frame_row - distance, beat, lane, corrected,
+                                                   concealed, invalid);
         end
       end
     end
@@ -299,6 +299,7 @@ module tb_line_store #(
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         frame_rows[frame_row].word.push_back(ref_encode(px[lane]));
         frame_rows[frame_row].flips.push_back('0);
+        frame_rows[frame_row].seen.push_back(1'b0);
       end
     end
 

@@ -503,7 +503,16 @@ module tb_line_store #(
   endtask
 
   // FRAMES
-  int single_flip_row = -1;  // stored row that takes one planted flip after it is written
+  // Planted flips, each injected once row `after` has been sent
+  typedef struct {
+    int unsigned after;
+    int unsigned row;
+    int unsigned beat;
+    int unsigned lane;
+    int unsigned bit_index;
+  } planned_flip_t;
+
+  planned_flip_t planned_flips[$];
 
   task automatic run_frame(input int unsigned beats, input int unsigned rows,
                            input int unsigned flush_rows, input int unsigned abort_row,
@@ -533,12 +542,15 @@ module tb_line_store #(
       end
       ram_next = (ram_next + 1) % ROWS;
 
-      // One planted mantissa flip, read by every row below it
-      if (int'(frame_row) == single_flip_row) begin
-        idle(2);
-        frame_row++;
-        inject(frame_row - 1, 3, 0, 1);
-        frame_row--;
+      // Planted flips, read by the rows below
+      foreach (planned_flips[i]) begin
+        if (planned_flips[i].after == frame_row) begin
+          idle(2);
+          frame_row++;
+          inject(planned_flips[i].row, planned_flips[i].beat, planned_flips[i].lane,
+                 planned_flips[i].bit_index);
+          frame_row--;
+        end
       end
 
       // Between rows of one frame, flips for the next row
@@ -596,6 +608,34 @@ module tb_line_store #(
     expected_invalid = 0;
   endtask
 
+  // Runs a frame with the planted flips and checks the totals that they must give.
+  task automatic run_planned(input int unsigned beats, input int unsigned rows,
+                             input int unsigned corrected, input int unsigned concealed,
+                             input int unsigned invalid);
+    longint unsigned corrected_before;
+    longint unsigned concealed_before;
+    longint unsigned invalid_before;
+    corrected_before = total_corrected;
+    concealed_before = total_concealed;
+    invalid_before   = total_invalid;
+    run_frame(beats, rows, 0, 1000, 0, 1'b0);
+    if (total_corrected - corrected_before != 64'(corrected)
+        || total_concealed - concealed_before != 64'(concealed)
+        || total_invalid - invalid_before != 64'(invalid)) begin
+      fail($sformatf(
+           "planted flips in a %0dx%0d frame counted %0d/%0d/%0d, expected %0d/%0d/%0d",
+           beats,
+           rows,
+           total_corrected - corrected_before,
+           total_concealed - concealed_before,
+           total_invalid - invalid_before,
+           corrected,
+           concealed,
+           invalid
+           ));
+    end
+  endtask
+
   initial begin
     idle(4);
     rst_n = 1'b1;
@@ -616,16 +656,29 @@ module tb_line_store #(
     run_frame(8, 6, 2, 1000, 0, 1'b0);
 
     // A lost pixel is concealed by every row that reads it but counts once
-    begin
-      longint unsigned concealed_before;
-      concealed_before = total_concealed;
-      single_flip_row = 1;
-      run_frame(8, 7, 0, 1000, 0, 1'b0);
-      single_flip_row = -1;
-      if (total_concealed - concealed_before != 1) begin
-        fail($sformatf("one lost pixel counted %0d times", total_concealed - concealed_before));
-      end
-    end
+    planned_flips = '{'{after: 1, row: 1, beat: 3, lane: 0, bit_index: 1}};
+    run_planned(8, 7, 0, 1, 0);
+
+    // A flip in word 0 first shows at distance 2 and counts there once, also in rows of two
+    // beats sent back to back
+    planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 1, bit_index: 1}};
+    run_planned(2, 7, 0, 1, 0);
+    planned_flips = '{'{after: 2, row: 2, beat: 1, lane: 0, bit_index: 4}};
+    run_planned(2, 7, 1, 0, 0);
+    planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 0, bit_index: 6}};
+    run_planned(8, 7, 1, 0, 0);
+
+    // A flip after the first read counts at the next read, and a second flip of a counted pixel
+    // counts nothing
+    planned_flips = '{
+        '{after: 2, row: 1, beat: 5, lane: 1, bit_index: 7},
+        '{after: 3, row: 1, beat: 5, lane: 1, bit_index: 2},
+        '{after: 2, row: 1, beat: 2, lane: 0, bit_index: 2},
+        '{after: 3, row: 1, beat: 2, lane: 0, bit_index: 9}
+    };
+    if (ROWS < 3) planned_flips = '{planned_flips[0], planned_flips[2]};
+    run_planned(8, 8, 1, 1, 0);
+    planned_flips.delete();
 
     // Random frames
     for (int unsigned frame = 0; frame < 120; frame++) begin

@@ -3,9 +3,9 @@
 -f rtl/align/align.f
 -f rtl/fe/fe.f
 -f rtl/merge/merge.f
+-f rtl/window/window.f
 -f rtl/tnr/tnr.f
 -f rtl/ref/ref.f
--f rtl/window/window.f
 -f rtl/sdn/sdn.f
 -f rtl/demosaic/demosaic.f
 -f rtl/ccm/ccm.f

@@ -74,12 +74,13 @@ Demosaic
 
 The window, its mirroring at the four frame edges and the line store are
 those of the spatial denoiser, as given in "Window and frame edges" of the
-spatial denoise chapter. P(dy, dx) is the sample dy rows below and dx columns
-right of the centre, after mirroring. Every tap is decoded with
-``da_sample_dec`` and enters at its linear value lin(P) = L = (W + 128) >> 8,
-as defined in "HDR sample" of the interface specification. The class is
-ignored, so a concealed or invalid sample is used at the value it carries. No
-class leaves the demosaic.
+spatial denoise chapter. P(dy, dx) is the tap dy rows below and dx columns
+right of the centre, after mirroring. Every tap arrives decoded from the line
+store and enters at its linear value lin(P) = L = (W + 128) >> 8, as defined
+in "HDR sample" of the interface specification. A concealed tap has the L of
+its unrounded W. The demosaic holds no sample decoder. The class is ignored,
+so a concealed or invalid sample is used at the value it carries. No class
+leaves the demosaic.
 
 The colour of pixel (x, y) is entry 2 * (y mod 2) + (x mod 2) of the CFA
 order of the frame's context:
@@ -193,11 +194,11 @@ Flow and latency
 ----------------
 
 The demosaic moves beats as the spatial denoiser does (see "Flow and
-latency" in the spatial denoise chapter), with 10 stages after the window in
-place of 18 (3 of tap decode and 7 of filter) and an elastic output buffer of
-32 entries. A credit comes back LINE_STORE_LAT + 15 cycles after it was
-taken, 31 with the present line store. Its latency from an input beat to the
-output beat that it completes is 32 cycles.
+latency" in the spatial denoise chapter), with 7 filter stages after the
+window in place of 15 and an elastic output buffer of 32 entries. A credit
+comes back LINE_STORE_LAT + 12 cycles after it was taken, 20 with the present
+line store. Its latency from an input beat to the output beat that it
+completes is LINE_STORE_LAT + 13 cycles, 21 with the present line store.
 
 The colour matrix has no window. It takes a beat on every cycle in which its
 elastic output buffer of 12 entries has room for every beat in flight, and a beat leaves 9

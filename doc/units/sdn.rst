@@ -84,20 +84,25 @@ row H + 1 reads row H - 3. An offset of two keeps the parity of the
 coordinate. A same-colour tap therefore always mirrors to a pixel of the same
 colour.
 
-Rows taken from the line store hold the corrected or concealed samples that
-the line store chapter describes. The row of the incoming beat is used as it
-arrived.
+Every tap reaches the window decoded, as the class, W and L that the line
+store hands out (see the line store chapter). Rows taken from the line store
+are corrected or concealed there, and a concealed tap carries a W that is not
+rounded to a sample. The row of the incoming beat is decoded as it arrived.
+The window shifts decoded taps, so every column is decoded once, in the line
+store, and the unit holds no sample decoder.
 
 Filter
 ------
 
-Let lin(p) be the linear value L = (W + 128) >> 8 of a sample p in units of
-2^-6, as defined in "HDR sample" of the interface specification. Every tap is
-decoded with ``da_sample_dec``. Let C = P(0, 0), and let w be the strength
-described below.
+Let lin(p) be the linear value L = (W + 128) >> 8 of a tap p in units of
+2^-6, as defined in "HDR sample" of the interface specification, and W(p) its
+wide value, both as the line store gives them. Let C = P(0, 0), and let w be
+the strength described below. Where the rules below need C as a sample (its
+exponent, or the output of a bypassed pixel), C is the rounding of W(C) as in
+"HDR sample", with the class of C. For every tap that is not concealed this
+is the sample that came in, so a bypassed output equals it in all 17 bits.
 
-The filter is bypassed, and the output sample equals C in all 17 bits, when
-any of these holds:
+The filter is bypassed, and the output sample is C, when any of these holds:
 
 * ``SDN_CTRL.enable`` of the frame's context is clear,
 * w = 0,
@@ -141,7 +146,9 @@ The chosen direction has the smallest g. Among equal gradients the one with
 the lower order wins. Let s = a + b of the chosen direction.
 
 The strength w is the entry of the SDN table indexed by the exponent of C
-(4 bits, 16 entries), taken from the frame's bank. The exponent is the log2
+(4 bits, 16 entries), taken from the frame's bank. For a concealed C this is
+the exponent of the sample nearest to W(C), ties up, so a W just below a
+power of two that rounds up takes the higher entry. The exponent is the log2
 binade of the level, so entry 0 covers levels below 32 and entry e covers
 2^(e + 4) to 2^(e + 5). An entry is a blend weight in units of 1/128. Entries
 above 128 act as 128.
@@ -166,6 +173,11 @@ by up to half that step. This is why w = 0 bypasses the filter rather than
 returning the rounding of 256 * c, which could move a dark centre to the next
 code.
 
+In the pipeline a bypassed pixel takes the same path as a filtered one. Its
+weight is forced to 0 and its blend starts from W(C) in place of 256 * c, so
+v = W(C) and the encoder returns C. The unit therefore has no separate path
+for the unfiltered centre.
+
 Strength table
 --------------
 
@@ -189,15 +201,16 @@ after every end-of-line beat, in which the last beat of the row leaves.
 The unit takes a beat only while its elastic output buffer has room for every
 beat in flight. The window issues a beat only while the buffer shows a free
 credit and reserves one for every window that leaves the unit. A credit comes
-back LINE_STORE_LAT + 23 cycles after it was taken, 39 with the present line
+back LINE_STORE_LAT + 20 cycles after it was taken, 28 with the present line
 store, and the FIFO has 40 entries of protected beats. A free output
 therefore never slows the input. The unit refuses to elaborate with a buffer
 shallower than the credit loop.
 
 The latency from the cycle in which an input beat is taken to the cycle in
 which the output beat that it completes is valid, with the output ready, is
-40 cycles. Output beat (y, b) is completed by input beat (y + 2, b + 1), and
-the last beat of a row by the last beat of row y + 2, one cycle later.
+LINE_STORE_LAT + 21 cycles, 29 with the present line store. Output beat
+(y, b) is completed by input beat (y + 2, b + 1), and the last beat of a row
+by the last beat of row y + 2, one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -208,14 +221,12 @@ the last beat of a row by the last beat of row y + 2, one cycle later.
      - 1
    * - issue register
      - 1
-   * - line store
-     - 16 (``LINE_STORE_LAT``)
+   * - line store, with the tap decode
+     - 8 (``LINE_STORE_LAT``)
    * - vertical mirror
      - 1
    * - horizontal window
      - 1
-   * - tap decode
-     - 3 (``SAMPLE_DEC_LAT``)
    * - filter
      - 8
    * - rounding

@@ -12,7 +12,8 @@ frame.
 The unit moves two pixels per clock. Its 3x3 window over the current frame
 comes from a two-row protected line store, and the matching 3x3 window over
 the reference frame comes from the reference DMA as one column of three
-reference words per pixel. The frame's context is ``stamp.ctx`` and the
+reference words per pixel. Both windows are built by the same window block
+as those of the spatial denoiser and the demosaic, with three rows. The frame's context is ``stamp.ctx`` and the
 noise table bank is ``stamp.bank[TBL_NOISE]`` of the sof beat.
 
 Ports
@@ -90,11 +91,16 @@ R(dx, dy) at (x + dx, y + dy) for dx, dy in -1, 0, 1. A coordinate outside
 the frame is mirrored about the edge pixel: -1 becomes 1 and W becomes
 W - 2 (likewise for rows), so a mirrored tap keeps its CFA colour. The
 current taps come from the line store, which conceals a stored pixel that it
-cannot read, as the line-store chapter describes. The reference DMA mirrors
-rows, and the unit mirrors columns of both windows alike.
+cannot read, as the line-store chapter describes, and arrive decoded. A
+concealed current tap carries a W that is not rounded to a sample. The
+reference DMA mirrors rows, and the unit mirrors columns of both windows
+alike.
 
 Each reference tap is decoded as a reference word: sample R, history h and
-the flags of "Reference word" in the interface specification. A reference
+the flags of "Reference word" in the interface specification. The unit
+decodes every column once, as it enters the window, with one reference-word
+decoder and one sample decoder per row and lane. The decoded taps then shift
+across the window like the current ones. A reference
 tap is good when its column entry is ``usable`` (its tile did not fall back
 and the frame uses the reference), the word is neither broken nor flagged,
 and its class is not invalid. A word whose head or history was corrected is
@@ -158,9 +164,13 @@ Output
 
 .. code-block:: text
 
-   w = 0:   out = C, unchanged, class included
-   w > 0:   v   = (W(C) * (256 - w) + W(R) * w + 128) >> 8     u20.14
-            out = the sample nearest to v, class of C
+   v   = (W(C) * (256 - w) + W(R) * w + 128) >> 8     u20.14
+   out = the sample nearest to v, class of C
+
+With w = 0 the value v is W(C), so ``out`` is C itself, class included, for
+every tap that is not concealed, and the rounding of W(C) for a concealed
+one. The pipeline takes this path for every pixel and has no separate one for
+w = 0.
 
 The new reference word is the protected word of ``out`` with the history
 code of h_new. It is sent for every output pixel, also when w = 0.
@@ -204,8 +214,11 @@ reference DMA, in raster order, and sends one reference beat back. Input row
 0 takes no column. From input row 1 on, input beat (y + 1, b) goes in
 together with the column of output beat (y, b), and flushed beat b together
 with the column of output beat (H - 1, b). An input beat therefore waits
-until that column is there. The column travels beside the beat through the
-line store, so the unit holds no column apart from its input skid buffer.
+until that column is there. The column travels beside the beat for as long
+as the line store holds the beat, less the four cycles of its decode, so the
+decoded column and the current taps of the same beat enter the horizontal
+window together. The unit holds no column apart from its input skid buffer
+and this delay.
 Output beat (y, b) is completed by input beat (y + 1, b + 1), and the last
 beat of a row by the last beat of row y + 1.
 
@@ -215,13 +228,13 @@ every beat that will leave the unit, so the pipeline never stalls inside.
 The reference stream is held in two buffers that move in lockstep, one with
 the mark, stamp and word of pixel 0 and one with the word of pixel 1, because
 a single buffer of 64 whole reference beats would exceed the 4,096 bits that
-synthesis builds as one memory. A credit comes back 33 cycles plus the line
-store's latency after it was taken, 49 cycles with the present line store.
-With 64 entries a free output therefore never slows the input, and the unit
-testbench checks that no credit stall happens with free outputs. The latency
-from the cycle in which an input beat is taken to the cycle in which the
-output beat it completes is valid, with the output ready, is 34 cycles plus the line store's latency, 50 cycles with the
-present line store.
+synthesis builds as one memory. A credit comes back LINE_STORE_LAT + 29
+cycles after it was taken, 37 with the present line store. With 64 entries a
+free output therefore never slows the input, and the unit testbench checks
+that no credit stall happens with free outputs. The latency from the cycle in
+which an input beat is taken to the cycle in which the output beat it
+completes is valid, with the output ready, is LINE_STORE_LAT + 30 cycles, 38
+with the present line store.
 
 .. list-table::
    :header-rows: 1
@@ -232,14 +245,10 @@ present line store.
      - 1
    * - issue register
      - 1
-   * - line store
-     - 16 (``LINE_STORE_LAT``)
-   * - vertical mirror
+   * - line store, with the decode of the current taps
+     - 8 (``LINE_STORE_LAT``)
+   * - vertical mirror, beside the last cycle of the column decode
      - 1
-   * - reference-word decode
-     - 1
-   * - sample decode
-     - 3
    * - horizontal window
      - 1
    * - motion, weight and blend
@@ -276,17 +285,19 @@ Structure
    * - Module
      - Contents
    * - ``da_tnr``
-     - the window, the blend, the reference-word encoders and the elastic
-       output buffers
-   * - ``da_tnr_window``
+     - the window, the reference-word and sample decoders of the columns,
+       reference events, the blend, the reference-word encoders and the
+       elastic output buffers
+   * - ``da_window``
      - input and column skid buffers, issue control and flushed row, the
-       two-row line store, vertical mirror, reference-word and sample
-       decoders, horizontal window with column mirroring, reference events
+       two-row line store, column delay, vertical mirror, horizontal window
+       with column mirroring (shared with the spatial denoiser and the
+       demosaic)
    * - ``da_tnr_blend``
      - motion, ramp, cap, weight and blend for both lanes, and the sample
        encoders
    * - ``da_tnr_pkg``
-     - window and column types
+     - decoded column and window types
 
 Every multiply has its own stage and takes operands of at most 16 bits. SAD
 times RECIP is split into two 12 x 16 products on the halves of SAD (n = 1

@@ -25,7 +25,7 @@ module da_tnr_checker
     input logic                       column_valid,
     input logic                       tail_pending,
     input logic                       col_take,
-    input mark_t                      col_mark,
+    input ref_col_t                   col_taken,
     input mark_t                      issue_mark,
     input logic                       weight_valid,
     input logic      [LANES-1:0][8:0] weight,
@@ -76,8 +76,8 @@ module da_tnr_checker
   assert property (col_take == reserve)
   else $error("da_tnr %m: output beat issued without its own reference column");
 
-  assert property (col_take |-> col_mark == issue_mark)
-  else $error("da_tnr %m: column mark %b at an output beat marked %b", col_mark, issue_mark);
+  assert property (col_take |-> col_taken.mark == issue_mark)
+  else $error("da_tnr %m: column mark %b at an output beat marked %b", col_taken.mark, issue_mark);
 
   int unsigned cols_taken;
   int unsigned px_sent;
@@ -144,10 +144,10 @@ bind da_tnr da_tnr_checker u_tnr_checker (
     .room             (u_window.out_room),
     .issue            (u_window.issue),
     .gap              (u_window.gap),
-    .column_valid     (u_window.column_valid),
+    .column_valid     (u_window.vert_valid),
     .tail_pending     (u_window.tail_pending),
     .col_take         (u_window.col_skid_ready),
-    .col_mark         (u_window.col_skid.mark),
+    .col_taken        (u_window.col_skid),
     .issue_mark       (u_window.issue_mark),
     .weight_valid     (u_blend.weight_valid),
     .weight           (u_blend.weight),

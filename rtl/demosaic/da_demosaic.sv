@@ -25,8 +25,7 @@ module da_demosaic
     output ecc_status_t   dms_regs_buffer
 );
 
-  localparam int unsigned DECODED_STAGE = SAMPLE_DEC_LAT;
-  localparam int unsigned STAGES = DECODED_STAGE + 7;
+  localparam int unsigned STAGES = 7;
   localparam int unsigned CREDIT_LOOP = LINE_STORE_LAT + STAGES + 5;  // issue to credit return
   localparam int unsigned ACC_W = LIN_W + 8;  // filter sums in sixteenths, signed
   localparam int unsigned FRAC_W = 4;
@@ -70,29 +69,44 @@ module da_demosaic
   endfunction
 
   // WINDOW
-  logic      win_valid;
-  window_t   win_window;
-  win_info_t win_info;
-  logic      buffer_room;
-  logic      buffer_reserve;
-  logic      buffer_idle;
-  logic      window_idle;
+  logic                 win_valid;
+  tap_t      [4:0][5:0] win_tap;
+  /* verilator lint_off UNUSEDSIGNAL */  // the filters read L only, and no column goes with the beats
+  logic      [4:0][5:0] win_payload;
+  logic                 col_ready;
+  logic                 col_early_valid;
+  logic                 col_early;
+  /* verilator lint_on UNUSEDSIGNAL */
+  win_info_t            win_info;
+  logic                 buffer_room;
+  logic                 buffer_reserve;
+  logic                 buffer_idle;
+  logic                 window_idle;
 
-  da_window5 u_window (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (ctrl_all_abort),
-      .frame_cfg  (regs_all_frame),
-      .in_valid   (sdn_dms_valid),
-      .in_ready   (dms_sdn_ready),
-      .in_beat    (sdn_dms_beat),
-      .out_room   (buffer_room),
-      .out_reserve(buffer_reserve),
-      .out_valid  (win_valid),
-      .out_window (win_window),
-      .out_info   (win_info),
-      .out_events (dms_regs_store),
-      .idle       (window_idle)
+  da_window #(
+      .ROWS(5)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (ctrl_all_abort),
+      .frame_cfg      (regs_all_frame),
+      .in_valid       (sdn_dms_valid),
+      .in_ready       (dms_sdn_ready),
+      .in_beat        (sdn_dms_beat),
+      .col_valid      (1'b0),
+      .col_ready      (col_ready),
+      .col_in         (1'b0),
+      .col_early_valid(col_early_valid),
+      .col_early      (col_early),
+      .col_decoded    ('0),
+      .out_room       (buffer_room),
+      .out_reserve    (buffer_reserve),
+      .out_valid      (win_valid),
+      .out_tap        (win_tap),
+      .out_payload    (win_payload),
+      .out_info       (win_info),
+      .out_events     (dms_regs_store),
+      .idle           (window_idle)
   );
 
   // PIPELINE CONTROL
@@ -127,170 +141,129 @@ module da_demosaic
 
   assign frame_cfa = regs_all_frame[win_info.stamp.ctx].cfa;
 
-  // LINEAR TAPS
-  // The two lanes share most of the window, so every position that either reads is decoded once.
-  logic decode_advance;
-
-  assign decode_advance = |stage_valid[0+:SAMPLE_DEC_LAT];
-
-  function automatic bit tap_used(input int unsigned row, input int unsigned column);
-    case (row)
-      0, 4:    return column == 2 || column == 3;
-      1, 3:    return column >= 1 && column <= 4;
-      default: return 1'b1;
-    endcase
-  endfunction
-
-  lin_t [WIN_ROWS-1:0][WIN_COLS-1:0] tap_level;
-
-  for (genvar row = 0; row < WIN_ROWS; row++) begin : g_tap_row
-    for (genvar column = 0; column < WIN_COLS; column++) begin : g_tap_column
-      if (tap_used(row, column)) begin : g_decode
-        /* verilator lint_off UNUSEDSIGNAL */
-        wide_t tap_wide;  // the filters work on L
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        da_sample_dec u_dec (
-            .clk      (clk),
-            .advance  (decode_advance),
-            .in_sample(win_window[row][column]),
-            .out_wide (tap_wide),
-            .out_lin  (tap_level[row][column])
-        );
-      end else begin : g_unused
-        assign tap_level[row][column] = '0;
-      end
-    end
-  end
-
   // FILTERS PER LANE
   rgb_lin_t [LANES-1:0] lane_out;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned COL = lane + 2;
 
+    centre_e              kind_s1;
+    lin_t                 centre_s1;
+    logic     [  LIN_W:0] h1_s1;
+    logic     [  LIN_W:0] v1_s1;
+    logic     [  LIN_W:0] h2_s1;
+    logic     [  LIN_W:0] v2_s1;
+    logic     [  LIN_W:0] diag_a_s1;
+    logic     [  LIN_W:0] diag_b_s1;
+
+    centre_e              kind_s2;
+    lin_t                 centre_s2;
+    logic     [  LIN_W:0] h1_s2;
+    logic     [  LIN_W:0] v1_s2;
+    logic     [  LIN_W:0] h2_s2;
+    logic     [  LIN_W:0] v2_s2;
+    logic     [LIN_W+1:0] d1_s2;
+    logic     [LIN_W+1:0] hv1_s2;
+    logic     [LIN_W+1:0] hv2_s2;
+
+    centre_e              kind_s3;
+    lin_t                 centre_s3;
+    acc_t                 green_a_s3;
+    acc_t                 green_b_s3;
+    acc_t                 centre10_s3;
+    acc_t                 centre12_s3;
+    acc_t                 row_a_s3;
+    acc_t                 row_b_s3;
+    acc_t                 col_a_s3;
+    acc_t                 col_b_s3;
+    acc_t                 diag_a_s3;
+    acc_t                 diag_b_s3;
+
     centre_e              kind_s4;
     lin_t                 centre_s4;
-    logic     [  LIN_W:0] h1_s4;
-    logic     [  LIN_W:0] v1_s4;
-    logic     [  LIN_W:0] h2_s4;
-    logic     [  LIN_W:0] v2_s4;
-    logic     [  LIN_W:0] diag_a_s4;
-    logic     [  LIN_W:0] diag_b_s4;
+    acc_t                 green_s4;
+    acc_t                 centre10_s4;
+    acc_t                 centre12_s4;
+    acc_t                 row_s4;
+    acc_t                 col_s4;
+    acc_t                 diag_s4;
 
     centre_e              kind_s5;
     lin_t                 centre_s5;
-    logic     [  LIN_W:0] h1_s5;
-    logic     [  LIN_W:0] v1_s5;
-    logic     [  LIN_W:0] h2_s5;
-    logic     [  LIN_W:0] v2_s5;
-    logic     [LIN_W+1:0] d1_s5;
-    logic     [LIN_W+1:0] hv1_s5;
-    logic     [LIN_W+1:0] hv2_s5;
+    acc_t                 green_s5;
+    acc_t                 row_s5;
+    acc_t                 col_s5;
+    acc_t                 diag_s5;
 
-    centre_e              kind_s6;
-    lin_t                 centre_s6;
-    acc_t                 green_a_s6;
-    acc_t                 green_b_s6;
-    acc_t                 centre10_s6;
-    acc_t                 centre12_s6;
-    acc_t                 row_a_s6;
-    acc_t                 row_b_s6;
-    acc_t                 col_a_s6;
-    acc_t                 col_b_s6;
-    acc_t                 diag_a_s6;
-    acc_t                 diag_b_s6;
+    acc_t                 red_s6;
+    acc_t                 green_s6;
+    acc_t                 blue_s6;
 
-    centre_e              kind_s7;
-    lin_t                 centre_s7;
-    acc_t                 green_s7;
-    acc_t                 centre10_s7;
-    acc_t                 centre12_s7;
-    acc_t                 row_s7;
-    acc_t                 col_s7;
-    acc_t                 diag_s7;
+    rgb_lin_t             out_s7;
 
-    centre_e              kind_s8;
-    lin_t                 centre_s8;
-    acc_t                 green_s8;
-    acc_t                 row_s8;
-    acc_t                 col_s8;
-    acc_t                 diag_s8;
+    // CFA PHASE
+    centre_e kind_s0;
 
-    acc_t                 red_s9;
-    acc_t                 green_s9;
-    acc_t                 blue_s9;
+    assign kind_s0 = centre_kind(frame_cfa, win_info.odd_row, lane == 1);
 
-    rgb_lin_t             out_s10;
+    lin_t centre_s0;
+    lin_t left1_s0;
+    lin_t right1_s0;
+    lin_t up1_s0;
+    lin_t down1_s0;
+    lin_t left2_s0;
+    lin_t right2_s0;
+    lin_t up2_s0;
+    lin_t down2_s0;
+    lin_t up_left_s0;
+    lin_t up_right_s0;
+    lin_t down_left_s0;
+    lin_t down_right_s0;
 
-    // CFA PHASE BESIDE THE DECODERS
-    centre_e [DECODED_STAGE:1] kind_pipe;
+    assign centre_s0     = win_tap[2][COL].lin;
+    assign left1_s0      = win_tap[2][COL-1].lin;
+    assign right1_s0     = win_tap[2][COL+1].lin;
+    assign up1_s0        = win_tap[1][COL].lin;
+    assign down1_s0      = win_tap[3][COL].lin;
+    assign left2_s0      = win_tap[2][COL-2].lin;
+    assign right2_s0     = win_tap[2][COL+2].lin;
+    assign up2_s0        = win_tap[0][COL].lin;
+    assign down2_s0      = win_tap[4][COL].lin;
+    assign up_left_s0    = win_tap[1][COL-1].lin;
+    assign up_right_s0   = win_tap[1][COL+1].lin;
+    assign down_left_s0  = win_tap[3][COL-1].lin;
+    assign down_right_s0 = win_tap[3][COL+1].lin;
 
+    // S1: PAIR SUMS
     always_ff @(posedge clk) begin
-      if (stage_valid[0]) kind_pipe[1] <= centre_kind(frame_cfa, win_info.odd_row, lane == 1);
-      for (int unsigned stage = 2; stage <= DECODED_STAGE; stage++) begin
-        if (stage_valid[stage-1]) kind_pipe[stage] <= kind_pipe[stage-1];
+      if (stage_valid[0]) begin
+        kind_s1   <= kind_s0;
+        centre_s1 <= centre_s0;
+        h1_s1     <= left1_s0 + right1_s0;
+        v1_s1     <= up1_s0 + down1_s0;
+        h2_s1     <= left2_s0 + right2_s0;
+        v2_s1     <= up2_s0 + down2_s0;
+        diag_a_s1 <= up_left_s0 + down_right_s0;
+        diag_b_s1 <= up_right_s0 + down_left_s0;
       end
     end
 
-    lin_t centre_s3;
-    lin_t left1_s3;
-    lin_t right1_s3;
-    lin_t up1_s3;
-    lin_t down1_s3;
-    lin_t left2_s3;
-    lin_t right2_s3;
-    lin_t up2_s3;
-    lin_t down2_s3;
-    lin_t up_left_s3;
-    lin_t up_right_s3;
-    lin_t down_left_s3;
-    lin_t down_right_s3;
-
-    assign centre_s3     = tap_level[2][COL];
-    assign left1_s3      = tap_level[2][COL-1];
-    assign right1_s3     = tap_level[2][COL+1];
-    assign up1_s3        = tap_level[1][COL];
-    assign down1_s3      = tap_level[3][COL];
-    assign left2_s3      = tap_level[2][COL-2];
-    assign right2_s3     = tap_level[2][COL+2];
-    assign up2_s3        = tap_level[0][COL];
-    assign down2_s3      = tap_level[4][COL];
-    assign up_left_s3    = tap_level[1][COL-1];
-    assign up_right_s3   = tap_level[1][COL+1];
-    assign down_left_s3  = tap_level[3][COL-1];
-    assign down_right_s3 = tap_level[3][COL+1];
-
-    // S4: PAIR SUMS
+    // S2: GROUP SUMS
     always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE]) begin
-        kind_s4   <= kind_pipe[DECODED_STAGE];
-        centre_s4 <= centre_s3;
-        h1_s4     <= left1_s3 + right1_s3;
-        v1_s4     <= up1_s3 + down1_s3;
-        h2_s4     <= left2_s3 + right2_s3;
-        v2_s4     <= up2_s3 + down2_s3;
-        diag_a_s4 <= up_left_s3 + down_right_s3;
-        diag_b_s4 <= up_right_s3 + down_left_s3;
+      if (stage_valid[1]) begin
+        kind_s2   <= kind_s1;
+        centre_s2 <= centre_s1;
+        h1_s2     <= h1_s1;
+        v1_s2     <= v1_s1;
+        h2_s2     <= h2_s1;
+        v2_s2     <= v2_s1;
+        d1_s2     <= diag_a_s1 + diag_b_s1;
+        hv1_s2    <= h1_s1 + v1_s1;
+        hv2_s2    <= h2_s1 + v2_s1;
       end
     end
 
-    // S5: GROUP SUMS
-    always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE+1]) begin
-        kind_s5   <= kind_s4;
-        centre_s5 <= centre_s4;
-        h1_s5     <= h1_s4;
-        v1_s5     <= v1_s4;
-        h2_s5     <= h2_s4;
-        v2_s5     <= v2_s4;
-        d1_s5     <= diag_a_s4 + diag_b_s4;
-        hv1_s5    <= h1_s4 + v1_s4;
-        hv2_s5    <= h2_s4 + v2_s4;
-      end
-    end
-
-    // S6: WEIGHTED TERMS
+    // S3: WEIGHTED TERMS
     acc_t centre_acc;
     acc_t h1_acc;
     acc_t v1_acc;
@@ -300,78 +273,78 @@ module da_demosaic
     acc_t hv1_acc;
     acc_t hv2_acc;
 
-    assign centre_acc = widen({2'b00, centre_s5});
-    assign h1_acc     = widen({1'b0, h1_s5});
-    assign v1_acc     = widen({1'b0, v1_s5});
-    assign h2_acc     = widen({1'b0, h2_s5});
-    assign v2_acc     = widen({1'b0, v2_s5});
-    assign d1_acc     = widen(d1_s5);
-    assign hv1_acc    = widen(hv1_s5);
-    assign hv2_acc    = widen(hv2_s5);
+    assign centre_acc = widen({2'b00, centre_s2});
+    assign h1_acc     = widen({1'b0, h1_s2});
+    assign v1_acc     = widen({1'b0, v1_s2});
+    assign h2_acc     = widen({1'b0, h2_s2});
+    assign v2_acc     = widen({1'b0, v2_s2});
+    assign d1_acc     = widen(d1_s2);
+    assign hv1_acc    = widen(hv1_s2);
+    assign hv2_acc    = widen(hv2_s2);
 
     always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE+2]) begin
-        kind_s6     <= kind_s5;
-        centre_s6   <= centre_s5;
-        green_a_s6  <= (centre_acc <<< 3) + (hv1_acc <<< 2);
-        green_b_s6  <= hv2_acc <<< 1;
-        centre10_s6 <= (centre_acc <<< 3) + (centre_acc <<< 1);
-        centre12_s6 <= (centre_acc <<< 3) + (centre_acc <<< 2);
-        row_a_s6    <= (h1_acc <<< 3) - (h2_acc <<< 1);
-        row_b_s6    <= v2_acc - (d1_acc <<< 1);
-        col_a_s6    <= (v1_acc <<< 3) - (v2_acc <<< 1);
-        col_b_s6    <= h2_acc - (d1_acc <<< 1);
-        diag_a_s6   <= d1_acc <<< 2;
-        diag_b_s6   <= (hv2_acc <<< 1) + hv2_acc;
+      if (stage_valid[2]) begin
+        kind_s3     <= kind_s2;
+        centre_s3   <= centre_s2;
+        green_a_s3  <= (centre_acc <<< 3) + (hv1_acc <<< 2);
+        green_b_s3  <= hv2_acc <<< 1;
+        centre10_s3 <= (centre_acc <<< 3) + (centre_acc <<< 1);
+        centre12_s3 <= (centre_acc <<< 3) + (centre_acc <<< 2);
+        row_a_s3    <= (h1_acc <<< 3) - (h2_acc <<< 1);
+        row_b_s3    <= v2_acc - (d1_acc <<< 1);
+        col_a_s3    <= (v1_acc <<< 3) - (v2_acc <<< 1);
+        col_b_s3    <= h2_acc - (d1_acc <<< 1);
+        diag_a_s3   <= d1_acc <<< 2;
+        diag_b_s3   <= (hv2_acc <<< 1) + hv2_acc;
       end
     end
 
-    // S7: PARTIAL FILTERS
+    // S4: PARTIAL FILTERS
     always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE+3]) begin
-        kind_s7     <= kind_s6;
-        centre_s7   <= centre_s6;
-        green_s7    <= green_a_s6 - green_b_s6;
-        centre10_s7 <= centre10_s6;
-        centre12_s7 <= centre12_s6;
-        row_s7      <= row_a_s6 + row_b_s6;
-        col_s7      <= col_a_s6 + col_b_s6;
-        diag_s7     <= diag_a_s6 - diag_b_s6;
+      if (stage_valid[3]) begin
+        kind_s4     <= kind_s3;
+        centre_s4   <= centre_s3;
+        green_s4    <= green_a_s3 - green_b_s3;
+        centre10_s4 <= centre10_s3;
+        centre12_s4 <= centre12_s3;
+        row_s4      <= row_a_s3 + row_b_s3;
+        col_s4      <= col_a_s3 + col_b_s3;
+        diag_s4     <= diag_a_s3 - diag_b_s3;
       end
     end
 
-    // S8: FILTERS
+    // S5: FILTERS
     always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE+4]) begin
-        kind_s8   <= kind_s7;
-        centre_s8 <= centre_s7;
-        green_s8  <= green_s7;
-        row_s8    <= centre10_s7 + row_s7;
-        col_s8    <= centre10_s7 + col_s7;
-        diag_s8   <= centre12_s7 + diag_s7;
+      if (stage_valid[4]) begin
+        kind_s5   <= kind_s4;
+        centre_s5 <= centre_s4;
+        green_s5  <= green_s4;
+        row_s5    <= centre10_s4 + row_s4;
+        col_s5    <= centre10_s4 + col_s4;
+        diag_s5   <= centre12_s4 + diag_s4;
       end
     end
 
-    // S9: CHANNEL SELECT AND ROUNDING BIAS
+    // S6: CHANNEL SELECT AND ROUNDING BIAS
     acc_t own;
     acc_t bias;
 
-    assign own  = widen({2'b00, centre_s8}) <<< FRAC_W;
+    assign own  = widen({2'b00, centre_s5}) <<< FRAC_W;
     assign bias = acc_t'(1) <<< (FRAC_W - 1);
 
     always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE+5]) begin
-        red_s9   <= ((kind_s8 == CENTRE_R) ? own
-                   : (kind_s8 == CENTRE_B) ? diag_s8
-                   : (kind_s8 == CENTRE_GR) ? row_s8 : col_s8) + bias;
-        green_s9 <= ((kind_s8 == CENTRE_GR || kind_s8 == CENTRE_GB) ? own : green_s8) + bias;
-        blue_s9  <= ((kind_s8 == CENTRE_B) ? own
-                   : (kind_s8 == CENTRE_R) ? diag_s8
-                   : (kind_s8 == CENTRE_GB) ? row_s8 : col_s8) + bias;
+      if (stage_valid[5]) begin
+        red_s6   <= ((kind_s5 == CENTRE_R) ? own
+                   : (kind_s5 == CENTRE_B) ? diag_s5
+                   : (kind_s5 == CENTRE_GR) ? row_s5 : col_s5) + bias;
+        green_s6 <= ((kind_s5 == CENTRE_GR || kind_s5 == CENTRE_GB) ? own : green_s5) + bias;
+        blue_s6  <= ((kind_s5 == CENTRE_B) ? own
+                   : (kind_s5 == CENTRE_R) ? diag_s5
+                   : (kind_s5 == CENTRE_GB) ? row_s5 : col_s5) + bias;
       end
     end
 
-    // S10: SCALE AND CLAMP
+    // S7: SCALE AND CLAMP
     function automatic lin_t clamp(input acc_t sum);
       acc_t scaled;
       scaled = sum >>> FRAC_W;
@@ -381,14 +354,14 @@ module da_demosaic
     endfunction
 
     always_ff @(posedge clk) begin
-      if (stage_valid[DECODED_STAGE+6]) begin
-        out_s10.r <= clamp(red_s9);
-        out_s10.g <= clamp(green_s9);
-        out_s10.b <= clamp(blue_s9);
+      if (stage_valid[6]) begin
+        out_s7.r <= clamp(red_s6);
+        out_s7.g <= clamp(green_s6);
+        out_s7.b <= clamp(blue_s6);
       end
     end
 
-    assign lane_out[lane] = out_s10;
+    assign lane_out[lane] = out_s7;
   end
 
   // OUTPUT BUFFER

@@ -1,6 +1,7 @@
 // Temporal denoiser: blends each pixel with the reference frame by a motion-dependent weight.
 module da_tnr
   import da_pkg::*;
+  import da_window_pkg::*;
   import da_tnr_pkg::*;
 #(
     parameter int unsigned BUFFER_DEPTH = 64
@@ -38,34 +39,223 @@ module da_tnr
 );
 
   // WINDOW
-  logic       win_valid;
-  window_t    win_window;
-  beat_info_t win_info;
-  logic       px_room;
-  logic       ref_room;
-  logic       reserve;
-  logic       window_idle;
+  logic                                    win_valid;
+  tap_t         [TAP_ROWS-1:0][TAP_ROWS:0] win_tap;
+  ref_decoded_t [TAP_ROWS-1:0][TAP_ROWS:0] win_ref;
+  /* verilator lint_off UNUSEDSIGNAL */  // row parity and the column mark are not needed here
+  win_info_t                               win_info;
+  ref_col_t                                col_early;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    col_early_valid;
+  ref_decoded_t [TAP_ROWS-1:0][ LANES-1:0] col_decoded;
+  logic                                    px_room;
+  logic                                    ref_room;
+  logic                                    reserve;
+  logic                                    window_idle;
 
-  da_tnr_window u_window (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (ctrl_all_abort),
-      .frame_cfg       (regs_all_frame),
-      .in_valid        (merge_tnr_valid),
-      .in_ready        (tnr_merge_ready),
-      .in_beat         (merge_tnr_beat),
-      .col_valid       (ref_tnr_valid),
-      .col_ready       (tnr_ref_col_ready),
-      .col_in          (ref_tnr_col),
-      .out_room        (px_room && ref_room),
-      .out_reserve     (reserve),
-      .out_valid       (win_valid),
-      .out_window      (win_window),
-      .out_info        (win_info),
-      .out_store_events(tnr_regs_store),
-      .out_ref_events  (tnr_regs_ref),
-      .idle            (window_idle)
+  da_window #(
+      .ROWS       (TAP_ROWS),
+      .COLUMN     (1'b1),
+      .COLUMN_W   ($bits(ref_col_t)),
+      .COLUMN_LEAD(REF_DECODE_LAT),
+      .PAYLOAD_W  ($bits(ref_decoded_t))
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (ctrl_all_abort),
+      .frame_cfg      (regs_all_frame),
+      .in_valid       (merge_tnr_valid),
+      .in_ready       (tnr_merge_ready),
+      .in_beat        (merge_tnr_beat),
+      .col_valid      (ref_tnr_valid),
+      .col_ready      (tnr_ref_col_ready),
+      .col_in         (ref_tnr_col),
+      .col_early_valid(col_early_valid),
+      .col_early      (col_early),
+      .col_decoded    (col_decoded),
+      .out_room       (px_room && ref_room),
+      .out_reserve    (reserve),
+      .out_valid      (win_valid),
+      .out_tap        (win_tap),
+      .out_payload    (win_ref),
+      .out_info       (win_info),
+      .out_events     (tnr_regs_store),
+      .idle           (window_idle)
   );
+
+  // REFERENCE WORDS
+  // Each column is decoded once, on its way into the window.
+  logic [TAP_ROWS-1:0][LANES-1:0] word_good;
+  logic [TAP_ROWS-1:0][LANES-1:0] word_trusted;
+  /* verilator lint_off UNUSEDSIGNAL */  // repairs count at the centre row only
+  logic [TAP_ROWS-1:0][LANES-1:0] word_corrected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hdr_t [TAP_ROWS-1:0][LANES-1:0] word_sample;
+  logic [TAP_ROWS-1:0][LANES-1:0][HIST_W-1:0] word_history;
+
+  for (genvar row = 0; row < TAP_ROWS; row++) begin : g_word_row
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_word_lane
+      prot_status_t status;
+      ecc_status_t  history_status;
+
+      da_ref_dec u_ref_dec (
+          .word          (col_early.word[row][lane]),
+          .sample        (word_sample[row][lane]),
+          .history       (word_history[row][lane]),
+          .status        (status),
+          .history_status(history_status)
+      );
+
+      assign word_trusted[row][lane] = col_early.usable[row][lane] && !status.head_fail
+                                       && !status.mantissa_fail && !history_status.uncorrectable;
+      assign word_good[row][lane] = word_trusted[row][lane]
+                                    && word_sample[row][lane].cls != CLS_INVALID;
+      assign word_corrected[row][lane] = status.corrected || history_status.corrected;
+    end
+  end
+
+  // The word decode and the sample decoder's table lookup would not fit one cycle together.
+  typedef struct packed {
+    logic              good;
+    logic              trusted;
+    logic              saturated;
+    logic [HIST_W-1:0] history;
+  } word_flags_t;
+
+  logic                                   check_valid;
+  hdr_t         [TAP_ROWS-1:0][LANES-1:0] check_sample;
+  word_flags_t  [TAP_ROWS-1:0][LANES-1:0] check_flags;
+  event_count_t                           check_corrected;
+  event_count_t                           check_flagged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= col_early_valid;
+    end
+  end
+
+  // Each reference word is counted once, as the centre tap of its own pixel. A beat that takes no
+  // column carries one that is not usable.
+  always_ff @(posedge clk) begin
+    if (col_early_valid) begin
+      event_count_t corrected;
+      event_count_t flagged;
+      corrected = '0;
+      flagged   = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (col_early.usable[1][lane]) begin
+          if (!word_trusted[1][lane]) begin
+            flagged += 1'b1;
+          end else if (word_corrected[1][lane]) begin
+            corrected += 1'b1;
+          end
+        end
+      end
+      for (int unsigned row = 0; row < TAP_ROWS; row++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          check_flags[row][lane] <= '{
+              good: word_good[row][lane],
+              trusted: word_trusted[row][lane],
+              saturated: word_sample[row][lane].cls == CLS_SATURATED,
+              history: word_history[row][lane]
+          };
+        end
+      end
+      check_sample    <= word_sample;
+      check_corrected <= corrected;
+      check_flagged   <= flagged;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tnr_regs_ref <= '0;
+    end else if (ctrl_all_abort || !check_valid) begin
+      tnr_regs_ref <= '0;
+    end else begin
+      tnr_regs_ref.corrected <= check_corrected;
+      tnr_regs_ref.flagged   <= check_flagged;
+    end
+  end
+
+  // Every stage holding a column moves, so a column leaves the decoders after a fixed number of
+  // cycles whatever the gaps.
+  /* verilator lint_off UNUSEDSIGNAL */  // the last stage feeds the window, which keeps its own valid
+  logic        [SAMPLE_DEC_LAT:0]                          flags_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  word_flags_t [SAMPLE_DEC_LAT:0][TAP_ROWS-1:0][LANES-1:0] flags_pipe;
+  logic                                                    decode_advance;
+
+  assign flags_valid[0] = check_valid;
+  assign flags_pipe[0]  = check_flags;
+  assign decode_advance = |flags_valid[SAMPLE_DEC_LAT-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_valid[SAMPLE_DEC_LAT:1] <= '0;
+    end else if (ctrl_all_abort) begin
+      flags_valid[SAMPLE_DEC_LAT:1] <= '0;
+    end else begin
+      flags_valid[SAMPLE_DEC_LAT:1] <= flags_valid[SAMPLE_DEC_LAT-1:0];
+    end
+  end
+
+  for (genvar stage = 1; stage <= SAMPLE_DEC_LAT; stage++) begin : g_flags
+    always_ff @(posedge clk) begin
+      if (flags_valid[stage-1]) flags_pipe[stage] <= flags_pipe[stage-1];
+    end
+  end
+
+  for (genvar row = 0; row < TAP_ROWS; row++) begin : g_dec_row
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_dec_lane
+      word_flags_t flags;
+
+      assign flags = flags_pipe[SAMPLE_DEC_LAT][row][lane];
+
+      da_sample_dec u_dec (
+          .clk      (clk),
+          .advance  (decode_advance),
+          .in_sample(check_sample[row][lane]),
+          .out_wide (col_decoded[row][lane].wide),
+          .out_lin  (col_decoded[row][lane].lin)
+      );
+
+      assign col_decoded[row][lane].good      = flags.good;
+      assign col_decoded[row][lane].trusted   = flags.trusted;
+      assign col_decoded[row][lane].saturated = flags.saturated;
+      assign col_decoded[row][lane].history   = flags.history;
+    end
+  end
+
+  // TAPS OF EACH PIXEL
+  // Window column j holds pixel x - 1 + j for x the pixel of lane 0.
+  window_t    blend_window;
+  beat_info_t blend_in_info;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned row = 0; row < TAP_ROWS; row++) begin
+        for (int unsigned dx = 0; dx < TAP_COLS; dx++) begin
+          blend_window[lane].cur[row][dx].lin      = win_tap[row][lane+dx].lin;
+          blend_window[lane].cur[row][dx].invalid  = win_tap[row][lane+dx].cls == CLS_INVALID;
+          blend_window[lane].ref_tap[row][dx].lin  = win_ref[row][lane+dx].lin;
+          blend_window[lane].ref_tap[row][dx].good = win_ref[row][lane+dx].good;
+        end
+      end
+      blend_window[lane].cur_centre.cls       = win_tap[1][lane+1].cls;
+      blend_window[lane].cur_centre.wide      = win_tap[1][lane+1].wide;
+      blend_window[lane].ref_centre.wide      = win_ref[1][lane+1].wide;
+      blend_window[lane].ref_centre.saturated = win_ref[1][lane+1].saturated;
+      blend_window[lane].ref_centre.trusted   = win_ref[1][lane+1].trusted;
+      blend_window[lane].ref_centre.history   = win_ref[1][lane+1].history;
+    end
+    blend_in_info.mark  = win_info.mark;
+    blend_in_info.stamp = win_info.stamp;
+  end
 
   // BLEND
   logic                               blend_valid;
@@ -80,8 +270,8 @@ module da_tnr
       .cfg        (regs_tnr_cfg),
       .noise      (regs_tnr_noise),
       .in_valid   (win_valid),
-      .in_window  (win_window),
-      .in_info    (win_info),
+      .in_window  (blend_window),
+      .in_info    (blend_in_info),
       .out_valid  (blend_valid),
       .out_info   (blend_info),
       .out_px     (blend_px),

@@ -159,14 +159,14 @@ module da_tnr_blend
 
     // Carried to the blend
     typedef struct packed {
-      hdr_t     centre;
-      wide_t    cur_wide;
-      wide_t    ref_wide;
-      logic     allowed;   // the pixel may blend
-      logic     trusted;   // centre reference word usable, neither broken nor flagged
-      history_t history;   // H
-      logic     ctx;
-      logic     bank;
+      px_class_e cls;       // of the current centre
+      wide_t     cur_wide;
+      wide_t     ref_wide;
+      logic      allowed;   // the pixel may blend
+      logic      trusted;   // centre reference word usable, neither broken nor flagged
+      history_t  history;   // H
+      logic      ctx;
+      logic      bank;
     } carry_t;
 
     carry_t carry_s1, carry_s2, carry_s3, carry_s4, carry_s5, carry_s6;
@@ -199,13 +199,13 @@ module da_tnr_blend
         count_s1 <= count;
         lead_s1 <= lead_one(taps.cur[1][1].lin);
 
-        carry_s1.centre <= taps.cur_centre.sample;
+        carry_s1.cls <= taps.cur_centre.cls;
         carry_s1.cur_wide <= taps.cur_centre.wide;
         carry_s1.ref_wide <= taps.ref_centre.wide;
         carry_s1.allowed  <= frame_enable_s0 && taps.ref_tap[1][1].good
                              && !taps.ref_centre.saturated
-                             && (taps.cur_centre.sample.cls == CLS_VALID
-                                 || taps.cur_centre.sample.cls == CLS_CONCEALED);
+                             && (taps.cur_centre.cls == CLS_VALID
+                                 || taps.cur_centre.cls == CLS_CONCEALED);
         carry_s1.trusted <= taps.ref_centre.trusted;
         carry_s1.history  <= (taps.ref_centre.history < frame_hist_max_s0)
                              ? taps.ref_centre.history : frame_hist_max_s0;
@@ -397,13 +397,13 @@ module da_tnr_blend
     end
 
     // S13: WEIGHT AND NEW HISTORY
-    weight_t  weight_s13;
-    weight_t  keep_s13;
-    history_t history_s13;
-    hdr_t     centre_s13;
-    wide_t    cur_wide_s13;
-    wide_t    ref_wide_s13;
-    logic     trusted_s13;
+    weight_t   weight_s13;
+    weight_t   keep_s13;
+    history_t  history_s13;
+    px_class_e class_s13;
+    wide_t     cur_wide_s13;
+    wide_t     ref_wide_s13;
+    logic      trusted_s13;
 
     always_ff @(posedge clk) begin
       if (stage_valid[12]) begin
@@ -418,7 +418,7 @@ module da_tnr_blend
         end else begin
           history_s13 <= '0;
         end
-        centre_s13   <= carry_s12.centre;
+        class_s13    <= carry_s12.cls;
         cur_wide_s13 <= carry_s12.cur_wide;
         ref_wide_s13 <= carry_s12.ref_wide;
         trusted_s13  <= carry_s12.trusted;
@@ -433,9 +433,8 @@ module da_tnr_blend
     top_product_t         cur_top_s14;
     split_product_t [1:0] ref_part_s14;
     top_product_t         ref_top_s14;
-    logic                 blend_s14;
     history_t             history_s14;
-    hdr_t                 centre_s14;
+    px_class_e            class_s14;
 
     always_ff @(posedge clk) begin
       if (stage_valid[13]) begin
@@ -449,18 +448,16 @@ module da_tnr_blend
                        * top_product_t'(keep_s13);
         ref_top_s14 <= top_product_t'(ref_wide_s13[WIDE_W-1:2*SPLIT_W])
                        * top_product_t'(weight_s13);
-        blend_s14 <= weight_s13 != '0;
         history_s14 <= history_s13;
-        centre_s14 <= centre_s13;
+        class_s14 <= class_s13;
       end
     end
 
     // S15: PRODUCTS
-    blend_t   cur_blend_s15;
-    blend_t   ref_blend_s15;
-    logic     blend_s15;
+    blend_t cur_blend_s15;
+    blend_t ref_blend_s15;
     history_t history_s15;
-    hdr_t     centre_s15;
+    px_class_e class_s15;
 
     always_ff @(posedge clk) begin
       if (stage_valid[14]) begin
@@ -468,17 +465,15 @@ module da_tnr_blend
                          + (blend_t'(cur_part_s14[1]) << SPLIT_W) + blend_t'(cur_part_s14[0]);
         ref_blend_s15 <= (blend_t'(ref_top_s14) << (2 * SPLIT_W))
                          + (blend_t'(ref_part_s14[1]) << SPLIT_W) + blend_t'(ref_part_s14[0]);
-        blend_s15 <= blend_s14;
         history_s15 <= history_s14;
-        centre_s15 <= centre_s14;
+        class_s15 <= class_s14;
       end
     end
 
     // S16: BLENDED VALUE IN U20.14
     wide_t    value_s16;
-    logic     blend_s16;
     history_t history_s16;
-    hdr_t     centre_s16;
+    px_class_e class_s16;
     blend_t   value_sum;
 
     assign value_sum = cur_blend_s15 + ref_blend_s15 + blend_t'(128);
@@ -486,45 +481,38 @@ module da_tnr_blend
     always_ff @(posedge clk) begin
       if (stage_valid[15]) begin
         value_s16   <= wide_t'(value_sum >> 8);
-        blend_s16   <= blend_s15;
         history_s16 <= history_s15;
-        centre_s16  <= centre_s15;
+        class_s16   <= class_s15;
       end
     end
 
     // ROUND TO A SAMPLE
+    // With weight 0 the value is W of the centre, which the encoder gives back as the centre
+    // sample itself.
     hdr_t rounded;
 
     da_sample_enc u_enc (
         .clk       (clk),
         .advance   (encode_advance),
         .in_value  (value_s16),
-        .in_cls    (centre_s16.cls),
+        .in_cls    (class_s16),
         .out_sample(rounded)
     );
 
-    logic     [ENCODE_STAGE:STAGES] blend_pipe;
-    history_t                       history_pipe[ENCODE_STAGE:STAGES];
-    hdr_t                           centre_pipe [ENCODE_STAGE:STAGES];
+    history_t history_pipe[ENCODE_STAGE:STAGES];
 
-    assign blend_pipe[STAGES]   = blend_s16;
     assign history_pipe[STAGES] = history_s16;
-    assign centre_pipe[STAGES]  = centre_s16;
 
     for (genvar stage = STAGES + 1; stage <= ENCODE_STAGE; stage++) begin : g_encode_side
       always_ff @(posedge clk) begin
-        if (stage_valid[stage-1]) begin
-          blend_pipe[stage]   <= blend_pipe[stage-1];
-          history_pipe[stage] <= history_pipe[stage-1];
-          centre_pipe[stage]  <= centre_pipe[stage-1];
-        end
+        if (stage_valid[stage-1]) history_pipe[stage] <= history_pipe[stage-1];
       end
     end
 
     // OUTPUT
     always_ff @(posedge clk) begin
       if (stage_valid[ENCODE_STAGE]) begin
-        out_px[lane]      <= blend_pipe[ENCODE_STAGE] ? rounded : centre_pipe[ENCODE_STAGE];
+        out_px[lane]      <= rounded;
         out_history[lane] <= history_pipe[ENCODE_STAGE];
       end
     end

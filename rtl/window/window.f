@@ -1,2 +1,2 @@
 rtl/window/da_window_pkg.sv
-rtl/window/da_window5.sv
+rtl/window/da_window.sv

@@ -7,7 +7,7 @@ SPATIAL_FILES := -f rtl/common/common.f \
   -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
   dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_elastic_checker.sv \
   dv/checkers/da_line_store_checker.sv dv/checkers/da_ram_sp_checker.sv \
-  dv/unit/spatial/da_window5_checker.sv \
+  dv/unit/spatial/da_window_checker.sv \
   dv/unit/common/tb_sample_rule_pkg.sv dv/unit/spatial/tb_spatial_ref.sv dv/unit/spatial/tb_spatial.sv
 
 SPATIAL_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/window/*.sv $(REPO)/rtl/sdn/*.sv \

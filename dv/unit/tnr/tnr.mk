@@ -2,13 +2,14 @@ TNR_DIR   := $(REPO)/dv/unit/tnr
 TNR_BUILD := $(BUILD)/unit/tnr
 TNR_BIN   := $(TNR_BUILD)/obj/Vtb_tnr
 
-TNR_FILES := -f rtl/common/common.f -f rtl/tnr/tnr.f \
+TNR_FILES := -f rtl/common/common.f -f rtl/window/window.f -f rtl/tnr/tnr.f \
   -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
   dv/checkers/da_skid_checker.sv dv/checkers/da_fifo_checker.sv dv/checkers/da_elastic_checker.sv \
   dv/checkers/da_line_store_checker.sv dv/checkers/da_ram_sp_checker.sv \
-  dv/checkers/da_tnr_checker.sv dv/unit/tnr/tb_tnr_ref.sv dv/unit/tnr/tb_tnr.sv
+  dv/checkers/da_tnr_checker.sv dv/unit/spatial/da_window_checker.sv dv/unit/tnr/tb_tnr_ref.sv dv/unit/tnr/tb_tnr.sv
 
-TNR_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/tnr/*.sv $(TNR_DIR)/*.sv \
+TNR_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/window/*.sv $(REPO)/rtl/tnr/*.sv $(TNR_DIR)/*.sv \
+  $(REPO)/dv/unit/spatial/da_window_checker.sv \
   $(TNR_DIR)/tnr.mk $(REPO)/dv/checkers/*.sv $(REPO)/dv/ram/*)
 
 # Free flow, gaps and stalls on every port, and one frame of the largest width

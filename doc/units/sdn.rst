@@ -91,6 +91,47 @@ rounded to a sample. The row of the incoming beat is decoded as it arrived.
 The window shifts decoded taps, so every column is decoded once, in the line
 store, and the unit holds no sample decoder.
 
+The window block ``da_window`` is shared by this unit, the demosaic and the
+temporal denoiser. It holds the input skid buffer, the issue control with the
+generated rows after the end of a frame, the line store, the vertical mirror
+and the horizontal window. Its parameters are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Spatial denoiser and demosaic
+     - Temporal denoiser
+     - Meaning
+   * - ``ROWS``
+     - 5
+     - 3
+     - window rows and columns, with ROWS - 1 stored rows
+   * - ``COLUMN``
+     - 0
+     - 1
+     - a column of the unit's own (the reference words) goes in with every
+       beat that completes an output beat
+   * - ``COLUMN_W``
+     - 1
+     - ``$bits(ref_col_t)``
+     - width of that column
+   * - ``COLUMN_LEAD``
+     - 1
+     - 4
+     - cycles the unit takes to decode the column
+   * - ``PAYLOAD_W``
+     - 1
+     - ``$bits(ref_decoded_t)``
+     - decoded column, per row and lane
+
+The window hands the raw column to the unit COLUMN_LEAD cycles before the
+taps of the same beat leave the vertical mirror, and the unit presents it
+decoded in that cycle. The window then shifts it across beside the taps,
+with the same column mirroring. The window's output is a register of ROWS rows and
+ROWS + 1 columns, in which lane l is centred on column ROWS / 2 + l. Synthesis
+keeps only the fields and positions that a unit reads.
+
 Filter
 ------
 
@@ -110,7 +151,8 @@ The filter is bypassed, and the output sample is C, when any of these holds:
   level and must stay clipped,
 * C has class invalid, because it carries no level to filter.
 
-Otherwise, with c = lin(C), each of the eight neighbours P(dy, dx) with dy and
+Otherwise, with c = lin(P(0, 0)), the L of the centre tap as the line store
+gives it, each of the eight neighbours P(dy, dx) with dy and
 dx in {-2, 0, 2}, not both zero, gives a tap value t(dy, dx). It is
 lin(P(dy, dx)), or c if that neighbour has class invalid. Saturated and
 concealed neighbours are used at their value.

@@ -3,8 +3,8 @@ module da_window
   import da_pkg::*;
   import da_window_pkg::*;
 #(
-    parameter int unsigned ROWS = 5,  // odd, 3 or 5
-    parameter bit COLUMN = 1'b0,  // a column goes in with every beat that completes one
+    parameter int unsigned ROWS = 5,  // 3 or 5
+    parameter bit COLUMN = 1'b0,  // a column goes in with each beat that completes one
     parameter int unsigned COLUMN_W = 1,
     parameter int unsigned COLUMN_LEAD = 1,  // cycles the unit takes to decode a column
     parameter int unsigned PAYLOAD_W = 1  // decoded column, per row and lane
@@ -30,14 +30,16 @@ module da_window
     input  logic [    ROWS-1:0][LANES-1:0][PAYLOAD_W-1:0] col_decoded,
 
     // WINDOWS OUT
-    input logic out_room,  // the unit's output buffers have a free credit
-    output logic out_reserve,  // a beat that leaves the unit was issued
-    output logic out_valid,
-    output tap_t [ROWS-1:0][ROWS:0] out_tap,  // [row][column], lane l centred on l + ROWS / 2
-    output logic [ROWS-1:0][ROWS:0][PAYLOAD_W-1:0] out_payload,
-    output win_info_t out_info,
-    output store_events_t out_events,
-    output logic idle
+    // A credit of the unit's output buffers is reserved for every beat issued that completes an
+    // output beat. Lane l of out_tap is centred on column ROWS / 2 + l.
+    input  logic                                            out_room,
+    output logic                                            out_reserve,
+    output logic                                            out_valid,
+    output win_info_t                                       out_info,
+    output store_events_t                                   out_events,
+    output logic                                            idle,
+    output tap_t          [ROWS-1:0][ROWS:0]                out_tap,
+    output logic          [ROWS-1:0][ROWS:0][PAYLOAD_W-1:0] out_payload
 );
 
   localparam int unsigned REACH = (ROWS - 1) / 2;

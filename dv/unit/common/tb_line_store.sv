@@ -28,7 +28,7 @@ module tb_line_store #(
   logic                                  in_eol = 1'b0;
   logic                                  in_store = 1'b0;
   logic                                  out_valid;
-  hdr_t          [    ROWS:0][LANES-1:0] out_px;
+  tap_t          [    ROWS:0][LANES-1:0] out_tap;
   logic          [    ROWS:0]            out_row_valid;
   logic          [SIDE_W-1:0]            out_side;
   store_events_t                         out_events;
@@ -47,7 +47,7 @@ module tb_line_store #(
     .in_eol       (in_eol),
     .in_store     (in_store),
     .out_valid    (out_valid),
-    .out_px       (out_px),
+    .out_tap      (out_tap),
     .out_row_valid(out_row_valid),
     .out_side     (out_side),
     .out_events   (out_events)
@@ -138,6 +138,7 @@ module tb_line_store #(
     int unsigned beats;
     prot_word_t  word  [$];  // [beat * LANES + lane]
     prot_word_t  flips [$];
+    bit          seen  [$];  // counted in this frame
   endclass
 
   typedef struct {
@@ -157,7 +158,7 @@ module tb_line_store #(
 
   typedef struct {
     longint unsigned          cycle;
-    hdr_t [ROWS:0][LANES-1:0] px;
+    tap_t [ROWS:0][LANES-1:0] tap;
     logic [ROWS:0]            row_valid;
     logic [SIDE_W-1:0]        side;
   } expected_t;
@@ -192,36 +193,39 @@ module tb_line_store #(
     return ref_decode(record.word[beat*LANES+lane] ^ record.flips[beat*LANES+lane]);
   endfunction
 
-  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. Events count
-  // only when `counted` is set, at the first read of the row.
-  function automatic hdr_t delivered(input int unsigned row, input int unsigned beat,
-                                     input int unsigned lane, input bit counted,
-                                     inout int unsigned corrected, inout int unsigned concealed,
-                                     inout int unsigned invalid);
+  function automatic tap_t tap_of(input longint unsigned wide, input px_class_e cls);
+    return '{cls: cls, wide: wide_t'(wide), lin: lin_t'((wide + 128) >> 8)};
+  endfunction
+
+  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. A pixel counts
+  // at the first of its reads that finds it not clean.
+  function automatic tap_t delivered(input int unsigned row, input int unsigned beat,
+                                     input int unsigned lane, inout int unsigned corrected,
+                                     inout int unsigned concealed, inout int unsigned invalid);
     decoded_t    self;
     decoded_t    left;
     decoded_t    right;
     int unsigned beats;
-    hdr_t        result;
-    beats = frame_rows[row].beats;
-    self  = stored_px(row, beat, lane);
+    bit          counted;
+    beats   = frame_rows[row].beats;
+    self    = stored_px(row, beat, lane);
+    counted = !frame_rows[row].seen[beat*LANES+lane] && (self.corrected || !self.good);
+    if (counted) frame_rows[row].seen[beat*LANES+lane] = 1'b1;
     if (self.good) begin
-      if (self.corrected && counted) corrected++;
-      return self.sample;
+      if (counted) corrected++;
+      return tap_of(wide_of(self.sample), self.sample.cls);
     end
     left  = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
     right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
     if (left.good && right.good) begin
-      result = nearest((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
       if (counted) concealed++;
+      return tap_of((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
     end else if (left.good || right.good) begin
-      result = nearest(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
       if (counted) concealed++;
-    end else begin
-      result = '{cls: CLS_INVALID, exponent: '0, mantissa: '0};
-      if (counted) invalid++;
+      return tap_of(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
     end
-    return result;
+    if (counted) invalid++;
+    return '{cls: CLS_INVALID, wide: '0, lin: '0};
   endfunction
 
   // DRIVER
@@ -264,16 +268,18 @@ module tb_line_store #(
     corrected = 0;
     concealed = 0;
     invalid = 0;
-    expected.px = '0;
-    expected.px[0] = px;
+    expected.tap = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      expected.tap[0][lane] = tap_of(wide_of(px[lane]), px[lane].cls);
+    end
     expected.row_valid = '0;
     expected.row_valid[0] = 1'b1;
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
         expected.row_valid[distance] = 1'b1;
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          expected.px[distance][lane] = delivered(frame_row - distance, beat, lane,
-                                                  distance == 1, corrected, concealed, invalid);
+          expected.tap[distance][lane] = delivered(frame_row - distance, beat, lane, corrected,
+                                                   concealed, invalid);
         end
       end
     end
@@ -293,6 +299,7 @@ module tb_line_store #(
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         frame_rows[frame_row].word.push_back(ref_encode(px[lane]));
         frame_rows[frame_row].flips.push_back('0);
+        frame_rows[frame_row].seen.push_back(1'b0);
       end
     end
 
@@ -454,13 +461,13 @@ module tb_line_store #(
                  ));
           end
           for (int unsigned distance = 0; distance <= ROWS; distance++) begin
-            if (out_px[distance] !== expected.px[distance]) begin
+            if (out_tap[distance] !== expected.tap[distance]) begin
               fail($sformatf(
                    "beat %0d row -%0d: %h, expected %h",
                    expected.side,
                    distance,
-                   out_px[distance],
-                   expected.px[distance]
+                   out_tap[distance],
+                   expected.tap[distance]
                    ));
             end
           end
@@ -496,7 +503,16 @@ module tb_line_store #(
   endtask
 
   // FRAMES
-  int single_flip_row = -1;  // stored row that takes one planted flip after it is written
+  // Planted flips, each injected once row `after` has been sent
+  typedef struct {
+    int unsigned after;
+    int unsigned row;
+    int unsigned beat;
+    int unsigned lane;
+    int unsigned bit_index;
+  } planned_flip_t;
+
+  planned_flip_t planned_flips[$];
 
   task automatic run_frame(input int unsigned beats, input int unsigned rows,
                            input int unsigned flush_rows, input int unsigned abort_row,
@@ -526,12 +542,15 @@ module tb_line_store #(
       end
       ram_next = (ram_next + 1) % ROWS;
 
-      // One planted mantissa flip, read by every row below it
-      if (int'(frame_row) == single_flip_row) begin
-        idle(2);
-        frame_row++;
-        inject(frame_row - 1, 3, 0, 1);
-        frame_row--;
+      // Planted flips, read by the rows below
+      foreach (planned_flips[i]) begin
+        if (planned_flips[i].after == frame_row) begin
+          idle(2);
+          frame_row++;
+          inject(planned_flips[i].row, planned_flips[i].beat, planned_flips[i].lane,
+                 planned_flips[i].bit_index);
+          frame_row--;
+        end
       end
 
       // Between rows of one frame, flips for the next row
@@ -589,6 +608,34 @@ module tb_line_store #(
     expected_invalid = 0;
   endtask
 
+  // Runs a frame with the planted flips and checks the totals that they must give.
+  task automatic run_planned(input int unsigned beats, input int unsigned rows,
+                             input int unsigned corrected, input int unsigned concealed,
+                             input int unsigned invalid);
+    longint unsigned corrected_before;
+    longint unsigned concealed_before;
+    longint unsigned invalid_before;
+    corrected_before = total_corrected;
+    concealed_before = total_concealed;
+    invalid_before   = total_invalid;
+    run_frame(beats, rows, 0, 1000, 0, 1'b0);
+    if (total_corrected - corrected_before != 64'(corrected)
+        || total_concealed - concealed_before != 64'(concealed)
+        || total_invalid - invalid_before != 64'(invalid)) begin
+      fail($sformatf(
+           "planted flips in a %0dx%0d frame counted %0d/%0d/%0d, expected %0d/%0d/%0d",
+           beats,
+           rows,
+           total_corrected - corrected_before,
+           total_concealed - concealed_before,
+           total_invalid - invalid_before,
+           corrected,
+           concealed,
+           invalid
+           ));
+    end
+  endtask
+
   initial begin
     idle(4);
     rst_n = 1'b1;
@@ -609,16 +656,29 @@ module tb_line_store #(
     run_frame(8, 6, 2, 1000, 0, 1'b0);
 
     // A lost pixel is concealed by every row that reads it but counts once
-    begin
-      longint unsigned concealed_before;
-      concealed_before = total_concealed;
-      single_flip_row = 1;
-      run_frame(8, 7, 0, 1000, 0, 1'b0);
-      single_flip_row = -1;
-      if (total_concealed - concealed_before != 1) begin
-        fail($sformatf("one lost pixel counted %0d times", total_concealed - concealed_before));
-      end
-    end
+    planned_flips = '{'{after: 1, row: 1, beat: 3, lane: 0, bit_index: 1}};
+    run_planned(8, 7, 0, 1, 0);
+
+    // A flip in word 0 first shows at distance 2 and counts there once, also in rows of two
+    // beats sent back to back
+    planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 1, bit_index: 1}};
+    run_planned(2, 7, 0, 1, 0);
+    planned_flips = '{'{after: 2, row: 2, beat: 1, lane: 0, bit_index: 4}};
+    run_planned(2, 7, 1, 0, 0);
+    planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 0, bit_index: 6}};
+    run_planned(8, 7, 1, 0, 0);
+
+    // A flip after the first read counts at the next read, and a second flip of a counted pixel
+    // counts nothing
+    planned_flips = '{
+        '{after: 2, row: 1, beat: 5, lane: 1, bit_index: 7},
+        '{after: 3, row: 1, beat: 5, lane: 1, bit_index: 2},
+        '{after: 2, row: 1, beat: 2, lane: 0, bit_index: 2},
+        '{after: 3, row: 1, beat: 2, lane: 0, bit_index: 9}
+    };
+    if (ROWS < 3) planned_flips = '{planned_flips[0], planned_flips[2]};
+    run_planned(8, 8, 1, 1, 0);
+    planned_flips.delete();
 
     // Random frames
     for (int unsigned frame = 0; frame < 120; frame++) begin

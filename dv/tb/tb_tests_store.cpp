@@ -8,6 +8,10 @@
 
 namespace tb {
 
+// Beats into the spatial denoiser (0) and the demosaic (1), hdr_t bits in
+// raster order from the last frame start
+std::vector<uint32_t> stage_samples[2];
+
 namespace {
 
 constexpr int kWidth = 64;
@@ -64,6 +68,28 @@ void arm(Bench& bench, const Store& store, const Placement& placement) {
   bench.check(armed == 1, std::string("no single macro matches ") + path);
 }
 
+std::string sample_text(const da::Sample& sample) {
+  return "class " + std::to_string(sample.cls) + " e " + std::to_string(sample.exponent) + " m " +
+         std::to_string(sample.mantissa);
+}
+
+// Samples that leave the unit behind the store, against the model
+long stage_mismatches(Bench& bench, int stage, const std::vector<da::Sample>& expected, const std::string& what) {
+  const std::vector<uint32_t>& got = stage_samples[stage];
+  long wrong = 0;
+  for (size_t index = 0; index < expected.size(); index++) {
+    if (index < got.size() && da::Sample::from_bits(got[index]) == expected[index]) continue;
+    if (wrong++ == 0) {
+      std::string seen = index < got.size() ? sample_text(da::Sample::from_bits(got[index])) : "missing";
+      bench.report(what + "_first_difference", "row " + std::to_string(index / kWidth) + " col " +
+                                                   std::to_string(index % kWidth) + ": " + seen + ", model " +
+                                                   sample_text(expected[index]));
+    }
+  }
+  bench.report(what + "_differing_samples", static_cast<double>(wrong));
+  return wrong;
+}
+
 void run_store(Bench& bench, const Store& store, const std::vector<Placement>& plan, const Counts& expected) {
   cases::Geometry geometry{kWidth, kHeight, 0, 0, bench.random().range(0, 3)};
   da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
@@ -71,7 +97,11 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   bench.power_up();
   bench.apply_traffic(busy_traffic());
   bench.load_config(config);
-  bench.load_table(da::kTableSdn, cases::random_sdn_table(bench.random()));
+  // Strengths between the extremes, so that the centre and both taps of a
+  // direction reach the output and a concealed W shows in it
+  std::vector<uint16_t> strengths(16);
+  for (uint16_t& strength : strengths) strength = static_cast<uint16_t>(bench.random().range(16, 96));
+  bench.load_table(da::kTableSdn, strengths);
   bench.commit();
   bench.enable(true);
 
@@ -90,6 +120,7 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
 
   da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
   size_t capture = bench.env().merge_frames().size();
+  for (std::vector<uint32_t>& samples : stage_samples) samples.clear();
   da::FrameResult model = bench.model().run_frame(frame, injection);
   bench.env().out_memory.clear();
   bench.env().stream.push_frame(frame, geometry.d1, geometry.d2, busy_traffic().gaps);
@@ -110,6 +141,8 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   bench.report("flipped_bits", static_cast<double>(dv_ram_flipped_bits()));
   FrameCompare memory = bench.compare_memory(model, false);
   bench.report("differing_bytes", static_cast<double>(memory.wrong_bytes));
+  long tnr_wrong = stage_mismatches(bench, 0, model.tnr, "tnr_output");
+  long sdn_wrong = stage_mismatches(bench, 1, model.sdn, "sdn_output");
 
   bench.check(dv_ram_placed_waiting() == 0 && dv_ram_placed_dropped() == 0,
               std::to_string(dv_ram_placed_waiting()) + " flips never landed and " +
@@ -141,6 +174,8 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
               std::string("PIXEL_LOST is ") + (lost ? "clear" : "set"));
   bench.check((status & 0xfffu) == 0, "a fatal cause was raised by line-store flips");
 
+  bench.check(tnr_wrong == 0, std::to_string(tnr_wrong) + " samples out of the temporal denoiser differ from the model");
+  bench.check(sdn_wrong == 0, std::to_string(sdn_wrong) + " samples out of the spatial denoiser differ from the model");
   bench.compare_merge(model, capture);
   bench.compare_memory(model);
   bench.compare_results();
@@ -246,6 +281,53 @@ void invalid_flips(Bench& bench, const Store& store) {
   run_store(bench, store, plan, {0, 6, 2});
 }
 
+// MANY CONCEALED PIXELS
+// Three mantissa flips per row, eight columns apart, each after a random
+// number of reads, so that concealed values meet the filters often.
+void many_concealed(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<Placement> plan;
+  for (int row = 1; row <= kHeight - store.rows; row++) {
+    int first = random.range(0, 15);
+    for (int index = 0; index < 3; index++) {
+      int col = first + 8 * index * 2 + random.range(0, 1);
+      int last = (col < kWordPixels ? store.rows - 2 : store.rows - 1);
+      plan.push_back({row, col, mantissa_bit(random), random.range(0, last)});
+    }
+  }
+  run_store(bench, store, plan, {0, static_cast<uint32_t>(plan.size()), 0});
+}
+
+// Writes of the row RAMs in one frame, as the Storage section gives them
+void ram_writes(Bench& bench, const Store& store) {
+  cases::Geometry geometry{kWidth, kHeight, 0, 0, 0};
+  da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
+  bench.power_up();
+  bench.load_config(config);
+  bench.commit();
+  bench.enable(true);
+  dv_ram_clear();
+  dv_ram_track(1);
+  da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
+  bench.run_frame(frame, 0, 0, {});
+  for (int ram = 0; ram < store.rows; ram++) {
+    char path[200];
+    std::snprintf(path, sizeof path, "%s.u_window.u_line_store.gen_ram[%d].u_ram.gen_macros.gen_row[0].gen_column[0].",
+                  store.unit, ram);
+    int handle = dv_ram_find(path);
+    int passes = dv_ram_passes(handle);
+    int stored = (kHeight - ram + store.rows - 1) / store.rows;
+    bench.report(std::string("ram") + std::to_string(ram) + "_passes", passes);
+    bench.report(std::string("ram") + std::to_string(ram) + "_words_in_use", dv_ram_words_in_use_of(handle));
+    bench.check(handle >= 0, std::string("no macro matches ") + path);
+    bench.check(passes == stored, "RAM " + std::to_string(ram) + " was written in " + std::to_string(passes) +
+                                      " passes, not " + std::to_string(stored));
+    bench.check(dv_ram_words_in_use_of(handle) == kWidth / kWordPixels,
+                "RAM " + std::to_string(ram) + " has " + std::to_string(dv_ram_words_in_use_of(handle)) +
+                    " words written, not " + std::to_string(kWidth / kWordPixels));
+  }
+}
+
 Registrar store_tests([] {
   for (const Store* store : {&kSdn, &kDms, &kTnr}) {
     std::string prefix = std::string("store_") + store->name + "_";
@@ -254,9 +336,19 @@ Registrar store_tests([] {
     add_test(prefix + "counted_once", [store](Bench& bench) { counted_once(bench, *store); });
     add_test(prefix + "row_end", [store](Bench& bench) { row_end_flips(bench, *store); });
     add_test(prefix + "invalid", [store](Bench& bench) { invalid_flips(bench, *store); });
+    add_test(prefix + "many_concealed", [store](Bench& bench) { many_concealed(bench, *store); });
+    add_test(prefix + "ram_writes", [store](Bench& bench) { ram_writes(bench, *store); });
   }
 });
 
 }  // namespace
 
 }  // namespace tb
+
+extern "C" void tb_stage_beat(int stage, int flags, int pixel0, int pixel1) {
+  if (stage < 0 || stage > 1) return;
+  std::vector<uint32_t>& samples = tb::stage_samples[stage];
+  if (flags & 4) samples.clear();
+  samples.push_back(static_cast<uint32_t>(pixel0));
+  samples.push_back(static_cast<uint32_t>(pixel1));
+}

@@ -264,6 +264,17 @@ module tb_line_store #(
     eol = (beat == frame_beats - 1);
     for (int unsigned lane = 0; lane < LANES; lane++) px[lane] = random_sample();
 
+    // An uncorrectable seen word clears the seen bits of both its beats in every stored row
+    if (int'(frame_row) == seen_lost_row && beat == 2 * seen_lost_word) begin
+      for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+        if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
+          for (int unsigned index = beat * LANES; index < (beat + 2) * LANES; index++) begin
+            frame_rows[frame_row-distance].seen[index] = 1'b0;
+          end
+        end
+      end
+    end
+
     // Rows above this one
     corrected = 0;
     concealed = 0;
@@ -335,6 +346,40 @@ module tb_line_store #(
     $fatal(1, "no macro of the line store registered");
   endfunction
 
+  int unsigned seen_macro_width;
+  int unsigned seen_macro_depth;
+  int unsigned seen_flips = 0;
+
+  function automatic void find_seen_macro_shape();
+    for (int handle = 0; handle < dv_ram_count(); handle++) begin
+      string path;
+      path = dv_ram_path(handle);
+      for (int i = 0; i + 16 <= path.len(); i++) begin
+        if (path.substr(i, i + 15) == "u_dut.u_seen.u_r") begin
+          seen_macro_width = dv_ram_width(handle);
+          seen_macro_depth = dv_ram_depth(handle);
+          return;
+        end
+      end
+    end
+    $fatal(1, "no macro of the seen bits registered");
+  endfunction
+
+  // Flips one bit of a seen word. Single and adjacent double flips there change no count.
+  task automatic inject_seen(input int unsigned word, input int unsigned bit_index);
+    string path;
+    path = $sformatf(
+        "u_dut.u_seen.u_ram.gen_macros.gen_row[%0d].gen_column[%0d].",
+        word / seen_macro_depth,
+        bit_index / seen_macro_width
+    );
+    if (dv_ram_inject(path, int'(word % seen_macro_depth), int'(bit_index % seen_macro_width))
+        != 1) begin
+      fail($sformatf("injection into %s matched no single macro", path));
+    end
+    seen_flips++;
+  endtask
+
   // Flips bit `bit_index` of the protected word of (row, beat, lane) in its RAM.
   task automatic inject(input int unsigned row, input int unsigned beat, input int unsigned lane,
                         input int unsigned bit_index);
@@ -402,6 +447,16 @@ module tb_line_store #(
         if (bit_index == PROT_W - 1 && lane + 1 < LANES) inject(row, beat, lane + 1, 0);
         else if (bit_index + 1 < PROT_W) inject(row, beat, lane, bit_index + 1);
       end
+    end
+
+    // Seen words, single or adjacent double
+    if ($urandom_range(0, 1) == 0) begin
+      int unsigned word;
+      int unsigned bit_index;
+      word = $urandom_range(0, frame_beats / 2 - 1);
+      bit_index = $urandom_range(0, 2 * secded_width(ROWS * LANES) - 2);
+      inject_seen(word, bit_index);
+      if ($urandom_range(0, 1) == 0) inject_seen(word, bit_index + 1);
     end
 
     // Directed cases
@@ -513,6 +568,8 @@ module tb_line_store #(
   } planned_flip_t;
 
   planned_flip_t planned_flips[$];
+  int            seen_lost_row = -1;  // row whose read of seen word `seen_lost_word` fails
+  int unsigned   seen_lost_word;
 
   task automatic run_frame(input int unsigned beats, input int unsigned rows,
                            input int unsigned flush_rows, input int unsigned abort_row,
@@ -541,6 +598,13 @@ module tb_line_store #(
         send_beat(beat, frame_start && frame_row == 0 && beat == 0, store, gap);
       end
       ram_next = (ram_next + 1) % ROWS;
+
+      // Two flips in one codeword of a seen word
+      if (int'(frame_row) + 1 == seen_lost_row) begin
+        idle(2);
+        inject_seen(seen_lost_word, 0);
+        inject_seen(seen_lost_word, 4);
+      end
 
       // Planted flips, read by the rows below
       foreach (planned_flips[i]) begin
@@ -641,6 +705,7 @@ module tb_line_store #(
     rst_n = 1'b1;
     idle(2);
     find_macro_shape();
+    find_seen_macro_shape();
     $display("line store RAM tiles: %0d words x %0d bits", macro_depth, macro_width);
 
     // Rows straight after reset or a clear, before any frame start, count from beat 0 and RAM 0
@@ -678,6 +743,13 @@ module tb_line_store #(
     };
     if (ROWS < 3) planned_flips = '{planned_flips[0], planned_flips[2]};
     run_planned(8, 8, 1, 1, 0);
+
+    // An uncorrectable seen word reads as all clear, so a pixel counted before counts again
+    planned_flips = '{'{after: 1, row: 1, beat: 2, lane: 0, bit_index: 9}};
+    seen_lost_row = 4;
+    seen_lost_word = 1;
+    run_planned(8, 8, 0, (ROWS >= 3) ? 2 : 1, 0);
+    seen_lost_row = -1;
     planned_flips.delete();
 
     // Random frames
@@ -699,6 +771,7 @@ module tb_line_store #(
     if (expected_beats.size() != 0)
       fail($sformatf("%0d beats never came out", expected_beats.size()));
     dv_ram_print();
+    $display("%0d flips in seen words", seen_flips);
     $display("%0d beats checked, events %0d corrected, %0d concealed, %0d invalid", beats_checked,
              total_corrected, total_concealed, total_invalid);
     if (errors != 0) begin

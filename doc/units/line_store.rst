@@ -173,6 +173,26 @@ written. A flip in word 0 of the row directly above therefore first shows in
 the row after next, while a flip in any other word shows from the next read
 of that word.
 
+The seen bits of the Events section are kept in one more single-port RAM of
+960 words. Seen word p holds beats 2p and 2p + 1 of the rows in all ROWS
+RAMs as two SEC-DED codewords of 2 x ROWS data bits each, bit-interleaved as
+``da_ecc_pair_enc`` does. Codeword a holds beat 2p and codeword b beat
+2p + 1, and data bit 2r + l of either is lane l of the row in RAM r. The word
+is 26 bits wide with four rows and 16 bits with two.
+
+The seen RAM follows the same schedule of even reads and odd writes:
+
+* an even beat b = 2p reads seen word p,
+* in stage 3 that beat sets the bits of the pixels that its reads of word p
+  found not clean, clears the bits of the RAM that its own row overwrites,
+  and queues the new word,
+* an odd beat writes the oldest queued word.
+
+At most two words wait in the queue. The newest one is also forwarded to the
+next even beat when it reads the same word, which happens in rows of two
+beats, where a word is read again before its new value is written. A seen
+word in which either codeword is uncorrectable reads as all clear.
+
 Correction and concealment
 --------------------------
 
@@ -252,8 +272,15 @@ Latency and abort
 
 A beat comes out exactly ``LINE_STORE_LAT`` cycles after the cycle in which
 ``in_valid`` is high, whatever the gaps around it. The constant is kept in
-``da_pkg`` for the callers and equals SAMPLE_DEC_LAT + SAMPLE_ENC_LAT + 6,
-which is 16 cycles with the present decoder and encoder.
+``da_pkg`` for the callers and equals SAMPLE_DEC_LAT + 5, which is 8 cycles
+with the present decoder.
+
+Each row has one ``da_sample_dec`` per lane, and so does the input beat. In
+every beat the decoder of a stored row takes the pixel of the next beat, and
+in the last beat of a row it takes pixel 0 of the next row, whose right
+neighbour is not needed. A delay line of two beats behind the decoder then
+holds the pixel itself and its left neighbour, and the decoder output is the
+right neighbour.
 
 .. list-table::
    :header-rows: 1
@@ -261,21 +288,18 @@ which is 16 cycles with the present decoder and encoder.
    * - Stage
      - Work
    * - 1
-     - input registered, RAM read or write, encode
+     - input registered, RAM and seen RAM read or write, encode
    * - 2
      - RAM read data
    * - 3
-     - read data registered, decode into a two-word window per RAM, pick the
-       pixel and its neighbours
-   * - 4 to 7
-     - picked pixels registered, wide values of the neighbours
-       (``da_sample_dec``, SAMPLE_DEC_LAT stages)
+     - read data registered, decode into a one-word window per RAM, pick the
+       pixel of the next beat, and the seen word decoded, updated and queued
+   * - 4
+     - picked pixels and input pixels registered
+   * - 5 to 7
+     - wide and linear values (``da_sample_dec``, SAMPLE_DEC_LAT stages),
+       then in stage 7 the delay line, concealment in W and the event counts
    * - 8
-     - mean or single neighbour in W
-   * - 9 to 15
-     - rounding to a concealed sample (``da_sample_enc``, SAMPLE_ENC_LAT
-       stages), then the choice of the output and the event counts
-   * - 16
      - output registered
 
 While ``clear`` is high the store takes no beat. Every beat that has not

@@ -2,22 +2,22 @@
 module da_line_store_checker #(
   parameter int unsigned ROWS = 4
 ) (
-  input logic                         clk,
-  input logic                         rst_n,
-  input logic                         clear,
-  input logic                         in_valid,
-  input logic                         in_sof,
-  input logic                         in_eol,
-  input logic                         in_store,
-  input da_pkg::beat_idx_t            beat_now,
-  input logic              [ROWS-1:0] ram_read_s1,
-  input logic              [ROWS-1:0] ram_write_s1,
-  input logic                         seen_read_s1,
-  input logic                         seen_write_s1,
-  input logic                         seen_update_s3,
-  input logic                         seen_full,
-  input logic                         out_valid,
-  input da_pkg::store_events_t        out_events
+  input logic                             clk,
+  input logic                             rst_n,
+  input logic                             clear,
+  input logic                             in_valid,
+  input logic                             in_sof,
+  input logic                             in_eol,
+  input logic                             in_store,
+  input da_pkg::beat_idx_t                beat_now,
+  input logic                  [ROWS-1:0] ram_read_s1,
+  input logic                  [ROWS-1:0] ram_write_s1,
+  input logic                             seen_read_s1,
+  input logic                             seen_write_s1,
+  input logic                             seen_update_s3,
+  input logic                             seen_full,
+  input logic                             out_valid,
+  input da_pkg::store_events_t            out_events
 );
 
   default clocking @(posedge clk);

@@ -193,20 +193,21 @@ module da_line_store
   localparam int unsigned LAST_STAGE = DECODED_STAGE + 1;
 
   if (LAST_STAGE != LINE_STORE_LAT) begin : gen_latency_mismatch
-    $error("da_line_store: pipeline of %0d stages, LINE_STORE_LAT is %0d", LAST_STAGE,
-           LINE_STORE_LAT);
+    $error(
+      "da_line_store: pipeline of %0d stages, LINE_STORE_LAT is %0d", LAST_STAGE, LINE_STORE_LAT
+    );
   end
 
-  logic      [  LAST_STAGE:2]            valid_pipe;
-  hdr_t      [     LANES-1:0]            px_pipe       [PICK_STAGE:2];
-  logic      [    SIDE_W-1:0]            side_pipe     [DECODED_STAGE:2];
-  logic      [        ROWS:1]            row_valid_pipe[DECODED_STAGE:2];
-  logic      [DECODED_STAGE:2]           first_pipe;
-  logic      [DECODED_STAGE:2]           last_pipe;
-  px_class_e [     LANES-1:0]            cls_pipe      [DECODED_STAGE:PICK_STAGE+1];
-  logic      [         3:2]              odd_pipe;
-  addr_t                                 word_pipe     [3:2];
-  ram_sel_t                              write_ram_pipe[3:2];
+  logic      [   LAST_STAGE:2] valid_pipe;
+  hdr_t      [      LANES-1:0] px_pipe       [              PICK_STAGE:2];
+  logic      [     SIDE_W-1:0] side_pipe     [           DECODED_STAGE:2];
+  logic      [         ROWS:1] row_valid_pipe[           DECODED_STAGE:2];
+  logic      [DECODED_STAGE:2] first_pipe;
+  logic      [DECODED_STAGE:2] last_pipe;
+  px_class_e [      LANES-1:0] cls_pipe      [DECODED_STAGE:PICK_STAGE+1];
+  logic      [            3:2] odd_pipe;
+  addr_t                       word_pipe     [                       3:2];
+  ram_sel_t                    write_ram_pipe[                       3:2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,22 +336,22 @@ module da_line_store
   // found. The odd beat after it uses the same seen word.
   typedef logic [BEATS_PER_WORD-1:0][ROWS-1:0][LANES-1:0] seen_word_t;  // [beat][ram][lane]
 
-  seen_word_t                      found_s3;
-  seen_word_t                      seen_word_s3;
-  logic       [  ROWS-1:0][LANES-1:0] seen_odd_held;
-  logic       [  ROWS-1:0]         keep_s3;
-  logic       [  ROWS-1:0]         ram_valid_s3;
-  logic       [ROWS:1][LANES-1:0]  seen_s3;
-  logic       [ROWS:1][LANES-1:0]  seen_pipe     [DECODED_STAGE:PICK_STAGE];
-  logic                            seen_read_s1;
-  logic                            seen_write_s1;
-  logic                            seen_update_s3;
+  seen_word_t found_s3;
+  seen_word_t seen_word_s3;
+  logic [ROWS-1:0][LANES-1:0] seen_odd_held;
+  logic [ROWS-1:0] keep_s3;
+  logic [ROWS-1:0] ram_valid_s3;
+  logic [ROWS:1][LANES-1:0] seen_s3;
+  logic [ROWS:1][LANES-1:0] seen_pipe[DECODED_STAGE:PICK_STAGE];
+  logic seen_read_s1;
+  logic seen_write_s1;
+  logic seen_update_s3;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            seen_full;  // read by the bound checker
+  logic seen_full;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seen_read_s1 = valid_s1 && !odd_s1;
-  assign seen_write_s1 = valid_s1 && odd_s1;
+  assign seen_read_s1   = valid_s1 && !odd_s1;
+  assign seen_write_s1  = valid_s1 && odd_s1;
   assign seen_update_s3 = valid_pipe[3] && !odd_pipe[3];
 
   always_comb begin
@@ -426,9 +427,9 @@ module da_line_store
       for (int unsigned distance = 1; distance <= ROWS; distance++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           flags_pipe[PICK_STAGE+1][distance][lane] <= '{
-              cls: pick_s4[distance][lane].sample.cls,
-              corrected: pick_s4[distance][lane].corrected,
-              good: pick_s4[distance][lane].good
+            cls: pick_s4[distance][lane].sample.cls,
+            corrected: pick_s4[distance][lane].corrected,
+            good: pick_s4[distance][lane].good
           };
         end
       end
@@ -487,9 +488,9 @@ module da_line_store
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         next_px[distance][lane] = '{
-            flags: flags_pipe[DECODED_STAGE][distance][lane],
-            wide: decoded_wide[distance][lane],
-            lin: decoded_lin[distance][lane]
+          flags: flags_pipe[DECODED_STAGE][distance][lane],
+          wide: decoded_wide[distance][lane],
+          lin: decoded_lin[distance][lane]
         };
       end
     end
@@ -503,15 +504,17 @@ module da_line_store
   end
 
   // STAGE 7, CONCEALMENT
-  // L of the mean is (Wl + Wr + 256) >> 9, which equals ((Wl + Wr) >> 1 + 128) >> 8.
+  // At a row end both neighbours are the same pixel, whose mean is that pixel. The row-end flags
+  // therefore only pick among the results and stay off the adder inputs. L of the mean is
+  // (Wl + Wr + 256) >> 9, which equals ((Wl + Wr) >> 1 + 128) >> 8.
   typedef logic [WIDE_W:0] wide_sum_t;
 
   localparam wide_sum_t MEAN_LIN_HALF = wide_sum_t'(1) << GUARD_W;
 
-  tap_t [ROWS:0][LANES-1:0] final_tap;
-  count_t                   corrected_count;
-  count_t                   concealed_count;
-  count_t                   invalid_count;
+  tap_t   [ROWS:0][LANES-1:0] final_tap;
+  count_t                     corrected_count;
+  count_t                     concealed_count;
+  count_t                     invalid_count;
 
   always_comb begin
     corrected_count = '0;
@@ -519,9 +522,9 @@ module da_line_store
     invalid_count   = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       final_tap[0][lane] = '{
-          cls: cls_pipe[DECODED_STAGE][lane],
-          wide: decoded_wide[0][lane],
-          lin: decoded_lin[0][lane]
+        cls: cls_pipe[DECODED_STAGE][lane],
+        wide: decoded_wide[0][lane],
+        lin: decoded_lin[0][lane]
       };
     end
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
@@ -531,38 +534,56 @@ module da_line_store
         line_px_t  right;
         wide_sum_t sum;
         wide_sum_t lin_sum;
+        tap_t      mean;
+        tap_t      single;
+        logic      single_good;
+        logic      any_good;
         logic      counted;
-        self  = self_px[distance][lane];
-        left  = first_pipe[DECODED_STAGE] ? next_px[distance][lane] : previous_px[distance][lane];
-        right = last_pipe[DECODED_STAGE] ? previous_px[distance][lane] : next_px[distance][lane];
+        self = self_px[distance][lane];
+        left = previous_px[distance][lane];
+        right = next_px[distance][lane];
         sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide);
         lin_sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide) + MEAN_LIN_HALF;
+        mean = '{
+          cls: CLS_CONCEALED,
+          wide: wide_t'(sum >> 1),
+          lin: lin_t'(lin_sum >> (GUARD_W + 1))
+        };
+
+        // Single good neighbour, or the mirrored one at a row end
+        if (first_pipe[DECODED_STAGE]) begin
+          single      = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
+          single_good = right.flags.good;
+          any_good    = right.flags.good;
+        end else if (last_pipe[DECODED_STAGE] || left.flags.good) begin
+          single      = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
+          single_good = left.flags.good;
+          any_good    = left.flags.good || (!last_pipe[DECODED_STAGE] && right.flags.good);
+        end else begin
+          single      = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
+          single_good = right.flags.good;
+          any_good    = right.flags.good;
+        end
 
         if (!row_valid_pipe[DECODED_STAGE][distance]) begin
           final_tap[distance][lane] = '0;
         end else if (self.flags.good) begin
           final_tap[distance][lane] = '{cls: self.flags.cls, wide: self.wide, lin: self.lin};
-        end else if (left.flags.good && right.flags.good) begin
-          final_tap[distance][lane] = '{
-              cls: CLS_CONCEALED,
-              wide: wide_t'(sum >> 1),
-              lin: lin_t'(lin_sum >> (GUARD_W + 1))
-          };
-        end else if (left.flags.good) begin
-          final_tap[distance][lane] = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
-        end else if (right.flags.good) begin
-          final_tap[distance][lane] = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
+        end else if (!first_pipe[DECODED_STAGE] && !last_pipe[DECODED_STAGE]
+                     && left.flags.good && right.flags.good) begin
+          final_tap[distance][lane] = mean;
+        end else if (single_good) begin
+          final_tap[distance][lane] = single;
         end else begin
           final_tap[distance][lane] = '{cls: CLS_INVALID, wide: '0, lin: '0};
         end
 
         // Count at the first read that is not clean
-        counted = row_valid_pipe[DECODED_STAGE][distance] && !seen_pipe[DECODED_STAGE][distance][lane];
+        counted = row_valid_pipe[DECODED_STAGE][distance]
+            && !seen_pipe[DECODED_STAGE][distance][lane];
         corrected_count += count_t'(counted && self.flags.good && self.flags.corrected);
-        concealed_count += count_t'(counted && !self.flags.good
-                                    && (left.flags.good || right.flags.good));
-        invalid_count += count_t'(counted && !self.flags.good
-                                  && !left.flags.good && !right.flags.good);
+        concealed_count += count_t'(counted && !self.flags.good && any_good);
+        invalid_count += count_t'(counted && !self.flags.good && !any_good);
       end
     end
   end

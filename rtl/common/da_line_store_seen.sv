@@ -6,19 +6,19 @@ module da_line_store_seen
   parameter int unsigned DEPTH  = 960,
   parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
-  input  logic                                         clear,
-  input  logic                                         read_s1,     // even beat
-  input  logic                                         write_s1,    // odd beat, takes a record
-  input  logic              [ADDR_W-1:0]               word_s1,
-  input  logic                                         capture_s2,  // even beat, read data
-  input  logic                                         update_s3,   // even beat, new record
-  input  logic              [ADDR_W-1:0]               word_s3,
-  input  logic [1:0][ROWS-1:0][ LANES-1:0]             found_s3,    // [beat][ram][lane]
-  input  logic              [  ROWS-1:0]               keep_s3,
-  output logic [1:0][ROWS-1:0][ LANES-1:0]             seen_s3,
-  output logic                                         records_full
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+  input  logic                                   clear,
+  input  logic                                   read_s1,      // even beat
+  input  logic                                   write_s1,     // odd beat, takes a record
+  input  logic [ADDR_W-1:0]                      word_s1,
+  input  logic                                   capture_s2,   // even beat, read data
+  input  logic                                   update_s3,    // even beat, new record
+  input  logic [ADDR_W-1:0]                      word_s3,
+  input  logic [       1:0][ROWS-1:0][LANES-1:0] found_s3,     // [beat][ram][lane]
+  input  logic [  ROWS-1:0]                      keep_s3,
+  output logic [       1:0][ROWS-1:0][LANES-1:0] seen_s3,
+  output logic                                   records_full
 );
 
   localparam int unsigned DATA_W = ROWS * LANES;
@@ -42,7 +42,7 @@ module da_line_store_seen
   seen_word_t               record_s3;
   code_t                    record_code_s3;
 
-  logic ram_write;
+  logic                     ram_write;
 
   assign records_full = record_valid[RECORDS-1];
   assign ram_write    = write_s1 && record_valid[0];

@@ -82,7 +82,8 @@ Units
   error or a broken word falls back to spatial filtering.
 * **line store** is the protected row buffer that tnr, sdn and demosaic share. It
   encodes the protected word, corrects the head and conceals a pixel whose
-  mantissa or head is lost from its same-colour neighbours.
+  mantissa or head is lost from its same-colour neighbours. It hands out
+  every pixel decoded to its wide and linear values.
 * **sdn** averages along the direction of least gradient and blends toward
   the centre by a strength from a noise table.
 * **demosaic** interpolates full RGB, and **ccm** applies the colour matrix.
@@ -141,6 +142,9 @@ Storage
    * - tnr, sdn and demosaic line stores
      - 2 + 4 + 4 rows, single-port RAMs, 960 x 96
      - protected word
+   * - seen bits of the line stores
+     - one single-port RAM per store, 960 x 16 (tnr) and 960 x 26
+     - two SEC-DED codewords per word, bit interleaved
    * - tile cache
      - 4 reference rows, single-port RAMs, 960 x 128
      - reference word, checked on arrival and again on use

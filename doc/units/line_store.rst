@@ -184,8 +184,8 @@ The seen RAM follows the same schedule of even reads and odd writes:
 
 * an even beat b = 2p reads seen word p,
 * in stage 3 that beat sets the bits of the pixels that its reads of word p
-  found not clean, clears the bits of the RAM that its own row overwrites,
-  and queues the new word,
+  found not clean, clears the bits of the RAM that its own row overwrites
+  and of every RAM whose row is not valid, and queues the new word,
 * an odd beat writes the oldest queued word.
 
 At most two words wait in the queue. The newest one is also forwarded to the

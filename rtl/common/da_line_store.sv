@@ -354,13 +354,16 @@ module da_line_store
   assign seen_write_s1  = valid_s1 && odd_s1;
   assign seen_update_s3 = valid_pipe[3] && !odd_pipe[3];
 
+  // A new word keeps the bits of the rows that are still read. Those of the row being overwritten
+  // and of rows that are not valid are cleared, so every bit a later read sees was written by a
+  // record made since its row was stored.
   always_comb begin
     ram_valid_s3 = '0;
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       ram_valid_s3[ram_above(write_ram_pipe[3], distance)] = row_valid_pipe[3][distance];
     end
     for (int unsigned ram = 0; ram < ROWS; ram++) begin
-      keep_s3[ram] = ram_sel_t'(ram) != write_ram_pipe[3];
+      keep_s3[ram] = ram_valid_s3[ram] && ram_sel_t'(ram) != write_ram_pipe[3];
       for (int unsigned beat = 0; beat < BEATS_PER_WORD; beat++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           found_s3[beat][ram][lane] = ram_valid_s3[ram]

@@ -90,7 +90,41 @@ long stage_mismatches(Bench& bench, int stage, const std::vector<da::Sample>& ex
   return wrong;
 }
 
-void run_store(Bench& bench, const Store& store, const std::vector<Placement>& plan, const Counts& expected) {
+// A flip of the seen RAM, landing at the read of seen word `word` by row
+// `row`. The word is written once by every row before it.
+struct SeenFlip {
+  int row;
+  int word;
+  std::vector<int> bits;
+};
+
+// Word bit of the seen bit of pixel (row, col): codeword a holds the even
+// beat and b the odd one, interleaved, and data bit 2r + l sits at the
+// (2r + l)-th position of its codeword that is not a power of two
+int seen_bit(const Store& store, int row, int col) {
+  int data = 2 * (row % store.rows) + col % 2;
+  int position = 0;
+  for (int count = -1; count < data;) {
+    position++;
+    if ((position & (position - 1)) != 0) count++;
+  }
+  return 2 * position + (col / 2) % 2;
+}
+
+void arm_seen(Bench& bench, const Store& store, const SeenFlip& flip) {
+  for (int bit : flip.bits) {
+    char path[200];
+    std::snprintf(path, sizeof path, "%s.u_window.u_line_store.u_seen.u_ram.gen_macros.gen_row[%d].gen_column[%d].",
+                  store.unit, flip.word / kMacroWords, bit / kMacroBits);
+    int armed = dv_ram_inject_after_reads(path, flip.word % kMacroWords, bit % kMacroBits, flip.row, 0);
+    bench.check(armed == 1, std::string("no single macro matches ") + path);
+  }
+}
+
+// recount holds the counts that an uncorrectable seen word adds, which the
+// model does not know. The registers are then checked here alone.
+void run_store(Bench& bench, const Store& store, const std::vector<Placement>& plan, const Counts& expected,
+               const std::vector<SeenFlip>& seen = {}, const Counts& recount = {}) {
   cases::Geometry geometry{kWidth, kHeight, 0, 0, bench.random().range(0, 3)};
   da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
   config.word[cases::kSdnCtrl] = 1;
@@ -117,6 +151,7 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
     flip.reads = placement.reads;
     store_flips(store, injection).push_back(flip);
   }
+  for (const SeenFlip& flip : seen) arm_seen(bench, store, flip);
 
   da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
   size_t capture = bench.env().merge_frames().size();
@@ -129,6 +164,7 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
 
   const char* kinds[3] = {"corrected", "concealed", "invalid"};
   const uint32_t wanted[3] = {expected.corrected, expected.concealed, expected.invalid};
+  const uint32_t unknown[3] = {recount.corrected, recount.concealed, recount.invalid};
   uint32_t got[3];
   for (int kind = 0; kind < 3; kind++) {
     got[kind] = bench.counter(store.first_counter + kind);
@@ -148,7 +184,7 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
               std::to_string(dv_ram_placed_waiting()) + " flips never landed and " +
                   std::to_string(dv_ram_placed_dropped()) + " were overwritten first");
   for (int kind = 0; kind < 3; kind++) {
-    uint32_t predicted = model.events.count[store.first_counter + kind];
+    uint32_t predicted = model.events.count[store.first_counter + kind] + unknown[kind];
     bench.check(predicted == wanted[kind], std::string("test error: the model counts ") + std::to_string(predicted) +
                                                " " + kinds[kind] + ", the plan " + std::to_string(wanted[kind]));
   }
@@ -180,7 +216,7 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   bench.compare_memory(model);
   bench.compare_results();
   bench.wait_idle(20000);
-  bench.expect_state();
+  if (recount.corrected + recount.concealed + recount.invalid == 0) bench.expect_state();
 }
 
 // Rows of a plan kept apart, so that no flip is the neighbour of another
@@ -281,6 +317,37 @@ void invalid_flips(Bench& bench, const Store& store) {
   run_store(bench, store, plan, {0, 6, 2});
 }
 
+// SEEN BITS
+// A pixel corrected at its first read and concealed from a later one counts
+// once. Flips in its seen word that land at the read of that later row must
+// be corrected and change nothing, except where they leave a codeword
+// uncorrectable: the word then reads as all clear and the pixel counts again.
+void seen_flips(Bench& bench, const Store& store, bool uncorrectable) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 2);
+  int late = store.rows == 2 ? 2 : 3;  // distance of the first read that sees the mantissa
+  std::vector<Placement> plan;
+  std::vector<SeenFlip> seen;
+  for (int index = 0; index < 2; index++) {
+    int col = 16 * index + random.range(kWordPixels, 15);
+    plan.push_back({row[index], col, head_bit(random), 0});
+    plan.push_back({row[index], col, mantissa_bit(random), late - 1});
+    int bit = seen_bit(store, row[index], col);
+    SeenFlip flip{row[index] + late, col / kWordPixels, {bit}};
+    if (uncorrectable) {
+      flip.bits.push_back(bit % 2);  // overall parity of the same codeword
+    } else if (index == 1) {
+      flip.bits.push_back(bit ^ 1);  // same position of the other codeword
+    }
+    seen.push_back(flip);
+  }
+  if (uncorrectable) {
+    run_store(bench, store, plan, {2, 2, 0}, seen, {0, 2, 0});
+  } else {
+    run_store(bench, store, plan, {2, 0, 0}, seen);
+  }
+}
+
 // MANY CONCEALED PIXELS
 // Three mantissa flips per row, eight columns apart, each after a random
 // number of reads, so that concealed values meet the filters often.
@@ -336,6 +403,8 @@ Registrar store_tests([] {
     add_test(prefix + "counted_once", [store](Bench& bench) { counted_once(bench, *store); });
     add_test(prefix + "row_end", [store](Bench& bench) { row_end_flips(bench, *store); });
     add_test(prefix + "invalid", [store](Bench& bench) { invalid_flips(bench, *store); });
+    add_test(prefix + "seen_corrected", [store](Bench& bench) { seen_flips(bench, *store, false); });
+    add_test(prefix + "seen_uncorrectable", [store](Bench& bench) { seen_flips(bench, *store, true); });
     add_test(prefix + "many_concealed", [store](Bench& bench) { many_concealed(bench, *store); });
     add_test(prefix + "ram_writes", [store](Bench& bench) { ram_writes(bench, *store); });
   }

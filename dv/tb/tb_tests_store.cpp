@@ -348,6 +348,22 @@ void seen_flips(Bench& bench, const Store& store, bool uncorrectable) {
   }
 }
 
+// EVERY ROW OF ONE BEAT AT ONCE
+// Both pixels of one beat position in each of the ROWS rows above a row are
+// first seen by that row, so one beat counts ROWS events per lane.
+void one_beat(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  int reader = random.range(store.rows + 1, kHeight - 1);
+  int col = 2 * random.range(2, kWidth / 2 - 3);
+  std::vector<Placement> plan;
+  for (int distance = 1; distance <= store.rows; distance++) {
+    plan.push_back({reader - distance, col, head_bit(random), distance - 1});
+    plan.push_back({reader - distance, col + 1, mantissa_bit(random), distance - 1});
+  }
+  uint32_t rows = static_cast<uint32_t>(store.rows);
+  run_store(bench, store, plan, {rows, rows, 0});
+}
+
 // MANY CONCEALED PIXELS
 // Three mantissa flips per row, eight columns apart, each after a random
 // number of reads, so that concealed values meet the filters often.
@@ -405,6 +421,7 @@ Registrar store_tests([] {
     add_test(prefix + "invalid", [store](Bench& bench) { invalid_flips(bench, *store); });
     add_test(prefix + "seen_corrected", [store](Bench& bench) { seen_flips(bench, *store, false); });
     add_test(prefix + "seen_uncorrectable", [store](Bench& bench) { seen_flips(bench, *store, true); });
+    add_test(prefix + "one_beat", [store](Bench& bench) { one_beat(bench, *store); });
     add_test(prefix + "many_concealed", [store](Bench& bench) { many_concealed(bench, *store); });
     add_test(prefix + "ram_writes", [store](Bench& bench) { ram_writes(bench, *store); });
   }

@@ -195,7 +195,7 @@ Flow and latency
 
 The demosaic moves beats as the spatial denoiser does (see "Flow and
 latency" in the spatial denoise chapter), with 7 filter stages after the
-window in place of 15 and an elastic output buffer of 32 entries. A credit
+window in place of 15 and an elastic output buffer of 24 entries. A credit
 comes back LINE_STORE_LAT + 12 cycles after it was taken, 20 with the present
 line store. Its latency from an input beat to the output beat that it
 completes is LINE_STORE_LAT + 13 cycles, 21 with the present line store.

@@ -244,7 +244,7 @@ The unit takes a beat only while its elastic output buffer has room for every
 beat in flight. The window issues a beat only while the buffer shows a free
 credit and reserves one for every window that leaves the unit. A credit comes
 back LINE_STORE_LAT + 20 cycles after it was taken, 28 with the present line
-store, and the FIFO has 40 entries of protected beats. A free output
+store, and the FIFO has 32 entries of protected beats. A free output
 therefore never slows the input. The unit refuses to elaborate with a buffer
 shallower than the credit loop.
 

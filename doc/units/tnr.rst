@@ -29,7 +29,7 @@ Ports
    * - ``BUFFER_DEPTH``
      - parameter
      - int
-     - entries of each elastic output buffer (64 by default)
+     - entries of each elastic output buffer (40 by default)
    * - ``clk``, ``rst_n``
      - in
      - logic
@@ -226,12 +226,13 @@ The unit takes a beat only while the elastic output buffers of both streams
 (pixels and reference words) have a free credit. It reserves one in each for
 every beat that will leave the unit, so the pipeline never stalls inside.
 The reference stream is held in two buffers that move in lockstep, one with
-the mark, stamp and word of pixel 0 and one with the word of pixel 1, because
-a single buffer of 64 whole reference beats would exceed the 4,096 bits that
-synthesis builds as one memory. A credit comes back LINE_STORE_LAT + 29
-cycles after it was taken, 37 with the present line store. With 64 entries a
-free output therefore never slows the input, and the unit testbench checks
-that no credit stall happens with free outputs. The latency from the cycle in
+the mark, stamp and word of pixel 0 and one with the word of pixel 1, which
+keeps each of them within the 4,096 bits that synthesis builds as one memory.
+A credit comes back LINE_STORE_LAT + 29 cycles after it was taken, 37 with
+the present line store. With 40 entries a free output therefore never slows
+the input. The unit refuses to elaborate with buffers shallower than the
+credit loop, and the unit testbench checks that no credit stall happens with
+free outputs. The latency from the cycle in
 which an input beat is taken to the cycle in which the output beat it
 completes is valid, with the output ready, is LINE_STORE_LAT + 30 cycles, 38
 with the present line store.

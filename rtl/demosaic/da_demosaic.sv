@@ -3,7 +3,7 @@ module da_demosaic
   import da_pkg::*;
   import da_window_pkg::*;
 #(
-    parameter int unsigned BUFFER_DEPTH = 32
+    parameter int unsigned BUFFER_DEPTH = 24
 ) (
     input  logic clk,
     input  logic rst_n,

@@ -3,7 +3,7 @@ module da_sdn
   import da_pkg::*;
   import da_window_pkg::*;
 #(
-    parameter int unsigned BUFFER_DEPTH = 40
+    parameter int unsigned BUFFER_DEPTH = 32
 ) (
     input  logic clk,
     input  logic rst_n,

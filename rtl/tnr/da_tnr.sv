@@ -4,7 +4,7 @@ module da_tnr
   import da_window_pkg::*;
   import da_tnr_pkg::*;
 #(
-    parameter int unsigned BUFFER_DEPTH = 64
+    parameter int unsigned BUFFER_DEPTH = 40
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -37,6 +37,13 @@ module da_tnr
     output ref_events_t    tnr_regs_ref,
     output buffer_events_t tnr_regs_buffer
 );
+
+  localparam int unsigned CREDIT_LOOP = LINE_STORE_LAT + BLEND_LAT + 5;  // issue to credit return
+
+  if (BUFFER_DEPTH < CREDIT_LOOP) begin : gen_shallow_buffer
+    $error("da_tnr: output buffers of %0d beats under a credit loop of %0d cycles", BUFFER_DEPTH,
+           CREDIT_LOOP);
+  end
 
   // WINDOW
   logic                                    win_valid;

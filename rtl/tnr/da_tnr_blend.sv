@@ -45,6 +45,10 @@ module da_tnr_blend
   localparam int unsigned ENCODE_STAGE = STAGES + SAMPLE_ENC_LAT;
   localparam int unsigned LAST_STAGE = ENCODE_STAGE + 1;
 
+  if (LAST_STAGE != BLEND_LAT) begin : gen_latency_mismatch
+    $error("da_tnr_blend: pipeline of %0d stages, BLEND_LAT is %0d", LAST_STAGE, BLEND_LAT);
+  end
+
   typedef logic [DIFF_W-1:0] diff_t;
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [TOTAL_W-1:0] total_t;

@@ -9,6 +9,9 @@ package da_tnr_pkg;
   // Reference-word decode and sample decode of a column.
   localparam int unsigned REF_DECODE_LAT = 1 + SAMPLE_DEC_LAT;
 
+  // Motion, weight and blend, the encoder and the output register.
+  localparam int unsigned BLEND_LAT = 16 + SAMPLE_ENC_LAT + 1;
+
   // One reference word of a column after decoding. Every row gives its L and whether it is good,
   // the centre row the rest as well.
   typedef struct packed {

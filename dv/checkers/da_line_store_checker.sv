@@ -2,22 +2,24 @@
 module da_line_store_checker #(
   parameter int unsigned ROWS = 4
 ) (
-  input logic                             clk,
-  input logic                             rst_n,
-  input logic                             clear,
-  input logic                             in_valid,
-  input logic                             in_sof,
-  input logic                             in_eol,
-  input logic                             in_store,
-  input da_pkg::beat_idx_t                beat_now,
-  input logic                  [ROWS-1:0] ram_read_s1,
-  input logic                  [ROWS-1:0] ram_write_s1,
-  input logic                             seen_read_s1,
-  input logic                             seen_write_s1,
-  input logic                             seen_update_s3,
-  input logic                             seen_full,
-  input logic                             out_valid,
-  input da_pkg::store_events_t            out_events
+  input logic                                                clk,
+  input logic                                                rst_n,
+  input logic                                                clear,
+  input logic                                                in_valid,
+  input logic                                                in_sof,
+  input logic                                                in_eol,
+  input logic                                                in_store,
+  input da_pkg::beat_idx_t                                   beat_now,
+  input logic                  [ROWS-1:0]                    ram_read_s1,
+  input logic                  [ROWS-1:0]                    ram_write_s1,
+  input logic                                                seen_read_s1,
+  input logic                                                seen_write_s1,
+  input logic                                                seen_update_s3,
+  input logic                                                seen_full,
+  input logic                                                out_valid,
+  input da_pkg::tap_t          [  ROWS:0][da_pkg::LANES-1:0] out_tap,
+  input logic                  [  ROWS:0]                    out_row_valid,
+  input da_pkg::store_events_t                               out_events
 );
 
   default clocking @(posedge clk);
@@ -59,6 +61,15 @@ module da_line_store_checker #(
   // FIXED LATENCY
   assert property (in_valid |-> ##(da_pkg::LINE_STORE_LAT) out_valid)
   else $error("da_line_store %m: beat not out after %0d cycles", da_pkg::LINE_STORE_LAT);
+
+  // ROWS THAT ARE NOT VALID COME OUT AS ZERO
+  for (genvar row = 0; row <= ROWS; row++) begin : gen_row
+    assert property (out_valid && !out_row_valid[row] |-> out_tap[row] == '0)
+    else $error("da_line_store %m: tap of row %0d not zero where the row is not valid", row);
+  end
+
+  assert property (out_valid |-> out_row_valid[0])
+  else $error("da_line_store %m: input row not valid");
 
   // EVENTS OF ONE BEAT, ONE CYCLE LATER
   assert property (out_events != '0 |-> $past(out_valid))

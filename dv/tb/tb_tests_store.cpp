@@ -381,6 +381,81 @@ void many_concealed(Bench& bench, const Store& store) {
   run_store(bench, store, plan, {0, static_cast<uint32_t>(plan.size()), 0});
 }
 
+// TEMPORAL STORE WITH HISTORY
+// A still scene over three frames, so the third blends with weight above
+// zero and a concealed centre enters the blend at its W. The flips go into
+// the third frame, whose rows again start in RAM 0 because each frame stores
+// an even number of rows.
+void tnr_history(Bench& bench) {
+  const Store& store = kTnr;
+  Random& random = bench.random();
+  cases::Geometry geometry{kWidth, kHeight, 0, 0, random.range(0, 3)};
+  da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
+  config.word[cases::kSdnCtrl] = 1;
+  config.word[reg::kTnrCtrl] = 0x401;  // enable, HMAX 4
+  config.word[reg::kRefBase0Lo] = 0x10000000;
+  config.word[reg::kRefBase1Lo] = 0x18000000;
+  config.word[reg::kRefStride] = 4 * kWidth;
+  bench.power_up();
+  bench.apply_traffic(busy_traffic());
+  bench.load_config(config);
+  std::vector<uint16_t> strengths(16);
+  for (uint16_t& strength : strengths) strength = static_cast<uint16_t>(random.range(16, 96));
+  bench.load_table(da::kTableSdn, strengths);
+  bench.commit();
+  bench.enable(true);
+
+  da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, random);
+  GapSettings gaps = busy_traffic().gaps;
+  bench.run_frame(frame, 0, 0, gaps);
+  bench.run_frame(frame, 0, 0, gaps);
+
+  dv_ram_clear();
+  da::Injection injection;
+  std::vector<Placement> plan;
+  for (int row = 1; row <= kHeight - store.rows; row++) {
+    int first = random.range(0, 15);
+    for (int index = 0; index < 3; index++) {
+      int col = first + 16 * index + random.range(0, 1);
+      plan.push_back({row, col, mantissa_bit(random), col < kWordPixels ? 0 : random.range(0, 1)});
+    }
+  }
+  for (const Placement& placement : plan) {
+    arm(bench, store, placement);
+    da::WordFlip flip;
+    flip.row = placement.row;
+    flip.col = placement.col;
+    flip.mask = uint64_t{1} << placement.bit;
+    flip.reads = placement.reads;
+    injection.tnr_store.push_back(flip);
+  }
+  for (std::vector<uint32_t>& samples : stage_samples) samples.clear();
+  size_t capture = bench.env().merge_frames().size();
+  da::FrameResult model = bench.run_frame(frame, 0, 0, gaps, false, injection);
+
+  long blended = 0;
+  for (uint16_t weight : model.tnr_weight) blended += weight > 0;
+  uint32_t concealed = bench.counter(reg::kCounterTnrConcealed);
+  bench.report("blended_pixels", static_cast<double>(blended));
+  bench.report("CNT_TNR_CONCEALED", concealed);
+  bench.report("concealed_expected", static_cast<double>(plan.size()));
+  long tnr_wrong = stage_mismatches(bench, 0, model.tnr, "tnr_output");
+  long sdn_wrong = stage_mismatches(bench, 1, model.sdn, "sdn_output");
+  bench.check(model.uses_reference && blended > 0, "test error: the third frame does not blend");
+  bench.check(dv_ram_placed_waiting() == 0 && dv_ram_placed_dropped() == 0, "not every placed flip landed");
+  bench.check(model.events.count[da::kCntTnrConcealed] == plan.size(), "test error: the model counts otherwise");
+  bench.check(concealed == plan.size(), "CNT_TNR_CONCEALED is " + std::to_string(concealed) + ", not " +
+                                            std::to_string(plan.size()));
+  bench.check(tnr_wrong == 0, std::to_string(tnr_wrong) + " samples out of the temporal denoiser differ from the model");
+  bench.check(sdn_wrong == 0, std::to_string(sdn_wrong) + " samples out of the spatial denoiser differ from the model");
+  bench.compare_merge(model, capture);
+  bench.compare_reference(model);
+  bench.compare_memory(model);
+  bench.compare_results();
+  bench.wait_idle(20000);
+  bench.expect_state();
+}
+
 // Writes of the row RAMs in one frame, as the Storage section gives them
 void ram_writes(Bench& bench, const Store& store) {
   cases::Geometry geometry{kWidth, kHeight, 0, 0, 0};
@@ -412,6 +487,7 @@ void ram_writes(Bench& bench, const Store& store) {
 }
 
 Registrar store_tests([] {
+  add_test("store_tnr_history", [](Bench& bench) { tnr_history(bench); });
   for (const Store* store : {&kSdn, &kDms, &kTnr}) {
     std::string prefix = std::string("store_") + store->name + "_";
     add_test(prefix + "late_flips", [store](Bench& bench) { late_flips(bench, *store); });

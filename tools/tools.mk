@@ -28,12 +28,12 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 synth:
 	@mkdir -p $(BUILD)/syn
-	cd $(REPO) && $(SYNTH_TOOL) --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
-	  --sdc $(REPO)/syn/$(TOP).sdc --same-polarity --threads $(JOBS) \
-	  $(foreach p,$(DONT_USE),--dont-use '$(p)') \
-	  -o $(BUILD)/syn/$(TOP).v --stat $(BUILD)/syn/stat.txt -f $(RTL_F) \
-	  > $(BUILD)/syn/synth.log 2>&1 || { tail -n 40 $(BUILD)/syn/synth.log; exit 1; }
-	bash $(REPO)/tools/synth_summary.sh $(BUILD)/syn/synth.log
+	cd $(REPO) && $(SYNTH_TOOL) $(REPO)/tools/synth.tcl $(TOP) $(REPO)/syn/$(TOP).sdc \
+	  $(BUILD)/syn/$(TOP).v $(BUILD)/syn/slack_by_instance.txt $(JOBS) $(RTL_F) \
+	  $(foreach l,$(SLOW_LIBS) $(MACRO_LIBS),-lib $(l)) $(foreach p,$(DONT_USE),-dont_use '$(p)') \
+	  > $(BUILD)/syn/report.txt 2> $(BUILD)/syn/synth.log \
+	  || { tail -n 40 $(BUILD)/syn/synth.log; exit 1; }
+	bash $(REPO)/tools/synth_summary.sh $(BUILD)/syn/synth.log $(BUILD)/syn/slack_by_instance.txt
 
 .PHONY: elab synth
 

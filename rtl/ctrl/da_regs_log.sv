@@ -209,14 +209,15 @@ module da_regs_log
     increment[CNT_REF_WRITE_ERROR] = counter_t'(all_regs_events.ref_dma.write_error);
   end
 
-  // A clear in the cycle of an increment keeps the increment.
+  // A clear in the cycle of an increment keeps the increment. The clear comes
+  // late from the APB write, so it selects after the adder.
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[index] <= '0;
       end else if (regs_log_counter_clear[index] || increment[index] != '0) begin
-        counter_q[index] <= (regs_log_counter_clear[index] ? '0 : counter_q[index]) +
-            increment[index];
+        counter_q[index] <= regs_log_counter_clear[index] ? increment[index] :
+            counter_q[index] + increment[index];
       end
     end
   end

@@ -115,7 +115,9 @@ and Hz = 32 << ch lines high, and the grid has
 
    NX = min(ceil(width / Wz), 16)     NY = min(ceil(height / Hz), 16)
 
-zones. Pixel (x, y) belongs to zone zx = min(x >> (5 + cw), 15),
+zones. The statistics unit and the tone unit take NX and NY from one
+function of the common package, so the two grids always agree. Pixel (x, y)
+belongs to zone zx = min(x >> (5 + cw), 15),
 zy = min(y >> (5 + ch), 15), which is zone z = 16 zy + zx. Software chooses a
 zone size that gives at most 16 zones in each direction. Otherwise the last
 zone column or row takes the rest of the frame and its sums can wrap.

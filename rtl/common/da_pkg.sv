@@ -371,6 +371,21 @@ package da_pkg;
   typedef logic [ZONE_IDX_W-1:0] zone_t;
   typedef logic [GAIN_W-1:0] gain_t;
 
+  // Zone grid along one axis
+  localparam int unsigned ZONE_LOG_MIN = 5;  // zones of 32 pixels at code 0
+  localparam int unsigned ZONE_GRID_W = $clog2(ZONES_X) + 1;
+
+  typedef logic [ZONE_GRID_W-1:0] zone_grid_t;
+
+  // Zones that cover size pixels at 32 << code pixels a zone, at most limit.
+  function automatic zone_grid_t zone_grid(input logic [ROW_W-1:0] size, input logic [1:0] code,
+                                           input zone_grid_t limit);
+    logic [ROW_W:0] zones;
+    zones = ({1'b0, size} + (ROW_W + 1)'((1 << (ZONE_LOG_MIN + 32'(code))) - 1)) >>
+        (ZONE_LOG_MIN + 32'(code));
+    return (zones > (ROW_W + 1)'(limit)) ? limit : zone_grid_t'(zones);
+  endfunction
+
   localparam gain_t GAIN_UNITY = gain_t'(256);
 
   typedef enum int unsigned {

@@ -42,8 +42,6 @@ module da_stats
     ST_COPY    // live results into the hidden bank
   } state_e;
 
-  localparam int unsigned ZONE_SHIFT = 5;
-
   state_e    state_q;
   state_e    state_d;
 
@@ -92,12 +90,6 @@ module da_stats
     end
   end
 
-  function automatic grid_t zone_count(input logic [ROW_W-1:0] size, input int unsigned shift);
-    logic [ROW_W:0] zones;
-    zones = ({1'b0, size} + (ROW_W + 1)'((1 << shift) - 1)) >> shift;
-    return (zones > (ROW_W + 1)'(ZONES_X)) ? grid_t'(ZONES_X) : grid_t'(zones);
-  endfunction
-
   // Zone counts follow the settings a cycle later, long before the first zone row ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,8 +101,8 @@ module da_stats
 
   always_ff @(posedge clk) begin
     if (settings_taken_q) begin
-      zones_x_q <= zone_count(frame_cfg.width, ZONE_SHIFT + 32'(frame_cfg.width_code));
-      zones_y_q <= zone_count(frame_cfg.height, ZONE_SHIFT + 32'(frame_cfg.height_code));
+      zones_x_q <= zone_grid(frame_cfg.width, frame_cfg.width_code, zone_grid_t'(ZONES_X));
+      zones_y_q <= zone_grid(frame_cfg.height, frame_cfg.height_code, zone_grid_t'(ZONES_Y));
     end
   end
 
@@ -136,7 +128,7 @@ module da_stats
       if (eol_in) begin
         column_next_q <= '0;
         row_next_q <= row_in + 1'b1;
-        row_last_q <= ends_zone_row(row_in + 1'b1, ZONE_SHIFT + 32'(frame_cfg.height_code));
+        row_last_q <= ends_zone_row(row_in + 1'b1, ZONE_LOG_MIN + 32'(frame_cfg.height_code));
       end else begin
         column_next_q <= column_in + 1'b1;
         row_next_q <= row_in;

@@ -39,8 +39,6 @@ module da_tone
   localparam int unsigned STAGES = LOCAL_STAGES + CURVE_STAGES;
   localparam int unsigned CHANNELS = 3;
   localparam int unsigned BUFFER_DEPTH = 32;
-  localparam int unsigned ZONE_LOG_MIN = 5;
-  localparam int unsigned ZONE_COUNT_W = COL_W + 1 - ZONE_LOG_MIN;
 
   typedef struct packed {
     mark_t  mark;
@@ -55,8 +53,6 @@ module da_tone
     logic [3:0] last_x;
     logic [3:0] last_y;
   } grid_t;
-
-  typedef logic [ZONE_COUNT_W-1:0] zone_count_t;
 
   logic skid_valid;
   rgb_beat_t skid_beat;
@@ -134,18 +130,14 @@ module da_tone
   assign beat_frame = regs_all_frame[skid_beat.stamp.ctx];
 
   always_comb begin
-    zone_count_t columns;
-    zone_count_t rows;
-    columns = zone_count_t'(({1'b0, beat_frame.width} + (13'd32 << beat_tone.zone_width_code) - 1'b1)
-        >> (ZONE_LOG_MIN + 32'(beat_tone.zone_width_code)));
-    rows = zone_count_t'(({1'b0, beat_frame.height} + (13'd32 << beat_tone.zone_height_code) - 1'b1)
-        >> (ZONE_LOG_MIN + 32'(beat_tone.zone_height_code)));
+    zone_grid_t columns;
+    zone_grid_t rows;
+    columns = zone_grid(beat_frame.width, beat_tone.zone_width_code, zone_grid_t'(ZONES_X));
+    rows = zone_grid(beat_frame.height, beat_tone.zone_height_code, zone_grid_t'(ZONES_Y));
     beat_grid.width_code = beat_tone.zone_width_code;
     beat_grid.height_code = beat_tone.zone_height_code;
-    beat_grid.last_x      = (columns > zone_count_t'(ZONES_X)) ? 4'(ZONES_X - 1)
-                          : (columns == '0) ? 4'd0 : 4'(columns - 1'b1);
-    beat_grid.last_y      = (rows > zone_count_t'(ZONES_Y)) ? 4'(ZONES_Y - 1)
-                          : (rows == '0) ? 4'd0 : 4'(rows - 1'b1);
+    beat_grid.last_x = (columns == '0) ? 4'd0 : 4'(columns - 1'b1);
+    beat_grid.last_y = (rows == '0) ? 4'd0 : 4'(rows - 1'b1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

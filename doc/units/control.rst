@@ -121,9 +121,10 @@ The sequencer relies on these rules at its ports:
   or the fault follows within a few cycles. The dropped start is counted as an
   abort event when that abort ends.
 * ``out_ctrl_frame_done``, ``ref_ctrl_frame_done`` and
-  ``stats_ctrl_frame_done`` each pulse once per accepted frame, in order, and
-  never while ``ctrl_all_abort`` is high. Any may run ahead of the others by
-  up to the frames in flight.
+  ``stats_ctrl_frame_done`` each pulse once per accepted frame, in order. Any
+  may run ahead of the others by up to the frames in flight. Each comes from
+  a flop that the abort clears, so a pulse can meet an abort only in its
+  first cycle.
 
 Each accepted start is announced to the reference DMA one cycle later on
 ``ctrl_ref_valid``, with the stamp that the start carried on
@@ -149,7 +150,9 @@ accepted starts before it.
 
 A pulse that would take its count above the frames in flight is ignored, and
 so is a pulse while the abort is high, because every frame in flight at an
-abort ends with frame-abort. The abort clears the three counts and the CRC
+abort ends with frame-abort. The sequencer is the only place that applies
+this rule, and the three units pass their pulses on without looking at the
+abort. The abort clears the three counts and the CRC
 queue when it ends, and changes none of the result registers.
 
 Abort
@@ -163,8 +166,8 @@ that edge the frames in flight go to zero and ``ctrl_align_enable`` rises
 again if ``CTRL.enable`` is set and no bus hang was seen. One edge later ``CNT_FRAME_ABORT`` grows by
 those frames plus the dropped starts, including a start beat dropped in the
 abort's last cycle, which the aligner reports only then. Done pulses that
-arrive during the abort are ignored, so a frame whose two pulses both come
-then is aborted with the others.
+arrive during the abort, its first cycle included, are ignored, so a frame
+whose pulses come then is aborted with the others.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +381,7 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - frame done from either side first, both in one cycle, one side ahead by
        a frame, one-sided pulses forgotten by an abort, both ignored during an
-       abort
+       abort, all three ignored in the first cycle of an abort
      - pass
    * - commits on alternate frames, context fill and copy
      - pass

@@ -283,9 +283,10 @@ While ``ctrl_all_abort`` is high the unit:
 * keeps a W beat that is already presented until ``wready``, and sends every
   other remaining beat of each issued burst with ``wstrb`` zero and
   ``wdata`` zero,
-* collects every response and raises no ``out_ctrl_frame_done``. A frame whose
-  last response arrives during the abort, or in the cycle before it, ends
-  aborted with the others.
+* collects every response and raises no ``out_ctrl_frame_done`` after the
+  first cycle of the abort. A frame whose last response arrived in the cycle
+  before the abort pulses in that first cycle, and the sequencer drops the
+  pulse, so the frame ends aborted with the others.
 
 ``out_ctrl_idle`` is high when the unit holds no beat or word and no burst is
 outstanding.

@@ -197,8 +197,9 @@ While ``ctrl_all_abort`` is high the unit:
   other remaining beat of each issued write burst with ``wstrb`` and
   ``wdata`` zero,
 * collects every R and B response, writes no R beat into the cache and raises
-  no ``ref_ctrl_frame_done``, not even in its first cycle for a frame whose
-  last response came just before the abort,
+  no ``ref_ctrl_frame_done`` after its first cycle. A frame whose last
+  response came just before the abort pulses in that first cycle, and the
+  sequencer drops the pulse,
 * drops frame starts on ``ctrl_ref_valid``, and clears the frame queue, the
   cache state, the column FIFO, the word buffer, the queued burst addresses
   and the per-frame marks,

@@ -305,9 +305,11 @@ frame is being collected, built or copied.
 
 The abort takes effect at the edge that ends its first cycle. From the next
 cycle on, no gain is sent, the unit is idle and ``stats_tone_ready`` stays
-low until the cycle after the abort ends. ``stats_ctrl_frame_done`` and
-``stats_tone_built`` are low in every cycle in which ``ctrl_all_abort`` is
-high, so a pulse that falls in the abort's first cycle is dropped.
+low until the cycle after the abort ends. ``stats_tone_built`` is low in
+every cycle in which ``ctrl_all_abort`` is high, so a pulse that falls in the
+abort's first cycle is dropped. ``stats_ctrl_frame_done`` can still pulse in
+that first cycle for a copy that ended just before, and the sequencer drops
+it.
 A frame whose statistics were stored but whose frame-done had not come is
 forgotten, so its results never become visible, and the next frame's copy
 does not wait for it. A window read in progress completes normally.

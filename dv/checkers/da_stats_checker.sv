@@ -54,8 +54,10 @@ module da_stats_checker
   assert property (@(posedge clk) disable iff (!rst_n) stats_ctrl_frame_done |-> ended_q != '0)
   else $error("da_stats %m: frame done without a frame that reached its end");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stats_ctrl_frame_done |-> !ctrl_all_abort)
-  else $error("da_stats %m: frame done during an abort");
+  // The sequencer drops a pulse that an abort meets, which can only be in its first cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stats_ctrl_frame_done && ctrl_all_abort |-> $rose(ctrl_all_abort))
+  else $error("da_stats %m: frame done after the first cycle of an abort");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    sof_taken |-> ended_q == '0 || (ended_q == 2'd1 && stats_ctrl_frame_done))

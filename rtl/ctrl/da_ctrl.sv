@@ -147,6 +147,8 @@ module da_ctrl
   // keeps a count of the frames in flight it has finished, and the oldest frame
   // ends once all three counts hold it. A pulse beyond the frames in flight or
   // during an abort is ignored, because the abort ends every frame in flight.
+  // This is the only place that drops a done pulse for an abort, so a unit's
+  // pulse in the first cycle of an abort ends nothing.
   frame_count_t in_flight_q;
   frame_count_t out_done_q;
   frame_count_t ref_done_q;

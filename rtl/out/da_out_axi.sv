@@ -317,8 +317,7 @@ module da_out_axi
     end
   end
 
-  // A frame that completed in the cycle before an abort ends with the abort.
-  assign out_ctrl_frame_done = frame_done_q && !ctrl_all_abort;
+  assign out_ctrl_frame_done = frame_done_q;
 
   assign axi_idle = (outstanding == '0) && !m_out_wvalid;
 

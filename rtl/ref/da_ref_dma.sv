@@ -274,9 +274,7 @@ module da_ref_dma
       .write_idle       (write_idle)
   );
 
-  // The done flop was loaded in the cycle before, so the first cycle of an abort could still carry
-  // a pulse. Every frame in flight ends with the abort instead.
-  assign ref_ctrl_frame_done = write_frame_done && !ctrl_all_abort;
+  assign ref_ctrl_frame_done = write_frame_done;
 
   assign ref_ctrl_idle = !queue_valid && !reading && col_empty && read_idle && write_idle;
 

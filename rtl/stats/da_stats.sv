@@ -289,7 +289,7 @@ module da_stats
   logic         [          1:0] check_read;
 
   assign copy_start = state_q == ST_WAIT && pending_q == '0 && !ctrl_all_abort;
-  assign frame_done_taken = ctrl_stats_frame_done && pending_q != '0 && !ctrl_all_abort;
+  assign frame_done_taken = ctrl_stats_frame_done && pending_q != '0;
 
   da_stats_store u_store (
       .clk                          (clk),
@@ -382,9 +382,9 @@ module da_stats
     end
   end
 
-  // An abort that begins in the cycle of either pulse drops it, as the frame is aborted.
+  // An abort that begins in the cycle of the pulse drops it, as the frame is aborted.
   assign stats_tone_built = built_q && !ctrl_all_abort;
-  assign stats_ctrl_frame_done = frame_done_q && !ctrl_all_abort;
+  assign stats_ctrl_frame_done = frame_done_q;
 
   assign stats_ctrl_idle = state_q == ST_RUN && !in_frame_q && !pipe_busy;
 

@@ -1915,6 +1915,19 @@ module tb_ctrl;
     expect_counter("DA_ISP_CNT_FRAME_DONE", 8);
     expect_counter("DA_ISP_CNT_FRAME_ABORT", 3);
     expect_eq("nothing in flight after the abort", frames_in_flight(), 0);
+
+    // The units do not gate their pulses, so all three can land in the
+    // first cycle of an abort, and the frame still ends aborted
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_start(1'b1);
+    pulse_fault(0, make_fault(CAUSE_BEAT_GAP, 0, 0));
+    while (!ctrl_all_abort) @(negedge clk);
+    pulse_done();
+    wait_abort_end(length);
+    cycles(1);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 8);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 4);
+    expect_eq("nothing in flight after the second abort", frames_in_flight(), 0);
   endtask
 
   // NO-HISTORY RULES

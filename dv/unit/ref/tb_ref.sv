@@ -549,9 +549,14 @@ module tb_ref;
     done_count++;
   endfunction
 
+  // A done pulse in the first cycle of an abort is dropped by the sequencer.
+  logic abort_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && ref_ctrl_frame_done && ctrl_all_abort) fail("frame done during an abort");
-    if (rst_n && ref_ctrl_frame_done) check_frame_done();
+    if (rst_n && ref_ctrl_frame_done && ctrl_all_abort && abort_seen) begin
+      fail("frame done after the first cycle of an abort");
+    end
+    if (rst_n && ref_ctrl_frame_done && !ctrl_all_abort) check_frame_done();
     if (rst_n) begin
       fallback_seen += 32'(ref_regs_events.fallback);
       read_error_seen += 32'(ref_regs_events.read_error);
@@ -560,8 +565,6 @@ module tb_ref;
   end
 
   // Zero strobes only on the beats of an abort.
-  logic abort_seen = 1'b0;
-
   always @(posedge clk) begin
     abort_seen <= ctrl_all_abort;
     if (rst_n && m_ref_wvalid && m_ref_wstrb != 16'hffff && !ctrl_all_abort && !abort_seen) begin

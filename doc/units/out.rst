@@ -97,6 +97,12 @@ matrix product is rounded to nearest with ties up. The shift of 15 rather than
 13 takes the 12-bit display range to the 10-bit output range, so a coefficient
 of 0x2000 (1.0) maps a 12-bit level to the same level in 10 bits.
 
+The matrix takes four stages. Each product of a 12-bit sample and a 16-bit
+coefficient is built from two partial products of the sample's upper and
+lower 6 bits, which are added one stage later. The three products of a
+component and its offset with the rounding half are summed in the third
+stage, and the fourth shifts and clamps.
+
 The reset values give BT.709 full range, each coefficient rounded to the
 nearest 1/8192:
 

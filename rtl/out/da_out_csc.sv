@@ -22,22 +22,31 @@ module da_out_csc
   localparam int unsigned COMPONENTS = 3;
   localparam int unsigned STAGES = 4;
   localparam int unsigned FRAC_SHIFT = 15;  // s2.13 times 1/4 for 12 to 10 bits
+  localparam int unsigned PART_W = DISP_W / 2;  // each half of a sample
+  localparam int unsigned PARTIAL_W = 16 + PART_W + 1;
   localparam int unsigned PRODUCT_W = 16 + DISP_W + 1;
   localparam int unsigned SUM_W = PRODUCT_W + 2;
   localparam int unsigned LEVEL_W = SUM_W - FRAC_SHIFT;
 
+  typedef logic signed [PARTIAL_W-1:0] partial_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
+  typedef logic [COMPONENTS-1:0][DISP_W-1:0] channels_t;  // [R, G, B]
 
   logic     [STAGES-1:0]                                 valid_q;
   logic     [STAGES-1:0][    SIDE_W-1:0]                 side_q;
 
-  product_t [ LANES-1:0][COMPONENTS-1:0][COMPONENTS-1:0] product_s1;
+  partial_t [ LANES-1:0][COMPONENTS-1:0][COMPONENTS-1:0] high_s1;
+  partial_t [ LANES-1:0][COMPONENTS-1:0][COMPONENTS-1:0] low_s1;
   logic                                                  ctx_s1;
-  sum_t     [ LANES-1:0][COMPONENTS-1:0]                 pair_s2;
-  sum_t     [ LANES-1:0][COMPONENTS-1:0]                 rest_s2;
+  product_t [ LANES-1:0][COMPONENTS-1:0][COMPONENTS-1:0] product_s2;
+  logic                                                  ctx_s2;
   sum_t     [ LANES-1:0][COMPONENTS-1:0]                 total_s3;
+
+  function automatic partial_t times(input logic [15:0] coef, input logic [PART_W-1:0] part);
+    return partial_t'($signed(coef)) * partial_t'($signed({1'b0, part}));
+  endfunction
 
   // VALID CHAIN
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,52 +69,48 @@ module da_out_csc
 
   assign out_side = side_q[STAGES-1];
 
-  // PRODUCTS
+  // PARTIAL PRODUCTS
+  // Each sample is split into two halves, so no multiply is wider than 16 x 7.
   always_ff @(posedge clk) begin
     if (in_valid) begin
       ctx_s1 <= in_ctx;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
+        channels_t pixel;
+        pixel = {in_px[lane].b, in_px[lane].g, in_px[lane].r};
         for (int unsigned row = 0; row < COMPONENTS; row++) begin
-          product_s1[lane][row][0] <= product_t'($signed(
-              in_coef[row][0]
-          )) * product_t'($signed(
-              {1'b0, in_px[lane].r}
-          ));
-          product_s1[lane][row][1] <= product_t'($signed(
-              in_coef[row][1]
-          )) * product_t'($signed(
-              {1'b0, in_px[lane].g}
-          ));
-          product_s1[lane][row][2] <= product_t'($signed(
-              in_coef[row][2]
-          )) * product_t'($signed(
-              {1'b0, in_px[lane].b}
-          ));
+          for (int unsigned col = 0; col < COMPONENTS; col++) begin
+            high_s1[lane][row][col] <= times(in_coef[row][col], pixel[col][DISP_W-1:PART_W]);
+            low_s1[lane][row][col]  <= times(in_coef[row][col], pixel[col][PART_W-1:0]);
+          end
         end
       end
     end
   end
 
-  // PARTIAL SUMS
-  // The offset and the rounding half share one constant above the binary point.
+  // PRODUCTS
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
+      ctx_s2 <= ctx_s1;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned row = 0; row < COMPONENTS; row++) begin
-          pair_s2[lane][row] <= sum_t'(product_s1[lane][row][0]) + sum_t'(product_s1[lane][row][1]);
-          rest_s2[lane][row] <= sum_t'(product_s1[lane][row][2]) +
-                                sum_t'({regs_out_cfg[ctx_s1].offset[row], 1'b1, 14'b0});
+          for (int unsigned col = 0; col < COMPONENTS; col++) begin
+            product_s2[lane][row][col] <= (product_t'(high_s1[lane][row][col]) <<< PART_W) +
+                product_t'(low_s1[lane][row][col]);
+          end
         end
       end
     end
   end
 
   // TOTAL
+  // The offset and the rounding half share one constant above the binary point.
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         for (int unsigned row = 0; row < COMPONENTS; row++) begin
-          total_s3[lane][row] <= pair_s2[lane][row] + rest_s2[lane][row];
+          total_s3[lane][row] <= sum_t'(product_s2[lane][row][0]) +
+              sum_t'(product_s2[lane][row][1]) + sum_t'(product_s2[lane][row][2]) +
+              sum_t'({regs_out_cfg[ctx_s2].offset[row], 1'b1, 14'b0});
         end
       end
     end

@@ -405,7 +405,10 @@ two grid rows of a beat into registers and pick the four corners from them
 in the next stage, rather than reading four corners from the whole grid at
 once. The curve of one channel is its own module with a fixed latency, fed
 with any 26-bit value. Each multiply has a stage of its own, and its sum is
-formed in the stage after it.
+formed in the stage after it. The gain g of a lane is held in three equal
+registers, one for each channel's multiply, and synthesis must keep them
+apart, because one register driving all six partial products of a lane was
+the slowest path of the unit.
 
 .. list-table::
    :header-rows: 1
@@ -426,7 +429,7 @@ formed in the stage after it.
    * - 5
      - four vertical products (12 x 9 bits)
    * - 6
-     - g of both lanes
+     - g of both lanes, in one register copy per channel
    * - 7
      - partial products of v g with v split into two 13-bit halves
        (twelve of 13 x 12 bits)

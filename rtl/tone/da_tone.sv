@@ -84,7 +84,7 @@ module da_tone
   logic [7:0] next_row_fraction;
 
   gain_t [ZONES-1:0] active_gain;
-  gain_t [LANES-1:0] zone_gain;
+  gain_t [LANES-1:0][CHANNELS-1:0] zone_gain;
   /* verilator lint_off UNUSEDSIGNAL */
   logic gain_valid;  // in step with valid_q
   logic [LANES-1:0][CHANNELS-1:0] curve_valid;  // in step with valid_q
@@ -211,7 +211,9 @@ module da_tone
 
   // The first stage reads the frame registers and the active grid, which change at the edge
   // that moves the start-of-frame beat into it, so every beat sees its own frame's values.
-  da_tone_interp u_interp (
+  da_tone_interp #(
+      .COPIES(CHANNELS)
+  ) u_interp (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (ctrl_all_abort),
@@ -276,7 +278,7 @@ module da_tone
           .clk      (clk),
           .in_valid (valid_q[GAIN_STAGES-1]),
           .in_value (channel_value[channel]),
-          .in_gain  (zone_gain[lane]),
+          .in_gain  (zone_gain[lane][channel]),
           .mid_valid(valid_q[GAIN_STAGES]),
           .out_value(scaled_value[channel])
       );

@@ -1,7 +1,9 @@
 // Bilinear zone gain of both pixels of a beat.
 module da_tone_interp
   import da_pkg::*;
-(
+#(
+    parameter int unsigned COPIES = 1  // readers of each lane's gain
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -19,8 +21,8 @@ module da_tone_interp
     input logic [      3:0] in_row_second,
     input logic [      7:0] in_row_fraction,
 
-    output logic              out_valid,
-    output gain_t [LANES-1:0] out_gain
+    output logic                          out_valid,
+    output gain_t [LANES-1:0][COPIES-1:0] out_gain
 );
 
   localparam int unsigned STAGES = 7;
@@ -200,14 +202,23 @@ module da_tone_interp
   end
 
   // VERTICAL SUMS
+  // Every reader gets its own copy of the gain register, kept apart in synthesis, because
+  // each one drives the partial products of a multiply.
+  (* keep *)
+  gain_t [LANES-1:0][COPIES-1:0] gain_q;
+
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        out_gain[lane] <= gain_t'((product_top_s6[lane] + product_bottom_s6[lane]
-            + (product_t'(16) << height_code_s6)) >> (5 + 32'(height_code_s6)));
+        for (int unsigned copy = 0; copy < COPIES; copy++) begin
+          gain_q[lane][copy] <= gain_t'((product_top_s6[lane] + product_bottom_s6[lane]
+              + (product_t'(16) << height_code_s6)) >> (5 + 32'(height_code_s6)));
+        end
       end
     end
   end
+
+  assign out_gain = gain_q;
 
   assign out_valid = valid_q[STAGES-1];
 

@@ -187,7 +187,9 @@ the input.
 
 Each product of a 26-bit value and a 16-bit coefficient is built from two
 partial products of the value's upper and lower 13 bits, which are added one
-stage later.
+stage later. Each lane loads its own copy of the coefficients with the beat,
+and synthesis keeps the two copies apart, so that no register drives the
+multiplies of both lanes.
 
 Flow and latency
 ----------------

@@ -120,13 +120,13 @@ module da_ccm
   end
 
   // S1: SETTINGS OF THE BEAT'S FRAME
-  ccm_cfg_t                            cfg_s1;
-  logic     [CHANNELS-1:0][COEF_W-1:0] offset_s2;
-  logic     [CHANNELS-1:0][COEF_W-1:0] offset_s3;
+  logic [CHANNELS-1:0][COEF_W-1:0] offset_s1;
+  logic [CHANNELS-1:0][COEF_W-1:0] offset_s2;
+  logic [CHANNELS-1:0][COEF_W-1:0] offset_s3;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[0]) cfg_s1 <= regs_ccm_cfg[beat_ctx];
-    if (stage_valid[1]) offset_s2 <= cfg_s1.offset;
+    if (stage_valid[0]) offset_s1 <= regs_ccm_cfg[beat_ctx].offset;
+    if (stage_valid[1]) offset_s2 <= offset_s1;
     if (stage_valid[2]) offset_s3 <= offset_s2;
   end
 
@@ -135,6 +135,8 @@ module da_ccm
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     channels_t                              pixel_s1;
+    (* keep *)
+    logic      [CHANNELS-1:0][CHANNELS-1:0][COEF_W-1:0] coef_s1;
     partial_t  [CHANNELS-1:0][CHANNELS-1:0] high_s2;
     partial_t  [CHANNELS-1:0][CHANNELS-1:0] low_s2;
     prod_t     [CHANNELS-1:0][CHANNELS-1:0] prod_s3;
@@ -143,8 +145,13 @@ module da_ccm
     sum_t      [CHANNELS-1:0]               total_s5;
     channels_t                              out_s6;
 
+    // Each lane loads its own copy of the coefficients, kept apart in synthesis, so that
+    // no register drives the multipliers of both lanes.
     always_ff @(posedge clk) begin
-      if (stage_valid[0]) pixel_s1 <= unpack_rgb(skid_beat.px[lane]);
+      if (stage_valid[0]) begin
+        pixel_s1 <= unpack_rgb(skid_beat.px[lane]);
+        coef_s1  <= regs_ccm_cfg[beat_ctx].coef;
+      end
     end
 
     // S2: PARTIAL PRODUCTS
@@ -152,10 +159,8 @@ module da_ccm
       if (stage_valid[1]) begin
         for (int unsigned row = 0; row < CHANNELS; row++) begin
           for (int unsigned col = 0; col < CHANNELS; col++) begin
-            high_s2[row][col] <= times(
-                $signed(cfg_s1.coef[row][col]), pixel_s1[col][LIN_W-1:PART_W]
-            );
-            low_s2[row][col] <= times($signed(cfg_s1.coef[row][col]), pixel_s1[col][PART_W-1:0]);
+            high_s2[row][col] <= times($signed(coef_s1[row][col]), pixel_s1[col][LIN_W-1:PART_W]);
+            low_s2[row][col] <= times($signed(coef_s1[row][col]), pixel_s1[col][PART_W-1:0]);
           end
         end
       end

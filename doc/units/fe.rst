@@ -215,6 +215,11 @@ The output value is the exact product
 
    gained = level * g            (u14.16, at most 1,073,217,600)
 
+The 18-bit gain is split into two 9-bit halves, and each exposure's two
+partial products are summed one stage later. The lens-shading block hands
+out one register copy of g per exposure, which synthesis keeps apart, so
+that no register drives all six multiplies of a lane.
+
 Window storage
 --------------
 

@@ -171,7 +171,7 @@ module da_fe
   logic [EXPOSURES-1:0][LANES-1:0] replaced_s6;
   level_t [EXPOSURES-1:0][LANES-1:0] level_s7;
   logic [EXPOSURES-1:0][LANES-1:0] sat_s7;
-  shading_gain_t [LANES-1:0] gain_s7;
+  shading_gain_t [LANES-1:0][EXPOSURES-1:0] gain_s7;
   logic [EXPOSURES-1:0][LANES-1:0][PART_W-1:0] gained_high_s8;
   logic [EXPOSURES-1:0][LANES-1:0][PART_W-1:0] gained_low_s8;
   level_t [EXPOSURES-1:0][LANES-1:0] level_s8;
@@ -479,7 +479,9 @@ module da_fe
   end
 
   // SHADING GAIN
-  da_lsc u_lsc (
+  da_lsc #(
+      .COPIES(EXPOSURES)
+  ) u_lsc (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .ctrl_all_abort          (ctrl_all_abort),
@@ -546,9 +548,9 @@ module da_fe
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           gained_high_s8[exposure][lane] <= PART_W'(level_s7[exposure][lane]) *
-              PART_W'(gain_s7[lane][SHADING_GAIN_W-1:GAIN_HALF_W]);
+              PART_W'(gain_s7[lane][exposure][SHADING_GAIN_W-1:GAIN_HALF_W]);
           gained_low_s8[exposure][lane] <= PART_W'(level_s7[exposure][lane]) *
-              PART_W'(gain_s7[lane][GAIN_HALF_W-1:0]);
+              PART_W'(gain_s7[lane][exposure][GAIN_HALF_W-1:0]);
           level_s8[exposure][lane] <= level_s7[exposure][lane];
           sat_s8[exposure][lane] <= sat_s7[exposure][lane];
         end

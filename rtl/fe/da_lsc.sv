@@ -2,7 +2,9 @@
 module da_lsc
   import da_pkg::*;
   import da_fe_pkg::*;
-(
+#(
+    parameter int unsigned COPIES = 1  // readers of each lane's gain
+) (
     input logic clk,
     input logic rst_n,
     input logic ctrl_all_abort,
@@ -31,7 +33,7 @@ module da_lsc
     input  logic                  fe_lsc_odd_row_s2,
     input  logic                  fe_lsc_ctx_s2,
     input  logic                  fe_lsc_eol_s2,
-    output shading_gain_t     [LANES-1:0] lsc_fe_gain_s7
+    output shading_gain_t     [LANES-1:0][COPIES-1:0] lsc_fe_gain_s7
 );
 
   typedef enum logic [1:0] {
@@ -381,6 +383,11 @@ module da_lsc
     end
   end
 
+  // Every reader gets its own copy of the gain register, kept apart in synthesis, because
+  // each one drives the partial products of a multiply.
+  (* keep *)
+  shading_gain_t [LANES-1:0][COPIES-1:0] gain_q;
+
   always_ff @(posedge clk) begin
     if (pixel_valid_s6) begin
       logic [3:0] cell_log2;
@@ -388,10 +395,14 @@ module da_lsc
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         interp_t interpolated;
         interpolated = (interp_t'(pixel_high_s6[lane]) << HALF_W) + interp_t'(pixel_low_s6[lane]);
-        lsc_fe_gain_s7[lane] <= regs_fe_cfg[pixel_ctx_s6].lsc_enable ?
-            shading_gain_t'(interpolated >> (cell_log2 + 4'd2)) : GAIN_ONE;
+        for (int unsigned copy = 0; copy < COPIES; copy++) begin
+          gain_q[lane][copy] <= regs_fe_cfg[pixel_ctx_s6].lsc_enable ?
+              shading_gain_t'(interpolated >> (cell_log2 + 4'd2)) : GAIN_ONE;
+        end
       end
     end
   end
+
+  assign lsc_fe_gain_s7 = gain_q;
 
 endmodule

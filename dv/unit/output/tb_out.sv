@@ -254,7 +254,8 @@ module tb_out;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (out_ctrl_frame_done) begin
+      // A pulse in the first cycle of an abort is dropped by the sequencer.
+      if (out_ctrl_frame_done && !ctrl_all_abort) begin
         frames_done++;
         if (pending.size() == 0) begin
           fail("frame done with no frame open");

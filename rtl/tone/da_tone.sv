@@ -39,8 +39,6 @@ module da_tone
   localparam int unsigned STAGES = LOCAL_STAGES + CURVE_STAGES;
   localparam int unsigned CHANNELS = 3;
   localparam int unsigned BUFFER_DEPTH = 32;
-  localparam int unsigned ZONE_LOG_MIN = 5;
-  localparam int unsigned ZONE_COUNT_W = COL_W + 1 - ZONE_LOG_MIN;
 
   typedef struct packed {
     mark_t  mark;
@@ -55,8 +53,6 @@ module da_tone
     logic [3:0] last_x;
     logic [3:0] last_y;
   } grid_t;
-
-  typedef logic [ZONE_COUNT_W-1:0] zone_count_t;
 
   logic skid_valid;
   rgb_beat_t skid_beat;
@@ -88,7 +84,7 @@ module da_tone
   logic [7:0] next_row_fraction;
 
   gain_t [ZONES-1:0] active_gain;
-  gain_t [LANES-1:0] zone_gain;
+  gain_t [LANES-1:0][CHANNELS-1:0] zone_gain;
   /* verilator lint_off UNUSEDSIGNAL */
   logic gain_valid;  // in step with valid_q
   logic [LANES-1:0][CHANNELS-1:0] curve_valid;  // in step with valid_q
@@ -134,18 +130,14 @@ module da_tone
   assign beat_frame = regs_all_frame[skid_beat.stamp.ctx];
 
   always_comb begin
-    zone_count_t columns;
-    zone_count_t rows;
-    columns = zone_count_t'(({1'b0, beat_frame.width} + (13'd32 << beat_tone.zone_width_code) - 1'b1)
-        >> (ZONE_LOG_MIN + 32'(beat_tone.zone_width_code)));
-    rows = zone_count_t'(({1'b0, beat_frame.height} + (13'd32 << beat_tone.zone_height_code) - 1'b1)
-        >> (ZONE_LOG_MIN + 32'(beat_tone.zone_height_code)));
+    zone_grid_t columns;
+    zone_grid_t rows;
+    columns = zone_grid(beat_frame.width, beat_tone.zone_width_code, zone_grid_t'(ZONES_X));
+    rows = zone_grid(beat_frame.height, beat_tone.zone_height_code, zone_grid_t'(ZONES_Y));
     beat_grid.width_code = beat_tone.zone_width_code;
     beat_grid.height_code = beat_tone.zone_height_code;
-    beat_grid.last_x      = (columns > zone_count_t'(ZONES_X)) ? 4'(ZONES_X - 1)
-                          : (columns == '0) ? 4'd0 : 4'(columns - 1'b1);
-    beat_grid.last_y      = (rows > zone_count_t'(ZONES_Y)) ? 4'(ZONES_Y - 1)
-                          : (rows == '0) ? 4'd0 : 4'(rows - 1'b1);
+    beat_grid.last_x = (columns == '0) ? 4'd0 : 4'(columns - 1'b1);
+    beat_grid.last_y = (rows == '0) ? 4'd0 : 4'(rows - 1'b1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,7 +211,9 @@ module da_tone
 
   // The first stage reads the frame registers and the active grid, which change at the edge
   // that moves the start-of-frame beat into it, so every beat sees its own frame's values.
-  da_tone_interp u_interp (
+  da_tone_interp #(
+      .COPIES(CHANNELS)
+  ) u_interp (
       .clk             (clk),
       .rst_n           (rst_n),
       .clear           (ctrl_all_abort),
@@ -284,7 +278,7 @@ module da_tone
           .clk      (clk),
           .in_valid (valid_q[GAIN_STAGES-1]),
           .in_value (channel_value[channel]),
-          .in_gain  (zone_gain[lane]),
+          .in_gain  (zone_gain[lane][channel]),
           .mid_valid(valid_q[GAIN_STAGES]),
           .out_value(scaled_value[channel])
       );

@@ -32,5 +32,8 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 # SYNTHESIS, ELABORATION AND LAYOUT (tool commands live in tools/)
 include $(REPO)/tools/tools.mk
 
+# LAYOUT AND GATE-LEVEL TEST, outside CI
+include $(REPO)/tools/pnr.mk
+
 clean:
 	rm -rf $(BUILD)

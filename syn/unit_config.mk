@@ -1,0 +1,34 @@
+# Layout of one unit on ASAP7. UNIT, UNIT_TOP and UNIT_NETLIST come from the make call.
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT_TOP)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export VERILOG_FILES       = $(UNIT_NETLIST)
+export SDC_FILE            = $(REPO)/syn/unit.sdc
+
+# RAM MACROS
+UNIT_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_64x21
+export ADDITIONAL_LEFS  = $(foreach m,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# Hold is repaired with a small margin, because the fast corner is timed after extraction
+export HOLD_SLACK_MARGIN ?= 10
+
+# HOOKS
+export PRE_CTS_TCL          = $(REPO)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(REPO)/syn/final_checks.tcl

@@ -26,6 +26,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# The register block alone has 8,009 pins, so pins take every track of the edge
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
 # Hold is repaired with a small margin, because the fast corner is timed after extraction
 export HOLD_SLACK_MARGIN ?= 10
 

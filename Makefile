@@ -34,6 +34,7 @@ include $(REPO)/tools/tools.mk
 
 # LAYOUT AND GATE-LEVEL TEST, outside CI
 include $(REPO)/tools/pnr.mk
+include $(REPO)/tools/gls.mk
 
 clean:
 	rm -rf $(BUILD)

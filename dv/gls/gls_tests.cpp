@@ -18,7 +18,8 @@ void port_frame(Bench& bench, cases::Geometry geometry) {
   da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
   da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false);
   if (expected.writes_reference) bench.compare_reference(expected);
-  bench.compare_memory(expected);
+  FrameCompare result = bench.compare_memory(expected);
+  bench.report("frame_bytes_compared", static_cast<double>(result.expected_bytes));
   bench.compare_results();
   bench.wait_idle(20000);
   bench.expect_state();

@@ -12,7 +12,8 @@ module da_fifo_checker #(
   input logic                       out_valid,
   input logic                       out_ready,
   input logic [          WIDTH-1:0] out_data,
-  input logic [$clog2(DEPTH+1)-1:0] count
+  input logic [$clog2(DEPTH+1)-1:0] count,
+  input logic [          WIDTH-1:0] slots    [DEPTH]
 );
 
   logic        push;
@@ -55,6 +56,49 @@ module da_fifo_checker #(
 
   assert property (disable iff (!rst_n) in_ready == (model_count < DEPTH))
   else $error("da_fifo %m: in_ready wrong with %0d entries", model_count);
+
+  // ORDER
+  // A queue of the pushed words gives the word that every pop must return.
+  // Each entry also remembers the slot it was written to, so a word that a
+  // testbench flipped in storage is still checked for its place in order.
+  typedef struct {
+    logic [WIDTH-1:0] data;
+    int unsigned      slot;
+  } entry_t;
+
+  entry_t      written[$];
+  int unsigned write_slot;
+  logic        head_known;
+  logic        head_in_place;
+  logic        head_intact;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written.delete();
+      write_slot <= 0;
+    end else if (clear) begin
+      written.delete();
+      write_slot <= 0;
+    end else begin
+      if (pop && written.size() != 0) void'(written.pop_front());
+      if (push) begin
+        written.push_back('{data: in_data, slot: write_slot});
+        write_slot <= (write_slot == DEPTH - 1) ? 0 : write_slot + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    head_known    = written.size() != 0;
+    head_in_place = head_known && out_data == slots[written[0].slot];
+    head_intact   = head_known && slots[written[0].slot] == written[0].data;
+  end
+
+  assert property (pop |-> head_in_place)
+  else $error("da_fifo %m: pop does not return the oldest word");
+
+  assert property (pop && head_intact |-> out_data == written[0].data)
+  else $error("da_fifo %m: popped word differs from the word pushed in its place");
 
   // HEAD HELD UNTIL TAKEN
   assert property (head_waiting |=> $stable(out_data))

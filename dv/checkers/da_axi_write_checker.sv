@@ -170,3 +170,87 @@ bind da_out da_axi_write_checker #(
     .bvalid (m_out_bvalid),
     .bready (m_out_bready)
 );
+
+// Final bursts of the output master answered before their frame-done pulse.
+module da_axi_frame_checker
+  import da_out_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         ctrl_all_abort,
+    input logic   [1:0] burst_valid,
+    input logic   [1:0] burst_ready,
+    input burst_t [1:0] burst,
+    input logic         m_out_bvalid,
+    input logic         m_out_bready,
+    input logic         out_ctrl_frame_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // RESPONSES IN ISSUE ORDER
+  // Every issued burst keeps its final flags per plane until its response,
+  // and each plane counts the final responses since the last abort.
+  logic [1:0] issued[$];
+  logic       response;
+  int unsigned answered[2];
+  int unsigned dones;
+
+  assign response = m_out_bvalid && m_out_bready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued.delete();
+      answered[0] <= 0;
+      answered[1] <= 0;
+      dones       <= 0;
+    end else begin
+      if (response && issued.size() != 0) begin
+        for (int plane = 0; plane < 2; plane++) begin
+          if (issued[0][plane] && !ctrl_all_abort) answered[plane] <= answered[plane] + 1;
+        end
+        void'(issued.pop_front());
+      end
+      for (int plane = 0; plane < 2; plane++) begin
+        if (burst_valid[plane] && burst_ready[plane]) begin
+          issued.push_back(burst[plane].frame_last ? 2'(1 << plane) : 2'b00);
+        end
+      end
+      if (ctrl_all_abort) begin
+        answered[0] <= 0;
+        answered[1] <= 0;
+        dones       <= 0;
+      end else if (out_ctrl_frame_done) begin
+        dones <= dones + 1;
+      end
+    end
+  end
+
+  a_response_owed :
+  assert property (response |-> issued.size() != 0)
+  else $error("write response with no burst issued");
+
+  a_done_after_responses :
+  assert property (out_ctrl_frame_done |-> dones < answered[0] && dones < answered[1])
+  else $error("frame done before the final bursts of both planes were answered");
+
+  a_no_done_in_abort :
+  assert property (ctrl_all_abort |-> !out_ctrl_frame_done)
+  else $error("frame done during an abort");
+
+endmodule
+
+bind da_out_axi da_axi_frame_checker u_axi_frame_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_abort     (ctrl_all_abort),
+    .burst_valid        (burst_valid),
+    .burst_ready        (burst_ready),
+    .burst              (burst),
+    .m_out_bvalid       (m_out_bvalid),
+    .m_out_bready       (m_out_bready),
+    .out_ctrl_frame_done(out_ctrl_frame_done)
+);

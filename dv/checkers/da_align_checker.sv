@@ -97,3 +97,103 @@ bind da_align da_axis_checker #(
   .tvalid(s_axis_tvalid),
   .tready(s_axis_tready)
 );
+
+// Slot ownership in the aligner's pool against a model of reservation, queues and readout.
+module da_align_pool_checker
+  import da_pkg::*;
+  import da_align_pkg::*;
+(
+  input logic        clk,
+  input logic        rst_n,
+  input logic        ctrl_all_abort,
+  input logic        refill,
+  input slot_t       first_free,
+  input logic        take_start,
+  input pool_write_t check_pool_write,
+  input logic        read_pool_start,
+  input logic        read_pool_release,
+  input slot_mask_t  head_mask,
+  input slot_mask_t  free_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || ctrl_all_abort);
+
+  // OWNERS
+  // A slot is free, the reservation, queued behind the earlier lines of its
+  // exposure, or being read, and it moves on only by the pool's own events.
+  logic        reserved_valid;
+  slot_t       reserved;
+  slot_t       queued[EXPOSURES][$];
+  slot_mask_t  reading;
+  slot_mask_t  owned;
+  slot_mask_t  heads;
+
+  always_comb begin
+    owned = reading;
+    heads = '0;
+    if (reserved_valid) owned |= slot_onehot(reserved);
+    for (int unsigned e = 0; e < EXPOSURES; e++) begin
+      foreach (queued[e][index]) owned |= slot_onehot(queued[e][index]);
+      if (queued[e].size() != 0) heads |= slot_onehot(queued[e][0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_abort) begin
+      reserved_valid <= 1'b1;
+      reserved       <= '0;
+      reading        <= '0;
+      for (int unsigned e = 0; e < EXPOSURES; e++) queued[e].delete();
+    end else begin
+      if (read_pool_start) begin
+        reading <= heads;
+        for (int unsigned e = 0; e < EXPOSURES; e++) begin
+          if (queued[e].size() != 0) void'(queued[e].pop_front());
+        end
+      end else if (read_pool_release) begin
+        reading <= '0;
+      end
+      if (take_start) queued[check_pool_write.exposure].push_back(reserved);
+      if (refill) begin
+        reserved_valid <= 1'b1;
+        reserved       <= first_free;
+      end else if (take_start) begin
+        reserved_valid <= 1'b0;
+      end
+    end
+  end
+
+  a_handed_out_once :
+  assert property (refill |-> !owned[first_free])
+  else $error("da_align: slot %0d handed out while still owned", first_free);
+
+  a_free_is_unowned :
+  assert property (free_q == ~owned)
+  else $error("da_align: free mask %h, owned slots %h", free_q, owned);
+
+  a_start_on_reservation :
+  assert property (take_start |-> reserved_valid)
+  else $error("da_align: line started with no slot reserved");
+
+  a_read_oldest_lines :
+  assert property (read_pool_start |-> head_mask == heads)
+  else $error("da_align: readout of slots %h, oldest lines in %h", head_mask, heads);
+
+endmodule
+
+bind da_align_pool da_align_pool_checker u_pool_checker (
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .ctrl_all_abort   (ctrl_all_abort),
+  .refill           (refill),
+  .first_free       (first_free),
+  .take_start       (take_start),
+  .check_pool_write (check_pool_write),
+  .read_pool_start  (read_pool_start),
+  .read_pool_release(read_pool_release),
+  .head_mask        (head_mask),
+  .free_q           (free_q)
+);

@@ -172,18 +172,16 @@ bind da_out da_axi_write_checker #(
 );
 
 // Final bursts of the output master answered before their frame-done pulse.
-module da_axi_frame_checker
-  import da_out_pkg::*;
-(
-    input logic         clk,
-    input logic         rst_n,
-    input logic         ctrl_all_abort,
-    input logic   [1:0] burst_valid,
-    input logic   [1:0] burst_ready,
-    input burst_t [1:0] burst,
-    input logic         m_out_bvalid,
-    input logic         m_out_bready,
-    input logic         out_ctrl_frame_done
+module da_axi_frame_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctrl_all_abort,
+    input logic [1:0] burst_valid,
+    input logic [1:0] burst_ready,
+    input logic [1:0] burst_final,  // last burst of its plane in the frame
+    input logic       m_out_bvalid,
+    input logic       m_out_bready,
+    input logic       out_ctrl_frame_done
 );
 
   default clocking cb @(posedge clk);
@@ -216,7 +214,7 @@ module da_axi_frame_checker
       end
       for (int plane = 0; plane < 2; plane++) begin
         if (burst_valid[plane] && burst_ready[plane]) begin
-          issued.push_back(burst[plane].frame_last ? 2'(1 << plane) : 2'b00);
+          issued.push_back(burst_final[plane] ? 2'(1 << plane) : 2'b00);
         end
       end
       if (ctrl_all_abort) begin
@@ -249,7 +247,7 @@ bind da_out_axi da_axi_frame_checker u_axi_frame_checker (
     .ctrl_all_abort     (ctrl_all_abort),
     .burst_valid        (burst_valid),
     .burst_ready        (burst_ready),
-    .burst              (burst),
+    .burst_final        ({burst[1].frame_last, burst[0].frame_last}),
     .m_out_bvalid       (m_out_bvalid),
     .m_out_bready       (m_out_bready),
     .out_ctrl_frame_done(out_ctrl_frame_done)

@@ -26,7 +26,8 @@ module da_frame_checker
     input logic             ctrl_regs_bus_hang,
     input fault_t           ctrl_regs_watchdog_fault,
     input fault_t           ctrl_regs_hang_fault,
-    input logic             ctrl_ref_valid
+    input logic             ctrl_ref_valid,
+    input logic [     31:0] regs_ctrl_watchdog
 );
 
   localparam int unsigned ABORT_MIN_CYCLES = 16;
@@ -177,6 +178,41 @@ module da_frame_checker
   assert property (ctrl_regs_hang_fault.valid == $rose(ctrl_regs_bus_hang))
   else $error("bus hang fault apart from the rise of the hang flag");
 
+  // EVERY ACCEPTED FRAME ENDS WITHIN A BOUND
+  // With the watchdog set, the oldest accepted frame ends, or an abort
+  // starts, by the cycle after its age reaches the limit plus the fault and
+  // log stages. Frames started before the last change of the limit are left
+  // out, because a lowered limit fires from the write instead.
+  localparam int unsigned WATCHDOG_STAGES = 3;
+
+  longint unsigned cycle;
+  longint unsigned limit_changed;
+  longint unsigned accepted_at[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle         <= 0;
+      limit_changed <= 0;
+      accepted_at.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (regs_ctrl_watchdog != $past(regs_ctrl_watchdog)) limit_changed <= cycle;
+      if (abort_fell) begin
+        accepted_at.delete();
+      end else if (ctrl_regs_done_event && accepted_at.size() != 0) begin
+        void'(accepted_at.pop_front());
+      end
+      if (start_accepted) accepted_at.push_back(cycle);
+    end
+  end
+
+  a_frame_ends_in_time :
+  assert property (!ctrl_all_abort && regs_ctrl_watchdog != '0 && accepted_at.size() != 0
+                   && accepted_at[0] > limit_changed
+                   |-> cycle - accepted_at[0] <= 64'(regs_ctrl_watchdog) + WATCHDOG_STAGES)
+  else $error("frame accepted in cycle %0d neither done nor aborted by cycle %0d",
+              accepted_at[0], cycle);
+
   // COMMIT
   a_pending_until_taken :
   assert property (ctrl_regs_pending && !ctrl_regs_take |=> ctrl_regs_pending)
@@ -213,5 +249,6 @@ bind da_ctrl da_frame_checker #(
     .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
     .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
     .ctrl_regs_hang_fault   (ctrl_regs_hang_fault),
-    .ctrl_ref_valid         (ctrl_ref_valid)
+    .ctrl_ref_valid         (ctrl_ref_valid),
+    .regs_ctrl_watchdog     (regs_ctrl_watchdog)
 );

@@ -116,3 +116,125 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .tnr_ref_valid   (tnr_ref_valid),
     .ref_tnr_ready   (ref_tnr_ready)
 );
+
+// Reference read engine: beats into the slot and words of their burst, and no row overwritten early.
+module da_ref_read_checker
+  import da_pkg::*;
+  import da_ref_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctrl_all_abort,
+    input logic        frame_start,
+    input read_frame_t frame,
+    input row_t        col_row,
+    input logic        cache_write,
+    input slot_t       cache_slot,
+    input slot_addr_t  cache_addr,
+    input addr_t       m_ref_araddr,
+    input logic        m_ref_arvalid,
+    input logic        m_ref_arready,
+    input logic        m_ref_rvalid,
+    input logic        m_ref_rready,
+    input logic        m_ref_rlast
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // BURSTS IN ISSUE ORDER
+  // The row and tile of every burst follow from its address and the frame's
+  // base and stride. Its beats come back in issue order, and each one must
+  // reach the cache in the next cycle at slot row mod 4, word tile * 4 + beat.
+  typedef struct {
+    int unsigned row;
+    int unsigned tile;
+  } tile_pos_t;
+
+  tile_pos_t   bursts[$];
+  addr_t       base;
+  int unsigned stride;
+  logic        ar_waiting;
+  logic        ar_new;
+  logic        take;
+  int unsigned beat;
+  logic        expect_write;
+  int unsigned expect_row;
+  int unsigned expect_slot;
+  int unsigned expect_addr;
+
+  assign ar_new = m_ref_arvalid && !ar_waiting;
+  assign take   = m_ref_rvalid && m_ref_rready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts.delete();
+      ar_waiting   <= 1'b0;
+      beat         <= 0;
+      expect_write <= 1'b0;
+      base         <= '0;
+      stride       <= 1;
+    end else begin
+      ar_waiting   <= m_ref_arvalid && !m_ref_arready;
+      expect_write <= 1'b0;
+      if (frame_start) begin
+        base   <= frame.base;
+        stride <= (frame.stride == '0) ? 1 : 32'(frame.stride);
+      end
+      if (take && bursts.size() != 0) begin
+        expect_write <= !ctrl_all_abort;
+        expect_row   <= bursts[0].row;
+        expect_slot  <= bursts[0].row % SLOTS;
+        expect_addr  <= bursts[0].tile * TILE_BEATS + beat;
+        beat         <= m_ref_rlast ? 0 : beat + 1;
+        if (m_ref_rlast) void'(bursts.pop_front());
+      end
+      if (ar_new) begin
+        bursts.push_back('{row: 32'((m_ref_araddr - base) / addr_t'(stride)),
+                           tile: 32'(((m_ref_araddr - base) % addr_t'(stride)) / TILE_BYTES)});
+      end
+    end
+  end
+
+  a_beat_expected :
+  assert property (take |-> bursts.size() != 0)
+  else $error("reference read beat with no burst issued");
+
+  a_beat_to_its_tile :
+  assert property (expect_write && !ctrl_all_abort |->
+                   cache_write && 32'(cache_slot) == expect_slot && 32'(cache_addr) == expect_addr)
+  else $error("reference beat of row %0d went to slot %0d word %0d, expected slot %0d word %0d",
+              expect_row, cache_slot, cache_addr, expect_slot, expect_addr);
+
+  a_write_needs_beat :
+  assert property (cache_write |-> expect_write)
+  else $error("reference cache written with no beat");
+
+  // Slot r mod 4 held row r - 4, which output row r - 3 reads last.
+  a_row_read_before_overwrite :
+  assert property (expect_write && !ctrl_all_abort && expect_row >= SLOTS |->
+                   32'(col_row) + 2 >= expect_row)
+  else $error("row %0d written over row %0d while output row %0d reads it",
+              expect_row, expect_row - SLOTS, col_row);
+
+endmodule
+
+bind da_ref_read da_ref_read_checker u_ref_read_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctrl_all_abort(ctrl_all_abort),
+    .frame_start   (frame_start),
+    .frame         (frame),
+    .col_row       (col_row),
+    .cache_write   (cache_write),
+    .cache_slot    (cache_slot),
+    .cache_addr    (cache_addr),
+    .m_ref_araddr  (m_ref_araddr),
+    .m_ref_arvalid (m_ref_arvalid),
+    .m_ref_arready (m_ref_arready),
+    .m_ref_rvalid  (m_ref_rvalid),
+    .m_ref_rready  (m_ref_rready),
+    .m_ref_rlast   (m_ref_rlast)
+);

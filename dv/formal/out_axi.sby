@@ -8,8 +8,8 @@ limits: mode bmc
 limits: depth 24
 beats: mode bmc
 frames: mode bmc
-beats: depth 10
-frames: depth 12
+beats: depth 11
+frames: depth 13
 timeout 600
 
 [engines]

@@ -207,7 +207,8 @@ module da_frame_checker
   end
 
   a_frame_ends_in_time :
-  assert property (!ctrl_all_abort && regs_ctrl_watchdog != '0 && accepted_at.size() != 0
+  assert property (!ctrl_all_abort && !abort_fell && regs_ctrl_watchdog != '0
+                   && accepted_at.size() != 0
                    && accepted_at[0] > limit_changed
                    |-> cycle - accepted_at[0] <= 64'(regs_ctrl_watchdog) + WATCHDOG_STAGES)
   else $error("frame accepted in cycle %0d neither done nor aborted by cycle %0d",

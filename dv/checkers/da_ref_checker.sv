@@ -154,6 +154,7 @@ module da_ref_read_checker
   } tile_pos_t;
 
   tile_pos_t   bursts[$];
+  tile_pos_t   issued;
   addr_t       base;
   int unsigned stride;
   logic        ar_waiting;
@@ -167,6 +168,11 @@ module da_ref_read_checker
 
   assign ar_new = m_ref_arvalid && !ar_waiting;
   assign take   = m_ref_rvalid && m_ref_rready;
+
+  always_comb begin
+    issued.row  = 32'((m_ref_araddr - base) / addr_t'(stride));
+    issued.tile = 32'(((m_ref_araddr - base) % addr_t'(stride)) / TILE_BYTES);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,10 +197,7 @@ module da_ref_read_checker
         beat         <= m_ref_rlast ? 0 : beat + 1;
         if (m_ref_rlast) void'(bursts.pop_front());
       end
-      if (ar_new) begin
-        bursts.push_back('{row: 32'((m_ref_araddr - base) / addr_t'(stride)),
-                           tile: 32'(((m_ref_araddr - base) % addr_t'(stride)) / TILE_BYTES)});
-      end
+      if (ar_new) bursts.push_back(issued);
     end
   end
 
@@ -212,7 +215,13 @@ module da_ref_read_checker
   assert property (cache_write |-> expect_write)
   else $error("reference cache written with no beat");
 
-  // Slot r mod 4 held row r - 4, which output row r - 3 reads last.
+  // Slot r mod 4 held row r - 4, which output row r - 3 reads last, so row r
+  // is fetched only once that output row is done, and written no earlier.
+  a_row_fetched_after_read :
+  assert property (ar_new && issued.row >= SLOTS |-> 32'(col_row) + 2 >= issued.row)
+  else $error("row %0d fetched while output row %0d still reads row %0d",
+              issued.row, col_row, issued.row - SLOTS);
+
   a_row_read_before_overwrite :
   assert property (expect_write && !ctrl_all_abort && expect_row >= SLOTS |->
                    32'(col_row) + 2 >= expect_row)

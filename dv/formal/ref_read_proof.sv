@@ -158,9 +158,10 @@ module ref_read_proof
   end
 
   // TRACKED TILE
-  // The burst whose address is that of the tracked tile delivers its four
-  // beats, after those owed to earlier bursts, to the tile's own slot and
-  // words, and only once the output row that read the slot before is done.
+  // The burst whose address is that of the tracked tile is issued only once
+  // the output row that read its slot last is done, and it delivers its
+  // four beats, after those owed to earlier bursts, to the tile's own slot
+  // and words.
   addr_t tracked_addr;
   logic  tracking;
   beats_t ahead;
@@ -233,6 +234,9 @@ module ref_read_proof
         if (tracked_row >= row_t'(SLOTS)) assert ({1'b0, col_row} + 2 >= {1'b0, tracked_row});
       end
       if (ar_new) assert (m_ref_arlen == 8'd3 && m_ref_araddr[5:0] == '0);
+      if (ar_new && framed && m_ref_araddr == tracked_addr && track_row >= row_t'(SLOTS)) begin
+        assert ({1'b0, col_row} + 2 >= {1'b0, track_row});
+      end
 `endif
     end
   end

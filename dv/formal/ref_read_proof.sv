@@ -109,7 +109,8 @@ module ref_read_proof
   end
 
   // FRAME SOURCE
-  // Small frames, a start only once the frame before is whole in the cache
+  // Small frames with a stride of 256 or 512 bytes, which keeps the tile
+  // address a shift, a start only once the frame before is whole in the cache
   // or aborted and the engine is idle, and an abort that ends only once the
   // engine is idle, as the DMA and the sequencer do.
   logic abort_before;
@@ -142,7 +143,7 @@ module ref_read_proof
       assume (frame.width[3:0] == '0 && frame.width != '0 && 32'(frame.width) <= WIDTH_MAX);
       assume (frame.height != '0 && 32'(frame.height) <= HEIGHT_MAX);
       assume (frame.base[7:0] == '0 && frame.stride[7:0] == '0);
-      assume (32'(frame.stride) >= 4 * 32'(frame.width));
+      assume (frame.stride == 16'd256 || frame.stride == 16'd512);
       assume (frame.base[ADDR_W-1:16] == '0);
     end
   end

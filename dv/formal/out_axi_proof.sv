@@ -137,7 +137,6 @@ module out_axi_proof
   logic    b_take;
   bursts_t addresses;
   bursts_t lasts;
-  bursts_t responses_owed;
 
   assign aw_new = m_out_awvalid && !aw_waiting;
   assign w_take = m_out_wvalid && m_out_wready;
@@ -194,17 +193,14 @@ module out_axi_proof
   logic       [1:0]             final_queue[2**QUEUE_W];  // [plane] final flags of the burst
   queue_ptr_t                   final_head;
   queue_ptr_t                   final_tail;
-  logic       [1:0]             issued_final;  // plane flags of the burst presented now
-  logic       [1:0]             planes_at_issue;
+  logic       [1:0]             planes_at_issue;  // final flags of the burst presented next
 
-  // The writer plane of the burst taken now, kept until its address rises.
+  // The final flags of the burst taken now, kept until its address rises.
   always_ff @(posedge clk) begin
     if (|(burst_ready & burst_valid)) begin
       planes_at_issue <= burst_ready & burst_valid & burst_final;
     end
   end
-
-  assign issued_final = planes_at_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,7 +222,7 @@ module out_axi_proof
 
   always_ff @(posedge clk) begin
     if (aw_new) len_queue[len_tail] <= BURST_LEN_W'(m_out_awlen);
-    if (aw_new) final_queue[final_tail] <= issued_final;
+    if (aw_new) final_queue[final_tail] <= planes_at_issue;
   end
 
   // FRAME MODEL

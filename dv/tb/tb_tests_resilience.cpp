@@ -19,7 +19,13 @@ namespace {
 
 constexpr double kMredLimit = 0.5;  // percent
 constexpr int kInjectedFrames = 8;  // a lead-in frame, six measured, one without new draws
+constexpr int kAllUnitsFrames = 10;  // eight with draws, then at least two without
+constexpr int kAllUnitsDrawFrames = 8;
+constexpr int kAllUnitsMostFrames = 14;
+constexpr int kPanMargin = 32;       // pixels the lower half can pan
 constexpr uint64_t kFrameLimit = 400000;
+constexpr uint64_t kRefBase0 = 0x0020000000ull;
+constexpr uint64_t kRefBase1 = 0x0028000000ull;
 
 std::string hex(uint32_t value) {
   char text[16];
@@ -308,11 +314,13 @@ std::map<std::pair<int, int>, long> pass_ranks(const std::vector<int>& handles, 
 }
 
 // METRICS
+constexpr int kDarkCode = 64;
 struct PlaneError {
   double sum = 0.0;
   long samples = 0;
   long differing = 0;
   int largest_step = 0;
+  double dark_sum = 0.0;  // part of sum from samples below kDarkCode
 };
 
 // Relative error against the fault-free sample, with the zero rule of the merged values
@@ -326,6 +334,7 @@ void add_samples(PlaneError& error, const std::vector<uint16_t>& reference, cons
     error.samples++;
     if (step != 0) error.differing++;
     error.largest_step = std::max(error.largest_step, step);
+    if (want < kDarkCode) error.dark_sum += relative;
   }
 }
 
@@ -353,6 +362,61 @@ struct Rates {
   double adjacent_double;
 };
 
+// EVERY UNIT ON
+// LSC, DPC, ghost detection, the temporal denoiser with history, sdn, CCM,
+// local tone mapping from the previous frame and the curve
+void all_units_config(da::Config& config, int width) {
+  config.word[cases::kToneCtrl] = 3;
+  config.word[reg::kToneGrid] = 0;  // zones of 32 x 32
+  const int ccm[9] = {0x1300, -0x200, -0x100, -0x180, 0x1300, -0x180, -0x100, -0x280, 0x1380};
+  for (int index = 0; index < 9; index += 2) {
+    uint32_t high = index + 1 < 9 ? static_cast<uint32_t>(ccm[index + 1]) & 0xffffu : 0u;
+    config.word[cases::kCcm + index / 2] = (static_cast<uint32_t>(ccm[index]) & 0xffffu) | (high << 16);
+  }
+  config.word[reg::kTnrCtrl] = 0x401;  // enable, HMAX 4
+  config.word[reg::kRefBase0Lo] = static_cast<uint32_t>(kRefBase0);
+  config.word[reg::kRefBase0Hi] = static_cast<uint32_t>(kRefBase0 >> 32);
+  config.word[reg::kRefBase1Lo] = static_cast<uint32_t>(kRefBase1);
+  config.word[reg::kRefBase1Hi] = static_cast<uint32_t>(kRefBase1 >> 32);
+  config.word[reg::kRefStride] = (4u * static_cast<uint32_t>(width) + 255u) & ~255u;
+}
+
+// The upper half stands still and the lower half pans by three pixels a
+// frame across a wider noise-free scene. Fresh noise goes into every frame.
+da::RawFrame panned_frame(const da::RawFrame& wide, int width, int index, Random& random) {
+  da::RawFrame frame;
+  frame.width = width;
+  frame.height = wide.height;
+  for (int exposure = 0; exposure < 3; exposure++) {
+    frame.raw[exposure].resize(static_cast<size_t>(width) * wide.height);
+    for (int y = 0; y < wide.height; y++) {
+      int shift = y >= wide.height / 2 ? std::min(kPanMargin, 3 * index) : 0;
+      for (int x = 0; x < width; x++) {
+        int code = wide.raw[exposure][static_cast<size_t>(y) * wide.width + x + shift];
+        code += static_cast<int>(random.below(5)) - 2;
+        frame.raw[exposure][static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(std::clamp(code, 0, 4095));
+      }
+    }
+  }
+  return frame;
+}
+
+// DRAM reference words flipped between the write and the next read
+da::Injection reference_flips(Random& random, int width, int height, const Rates& rates) {
+  da::Injection injection;
+  for (int row = 0; row < height; row++) {
+    for (int col = 0; col < width; col++) {
+      double draw = random.uniform();
+      if (draw < rates.single) {
+        injection.ref_dram.push_back({0, row, col, 1ull << random.below(32), 0});
+      } else if (draw < rates.single + rates.adjacent_double) {
+        injection.ref_dram.push_back({0, row, col, 3ull << random.below(31), 0});
+      }
+    }
+  }
+  return injection;
+}
+
 struct Counts {
   uint32_t value[reg::kCounters] = {};
 };
@@ -374,11 +438,15 @@ struct FrameRun {
   int landed_from = 0;
   size_t capture = 0;
   unsigned long long words_in_use = 0;
+  da::Stamp stamp;        // every unit on: the frame in the model with the flips
+  da::Stamp clean_stamp;  // and in the fault-free model
+  da::Injection dram;
 };
 
 class Resilience {
  public:
-  Resilience(Bench& bench, const Rates& rates) : bench_(bench), rates_(rates) {}
+  Resilience(Bench& bench, const Rates& rates, bool all_units = false)
+      : bench_(bench), rates_(rates), all_units_(all_units) {}
   void run();
 
  private:
@@ -394,6 +462,21 @@ class Resilience {
 
   Bench& bench_;
   Rates rates_;
+  bool all_units_ = false;
+  da::Model clean_;  // fault-free model, every unit on
+  bool carried_ = false;  // the last frame left a reference or zone gains unlike the fault-free ones
+  PlaneError plane_[3];
+  long dram_flips_ = 0;
+  unsigned long long dram_words_ = 0;
+  long untraced_frames_ = 0;
+  long tail_landed_ = 0;
+  int frames_run_ = 0;
+  long tail_unlike_model_ = 0;
+  int frames_with_history_ = 0;
+  int frames_with_ltm_ = 0;
+  long settled_pixels_ = 0;  // history at HMAX in the model with the flips
+  long blended_pixels_ = 0;
+  long ghost_pixels_ = 0;
   cases::Geometry geometry_{256, 64, 2, 6, 0};
   uint32_t tone_grid_ = 0;
   std::vector<Macro> macros_;
@@ -451,11 +534,13 @@ void Resilience::run() {
   Random& random = bench_.random();
   geometry_.cfa = random.range(0, 3);
   cases::SceneSettings scene;
+  if (all_units_) scene.motion = 4;  // ghost detection on
   da::Config config = cases::scene_config(geometry_, scene);
   config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
   config.word[cases::kSdnCtrl] = 1;
   config.word[cases::kToneCtrl] = 1;
   config.word[cases::kDpc] = 0x80000000u | 800u;
+  if (all_units_) all_units_config(config, geometry_.width);
   tone_grid_ = config.word[reg::kToneGrid];
 
   bench_.power_up();
@@ -482,10 +567,21 @@ void Resilience::run() {
   // Fault-free frame: marks the words in use and times a frame
   Env& env = bench_.env();
   GapSettings gaps = busy_traffic().gaps;
+  da::RawFrame wide;
+  if (all_units_) {
+    cases::SceneSettings still = scene;
+    still.noise = 0.0;
+    wide = cases::hdr_scene(geometry_.width + kPanMargin, geometry_.height, still, random);
+  }
+  auto next_frame = [&](int index) {
+    return all_units_ ? panned_frame(wide, geometry_.width, index, random)
+                      : cases::hdr_scene(geometry_.width, geometry_.height, scene, random);
+  };
   uint64_t start = env.cycle();
-  da::RawFrame first = cases::hdr_scene(geometry_.width, geometry_.height, scene, random);
+  da::RawFrame first = next_frame(0);
   bench_.run_frame(first, geometry_.d1, geometry_.d2, gaps);
   uint64_t period = env.cycle() - start;
+  if (all_units_) clean_ = bench_.model();
   bench_.report("frame_period_cycles", static_cast<double>(period));
   bench_.report("stored_words_in_use", static_cast<double>(dv_ram_stored_words_in_use()));
   for (int store = 0; store < kStoreCount; store++) {
@@ -502,13 +598,33 @@ void Resilience::run() {
   }
 
   dv_ram_inject_live(bench_.args().seed, rates_.single, rates_.adjacent_double);
-  for (int index = 0; index < kInjectedFrames; index++) {
-    bool draws = index < kInjectedFrames - 1;
+  int frames = all_units_ ? kAllUnitsFrames : kInjectedFrames;
+  int draw_frames = all_units_ ? kAllUnitsDrawFrames : kInjectedFrames - 1;
+  // Every unit on: frames without draws go on until one lands no flip, so
+  // the last frame follows the last flip.
+  for (int index = 0; index < frames; index++) {
+    bool draws = index < draw_frames;
+    if (all_units_ && index == frames - 1 && dv_ram_live_pending() > 0 &&
+        frames < kAllUnitsMostFrames) {
+      frames++;
+    }
     FrameRun run;
     run.index = index;
-    run.measured = index > 0 && draws;
-    run.raw = cases::hdr_scene(geometry_.width, geometry_.height, scene, random);
-    run.clean = bench_.model().run_frame(run.raw);
+    run.measured = all_units_ ? index > 0 : index > 0 && draws;
+    run.raw = next_frame(index + 1);
+    if (all_units_) {
+      // The frame is computed once its flips are known, on the stamp of its start
+      if (!bench_.model().frame_start(&run.stamp)) env.fail("test error: the model does not accept the frame start");
+      clean_.frame_start(&run.clean_stamp);
+      if (draws && bench_.model().uses_reference(run.stamp)) {
+        run.dram = reference_flips(random, geometry_.width, geometry_.height, rates_);
+        dram_flips_ += static_cast<long>(run.dram.ref_dram.size());
+        dram_words_ += static_cast<unsigned long long>(geometry_.width) * geometry_.height;
+        bench_.arm_reference_faults(run.stamp, run.dram);
+      }
+    } else {
+      run.clean = bench_.model().run_frame(run.raw);
+    }
     run.before = read_counts(bench_);
     for (int handle = 0; handle < dv_ram_count(); handle++) run.base.push_back(dv_ram_passes(handle));
     run.landed_from = dv_ram_landed_count();
@@ -523,6 +639,14 @@ void Resilience::run() {
     }
     env.stream.push_frame(run.raw, geometry_.d1, geometry_.d2, gaps);
     wait_frame_end(ends_before);
+    if (all_units_) {
+      bench_.wait_bus_quiet(20000);
+      if (bench_.counter(reg::kCounterFrameAbort) == run.before.value[reg::kCounterFrameAbort]) {
+        run.clean = clean_.process(run.clean_stamp, run.raw);
+        clean_.frame_passed_last_unit();
+        clean_.frame_done();
+      }
+    }
     check_frame(run);
   }
 
@@ -548,6 +672,11 @@ void Resilience::run() {
   bench_.report("measured_frames_completed", completed_measured_);
   bench_.report("mred_y_percent", mred_percent(luma_));
   bench_.report("mred_uv_percent", mred_percent(chroma_));
+  bench_.report("mred_u_percent", mred_percent(plane_[1]));
+  bench_.report("mred_v_percent", mred_percent(plane_[2]));
+  if (plane_[0].samples) {
+    bench_.report("mred_y_percent_from_codes_below_64", 100.0 * plane_[0].dark_sum / plane_[0].samples);
+  }
   bench_.report("differing_y_samples", static_cast<double>(luma_.differing));
   bench_.report("differing_uv_samples", static_cast<double>(chroma_.differing));
   bench_.report("largest_y_step", luma_.largest_step);
@@ -555,6 +684,35 @@ void Resilience::run() {
   bench_.report("samples_unlike_model", static_cast<double>(unlike_model_samples_));
   bench_.report("silent_samples", static_cast<double>(silent_samples_));
 
+  if (all_units_) {
+    double dram_rate = dram_words_ ? static_cast<double>(dram_flips_) / static_cast<double>(dram_words_) : 0.0;
+    bench_.report("dram_flips", static_cast<double>(dram_flips_));
+    bench_.report("dram_flips_per_word_per_frame", dram_rate);
+    bench_.report("frames_with_history", frames_with_history_);
+    bench_.report("frames_with_local_tone", frames_with_ltm_);
+    bench_.report("blended_pixels", static_cast<double>(blended_pixels_));
+    bench_.report("pixels_at_hmax", static_cast<double>(settled_pixels_));
+    bench_.report("ghost_pixels", static_cast<double>(ghost_pixels_));
+    bench_.report("untraced_frames", static_cast<double>(untraced_frames_));
+    bench_.report("frames_injected", frames_run_);
+    bench_.report("flips_landed_in_last_frame", static_cast<double>(tail_landed_));
+    bench_.report("last_frames_samples_unlike_model", static_cast<double>(tail_unlike_model_));
+    bench_.check(aborted_frames_ == 0, std::to_string(aborted_frames_) + " frames aborted");
+    if (aborted_frames_ == 0) {
+      bench_.check(frames_with_history_ == frames_run_, "test error: a frame ran without history");
+      bench_.check(frames_with_ltm_ == frames_run_, "test error: a frame ran without local tone mapping");
+    }
+    bench_.check(settled_pixels_ > 0, "test error: no pixel built its history up to HMAX");
+    bench_.check(ghost_pixels_ > 0, "test error: no pixel took the ghost fallback");
+    bench_.check(dram_flips_ > 0, "test error: no DRAM reference word was flipped");
+    bench_.check(tail_landed_ == 0, "flips landed in the last frame, " + std::to_string(frames_run_) + " frames after the draws began");
+    const char* const names[3] = {"Y", "U", "V"};
+    for (int plane = 0; plane < 3; plane++) {
+      bench_.check(mred_percent(plane_[plane]) <= kMredLimit,
+                   std::string("output MRED of ") + names[plane] + " " + std::to_string(mred_percent(plane_[plane])) +
+                       " % above " + std::to_string(kMredLimit) + " %");
+    }
+  }
   bench_.check(completed_measured_ > 0, "no measured frame completed, so no MRED was measured");
   bench_.check(problems_.empty(), problems_.empty() ? "" : problems_.front() + " (" +
                                       std::to_string(problems_.size()) + " problems)");
@@ -591,7 +749,7 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
       continue;
     }
     if (bits.empty()) continue;
-    if (macro.store == Store::kCache) {
+    if (macro.store == Store::kCache && !all_units_) {
       problem(name + "a flip landed in " + dv_ram_path(flip.handle) + " with the temporal denoiser off");
       mapped = false;
       continue;
@@ -660,6 +818,26 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
           entry.col = beat.first;
           entry.mask = beat.second;
           injection.chroma.push_back(entry);
+        }
+        break;
+      }
+      // Slot s holds reference rows s, s + 4 and so on, one write pass a row.
+      // A flip lands at the first read after the write, so every output row
+      // that reads the row sees it.
+      case Store::kCache: {
+        long row = 4L * (flip.write_pass - run.base[static_cast<size_t>(flip.handle)]) + macro.ram;
+        if (flip.write_pass < run.base[static_cast<size_t>(flip.handle)] || row >= geometry_.height) {
+          outside("tile cache", row);
+          break;
+        }
+        std::map<int, uint64_t> pixels;  // column -> mask on its reference word
+        for (int bit : bits) pixels[4 * word + bit / 32] |= uint64_t{1} << (bit % 32);
+        for (const auto& pixel : pixels) {
+          da::WordFlip entry;
+          entry.row = static_cast<int>(row);
+          entry.col = pixel.first;
+          entry.mask = pixel.second;
+          injection.ref_cache.push_back(entry);
         }
         break;
       }
@@ -734,6 +912,16 @@ void Resilience::table_abort(const FrameRun& run, uint32_t status) {
   bench_.clear_errors();
   bench_.load_table(da::kTableLsc, smooth_lsc_table());
   bench_.commit();
+  if (all_units_) {
+    std::vector<uint16_t> table = smooth_lsc_table();
+    clean_.fault(da::kCauseTableFatal, 0, entry);
+    clean_.abort_complete();
+    for (size_t index = 0; index < table.size(); index++) {
+      clean_.apb_write(reg::table(da::kTableLsc, static_cast<int>(index)), table[index]);
+    }
+    clean_.apb_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlCommit);
+    carried_ = false;
+  }
   table_loaded_cycle_ = bench_.env().cycle();
 }
 
@@ -766,9 +954,16 @@ void Resilience::check_frame(const FrameRun& run) {
   if (delta(reg::kCounterFrameDone) != 1) problem(name + "ended without exactly one frame-done event");
 
   // COUNTERS
-  da::FrameResult faulty = da::Model::compute(bench_.model().context(run.clean.stamp.ctx),
-                                              bench_.model().tables_for(run.clean.stamp), run.clean.stamp, run.raw,
-                                              injection);
+  da::FrameResult faulty;
+  if (all_units_) {
+    injection.ref_dram = run.dram.ref_dram;
+    faulty = bench_.model().process(run.stamp, run.raw, injection);
+    bench_.model().frame_passed_last_unit();
+    bench_.model().frame_done();
+  } else {
+    faulty = da::Model::compute(bench_.model().context(run.clean.stamp.ctx), bench_.model().tables_for(run.clean.stamp),
+                                run.clean.stamp, run.raw, injection);
+  }
   const int pixel_counters[] = {reg::kCounterAlignCorrected, reg::kCounterAlignUncorrectable,
                                 reg::kCounterFeCorrected,    reg::kCounterFeUncorrectable,
                                 reg::kCounterDpcReplaced,    reg::kCounterGhost,
@@ -778,7 +973,14 @@ void Resilience::check_frame(const FrameRun& run) {
                                 reg::kCounterChromaCorrected, reg::kCounterChromaUncorrectable,
                                 reg::kCounterTnrCorrected,   reg::kCounterTnrConcealed,
                                 reg::kCounterTnrInvalid};
-  for (int index : pixel_counters) {
+  std::vector<int> counters(std::begin(pixel_counters), std::end(pixel_counters));
+  if (all_units_) {
+    for (int index : {reg::kCounterRefCorrected, reg::kCounterRefFlagged, reg::kCounterRefFallback,
+                      reg::kCounterRefReadError}) {
+      counters.push_back(index);
+    }
+  }
+  for (int index : counters) {
     uint32_t want = faulty.events.count[index];
     if (mapped && delta(index) != want) {
       problem(name + reg::counter_name(index) + " grew by " + std::to_string(delta(index)) + ", the model with the " +
@@ -788,10 +990,12 @@ void Resilience::check_frame(const FrameRun& run) {
   long lost = delta(reg::kCounterAlignUncorrectable) + delta(reg::kCounterFeUncorrectable) +
               delta(reg::kCounterTnrConcealed) + delta(reg::kCounterTnrInvalid) + delta(reg::kCounterSdnConcealed) +
               delta(reg::kCounterSdnInvalid) + delta(reg::kCounterDmsConcealed) + delta(reg::kCounterDmsInvalid) +
-              delta(reg::kCounterChromaUncorrectable);
+              delta(reg::kCounterChromaUncorrectable) + delta(reg::kCounterRefFlagged) +
+              delta(reg::kCounterRefFallback);
   long corrected = delta(reg::kCounterAlignCorrected) + delta(reg::kCounterFeCorrected) +
                    delta(reg::kCounterTnrCorrected) + delta(reg::kCounterSdnCorrected) +
-                   delta(reg::kCounterDmsCorrected) + delta(reg::kCounterChromaCorrected);
+                   delta(reg::kCounterDmsCorrected) + delta(reg::kCounterChromaCorrected) +
+                   delta(reg::kCounterRefCorrected);
   if (corrected > 0 && !(status & reg::cause_bit(da::kCausePixelCorrected))) {
     problem(name + "corrected events without PIXEL_CORRECTED");
   }
@@ -872,9 +1076,44 @@ void Resilience::check_frame(const FrameRun& run) {
       problem(name + std::to_string(unlike_model) + " output samples differ from the model with the same flips");
     }
   }
-  if (differing > 0 && lost == 0) {
+  if (!all_units_ && differing > 0 && lost == 0) {
     problem(name + std::to_string(differing) +
             " output samples differ from the fault-free frame with no lost-pixel event");
+  }
+
+  // TRACE
+  // With history and local tone mapping a lost pixel also changes the next
+  // frames through the reference and the zone gains. A frame may differ from
+  // the fault-free one only where it counted a lost pixel itself or where
+  // the frame before handed on a reference or gains that differ.
+  if (all_units_) {
+    if (mapped && faulty.writes_reference) {
+      FrameCompare written = bench_.compare_reference(faulty, false);
+      if (written.wrong_bytes || written.missing_bytes) {
+        problem(name + std::to_string(written.wrong_bytes / 4) + " wrong and " +
+                std::to_string(written.missing_bytes / 4) + " missing reference words against the model");
+      }
+    }
+    bool reference_changed = faulty.reference != run.clean.reference;
+    bool gains_changed = faulty.zone_gain != run.clean.zone_gain;
+    bool changed = differing > 0 || reference_changed || gains_changed;
+    if (changed && lost == 0 && !carried_) {
+      untraced_frames_++;
+      problem(name + std::to_string(differing) + " output samples" + (reference_changed ? ", the reference" : "") +
+              (gains_changed ? ", the zone gains" : "") +
+              " differ from the fault-free frame with no lost-pixel event and nothing handed on");
+    }
+    carried_ = reference_changed || gains_changed;
+    frames_with_history_ += faulty.uses_reference;
+    frames_with_ltm_ += faulty.ltm_active;
+    ghost_pixels_ += delta(reg::kCounterGhost);
+    for (size_t index = 0; index < faulty.tnr_weight.size(); index++) {
+      blended_pixels_ += faulty.tnr_weight[index] > 0;
+      settled_pixels_ += faulty.tnr_history[index] >= 4;
+    }
+    if (run.index >= kAllUnitsDrawFrames) tail_unlike_model_ += unlike_model;
+    tail_landed_ = landed + static_cast<long>(run.dram.ref_dram.size());
+    frames_run_ = run.index + 1;
   }
 
   char text[200];
@@ -897,6 +1136,7 @@ void Resilience::check_frame(const FrameRun& run) {
     std::vector<uint16_t> got_uv = got[1];
     got_uv.insert(got_uv.end(), got[2].begin(), got[2].end());
     add_samples(chroma_, reference_uv, got_uv);
+    for (int plane = 0; plane < 3; plane++) add_samples(plane_[plane], reference[plane], got[plane]);
   }
   bench_.clear_errors();
 }
@@ -1074,6 +1314,8 @@ Registrar resilience_tests([] {
   add_test("ram_flip_rate", [](Bench& bench) { flip_rate(bench, {0.04, 0.0008}); });
   add_test("resilience_4pct", [](Bench& bench) { Resilience(bench, {0.04, 0.0008}).run(); });
   add_test("resilience_1pct", [](Bench& bench) { Resilience(bench, {0.01, 0.0002}).run(); });
+  add_test("resilience_all_units_4pct", [](Bench& bench) { Resilience(bench, {0.04, 0.0008}, true).run(); });
+  add_test("resilience_all_units_1pct", [](Bench& bench) { Resilience(bench, {0.01, 0.0002}, true).run(); });
 });
 
 }  // namespace

@@ -856,7 +856,7 @@ void resilience(Bench& bench, double single, double double_rate) {
   dv_ram_hold_until_read("u_lsc.u_table");
   dv_ram_track(1);
 
-  std::vector<double> reference, measured;
+  std::vector<double> reference[3], measured[3];  // Y, U, V
   long changed_frames = 0, aborted = 0, dram_flip_count = 0;
   uint64_t period = 0;
   for (int index = 0; index < 7; index++) {
@@ -919,8 +919,8 @@ void resilience(Bench& bench, double single, double double_rate) {
       std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
       for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
         if (index >= 1) {
-          reference.push_back((*planes[plane])[i]);
-          measured.push_back(got[i]);
+          reference[plane].push_back((*planes[plane])[i]);
+          measured[plane].push_back(got[i]);
         }
         differing += got[i] != (*planes[plane])[i];
       }
@@ -933,17 +933,21 @@ void resilience(Bench& bench, double single, double double_rate) {
   }
   dv_ram_inject_live(0, 0.0, 0.0);
   dv_ram_live_drop();
-  da::RedStats stats = da::red(reference, measured);
   bench.report("frame_period_cycles", static_cast<double>(period));
   bench.report("flips_single", static_cast<double>(dv_ram_single_flips()));
   bench.report("flips_adjacent_double", static_cast<double>(dv_ram_double_flips()));
   bench.report("dram_flips", static_cast<double>(dram_flip_count));
   bench.report("frames_aborted", static_cast<double>(aborted));
   bench.report("frames_changed", static_cast<double>(changed_frames));
-  bench.report("mred_percent", stats.mred);
-  bench.report("max_red_percent", stats.max_red);
-  bench.check(!reference.empty(), "no measured frame completed");
-  bench.check(stats.mred <= kMredLimit, "output MRED " + std::to_string(stats.mred) + " % above 0.5 %");
+  bench.check(!reference[0].empty(), "no measured frame completed");
+  const char* const names[3] = {"y", "u", "v"};
+  for (int plane = 0; plane < 3; plane++) {
+    da::RedStats stats = da::red(reference[plane], measured[plane]);
+    bench.report(std::string("mred_") + names[plane] + "_percent", stats.mred);
+    bench.report(std::string("max_red_") + names[plane] + "_percent", stats.max_red);
+    bench.check(stats.mred <= kMredLimit, std::string("output MRED of ") + names[plane] + " " +
+                                              std::to_string(stats.mred) + " % above 0.5 %");
+  }
 }
 
 Registrar temporal_tests([] {

@@ -371,6 +371,19 @@ void Bench::arm_reference_faults(const da::Stamp& stamp, const da::Injection& in
   }
 }
 
+int Bench::written_history(const da::FrameResult& expected, int x, int y) {
+  uint64_t address = expected.ref_write_base + static_cast<uint64_t>(y) * expected.ref_stride + 4ull * x;
+  uint32_t word = 0;
+  for (int byte = 0; byte < 4; byte++) {
+    uint8_t value = 0;
+    if (!env_.ref_memory.read_byte(address + byte, &value)) return -1;
+    word |= static_cast<uint32_t>(value) << (8 * byte);
+  }
+  da::RefDecode decoded = da::ref_decode(word);
+  if (decoded.history.uncorrectable) return -2;
+  return static_cast<int>(decoded.history.data & 15);
+}
+
 FrameCompare Bench::compare_reference(const da::FrameResult& expected, bool must_match) {
   FrameCompare result;
   std::string first;

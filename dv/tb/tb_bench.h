@@ -101,6 +101,10 @@ class Bench {
   // DRAM flips and error beats of an injection on the buffer that the frame
   // of the stamp reads
   void arm_reference_faults(const da::Stamp& stamp, const da::Injection& injection);
+  // History of the reference word that the design wrote for pixel (x, y)
+  // of the frame, -1 where the word was never written and -2 where its
+  // history code is uncorrectable
+  int written_history(const da::FrameResult& expected, int x, int y);
   uint64_t reference_address(const da::Stamp& stamp, bool write, int row, int col);
   // Captures are numbered separately at each tap, because an aborted frame
   // can reach the front-end tap and not the merge tap.

@@ -706,6 +706,11 @@ void Resilience::run() {
     bench_.check(ghost_pixels_ > 0, "test error: no pixel took the ghost fallback");
     bench_.check(dram_flips_ > 0, "test error: no DRAM reference word was flipped");
     bench_.check(tail_landed_ == 0, "flips landed in the last frame, " + std::to_string(frames_run_) + " frames after the draws began");
+  }
+  bench_.check(completed_measured_ > 0, "no measured frame completed, so no MRED was measured");
+  bench_.check(problems_.empty(), problems_.empty() ? "" : problems_.front() + " (" +
+                                      std::to_string(problems_.size()) + " problems)");
+  if (all_units_) {
     const char* const names[3] = {"Y", "U", "V"};
     for (int plane = 0; plane < 3; plane++) {
       bench_.check(mred_percent(plane_[plane]) <= kMredLimit,
@@ -713,9 +718,6 @@ void Resilience::run() {
                        " % above " + std::to_string(kMredLimit) + " %");
     }
   }
-  bench_.check(completed_measured_ > 0, "no measured frame completed, so no MRED was measured");
-  bench_.check(problems_.empty(), problems_.empty() ? "" : problems_.front() + " (" +
-                                      std::to_string(problems_.size()) + " problems)");
   bench_.check(mred_percent(luma_) <= kMredLimit && mred_percent(chroma_) <= kMredLimit,
                "output MRED above " + std::to_string(kMredLimit) + " %: Y " + std::to_string(mred_percent(luma_)) +
                    " %, UV " + std::to_string(mred_percent(chroma_)) + " %");

@@ -144,6 +144,34 @@ void check_unusable_pixels(Bench& bench, const da::FrameResult& expected) {
   bench.report("unusable_reference_pixels", static_cast<double>(unusable));
 }
 
+// Weight zero and history reset over every pixel of a tile that fell back,
+// the history as the design wrote it
+void check_fallback_tile(Bench& bench, const da::FrameResult& expected, int row, int tile) {
+  std::string name = "tile " + std::to_string(tile) + " of reference row " + std::to_string(row);
+  bench.check(expected.tile_fallback[static_cast<size_t>(row) * (expected.width / 16) + tile] != 0,
+              "test error: " + name + " did not fall back in the model");
+  long blended = 0, kept = 0;
+  for (int x = 16 * tile; x < 16 * tile + 16; x++) {
+    blended += expected.tnr_weight[static_cast<size_t>(row) * expected.width + x] != 0;
+    kept += bench.written_history(expected, x, row) != 0;
+  }
+  bench.check(blended == 0, "test error: the model blends pixels of " + name);
+  bench.check(kept == 0, std::to_string(kept) + " pixels of " + name + " written with history other than 0");
+}
+
+// Every pixel of a frame without history: weight zero and history 0 as written
+void check_history_reset(Bench& bench, const da::FrameResult& expected) {
+  long blended = 0, kept = 0;
+  for (int y = 0; y < expected.height; y++) {
+    for (int x = 0; x < expected.width; x++) {
+      blended += expected.tnr_weight[static_cast<size_t>(y) * expected.width + x] != 0;
+      kept += bench.written_history(expected, x, y) != 0;
+    }
+  }
+  bench.check(blended == 0, "test error: the model blends " + std::to_string(blended) + " pixels without history");
+  bench.check(kept == 0, std::to_string(kept) + " reference words written with history other than 0");
+}
+
 void expect_temporal_state(Bench& bench) {
   bench.wait_idle(20000);
   // Counters of the temporal path first, because they name the event behind a cause bit
@@ -234,6 +262,8 @@ void flagged_edge(Bench& bench, bool read_error) {
   }
   bench.report("neighbours_blending", blended);
   bench.check(blended > 0, "test error: no neighbour of the bad taps blends");
+  check_fallback_tile(bench, expected, 1, 0);
+  if (read_error) check_fallback_tile(bench, expected, 1, last / 16);
   expect_temporal_state(bench);
 
   da::RawFrame after = moving_frame(geometry.width, geometry.height, 0, still, 2, 0);
@@ -378,6 +408,7 @@ void abort_then_no_history(Bench& bench) {
   da::FrameResult first = temporal_frame(bench, moving_frame(geometry.width, geometry.height, 3, bench.random()),
                                          geometry, gaps);
   bench.check(first.stamp.no_history && !first.uses_reference, "test error: the model uses history after the abort");
+  check_history_reset(bench, first);
   da::FrameResult second = temporal_frame(bench, moving_frame(geometry.width, geometry.height, 4, bench.random()),
                                           geometry, gaps);
   bench.check(second.uses_reference, "test error: the model has no history two frames after the abort");

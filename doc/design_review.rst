@@ -32,7 +32,9 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        sequence and fails at the next line start, and a beat-gap limit
        catches a stalled source.
      - ``recovery_*`` (every fault kind on every exposure, irq latency
-       checked against 5,760 cycles); ``test_align``
+       checked against 5,760 cycles), ``corner_short_beyond_stagger``
+       (exposure 2 one line beyond D2 = 16 with the temporal denoiser on);
+       ``test_align``
    * - Frames without a commit picked a context by parity and went back to
        old settings. Banks switched at every frame start. A commit taken by a
        frame that was then aborted left busy set or units on different banks.
@@ -81,7 +83,8 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        sweeps both banks of the LSC table without pause.
      - ``test_fe`` (scrubber corrects a flip, repairs again without a frame
        start, reports an uncorrectable word); ``resilience_4pct``,
-       ``resilience_1pct``
+       ``resilience_1pct``, ``resilience_all_units_4pct``,
+       ``resilience_all_units_1pct``
    * - A reset of the block alone orphaned AXI transactions, and a table
        write in the first cycle after reset raced the init engine.
      - high
@@ -130,6 +133,7 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        and a frame after a reference write error does not use the
        reference.
      - ``temporal_commit_no_history``, ``temporal_abort_no_history``,
+       ``corner_abort_no_history``, ``corner_short_beyond_stagger``,
        ``temporal_write_error_*``, ``temporal_reset_mid_traffic``;
        ``test_ctrl`` (no-history flag)
    * - A read address held with ARVALID through an abort, or read data
@@ -149,7 +153,9 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - A reference tap enters the motion measure only when it is good, and
        the mean is taken over the taps that remain.
      - ``temporal_flagged_edge_words``, ``temporal_flagged_edge_read_error``
-       (the flagged tile in reference row 1 at the frame edge)
+       (the flagged tile in reference row 1 at the frame edge),
+       ``corner_flagged_tile_edges`` (fallback tiles in all four corners
+       and at both ends of the middle row)
    * - Below a value of 8 the exponent-0 step of 2^-6 gives more than 0.1 %
        rounding error, so MaxRED on dark pixels missed its target (0.66 %
        to 0.75 %).

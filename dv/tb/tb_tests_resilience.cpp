@@ -1128,10 +1128,13 @@ void Resilience::check_frame(const FrameRun& run) {
       if (delta(index)) bench_.report(name + reg::counter_name(index), delta(index));
     }
   }
-  if (run.measured) {
-    completed_measured_++;
+  // With every unit on, the flips that land after the draws stop count as well
+  if (run.measured || all_units_) {
     measured_flips_ += landed;
     measured_words_ += run.words_in_use;
+  }
+  if (run.measured) {
+    completed_measured_++;
     add_samples(luma_, reference[0], got[0]);
     std::vector<uint16_t> reference_uv = reference[1];
     reference_uv.insert(reference_uv.end(), reference[2].begin(), reference[2].end());

@@ -456,6 +456,7 @@ class Resilience {
   void table_abort(const FrameRun& run, uint32_t status);
   void check_frame(const FrameRun& run);
   void read_windows(const std::string& name, da::FrameStats& windows);
+  void trace_reference(const FrameRun& run, const da::Injection& injection, const da::FrameResult& faulty);
   bool zone_in_grid(int zone) const;
   long statistics_corrections(int landed_from) const;
   std::vector<int> handles(Store store, bool first_tile) const;
@@ -465,6 +466,12 @@ class Resilience {
   bool all_units_ = false;
   da::Model clean_;  // fault-free model, every unit on
   bool carried_ = false;  // the last frame left a reference or zone gains unlike the fault-free ones
+  std::vector<uint8_t> reference_changed_;  // the last frame's reference words unlike the fault-free ones
+  long reference_words_changed_ = 0;
+  long reference_words_untraced_ = 0;
+  long reference_sources_ = 0;  // flips that the codes flag or break
+  double reference_area_ = 0.0;
+  int reference_frames_ = 0;
   PlaneError plane_[3];
   long dram_flips_ = 0;
   unsigned long long dram_words_ = 0;
@@ -694,6 +701,11 @@ void Resilience::run() {
     bench_.report("pixels_at_hmax", static_cast<double>(settled_pixels_));
     bench_.report("ghost_pixels", static_cast<double>(ghost_pixels_));
     bench_.report("untraced_frames", static_cast<double>(untraced_frames_));
+    bench_.report("reference_words_changed", static_cast<double>(reference_words_changed_));
+    bench_.report("reference_words_untraced", static_cast<double>(reference_words_untraced_));
+    bench_.report("reference_trace_sources", static_cast<double>(reference_sources_));
+    bench_.report("reference_trace_area_percent",
+                  reference_frames_ ? 100.0 * reference_area_ / reference_frames_ : 0.0);
     bench_.report("frames_injected", frames_run_);
     bench_.report("flips_landed_in_last_frame", static_cast<double>(tail_landed_));
     bench_.report("last_frames_samples_unlike_model", static_cast<double>(tail_unlike_model_));
@@ -923,6 +935,7 @@ void Resilience::table_abort(const FrameRun& run, uint32_t status) {
     }
     clean_.apb_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlCommit);
     carried_ = false;
+    reference_changed_.clear();
   }
   table_loaded_cycle_ = bench_.env().cycle();
 }
@@ -1106,6 +1119,7 @@ void Resilience::check_frame(const FrameRun& run) {
               " differ from the fault-free frame with no lost-pixel event and nothing handed on");
     }
     carried_ = reference_changed || gains_changed;
+    if (mapped) trace_reference(run, injection, faulty);
     frames_with_history_ += faulty.uses_reference;
     frames_with_ltm_ += faulty.ltm_active;
     ghost_pixels_ += delta(reg::kCounterGhost);
@@ -1144,6 +1158,75 @@ void Resilience::check_frame(const FrameRun& run) {
     for (int plane = 0; plane < 3; plane++) add_samples(plane_[plane], reference[plane], got[plane]);
   }
   bench_.clear_errors();
+}
+
+// Reference words that differ from the fault-free frame must lie next to
+// a flip that the codes do not correct, or next to a word that already
+// differed in the frame before, because the 3 x 3 motion measure reaches
+// one pixel. A broken reference word makes its whole tile fall back. Pool
+// and window flips are left out, because each codeword of a pair word
+// takes at most one of them and corrects it. The codes are linear, so
+// whether a mask is corrected follows from the mask alone.
+void Resilience::trace_reference(const FrameRun& run, const da::Injection& injection,
+                                 const da::FrameResult& faulty) {
+  const int width = geometry_.width;
+  const int height = geometry_.height;
+  std::vector<uint8_t> source(static_cast<size_t>(width) * height, 0);
+  auto mark = [&](int row, int left, int right, int reach) {
+    for (int y = std::max(0, row - reach); y <= std::min(height - 1, row + reach); y++) {
+      for (int x = std::max(0, left - reach); x <= std::min(width - 1, right + reach); x++) {
+        source[static_cast<size_t>(y) * width + x] = 1;
+      }
+    }
+  };
+  long sources = 0;
+  for (const da::WordFlip& flip : injection.tnr_store) {
+    da::ProtDecode decoded = da::prot_decode(da::prot_encode(da::Sample{}) ^ static_cast<uint32_t>(flip.mask));
+    if (!decoded.head_fail && !decoded.mantissa_fail) continue;
+    mark(flip.row, flip.col, flip.col, 1);
+    sources++;
+  }
+  for (const std::vector<da::WordFlip>* flips : {&injection.ref_dram, &injection.ref_cache}) {
+    for (const da::WordFlip& flip : *flips) {
+      da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ static_cast<uint32_t>(flip.mask));
+      if (decoded.prot.head_fail || decoded.history.uncorrectable) {
+        mark(flip.row, flip.col & ~15, (flip.col & ~15) + 15, 1);
+      } else if (decoded.prot.mantissa_fail) {
+        mark(flip.row, flip.col, flip.col, 1);
+      } else {
+        continue;
+      }
+      sources++;
+    }
+  }
+  for (size_t index = 0; index < reference_changed_.size() && index < source.size(); index++) {
+    if (reference_changed_[index]) mark(static_cast<int>(index) / width, static_cast<int>(index) % width,
+                                        static_cast<int>(index) % width, 1);
+  }
+
+  std::vector<uint8_t> changed(source.size(), 0);
+  long untraced = 0;
+  std::string first;
+  for (size_t index = 0; index < faulty.reference.size() && index < run.clean.reference.size(); index++) {
+    if (faulty.reference[index] == run.clean.reference[index]) continue;
+    changed[index] = 1;
+    reference_words_changed_++;
+    if (source[index]) continue;
+    if (!untraced++) {
+      first = " first at (x " + std::to_string(index % width) + ", y " + std::to_string(index / width) + ")";
+    }
+  }
+  reference_words_untraced_ += untraced;
+  long covered = 0;
+  for (uint8_t near : source) covered += near;
+  reference_sources_ += sources;
+  reference_area_ += static_cast<double>(covered) / static_cast<double>(source.size());
+  reference_frames_++;
+  if (untraced) {
+    problem("frame " + std::to_string(run.index) + ": " + std::to_string(untraced) +
+            " reference words differ from the fault-free frame away from every flip and earlier change," + first);
+  }
+  reference_changed_ = changed;
 }
 
 // Both windows once after a completed frame, so that the flips drawn in the

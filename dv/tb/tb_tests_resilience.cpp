@@ -1186,18 +1186,22 @@ void Resilience::trace_reference(const FrameRun& run, const da::Injection& injec
     mark(flip.row, flip.col, flip.col, 1);
     sources++;
   }
-  for (const std::vector<da::WordFlip>* flips : {&injection.ref_dram, &injection.ref_cache}) {
-    for (const da::WordFlip& flip : *flips) {
-      da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ static_cast<uint32_t>(flip.mask));
-      if (decoded.prot.head_fail || decoded.history.uncorrectable) {
-        mark(flip.row, flip.col & ~15, (flip.col & ~15) + 15, 1);
-      } else if (decoded.prot.mantissa_fail) {
-        mark(flip.row, flip.col, flip.col, 1);
-      } else {
-        continue;
-      }
-      sources++;
-    }
+  // A word can take one flip in DRAM and one in the tile cache. The tile
+  // falls back on the DRAM flip alone, the pair flags the word.
+  std::map<std::pair<int, int>, uint32_t> both;
+  for (const da::WordFlip& flip : injection.ref_dram) {
+    both[{flip.row, flip.col}] ^= static_cast<uint32_t>(flip.mask);
+    da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ static_cast<uint32_t>(flip.mask));
+    if (!decoded.prot.head_fail && !decoded.history.uncorrectable) continue;
+    mark(flip.row, flip.col & ~15, (flip.col & ~15) + 15, 1);
+    sources++;
+  }
+  for (const da::WordFlip& flip : injection.ref_cache) both[{flip.row, flip.col}] ^= static_cast<uint32_t>(flip.mask);
+  for (const auto& [place, mask] : both) {
+    da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ mask);
+    if (!decoded.prot.head_fail && !decoded.prot.mantissa_fail && !decoded.history.uncorrectable) continue;
+    mark(place.first, place.second, place.second, 1);
+    sources++;
   }
   for (size_t index = 0; index < reference_changed_.size() && index < source.size(); index++) {
     if (reference_changed_[index]) mark(static_cast<int>(index) / width, static_cast<int>(index) % width,

@@ -118,7 +118,7 @@ bool is_power_of_two(uint32_t value) { return value && !(value & (value - 1)); }
 struct Layout {
   int data_bits;
   int positions;  // k + r
-  int position[32];
+  int position[kSecdedMaxData];
 };
 
 Layout make_layout(int data_bits) {
@@ -134,9 +134,9 @@ Layout make_layout(int data_bits) {
 
 const Layout& layout(int data_bits) {
   static const struct Cache {
-    Layout entry[27];
+    Layout entry[kSecdedMaxData + 1];
     Cache() {
-      for (int k = 1; k < 27; ++k) entry[k] = make_layout(k);
+      for (int k = 1; k <= kSecdedMaxData; ++k) entry[k] = make_layout(k);
     }
   } cache;
   return cache.entry[data_bits];
@@ -146,11 +146,11 @@ int parity(uint64_t value) { return __builtin_popcountll(value) & 1; }
 
 }  // namespace
 
-uint32_t secded_encode(uint32_t data, int data_bits) {
+uint64_t secded_encode_wide(uint64_t data, int data_bits) {
   const Layout& map = layout(data_bits);
-  uint32_t code = 0;
+  uint64_t code = 0;
   for (int i = 0; i < data_bits; ++i) {
-    if ((data >> i) & 1) code |= 1u << map.position[i];
+    if ((data >> i) & 1) code |= uint64_t(1) << map.position[i];
   }
 
   for (int j = 0; (1 << j) <= map.positions; ++j) {
@@ -158,14 +158,14 @@ uint32_t secded_encode(uint32_t data, int data_bits) {
     for (int i = 0; i < data_bits; ++i) {
       if (((data >> i) & 1) && (map.position[i] & (1 << j))) check ^= 1;
     }
-    if (check) code |= 1u << (1 << j);
+    if (check) code |= uint64_t(1) << (1 << j);
   }
 
   if (parity(code)) code |= 1;
   return code;
 }
 
-SecdedDecode secded_decode(uint32_t codeword, int data_bits) {
+SecdedDecode secded_decode_wide(uint64_t codeword, int data_bits) {
   const Layout& map = layout(data_bits);
   uint32_t syndrome = 0;
   for (int position = 1; position <= map.positions; ++position) {
@@ -176,7 +176,7 @@ SecdedDecode secded_decode(uint32_t codeword, int data_bits) {
   SecdedDecode result;
   if (syndrome == 0 && overall == 0) {
   } else if (overall == 1 && syndrome <= uint32_t(map.positions)) {
-    codeword ^= 1u << syndrome;
+    codeword ^= uint64_t(1) << syndrome;
     result.corrected = true;
   } else {
     result.uncorrectable = true;
@@ -187,6 +187,10 @@ SecdedDecode secded_decode(uint32_t codeword, int data_bits) {
   }
   return result;
 }
+
+uint32_t secded_encode(uint32_t data, int data_bits) { return uint32_t(secded_encode_wide(data, data_bits)); }
+
+SecdedDecode secded_decode(uint32_t codeword, int data_bits) { return secded_decode_wide(codeword, data_bits); }
 
 // INTERLEAVED PAIR
 uint64_t pair_encode(uint16_t data0, uint16_t data1) {

@@ -141,9 +141,16 @@ struct SecdedDecode {
   bool uncorrectable = false;
 };
 
+constexpr int kSecdedMaxData = 32;
+
 uint32_t secded_checks(int data_bits);
 uint32_t secded_encode(uint32_t data, int data_bits);
 SecdedDecode secded_decode(uint32_t codeword, int data_bits);
+uint64_t secded_encode_wide(uint64_t data, int data_bits);  // up to kSecdedMaxData
+SecdedDecode secded_decode_wide(uint64_t codeword, int data_bits);
+
+// Tile-cache word: the 32-bit reference word under a (39,32) code
+constexpr int kCacheWordBits = 39;
 
 // 36-bit pool, window and table RAM word: two (18,12) codewords interleaved
 uint64_t pair_encode(uint16_t data0, uint16_t data1);
@@ -204,7 +211,7 @@ struct Injection {
   std::vector<WordFlip> dms_store;  // 24-bit protected word
   std::vector<WordFlip> chroma;     // 32-bit beat word, row = UV row, col = beat
   std::vector<WordFlip> ref_dram;   // 32-bit reference word in DRAM, before the read
-  std::vector<WordFlip> ref_cache;  // 32-bit reference word in the tile cache, seen from
+  std::vector<WordFlip> ref_cache;  // 39-bit cache codeword of a reference word, seen from
                                     // output row from_row on
   std::vector<TileError> ref_read;  // read bursts answered with an error
   bool empty() const {

@@ -28,7 +28,8 @@ struct RefTap {
 
 // READ SIDE
 // The words of the buffer as the read side received them, the tiles that
-// fell back, and the flips that hit the tile cache afterwards.
+// fell back, and the flips that hit the tile cache afterwards. A cache flip
+// is decoded from its error pattern alone, because the code is linear.
 class ReferenceRead {
  public:
   ReferenceRead(const ReferenceFrame* reference, const Injection& injection, int width,
@@ -73,7 +74,7 @@ class ReferenceRead {
 
     for (const WordFlip& flip : injection.ref_cache) {
       if (flip.row < 0 || flip.row >= height || flip.col < 0 || flip.col >= width) continue;
-      cache_flips_[{flip.row, flip.col}].push_back({uint32_t(flip.mask), flip.from_row});
+      cache_flips_[{flip.row, flip.col}].push_back({flip.mask & ((uint64_t(1) << kCacheWordBits) - 1), flip.from_row});
     }
   }
 
@@ -88,16 +89,21 @@ class ReferenceRead {
     tap.usable = !(*fallback_)[size_t(r) * tiles_ + c / kTilePixels];
     if (!tap.usable) return tap;
 
+    // Cache code ahead of the word's own codes
     uint32_t word = words_[size_t(r) * width_ + c];
+    uint64_t cache_error = 0;
     auto found = cache_flips_.find({r, c});
     if (found != cache_flips_.end()) {
       for (const auto& [mask, from_row] : found->second) {
-        if (y >= from_row) word ^= mask;
+        if (y >= from_row) cache_error ^= mask;
       }
     }
+    SecdedDecode cache = secded_decode_wide(cache_error, 32);
+    word ^= cache.data;
+
     RefDecode decoded = ref_decode(word);
     bool broken = decoded.prot.head_fail || decoded.history.uncorrectable;
-    tap.bad_word = broken || decoded.prot.mantissa_fail;
+    tap.bad_word = cache.uncorrectable || broken || decoded.prot.mantissa_fail;
     tap.corrected = decoded.prot.corrected || decoded.history.corrected;
     tap.sample = decoded.prot.sample;
     tap.history = uint8_t(decoded.history.data & 15);
@@ -112,7 +118,7 @@ class ReferenceRead {
   bool used_ = false;
   std::vector<uint32_t> words_;
   std::vector<uint8_t>* fallback_ = nullptr;
-  std::map<std::pair<int, int>, std::vector<std::pair<uint32_t, int>>> cache_flips_;
+  std::map<std::pair<int, int>, std::vector<std::pair<uint64_t, int>>> cache_flips_;
 };
 
 }  // namespace

@@ -41,6 +41,7 @@ constexpr int kStoreCount = 9;
 enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kZoneBank1 = 2, kHistBank0 = 3, kHistBank1 = 4 };
 constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
 constexpr int kZoneRecordBits = 7 * kStatsValueBits;
+constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
 
 struct Macro {
   Store store = Store::kOther;
@@ -121,7 +122,7 @@ int data_bits(Store store) {
     case Store::kChroma:
       return 64;
     case Store::kCache:
-      return 128;
+      return kCacheLanes * da::kCacheWordBits;
     case Store::kStats:
       return kZoneRecordBits;
     default:
@@ -148,8 +149,9 @@ int stored_word_bits(Store store) {
     case Store::kDms:
       return 24;
     case Store::kChroma:
-    case Store::kCache:
       return 32;
+    case Store::kCache:
+      return da::kCacheWordBits;
     case Store::kStats:
       return kStatsValueBits;
     default:
@@ -470,6 +472,8 @@ class Resilience {
   long reference_words_changed_ = 0;
   long reference_words_untraced_ = 0;
   long reference_sources_ = 0;  // flips that the codes flag or break
+  long cache_words_flipped_ = 0;
+  long cache_flagged_ = 0;  // cache words that the cache code cannot correct
   double reference_area_ = 0.0;
   int reference_frames_ = 0;
   PlaneError plane_[3];
@@ -704,6 +708,8 @@ void Resilience::run() {
     bench_.report("reference_words_changed", static_cast<double>(reference_words_changed_));
     bench_.report("reference_words_untraced", static_cast<double>(reference_words_untraced_));
     bench_.report("reference_trace_sources", static_cast<double>(reference_sources_));
+    bench_.report("cache_words_flipped", static_cast<double>(cache_words_flipped_));
+    bench_.report("cache_words_uncorrectable", static_cast<double>(cache_flagged_));
     bench_.report("reference_trace_area_percent",
                   reference_frames_ ? 100.0 * reference_area_ / reference_frames_ : 0.0);
     bench_.report("frames_injected", frames_run_);
@@ -844,8 +850,10 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
           outside("tile cache", row);
           break;
         }
-        std::map<int, uint64_t> pixels;  // column -> mask on its reference word
-        for (int bit : bits) pixels[4 * word + bit / 32] |= uint64_t{1} << (bit % 32);
+        std::map<int, uint64_t> pixels;  // column -> mask on its cache codeword
+        for (int bit : bits) {
+          pixels[kCacheLanes * word + bit / da::kCacheWordBits] |= uint64_t{1} << (bit % da::kCacheWordBits);
+        }
         for (const auto& pixel : pixels) {
           da::WordFlip entry;
           entry.row = static_cast<int>(row);
@@ -1186,20 +1194,33 @@ void Resilience::trace_reference(const FrameRun& run, const da::Injection& injec
     mark(flip.row, flip.col, flip.col, 1);
     sources++;
   }
-  // A word can take one flip in DRAM and one in the tile cache. The tile
-  // falls back on the DRAM flip alone, the pair flags the word.
-  std::map<std::pair<int, int>, uint32_t> both;
+  // A word can take flips in DRAM and in the tile cache. The tile falls
+  // back on a broken DRAM word. The cache code corrects a single cache
+  // flip and flags a word it cannot correct. What it passes on meets the
+  // word's own codes together with the DRAM flips.
+  std::map<std::pair<int, int>, uint32_t> dram;
+  std::map<std::pair<int, int>, uint64_t> cache;
   for (const da::WordFlip& flip : injection.ref_dram) {
-    both[{flip.row, flip.col}] ^= static_cast<uint32_t>(flip.mask);
+    dram[{flip.row, flip.col}] ^= static_cast<uint32_t>(flip.mask);
     da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ static_cast<uint32_t>(flip.mask));
     if (!decoded.prot.head_fail && !decoded.history.uncorrectable) continue;
     mark(flip.row, flip.col & ~15, (flip.col & ~15) + 15, 1);
     sources++;
   }
-  for (const da::WordFlip& flip : injection.ref_cache) both[{flip.row, flip.col}] ^= static_cast<uint32_t>(flip.mask);
-  for (const auto& [place, mask] : both) {
+  for (const da::WordFlip& flip : injection.ref_cache) cache[{flip.row, flip.col}] ^= flip.mask;
+  cache_words_flipped_ += static_cast<long>(cache.size());
+  std::set<std::pair<int, int>> places;
+  for (const auto& entry : dram) places.insert(entry.first);
+  for (const auto& entry : cache) places.insert(entry.first);
+  for (const auto& place : places) {
+    da::SecdedDecode cached = da::secded_decode_wide(cache.count(place) ? cache[place] : 0, 32);
+    uint32_t mask = (dram.count(place) ? dram[place] : 0) ^ cached.data;
     da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ mask);
-    if (!decoded.prot.head_fail && !decoded.prot.mantissa_fail && !decoded.history.uncorrectable) continue;
+    if (!cached.uncorrectable && !decoded.prot.head_fail && !decoded.prot.mantissa_fail &&
+        !decoded.history.uncorrectable) {
+      continue;
+    }
+    if (cached.uncorrectable) cache_flagged_++;
     mark(place.first, place.second, place.second, 1);
     sources++;
   }

@@ -304,11 +304,61 @@ void faults_in_one_frame(Bench& bench) {
                  traffic.gaps);
 }
 
+// TILE CACHE
+// A slot RAM word holds reference words 4p to 4p + 3 of a row, pixel x in
+// lane x mod 4. Lane l takes RAM word bits 39l to 39l + 38, cache codeword
+// bit b at bit 39l + b.
+constexpr int kCacheLanes = 4;
+
+// Codeword bit of reference-word bit i, the i-th position that is not a power of two
+int cache_data_position(int bit) {
+  int position = 0;
+  for (int index = -1; index < bit;) {
+    position++;
+    if (position & (position - 1)) index++;
+  }
+  return position;
+}
+
+uint64_t cache_mask(uint32_t data_bits) {
+  uint64_t mask = 0;
+  for (int bit = 0; bit < 32; bit++) {
+    if ((data_bits >> bit) & 1) mask |= uint64_t{1} << cache_data_position(bit);
+  }
+  return mask;
+}
+
+// Arms the codeword bits of mask in pixel col of slot's word. The flips
+// land at the slot's next read, which is row slot of the next frame.
+void arm_cache_flip(Bench& bench, int slot, int col, uint64_t mask) {
+  std::string prefix = "u_ref_dma.u_cache.gen_slot[" + std::to_string(slot) + "].";
+  int width = 0, depth = 0;
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    if (std::string(dv_ram_path(handle)).find(prefix) == std::string::npos) continue;
+    width = dv_ram_width(handle);
+    depth = dv_ram_depth(handle);
+    break;
+  }
+  if (width == 0 || depth == 0) {
+    bench.check(false, "test error: no macro under " + prefix);
+    return;
+  }
+  int word = col / kCacheLanes;
+  for (int bit = 0; bit < da::kCacheWordBits; bit++) {
+    if (!((mask >> bit) & 1)) continue;
+    int ram_bit = da::kCacheWordBits * (col % kCacheLanes) + bit;
+    std::string path = prefix + "u_ram.gen_macros.gen_row[" + std::to_string(word / depth) + "].gen_column[" +
+                       std::to_string(ram_bit / width) + "]";
+    int armed = dv_ram_inject(path.c_str(), word % depth, ram_bit % width);
+    bench.check(armed == 1, "test error: " + std::to_string(armed) + " macros match " + path);
+  }
+}
+
 // Tile-cache flips armed between frames in one word position of every slot.
 // Each slot takes its first row of the next frame, rows 0 to 3, before the
 // word is first read, and keeps it until every output row has used it, so
-// the flip is seen in rows 0 to 3 from output row 0 on. A slot word holds
-// pixels 4p to 4p + 3, pixel x in the 32-bit column x mod 4.
+// the flip is seen in rows 0 to 3 from output row 0 on. The cache code
+// corrects the single flips and flags the double one.
 void cache_flips(Bench& bench) {
   cases::Geometry geometry{256, 64, 0, 2, 0};
   Traffic traffic = busy_traffic();
@@ -320,23 +370,16 @@ void cache_flips(Bench& bench) {
 
   struct CacheFlip {
     int col;
-    uint32_t mask;
+    uint32_t mask;  // reference-word bits
   };
-  // Mantissa parity, single head, double head (broken), single history bit
+  // Mantissa parity, single head, double head, single history bit
   const CacheFlip flips[] = {{5, 1u << 3}, {40, 1u << 0}, {101, (1u << 0) | (1u << 2)}, {198, 1u << 26}};
   da::Injection injection;
   dv_ram_clear();
   for (const CacheFlip& flip : flips) {
-    int word = flip.col / 4;
     for (int slot = 0; slot < 4; slot++) {
-      std::string path = "u_ref_dma.u_cache.gen_slot[" + std::to_string(slot) + "].u_ram.gen_macros.gen_row[" +
-                         std::to_string(word / 256) + "].gen_column[" + std::to_string(flip.col % 4) + "]";
-      for (int bit = 0; bit < 32; bit++) {
-        if (!((flip.mask >> bit) & 1)) continue;
-        int armed = dv_ram_inject(path.c_str(), word % 256, bit);
-        bench.check(armed == 1, "test error: " + std::to_string(armed) + " macros match " + path);
-      }
-      injection.ref_cache.push_back({0, slot, flip.col, flip.mask, 0});
+      arm_cache_flip(bench, slot, flip.col, cache_mask(flip.mask));
+      injection.ref_cache.push_back({0, slot, flip.col, cache_mask(flip.mask), 0});
     }
   }
   da::FrameResult expected = temporal_frame(
@@ -346,6 +389,73 @@ void cache_flips(Bench& bench) {
   bench.report("ref_flagged", bench.counter(reg::kCounterRefFlagged));
   bench.check(expected.events.count[da::kCntRefFallback] == 0, "test error: a cache flip made a tile fall back");
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 3, bench.random()), geometry, traffic.gaps);
+}
+
+// One frame with DRAM and cache flips on single words of rows 0 to 3:
+// a DRAM and a cache flip in one mantissa parity group, single cache flips
+// on clean words and on a word with a corrected DRAM head flip, and double
+// cache flips. A still scene lets the clean neighbours blend.
+void cache_code(Bench& bench) {
+  cases::Geometry geometry{256, 64, 0, 2, 0};
+  Traffic traffic = busy_traffic();
+  bring_up(bench, temporal_config(geometry), traffic);
+  Random still(bench.args().seed);
+  for (int index = 0; index < 3; index++) {
+    temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps);
+  }
+
+  enum Outcome { kFlagged, kClean, kCorrected };
+  struct Placed {
+    int row;
+    int col;
+    uint32_t dram;     // reference-word bits
+    uint64_t cache;    // cache codeword bits
+    Outcome outcome;
+  };
+  const Placed placed[] = {
+      {1, 101, 1u << 3, cache_mask(1u << 22), kFlagged},  // m[1] in DRAM, po in the cache
+      {2, 40, 1u << 22, cache_mask(1u << 7), kFlagged},   // po in DRAM, m[3] in the cache
+      {0, 7, 0, cache_mask(1u << 9), kClean},              // m[4]
+      {3, 200, 0, uint64_t{1} << 16, kClean},              // check bit 16
+      {1, 60, 0, uint64_t{1}, kClean},                     // overall parity
+      {3, 120, 1u << 0, cache_mask(1u << 13), kCorrected},  // S[0] in DRAM, m[6] in the cache
+      {2, 150, 0, cache_mask(3u << 9), kFlagged},          // m[4], S[5]
+      {0, 230, 0, uint64_t{3}, kFlagged},                  // overall parity, check bit 1
+  };
+
+  da::Injection injection;
+  dv_ram_clear();
+  for (const Placed& word : placed) {
+    if (word.dram) injection.ref_dram.push_back({0, word.row, word.col, word.dram, 0});
+    arm_cache_flip(bench, word.row, word.col, word.cache);
+    injection.ref_cache.push_back({0, word.row, word.col, word.cache, 0});
+  }
+  da::FrameResult expected = temporal_frame(
+      bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps, injection);
+
+  // The model's reading of every placed word
+  int flagged = 0, corrected = 0;
+  for (const Placed& word : placed) {
+    size_t index = static_cast<size_t>(word.row) * geometry.width + word.col;
+    std::string name = "word (x " + std::to_string(word.col) + ", y " + std::to_string(word.row) + ")";
+    bool unusable = expected.ref_unusable[index] != 0;
+    flagged += word.outcome == kFlagged;
+    corrected += word.outcome == kCorrected;
+    bench.check(unusable == (word.outcome == kFlagged),
+                "test error: the model " + std::string(unusable ? "flags " : "uses ") + name);
+  }
+  bench.check(expected.events.count[da::kCntRefFallback] == 0, "test error: a placed flip made a tile fall back");
+  bench.check(expected.events.count[da::kCntRefFlagged] == static_cast<uint32_t>(flagged),
+              "test error: the model counts " + std::to_string(expected.events.count[da::kCntRefFlagged]) +
+                  " flagged words, " + std::to_string(flagged) + " placed");
+  bench.check(expected.events.count[da::kCntRefCorrected] == static_cast<uint32_t>(corrected),
+              "test error: the model counts " + std::to_string(expected.events.count[da::kCntRefCorrected]) +
+                  " corrected words, " + std::to_string(corrected) + " placed");
+  bench.report("cache_bits_flipped", static_cast<double>(dv_ram_flipped_bits()));
+  bench.report("ref_flagged", bench.counter(reg::kCounterRefFlagged));
+  bench.report("ref_corrected", bench.counter(reg::kCounterRefCorrected));
+
+  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps);
 }
 
 // DRAM reference words flipped between the write and the next read, single
@@ -833,7 +943,7 @@ constexpr StoreGroup kStoreGroups[] = {
     {"u_sdn.u_window.u_line_store", 96, 24},
     {"u_demosaic.u_window.u_line_store", 96, 24},
     {"u_out.u_chroma", 64, 32},
-    {"u_ref_dma.u_cache", 128, 32},
+    {"u_ref_dma.u_cache", kCacheLanes * da::kCacheWordBits, da::kCacheWordBits},
     {"u_stats.u_store.u_live_ram.", 308, 44},
     {".u_zone_ram.", 308, 44},
     {".u_hist_ram.", 44, 44},
@@ -996,6 +1106,7 @@ Registrar temporal_tests([] {
   add_test("temporal_faults_one_frame", faults_in_one_frame);
   add_test("temporal_dram_flips", [](Bench& bench) { dram_flip_sequence(bench, 0.04, 0.0008); });
   add_test("temporal_cache_flips", cache_flips);
+  add_test("temporal_cache_code", cache_code);
   add_test("temporal_abort_no_history", abort_then_no_history);
   add_test("temporal_commit_no_history", commit_then_no_history);
   add_test("temporal_ghost_stagger", ghost_sequence);

@@ -12,6 +12,7 @@ namespace da {
 
 namespace {
 
+constexpr uint32_t kCacheFlaggedWord = 0x00800000;  // clean head and history, even parity failing
 constexpr uint64_t kRecip[10] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282};
 
 int leading_one(uint32_t value) { return value ? 31 - __builtin_clz(value) : 0; }
@@ -99,11 +100,11 @@ class ReferenceRead {
       }
     }
     SecdedDecode cache = secded_decode_wide(cache_error, 32);
-    word ^= cache.data;
+    word = cache.uncorrectable ? kCacheFlaggedWord : word ^ cache.data;
 
     RefDecode decoded = ref_decode(word);
     bool broken = decoded.prot.head_fail || decoded.history.uncorrectable;
-    tap.bad_word = cache.uncorrectable || broken || decoded.prot.mantissa_fail;
+    tap.bad_word = broken || decoded.prot.mantissa_fail;
     tap.corrected = decoded.prot.corrected || decoded.history.corrected;
     tap.sample = decoded.prot.sample;
     tap.history = uint8_t(decoded.history.data & 15);

@@ -15,6 +15,7 @@ namespace {
 struct LiveFlip {
   uint64_t armed_cycle = 0;
   uint64_t mask = 0;
+  int low = 0;  // macro bit of mask bit 0
   bool adjacent_double = false;
   int period = 0;
   bool written = false;
@@ -159,8 +160,8 @@ void land_live(Injector &inj, Ram &ram, int addr) {
       ++it;
       continue;
     }
-    for (int bit = 0; bit < ram.width && bit < 64; bit++) {
-      if ((flip.mask >> bit) & 1u) flip_bit(ram, bit);
+    for (int bit = 0; bit < 64 && flip.low + bit < ram.width; bit++) {
+      if ((flip.mask >> bit) & 1u) flip_bit(ram, flip.low + bit);
     }
     inj.flipped_bits += uint64_t(__builtin_popcountll(flip.mask));
     if (flip.part == 0) {
@@ -175,6 +176,7 @@ void land_live(Injector &inj, Ram &ram, int addr) {
     record.handle = int(&ram - inj.rams.data());
     record.addr = addr;
     record.mask = flip.mask;
+    record.low = flip.low;
     record.adjacent_double = flip.adjacent_double ? 1 : 0;
     record.period = flip.period;
     record.write_pass = flip.written ? flip.write_pass : ram.word_pass[size_t(addr)];
@@ -468,18 +470,21 @@ void dv_ram_live_period(unsigned long long period_cycles) {
         for (int word = 0; word < words; word++) {
           Draw draw = draw_flip(inj, stored_word_hash(group, word), word_addr, group.word_bits);
           if (!draw.mask) continue;
-          std::map<int, uint64_t> parts;  // column -> mask on that tile
+          // Masks start at the lowest flipped bit of their tile, because a
+          // tile can be wider than 64 bits
+          std::map<int, std::vector<int>> parts;  // column -> flipped bits of that tile
           for (int bit = 0; bit < group.word_bits; bit++) {
             if (!((draw.mask >> bit) & 1u)) continue;
             int data_bit = word * group.word_bits + bit;
-            parts[data_bit / group.tile_width] |= uint64_t{1} << (data_bit % group.tile_width);
+            parts[data_bit / group.tile_width].push_back(data_bit % group.tile_width);
           }
           int part = 0;
           for (const auto &entry : parts) {
             auto found = group.tiles.find({tile_row, entry.first});
             if (found == group.tiles.end()) continue;
             LiveFlip flip;
-            flip.mask = entry.second;
+            flip.low = entry.second.front();
+            for (int bit : entry.second) flip.mask |= uint64_t{1} << (bit - flip.low);
             flip.adjacent_double = draw.adjacent_double;
             flip.armed_cycle = inj.cycle + draw.when % span;
             flip.period = inj.period;
@@ -554,6 +559,7 @@ int dv_ram_pending_count(void) {
       record.handle = int(handle);
       record.addr = entry.first;
       record.mask = flip.mask;
+      record.low = flip.low;
       record.adjacent_double = flip.adjacent_double ? 1 : 0;
       record.period = flip.period;
       record.write_pass = -1;

@@ -116,6 +116,7 @@ typedef struct {
   unsigned long long landed_cycle;
   int stored_word; /* within the RAM word, -1 outside a group */
   int part;        /* 0, or 1 for the second macro of a flip that spans two */
+  int low;         /* macro bit of mask bit 0 */
 } dv_ram_landed_flip;
 
 int dv_ram_landed_count(void);

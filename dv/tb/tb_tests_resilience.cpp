@@ -203,9 +203,9 @@ void declare_stored_words() {
 // Flipped data bits of a landed flip, numbered in the whole RAM word
 std::vector<int> word_bits(const Macro& macro, const dv_ram_landed_flip& flip) {
   std::vector<int> bits;
-  for (int bit = 0; bit < macro.width && bit < 64; bit++) {
+  for (int bit = 0; bit < 64 && flip.low + bit < macro.width; bit++) {
     if (!((flip.mask >> bit) & 1u)) continue;
-    int word_bit = macro.column * macro.width + bit;
+    int word_bit = macro.column * macro.width + flip.low + bit;
     if (word_bit < data_bits(macro)) bits.push_back(word_bit);
   }
   return bits;
@@ -242,9 +242,9 @@ struct FlipTally {
     if (width == 0) return;
     std::string path = dv_ram_path(flip.handle);
     std::set<int> stored_words;
-    for (int bit = 0; bit < macro.width && bit < 64; bit++) {
+    for (int bit = 0; bit < 64 && flip.low + bit < macro.width; bit++) {
       if (!((flip.mask >> bit) & 1u)) continue;
-      int word_bit = macro.column * macro.width + bit;
+      int word_bit = macro.column * macro.width + flip.low + bit;
       StoredKey key{path.substr(0, path.find("gen_macros")), static_cast<long>(macro.tile_row) * macro.depth + flip.addr,
                     word_bit / width, flip.period};
       StoredHits& entry = hits[key];
@@ -1216,11 +1216,11 @@ void Resilience::trace_reference(const FrameRun& run, const da::Injection& injec
     da::SecdedDecode cached = da::secded_decode_wide(cache.count(place) ? cache[place] : 0, 32);
     uint32_t mask = (dram.count(place) ? dram[place] : 0) ^ cached.data;
     da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ mask);
-    if (!cached.uncorrectable && !decoded.prot.head_fail && !decoded.prot.mantissa_fail &&
-        !decoded.history.uncorrectable) {
+    if (cached.uncorrectable) {
+      cache_flagged_++;
+    } else if (!decoded.prot.head_fail && !decoded.prot.mantissa_fail && !decoded.history.uncorrectable) {
       continue;
     }
-    if (cached.uncorrectable) cache_flagged_++;
     mark(place.first, place.second, place.second, 1);
     sources++;
   }

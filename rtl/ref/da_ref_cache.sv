@@ -1,9 +1,10 @@
-// Four row slots of reference words, one single-port RAM each.
+// Four row slots of reference words under a SEC-DED code, one single-port RAM each.
 module da_ref_cache
   import da_pkg::*;
   import da_ref_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     // FILL FROM THE READ ENGINE
     input logic       write_valid,
@@ -11,16 +12,34 @@ module da_ref_cache
     input slot_addr_t write_addr,
     input data_t      write_data,
 
-    // COLUMN READS, DATA ONE CYCLE LATER
+    // COLUMN READS, DATA TWO CYCLES LATER
     input  logic                      read_valid,
     input  slot_t      [REF_ROWS-1:0] read_slot,
     input  slot_addr_t                read_addr,
     output data_t      [REF_ROWS-1:0] read_data
 );
 
-  logic  [   SLOTS-1:0] slot_read;
-  data_t [   SLOTS-1:0] slot_data;
-  slot_t [REF_ROWS-1:0] read_slot_q;
+  cache_word_t                                    write_code;
+  logic        [   SLOTS-1:0]                     slot_read;
+  cache_word_t [   SLOTS-1:0]                     slot_code;
+  slot_t       [REF_ROWS-1:0]                     read_slot_q;
+  logic                                           ram_valid;
+  cache_word_t [REF_ROWS-1:0]                     row_code;
+  ref_word_t   [REF_ROWS-1:0][WORDS_PER_BEAT-1:0] word_data;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecc_status_t [REF_ROWS-1:0][WORDS_PER_BEAT-1:0] word_status;  // corrections are not counted
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ENCODE ON FILL
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_encode
+    da_secded_enc #(
+        .DATA_W(REF_W)
+    ) u_enc (
+        .data(write_data[word*REF_W+:REF_W]),
+        .code(write_code[word*CACHE_CODE_W+:CACHE_CODE_W])
+    );
+  end
 
   // SLOT ENABLES
   always_comb begin
@@ -34,6 +53,8 @@ module da_ref_cache
     if (read_valid) read_slot_q <= read_slot;
   end
 
+  // Each codeword sits in one macro column, so an adjacent double flip in a
+  // macro is never split over two codewords.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     localparam slot_t SLOT_INDEX = slot_t'(slot);
 
@@ -42,21 +63,50 @@ module da_ref_cache
     assign slot_write = write_valid && (write_slot == SLOT_INDEX);
 
     da_ram_sp #(
-        .WIDTH(DATA_W),
-        .DEPTH(SLOT_DEPTH)
+        .WIDTH     (CACHE_W),
+        .DEPTH     (SLOT_DEPTH),
+        .WHOLE_WORD(1'b1)
     ) u_ram (
         .clk  (clk),
         .en   (slot_write || slot_read[slot]),
         .we   (slot_write),
         .addr (slot_write ? write_addr : read_addr),
-        .wdata(write_data),
-        .rdata(slot_data[slot])
+        .wdata(write_code),
+        .rdata(slot_code[slot])
     );
   end
 
   // ROW SELECT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_valid <= 1'b0;
+    end else begin
+      ram_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_valid) begin
+      for (int unsigned row = 0; row < REF_ROWS; row++) row_code[row] <= slot_code[read_slot_q[row]];
+    end
+  end
+
+  // CHECK AND CORRECT
+  // A word the cache code cannot correct leaves as FLAGGED_WORD, so the
+  // denoiser drops it exactly as it drops a word with a failed mantissa parity.
   for (genvar row = 0; row < REF_ROWS; row++) begin : gen_row
-    assign read_data[row] = slot_data[read_slot_q[row]];
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_word
+      da_secded_dec #(
+          .DATA_W(REF_W)
+      ) u_dec (
+          .code  (row_code[row][word*CACHE_CODE_W+:CACHE_CODE_W]),
+          .data  (word_data[row][word]),
+          .status(word_status[row][word])
+      );
+
+      assign read_data[row][word*REF_W+:REF_W] =
+          word_status[row][word].uncorrectable ? FLAGGED_WORD : word_data[row][word];
+    end
   end
 
 endmodule

@@ -30,7 +30,7 @@ module da_ref_col
     input  logic     tnr_ref_col_ready
 );
 
-  localparam int unsigned COLUMN_DEPTH = 4;
+  localparam int unsigned COLUMN_DEPTH = 5;  // four columns of slack past the two RAM stages
   localparam int unsigned ROW_ABOVE = 0;
   localparam int unsigned ROW_CENTRE = 1;
   localparam int unsigned ROW_BELOW = 2;
@@ -59,6 +59,11 @@ module da_ref_col
   logic                         stage_use;
   mark_t                        stage_mark;
   logic          [REF_ROWS-1:0] stage_fallback;
+  logic                         check_valid;
+  logic                         check_high;
+  logic                         check_use;
+  mark_t                        check_mark;
+  logic          [REF_ROWS-1:0] check_fallback;
   data_t         [REF_ROWS-1:0] pair;
   data_t         [REF_ROWS-1:0] stage_data;
   ref_col_t                     column;
@@ -69,11 +74,11 @@ module da_ref_col
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ISSUE
-  // A column enters only when the FIFO has room for it and for the one in
-  // the RAM stage, so the pipeline never stalls.
+  // A column enters only when the FIFO has room for it and for those in the
+  // RAM and check stages, so the pipeline never stalls.
   assign rows_ready = !use_reference || (rows_complete > need_row);
   assign issue = active && rows_ready && !ctrl_all_abort &&
-                 (32'(column_count) + 32'(stage_valid) < COLUMN_DEPTH);
+                 (32'(column_count) + 32'(stage_valid) + 32'(check_valid) < COLUMN_DEPTH);
   assign issue_row_end = issue && (beat == beat_last);
   assign next_row = col_row + 1'b1;
   assign tile = tile_t'(beat >> LANE_SHIFT);
@@ -142,8 +147,10 @@ module da_ref_col
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
+      check_valid <= 1'b0;
     end else begin
       stage_valid <= issue;
+      check_valid <= stage_valid && !ctrl_all_abort;
     end
   end
 
@@ -162,20 +169,30 @@ module da_ref_col
     end
   end
 
+  // CHECK STAGE
   always_ff @(posedge clk) begin
-    if (stage_valid && !stage_high && stage_use) pair <= cache_data;
+    if (stage_valid) begin
+      check_high     <= stage_high;
+      check_use      <= stage_use;
+      check_mark     <= stage_mark;
+      check_fallback <= stage_fallback;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid && !check_high && check_use) pair <= cache_data;
   end
 
   // COLUMN
-  assign stage_data = stage_high ? pair : cache_data;
+  assign stage_data = check_high ? pair : cache_data;
 
   always_comb begin
-    column.mark = stage_mark;
+    column.mark = check_mark;
     for (int unsigned row = 0; row < REF_ROWS; row++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        column.usable[row][lane] = stage_use && !stage_fallback[row];
-        column.word[row][lane] = stage_use ?
-            stage_data[row][(LANES*32'(stage_high)+lane)*REF_W+:REF_W] : '0;
+        column.usable[row][lane] = check_use && !check_fallback[row];
+        column.word[row][lane] = check_use ?
+            stage_data[row][(LANES*32'(check_high)+lane)*REF_W+:REF_W] : '0;
       end
     end
   end
@@ -187,7 +204,7 @@ module da_ref_col
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (ctrl_all_abort),
-      .in_valid (stage_valid && !ctrl_all_abort),
+      .in_valid (check_valid && !ctrl_all_abort),
       .in_ready (column_in_ready),
       .in_data  (column),
       .out_valid(ref_tnr_valid),
@@ -196,6 +213,6 @@ module da_ref_col
       .count    (column_count)
   );
 
-  assign col_empty = !stage_valid && (column_count == '0);
+  assign col_empty = !stage_valid && !check_valid && (column_count == '0);
 
 endmodule

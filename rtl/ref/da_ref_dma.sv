@@ -216,6 +216,7 @@ module da_ref_dma
 
   da_ref_cache u_cache (
       .clk        (clk),
+      .rst_n      (rst_n),
       .write_valid(fill_valid),
       .write_slot (fill_slot),
       .write_addr (fill_addr),

@@ -23,6 +23,14 @@ package da_ref_pkg;
   localparam int unsigned SLOT_DEPTH = MAX_WIDTH / WORDS_PER_BEAT;
   localparam int unsigned TILES_MAX = MAX_WIDTH / REF_TILE_PX;
 
+  localparam int unsigned CACHE_CODE_W = secded_width(REF_W);
+  localparam int unsigned CACHE_W = WORDS_PER_BEAT * CACHE_CODE_W;
+
+  // Mantissa parity pe set on an all-zero word, which the denoiser reads as flagged.
+  localparam ref_word_t FLAGGED_WORD = ref_word_t'(1) << (PROT_W - 1);
+
+  typedef logic [CACHE_CODE_W-1:0] cache_code_t;
+  typedef logic [CACHE_W-1:0] cache_word_t;
   typedef logic [$clog2(SLOTS)-1:0] slot_t;
   typedef logic [$clog2(SLOT_DEPTH)-1:0] slot_addr_t;
   typedef logic [$clog2(TILES_MAX)-1:0] tile_t;

@@ -11,7 +11,8 @@ REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/r
 
 # Runs: both width limits at 256-cycle latency with full read queues, read errors and broken
 # words, rows that end in a short burst, disabled frames with columns at full rate, write
-# errors, a slave that waits for W before AW, aborts, resets and flips in the cache RAMs.
+# errors, a slave that waits for W before AW, aborts, resets, random flips in the cache RAMs and
+# planted single and double flips in cache words.
 REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=2+width=64+height=16+frames=5+readerr=40+broken=3 \
   +seed=3+width=3840+height=16+frames=3+fullreads+readerr=5+broken=1 \
@@ -21,7 +22,8 @@ REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=6+width=336+height=20+frames=5+wfirst+awstall=30+wstall=25 \
   +seed=7+width=256+height=16+frames=4+sessions=32+readerr=20+writeerr=4 \
   +seed=8+width=128+height=16+frames=3+sessions=8+reset \
-  +seed=10+width=256+height=16+frames=6+flips=20+broken=2
+  +seed=10+width=256+height=16+frames=6+flips=20+broken=2 \
+  +seed=11+width=240+height=16+frames=5+plant=24+broken=2
 
 REF_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 

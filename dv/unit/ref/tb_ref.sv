@@ -29,6 +29,7 @@ module tb_ref;
   bit              aw_waits_for_w = 0;
   bit              expect_full_reads = 0;  // the read limit must be reached
   int unsigned     flip_permille = 0;  // cache RAM words with a single flip, per frame
+  int unsigned     plant_count = 0;  // planted cache flips per frame with reads, every other one double
 
   // CLOCK AND RESET
   logic            clk = 1'b0;
@@ -253,22 +254,6 @@ module tb_ref;
     return secded_uncorrectable(head, 11) || secded_uncorrectable(16'(word[31:24]), 8);
   endfunction
 
-  // A word that decodes clean but differs from what was written changed silently.
-  function automatic bit word_flagged(input ref_word_t word);
-    logic [15:0] head;
-    int unsigned syndrome;
-    head = '0;
-    for (int i = 0; i < 11; i++) head[i] = word[2*i];
-    syndrome = 0;
-    for (int position = 0; position < 11; position++) if (head[position]) syndrome ^= position;
-    if (syndrome != 0 || ^head) return 1;
-    syndrome = 0;
-    for (int position = 0; position < 8; position++) if (word[24+position]) syndrome ^= position;
-    if (syndrome != 0 || ^word[31:24]) return 1;
-    return (word[3] ^ word[7] ^ word[11] ^ word[15] ^ word[19] ^ word[22]) ||
-           (word[1] ^ word[5] ^ word[9] ^ word[13] ^ word[17] ^ word[21] ^ word[23]);
-  endfunction
-
   // MEMORY
   logic [31:0] memory[longint unsigned];
   int unsigned writes_seen[longint unsigned];  // word address to writes in the current frame
@@ -305,7 +290,9 @@ module tb_ref;
   int unsigned aw_accepted = 0;
   int unsigned b_sent = 0;
   int unsigned frames_checked = 0;
-  int unsigned words_flipped = 0;
+  int unsigned taps_flagged = 0;
+  int unsigned singles_planted = 0;
+  int unsigned doubles_planted = 0;
   int unsigned reads_checked = 0;
   bit strict_counts = 1;
   longint unsigned row_cycles_sum = 0;  // output row period of frames with reads
@@ -645,21 +632,11 @@ module tb_ref;
           usable = !tile_falls_back(n, row, x / 16);
           if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!usable);
         end
-        if (flip_permille != 0 && column.word[k][lane] !== word &&
+        // The cache corrects a single flip and turns a double into FLAGGED_WORD.
+        if ((flip_permille != 0 || plant_count != 0) && use_ref &&
+            column.word[k][lane] !== word && column.word[k][lane] === da_ref_pkg::FLAGGED_WORD &&
             column.usable[k][lane] === usable) begin
-          words_flipped++;
-          if (!word_flagged(column.word[k][lane]) && !word_flagged(word)) begin
-            fail($sformatf(
-                 "frame %0d beat %0d row %0d tap %0d lane %0d: 0x%0h changed silently to 0x%0h",
-                 n,
-                 beat,
-                 y,
-                 k,
-                 lane,
-                 word,
-                 column.word[k][lane]
-                 ));
-          end
+          taps_flagged++;
         end else if (column.word[k][lane] !== word || column.usable[k][lane] !== usable) begin
           fail($sformatf(
                "frame %0d beat %0d row %0d tap %0d lane %0d: word 0x%0h usable %0b, expected 0x%0h %0b",
@@ -675,6 +652,42 @@ module tb_ref;
                ));
         end
       end
+    end
+  endfunction
+
+  // PLANTED CACHE FLIPS
+  // Each flip lands at the next read of its RAM word. One stored word takes
+  // at most one planting a frame, so a single never joins another flip.
+  localparam int unsigned MACRO_DEPTH = 256;  // slot RAMs are built from 256-deep macros
+
+  function automatic void plant_flips();
+    bit taken[int];
+    for (int i = 0; i < int'(plant_count); i++) begin
+      int slot;
+      int addr;
+      int word;
+      int bit_index;
+      int armed;
+      bit double_flip;
+      string path;
+      slot = $urandom_range(da_ref_pkg::SLOTS - 1);
+      addr = $urandom_range(int'(width) / da_ref_pkg::WORDS_PER_BEAT - 1);
+      word = $urandom_range(da_ref_pkg::WORDS_PER_BEAT - 1);
+      if (taken.exists((slot * 1024 + addr) * 4 + word)) continue;
+      taken[(slot*1024+addr)*4+word] = 1;
+      double_flip = i % 2;
+      bit_index = word * da_ref_pkg::CACHE_CODE_W +
+          $urandom_range(da_ref_pkg::CACHE_CODE_W - 1 - 32'(double_flip));
+      path = $sformatf("u_cache.gen_slot[%0d].u_ram.gen_macros.gen_row[%0d].", slot,
+                       addr / MACRO_DEPTH);
+      armed = dv_ram_inject(path, addr % MACRO_DEPTH, bit_index);
+      if (double_flip) armed += dv_ram_inject(path, addr % MACRO_DEPTH, bit_index + 1);
+      if (armed != 1 + int'(double_flip)) begin
+        fail($sformatf("planted %0d bits at %s word %0d, expected %0d", armed, path, addr,
+                       1 + int'(double_flip)));
+      end
+      if (double_flip) doubles_planted++;
+      else singles_planted++;
     end
   endfunction
 
@@ -703,6 +716,7 @@ module tb_ref;
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
             tile_bad.delete();
+            if (use_ref && plant_count != 0) plant_flips();
           end
           if (use_ref && beat == 0 && y == 1) row_start = cycle;
           if (use_ref && beat == 0 && y == int'(height) - 1) begin
@@ -909,6 +923,7 @@ module tb_ref;
     aw_waits_for_w = $test$plusargs("wfirst");
     expect_full_reads = $test$plusargs("fullreads");
     void'($value$plusargs("flips=%d", flip_permille));
+    void'($value$plusargs("plant=%d", plant_count));
 
     stride  = ((4 * width + 255) / 256) * 256 + 256;
     base[0] = BASE_0;
@@ -967,9 +982,19 @@ module tb_ref;
     $display("tb_ref: %0d x %0d, %0d frames done and checked, %0d with reads, peak reads %0d",
              width, height, frames_checked, reads_checked, reads_peak);
     if (flip_permille != 0) begin
-      $display("tb_ref: %0d bits flipped in the cache, %0d column words changed, each flagged",
-               dv_ram_flipped_bits(), words_flipped);
-      if (words_flipped == 0) fail("no flipped word reached a column");
+      $display({"tb_ref: %0d bits flipped in the cache, %0d single and %0d double flips, ",
+                "%0d taps flagged, every other tap exact"}, dv_ram_flipped_bits(), dv_ram_single_flips(), dv_ram_double_flips(), taps_flagged);
+      if (dv_ram_flipped_bits() == 0) fail("no bit flipped in the cache");
+    end
+    if (plant_count != 0) begin
+      $display("tb_ref: %0d single and %0d double flips planted, %0d bits landed, %0d taps flagged",
+               singles_planted, doubles_planted, dv_ram_flipped_bits(), taps_flagged);
+      if (dv_ram_flipped_bits() != longint'(singles_planted + 2 * doubles_planted)) begin
+        fail("a planted flip never reached a read");
+      end
+      if (doubles_planted == 0 || taps_flagged == 0) fail("no double flip reached a column");
+      // A stored word serves at most four taps, row 1 through the mirror included.
+      if (taps_flagged > 4 * doubles_planted) fail("more taps flagged than double flips explain");
     end
     if (row_cycles_frames != 0) begin
       $display("tb_ref: %0d cycles per output row in frames with reads",

@@ -142,8 +142,9 @@ Storage
      - 2 + 4 + 4 rows, single-port RAMs, 960 x 96
      - protected word
    * - tile cache
-     - 4 reference rows, single-port RAMs, 960 x 128
-     - reference word, checked on arrival and again on use
+     - 4 reference rows, single-port RAMs, 960 x 156
+     - (39,32) SEC-DED per reference word over the reference word, which is
+       checked on arrival and again on use
    * - DRAM reference
      - two frame buffers of one 32-bit word per pixel
      - reference word

@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported faults that they
 could show. A second reading of the plan added six cases, and a review of
-the statistics, tone-grid, watchdog and bus-timeout plan added the last
-four. The table keeps
+the statistics, tone-grid, watchdog and bus-timeout plan added four more.
+The last case was found by a top-level resilience test. The table keeps
 every case that held, with its fix and the test or run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
 tests by their name in ``dv/tb/tb_tests.txt``).
@@ -238,3 +238,12 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        frame-done event.
      - ``tone_stats_read_during_store``, ``tone_stats_sequence``;
        ``test_stats`` (frame-done delayed past the next end of frame)
+   * - A DRAM flip and a tile-cache flip in one mantissa parity group of a
+       reference word pass the parity, so the word is used with a wrong
+       mantissa. Cache flips also flag words that were clean in DRAM.
+     - high
+     - The tile cache stores each reference word under its own (39,32)
+       SEC-DED code over the word as it arrived, corrects single flips on
+       read and flags a word with an uncorrectable cache codeword.
+     - ``resilience_all_units_4pct``; ``test_ref`` (planted single and
+       double flips in cache words)

@@ -88,8 +88,8 @@ which ``arvalid`` rises to the ``rlast`` beat. With one ID the data returns in
 request order, so the position of every beat follows from the count of beats
 received.
 
-The tile cache holds four rows. Each row slot is a 960 x 128 single-port RAM
-behind the RAM wrapper, four reference words a RAM word, and row r is stored
+The tile cache holds four rows. Each row slot is a 960 x 156 single-port RAM
+behind the RAM wrapper, four cache codewords a RAM word, and row r is stored
 in slot r mod 4. Slot r mod 4 last held row r - 4, which output row r - 3
 reads, so the fetch of row r starts only after every column of output row
 r - 3 has been read from the cache. Rows 0 to 3 can be fetched at once. The
@@ -104,11 +104,33 @@ words go into the cache as they arrived, and one fallback flag per tile and
 slot is kept in flops. A row counts as complete when the flag of its last
 tile is written.
 
-The cache adds no code of its own. A flip in a cache RAM reaches the denoiser
-in the word, whose head, history and mantissa codes correct or flag it as
-they would a flip in DRAM. The RAM wrapper builds each slot from 256 x 32
-macros, one word to a macro column, so an adjacent double flip stays within
-one word.
+Tile cache code
+---------------
+
+The cache has a code of its own. Each reference word is stored as a (39,32)
+SEC-DED codeword of the common encoder, computed over the 32 bits as they
+arrived from DRAM. The codes of the reference word therefore see a DRAM flip
+exactly as before, and a cache flip never adds to it. Without the cache code,
+a DRAM flip and a cache flip in one mantissa parity group pass the parity
+and change the mantissa silently.
+
+A column read takes two cycles. The RAM output of the three slots is
+registered, and in the next cycle the common decoder checks and corrects the
+twelve codewords ahead of the column FIFO:
+
+* a clean word or a word with a single flip leaves as it arrived,
+* a word that the cache code cannot correct leaves as ``FLAGGED_WORD``
+  (``0x00800000``). Its head and history are clean and its even mantissa
+  parity fails, so the denoiser treats it as flagged. That pixel loses its
+  temporal weight and its history, and its ``usable`` bit is kept.
+
+The slot RAMs are built with ``WHOLE_WORD`` set, which selects 256 x 256
+macros, four per slot. Each codeword then lies within one macro, so an
+adjacent double flip in a macro hits one codeword at most. The split the
+wrapper would choose without it (five 256 x 32 macros per row of 256 words)
+is about 13 % smaller in macro footprint, but cuts codewords over two
+macros. We take the larger footprint. A double flip over two macros would
+still be detected.
 
 Columns
 -------
@@ -125,7 +147,8 @@ column of a row ``mark.eol``, and the last column of the frame ``mark.eof``.
 
 A column is started when the rows it needs are complete (rows 0 and 1 for
 output row 0, rows up to y + 1 otherwise, and row H - 1 for the last row) and
-the four-entry column FIFO has room for it and for the column in the RAM stage.
+the five-entry column FIFO has room for it and for the columns in the RAM and
+check stages.
 One RAM read serves two output beats, the even one from the RAM output and the
 odd one from a copy. With ``tnr_ref_col_ready`` high and the rows in the
 cache, one column leaves per cycle, so a frame without reference runs at one
@@ -166,6 +189,11 @@ Events
 ------
 
 ``ref_regs_events`` carries one-cycle pulses.
+
+Cache corrections change no value and are counted nowhere. A word that the
+cache code cannot correct reaches the denoiser as a flagged word, and counts
+in ``CNT_REF_FLAGGED`` by the denoiser's rule, once, when it is the usable
+centre tap.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +243,7 @@ Timing
 
 At a read latency of 256 cycles the 16 outstanding bursts bring 64 beats per
 256 cycles. A 3840-wide row of 240 tiles therefore takes about 3,840 cycles
-to fetch, and the columns follow at that rate. The unit test measures 3,940
+to fetch, and the columns follow at that rate. The unit test measures 3,941
 cycles per output row on its 3840-wide frames, with R beats delayed by up to
 16 cycles at random.
 
@@ -227,7 +255,7 @@ cycles per output row on its 3840-wide frames, with R beats delayed by up to
    * - last beat of a row's last tile to its row complete
      - 2
    * - column start to ``ref_tnr_valid``, FIFO empty
-     - 2
+     - 3
    * - handshake of the second beat of a burst's first word to ``awvalid``,
        idle channel
      - 3

@@ -109,7 +109,9 @@ Tile cache code
 
 The cache has a code of its own. Each reference word is stored as a (39,32)
 SEC-DED codeword of the common encoder, computed over the 32 bits as they
-arrived from DRAM. The codes of the reference word therefore see a DRAM flip
+arrived from DRAM. Word k of a beat takes RAM word bits 39k to 39k + 38, in
+the bit order of the common encoder. The codes of the reference word
+therefore see a DRAM flip
 exactly as before, and a cache flip never adds to it. Without the cache code,
 a DRAM flip and a cache flip in one mantissa parity group pass the parity
 and change the mantissa silently.
@@ -124,13 +126,12 @@ twelve codewords ahead of the column FIFO:
   parity fails, so the denoiser treats it as flagged. That pixel loses its
   temporal weight and its history, and its ``usable`` bit is kept.
 
-The slot RAMs are built with ``WHOLE_WORD`` set, which selects 256 x 256
-macros, four per slot. Each codeword then lies within one macro, so an
-adjacent double flip in a macro hits one codeword at most. The split the
-wrapper would choose without it (five 256 x 32 macros per row of 256 words)
-is about 13 % smaller in macro footprint, but cuts codewords over two
-macros. We take the larger footprint. A double flip over two macros would
-still be detected.
+The RAM wrapper builds each slot from 256 x 32 macros, five columns of four
+rows, so most codewords are split over two macro columns. A double flip over
+two macros is still two flips in one codeword and is detected. Keeping each
+codeword in one macro would take ``WHOLE_WORD``, which selects 256 x 256
+macros at about 15 % more macro footprint, so we do not set it. The flip
+injection of the RAM models also handles macro words of at most 64 bits.
 
 Columns
 -------

@@ -53,8 +53,8 @@ module da_ref_cache
     if (read_valid) read_slot_q <= read_slot;
   end
 
-  // Each codeword sits in one macro column, so an adjacent double flip in a
-  // macro is never split over two codewords.
+  // Codewords are split over 32-bit macro columns. Keeping each in one macro
+  // takes 256 x 256 macros, which cost more footprint.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     localparam slot_t SLOT_INDEX = slot_t'(slot);
 
@@ -63,9 +63,8 @@ module da_ref_cache
     assign slot_write = write_valid && (write_slot == SLOT_INDEX);
 
     da_ram_sp #(
-        .WIDTH     (CACHE_W),
-        .DEPTH     (SLOT_DEPTH),
-        .WHOLE_WORD(1'b1)
+        .WIDTH(CACHE_W),
+        .DEPTH(SLOT_DEPTH)
     ) u_ram (
         .clk  (clk),
         .en   (slot_write || slot_read[slot]),

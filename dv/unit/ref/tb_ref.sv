@@ -6,6 +6,12 @@ module tb_ref;
   import da_pkg::*;
   import dv_ram_pkg::*;
 
+  import "DPI-C" function void dv_ram_stored_words(
+    input string path_substring,
+    input int data_bits,
+    input int word_bits
+  );
+
   // SETTINGS FROM PLUSARGS
   int unsigned     seed = 1;
   int unsigned     width = 256;
@@ -658,10 +664,26 @@ module tb_ref;
   // PLANTED CACHE FLIPS
   // Each flip lands at the next read of its RAM word. One stored word takes
   // at most one planting a frame, so a single never joins another flip.
-  localparam int unsigned MACRO_DEPTH = 256;  // slot RAMs are built from 256-deep macros
+  function automatic bit contains(input string text, input string part);
+    for (int i = 0; i + part.len() <= text.len(); i++) begin
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic void plant_flips();
     bit taken[int];
+    int macro_width;
+    int macro_depth;
+    macro_width = 0;
+    macro_depth = 0;
+    for (int handle = 0; handle < dv_ram_count(); handle++) begin
+      if (macro_width == 0 && contains(dv_ram_path(handle), "u_cache.gen_slot")) begin
+        macro_width = dv_ram_width(handle);
+        macro_depth = dv_ram_depth(handle);
+      end
+    end
+    if (macro_width == 0) fail("no cache macro to plant flips in");
     for (int i = 0; i < int'(plant_count); i++) begin
       int slot;
       int addr;
@@ -678,10 +700,12 @@ module tb_ref;
       double_flip = i % 2;
       bit_index = word * da_ref_pkg::CACHE_CODE_W +
           $urandom_range(da_ref_pkg::CACHE_CODE_W - 1 - 32'(double_flip));
-      path = $sformatf("u_cache.gen_slot[%0d].u_ram.gen_macros.gen_row[%0d].", slot,
-                       addr / MACRO_DEPTH);
-      armed = dv_ram_inject(path, addr % MACRO_DEPTH, bit_index);
-      if (double_flip) armed += dv_ram_inject(path, addr % MACRO_DEPTH, bit_index + 1);
+      armed = 0;
+      for (int flip = 0; flip <= int'(double_flip); flip++) begin
+        path = $sformatf("u_cache.gen_slot[%0d].u_ram.gen_macros.gen_row[%0d].gen_column[%0d].",
+                         slot, addr / macro_depth, (bit_index + flip) / macro_width);
+        armed += dv_ram_inject(path, addr % macro_depth, (bit_index + flip) % macro_width);
+      end
       if (armed != 1 + int'(double_flip)) begin
         fail($sformatf("planted %0d bits at %s word %0d, expected %0d", armed, path, addr,
                        1 + int'(double_flip)));
@@ -946,7 +970,9 @@ module tb_ref;
     repeat (4) @(negedge clk);
 
     // Flips in the cache RAMs only, one draw per stored word and frame.
+    // Random draws go per cache codeword, which the slot RAMs split over macros.
     if (flip_permille != 0) begin
+      dv_ram_stored_words("u_cache", da_ref_pkg::CACHE_W, da_ref_pkg::CACHE_CODE_W);
       dv_ram_select("u_cache");
       dv_ram_inject_random(longint'(seed), real'(flip_permille) / 1000.0,
                            real'(flip_permille) / 4000.0);
@@ -982,8 +1008,8 @@ module tb_ref;
     $display("tb_ref: %0d x %0d, %0d frames done and checked, %0d with reads, peak reads %0d",
              width, height, frames_checked, reads_checked, reads_peak);
     if (flip_permille != 0) begin
-      $display({"tb_ref: %0d bits flipped in the cache, %0d single and %0d double flips, ",
-                "%0d taps flagged, every other tap exact"}, dv_ram_flipped_bits(), dv_ram_single_flips(), dv_ram_double_flips(), taps_flagged);
+      $display("tb_ref: %0d cache bits flipped, %0d single and %0d double, %0d taps flagged",
+               dv_ram_flipped_bits(), dv_ram_single_flips(), dv_ram_double_flips(), taps_flagged);
       if (dv_ram_flipped_bits() == 0) fail("no bit flipped in the cache");
     end
     if (plant_count != 0) begin

@@ -23,6 +23,8 @@ module da_ref_checker
     input logic m_ref_rlast,
     input logic m_ref_awvalid,
     input logic m_ref_wvalid,
+    input logic column_offer,
+    input logic column_room,
     input logic ref_tnr_valid,
     input logic tnr_ref_valid,
     input logic ref_tnr_ready
@@ -60,6 +62,12 @@ module da_ref_checker
                    fill_slot != cache_slot[0] && fill_slot != cache_slot[1] &&
                    fill_slot != cache_slot[2])
   else $error("slot %0d read and written in one cycle", fill_slot);
+
+  // The column pipeline cannot hold a column back, so the credit check must
+  // leave room for every column in the RAM and check stages.
+  a_column_room :
+  assert property (column_offer |-> column_room)
+  else $error("column leaves the check stage with the column FIFO full");
 
   // FRAMES
   a_queue_room :
@@ -112,6 +120,8 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .m_ref_rlast     (m_ref_rlast),
     .m_ref_awvalid   (m_ref_awvalid),
     .m_ref_wvalid    (m_ref_wvalid),
+    .column_offer    (u_col.check_valid && !ctrl_all_abort),
+    .column_room     (u_col.column_in_ready),
     .ref_tnr_valid   (ref_tnr_valid),
     .tnr_ref_valid   (tnr_ref_valid),
     .ref_tnr_ready   (ref_tnr_ready)

@@ -7,10 +7,10 @@ module da_ref_cache
     input logic rst_n,
 
     // FILL FROM THE READ ENGINE
-    input logic       write_valid,
-    input slot_t      write_slot,
-    input slot_addr_t write_addr,
-    input data_t      write_data,
+    input logic        write_valid,
+    input slot_t       write_slot,
+    input slot_addr_t  write_addr,
+    input cache_word_t write_data,
 
     // COLUMN READS, DATA TWO CYCLES LATER
     input  logic                      read_valid,
@@ -19,7 +19,6 @@ module da_ref_cache
     output data_t      [REF_ROWS-1:0] read_data
 );
 
-  cache_word_t                                    write_code;
   logic        [   SLOTS-1:0]                     slot_read;
   cache_word_t [   SLOTS-1:0]                     slot_code;
   slot_t       [REF_ROWS-1:0]                     read_slot_q;
@@ -30,16 +29,6 @@ module da_ref_cache
   /* verilator lint_off UNUSEDSIGNAL */
   ecc_status_t [REF_ROWS-1:0][WORDS_PER_BEAT-1:0] word_status;  // corrections are not counted
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ENCODE ON FILL
-  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_encode
-    da_secded_enc #(
-        .DATA_W(REF_W)
-    ) u_enc (
-        .data(write_data[word*REF_W+:REF_W]),
-        .code(write_code[word*CACHE_CODE_W+:CACHE_CODE_W])
-    );
-  end
 
   // SLOT ENABLES
   always_comb begin
@@ -70,7 +59,7 @@ module da_ref_cache
         .en   (slot_write || slot_read[slot]),
         .we   (slot_write),
         .addr (slot_write ? write_addr : read_addr),
-        .wdata(write_code),
+        .wdata(write_data),
         .rdata(slot_code[slot])
     );
   end

@@ -98,7 +98,7 @@ module da_ref_dma
   logic                                    fill_valid;
   slot_t                                   fill_slot;
   slot_addr_t                              fill_addr;
-  data_t                                   fill_data;
+  cache_word_t                             fill_data;
   logic                                    cache_read;
   slot_t       [             REF_ROWS-1:0] cache_slot;
   slot_addr_t                              cache_addr;

@@ -15,10 +15,10 @@ module da_ref_read
     output tile_flags_t fallback,
 
     // CACHE FILL
-    output logic       cache_write,
-    output slot_t      cache_slot,
-    output slot_addr_t cache_addr,
-    output data_t      cache_data,
+    output logic        cache_write,
+    output slot_t       cache_slot,
+    output slot_addr_t  cache_addr,
+    output cache_word_t cache_data,
 
     // READ ADDRESS
     output addr_t       m_ref_araddr,
@@ -63,6 +63,8 @@ module da_ref_read
   // CHECKED BEAT
   logic                             beat_valid;
   data_t                            beat_data;
+  cache_word_t                      beat_code;
+  cache_word_t                      rdata_code;
   logic                             beat_error;
   logic                             beat_last;
   logic                             beat_row_last;
@@ -217,6 +219,7 @@ module da_ref_read
   always_ff @(posedge clk) begin
     if (take) begin
       beat_data     <= m_ref_rdata;
+      beat_code     <= rdata_code;
       beat_error    <= m_ref_rresp[1];
       beat_last     <= m_ref_rlast;
       beat_row_last <= (receive_tile == tile_last);
@@ -227,10 +230,21 @@ module da_ref_read
   end
 
   // CACHE FILL
+  // The cache code is computed ahead of the beat register, so the macro
+  // data pins see a flop.
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_encode
+    da_secded_enc #(
+        .DATA_W(REF_W)
+    ) u_encode (
+        .data(m_ref_rdata[word*REF_W+:REF_W]),
+        .code(rdata_code[word*CACHE_CODE_W+:CACHE_CODE_W])
+    );
+  end
+
   assign cache_write = beat_valid && !ctrl_all_abort;
   assign cache_slot  = beat_slot;
   assign cache_addr  = slot_addr_t'({beat_tile, beat_index});
-  assign cache_data  = beat_data;
+  assign cache_data  = beat_code;
 
   // WORD CHECKS
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_word

@@ -146,8 +146,9 @@ Storage
      - one single-port RAM per store, 960 x 16 (tnr) and 960 x 26
      - two SEC-DED codewords per word, bit interleaved
    * - tile cache
-     - 4 reference rows, single-port RAMs, 960 x 128
-     - reference word, checked on arrival and again on use
+     - 4 reference rows, single-port RAMs, 960 x 156
+     - (39,32) SEC-DED per reference word over the reference word, which is
+       checked on arrival and again on use
    * - DRAM reference
      - two frame buffers of one 32-bit word per pixel
      - reference word

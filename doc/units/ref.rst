@@ -109,8 +109,10 @@ Tile cache code
 
 The cache has a code of its own. Each reference word is stored as a (39,32)
 SEC-DED codeword of the common encoder, computed over the 32 bits as they
-arrived from DRAM. Word k of a beat takes RAM word bits 39k to 39k + 38, in
-the bit order of the common encoder. The codes of the reference word
+arrived from DRAM. The read engine encodes the four words of an R beat ahead
+of its beat register, so the macro data pins are driven from flops. Word k
+of a beat takes RAM word bits 39k to 39k + 38, in the bit order of the
+common encoder. The codes of the reference word
 therefore see a DRAM flip
 exactly as before, and a cache flip never adds to it. Without the cache code,
 a DRAM flip and a cache flip in one mantissa parity group pass the parity

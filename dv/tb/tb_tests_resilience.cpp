@@ -34,8 +34,10 @@ std::string hex(uint32_t value) {
 }
 
 // MACRO MAP
-enum class Store { kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kStats, kOther };
-constexpr int kStoreCount = 9;
+enum class Store {
+  kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kStats, kSdnSeen, kDmsSeen, kTnrSeen, kOther
+};
+constexpr int kStoreCount = 12;
 
 // Statistics RAMs, as Macro::ram gives them
 enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kZoneBank1 = 2, kHistBank0 = 3, kHistBank1 = 4 };
@@ -73,6 +75,10 @@ Macro classify(int handle) {
     macro.store = Store::kWindow;
     macro.exposure = index_after(path, "g_store[");
     macro.ram = index_after(path, "u_store.g_row[");
+  } else if (path.find(".u_line_store.u_seen.") != std::string::npos) {
+    if (path.find("u_sdn.u_window.") != std::string::npos) macro.store = Store::kSdnSeen;
+    if (path.find("u_demosaic.u_window.") != std::string::npos) macro.store = Store::kDmsSeen;
+    if (path.find("u_tnr.u_window.") != std::string::npos) macro.store = Store::kTnrSeen;
   } else if (path.find("u_sdn.u_window.u_line_store") != std::string::npos) {
     macro.store = Store::kSdn;
     macro.ram = index_after(path, "gen_ram[");
@@ -109,6 +115,11 @@ Macro classify(int handle) {
 // Word bits that hold data, by store. The rest of a tile is padding.
 int data_bits(Store store) {
   switch (store) {
+    case Store::kSdnSeen:
+    case Store::kDmsSeen:
+      return 26;
+    case Store::kTnrSeen:
+      return 16;
     case Store::kPool:
     case Store::kLsc:
       return 36;
@@ -139,6 +150,11 @@ int data_bits(const Macro& macro) {
 // and the reference word of the tile cache
 int stored_word_bits(Store store) {
   switch (store) {
+    case Store::kSdnSeen:
+    case Store::kDmsSeen:
+      return 26;
+    case Store::kTnrSeen:
+      return 16;
     case Store::kPool:
     case Store::kWindow:
     case Store::kLsc:
@@ -159,6 +175,12 @@ int stored_word_bits(Store store) {
 
 const char* store_path(Store store) {
   switch (store) {
+    case Store::kSdnSeen:
+      return "u_sdn.u_window.u_line_store.u_seen.";
+    case Store::kDmsSeen:
+      return "u_demosaic.u_window.u_line_store.u_seen.";
+    case Store::kTnrSeen:
+      return "u_tnr.u_window.u_line_store.u_seen.";
     case Store::kPool:
       return "u_align.g_slot[";
     case Store::kWindow:
@@ -182,10 +204,14 @@ const char* store_path(Store store) {
   }
 }
 
-constexpr Store kStores[kStoreCount] = {Store::kPool, Store::kWindow, Store::kSdn,   Store::kDms,  Store::kChroma,
-                                         Store::kLsc,  Store::kTnr,    Store::kCache, Store::kStats};
-const char* const kStoreNames[kStoreCount] = {"pool",      "window", "sdn_store",  "dms_store", "chroma",
-                                              "lsc",       "tnr_store", "tile_cache", "statistics"};
+// The line-store paths also match the seen RAMs, so the seen stores come
+// after them and their widths are declared last.
+constexpr Store kStores[kStoreCount] = {Store::kPool,    Store::kWindow,   Store::kSdn,     Store::kDms,
+                                         Store::kChroma,  Store::kLsc,      Store::kTnr,     Store::kCache,
+                                         Store::kStats,   Store::kSdnSeen,  Store::kDmsSeen, Store::kTnrSeen};
+const char* const kStoreNames[kStoreCount] = {"pool",      "window",   "sdn_store", "dms_store",
+                                              "chroma",    "lsc",      "tnr_store", "tile_cache",
+                                              "statistics", "sdn_seen", "dms_seen",  "tnr_seen"};
 
 // The histogram banks hold one value per word, the zone RAMs a record of seven
 void declare_stored_words() {
@@ -758,6 +784,9 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
     int word = macro.tile_row * macro.depth + flip.addr;
     if (flip.part == 0) landed++;
     if (macro.store == Store::kStats) continue;
+
+    // A single or adjacent double flip of a seen word is corrected and counts nothing
+    if (macro.store == Store::kSdnSeen || macro.store == Store::kDmsSeen || macro.store == Store::kTnrSeen) continue;
     if (macro.store == Store::kLsc) {
       if (flip.part == 0) table_flips_++;
       continue;

@@ -519,6 +519,7 @@ class Resilience {
   long measured_flips_ = 0;
   unsigned long long measured_words_ = 0;
   long table_flips_ = 0;
+  long seen_flips_ = 0;
   long silent_samples_ = 0;
   long unlike_model_samples_ = 0;
   unsigned long long dropped_flips_ = 0;
@@ -696,6 +697,7 @@ void Resilience::run() {
   bench_.report("flips_dropped_by_aborts", static_cast<double>(dropped_flips_));
   bench_.report("flips_not_landed", static_cast<double>(dv_ram_live_pending()));
   bench_.report("table_flips", static_cast<double>(table_flips_));
+  bench_.report("seen_flips", static_cast<double>(seen_flips_));
   double per_word = measured_words_ ? static_cast<double>(measured_flips_) / static_cast<double>(measured_words_) : 0;
   bench_.report("flips_per_word_per_frame_measured", per_word);
   bench_.report("flips_per_word_per_frame_nominal", rates_.single + rates_.adjacent_double);
@@ -746,6 +748,7 @@ void Resilience::run() {
     bench_.check(tail_landed_ == 0, "flips landed in the last frame, " + std::to_string(frames_run_) + " frames after the draws began");
   }
   bench_.check(completed_measured_ > 0, "no measured frame completed, so no MRED was measured");
+  bench_.check(seen_flips_ > 0, "test error: no flip landed in a seen RAM");
   bench_.check(problems_.empty(), problems_.empty() ? "" : problems_.front() + " (" +
                                       std::to_string(problems_.size()) + " problems)");
   if (all_units_) {
@@ -786,7 +789,10 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
     if (macro.store == Store::kStats) continue;
 
     // A single or adjacent double flip of a seen word is corrected and counts nothing
-    if (macro.store == Store::kSdnSeen || macro.store == Store::kDmsSeen || macro.store == Store::kTnrSeen) continue;
+    if (macro.store == Store::kSdnSeen || macro.store == Store::kDmsSeen || macro.store == Store::kTnrSeen) {
+      if (flip.part == 0) seen_flips_++;
+      continue;
+    }
     if (macro.store == Store::kLsc) {
       if (flip.part == 0) table_flips_++;
       continue;

@@ -182,7 +182,9 @@ module da_frame_checker
   // With the watchdog set, the oldest accepted frame ends, or an abort
   // starts, by the cycle after its age reaches the limit plus the fault and
   // log stages. Frames started before the last change of the limit are left
-  // out, because a lowered limit fires from the write instead.
+  // out, because a lowered limit fires from the write instead. The cycle in
+  // which a new limit first shows is left out too, because limit_changed only
+  // records it at the end of that cycle.
   localparam int unsigned WATCHDOG_STAGES = 3;
 
   longint unsigned cycle;
@@ -208,6 +210,7 @@ module da_frame_checker
 
   a_frame_ends_in_time :
   assert property (!ctrl_all_abort && !abort_fell && regs_ctrl_watchdog != '0
+                   && regs_ctrl_watchdog == $past(regs_ctrl_watchdog)
                    && accepted_at.size() != 0
                    && accepted_at[0] > limit_changed
                    |-> cycle - accepted_at[0] <= 64'(regs_ctrl_watchdog) + WATCHDOG_STAGES)

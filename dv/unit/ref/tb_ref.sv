@@ -979,6 +979,24 @@ module tb_ref;
     $finish;
   end
 
+  // WATCHDOG
+  // A hung unit stops every handshake, so the run ends a few thousand cycles after a hang
+  // rather than at the end of the whole run's time budget.
+  localparam int unsigned STALL_LIMIT = 5000;
+
+  longint unsigned last_handshake = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || ctrl_ref_valid || (ref_tnr_valid && tnr_ref_col_ready)
+        || (tnr_ref_valid && ref_tnr_ready) || (m_ref_awvalid && m_ref_awready)
+        || (m_ref_wvalid && m_ref_wready) || (m_ref_bvalid && m_ref_bready)
+        || (m_ref_arvalid && m_ref_arready) || (m_ref_rvalid && m_ref_rready)) begin
+      last_handshake <= cycle;
+    end else if (cycle - last_handshake > STALL_LIMIT) begin
+      $fatal(1, "tb_ref: no handshake on any port since cycle %0d", last_handshake);
+    end
+  end
+
   initial begin
     #200_000_000;
     $fatal(1, "tb_ref: timeout");

@@ -9,6 +9,13 @@ SLANG     ?= slang
 
 export REPO BUILD
 
+# COVERAGE=1 builds every testbench with coverage counters, so that make test also gives
+# the data of make coverage (dv/coverage.rst).
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR += --coverage-line
+endif
+
 .PHONY: all lint test elab synth pnr mutants coverage clean
 all: lint test elab
 

@@ -1,17 +1,20 @@
 COVERAGE_DIR     := $(BUILD)/coverage
-COVERAGE_BUILD   := $(COVERAGE_DIR)/build
 COVERAGE_RAW     := $(COVERAGE_DIR)/data
 COVERAGE_EXCLUDE := $(REPO)/dv/coverage_exclusions.txt
-COVERAGE_JOBS    ?= 3
 
-# Set only in the coverage run, where every unit run names its own data file.
-COVERAGE_DATA ?=
+# With COVERAGE=1 every unit run names its own data file.
+COVERAGE_DATA := $(if $(filter 1,$(COVERAGE)),$(COVERAGE_RAW))
 coverage_file = $(if $(COVERAGE_DATA),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
 
-# UNIT RUNS
-COVERAGE_UNIT_TARGETS := test_align $(filter-out common_lint,$(COMMON_TESTS)) test_ctrl \
-  test_fe test_merge test_tone test_out test_spatial test_tnr test_ref test_stats
+# A unit testbench whose sources did not change is rebuilt when COVERAGE changes, because
+# the stamp below is rewritten then.
+COVERAGE_STAMP := $(BUILD)/coverage_mode.txt
+$(shell mkdir -p $(BUILD) && { [ "$$(cat $(COVERAGE_STAMP) 2>/dev/null)" = "$(COVERAGE)" ] \
+  || echo "$(COVERAGE)" > $(COVERAGE_STAMP); })
+$(ALIGN_BIN) $(FE_BIN) $(MERGE_BIN) $(TONE_BIN) $(OUT_BIN) $(REF_BIN) $(SPATIAL_BIN) $(STATS_BIN) \
+  $(TNR_BIN): $(COVERAGE_STAMP)
 
+# UNIT RUNS
 run_name = run$(subst =,-,$(subst +,_,$(1)))
 
 COVERAGE_UNIT_NAMES := $(addprefix align_,$(ALIGN_RUNS)) \
@@ -26,29 +29,24 @@ COVERAGE_UNIT_NAMES := $(addprefix align_,$(ALIGN_RUNS)) \
   $(addprefix stats_,$(STATS_RUNS))
 
 COVERAGE_FILES := $(addprefix $(COVERAGE_RAW)/,$(addsuffix .dat,$(COVERAGE_UNIT_NAMES))) \
-  $(addprefix $(COVERAGE_BUILD)/tb/coverage_,$(addsuffix .dat,$(TB_TESTS)))
-
-COVERAGE_FLAGS := BUILD=$(COVERAGE_BUILD) VERILATOR="$(VERILATOR) --coverage-line" \
-  TB_JOBS=$(COVERAGE_JOBS) COVERAGE_DATA=$(COVERAGE_RAW)
+  $(addprefix $(TB_DIR)/coverage_,$(addsuffix .dat,$(TB_TESTS)))
 
 # COVERAGE RUN
-# Line coverage only, which in Verilator also gives the branch points. Toggle coverage
-# is left out. The testbench is built first and alone because its build is the longest.
-.PHONY: coverage coverage-run coverage-report
-coverage:
-	@mkdir -p $(COVERAGE_DIR) && date +%s > $(COVERAGE_DIR)/start.txt
-	rm -rf $(COVERAGE_RAW) $(COVERAGE_BUILD)/tb/coverage_*.dat $(COVERAGE_DIR)/merged.dat
-	@mkdir -p $(COVERAGE_RAW)
-	@status=0; \
-	$(MAKE) -f $(REPO)/Makefile $(COVERAGE_FLAGS) tb-build || status=1; \
-	[ $$status -ne 0 ] || $(MAKE) -f $(REPO)/Makefile -j$(COVERAGE_JOBS) -k $(COVERAGE_FLAGS) coverage-run \
-	  || status=1; \
-	$(MAKE) -f $(REPO)/Makefile coverage-report || status=1; \
-	echo "coverage: $$(( $$(date +%s) - $$(cat $(COVERAGE_DIR)/start.txt) )) s in all"; \
-	[ $$status -eq 0 ] || echo "coverage: a test or the report failed, see above"; \
-	exit $$status
+# The tests of make test are the coverage runs: with COVERAGE=1 every testbench is built
+# once, with counters, and the report follows the tests. Without it the target starts
+# itself again with COVERAGE=1.
+.PHONY: coverage coverage-report
+ifeq ($(COVERAGE),1)
+coverage: test
+	@$(MAKE) -f $(REPO)/Makefile COVERAGE=1 coverage-report
 
-coverage-run: tb-test $(COVERAGE_UNIT_TARGETS)
+$(UNIT_TESTS): | $(COVERAGE_RAW)
+$(COVERAGE_RAW):
+	@mkdir -p $@
+else
+coverage:
+	@$(MAKE) -f $(REPO)/Makefile COVERAGE=1 coverage
+endif
 
 coverage-report:
 	@missing=0; for file in $(COVERAGE_FILES); do \
@@ -61,4 +59,5 @@ coverage-report:
 	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log
 	@echo "coverage: summary in $(COVERAGE_DIR)/summary.txt, holes in $(COVERAGE_DIR)/uncovered.txt"
 	@cd $(REPO) && python3 $(REPO)/dv/coverage_summary.py --rtl $(RTL_F) --exclude $(COVERAGE_EXCLUDE) \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt --summary $(COVERAGE_DIR)/summary.txt $(COVERAGE_FILES)
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt --summary $(COVERAGE_DIR)/summary.txt \
+	  --points $(COVERAGE_DIR)/cover_points.txt $(COVERAGE_FILES)

@@ -12,11 +12,19 @@ TB_CPP := $(wildcard $(REPO)/dv/tb/*.cpp) $(wildcard $(REPO)/dv/tests/cases/*.cp
 TB_INCLUDES := -I$(REPO)/dv/tb -I$(REPO)/dv/model -I$(REPO)/dv/tests/cases -I$(REPO)/dv/ram -I$(REPO)/sw
 
 # Random start state and assertions on. Warnings belong to lint, not here.
-# TB_EXTRA_VFLAGS takes --coverage, and each test then writes coverage_TEST.dat.
+# With COVERAGE=1 the same testbench is built with line and user coverage, and every test
+# then writes coverage_TEST.dat. The counters make the model code far larger, so that build
+# compiles at -O1.
 TB_EXTRA_VFLAGS ?=
-TB_VFLAGS := $(TB_EXTRA_VFLAGS) --cc --exe --build -j $(TB_JOBS) --top-module da_top --assert \
+# Many small files and functions, so the compile spreads over every job. Start-up code
+# (the coverage point table among it) is compiled without optimization, because it runs once.
+TB_SPLIT := --output-split 5000 --output-split-cfuncs 2000 --output-groups 64
+TB_OPT := $(if $(filter 1,$(COVERAGE)),-O1,-O2)
+TB_VFLAGS := $(TB_EXTRA_VFLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-user) \
+             --cc --exe --build -j $(TB_JOBS) --top-module da_top --assert \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-             -CFLAGS "-std=c++17 -O2 $(TB_INCLUDES)" -MAKEFLAGS "OPT_FAST=-O2" \
+             $(TB_SPLIT) -CFLAGS "-std=c++17 $(TB_INCLUDES)" \
+             -MAKEFLAGS OPT_FAST=$(TB_OPT) -MAKEFLAGS OPT_GLOBAL=$(TB_OPT) -MAKEFLAGS OPT_SLOW=-O0 \
              --Mdir $(TB_OBJ) -o tb
 
 .PHONY: tb-build tb-test tb-force
@@ -35,6 +43,7 @@ tb-force: ;
 
 $(TB_DIR)/results/%.log: $(TB_BIN) tb-force
 	@mkdir -p $(TB_DIR)/results
+	@rm -f $(TB_DIR)/coverage_$*.dat
 	@cd $(TB_DIR) && { timeout 900 $(TB_BIN) $* || true; } > $@.part 2>&1; mv $@.part $@
 	@grep -h -E '^(PASS|FAIL) ' $@ || echo "FAIL $*: no result line, see $@"
 

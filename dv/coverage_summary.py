@@ -7,6 +7,8 @@ from collections import defaultdict
 
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+COVER_KINDS = ("covergroup", "user")
+COVER_SOURCES = "dv/tb/"
 RANGE = re.compile(r"^(\d+)(?:-(\d+))?$")
 
 
@@ -45,7 +47,7 @@ def parse_lines(text):
     return lines
 
 
-def read_data(path, rtl_files, points):
+def read_data(path, rtl_files, points, cover_points):
     with open(path, encoding="latin-1") as handle:
         header = handle.readline().rstrip("\n")
         if not header.startswith("# SystemC::Coverage"):
@@ -61,10 +63,21 @@ def read_data(path, rtl_files, points):
                     continue
                 key, _, value = field.partition("\x02")
                 fields[key] = value
-            for key in ("f", "l", "n", "t", "o"):
+            for key in ("f", "l", "n", "t"):
                 if key not in fields:
                     raise CoverageError(f"{path}:{number}: point without field '{key}'")
             source = os.path.normpath(os.path.relpath(fields["f"]) if os.path.isabs(fields["f"]) else fields["f"])
+
+            # Test plan points of the testbench, named by covergroup, coverpoint and bin
+            if fields["t"] in COVER_KINDS:
+                if source.startswith(COVER_SOURCES):
+                    if "h" not in fields:
+                        raise CoverageError(f"{path}:{number}: cover point without a name")
+                    name = fields["h"] if fields["t"] == "covergroup" else f"{fields['h']}.{fields.get('o', '')}"
+                    cover_points[name] += int(match.group(2))
+                continue
+            if "o" not in fields:
+                raise CoverageError(f"{path}:{number}: point without field 'o'")
             if source not in rtl_files:
                 continue
             if fields["t"] not in ("line", "branch"):
@@ -80,6 +93,7 @@ def read_data(path, rtl_files, points):
 # EXCLUSIONS
 def read_exclusions(path):
     exclusions = []
+    cover_exclusions = {}
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             text = raw.strip()
@@ -88,6 +102,11 @@ def read_exclusions(path):
             parts = text.split(None, 1)
             where = parts[0]
             reason = parts[1].strip() if len(parts) > 1 else ""
+            if where.startswith("cover:"):
+                if not reason:
+                    raise CoverageError(f"{path}:{number}: exclusion without a reason")
+                cover_exclusions[where[len("cover:"):]] = reason
+                continue
             source, _, lines = where.rpartition(":")
             match = RANGE.match(lines)
             if not source or not match:
@@ -98,7 +117,7 @@ def read_exclusions(path):
             last = int(match.group(2) or first)
             exclusions.append({"file": os.path.normpath(source), "first": first, "last": last,
                                "where": where, "used": False})
-    return exclusions
+    return exclusions, cover_exclusions
 
 
 def excluded(exclusions, source, line):
@@ -125,6 +144,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--summary", required=True)
     parser.add_argument("--uncovered", required=True)
+    parser.add_argument("--points", required=True)
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
@@ -133,13 +153,14 @@ def main():
     for source in rtl_files:
         if not os.path.isfile(source):
             raise CoverageError(f"{source} of {args.rtl} not found")
-    exclusions = read_exclusions(args.exclude)
+    exclusions, cover_exclusions = read_exclusions(args.exclude)
 
     points = defaultdict(int)
+    cover_points = defaultdict(int)
     for path in args.data:
         if not os.path.isfile(path) or os.path.getsize(path) == 0:
             raise CoverageError(f"{path}: missing or empty")
-        read_data(path, rtl_files, points)
+        read_data(path, rtl_files, points, cover_points)
 
     # Lines from every point's span, hit when any point over them was hit
     line_counts = defaultdict(int)
@@ -160,6 +181,7 @@ def main():
             arms[arm] = arms.get(arm, 0) + count
 
     stale = [exclusion["where"] for exclusion in exclusions if not exclusion["used"]]
+    stale += ["cover:" + name for name in cover_exclusions if name not in cover_points]
     if stale:
         raise CoverageError("exclusions that match no point: " + ", ".join(stale))
 
@@ -229,12 +251,36 @@ def main():
     with open(args.uncovered, "w") as handle:
         handle.write("\n".join(holes) + "\n")
 
+    # COVER POINTS
+    if not cover_points:
+        raise CoverageError("no cover point in any data file")
+    missed = [name for name, count in cover_points.items() if count == 0 and name not in cover_exclusions]
+    waived = [name for name, count in cover_points.items() if count == 0 and name in cover_exclusions]
+    listing = [f"{'cover point':<64} {'count':>10}"]
+    for name in sorted(cover_points):
+        note = ""
+        if name in missed:
+            note = "   never hit"
+        elif name in waived:
+            note = "   excluded: " + cover_exclusions[name]
+        listing.append(f"{name:<64} {cover_points[name]:>10}{note}")
+    listing.append("")
+    listing.append(f"cover points: {len(cover_points)}, hit {len(cover_points) - len(missed) - len(waived)}, "
+                   f"excluded {len(waived)}, never hit {len(missed)}")
+    with open(args.points, "w") as handle:
+        handle.write("\n".join(listing) + "\n")
+
     print("\n".join(out[3:4 + len(per_unit) + 1]))
     print(out[-1])
+    print(listing[-1])
+    status = 0
+    for name in sorted(missed):
+        print(f"coverage: cover point {name} never hit")
+        status = 1
     if line_percent < args.goal or branch_percent < args.goal:
         print(f"coverage: below the goal of {args.goal:.0f} % for lines and branches")
-        return 1
-    return 0
+        status = 1
+    return status
 
 
 if __name__ == "__main__":

@@ -1,0 +1,667 @@
+// Cover points of the test plan, counted by the simulator's user coverage.
+module tb_cover
+  import da_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // INPUT STREAM
+    input logic [31:0] s_axis_tdata,
+    input logic [ 2:0] s_axis_tuser,
+    input logic        s_axis_tlast,
+    input logic        s_axis_tvalid,
+    input logic        s_axis_tready,
+
+    // OUTPUT MASTER
+    input logic m_out_awvalid,
+    input logic m_out_awready,
+    input logic m_out_wvalid,
+    input logic m_out_wready,
+    input logic m_out_wlast,
+    input logic m_out_bvalid,
+    input logic m_out_bready,
+
+    // REFERENCE MASTER
+    input logic         m_ref_awvalid,
+    input logic         m_ref_awready,
+    input logic         m_ref_wvalid,
+    input logic         m_ref_wready,
+    input logic         m_ref_wlast,
+    input logic         m_ref_bvalid,
+    input logic         m_ref_bready,
+    input logic         m_ref_arvalid,
+    input logic         m_ref_arready,
+    input logic         m_ref_rvalid,
+    input logic         m_ref_rready,
+    input logic         m_ref_rlast,
+    input logic [  1:0] m_ref_rresp,
+    input logic [127:0] m_ref_rdata,
+
+    // UNIT BOUNDARIES
+    input logic                  ctrl_all_abort,
+    input fault_t                align_ctrl_fault,
+    input logic                  align_ctrl_frame_start,
+    input logic                  align_ctrl_frame_accept,
+    input logic                  align_fe_valid,
+    input logic                  fe_align_ready,
+    input raw3_beat_t            align_fe_beat,
+    input logic                  merge_tnr_valid,
+    input logic                  tnr_merge_ready,
+    input hdr_beat_t             merge_tnr_beat,
+    input event_count_t          merge_regs_ghost,
+    input logic                  ref_tnr_valid,
+    input logic                  tnr_ref_col_ready,
+    input ref_col_t              ref_tnr_col,
+    input logic                  ctrl_ref_valid,
+    input stamp_t                ctrl_ref_stamp,
+    input frame_cfg_t      [1:0] regs_all_frame,
+    input align_cfg_t      [1:0] regs_align_cfg,
+    input tnr_cfg_t        [1:0] regs_tnr_cfg,
+    input logic                  tone_stats_valid,
+    input rgb_beat_t             tone_stats_beat,
+    input logic                  out_ctrl_sof_passed,
+    input logic                  ctrl_stats_frame_done,
+    input fault_t                out_ctrl_timeout_fault,
+    input fault_t                ref_ctrl_timeout_fault
+);
+
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+  localparam int unsigned HEAD_CODE_W = 11;
+
+  typedef enum logic [1:0] {
+    STAGE_NONE,
+    STAGE_BEFORE_OUTPUT,
+    STAGE_MID_FRAME,
+    STAGE_FLUSH_ROWS
+  } frame_stage_e;
+
+  // REFERENCE WORD CHECKS
+  // An independent decode of the reference word, from the word formats of the specification.
+  function automatic logic secded_bad(input logic [15:0] code, input int unsigned width);
+    logic [3:0] syndrome;
+    logic parity;
+    syndrome = '0;
+    parity   = code[0];
+    for (int unsigned position = 1; position < width; position++) begin
+      if (code[position]) syndrome ^= 4'(position);
+      parity ^= code[position];
+    end
+    return !((syndrome == 0 && !parity) || (parity && 32'(syndrome) < width));
+  endfunction
+
+  function automatic logic word_broken(input ref_word_t word);
+    logic [15:0] head;
+    head = '0;
+    for (int unsigned bit_index = 0; bit_index < HEAD_CODE_W; bit_index++) begin
+      head[bit_index] = word[2*bit_index];
+    end
+    return secded_bad(head, HEAD_CODE_W) || secded_bad(16'(word[31:24]), HIST_CODE_W);
+  endfunction
+
+  function automatic logic word_flagged(input ref_word_t word);
+    logic even_group;
+    logic odd_group;
+    even_group = word[1] ^ word[5] ^ word[9] ^ word[13] ^ word[17] ^ word[21] ^ word[23];
+    odd_group  = word[3] ^ word[7] ^ word[11] ^ word[15] ^ word[19] ^ word[22];
+    return !word_broken(word) && (even_group || odd_group);
+  endfunction
+
+  // Histogram bin of the statistics chapter
+  function automatic logic [7:0] hist_bin(input rgb_lin_t px);
+    logic [19:0] luma;
+    logic [27:0] sum;
+    int unsigned lead;
+    sum  = 28'(px.r) + 28'(px.g) * 2 + 28'(px.b);
+    luma = 20'(sum >> 8);
+    if (luma < 32) return 8'(luma >> 1);
+    lead = 5;
+    for (int unsigned position = 5; position < 20; position++) begin
+      if (luma[position]) lead = position;
+    end
+    return 8'(16 * (lead - 4) + ((luma >> (lead - 4)) & 20'd15));
+  endfunction
+
+  // STREAM STATE
+  logic       beat_taken;
+  logic       line_open;
+  logic [5:0] exposure0_lines;
+  logic       exposure1_seen;
+  logic       exposure2_seen;
+  logic [5:0] lag;
+  logic [1:0] last_exposure;
+  logic [4:0] stagger_d2;
+
+  assign beat_taken = s_axis_tvalid && s_axis_tready;
+  assign lag = exposure0_lines - 6'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_open       <= 1'b0;
+      exposure0_lines <= '0;
+      exposure1_seen  <= 1'b0;
+      exposure2_seen  <= 1'b0;
+      last_exposure   <= '0;
+      stagger_d2      <= '0;
+    end else if (beat_taken) begin
+      line_open     <= !s_axis_tlast;
+      last_exposure <= s_axis_tuser[2:1];
+      if (s_axis_tuser[0]) begin
+        exposure0_lines <= 6'd1;
+        exposure1_seen  <= 1'b0;
+        exposure2_seen  <= 1'b0;
+      end else if (!line_open) begin
+        if (s_axis_tuser[2:1] == 2'd0 && exposure0_lines != '1) exposure0_lines <= exposure0_lines + 6'd1;
+        if (s_axis_tuser[2:1] == 2'd1) exposure1_seen <= 1'b1;
+        if (s_axis_tuser[2:1] == 2'd2) begin
+          exposure2_seen <= 1'b1;
+          if (!exposure2_seen) stagger_d2 <= 5'(lag);
+        end
+      end
+    end
+  end
+
+  // STAGGER
+  // The lag not being measured is set to the all-ones value, which no bin holds.
+  logic [5:0] lag_d1;
+  logic [5:0] lag_d2;
+
+  covergroup cg_stagger;
+    cp_d1: coverpoint lag_d1 {
+      bins zero = {0};
+      bins max = {16};
+    }
+    cp_d2: coverpoint lag_d2 {
+      bins zero = {0};
+      bins max = {16};
+    }
+  endgroup
+  cg_stagger stagger_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && beat_taken && !line_open && !s_axis_tuser[0]) begin
+      if (s_axis_tuser[2:1] == 2'd1 && !exposure1_seen) begin
+        lag_d1 = lag;
+        lag_d2 = '1;
+        stagger_points.sample();
+      end
+      if (s_axis_tuser[2:1] == 2'd2 && !exposure2_seen) begin
+        lag_d1 = '1;
+        lag_d2 = lag;
+        stagger_points.sample();
+      end
+    end
+  end
+
+  // STREAM FAULTS
+  // A late short exposure shows as a LINE_ORDER fault that expected exposure 2 at a line of
+  // another exposure.
+  logic late_short;
+
+  covergroup cg_stream_fault;
+    cp_cause: coverpoint align_ctrl_fault.cause {
+      bins line_length = {CAUSE_LINE_LENGTH};
+      bins line_order = {CAUSE_LINE_ORDER};
+      bins exposure_index = {CAUSE_EXPOSURE_INDEX};
+      bins frame_start = {CAUSE_FRAME_START};
+      bins beat_gap = {CAUSE_BEAT_GAP};
+      bins pool_overflow = {CAUSE_POOL_OVERFLOW};
+    }
+    cp_exposure: coverpoint align_ctrl_fault.exposure {
+      bins exposure[] = {[0 : 2]};
+    }
+    cause_exposure: cross cp_cause, cp_exposure;
+    cp_short_beyond_stagger: coverpoint late_short {
+      bins seen = {1'b1};
+    }
+  endgroup
+  cg_stream_fault stream_fault_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && align_ctrl_fault.valid) begin
+      late_short = align_ctrl_fault.cause == CAUSE_LINE_ORDER && align_ctrl_fault.exposure == 2'd2
+                   && last_exposure != 2'd2;
+      stream_fault_points.sample();
+    end
+  end
+
+  // FRAME PROGRESS
+  // Counts since the last abort: accepted starts, output starts, aligner ends and frame-done
+  // events. The oldest frame in flight is frame number frames_done.
+  logic [7:0] frames_accepted;
+  logic [7:0] frames_output;
+  logic [7:0] frames_read;
+  logic [7:0] frames_done;
+  logic       abort_seen;
+  logic [7:0] out_bursts_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_accepted <= '0;
+      frames_output   <= '0;
+      frames_read     <= '0;
+      frames_done     <= '0;
+      abort_seen      <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      frames_accepted <= '0;
+      frames_output   <= '0;
+      frames_read     <= '0;
+      frames_done     <= '0;
+      abort_seen      <= 1'b1;
+    end else begin
+      if (align_ctrl_frame_start && align_ctrl_frame_accept) frames_accepted <= frames_accepted + 8'd1;
+      if (out_ctrl_sof_passed) frames_output <= frames_output + 8'd1;
+      if (align_fe_valid && fe_align_ready && align_fe_beat.mark.eof) frames_read <= frames_read + 8'd1;
+      if (ctrl_stats_frame_done) frames_done <= frames_done + 8'd1;
+    end
+  end
+
+  // Write bursts of m_out with an address issued and no B response yet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_bursts_open <= '0;
+    end else begin
+      out_bursts_open <= out_bursts_open + 8'(m_out_awvalid && m_out_awready)
+                         - 8'(m_out_bvalid && m_out_bready);
+    end
+  end
+
+  // REFERENCE BURSTS
+  logic [7:0] ref_reads_open;
+  logic [7:0] ref_addresses;
+  logic [7:0] ref_last_beats;
+  logic [7:0] ref_responses;
+  logic       ref_w_mid_burst;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_reads_open  <= '0;
+      ref_addresses   <= '0;
+      ref_last_beats  <= '0;
+      ref_responses   <= '0;
+      ref_w_mid_burst <= 1'b0;
+    end else begin
+      ref_reads_open <= ref_reads_open + 8'(m_ref_arvalid && m_ref_arready)
+                        - 8'(m_ref_rvalid && m_ref_rready && m_ref_rlast);
+      ref_addresses  <= ref_addresses + 8'(m_ref_awvalid && m_ref_awready);
+      ref_last_beats <= ref_last_beats + 8'(m_ref_wvalid && m_ref_wready && m_ref_wlast);
+      ref_responses  <= ref_responses + 8'(m_ref_bvalid && m_ref_bready);
+      if (m_ref_wvalid && m_ref_wready) ref_w_mid_burst <= !m_ref_wlast;
+    end
+  end
+
+  // ABORTS
+  logic         abort_previous;
+  frame_stage_e abort_stage;
+  logic         abort_out_writes;
+  logic         abort_ar_waiting;
+  logic         abort_r_in_flight;
+  logic         abort_aw_waiting;
+  logic         abort_w_in_flight;
+  logic         abort_b_owed;
+
+  covergroup cg_abort;
+    cp_frame_stage: coverpoint abort_stage {
+      bins before_output = {STAGE_BEFORE_OUTPUT};
+      bins mid_frame = {STAGE_MID_FRAME};
+      bins flush_rows = {STAGE_FLUSH_ROWS};
+    }
+    cp_out_writes_outstanding: coverpoint abort_out_writes {bins seen = {1'b1};}
+    cp_ref_ar_waiting: coverpoint abort_ar_waiting {bins seen = {1'b1};}
+    cp_ref_r_in_flight: coverpoint abort_r_in_flight {bins seen = {1'b1};}
+    cp_ref_aw_waiting: coverpoint abort_aw_waiting {bins seen = {1'b1};}
+    cp_ref_w_in_flight: coverpoint abort_w_in_flight {bins seen = {1'b1};}
+    cp_ref_b_owed: coverpoint abort_b_owed {bins seen = {1'b1};}
+  endgroup
+  cg_abort abort_points = new();
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_previous <= 1'b0;
+    else abort_previous <= ctrl_all_abort;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && ctrl_all_abort && !abort_previous) begin
+      if (frames_accepted == frames_done) abort_stage = STAGE_NONE;
+      else if (frames_output == frames_done) abort_stage = STAGE_BEFORE_OUTPUT;
+      else if (frames_read == frames_done) abort_stage = STAGE_MID_FRAME;
+      else abort_stage = STAGE_FLUSH_ROWS;
+      abort_out_writes  = out_bursts_open != 0;
+      abort_ar_waiting  = m_ref_arvalid && !m_ref_arready;
+      abort_r_in_flight = ref_reads_open != 0;
+      abort_aw_waiting  = m_ref_awvalid && !m_ref_awready;
+      abort_w_in_flight = ref_w_mid_burst || ref_addresses != ref_last_beats;
+      abort_b_owed      = (ref_addresses != ref_responses) && (ref_last_beats != ref_responses);
+      abort_points.sample();
+    end
+  end
+
+  // REFERENCE FALLBACK
+  logic burst_slverr;
+  logic burst_decerr;
+  logic burst_broken;
+  logic burst_flagged;
+  logic beat_broken;
+  logic beat_flagged;
+
+  always_comb begin
+    beat_broken  = 1'b0;
+    beat_flagged = 1'b0;
+    for (int unsigned word = 0; word < 4; word++) begin
+      beat_broken  |= word_broken(m_ref_rdata[32*word+:32]);
+      beat_flagged |= word_flagged(m_ref_rdata[32*word+:32]);
+    end
+  end
+
+  covergroup cg_ref_burst;
+    cp_slverr: coverpoint burst_slverr {bins seen = {1'b1};}
+    cp_decerr: coverpoint burst_decerr {bins seen = {1'b1};}
+    cp_broken_word: coverpoint burst_broken {bins seen = {1'b1};}
+    cp_flagged_word: coverpoint burst_flagged {bins seen = {1'b1};}
+  endgroup
+  cg_ref_burst ref_burst_points = new();
+
+  logic burst_slverr_q;
+  logic burst_decerr_q;
+  logic burst_broken_q;
+  logic burst_flagged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_slverr_q  <= 1'b0;
+      burst_decerr_q  <= 1'b0;
+      burst_broken_q  <= 1'b0;
+      burst_flagged_q <= 1'b0;
+    end else if (m_ref_rvalid && m_ref_rready) begin
+      burst_slverr  = burst_slverr_q || m_ref_rresp == RESP_SLVERR;
+      burst_decerr  = burst_decerr_q || m_ref_rresp == RESP_DECERR;
+      burst_broken  = burst_broken_q || beat_broken;
+      burst_flagged = burst_flagged_q || beat_flagged;
+      if (m_ref_rlast && !ctrl_all_abort) ref_burst_points.sample();
+      burst_slverr_q  <= burst_slverr && !m_ref_rlast;
+      burst_decerr_q  <= burst_decerr && !m_ref_rlast;
+      burst_broken_q  <= burst_broken && !m_ref_rlast;
+      burst_flagged_q <= burst_flagged && !m_ref_rlast;
+    end
+  end
+
+  // Columns at the frame edge: first row, first and last column of a row
+  logic       column_taken;
+  logic       column_row0;
+  logic       column_first;
+  logic       column_edge;
+  logic       column_mixed;
+  logic       column_flagged;
+  logic       edge_fallback;
+  logic       edge_flagged;
+
+  assign column_taken = ref_tnr_valid && tnr_ref_col_ready;
+  assign column_edge  = ref_tnr_col.mark.sof || column_row0 || column_first || ref_tnr_col.mark.eol;
+  assign column_mixed = ref_tnr_col.usable != '0 && ref_tnr_col.usable != '1;
+
+  always_comb begin
+    column_flagged = 1'b0;
+    for (int unsigned row = 0; row < REF_ROWS; row++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        column_flagged |= ref_tnr_col.usable[row][lane] && word_flagged(ref_tnr_col.word[row][lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_row0  <= 1'b0;
+      column_first <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      column_row0  <= 1'b0;
+      column_first <= 1'b0;
+    end else if (column_taken) begin
+      if (ref_tnr_col.mark.sof) column_row0 <= 1'b1;
+      if (ref_tnr_col.mark.eol) column_row0 <= 1'b0;
+      column_first <= ref_tnr_col.mark.eol;
+    end
+  end
+
+  covergroup cg_ref_edge;
+    cp_fallback_tile_at_edge: coverpoint edge_fallback {bins seen = {1'b1};}
+    cp_flagged_word_at_edge: coverpoint edge_flagged {bins seen = {1'b1};}
+  endgroup
+  cg_ref_edge ref_edge_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && column_taken && column_edge && !ctrl_all_abort) begin
+      edge_fallback = column_mixed;
+      edge_flagged  = column_flagged;
+      ref_edge_points.sample();
+    end
+  end
+
+  // HISTOGRAM
+  logic pair_one_bin;
+
+  covergroup cg_histogram;
+    cp_both_pixels_one_bin: coverpoint pair_one_bin {bins seen = {1'b1};}
+  endgroup
+  cg_histogram histogram_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && tone_stats_valid) begin
+      pair_one_bin = hist_bin(tone_stats_beat.px[0]) == hist_bin(tone_stats_beat.px[1]);
+      histogram_points.sample();
+    end
+  end
+
+  // BUS TIMEOUTS
+  covergroup cg_bus_timeout_out;
+    cp_channel: coverpoint out_ctrl_timeout_fault.line {
+      bins aw = {0};
+      bins w = {1};
+      bins b = {2};
+    }
+  endgroup
+  cg_bus_timeout_out bus_timeout_out_points = new();
+
+  covergroup cg_bus_timeout_ref;
+    cp_channel: coverpoint ref_ctrl_timeout_fault.line {
+      bins aw = {0};
+      bins w = {1};
+      bins b = {2};
+      bins ar = {3};
+      bins r = {4};
+    }
+  endgroup
+  cg_bus_timeout_ref bus_timeout_ref_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && out_ctrl_timeout_fault.valid) bus_timeout_out_points.sample();
+    if (rst_n && ref_ctrl_timeout_fault.valid) bus_timeout_ref_points.sample();
+  end
+
+  // FRAME SETTINGS
+  // Sampled a few cycles after the start pulse, when the context that the start filled holds.
+  localparam int unsigned SETTLE_CYCLES = 4;
+
+  logic [SETTLE_CYCLES-1:0] start_delay;
+  stamp_t                   start_stamp;
+  logic                     start_seen;
+  frame_cfg_t               previous_frame;
+  align_cfg_t               previous_align;
+  logic                     previous_tnr;
+  logic [TABLES-1:0]        previous_bank;
+  logic                     start_after_abort;
+  logic                     size_change;
+  logic                     stagger_change;
+  logic                     tnr_change;
+  logic                     bank_change;
+  logic                     context_index;
+  logic                     no_history_after_abort;
+  frame_cfg_t               start_frame;
+
+  assign start_frame = regs_all_frame[start_stamp.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_delay <= '0;
+      start_stamp <= '0;
+    end else begin
+      start_delay <= {start_delay[SETTLE_CYCLES-2:0], ctrl_ref_valid};
+      if (ctrl_ref_valid) start_stamp <= ctrl_ref_stamp;
+    end
+  end
+
+  covergroup cg_settings;
+    cp_context: coverpoint context_index {bins context_index[] = {0, 1};}
+    cp_size_change: coverpoint size_change {bins seen = {1'b1};}
+    cp_stagger_change: coverpoint stagger_change {bins seen = {1'b1};}
+    cp_tnr_enable_change: coverpoint tnr_change {bins seen = {1'b1};}
+    cp_table_bank_change: coverpoint bank_change {bins seen = {1'b1};}
+    cp_no_history_after_abort: coverpoint no_history_after_abort {bins seen = {1'b1};}
+  endgroup
+  cg_settings settings_points = new();
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen        <= 1'b0;
+      start_after_abort <= 1'b0;
+      previous_frame    <= '0;
+      previous_align    <= '0;
+      previous_tnr      <= 1'b0;
+      previous_bank     <= '0;
+    end else begin
+      if (ctrl_all_abort) start_after_abort <= 1'b1;
+      if (start_delay[SETTLE_CYCLES-1]) begin
+        context_index  = start_stamp.ctx;
+        size_change    = start_seen && (start_frame.width != previous_frame.width
+                                        || start_frame.height != previous_frame.height);
+        stagger_change = start_seen && (regs_align_cfg[start_stamp.ctx].d1 != previous_align.d1
+                                        || regs_align_cfg[start_stamp.ctx].d2 != previous_align.d2);
+        tnr_change     = start_seen && regs_tnr_cfg[start_stamp.ctx].enable != previous_tnr;
+        bank_change    = start_seen && start_stamp.bank != previous_bank;
+        no_history_after_abort = start_after_abort && start_stamp.no_history
+                                 && regs_tnr_cfg[start_stamp.ctx].enable;
+        settings_points.sample();
+        start_seen        <= 1'b1;
+        start_after_abort <= 1'b0;
+        previous_frame    <= start_frame;
+        previous_align    <= regs_align_cfg[start_stamp.ctx];
+        previous_tnr      <= regs_tnr_cfg[start_stamp.ctx].enable;
+        previous_bank     <= start_stamp.bank;
+      end
+    end
+  end
+
+  // CORNER CASES
+  // Long exposure at full scale with the short one at zero in the same merged pixel
+  logic saturated_long_dark_short;
+
+  always_comb begin
+    saturated_long_dark_short = 1'b0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      saturated_long_dark_short |= align_fe_beat.px[0][lane].value == '1
+                                   && align_fe_beat.px[2][lane].value == '0
+                                   && !align_fe_beat.px[0][lane].flag && !align_fe_beat.px[2][lane].flag;
+    end
+  end
+
+  // Ghost fallbacks in one frame on both sides of merged row D2, where the short exposure
+  // starts to arrive.
+  row_t merge_row;
+  logic ghost_above;
+  logic ghost_below;
+  logic ghost_across;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_row   <= '0;
+      ghost_above <= 1'b0;
+      ghost_below <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      merge_row   <= '0;
+      ghost_above <= 1'b0;
+      ghost_below <= 1'b0;
+    end else begin
+      if (merge_tnr_valid && tnr_merge_ready && merge_tnr_beat.mark.sof) begin
+        merge_row   <= '0;
+        ghost_above <= 1'b0;
+        ghost_below <= 1'b0;
+      end else if (merge_tnr_valid && tnr_merge_ready && merge_tnr_beat.mark.eol) begin
+        merge_row <= merge_row + row_t'(1);
+      end
+      if (merge_regs_ghost != '0 && stagger_d2 != '0) begin
+        if (32'(merge_row) + 1 < 32'(stagger_d2)) ghost_above <= 1'b1;
+        if (32'(merge_row) > 32'(stagger_d2)) ghost_below <= 1'b1;
+      end
+    end
+  end
+
+  assign ghost_across = ghost_above && ghost_below;
+
+  covergroup cg_corner;
+    cp_long_saturated_short_zero: coverpoint saturated_long_dark_short {bins seen = {1'b1};}
+    cp_ghost_across_stagger: coverpoint ghost_across {bins seen = {1'b1};}
+  endgroup
+  cg_corner corner_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && ((align_fe_valid && fe_align_ready) || (merge_tnr_valid && tnr_merge_ready))) begin
+      corner_points.sample();
+    end
+  end
+
+endmodule
+
+bind da_top tb_cover u_cover (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .s_axis_tdata           (s_axis_tdata),
+    .s_axis_tuser           (s_axis_tuser),
+    .s_axis_tlast           (s_axis_tlast),
+    .s_axis_tvalid          (s_axis_tvalid),
+    .s_axis_tready          (s_axis_tready),
+    .m_out_awvalid          (m_out_awvalid),
+    .m_out_awready          (m_out_awready),
+    .m_out_wvalid           (m_out_wvalid),
+    .m_out_wready           (m_out_wready),
+    .m_out_wlast            (m_out_wlast),
+    .m_out_bvalid           (m_out_bvalid),
+    .m_out_bready           (m_out_bready),
+    .m_ref_awvalid          (m_ref_awvalid),
+    .m_ref_awready          (m_ref_awready),
+    .m_ref_wvalid           (m_ref_wvalid),
+    .m_ref_wready           (m_ref_wready),
+    .m_ref_wlast            (m_ref_wlast),
+    .m_ref_bvalid           (m_ref_bvalid),
+    .m_ref_bready           (m_ref_bready),
+    .m_ref_arvalid          (m_ref_arvalid),
+    .m_ref_arready          (m_ref_arready),
+    .m_ref_rvalid           (m_ref_rvalid),
+    .m_ref_rready           (m_ref_rready),
+    .m_ref_rlast            (m_ref_rlast),
+    .m_ref_rresp            (m_ref_rresp),
+    .m_ref_rdata            (m_ref_rdata),
+    .ctrl_all_abort         (ctrl_all_abort),
+    .align_ctrl_fault       (align_ctrl_fault),
+    .align_ctrl_frame_start (align_ctrl_frame_start),
+    .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .align_fe_valid         (align_fe_valid),
+    .fe_align_ready         (fe_align_ready),
+    .align_fe_beat          (align_fe_beat),
+    .merge_tnr_valid        (merge_tnr_valid),
+    .tnr_merge_ready        (tnr_merge_ready),
+    .merge_tnr_beat         (merge_tnr_beat),
+    .merge_regs_ghost       (merge_regs_ghost),
+    .ref_tnr_valid          (ref_tnr_valid),
+    .tnr_ref_col_ready      (tnr_ref_col_ready),
+    .ref_tnr_col            (ref_tnr_col),
+    .ctrl_ref_valid         (ctrl_ref_valid),
+    .ctrl_ref_stamp         (ctrl_ref_stamp),
+    .regs_all_frame         (regs_all_frame),
+    .regs_align_cfg         (regs_align_cfg),
+    .regs_tnr_cfg           (regs_tnr_cfg),
+    .tone_stats_valid       (tone_stats_valid),
+    .tone_stats_beat        (tone_stats_beat),
+    .out_ctrl_sof_passed    (out_ctrl_sof_passed),
+    .ctrl_stats_frame_done  (ctrl_stats_frame_done),
+    .out_ctrl_timeout_fault (out_ctrl_timeout_fault),
+    .ref_ctrl_timeout_fault (ref_ctrl_timeout_fault)
+);

@@ -12,7 +12,7 @@ waivers=$here/waivers.tsv
 TIMEOUT_SLACK=900
 EQUIV_TIMEOUT=900
 MAX_WAIVERS=2
-BUILD_JOBS=2
+BUILD_JOBS=1
 
 # Copies share one compiler cache, so a copy compiles little more than the mutated unit.
 OBJCACHE=
@@ -28,7 +28,8 @@ row_field() {
 }
 
 # Runs one make target in a tree, with the environment of an outer make removed.
-# Several copies build at once, so each compiles with two jobs.
+# One copy per core, each compiling with one job, keeps every core busy through the
+# serial steps of a copy (tree copy, verilation, the test run).
 run_target() {
   local tree=$1 target_build=$2 target=$3 limit=$4 log=$5
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u REPO -u BUILD \
@@ -100,7 +101,7 @@ if [ "${1:-}" = "--one" ]; then
 fi
 
 # SETTINGS
-jobs=$(($(nproc) / 2))
+jobs=$(nproc)
 [ "$jobs" -ge 1 ] || jobs=1
 units_file=""
 while getopts "j:u:" option; do

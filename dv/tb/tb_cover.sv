@@ -596,15 +596,20 @@ module tb_cover
 
   assign ghost_across = ghost_above && ghost_below;
 
-  covergroup cg_corner;
+  covergroup cg_corner_pixel;
     cp_long_saturated_short_zero: coverpoint saturated_long_dark_short {bins seen = {1'b1};}
+  endgroup
+  cg_corner_pixel corner_pixel_points = new();
+
+  covergroup cg_corner_frame;
     cp_ghost_across_stagger: coverpoint ghost_across {bins seen = {1'b1};}
   endgroup
-  cg_corner corner_points = new();
+  cg_corner_frame corner_frame_points = new();
 
   always_ff @(posedge clk) begin
-    if (rst_n && ((align_fe_valid && fe_align_ready) || (merge_tnr_valid && tnr_merge_ready))) begin
-      corner_points.sample();
+    if (rst_n && align_fe_valid && fe_align_ready) corner_pixel_points.sample();
+    if (rst_n && merge_tnr_valid && tnr_merge_ready && merge_tnr_beat.mark.eof && !ctrl_all_abort) begin
+      corner_frame_points.sample();
     end
   end
 

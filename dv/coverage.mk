@@ -14,6 +14,9 @@ $(shell mkdir -p $(BUILD) && { [ "$$(cat $(COVERAGE_STAMP) 2>/dev/null)" = "$(CO
 $(ALIGN_BIN) $(FE_BIN) $(MERGE_BIN) $(TONE_BIN) $(OUT_BIN) $(REF_BIN) $(SPATIAL_BIN) $(STATS_BIN) \
   $(TNR_BIN): $(COVERAGE_STAMP)
 
+# The simulation of the proof harnesses adds nothing to the report, so it runs without counters.
+formal_sim: FORMAL_VERILATOR := $(filter-out --coverage-line,$(FORMAL_VERILATOR))
+
 # UNIT RUNS
 run_name = run$(subst =,-,$(subst +,_,$(1)))
 

@@ -57,6 +57,7 @@ module tb_cover
     input frame_cfg_t      [1:0] regs_all_frame,
     input align_cfg_t      [1:0] regs_align_cfg,
     input tnr_cfg_t        [1:0] regs_tnr_cfg,
+    input fe_cfg_t         [1:0] regs_fe_cfg,
     input logic                  tone_stats_valid,
     input rgb_beat_t             tone_stats_beat,
     input logic                  out_ctrl_sof_passed,
@@ -551,15 +552,34 @@ module tb_cover
   end
 
   // CORNER CASES
-  // Long exposure at full scale with the short one at zero in the same merged pixel
+  // Long exposure at or above its white level with the short one at or below its black level
+  // in the same merged pixel
+  logic align_ctx;
+  logic align_row_odd;
+  logic beat_ctx;
+  logic beat_row_odd;
   logic saturated_long_dark_short;
+
+  assign beat_ctx     = align_fe_beat.mark.sof ? align_fe_beat.stamp.ctx : align_ctx;
+  assign beat_row_odd = align_fe_beat.mark.sof ? 1'b0 : align_row_odd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_ctx     <= 1'b0;
+      align_row_odd <= 1'b0;
+    end else if (align_fe_valid && fe_align_ready) begin
+      align_ctx     <= beat_ctx;
+      align_row_odd <= beat_row_odd ^ align_fe_beat.mark.eol;
+    end
+  end
 
   always_comb begin
     saturated_long_dark_short = 1'b0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      saturated_long_dark_short |= align_fe_beat.px[0][lane].value == '1
-                                   && align_fe_beat.px[2][lane].value == '0
-                                   && !align_fe_beat.px[0][lane].flag && !align_fe_beat.px[2][lane].flag;
+      saturated_long_dark_short |=
+          align_fe_beat.px[0][lane].value >= regs_fe_cfg[beat_ctx].white[0]
+          && align_fe_beat.px[2][lane].value <= regs_fe_cfg[beat_ctx].black[2][{beat_row_odd, lane[0]}]
+          && !align_fe_beat.px[0][lane].flag && !align_fe_beat.px[2][lane].flag;
     end
   end
 
@@ -663,6 +683,7 @@ bind da_top tb_cover u_cover (
     .regs_all_frame         (regs_all_frame),
     .regs_align_cfg         (regs_align_cfg),
     .regs_tnr_cfg           (regs_tnr_cfg),
+    .regs_fe_cfg            (regs_fe_cfg),
     .tone_stats_valid       (tone_stats_valid),
     .tone_stats_beat        (tone_stats_beat),
     .out_ctrl_sof_passed    (out_ctrl_sof_passed),

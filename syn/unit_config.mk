@@ -32,6 +32,11 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a small margin, because the fast corner is timed after extraction
 export HOLD_SLACK_MARGIN ?= 10
 
+# The temporal denoiser missed hold at BC by 1.6 ps after routing with 10 ps
+ifeq ($(UNIT),tnr)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # HOOKS
 export PRE_CTS_TCL          = $(REPO)/syn/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/final_checks.tcl

@@ -257,3 +257,28 @@ bind da_ref_read da_ref_read_checker u_ref_read_checker (
     .m_ref_rready  (m_ref_rready),
     .m_ref_rlast   (m_ref_rlast)
 );
+
+// Tile cache: the row-select register follows the read one cycle later, from the first cycle after reset.
+module da_ref_cache_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic read_valid,
+    input logic ram_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  assert property (ram_valid == $past(read_valid))
+  else $error("da_ref_cache %m: row select out of step with the read");
+
+endmodule
+
+bind da_ref_cache da_ref_cache_checker u_ref_cache_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .read_valid(read_valid),
+    .ram_valid (ram_valid)
+);

@@ -11,7 +11,10 @@ module da_window_checker #(
     input logic gap,
     input logic out_room,
     input logic out_reserve,
-    input logic col_early_valid
+    input logic col_early_valid,
+    input logic flushing,
+    input logic flush_count_zero,
+    input logic issue_flush_zero
 );
 
   default clocking cb @(posedge clk);
@@ -28,6 +31,15 @@ module da_window_checker #(
   assert property (gap |-> !issue)
   else $error("da_window %m: beat issued in the idle cycle after a row end");
 
+  // FLUSH STATE
+  // Rows of the frame carry flush number 0, and the beat count of the
+  // generated rows rests at 0 outside them.
+  assert property (issue && !flushing |-> issue_flush_zero)
+  else $error("da_window %m: row of the frame issued with a flush number");
+
+  assert property (!flushing |-> flush_count_zero)
+  else $error("da_window %m: flush beat count away from 0 outside the generated rows");
+
   // CREDITS
   assert property (out_reserve |-> out_room)
   else $error("da_window %m: window issued without a free credit");
@@ -42,14 +54,17 @@ endmodule
 bind da_window da_window_checker #(
     .COLUMN_LEAD(COLUMN_LEAD)
 ) u_window_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (clear),
-    .vert_valid     (vert_valid),
-    .tail_pending   (tail_pending),
-    .issue          (issue),
-    .gap            (gap),
-    .out_room       (out_room),
-    .out_reserve    (out_reserve),
-    .col_early_valid(col_early_valid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (clear),
+    .vert_valid      (vert_valid),
+    .tail_pending    (tail_pending),
+    .issue           (issue),
+    .gap             (gap),
+    .out_room        (out_room),
+    .out_reserve     (out_reserve),
+    .col_early_valid (col_early_valid),
+    .flushing        (flushing),
+    .flush_count_zero(flush_count == '0),
+    .issue_flush_zero(issue_side.flush == '0)
 );

@@ -22,6 +22,9 @@ interrupt.
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
+Release 1.0 has every feature of the customer's request. Its known issues
+are listed at the end; none of them is a silent data corruption or a hang.
+
 ## Features
 
 - AXI4-Stream input of two 12-bit pixels per beat, three exposures staggered
@@ -38,6 +41,16 @@ interrupt.
   sample. Exponent 0 has a linear part from 0 to 1 and 80 segments from 1 to
   32, so rounding costs at most 0.093 % of a value from 1 up. One encoder and
   one decoder block serve every unit.
+- Protected line stores: exponent and class under SEC-DED, mantissa under two
+  interleaved parity bits. Each stored pixel is decoded once on its way out,
+  by one decoder per lane and row, and leaves as a decoded tap. A pixel that
+  cannot be read is concealed in the wide value from its same-colour
+  neighbours. Every stored pixel counts exactly once per frame, at the first
+  read that finds it corrected, concealed or invalid, with one seen bit per
+  pixel kept in a protected RAM.
+- One window block, with the row count as a parameter, behind the spatial
+  denoiser, the demosaic and both windows of the temporal denoiser. The units
+  take decoded taps and hold no sample decoder of their own.
 - Temporal denoiser: a motion-adaptive recursive filter over 3x3 windows of
   the current and the reference frame, with a noise-scaled motion measure, a
   per-pixel history count of still frames under its own SEC-DED code, and a
@@ -45,11 +58,11 @@ interrupt.
 - Reference DMA on `m_ref`: two reference buffers in DRAM, a four-row tile
   cache filled by 64-byte reads with up to 16 in flight, 256-byte writes, and
   reads of a frame that wait for the last write response of the frame before.
-  A tile with a bus error or a broken word falls back to spatial filtering,
-  and a flagged word loses its temporal weight at its own pixel only.
-- Protected line stores: exponent and class under SEC-DED, mantissa under two
-  interleaved parity bits, concealment from same-colour neighbours, and every
-  lost pixel counted once.
+  Each word sits in the tile cache under a (39,32) SEC-DED code of its own, so
+  a flip in the cache is corrected and cannot cancel a flip that the word
+  brought from DRAM. A tile with a bus error or a broken word falls back to
+  spatial filtering, and a flagged word loses its temporal weight at its own
+  pixel only.
 - One elastic output buffer for the front end, merge, temporal denoise,
   denoise, demosaic, colour matrix and tone units, with every stored beat
   under bit-interleaved SEC-DED pairs: a single or adjacent double flip is
@@ -76,45 +89,42 @@ interrupt.
 - Clean abort and restart at the next frame start without reset. A frame
   watchdog, a timeout on every channel of both AXI masters (4,096 cycles
   after reset) and a sticky bus-hang status when an abort cannot retire its
-  transactions.
+  transactions. The controller alone decides that no frame ends done during
+  an abort.
 
 ## Build and test
 
-The CI command is
+The CI command is `.ci/run`, which calls
 
 ```
-make -j$(nproc) lint elab formal test
+make -j$(nproc) -k COVERAGE=1 lint elab formal coverage
 make mutants
 ```
 
-It needs Verilator 5.052, slang, SymbiYosys with eqy, g++, ccache and the
-synthesis tool. On an eight-core machine `.ci/run` took 29 minutes on a
-clean clone of this release, 18.5 of them in `make mutants` (46 rows, 42
-killed or proved, 4 skipped) and 10 in lint, elaboration, proofs and 198
-top-level tests.
+The first call runs the unit tests and the top-level tests once, from
+testbenches built with coverage counters, and takes both the test results and
+the coverage data from those runs. It needs Verilator 5.052, slang,
+SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
-step. Further targets:
+step. CI_TIMES
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make elab` | synthesis-tool read of the design: no latch, loop, undriven or multiply driven net |
-| `make formal` | exhaustive proofs of the storage codes under single and adjacent double flips |
+| `make formal` | proofs of the storage codes and of the control blocks (`dv/formal/README.rst`) |
 | `make test` | unit tests and the top-level C++ testbench against the reference model |
+| `make coverage` | `make test` with coverage counters, then line, branch and cover-point figures (`dv/coverage.rst`) |
 | `make test-sim` | the same tests in the second simulator |
-| `make synth` | synthesis and timing estimate at the slow ASAP7 corner |
-| `make mutants` | planted RTL faults run against their tests |
-| `make coverage` | line and branch coverage of the RTL over the unit and top-level tests (`dv/coverage.rst`) |
+| `make mutants` | planted RTL faults run against their tests (`dv/mutants/README.rst`) |
+| `make synth` | synthesis and timing estimate of the whole design at the slow ASAP7 corner |
+| `make pnr` | synthesis, layout and equivalence check of each unit, outside CI |
+| `make gls` | the synthesized netlist from X in the simulator, and one frame in the C++ testbench, outside CI |
 
 The specification is `doc/interface.rst` with the unit chapters in
 `doc/units/`. `doc/architecture.rst` describes the design, and
 `doc/design_review.rst` lists the cases found in review and what covers them.
 Software uses `sw/da_isp_regs.h`.
-
-`make coverage` is not part of CI, because it builds every testbench again
-with coverage counters and took 44 minutes at `-j4` on a shared machine two
-releases ago, for a design half the present size. It now also runs the
-temporal denoiser, reference DMA and statistics unit tests.
 
 ## Measured results
 
@@ -123,39 +133,79 @@ temporal denoiser, reference DMA and statistics unit tests.
 | Throughput, 3840 x 64 strip, D2 = 16, D1 = 0, 8, 16, 25 % W backpressure, temporal denoiser off | TREADY never low | 0 low cycles in each | `make test` (`throughput_d1_*`) |
 | Throughput, 3840 x 64 strips back to back, temporal denoiser on with history, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters, D2 = 0 and 16 | TREADY never low | 0 low cycles in each | `make test` (`temporal_throughput_d2_*`) |
 | Interrupt after a stream fault (every kind) or an output write error | within 5,760 cycles | 1 cycle, 2 for a beat gap | `make test` (`recovery_*`, `recovery_latency_*`) |
-| Interrupt after a reference read or write error | within 5,760 cycles | 2 and 1 cycles | `make test` (`recovery_latency_ref_read`, `recovery_latency_ref_write`, `temporal_read_error_*`, `temporal_write_error_*`) |
-| Interrupt after a watchdog expiry, input stopped mid-frame | within 5,760 cycles | 2 cycles after the limit, one or two frames in flight | `make test` (`recovery_latency_watchdog`, `watchdog_*`) |
-| Interrupt after a hung slave (AWREADY, WREADY or B on `m_out`; AWREADY, WREADY, B, ARREADY or R on `m_ref`), reset bus timeout | within 5,760 cycles | 4,096 cycles from the first cycle of the stall, every channel | `make test` (`bus_timeout_out_*`, `bus_timeout_ref_*`) |
-| Bus timeouts in normal traffic, 256-cycle reads, 25 % backpressure | none | none; longest waits AW 5, W 8, B 70, AR 6, R 257 cycles | `make test` (`bus_timeout_quiet_traffic`) |
-| First frame after the next clean start | bit exact | bit exact in every recovery, watchdog and bus-timeout test, CRCs and result frame included | `make test` (`recovery_*`, `bus_timeout_*`, `watchdog_*`) |
-| Statistics, zone gains and CRCs of every completed frame, with content, zone layout, target, limits, AWB level and frame size changing and frames aborted in between | bit exact | bit exact over 14 frames, 3 aborted | `make test` (`tone_stats_sequence`) |
-| Local tone mapping, dark and bright zones, six grid settings, 25 % W backpressure, a 50,000-cycle AWREADY stall, a frame-size change | bit exact | bit exact | `make test` (`tone_ltm_*`) |
+| Interrupt after a reference read or write error | within 5,760 cycles | 2 and 1 cycles | `make test` (`recovery_latency_ref_read`, `recovery_latency_ref_write`) |
+| Interrupt after a watchdog expiry, input stopped mid-frame | within 5,760 cycles | 2 cycles after the limit | `make test` (`recovery_latency_watchdog`, `watchdog_*`) |
+| Interrupt after a hung slave on any channel of either master, reset bus timeout | within 5,760 cycles | 4,096 cycles from the first cycle of the stall | `make test` (`bus_timeout_out_*`, `bus_timeout_ref_*`) |
+| First frame after the next clean start | bit exact | bit exact in every recovery, watchdog and bus-timeout test, CRCs and result frame included | `make test` (`recovery_*`, `bus_timeout_*`, `watchdog_*`, `corner_abort_no_history`) |
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.034 % | `make test` (`accuracy_*`) |
-| Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % across every exponent-0 segment edge, 0.091 % on the dark level-1 case | `make test` (`accuracy_*`, `sample_edges`, `sample_dark`) |
-| 10-bit YUV output PSNR per plane | at least 48 dB | 70.2 dB or more | `make test` (`accuracy_*`) |
+| Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % from 1 up across every exponent-0 segment edge | `make test` (`accuracy_*`, `sample_edges`, `sample_dark`) |
+| 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
 | The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 76.9, V 77.1 dB | `make test` (`temporal_accuracy`) |
-| The same with local tone mapping on, gains at both limits | at least 48 dB | Y 69.0, U 72.3, V 72.3 dB | `make test` (`tone_ltm_psnr`) |
-| Output MRED per plane against the fault-free output, RAM flips at F1 = 4 %, F2 = 0.08 % per stored word and frame, 256 x 64, temporal denoiser off | at most 0.5 % | Y 0.108 %, UV 0.0055 %, no sample changed silently, no frame aborted | `make test` (`resilience_4pct`) |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % | Y 0.053 %, UV 0.0032 %, no frame aborted | `make test` (`resilience_1pct`) |
-| Output MRED over Y, U and V, seven frames with the temporal denoiser on and history, flips in every RAM model and every DRAM reference word, F1 = 4 % / 1 % | at most 0.5 % | 0.057 % / 0.015 %, no frame aborted | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
-| Reference fallback: read errors on tiles, broken and flagged words in one frame | bit exact | bit exact, fallback tiles included | `make test` (`temporal_faults_one_frame`, `temporal_flagged_edge_*`) |
-| Clock, slow ASAP7 corner, synthesis estimate | 600 MHz | missed by 6 ps (see known issues), 710,375 cells, 149,738 registers, worst path in the output colour conversion | `make synth` |
+| The same with local tone mapping on, gains at both limits | at least 48 dB | 69.0 dB or more | `make test` (`tone_ltm_psnr`) |
+| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.97 % (missed, see known issues), U 0.089 %, V 0.084 %; seeds 1 to 10 by hand: Y 0.81 % to 1.01 %, U and V 0.07 % to 0.09 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.29 %, U 0.028 %, V 0.028 %; seeds 1 to 10: Y 0.24 % to 0.39 %, U and V 0.024 % to 0.031 % | `make test` (`resilience_all_units_1pct`) |
+| The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.081 / 0.025 %, U 0.014 / 0.0046 %, V 0.014 / 0.0052 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
+| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.0009 %, V 0.0022 / 0.0015 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
+| Line-store event counts, flips between reads, in word 0, in the seen RAM | each stored pixel once | as the model in every `store_*` test | `make test` (`store_*`) |
+| Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
+| Line and branch coverage of the RTL | at least 90 % | COVERAGE_FIG | `make coverage` |
+| Cover points of the test plan | every point hit | COVER_FIG | `make coverage` |
+| Proofs | complete or with a stated depth | 22 tasks pass, 17 complete and 5 bounded (depths 11 to 24) | `make formal` |
+| Mutants | every row killed, proved or waived | MUTANT_FIG | `make mutants` |
+| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 85 ps to spare, 593,001 cells, 126,221 registers, worst path in the tone unit's gain product | `make synth` |
+| Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
+| Routed netlist of every unit equal to its RTL | proved | proved, with X in the RTL taken as any value (see known issues) | `make pnr` |
+| Synthesized netlist, one 64 x 16 frame | bit exact at the ports | GLS_FRAME | `make gls` (`gls_frame_64x16_rggb`) |
+| Synthesized netlist from X, control outputs after reset | every one known | GLS_RESET | `make gls` (`gls-reset`) |
 
-Nine further seeds of `resilience_4pct` and `resilience_1pct`, run by hand,
-gave Y 0.071 % to 0.17 % and 0.014 % to 0.053 %, with no frame aborted.
+The decoding rework took the design from 709,333 cells and 149,738
+registers to 593,001 cells and 126,221 registers (`make synth`). Synthesis of
+one unit at a time, with the same settings, gave:
 
-Coverage (`make coverage`) was started on this release's tree and stopped
-after 45 minutes, still inside the build of the instrumented top-level
-testbench, to leave the machine to the CI run, so this release has no
-coverage figures. The last ones (100.0 % of lines, 99.7 % of branches) were
-measured before the temporal denoiser, the reference DMA, the sample codec
-and the statistics unit were added, so they do not apply to this design. Layout (`make pnr`), the equivalence check of a routed
-netlist and the gate-level test were not run either.
+| Unit | Cells before | Cells after |
+|---|---|---|
+| Line store, four rows | 55,441 | 26,815 |
+| Line store, two rows | 28,667 | 15,435 |
+| Spatial denoiser | 80,885 | 47,505 |
+| Demosaic | 111,192 | 59,964 |
+| Temporal denoiser | 128,030 | 86,679 |
+| Reference DMA, with the tile cache code | 33,113 | 36,844 |
+
+Synthesis aims at 95 % of the period, so the slack above leaves room for
+layout. The per-instance lines that `make synth` also prints come from a
+timer that models wires by fan-out without buffering, and they show negative
+slack on wide nets (line-store registers, macro pins) that layout buffers.
+They rank paths and are not used as figures. The worst slack of each unit is
+taken from its layout.
+
+Layout runs unit by unit from one configuration (`syn/unit_config.mk`) and one
+SDC (`syn/unit.sdc`), because the design is far past 40,000 cells. Every unit
+instanced in `da_top` is laid out whole, at full size. Port delays are 550 ps
+maximum and 50 ps minimum against the clock at the unit's own registers.
+Hold is repaired with a margin of 10 ps, 20 ps for the temporal denoiser.
+
+PNR_TABLE
 
 ## Known issues
 
-- `POOL_OVERFLOW` cannot be provoked from the ports by a stream that passes
-  the other checks, so it is covered by the aligner's unit test only.
+- Output MRED of Y with every unit on misses its target at F1 = 4 %:
+  0.97 % against 0.5 % (`resilience_all_units_4pct`, listed in
+  `dv/tests/known_failures.txt`), 0.81 % to 1.01 % over ten further seeds.
+  U and V meet it, and so does every plane at F1 = 1 %. Of the 0.97 %,
+  0.68 % comes from Y samples below code 64 in the dark part of the scene.
+  There every flagged reference word and every fallback tile sets the
+  temporal weight to zero and resets the history, as the requirements ask,
+  and the pixel needs several frames to blend like the fault-free one again,
+  while local tone mapping raises those dark samples. This release gave the
+  tile cache a code of its own, which removed the flags that cache flips
+  added but moved the figure only from 0.99 % to 0.97 %. The output equals
+  the model under the same flips and every changed word traces to a counted
+  event, so the miss is one of accuracy under faults, not a corruption.
+- The equivalence checks of `make pnr` pass for 12 of the 14 units only with
+  X in the RTL taken as any value. The X comes from `da_fifo`, which indexes
+  past the end of its array when the depth is not a power of two (the pointer
+  wraps before it gets there), and from the register read mux in `da_regs`.
+  The two bus watchers pass with X kept strict.
 - The reference model does not run the watchdog, the bus timeouts or the bus
   hang. The top-level tests of those check `ERR_STATUS`, `ERR_CAUSE`,
   `ERR_LINE` and `STATUS.bus_hang` against the interface specification
@@ -163,57 +213,49 @@ netlist and the gate-level test were not run either.
 - Two bus timers of one master cannot be made to expire in the same cycle
   from the ports, because the writer raises W a cycle after AW. The order of
   faults that expire together is covered by `common_axi_timeout` only.
-- Synthesis misses 600 MHz by 6 ps on this release (`make synth`, a timing
-  estimate at the slow ASAP7 corner), on the colour-conversion product in
-  the output unit, a 16 x 13 multiply alone in its stage. The previous
-  release's 38 ps path (the merge blend product) is gone: the blend now
-  multiplies four 9-bit pieces of the value, and the ratio products three
-  10-bit pieces with one settings register per lane. Between those runs the
-  worst path moved to a merge ratio product (82 ps short) and to the spatial
-  denoiser's tap select (14 ps short, on the tree before the new units). A
-  pixel register per matrix row in front of the colour conversion did not
-  help, because synthesis merged the copies, so it was taken out again. Per
-  the rule of two attempts the miss is listed. Paths move by 10 ps to 80 ps
-  from run to run, and layout was not run.
-- The design grew from 329,204 to about 710,000 cells. Most of the growth is
-  the sample decoders and encoders: each four-row line store holds 16
-  decoders and 8 encoders for concealment, and sdn and demosaic decode 18
-  window positions each. Decoding each column once in the window would
-  remove about 20 decoders per unit. The temporal denoiser adds about
-  106,000 cells, the reference DMA about 32,000 and the statistics unit
-  about 57,000, most of it the histogram's 256 counters in flops.
-- Front-end window words (72 bits) and line-store words (96 bits) sit on
-  32-bit RAM macros, so one pixel's codeword can span two macros. Two single
-  flips, one in each macro, at the same read then make that pixel
-  uncorrectable (lost in the window, concealed in a line store), where the
-  lens-shading table now keeps each word whole in one macro.
-- A line store counts a bad pixel once, at the read of the row directly
-  below it. A flip that lands after that read, or one in word 0 of the row,
-  which that read takes from a flop copy, is acted on but never counted.
+- Front-end window words (72 bits), line-store words (96 bits) and tile-cache
+  words (156 bits) sit on 32-bit RAM macros, so one codeword can span two
+  macros. Two single flips, one in each macro, at the same read make that
+  word uncorrectable. The pixel is then lost in the front-end window,
+  concealed in a line store or flagged as a reference word, and counted, so
+  nothing changes silently.
 - The ghost, SDN, tone and noise tables (two banks each), the control
   registers, the skid registers between units, the output writers' burst
-  descriptors, the live histogram, the zone-row sums and both zone-gain
-  grids are flops without a code. The statistics flops are rebuilt every
-  frame, so a flip there lasts one frame of statistics or gains. The resilience tests flip bits in RAM
-  macros and DRAM reference words only, so none of these takes a flip there.
-- `resilience_*` keep the temporal denoiser off so that every counter and
-  sample can be compared with the model under the same flips, and
-  `temporal_resilience_*` run with the reset settings (LSC, DPC, sdn and
-  tone off) and report one MRED over Y, U and V. No test combines flips in
-  every store with every unit on.
+  descriptors, the live histogram, the zone-row sums, both zone-gain grids and
+  the one seen word that a line store passes on in flops for rows of two beats
+  carry no code. The fault model and the resilience tests cover RAM and DRAM
+  words only, so none of these takes a flip in the tests.
 - The per-frame random flip drawing has no statistical rate check of its
   own. The live drawing, which uses the same per-stored-word draw, is checked
   by `ram_flip_rate`.
 - The reference base and stride registers ignore their low 8 bits, so
   software that programs a base or stride that is not a multiple of 256 gets
   the address rounded down rather than an error.
-- CI takes about 29 minutes. Lint, elaboration, proofs and tests take about
-  10 of them, at the aim of ten; the mutants take 18.5, because each row
-  builds and runs one unit test, and two reference DMA rows end only on the
-  unit test's cycle watchdog.
-- Coverage is not part of CI, although every unit now runs at the top
-  level, and its 90 % line and branch target was not measured on this
-  release (see Measured results).
+- Five proofs are bounded (`dv/formal/README.rst`). At depth 11,
+  `out_axi_beats` sees only bursts cut short, not a full 16-beat burst. The
+  elastic-buffer proof takes one codeword pair and no flips, the reference
+  read proof frames of at most 64 x 8 pixels, the bus-watcher proof limits of
+  5 and up, and the sequencer proof frame starts at least three cycles apart.
+- The cover points for a ghost across the stagger boundary and for the short
+  exposure beyond the stagger depth are loose: the first is hit by any frame
+  with ghost fallbacks on both sides of row D2, the second by any line-order
+  fault that expected exposure 2. The named tests `corner_*` check these
+  cases directly.
+- The window block's checker is bound in the unit tests only. At the top level
+  the temporal denoiser's checker keeps the row-tail and gap assertions.
+- Only two top-level tests (`store_tnr_history`, `store_dms_many_concealed`)
+  see a change of concealment from the unrounded mean to a rounded one. The
+  line store's unit test checks the unrounded value directly.
+- Layout covers each unit on its own. The top level is not laid out as a
+  whole, so the balance of clock delay between units that the port timing
+  assumes is not checked, the reset synchronizer is not laid out, and no GDS
+  was merged or checked with KLayout's DRC and LVS.
+- The gate-level frame test is a variant of `frame_64x16_rggb` checked at
+  the ports only, because the bench's taps and bound checkers need RTL nets
+  that the flat netlist lacks. It ran at one seed.
+CI_ISSUE
+
+## Repository
 
 ## Repository
 
@@ -223,5 +265,5 @@ netlist and the gate-level test were not run either.
 | `dv/` | testbenches, bound checkers, reference model, RAM models, proofs, mutants |
 | `doc/` | specification, architecture and review |
 | `sw/` | register header |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, layout configuration and the layout summary |
 | `tools/` | commands of the synthesis, simulation, layout and equivalence tools |

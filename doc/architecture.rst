@@ -162,8 +162,8 @@ Storage
      - two banks, single-port RAM
      - two SEC-DED codewords per word, scrubbed without pause
    * - unit output buffers (fe, merge, tnr, sdn, demosaic, ccm, tone)
-     - one FIFO per unit (two in tnr, pixels and reference words), 12 to 64
-       beats, flops
+     - one FIFO per unit (two in tnr, pixels and reference words), 12 to 40
+       beats as each unit chapter gives, flops
      - pairs of SEC-DED codewords per word, bit interleaved
    * - reference write buffer
      - 32 reference words, flops

@@ -5,8 +5,11 @@ The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported faults that they
 could show. A second reading of the plan added six cases, and a review of
 the statistics, tone-grid, watchdog and bus-timeout plan added four more.
-The last case was found by a top-level resilience test. The table keeps
-every case that held, with its fix and the test or run that covers it. Test
+One case was found by a top-level resilience test. A review of the line
+store's single decode and seen bits, the shared window block and the tile
+cache code, read from the chapters alone, added the last six. The table keeps
+every case that held, with its fix, or the reason for none, and the test or
+run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
 tests by their name in ``dv/tb/tb_tests.txt``).
 
@@ -247,3 +250,44 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        read and flags a word with an uncorrectable cache codeword.
      - ``resilience_all_units_4pct``; ``test_ref`` (planted single and
        double flips in cache words)
+   * - An abort clears the line store after an even beat has come out, and
+       the seen word that beat queued is written into the next frame's row,
+       so a flagged pixel of that row reads as already counted.
+     - medium
+     - The design already drops waiting seen words with the clear. The
+       chapter now says so.
+     - ``common_line_store`` (aborts in mid-row)
+   * - A pixel counted as corrected at its first read takes a mantissa flip
+       before a later read, is concealed there and is never counted as lost,
+       so ``PIXEL_LOST`` stays clear for a frame that lost a pixel.
+     - medium
+     - None in this release. The rule counts each stored pixel once, with the
+       first kind found. Two seen bits per pixel (corrected and lost) would
+       count a later loss too. Listed as a known issue.
+     - ``store_*_counted_once`` (checks the present rule)
+   * - In rows of two beats the seen word of the row above is written one
+       cycle before the next row's read reaches the stage that would take it
+       forwarded, so a pixel in word 0 can count twice.
+     - low
+     - None needed at the ports: a frame is at least 64 pixels, 32 beats,
+       wide. Rows of two beats occur only in the line store's own test.
+     - ``common_line_store`` (rows of two beats)
+   * - A stored invalid pixel (W = 0) serves as a good neighbour for
+       concealment, so a pixel beside it is concealed at half its level.
+     - low
+     - None in this release. A neighbour would also need a class other than
+       invalid. Listed as a known issue.
+     - none
+   * - A tile-cache word that becomes uncorrectable after its centre read is
+       flagged for the rows above and below it without any count.
+     - low
+     - None in this release. Counting where the cache is read would need the
+       line store's seen rule in the cache. Listed as a known issue.
+     - none
+   * - The architecture and the unit chapters gave different output buffer
+       depths for sdn, demosaic and tnr.
+     - low
+     - The architecture now defers to the unit chapters, whose depths cover
+       each credit loop.
+     - ``test_spatial``, ``test_tnr`` (depth against the credit loop at
+       elaboration)

@@ -304,5 +304,6 @@ right neighbour.
 
 While ``clear`` is high the store takes no beat. Every beat that has not
 come out by the cycle in which ``clear`` is first high is dropped, the
-rotation returns to RAM 0 and no stored row is valid any more. The next beat
-must start a frame.
+rotation returns to RAM 0 and no stored row is valid any more. Seen words
+waiting for their write are dropped too, because every bit they hold belongs
+to a row that is no longer valid. The next beat must start a frame.

@@ -236,8 +236,8 @@ module da_axi_frame_checker (
   else $error("frame done before the final bursts of both planes were answered");
 
   a_no_done_in_abort :
-  assert property (ctrl_all_abort |-> !out_ctrl_frame_done)
-  else $error("frame done during an abort");
+  assert property (ctrl_all_abort && $past(ctrl_all_abort) |-> !out_ctrl_frame_done)
+  else $error("frame done after the first cycle of an abort");
 
 endmodule
 

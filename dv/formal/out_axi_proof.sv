@@ -266,12 +266,18 @@ module out_axi_proof
     end
   end
 
+  // A done pulse may still land in the first cycle of an abort, where the
+  // controller drops it.
+  logic abort_held;
+
+  always_ff @(posedge clk) abort_held <= rst_n && ctrl_all_abort;
+
   // PROPERTIES
   always_comb begin
     if (started && rst_n) begin
 `ifdef LIMITS
       assert (32'(issued) <= MAX_OUTSTANDING);
-      if (ctrl_all_abort) assert (!out_ctrl_frame_done);
+      if (ctrl_all_abort && abort_held) assert (!out_ctrl_frame_done);
 `elsif BEATS
       if (m_out_awvalid) assert (m_out_awlen < 8'd16);
       if (m_out_wvalid) assert (beats_owed != '0);

@@ -246,6 +246,18 @@ PNR_TABLE
 - Only two top-level tests (`store_tnr_history`, `store_dms_many_concealed`)
   see a change of concealment from the unrounded mean to a rounded one. The
   line store's unit test checks the unrounded value directly.
+- A stored pixel counts once per frame, with the kind its first unclean
+  read found. A pixel counted as corrected that a later flip makes
+  unreadable is concealed at the later reads without a second count, so
+  `PIXEL_LOST` can stay clear for a frame that lost a pixel (review table).
+- Concealment takes a stored invalid pixel (W = 0) as a good neighbour, so a
+  pixel beside it is concealed at about half its level, marked concealed
+  (review table).
+- A tile-cache word that becomes uncorrectable after its read as the centre
+  tap is flagged for the rows above and below it and counted nowhere
+  (review table).
+- The decoding rework and the tile-cache code were reviewed from the
+  chapters alone after they were built, not before.
 - Layout covers each unit on its own. The top level is not laid out as a
   whole, so the balance of clock delay between units that the port timing
   assumes is not checked, the reset synchronizer is not laid out, and no GDS

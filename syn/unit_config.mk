@@ -32,8 +32,8 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # Hold is repaired with a small margin, because the fast corner is timed after extraction
 export HOLD_SLACK_MARGIN ?= 10
 
-# The temporal denoiser missed hold at BC by 1.6 ps after routing with 10 ps
-ifeq ($(UNIT),tnr)
+# The front end and the temporal denoiser missed hold by up to 5.5 ps after routing with 10 ps
+ifneq ($(filter $(UNIT),fe tnr),)
 export HOLD_SLACK_MARGIN = 20
 endif
 

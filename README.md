@@ -182,9 +182,34 @@ Layout runs unit by unit from one configuration (`syn/unit_config.mk`) and one
 SDC (`syn/unit.sdc`), because the design is far past 40,000 cells. Every unit
 instanced in `da_top` is laid out whole, at full size. Port delays are 550 ps
 maximum and 50 ps minimum against the clock at the unit's own registers.
-Hold is repaired with a margin of 10 ps, 20 ps for the temporal denoiser.
+Hold is repaired with a margin of 10 ps, and of 20 ps for the front end and
+the temporal denoiser, which missed hold by up to 5.5 ps with 10 ps. Cells
+are counted after layout without fill, tap and end cells, slacks are in ps,
+and DRC is the router's count.
 
-PNR_TABLE
+| Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed | Equivalent |
+|---|---|---|---|---|---|---|---|---|---|---|
+| regs with the controller | 58,572 | 0 | 8,144 | 55.7 | 19.4 | 339.5 | 8.2 | 0 | yes | yes |
+| align | 20,914 | 40 | 138,139 | 179.8 | 45.5 | 607.7 | 8.8 | 0 | yes | yes |
+| fe | 75,948 | 146 | 66,866 | 52.2 | 25.8 | 386.3 | 13.2 | 0 | yes | yes |
+| merge | 56,518 | 0 | 7,264 | 80.3 | 16.5 | 457.1 | 8.1 | 0 | yes | yes |
+| tnr | 129,623 | 39 | 25,636 | 16.7 | 29.8 | 570.9 | 7.4 | 0 | yes | yes |
+| ref_dma | 52,603 | 80 | 34,785 | 164.5 | 27.0 | 356.5 | 6.2 | 0 | yes | yes |
+| sdn | 64,634 | 52 | 26,490 | 142.1 | 41.2 | 708.6 | 5.0 | 0 | yes | yes |
+| demosaic | 81,159 | 52 | 28,654 | 150.7 | 32.6 | 670.4 | 6.8 | 0 | yes | yes |
+| ccm | 47,739 | 0 | 6,265 | 80.5 | 34.4 | 700.1 | 7.8 | 0 | yes | yes |
+| tone | 88,070 | 0 | 11,108 | 80.1 | 31.5 | 417.6 | 2.7 | 0 | yes | yes |
+| stats | 72,717 | 34 | 21,833 | 134.8 | 25.9 | 391.9 | 6.1 | 0 | yes | yes |
+| out | 64,440 | 8 | 11,365 | 35.9 | 28.0 | 567.4 | 7.1 | 0 | yes | yes |
+| bus watcher, `m_out` | 444 | 0 | 62 | 265.7 | 44.1 | 733.8 | 9.7 | 0 | yes | yes |
+| bus watcher, `m_ref` | 728 | 0 | 100 | 364.8 | 29.6 | 716.8 | 9.7 | 0 | yes | yes |
+
+Every unit of this table was laid out on the release's RTL, one unit at a
+time with three or four cores on a machine that other jobs shared, in about
+2,000 s of wall time in all. Two units took a second run: tnr and fe, whose
+first runs missed hold by 1.6 ps and 5.5 ps at a margin of 10 ps. One
+`make pnr` of all fourteen units in a row, on the tree before the decoding
+rework, took 3,661 s with four cores.
 
 ## Known issues
 

@@ -106,7 +106,20 @@ testbenches built with coverage counters, and takes both the test results and
 the coverage data from those runs. It needs Verilator 5.052, slang,
 SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
-step. CI_TIMES
+step.
+
+On the eight-core machine `.ci/run` took 24.5 minutes on a clean clone of
+this release, with an empty HOME: 14 minutes for lint, elaboration, proofs,
+the unit tests, 240 top-level tests and the coverage report, and 10.6 for
+`make mutants`. The run used 156 minutes of processor time, so a two-core
+machine needs at least 78 minutes. A two-core run was started on an earlier
+tree of this release and stopped after 61 minutes, with lint, elaboration,
+proofs, the unit tests and 195 of the 201 top-level tests of that tree done,
+so the two-core time has not been measured. The coverage build compiles the
+model at `-O1` and its start-up code at `-O0`, split into up to 64 files.
+Before this, one instrumented build of the top-level testbench was stopped
+after 25.5 minutes with three of its files still compiling. It now takes
+about 8 minutes at four jobs on a shared machine.
 
 | Target | What it does |
 |---|---|
@@ -148,15 +161,15 @@ Software uses `sw/da_isp_regs.h`.
 | The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.0009 %, V 0.0022 / 0.0015 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM | each stored pixel once | as the model in every `store_*` test | `make test` (`store_*`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
-| Line and branch coverage of the RTL | at least 90 % | COVERAGE_FIG | `make coverage` |
-| Cover points of the test plan | every point hit | COVER_FIG | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,110 lines, 99.5 % of 1,757 branches, after 9 listed exclusions | `make coverage` |
+| Cover points of the test plan | every point hit | 65 of 65 points hit | `make coverage` |
 | Proofs | complete or with a stated depth | 22 tasks pass, 17 complete and 5 bounded (depths 11 to 24) | `make formal` |
-| Mutants | every row killed, proved or waived | MUTANT_FIG | `make mutants` |
+| Mutants | every row killed, proved or waived | 48 rows: 45 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 85 ps to spare, 593,001 cells, 126,221 registers, worst path in the tone unit's gain product | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved, with X in the RTL taken as any value (see known issues) | `make pnr` |
-| Synthesized netlist, one 64 x 16 frame | bit exact at the ports | GLS_FRAME | `make gls` (`gls_frame_64x16_rggb`) |
-| Synthesized netlist from X, control outputs after reset | every one known | GLS_RESET | `make gls` (`gls-reset`) |
+| Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,384 cycles | `make gls` (`gls_frame_64x16_rggb`) |
+| Synthesized netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset | `make gls` (`gls-reset`) |
 
 The decoding rework took the design from 709,333 cells and 149,738
 registers to 593,001 cells and 126,221 registers (`make synth`). Synthesis of
@@ -204,7 +217,9 @@ and DRC is the router's count.
 | bus watcher, `m_out` | 444 | 0 | 62 | 265.7 | 44.1 | 733.8 | 9.7 | 0 | yes | yes |
 | bus watcher, `m_ref` | 728 | 0 | 100 | 364.8 | 29.6 | 716.8 | 9.7 | 0 | yes | yes |
 
-Every unit of this table was laid out on the release's RTL, one unit at a
+The equivalence of every unit but the two bus watchers takes X in the RTL
+as any value (see known issues). Every unit of this table was laid out on
+the release's RTL, one unit at a
 time with three or four cores on a machine that other jobs shared, in about
 2,000 s of wall time in all. Two units took a second run: tnr and fe, whose
 first runs missed hold by 1.6 ps and 5.5 ps at a margin of 10 ps. One
@@ -290,7 +305,8 @@ rework, took 3,661 s with four cores.
 - The gate-level frame test is a variant of `frame_64x16_rggb` checked at
   the ports only, because the bench's taps and bound checkers need RTL nets
   that the flat netlist lacks. It ran at one seed.
-CI_ISSUE
+- The two-core time of `.ci/run` has not been measured (see Build and test).
+  Its processor time puts it at 78 minutes or more, against 100.
 
 ## Repository
 

@@ -114,7 +114,7 @@ the unit tests, 240 top-level tests and the coverage report, and 10.6 for
 `make mutants`. The run used 156 minutes of processor time, so a two-core
 machine needs at least 78 minutes. A two-core run was started on an earlier
 tree of this release and stopped after 61 minutes, with lint, elaboration,
-proofs, the unit tests and 195 of the 201 top-level tests of that tree done,
+proofs, the unit tests and 174 of the 201 top-level tests of that tree done,
 so the two-core time has not been measured. The coverage build compiles the
 model at `-O1` and its start-up code at `-O0`, split into up to 64 files.
 Before this, one instrumented build of the top-level testbench was stopped

@@ -23,7 +23,7 @@ interrupt.
 ```
 
 Release 1.0 has every feature of the customer's request. Its known issues
-are listed at the end; none of them is a silent data corruption or a hang.
+are listed at the end, and none of them is a silent data corruption or a hang.
 
 ## Features
 

@@ -441,7 +441,9 @@ p is the XOR of the whole codeword:
 
 The codes in use are (18,12) for RAW pixels and table entries, (16,11) for
 the chroma row sums, (47,40) for the output writer's burst-buffer words,
-(11,6) for the head of the protected word and (8,4) for the history count.
+(11,6) for the head of the protected word and (39,32) for tile-cache words.
+The mantissa and history of the reference word have a code of their own,
+given under "Reference word".
 
 RAW pool and window word
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -485,12 +487,153 @@ uncorrectable) and ``mantissa_fail`` (either group's parity fails).
 Reference word
 ~~~~~~~~~~~~~~
 
-The 32-bit reference word is the protected word of a sample in bits [23:0]
-and the (8,4) codeword of its 4-bit history count h in bits [31:24]. The
-decoder reports the protected word's three flags and, for the history,
-``corrected`` and ``uncorrectable``. A reference word whose head or history
-is uncorrectable is called broken. One whose mantissa parity fails, and is
-not broken, is called flagged.
+The 32-bit reference word is the protected word of a sample in bits [23:0],
+the 3-bit history count h in bits [26:24] and five check bits c[4:0] in
+bits [31:27]. The check bits and the mantissa's two parity bits are the
+seven check rows of one SEC-DED code over the 11 mantissa bits and h, so the
+protected word in bits [23:0] is exactly the one the line stores hold. Row E
+is pe with the even mantissa bits, row O is po with the odd ones, and rows
+0 to 4 are c[0] to c[4] with the data bits marked in the table. Each check
+bit is the XOR of the data bits marked in its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data bit
+     - E
+     - O
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+   * - m[0]
+     - x
+     -
+     - x
+     - x
+     -
+     -
+     -
+   * - m[1]
+     -
+     - x
+     - x
+     -
+     -
+     - x
+     -
+   * - m[2]
+     - x
+     -
+     -
+     -
+     - x
+     - x
+     -
+   * - m[3]
+     -
+     - x
+     -
+     - x
+     -
+     - x
+     -
+   * - m[4]
+     - x
+     -
+     - x
+     -
+     -
+     -
+     - x
+   * - m[5]
+     -
+     - x
+     -
+     - x
+     -
+     -
+     - x
+   * - m[6]
+     - x
+     -
+     -
+     - x
+     - x
+     -
+     -
+   * - m[7]
+     -
+     - x
+     -
+     -
+     - x
+     -
+     - x
+   * - m[8]
+     - x
+     -
+     -
+     -
+     -
+     - x
+     - x
+   * - m[9]
+     -
+     - x
+     -
+     - x
+     - x
+     -
+     -
+   * - m[10]
+     - x
+     -
+     - x
+     -
+     - x
+     -
+     -
+   * - h[0]
+     -
+     -
+     - x
+     -
+     -
+     - x
+     - x
+   * - h[1]
+     -
+     -
+     - x
+     -
+     - x
+     -
+     - x
+   * - h[2]
+     -
+     -
+     -
+     - x
+     - x
+     - x
+     -
+
+Every column, the check bits' own included, has odd weight and no two are
+equal. On decode the syndrome is the seven row checks of the word as read.
+A zero syndrome is clean. A syndrome equal to a data bit's column corrects
+that bit, and one with a single bit set is a flipped check bit. Any other
+syndrome is uncorrectable, and the mantissa and h are then passed on as
+read. The head is decoded as in the protected word.
+
+The decoder reports ``corrected`` (the head or the mantissa-and-history code
+corrected a bit), ``broken`` (the head is uncorrectable) and ``flagged``
+(the mantissa-and-history code is uncorrectable). A word may be both broken
+and flagged. Every single flip in a reference word is corrected. Every
+double flip is corrected when its two bits lie one in the head and one in
+the mantissa-and-history code, and is otherwise broken or flagged, whether
+or not the two bits are adjacent.
 
 Configuration
 -------------
@@ -859,11 +1002,12 @@ increment.
      - temporal-denoise store: invalid
    * - 0x0098
      - ``CNT_REF_CORRECTED``
-     - reference words with a corrected head or history, once per word
+     - reference words with a corrected head, mantissa or history, once per
+       word
    * - 0x009C
      - ``CNT_REF_FLAGGED``
      - reference words flagged or broken at use, outside fallback tiles,
-       once per word
+       and words that the tile-cache code could not correct, once per word
    * - 0x00A0
      - ``CNT_REF_FALLBACK``
      - reference tiles that fell back
@@ -977,7 +1121,7 @@ reserved, read as zero and must be written as zero.
      - 7680, 7680
    * - 38
      - ``TNR_CTRL``
-     - [0] temporal denoise enable, [11:8] largest history count HMAX
+     - [0] temporal denoise enable, [10:8] largest history count HMAX
      - 0, 4
    * - 39
      - ``TNR_RAMP``

@@ -175,17 +175,20 @@ of that word.
 
 The seen bits of the Events section are kept in one more single-port RAM of
 960 words. Seen word p holds beats 2p and 2p + 1 of the rows in all ROWS
-RAMs as two SEC-DED codewords of 2 x ROWS data bits each, bit-interleaved as
+RAMs as two SEC-DED codewords of 4 x ROWS data bits each, bit-interleaved as
 ``da_ecc_pair_enc`` does. Codeword a holds beat 2p and codeword b beat
-2p + 1, and data bit 2r + l of either is lane l of the row in RAM r. The word
-is 26 bits wide with four rows and 16 bits with two.
+2p + 1. Data bit 4r + 2l of either is the corrected bit and data bit
+4r + 2l + 1 the lost bit of lane l of the row in RAM r. The word is 44 bits
+wide with four rows and 26 bits with two.
 
 The seen RAM follows the same schedule of even reads and odd writes:
 
 * an even beat b = 2p reads seen word p,
-* in stage 3 that beat sets the bits of the pixels that its reads of word p
-  found not clean, clears the bits of the RAM that its own row overwrites
-  and of every RAM whose row is not valid, and queues the new word,
+* in stage 3 that beat sets the corrected bit of each pixel that its reads
+  of word p found good with a corrected head and the lost bit of each pixel
+  they found not good, clears both bits of the RAM that its own row
+  overwrites and of every RAM whose row is not valid, and queues the new
+  word,
 * an odd beat writes the oldest queued word.
 
 At most two words wait in the queue. The newest one is also forwarded to the
@@ -203,14 +206,18 @@ its class as it was stored, and the W and L of its exponent and mantissa.
 
 A pixel that is not good is concealed from its neighbours of the same colour
 in the same stored row, at x - 2 and x + 2. These are the same pixel of the
-previous and of the next beat. In the first beat of a row, x - 2 is replaced
+previous and of the next beat. A neighbour serves when it is good and its
+stored class is valid, saturated or concealed. A stored invalid pixel holds
+no value (W = 0) and never serves. A saturated neighbour serves with its
+clipped value and a concealed one with the value it was given, because both
+are the best estimate the row holds. In the first beat of a row, x - 2 is replaced
 by x + 2, and in the last beat, x + 2 by x - 2. The concealed value is
 formed in W and is not rounded to a sample:
 
 .. list-table::
    :header-rows: 1
 
-   * - Good neighbours
+   * - Serving neighbours
      - W of the output
      - Class
    * - both
@@ -235,11 +242,15 @@ store serves, at distances 1 to ROWS. Each read corrects and conceals as the
 section above says. A read finds a pixel clean when the decoder reports
 neither a corrected head nor a failure.
 
-Each stored pixel counts exactly once per frame, at the first of its reads
-that finds it not clean, with the kind found at that read. Later reads of
-the same stored pixel count nothing, whatever they find. A flip that lands
-in a RAM word after some reads of it is therefore counted at the next read
-that sees it, unless an earlier read has already counted that pixel.
+Each stored pixel counts at most once per frame as corrected and at most
+once as lost, concealed or invalid, at the first of its reads that finds it
+so. A read that finds the pixel good with a corrected head counts it as
+corrected unless it already counted as corrected. A read that finds it not
+good counts it as concealed or invalid, by its neighbours at that read,
+unless it already counted as lost. A flip that lands in a RAM word after
+some reads of it is therefore counted at the next read that sees it, and a
+pixel counted as corrected that a later flip makes unreadable counts again
+as concealed or invalid, which sets ``PIXEL_LOST``.
 
 .. list-table::
    :header-rows: 1
@@ -249,11 +260,12 @@ that sees it, unless an earlier read has already counted that pixel.
    * - corrected
      - good, with the head corrected
    * - concealed
-     - not good, at least one good neighbour
+     - not good, at least one serving neighbour
    * - invalid
-     - not good, no good neighbour
+     - not good, no serving neighbour
 
-The store keeps one seen bit per stored pixel for this. The seen bits are
+The store keeps two seen bits per stored pixel for this, a corrected bit and
+a lost bit. The seen bits are
 held in a RAM of their own under bit-interleaved SEC-DED pairs, so a single
 or adjacent double flip there is corrected and changes no count. Corrections
 of seen bits are not counted anywhere. A seen word that is uncorrectable is

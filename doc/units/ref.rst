@@ -97,9 +97,15 @@ fill therefore never writes a slot that a column reads, and each RAM sees
 either one write or one read in a cycle.
 
 We check every beat in the cycle after it arrives. The four words of the beat
-are decoded with the reference-word decoder, and a word is broken when its
-head or its history is uncorrectable. A tile falls back when any beat of its
-burst has ``rresp`` SLVERR or DECERR, or any of its 16 words is broken. The
+are decoded with the reference-word decoder. A tile falls back when any beat
+of its burst has ``rresp`` SLVERR or DECERR, or any of its 16 words is
+broken (its head is uncorrectable). A flagged word, whose mantissa-and-history
+code is uncorrectable, costs only its own pixel. Every double flip that the
+fault model draws is adjacent, and no two adjacent bits of a word both belong
+to the head, so a broken head takes two separate upsets in one word. We take
+that as a sign that the burst met more than the fault model, and drop the
+tile. A flagged word is what an adjacent double flip leaves in the mantissa
+and history, and its neighbours are no more suspect than any other word. The
 words go into the cache as they arrived, and one fallback flag per tile and
 slot is kept in flops. A row counts as complete when the flag of its last
 tile is written.
@@ -124,9 +130,18 @@ twelve codewords ahead of the column FIFO:
 
 * a clean word or a word with a single flip leaves as it arrived,
 * a word that the cache code cannot correct leaves as ``FLAGGED_WORD``
-  (``0x00800000``). Its head and history are clean and its even mantissa
-  parity fails, so the denoiser treats it as flagged. That pixel loses its
-  temporal weight and its history, and its ``usable`` bit is kept.
+  (``0x00C00000``) with its ``usable`` bit clear. Its head is clean and both
+  mantissa parity rows fail, so it also decodes as flagged. That pixel loses
+  its temporal weight and restarts its history.
+
+A cache codeword keeps its flips until its slot is refilled, so a word that
+the cache code cannot correct at one read fails at every later read of the
+same fill. We count such a word once, at its last read: as the top row of
+output row y + 1 for rows 0 to H - 2, and as the centre row of output row
+H - 1 for row H - 1. It counts in ``CNT_REF_FLAGGED`` with cause
+``PIXEL_LOST`` when its tile did not fall back. A word that first fails
+after its read as the centre tap is therefore counted as well. The
+denoiser counts no word whose entry is not usable, so no word counts twice.
 
 The RAM wrapper builds each slot from 256 x 32 macros, five columns of four
 rows, so most codewords are split over two macro columns. A double flip over
@@ -141,7 +156,8 @@ Columns
 For output row y the column of output beat b holds, for rows y - 1, y and
 y + 1, the reference words of pixels 2b and 2b + 1 and their ``usable`` bits.
 Row -1 is read as row 1 and row H as row H - 2. A word is usable when the
-frame uses the reference and its tile did not fall back. For a frame that does
+frame uses the reference, its tile did not fall back and the cache code could
+read it. For a frame that does
 not use the reference, no row is read, every ``usable`` bit is clear and every
 word is zero.
 
@@ -191,12 +207,11 @@ frame marks it, so that the next frame does not use the reference.
 Events
 ------
 
-``ref_regs_events`` carries one-cycle pulses.
+``ref_regs_events`` carries one-cycle pulses and one count.
 
 Cache corrections change no value and are counted nowhere. A word that the
-cache code cannot correct reaches the denoiser as a flagged word, and counts
-in ``CNT_REF_FLAGGED`` by the denoiser's rule, once, when it is the usable
-centre tap.
+cache code cannot correct counts in ``CNT_REF_FLAGGED`` once, at its last
+read, as the tile cache section says.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +219,10 @@ centre tap.
    * - Field
      - Pulses
      - Counter and cause
+   * - ``cache_flagged``
+     - the number of words at their last read that the cache code could
+       not correct, outside fallback tiles (0 to 4)
+     - ``CNT_REF_FLAGGED``, ``PIXEL_LOST``
    * - ``fallback``
      - once per tile that falls back, when its last beat is checked
      - ``CNT_REF_FALLBACK``

@@ -101,13 +101,13 @@ the flags of "Reference word" in the interface specification. The unit
 decodes every column once, as it enters the window, with one reference-word
 decoder and one sample decoder per row and lane. The decoded taps then shift
 across the window like the current ones. A reference
-tap is good when its column entry is ``usable`` (its tile did not fall back
-and the frame uses the reference), the word is neither broken nor flagged,
-and its class is not invalid. A word whose head or history was corrected is
-used as corrected.
+tap is good when its column entry is ``usable`` (the frame uses the
+reference, its tile did not fall back and the tile cache could read it), the
+word is neither broken nor flagged, and its class is not invalid. A word
+whose head, mantissa or history was corrected is used as corrected.
 
 A current tap is invalid when its class is invalid, whether it was stored
-so or the line store found no good neighbour to conceal it from. Column
+so or the line store found no serving neighbour to conceal it from. Column
 entries of a frame that does not use the reference are zero and not usable,
 so no reference tap of such a frame is good.
 
@@ -149,15 +149,18 @@ With H = min(h of R, cfg.hist_max):
 .. code-block:: text
 
    ramp  = (M <= T0) ? 256 : 256 - min(((M - T0) * SLOPE) >> 8, 256)
-   cap   = (256 * H) / (H + 1)                      a table of 16 constants
+   cap   = (256 * H) / (H + 1)                      a table of 8 constants
    w     = A ? min(ramp, cap) : 0                   u0.8
-   h_new = (A && M <= T0) ? min(H + 1, cfg.hist_max) : 0
+   h_new = (A && M <= T0) ? min(H + 1, cfg.hist_max) : min(1, cfg.hist_max)
 
-with T0 = ``cfg.still`` and SLOPE = ``cfg.slope``. A pixel still for one
-frame after a reset of its history has H = 0 and so w = 0, and it enters the
-next frame with history 1 and a cap of 1/2. The history saturates at
-``cfg.hist_max``, so the weight saturates at HMAX / (HMAX + 1). With
-HMAX = 0 the unit passes every pixel unchanged.
+with T0 = ``cfg.still`` and SLOPE = ``cfg.slope``. The history count is the
+number of frames that the new reference word holds. A pixel that does not
+blend as still (motion, a bad reference word, a fallback tile, a frame
+without reference) holds only its own frame and is written with history 1,
+so the next still frame blends it at a cap of 1/2, and no second frame with
+weight zero follows a reset. The history saturates at ``cfg.hist_max``
+(at most 7), so the weight saturates at HMAX / (HMAX + 1). With HMAX = 0
+every history is 0 and the unit passes every pixel unchanged.
 
 Output
 ~~~~~~
@@ -172,25 +175,27 @@ every tap that is not concealed, and the rounding of W(C) for a concealed
 one. The pipeline takes this path for every pixel and has no separate one for
 w = 0.
 
-The new reference word is the protected word of ``out`` with the history
-code of h_new. It is sent for every output pixel, also when w = 0.
+The new reference word is ``out`` with h_new, encoded by the
+reference-word encoder. It is sent for every output pixel, also when w = 0.
 
-The weight is zero and the history resets wherever the reference word was
-flagged or broken, over every pixel of a fallback tile, and over every pixel
-of a frame that does not use the reference (interface specification,
-"Reference frames"). Such a frame still writes its reference frame, so that
-the next frame can use it.
+The weight is zero and the history restarts at one wherever the reference
+word was flagged or broken or its entry is not usable, over every pixel of a
+fallback tile, and over every pixel of a frame that does not use the
+reference (interface specification, "Reference frames"). Such a frame still
+writes its reference frame, so that the next frame can use it.
 
 Events
 ------
 
 Each reference word is counted once, when it is the centre tap R and its
-column entry is ``usable``: a word with a corrected head or history in
-``CNT_REF_CORRECTED`` (cause ``PIXEL_CORRECTED``), a broken or flagged word
-in ``CNT_REF_FLAGGED`` (cause ``PIXEL_LOST``). A broken or flagged word is
-counted as such even when part of it was corrected, so no word counts in
-both. ``tnr_regs_ref`` carries at most two of each kind per cycle. Words of
-unusable entries, and the rows above and below the centre, are not counted.
+column entry is ``usable``: a word with a corrected head, mantissa or
+history in ``CNT_REF_CORRECTED`` (cause ``PIXEL_CORRECTED``), a broken or
+flagged word in ``CNT_REF_FLAGGED`` (cause ``PIXEL_LOST``). A broken or
+flagged word is counted as such even when part of it was corrected, so no
+word counts in both. ``tnr_regs_ref`` carries at most two of each kind per
+cycle. Words of unusable entries, and the rows above and below the centre,
+are not counted here. A word that the tile-cache code could not correct
+comes with its entry not usable and is counted by the reference DMA.
 
 Line-store events count as in the line-store chapter, in
 ``CNT_TNR_CORRECTED``, ``CNT_TNR_CONCEALED`` and ``CNT_TNR_INVALID``. The
@@ -268,7 +273,7 @@ other by up to ``BUFFER_DEPTH`` beats.
 
 The unit runs the same pipeline for a frame with ``cfg.enable`` clear. Every
 weight is then zero, every output pixel equals its input and every new
-history is zero. Its reference beats are still sent, and the reference DMA
+history is min(1, HMAX). Its reference beats are still sent, and the reference DMA
 discards them.
 
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
@@ -321,7 +326,7 @@ The unit testbench (``make test_tnr``) checks every pixel beat and every
 reference beat against its own reference of the arithmetic above. The
 reference frame of each frame is the one the frame before wrote, so the
 history builds up as in the system. The sequence covers a still scene over
-18 frames up to the cap of HMAX = 15, a threshold met exactly, moving edges,
+18 frames up to the cap of HMAX = 7, a threshold met exactly, moving edges,
 HMAX = 0, random settings and noise tables, flagged, broken and corrected
 words, fallback tiles, every class in both frames, a disabled frame, a frame
 without reference, frames whose every tile fell back, an abort and a reset

@@ -119,9 +119,9 @@ package da_pkg;
 
   // PROTECTED AND REFERENCE WORDS
   localparam int unsigned PROT_W = 24;
-  localparam int unsigned HIST_W = 4;
-  localparam int unsigned HIST_CODE_W = 8;  // SEC-DED (8,4)
-  localparam int unsigned REF_W = PROT_W + HIST_CODE_W;
+  localparam int unsigned HIST_W = 3;
+  localparam int unsigned REF_CHECK_W = 5;  // rows beside the two mantissa parity rows
+  localparam int unsigned REF_W = PROT_W + HIST_W + REF_CHECK_W;
 
   typedef logic [PROT_W-1:0] prot_word_t;
   typedef logic [REF_W-1:0] ref_word_t;
@@ -131,6 +131,38 @@ package da_pkg;
     logic head_fail;        // exponent or class uncorrectable
     logic mantissa_fail;    // either mantissa parity failed
   } prot_status_t;
+
+  typedef struct packed {
+    logic corrected;  // head, mantissa or history repaired
+    logic broken;     // head uncorrectable
+    logic flagged;    // mantissa and history uncorrectable
+  } ref_status_t;
+
+  // Mantissa-and-history code of the reference word. Rows 0 and 1 are the
+  // protected word's even and odd mantissa parity, rows 2 to 6 the check bits
+  // in word bits [31:27]. Every column has odd weight, so the code is SEC-DED.
+  localparam int unsigned REF_ROWS_W = REF_CHECK_W + 2;
+  typedef logic [REF_ROWS_W-1:0] ref_column_t;
+
+  localparam ref_column_t [MANTISSA_W-1:0] REF_MANTISSA_COLUMN = '{
+      7'b0010101,  // m[10]
+      7'b0011010,  // m[9]
+      7'b1100001,  // m[8]
+      7'b1010010,  // m[7]
+      7'b0011001,  // m[6]
+      7'b1001010,  // m[5]
+      7'b1000101,  // m[4]
+      7'b0101010,  // m[3]
+      7'b0110001,  // m[2]
+      7'b0100110,  // m[1]
+      7'b0001101   // m[0]
+  };
+
+  localparam ref_column_t [HIST_W-1:0] REF_HISTORY_COLUMN = '{
+      7'b0111000,  // h[2]
+      7'b1010100,  // h[1]
+      7'b1100100   // h[0]
+  };
 
   // FRAME-START STAMP
   typedef enum int unsigned {
@@ -276,11 +308,12 @@ package da_pkg;
   } store_events_t;
 
   typedef struct packed {
-    event_count_t corrected;  // head or history repaired
+    event_count_t corrected;  // head, mantissa or history repaired
     event_count_t flagged;    // flagged or broken at use
   } ref_events_t;
 
   typedef struct packed {
+    event_count_t cache_flagged;  // words the cache code could not correct, at their last read
     logic fallback;     // a tile fell back
     logic read_error;   // a read burst had an error beat
     logic write_error;  // a write burst had an error response
@@ -625,7 +658,7 @@ package da_pkg;
     c.out.uv_stride = w[CW_STRIDE][31:16];
 
     c.tnr.enable = w[CW_TNR_CTRL][0];
-    c.tnr.hist_max = w[CW_TNR_CTRL][11:8];
+    c.tnr.hist_max = w[CW_TNR_CTRL][10:8];
     c.tnr.still = w[CW_TNR_RAMP][15:0];
     c.tnr.slope = w[CW_TNR_RAMP][31:16];
     c.tnr.ref_base[0] = {w[CW_REF_BASE_0_HI][7:0], w[CW_REF_BASE_0_LO]};

@@ -103,7 +103,7 @@ package da_regs_pkg;
     32'h0000_00FF,  // REF_BASE_0_HI
     32'hFFFF_FF00,  // REF_BASE_0_LO
     32'hFFFF_FFFF,  // TNR_RAMP
-    32'h0000_0F01,  // TNR_CTRL
+    32'h0000_0701,  // TNR_CTRL
     32'hFFFF_FFFF,  // STRIDE
     32'h0000_00FF,  // UV_BASE_HI
     32'hFFFF_FFFF,  // UV_BASE_LO

@@ -73,8 +73,9 @@ Units
 * **tnr** blends each pixel with the reference frame that the previous frame
   left in DRAM. The weight falls with the mean difference over a 3x3 window,
   scaled by a noise table, and is capped by a per-pixel history count of
-  still frames. A bad reference tap never enters a motion measure, and a
-  bad centre tap gives weight zero and resets the history.
+  the frames that the reference word holds. A bad reference tap never
+  enters a motion measure, and a bad centre tap gives weight zero and
+  restarts the history at one, so the next still frame blends again.
 * **ref_dma** prefetches reference rows as 64-byte tiles into a four-row
   cache with up to 16 reads in flight, and writes the new reference in
   bursts of up to 256 bytes. Its read side moves to a frame only when every
@@ -124,6 +125,15 @@ head (exponent and class) sits under a 5-bit SEC-DED code and the mantissa
 under two interleaved parity bits, placed so that no two adjacent bits share
 a code. An adjacent double flip therefore always ends corrected or flagged.
 
+The reference word in DRAM adds a 3-bit history count and five check bits to
+the protected word. With the two mantissa parity bits as two of its rows,
+they form one SEC-DED code over the mantissa and the history, so a single
+flip anywhere in a reference word is corrected. Before this code, at 4 %
+single flips about 1.6 % of reference words were flagged every frame, and
+each flag cost the pixel its temporal filtering for two frames. Now only a
+double flip flags a word, and the line stores still hold the protected word
+unchanged.
+
 Storage
 -------
 
@@ -143,12 +153,13 @@ Storage
      - 2 + 4 + 4 rows, single-port RAMs, 960 x 96
      - protected word
    * - seen bits of the line stores
-     - one single-port RAM per store, 960 x 16 (tnr) and 960 x 26
+     - one single-port RAM per store, 960 x 26 (tnr) and 960 x 44
      - two SEC-DED codewords per word, bit interleaved
    * - tile cache
      - 4 reference rows, single-port RAMs, 960 x 156
      - (39,32) SEC-DED per reference word over the reference word, which is
-       checked on arrival and again on use
+       checked on arrival and again on use; a word the cache code cannot
+       correct is counted at its last read
    * - DRAM reference
      - two frame buffers of one 32-bit word per pixel
      - reference word

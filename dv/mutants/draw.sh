@@ -13,6 +13,7 @@ UNIT_CAP=2  # rows per unit and kind before the cap is relaxed by one
 add=0
 seed=""
 files=""
+since=""
 while [ "$#" -gt 0 ]; do
   case "$1" in
     --add)
@@ -27,13 +28,17 @@ while [ "$#" -gt 0 ]; do
       files=${2:?file patterns}
       shift 2
       ;;
+    --since)
+      since=${2:?revision}
+      shift 2
+      ;;
 
     # A line that other edits only shifted keeps its row. Its text is never changed.
     --follow)
       exec python3 "$here/mutate.py" follow "$table" "$repo"
       ;;
     *)
-      echo "usage: draw.sh [--add N [--seed TEXT] [--files \"PATTERN[:COUNT] ...\"] | --follow]" >&2
+      echo "usage: draw.sh [--add N [--seed TEXT] [--files \"PATTERN[:COUNT] ...\"] [--since REV] | --follow]" >&2
       exit 2
       ;;
   esac
@@ -47,8 +52,8 @@ if [ "$add" -ne 0 ] && [ ! -e "$table" ]; then
   echo "draw.sh: no table to add to" >&2
   exit 1
 fi
-if [ "$add" -eq 0 ] && [ -n "$seed$files" ]; then
-  echo "draw.sh: --seed and --files go with --add" >&2
+if [ "$add" -eq 0 ] && [ -n "$seed$files$since" ]; then
+  echo "draw.sh: --seed, --files and --since go with --add" >&2
   exit 2
 fi
 
@@ -101,7 +106,7 @@ test_for() {
     rtl/common/da_skid.sv | rtl/common/da_fifo.sv) echo common_flow ;;
     rtl/common/da_secded_* | rtl/common/da_ecc_pair_* | rtl/common/da_prot_*) echo common_codec ;;
     rtl/common/da_ram_sp.sv) echo common_ram ;;
-    rtl/common/da_line_store.sv) echo common_line_store ;;
+    rtl/common/da_line_store*.sv) echo common_line_store ;;
     rtl/common/da_sample_enc.sv | rtl/common/da_sample_dec.sv) echo common_sample_codec ;;
     rtl/common/da_ref_enc.sv | rtl/common/da_ref_dec.sv) echo test_tnr ;;
     rtl/common/da_axi_timeout.sv) echo common_axi_timeout ;;
@@ -136,6 +141,25 @@ if [ "$add" -ne 0 ]; then
   awk -F'\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next } !(($3 "\t" $4) in taken)' \
     "$work/taken.tsv" "$work/candidates.tsv" > "$work/free.tsv"
   mv "$work/free.tsv" "$work/candidates.tsv"
+fi
+
+# With --since, only lines that were added or rewritten after that revision take part.
+if [ -n "$since" ]; then
+  git -C "$repo" rev-parse --verify --quiet "$since^{commit}" > /dev/null || {
+    echo "draw.sh: no revision $since" >&2
+    exit 2
+  }
+  git -C "$repo" diff --unified=0 "$since" -- rtl | awk '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ {
+      split($3, span, ",")
+      first = substr(span[1], 2) + 0
+      count = (2 in span) ? span[2] + 0 : 1
+      for (i = 0; i < count; i++) print file "\t" first + i
+    }' > "$work/changed.tsv"
+  awk -F'\t' 'FILENAME == ARGV[1] { changed[$1 "\t" $2] = 1; next } (($3 "\t" $4) in changed)' \
+    "$work/changed.tsv" "$work/candidates.tsv" > "$work/recent.tsv"
+  mv "$work/recent.tsv" "$work/candidates.tsv"
 fi
 
 # Only lines of the given files take part, each tagged with its group in an eighth column.
@@ -254,7 +278,7 @@ drawn_from=""
 for index in "${!groups[@]}"; do
   drawn_from+="${drawn_from:+, }${groups[$index]}${quotas[$index]:+ (${quotas[$index]})}"
 done
-echo "# draw $draw: seed \"$draw_seed\", $total rows${drawn_from:+ from $drawn_from}" >> "$table"
+echo "# draw $draw: seed \"$draw_seed\", $total rows${drawn_from:+ from $drawn_from}${since:+, lines changed since $(git -C "$repo" rev-parse --short "$since")}" >> "$table"
 number=$last_id
 while IFS=$'\t' read -r _ kind file line old new _; do
   number=$((number + 1))

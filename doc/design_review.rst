@@ -7,7 +7,9 @@ could show. A second reading of the plan added six cases, and a review of
 the statistics, tone-grid, watchdog and bus-timeout plan added four more.
 One case was found by a top-level resilience test. A review of the line
 store's single decode and seen bits, the shared window block and the tile
-cache code, read from the chapters alone, added the last six. The table keeps
+cache code, read from the chapters alone, added six. A review of the
+fallback rework of the temporal denoiser, after the every-unit resilience
+run missed its target, added two. The table keeps
 every case that held, with its fix, or the reason for none, and the test or
 run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
@@ -261,10 +263,10 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        before a later read, is concealed there and is never counted as lost,
        so ``PIXEL_LOST`` stays clear for a frame that lost a pixel.
      - medium
-     - None in this release. The rule counts each stored pixel once, with the
-       first kind found. Two seen bits per pixel (corrected and lost) would
-       count a later loss too. Listed as a known issue.
-     - ``store_*_counted_once`` (checks the present rule)
+     - Two seen bits per pixel, corrected and lost, so a pixel counts at most
+       once of each kind and a loss after a correction counts too.
+     - ``store_sdn_corrected_then_lost``, ``store_dms_corrected_then_lost``,
+       ``store_tnr_corrected_then_lost``; ``common_line_store``
    * - In rows of two beats the seen word of the row above is written one
        cycle before the next row's read reaches the stage that would take it
        forwarded, so a pixel in word 0 can count twice.
@@ -275,15 +277,17 @@ tests by their name in ``dv/tb/tb_tests.txt``).
    * - A stored invalid pixel (W = 0) serves as a good neighbour for
        concealment, so a pixel beside it is concealed at half its level.
      - low
-     - None in this release. A neighbour would also need a class other than
-       invalid. Listed as a known issue.
-     - none
+     - A neighbour serves only when it reads good and its stored class is not
+       invalid. Saturated and concealed neighbours serve.
+     - ``store_serving_neighbours``; ``common_line_store``
    * - A tile-cache word that becomes uncorrectable after its centre read is
        flagged for the rows above and below it without any count.
      - low
-     - None in this release. Counting where the cache is read would need the
-       line store's seen rule in the cache. Listed as a known issue.
-     - none
+     - A word the cache code cannot correct leaves with its entry not usable
+       and is counted by the reference DMA at its last read, which every
+       failure reaches because a cache codeword keeps its flips until its
+       slot is refilled.
+     - ``temporal_cache_flagged_late``, ``temporal_cache_code``; ``test_ref``
    * - The architecture and the unit chapters gave different output buffer
        depths for sdn, demosaic and tnr.
      - low
@@ -291,3 +295,25 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        each credit loop.
      - ``test_spatial``, ``test_tnr`` (depth against the credit loop at
        elaboration)
+   * - With every unit on at 4 % single flips, about 1.6 % of reference
+       words are flagged each frame, because the mantissa and its parity only
+       detect. Each flag costs a pixel two frames without temporal filtering,
+       and in the dark part of the scene that local tone mapping raises, the
+       output MRED of Y reaches 0.97 %. Faster recovery alone leaves it near
+       0.7 %.
+     - high
+     - The five spare bits of the reference word and the two mantissa parity
+       bits form one SEC-DED code over mantissa and a 3-bit history, so a
+       single flip anywhere in a reference word is corrected, and only double
+       flips flag a word. The history restart below stays.
+     - ``resilience_all_units_4pct``, ``resilience_all_units_1pct`` (default
+       seed and seeds 1 to 10), ``temporal_resilience_4pct``,
+       ``temporal_resilience_1pct``; ``make formal`` (``ref``: every single
+       flip corrected, every double corrected or flagged)
+   * - A history reset to zero on motion makes the cap h / (h + 1) give the
+       next still frame a weight of zero too, so mild motion costs two frames
+       of filtering.
+     - low
+     - The history counts the frames a reference word holds, and every reset
+       writes one, so the next still frame blends at 1/2.
+     - ``temporal_accuracy``, ``temporal_*`` against the model; ``test_tnr``

@@ -299,8 +299,7 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        words are flagged each frame, because the mantissa and its parity only
        detect. Each flag costs a pixel two frames without temporal filtering,
        and in the dark part of the scene that local tone mapping raises, the
-       output MRED of Y reaches 0.97 %. Faster recovery alone leaves it near
-       0.7 %.
+       output MRED of Y reaches 0.97 %.
      - high
      - The five spare bits of the reference word and the two mantissa parity
        bits form one SEC-DED code over mantissa and a 3-bit history, so a

@@ -273,14 +273,92 @@ ProtDecode prot_decode(uint32_t word) {
   return result;
 }
 
+// REFERENCE WORD
+// Columns of the mantissa-and-history code, bit 0 row E, bit 1 row O, bits 2
+// to 6 check bits c[0] to c[4]
+namespace {
+
+constexpr uint8_t kMantissaColumn[11] = {0x0D, 0x26, 0x31, 0x2A, 0x45, 0x4A,
+                                         0x19, 0x52, 0x61, 0x1A, 0x15};
+constexpr uint8_t kHistoryColumn[3] = {0x64, 0x54, 0x38};
+constexpr int kHistoryShift = 24;
+constexpr int kCheckShift = 27;
+
+// Seven row checks of the data bits alone
+uint8_t reference_rows(uint16_t mantissa, uint8_t history) {
+  uint8_t rows = 0;
+  for (int i = 0; i < 11; ++i) {
+    if ((mantissa >> i) & 1) rows ^= kMantissaColumn[i];
+  }
+  for (int i = 0; i < 3; ++i) {
+    if ((history >> i) & 1) rows ^= kHistoryColumn[i];
+  }
+  return rows;
+}
+
+}  // namespace
+
 uint32_t ref_encode(const Sample& sample, uint8_t history) {
-  return prot_encode(sample) | (secded_encode(history & 15, 4) << 24);
+  uint32_t word = prot_encode(sample);
+  uint8_t rows = reference_rows(sample.mantissa & 0x7FF, history & 7);
+  word |= uint32_t(history & 7) << kHistoryShift;
+  word |= uint32_t(rows >> 2) << kCheckShift;
+  return word;
 }
 
 RefDecode ref_decode(uint32_t word) {
   RefDecode result;
   result.prot = prot_decode(word & 0xFFFFFF);
-  result.history = secded_decode(word >> 24, 4);
+  uint16_t mantissa = result.prot.sample.mantissa;
+  uint8_t history = (word >> kHistoryShift) & 7;
+
+  // Syndrome: the rows as read against the rows of the data as read
+  uint8_t read_rows = uint8_t(((word >> kParityEvenBit) & 1) | (((word >> kParityOddBit) & 1) << 1) |
+                              (((word >> kCheckShift) & 0x1F) << 2));
+  uint8_t syndrome = read_rows ^ reference_rows(mantissa, history);
+
+  bool code_corrected = false;
+  if (syndrome != 0) {
+    bool found = false;
+    for (int i = 0; i < 11 && !found; ++i) {
+      if (syndrome == kMantissaColumn[i]) {
+        mantissa ^= uint16_t(1u << i);
+        found = true;
+      }
+    }
+    for (int i = 0; i < 3 && !found; ++i) {
+      if (syndrome == kHistoryColumn[i]) {
+        history ^= uint8_t(1u << i);
+        found = true;
+      }
+    }
+    if (!found && !(syndrome & (syndrome - 1))) found = true;  // a check bit
+    code_corrected = found;
+    result.flagged = !found;
+  }
+
+  result.prot.sample.mantissa = mantissa;
+  result.prot.mantissa_fail = result.flagged;
+  result.history = history;
+  result.broken = result.prot.head_fail;
+  result.corrected = result.prot.corrected || code_corrected;
+  return result;
+}
+
+// Reference word of release 1.0: the protected word and the (8,4) codeword
+// of a 4-bit history in [31:24]
+uint32_t ref_encode_release_1_0(const Sample& sample, uint8_t history) {
+  return prot_encode(sample) | (secded_encode(history & 15, 4) << 24);
+}
+
+RefDecode ref_decode_release_1_0(uint32_t word) {
+  RefDecode result;
+  result.prot = prot_decode(word & 0xFFFFFF);
+  SecdedDecode history = secded_decode(word >> 24, 4);
+  result.history = uint8_t(history.data & 15);
+  result.corrected = result.prot.corrected || history.corrected;
+  result.broken = result.prot.head_fail || history.uncorrectable;
+  result.flagged = !result.broken && result.prot.mantissa_fail;
   return result;
 }
 

@@ -68,7 +68,7 @@ Cfg decode_config(const Config& config) {
   c.y_stride = w[kCwStride] & 0xFFFF;
   c.uv_stride = w[kCwStride] >> 16;
   c.tnr_enable = w[kCwTnrCtrl] & 1;
-  c.hist_max = (w[kCwTnrCtrl] >> 8) & 15;
+  c.hist_max = (w[kCwTnrCtrl] >> 8) & 7;
   c.still = w[kCwTnrRamp] & 0xFFFF;
   c.tnr_slope = w[kCwTnrRamp] >> 16;
   c.ref_base[0] = (uint64_t(w[kCwRefBase0Hi] & 0xFF) << 32) | w[kCwRefBase0Lo];

@@ -33,7 +33,7 @@ Tap StoreView::at(int reading_row, int row, int col) const {
 }
 
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
-                     Events& events, int first_counter, int rows) {
+                     Events& events, int first_counter, int rows, bool invalid_serves) {
   StoreView view;
   view.base = &input;
   if (flips.empty()) return view;
@@ -67,13 +67,17 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
   auto good = [](const ProtDecode& decoded) {
     return !decoded.head_fail && !decoded.mantissa_fail;
   };
+  auto serves = [&](const ProtDecode& decoded) {
+    return good(decoded) && (invalid_serves || decoded.sample.cls != kClassInvalid);
+  };
 
   // Every read from distance 1 to rows corrects and conceals. A pixel counts
-  // once, at its first read that is not clean, with the kind of that read.
+  // at most once as corrected and once as lost, at the first read of each.
   for (const auto& [where, unused] : flips_of) {
     auto [row, col] = where;
     int last_reader = std::min(row + rows, height + rows / 2 - 1);
-    bool counted = false;
+    bool counted_corrected = false;
+    bool counted_lost = false;
     for (int reader = row + 1; reader <= last_reader; ++reader) {
       ProtDecode own = decode(reader, row, col);
       Tap output;
@@ -87,20 +91,23 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
         if (right_col >= width) right_col = left_col;
         ProtDecode left = decode(reader, row, left_col);
         ProtDecode right = decode(reader, row, right_col);
-        if (good(left) && good(right)) {
+        if (serves(left) && serves(right)) {
           output = Tap{kClassConcealed, (left.sample.wide() + right.sample.wide()) >> 1};
           kind = kConcealed;
-        } else if (good(left) || good(right)) {
-          output = Tap{kClassConcealed, (good(left) ? left : right).sample.wide()};
+        } else if (serves(left) || serves(right)) {
+          output = Tap{kClassConcealed, (serves(left) ? left : right).sample.wide()};
           kind = kConcealed;
         } else {
           output = Tap{kClassInvalid, 0};
           kind = kInvalid;
         }
       }
-      if (!counted && kind != kNone) {
+      if (kind == kCorrected && !counted_corrected) {
         ++events.count[first_counter + kind];
-        counted = true;
+        counted_corrected = true;
+      } else if ((kind == kConcealed || kind == kInvalid) && !counted_lost) {
+        ++events.count[first_counter + kind];
+        counted_lost = true;
       }
       view.overrides[{reader, row, col}] = output;
     }

@@ -151,6 +151,8 @@ SecdedDecode secded_decode_wide(uint64_t codeword, int data_bits);
 
 // Tile-cache word: the 32-bit reference word under a (39,32) code
 constexpr int kCacheWordBits = 39;
+constexpr uint32_t kCacheFlaggedWord = 0x00C00000;  // clean head, both mantissa parity rows failing
+constexpr int kHistoryMax = 7;
 
 // 36-bit pool, window and table RAM word: two (18,12) codewords interleaved
 uint64_t pair_encode(uint16_t data0, uint16_t data1);
@@ -166,13 +168,36 @@ struct ProtDecode {
 uint32_t prot_encode(const Sample& sample);
 ProtDecode prot_decode(uint32_t word);
 
+// Reference word: the protected word, history h in [26:24] and the five
+// check bits of the mantissa-and-history code in [31:27]. prot holds the
+// head as the protected word decodes it and the mantissa after the code.
 struct RefDecode {
   ProtDecode prot;
-  SecdedDecode history;
+  uint8_t history = 0;     // after the code, passed on as read when flagged
+  bool corrected = false;  // head, mantissa or history corrected
+  bool broken = false;     // head uncorrectable
+  bool flagged = false;    // mantissa-and-history code uncorrectable
 };
 
 uint32_t ref_encode(const Sample& sample, uint8_t history);
 RefDecode ref_decode(uint32_t word);
+
+// Reference word of release 1.0, for comparisons only
+uint32_t ref_encode_release_1_0(const Sample& sample, uint8_t history);
+RefDecode ref_decode_release_1_0(uint32_t word);
+
+// RULES UNDER FAULTS
+// The defaults are the specification. The other settings exist for
+// experiments that compare fault responses and are never used by a check
+// of the design.
+struct Rules {
+  // Reference word with the (8,4) history code and mantissa parity only,
+  // history reset to 0, cache failures kept usable as flagged words, and
+  // stored invalid pixels serving as neighbours in the line stores
+  bool release_1_0 = false;
+  // A broken reference word makes its tile fall back
+  bool broken_word_fallback = true;
+};
 
 // INPUT FRAME
 // The three exposures as the sensor saw them, 12-bit codes in raster order.
@@ -463,7 +488,8 @@ class Model {
   static FrameResult compute(const Config& config, const Tables& tables, const Stamp& stamp,
                              const RawFrame& frame, const Injection& injection = {},
                              const ReferenceFrame* reference = nullptr,
-                             const std::vector<uint16_t>* grid = nullptr);
+                             const std::vector<uint16_t>* grid = nullptr,
+                             const Rules& rules = Rules{});
   // The double-precision frame takes the blend weights of fixed, the result
   // of compute() on the same frame, and blends with the reference's values.
   // grid holds the double zone gains of the previous frame, nullptr for unity.
@@ -490,6 +516,10 @@ class Model {
   const FrameStats& result_stats() const { return result_stats_; }
   // Whether the next processed frame may use the gains built so far
   bool ltm_built() const { return ltm_built_; }
+
+  // Experiment settings for process(), the specification by default
+  void set_rules(const Rules& rules) { rules_ = rules; }
+  const Rules& rules() const { return rules_; }
 
   static Config reset_config();
   static Tables default_tables();
@@ -542,6 +572,7 @@ class Model {
   uint32_t counter_[reg::kCounters] = {};
 
   ReferenceFrame reference_[2];
+  Rules rules_;
 
   // Zone gains for the next frame and the settings they were built with
   bool ltm_built_ = false;

@@ -58,7 +58,7 @@ void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
 FrameResult Model::compute(const Config& config, const Tables& tables, const Stamp& stamp,
                            const RawFrame& frame, const Injection& injection,
                            const ReferenceFrame* reference,
-                           const std::vector<uint16_t>* grid) {
+                           const std::vector<uint16_t>* grid, const Rules& rules) {
   Cfg cfg = decode_config(config);
   if (frame.width != cfg.width || frame.height != cfg.height) {
     throw std::invalid_argument("frame size differs from FRAME_SIZE of the context");
@@ -85,16 +85,18 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   result.merged = merge(cfg, tables.ghost, result);
 
   Plane<Sample> merged(frame.width, frame.height, result.merged);
-  temporal_denoise(cfg, tables.noise, merged, injection, reference, result);
+  temporal_denoise(cfg, tables.noise, merged, injection, reference, rules, result);
 
   Plane<Sample> temporal(frame.width, frame.height, result.tnr);
   StoreView sdn_stored =
-      line_store(temporal, injection.sdn_store, result.events, kCntSdnCorrected);
+      line_store(temporal, injection.sdn_store, result.events, kCntSdnCorrected, 4,
+                 rules.release_1_0);
   result.sdn = sdn_filter(cfg, tables.sdn, temporal, sdn_stored);
 
   Plane<Sample> filtered(frame.width, frame.height, result.sdn);
   StoreView dms_stored =
-      line_store(filtered, injection.dms_store, result.events, kCntDmsCorrected);
+      line_store(filtered, injection.dms_store, result.events, kCntDmsCorrected, 4,
+                 rules.release_1_0);
   result.demosaic = demosaic(cfg, filtered, dms_stored);
   result.ccm = colour_matrix(cfg, result.demosaic);
   collect_statistics(cfg, result.ccm, result);

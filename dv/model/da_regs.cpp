@@ -26,7 +26,7 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0x03FF03FF, 0x000003FF,
     0xFFFFFFFF, 0x000000FF, 0xFFFFFFFF, 0x000000FF,
     0xFFFFFFFF,  // STRIDE
-    0x00000F01,  // TNR_CTRL
+    0x00000701,  // TNR_CTRL
     0xFFFFFFFF,  // TNR_RAMP
     0xFFFFFF00, 0x000000FF, 0xFFFFFF00, 0x000000FF,
     0x0000FF00,  // REF_STRIDE
@@ -366,7 +366,7 @@ FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
                     config.word[kCwFrameSize] == ltm_frame_size_ &&
                     config.word[kCwToneGrid] == ltm_tone_grid_;
   FrameResult result = compute(config, tables_for(stamp), stamp, frame, injection, read,
-                               ltm_active ? &ltm_next_ : nullptr);
+                               ltm_active ? &ltm_next_ : nullptr, rules_);
   Cfg cfg = decode_config(config);
   for (int zy = 0; zy < cfg.zones_y; ++zy) {
     for (int zx = 0; zx < cfg.zones_x; ++zx) ltm_next_[16 * zy + zx] = result.zone_gain[16 * zy + zx];

@@ -73,7 +73,7 @@ uint16_t noise_default(int entry);
 // The frame's temporal stage. reference is nullptr when the frame uses none.
 void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
                       const Plane<Sample>& input, const Injection& injection,
-                      const ReferenceFrame* reference, FrameResult& result);
+                      const ReferenceFrame* reference, const Rules& rules, FrameResult& result);
 
 }  // namespace da
 
@@ -152,9 +152,11 @@ struct StoreView {
 
 // Counts go to first_counter (corrected), + 1 (concealed) and + 2 (invalid).
 // A stored row is read by each of the next rows rows, of which the last
-// rows / 2 of a frame are generated after it.
+// rows / 2 of a frame are generated after it. invalid_serves keeps the rule
+// of release 1.0, in which every good neighbour served.
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
-                     Events& events, int first_counter, int rows = 4);
+                     Events& events, int first_counter, int rows = 4,
+                     bool invalid_serves = false);
 
 void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
                 Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],

@@ -12,7 +12,7 @@ namespace da {
 
 namespace {
 
-constexpr uint32_t kCacheFlaggedWord = 0x00800000;  // clean head and history, even parity failing
+constexpr uint32_t kReleaseCacheFlaggedWord = 0x00800000;  // clean head and history, even parity failing
 constexpr uint64_t kRecip[10] = {0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282};
 
 int leading_one(uint32_t value) { return value ? 31 - __builtin_clz(value) : 0; }
@@ -23,9 +23,38 @@ struct RefTap {
   uint8_t history = 0;
   bool usable = false;     // column entry usable
   bool good = false;       // usable, neither broken nor flagged, not invalid
-  bool corrected = false;  // head or history corrected
+  bool corrected = false;  // head, mantissa or history corrected
   bool bad_word = false;   // broken or flagged
 };
+
+// Reference word under the rules in force
+struct WordState {
+  Sample sample;
+  uint8_t history = 0;
+  bool corrected = false;
+  bool broken = false;
+  bool flagged = false;
+};
+
+WordState decode_word(uint32_t word, const Rules& rules) {
+  WordState state;
+  if (rules.release_1_0) {
+    RefDecode decoded = ref_decode_release_1_0(word);
+    state.sample = decoded.prot.sample;
+    state.history = decoded.history;
+    state.corrected = decoded.corrected;
+    state.broken = decoded.broken;
+    state.flagged = decoded.flagged;
+    return state;
+  }
+  RefDecode decoded = ref_decode(word);
+  state.sample = decoded.prot.sample;
+  state.history = decoded.history;
+  state.corrected = decoded.corrected;
+  state.broken = decoded.broken;
+  state.flagged = decoded.flagged;
+  return state;
+}
 
 // READ SIDE
 // The words of the buffer as the read side received them, the tiles that
@@ -34,8 +63,8 @@ struct RefTap {
 class ReferenceRead {
  public:
   ReferenceRead(const ReferenceFrame* reference, const Injection& injection, int width,
-                int height, FrameResult& result)
-      : width_(width), height_(height), tiles_(width / kTilePixels) {
+                int height, const Rules& rules, FrameResult& result)
+      : width_(width), height_(height), tiles_(width / kTilePixels), rules_(rules) {
     result.tile_fallback.assign(size_t(height) * tiles_, 0);
     if (!reference) return;
     if (reference->width != width || reference->height != height ||
@@ -63,11 +92,12 @@ class ReferenceRead {
       (*fallback_)[size_t(row) * tiles_ + tile] = 1;
       ++result.events.count[kCntRefReadError];
     }
-    for (int row = 0; row < height; ++row) {
-      for (int x = 0; x < width; ++x) {
-        RefDecode decoded = ref_decode(words_[size_t(row) * width + x]);
-        if (decoded.prot.head_fail || decoded.history.uncorrectable) {
-          (*fallback_)[size_t(row) * tiles_ + x / kTilePixels] = 1;
+    if (rules.broken_word_fallback) {
+      for (int row = 0; row < height; ++row) {
+        for (int x = 0; x < width; ++x) {
+          if (decode_word(words_[size_t(row) * width + x], rules).broken) {
+            (*fallback_)[size_t(row) * tiles_ + x / kTilePixels] = 1;
+          }
         }
       }
     }
@@ -76,6 +106,16 @@ class ReferenceRead {
     for (const WordFlip& flip : injection.ref_cache) {
       if (flip.row < 0 || flip.row >= height || flip.col < 0 || flip.col >= width) continue;
       cache_flips_[{flip.row, flip.col}].push_back({flip.mask & ((uint64_t(1) << kCacheWordBits) - 1), flip.from_row});
+    }
+
+    // A word that the cache code cannot correct counts once, at its last
+    // read: the top row of output row r + 1, or the centre of the last row.
+    if (rules.release_1_0) return;
+    for (const auto& [where, unused] : cache_flips_) {
+      auto [row, col] = where;
+      if ((*fallback_)[size_t(row) * tiles_ + col / kTilePixels]) continue;
+      int last_read = row + 1 < height ? row + 1 : height - 1;
+      if (cache_decode(last_read, row, col).uncorrectable) ++result.events.count[kCntRefFlagged];
     }
   }
 
@@ -87,35 +127,47 @@ class ReferenceRead {
     if (!used_) return tap;
     int r = mirror(row, height_);
     int c = mirror(col, width_);
-    tap.usable = !(*fallback_)[size_t(r) * tiles_ + c / kTilePixels];
-    if (!tap.usable) return tap;
+    if ((*fallback_)[size_t(r) * tiles_ + c / kTilePixels]) return tap;
 
     // Cache code ahead of the word's own codes
     uint32_t word = words_[size_t(r) * width_ + c];
-    uint64_t cache_error = 0;
-    auto found = cache_flips_.find({r, c});
-    if (found != cache_flips_.end()) {
-      for (const auto& [mask, from_row] : found->second) {
-        if (y >= from_row) cache_error ^= mask;
-      }
+    SecdedDecode cache = cache_decode(y, r, c);
+    tap.usable = true;
+    if (cache.uncorrectable && rules_.release_1_0) {
+      word = kReleaseCacheFlaggedWord;
+    } else if (cache.uncorrectable) {
+      word = kCacheFlaggedWord;
+      tap.usable = false;
+    } else {
+      word ^= cache.data;
     }
-    SecdedDecode cache = secded_decode_wide(cache_error, 32);
-    word = cache.uncorrectable ? kCacheFlaggedWord : word ^ cache.data;
 
-    RefDecode decoded = ref_decode(word);
-    bool broken = decoded.prot.head_fail || decoded.history.uncorrectable;
-    tap.bad_word = broken || decoded.prot.mantissa_fail;
-    tap.corrected = decoded.prot.corrected || decoded.history.corrected;
-    tap.sample = decoded.prot.sample;
-    tap.history = uint8_t(decoded.history.data & 15);
-    tap.good = !tap.bad_word && tap.sample.cls != kClassInvalid;
+    WordState decoded = decode_word(word, rules_);
+    tap.bad_word = decoded.broken || decoded.flagged;
+    tap.corrected = decoded.corrected;
+    tap.sample = decoded.sample;
+    tap.history = decoded.history;
+    tap.good = tap.usable && !tap.bad_word && tap.sample.cls != kClassInvalid;
     return tap;
   }
 
  private:
+  // Error that the cache code passes on to output row y
+  SecdedDecode cache_decode(int y, int row, int col) const {
+    uint64_t error = 0;
+    auto found = cache_flips_.find({row, col});
+    if (found != cache_flips_.end()) {
+      for (const auto& [mask, from_row] : found->second) {
+        if (y >= from_row) error ^= mask;
+      }
+    }
+    return secded_decode_wide(error, 32);
+  }
+
   int width_;
   int height_;
   int tiles_;
+  Rules rules_;
   bool used_ = false;
   std::vector<uint32_t> words_;
   std::vector<uint8_t>* fallback_ = nullptr;
@@ -132,7 +184,7 @@ uint16_t noise_default(int entry) {
 // TEMPORAL DENOISE
 void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
                       const Plane<Sample>& input, const Injection& injection,
-                      const ReferenceFrame* reference, FrameResult& result) {
+                      const ReferenceFrame* reference, const Rules& rules, FrameResult& result) {
   const int width = input.width;
   const int height = input.height;
   const size_t count = input.data.size();
@@ -148,10 +200,11 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
   result.ref_read_base = cfg.ref_base[(result.stamp.ctx & 1) ^ 1];
   result.ref_stride = cfg.ref_stride;
   ReferenceRead read(result.uses_reference ? reference : nullptr, injection, width, height,
-                     result);
+                     rules, result);
 
   // Two stored rows, read by the row below and the flushed row H
-  StoreView stored = line_store(input, injection.tnr_store, result.events, kCntTnrCorrected, 2);
+  StoreView stored = line_store(input, injection.tnr_store, result.events, kCntTnrCorrected, 2,
+                                rules.release_1_0);
   auto current = [&](int y, int row, int col) -> Tap {
     int r = mirror(row, height);
     int c = mirror(col, width);
@@ -206,7 +259,8 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
       }
       int cap = (256 * hist) / (hist + 1);
       int weight = blend ? std::min(ramp, cap) : 0;
-      int history = (blend && motion <= still) ? std::min(hist + 1, cfg.hist_max) : 0;
+      int restart = rules.release_1_0 ? 0 : std::min(1, cfg.hist_max);
+      int history = (blend && motion <= still) ? std::min(hist + 1, cfg.hist_max) : restart;
 
       // An unblended concealed centre leaves as the rounding of its W
       Sample out = centre.sample();
@@ -219,7 +273,8 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
       result.tnr_weight[i] = uint16_t(weight);
       result.tnr_history[i] = uint8_t(history);
       result.ref_unusable[i] = !r.good;
-      result.reference[i] = ref_encode(out, uint8_t(history));
+      result.reference[i] = rules.release_1_0 ? ref_encode_release_1_0(out, uint8_t(history))
+                                              : ref_encode(out, uint8_t(history));
     }
   }
   if (!result.writes_reference) result.reference.clear();

@@ -243,11 +243,104 @@ static void test_protected_word() {
     }
   }
 
-  uint32_t reference = ref_encode(Sample{1, 7, 100}, 9);
-  RefDecode decoded = ref_decode(reference);
-  check((reference >> 24) == secded_encode(9, 4), "history code in [31:24]");
-  check(decoded.prot.sample == (Sample{1, 7, 100}) && decoded.history.data == 9,
-        "reference word round trip");
+}
+
+// REFERENCE WORD
+namespace {
+
+// Check matrix of the interface specification, one string per data bit,
+// rows E, O and 0 to 4
+const char* const kReferenceTable[14] = {
+    "x.xx...",  // m[0]
+    ".xx..x.",  // m[1]
+    "x...xx.",  // m[2]
+    ".x.x.x.",  // m[3]
+    "x.x...x",  // m[4]
+    ".x.x..x",  // m[5]
+    "x..xx..",  // m[6]
+    ".x..x.x",  // m[7]
+    "x....xx",  // m[8]
+    ".x.xx..",  // m[9]
+    "x.x.x..",  // m[10]
+    "..x..xx",  // h[0]
+    "..x.x.x",  // h[1]
+    "...xxx.",  // h[2]
+};
+
+// Word bit of each check row: pe, po, c[0] to c[4]
+constexpr int kRowBit[7] = {23, 22, 27, 28, 29, 30, 31};
+
+bool head_bit(int bit) { return bit < 22 && bit % 2 == 0; }
+
+}  // namespace
+
+static void test_reference_word() {
+  // Encoder against the table, over every mantissa and history
+  for (uint32_t data = 0; data < (1u << 14); ++data) {
+    Sample sample{2, 9, uint16_t(data & 0x7FF)};
+    uint8_t history = uint8_t(data >> 11);
+    uint32_t word = ref_encode(sample, history);
+    check((word & 0xFFFFFF) == prot_encode(sample), "bits [23:0] are the protected word");
+    check(((word >> 24) & 7) == history, "history in [26:24]");
+    for (int row = 0; row < 7; ++row) {
+      int parity = 0;
+      for (int bit = 0; bit < 14; ++bit) parity ^= ((data >> bit) & 1) && kReferenceTable[bit][row] == 'x';
+      check(int((word >> kRowBit[row]) & 1) == parity, "check row " + std::to_string(row) + " of " + hex(data));
+    }
+  }
+
+  // Every word clean, every single flip corrected
+  for (uint32_t data = 0; data < (1u << 20); ++data) {
+    Sample sample = Sample::from_bits(data & 0x1FFFF);
+    uint8_t history = uint8_t(data >> 17);
+    uint32_t word = ref_encode(sample, history);
+    RefDecode clean = ref_decode(word);
+    check(clean.prot.sample == sample && clean.history == history && !clean.corrected && !clean.broken &&
+              !clean.flagged,
+          "clean reference word " + hex(word));
+    for (int bit = 0; bit < 32; ++bit) {
+      RefDecode got = ref_decode(word ^ (1u << bit));
+      check(got.prot.sample == sample && got.history == history && got.corrected && !got.broken && !got.flagged,
+            "single flip corrected, bit " + std::to_string(bit) + " of " + hex(word));
+    }
+  }
+
+  // Every pair of flips, on every mantissa and history
+  for (uint32_t data = 0; data < (1u << 14); ++data) {
+    Sample sample{uint8_t(data % 3), uint8_t((data / 3) % 16), uint16_t(data & 0x7FF)};
+    uint8_t history = uint8_t(data >> 11);
+    uint32_t word = ref_encode(sample, history);
+    for (int first = 0; first < 32; ++first) {
+      for (int second = first + 1; second < 32; ++second) {
+        RefDecode got = ref_decode(word ^ (1u << first) ^ (1u << second));
+        bool head_first = head_bit(first), head_second = head_bit(second);
+        bool head_ok = got.prot.sample.exponent == sample.exponent && got.prot.sample.cls == sample.cls;
+        bool code_ok = got.prot.sample.mantissa == sample.mantissa && got.history == history;
+        std::string where = " at bits " + std::to_string(first) + ", " + std::to_string(second);
+        if (head_first != head_second) {
+          check(got.corrected && !got.broken && !got.flagged && head_ok && code_ok,
+                "head and code flip corrected" + where);
+        } else if (head_first) {
+          check(got.broken && !got.flagged && code_ok, "double head flip broken" + where);
+        } else {
+          check(got.flagged && !got.broken && head_ok, "double code flip flagged" + where);
+        }
+        check(got.broken || head_ok, "head never silently wrong" + where);
+        check(got.flagged || code_ok, "mantissa and history never silently wrong" + where);
+      }
+    }
+  }
+
+  // Release 1.0 word for comparisons
+  uint32_t release = ref_encode_release_1_0(Sample{1, 7, 100}, 9);
+  RefDecode old = ref_decode_release_1_0(release);
+  check((release >> 24) == secded_encode(9, 4), "release 1.0 history code in [31:24]");
+  check(old.prot.sample == (Sample{1, 7, 100}) && old.history == 9 && !old.flagged && !old.broken,
+        "release 1.0 round trip");
+  check(ref_decode_release_1_0(release ^ (3u << 24)).broken, "release 1.0 history double flip broken");
+  check(ref_decode_release_1_0(release ^ (1u << 1)).flagged, "release 1.0 mantissa flip flagged");
+  check(ref_decode(kCacheFlaggedWord).flagged && !ref_decode(kCacheFlaggedWord).broken,
+        "FLAGGED_WORD decodes as flagged");
 }
 
 // PIPELINE
@@ -611,14 +704,79 @@ static void test_line_store_taps() {
         "left end mirrored, from the second row below");
   check(events.count[kCntSdnConcealed] == 2, "both row ends counted");
 
-  // Head first, mantissa after two more reads: one corrected count
+  // Head first, mantissa after two more reads: counted once as each kind
   events = Events{};
   view = line_store(input, {{0, 3, 9, 1u << 2, 0, 0}, {0, 3, 9, 1u << 3, 0, 2}}, events, kCntSdnCorrected);
   check(view.at(4, 3, 9) == tap_of(input.at(3, 9)) && view.at(5, 3, 9) == tap_of(input.at(3, 9)),
         "corrected at distances 1 and 2");
   check(view.at(6, 3, 9).cls == kClassConcealed && view.at(7, 3, 9).cls == kClassConcealed,
         "concealed at distances 3 and 4");
-  check(events.count[kCntSdnCorrected] == 1 && events.count[kCntSdnConcealed] == 0, "counted once, as corrected");
+  check(events.count[kCntSdnCorrected] == 1 && events.count[kCntSdnConcealed] == 1,
+        "corrected once, then lost once");
+
+  // Corrected and lost at the same reads, then lost again: one of each kind
+  events = Events{};
+  view = line_store(input, {{0, 3, 9, 1u << 2, 0, 0}, {0, 3, 9, 1u << 5, 0, 0}, {0, 3, 9, 1u << 7, 0, 1}}, events,
+                    kCntSdnCorrected);
+  check(view.at(4, 3, 9).cls == kClassConcealed, "a corrected head with a failing mantissa is lost");
+  check(events.count[kCntSdnCorrected] == 0 && events.count[kCntSdnConcealed] == 1,
+        "a read that finds the pixel not good counts it as lost only");
+
+  // Lost first, then corrected: one of each kind
+  events = Events{};
+  view = line_store(input, {{0, 3, 9, 1u << 1, 0, 0}, {0, 3, 9, 1u << 1, 0, 2}, {0, 3, 9, 1u << 0, 0, 2}}, events,
+                    kCntSdnCorrected);
+  check(view.at(6, 3, 9) == tap_of(input.at(3, 9)), "a second mantissa flip cancels the first");
+  check(events.count[kCntSdnConcealed] == 1 && events.count[kCntSdnCorrected] == 1,
+        "lost at distance 1, corrected at distance 3");
+
+  // Invalid at one read, concealed at a later one: lost once, as first found
+  events = Events{};
+  view = line_store(input,
+                    {{0, 9, 6, 1u << 1, 0, 0}, {0, 9, 8, 1u << 1, 0, 0}, {0, 9, 10, 1u << 1, 0, 0},
+                     {0, 9, 10, 1u << 1, 0, 2}},
+                    events, kCntSdnCorrected);
+  check(view.at(10, 9, 8).cls == kClassInvalid && view.at(11, 9, 8).cls == kClassInvalid &&
+            view.at(12, 9, 8).cls == kClassConcealed,
+        "invalid while both neighbours fail, concealed once the right one is readable");
+  check(events.count[kCntSdnInvalid] == 1 && events.count[kCntSdnConcealed] == 2,
+        "the middle pixel counts as invalid only");
+
+  // Serving neighbours: a stored invalid pixel never serves, a saturated or concealed one does
+  Plane<Sample> classes = input;
+  classes.at(5, 4) = Sample{kClassInvalid, 0, 0};
+  classes.at(5, 8) = Sample{kClassConcealed, 5, 300};
+  classes.at(5, 12) = Sample{kClassInvalid, 0, 0};
+  classes.at(5, 14) = Sample{kClassSaturated, 7, 2047};
+  events = Events{};
+  view = line_store(classes, {{0, 5, 6, 1u << 1, 0, 0}, {0, 5, 10, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(6, 5, 6) == (Tap{kClassConcealed, classes.at(5, 8).wide()}), "invalid left neighbour does not serve");
+  check(view.at(6, 5, 10) == (Tap{kClassConcealed, classes.at(5, 8).wide()}), "concealed neighbour serves");
+  check(events.count[kCntDmsConcealed] == 2 && events.count[kCntDmsInvalid] == 0, "two concealed");
+  events = Events{};
+  view = line_store(classes, {{0, 5, 10, 1u << 1, 0, 0}, {0, 5, 8, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(6, 5, 10) == (Tap{kClassInvalid, 0}), "no serving neighbour beside a stored invalid one");
+  check(view.at(6, 5, 8) == (Tap{kClassConcealed, classes.at(5, 6).wide()}), "valid on the left, failing on the right");
+  check(events.count[kCntDmsInvalid] == 1 && events.count[kCntDmsConcealed] == 1, "one invalid, one concealed");
+  events = Events{};
+  view = line_store(classes, {{0, 5, 12, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(6, 5, 12) == (Tap{kClassConcealed, (classes.at(5, 10).wide() + classes.at(5, 14).wide()) >> 1}),
+        "a stored invalid pixel that fails is concealed from its neighbours");
+  view = line_store(classes, {{0, 5, 12, 1u << 0, 0, 0}, {0, 5, 10, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(6, 5, 10) == (Tap{kClassConcealed, classes.at(5, 8).wide()}),
+        "a stored invalid pixel with a corrected head still does not serve");
+  view = line_store(classes, {{0, 5, 15, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(6, 5, 15) == (Tap{kClassConcealed, classes.at(5, 13).wide()}), "row end, mirrored");
+  view = line_store(classes, {{0, 5, 13, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(6, 5, 13) == (Tap{kClassConcealed, (classes.at(5, 11).wide() + classes.at(5, 15).wide()) >> 1}),
+        "mean of two valid neighbours");
+  // Word 0 of the row above comes from the flop copy, so the second row below reads it
+  view = line_store(classes, {{0, 5, 2, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(7, 5, 2) == (Tap{kClassConcealed, classes.at(5, 0).wide()}), "left valid, right invalid");
+  classes.at(6, 4) = Sample{kClassSaturated, 7, 2047};
+  view = line_store(classes, {{0, 6, 6, 1u << 1, 0, 0}}, events, kCntDmsCorrected);
+  check(view.at(7, 6, 6) == (Tap{kClassConcealed, (classes.at(6, 4).wide() + classes.at(6, 8).wide()) >> 1}),
+        "saturated neighbour serves with its clipped value");
 
   // A flip after the first read counts at the second
   events = Events{};
@@ -960,7 +1118,7 @@ static void test_temporal() {
   fresh.apb_write(reg::kIrqEnable, 0xFFFFFFFF);
   check(fresh.apb_read(reg::kIrqEnable) == 0x3FFFF, "IRQ_ENABLE width");
   fresh.apb_write(reg::kShadowBase + 4 * 38, 0xFFFFFFFF);
-  check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0xF01, "TNR_CTRL reserved bits");
+  check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0x701, "TNR_CTRL reserved bits, HMAX in [10:8]");
   fresh.apb_write(reg::kShadowBase + 4 * 40, 0xFFFFFFFF);
   check(fresh.apb_read(reg::kShadowBase + 4 * 40) == 0xFFFFFF00, "REF_BASE_0_LO bits [7:0]");
   fresh.apb_write(reg::kShadowBase + 4 * 44, 0xFFFFFFFF);
@@ -976,8 +1134,8 @@ static void test_temporal() {
   check(results[0].stamp.no_history && !results[0].uses_reference, "first frame without history");
   check(results[0].writes_reference && results[0].reference.size() == size_t(width) * height,
         "first frame writes its reference");
-  const int expected_history[6] = {0, 1, 2, 3, 4, 4};
-  const int expected_weight[6] = {0, 0, 128, 170, 192, 204};
+  const int expected_history[6] = {1, 2, 3, 4, 4, 4};
+  const int expected_weight[6] = {0, 128, 170, 192, 204, 204};
   for (int n = 0; n < 6; ++n) {
     check(results[n].tnr_history[100] == expected_history[n],
           "history of frame " + std::to_string(n) + " is " +
@@ -995,14 +1153,24 @@ static void test_temporal() {
 
   // A flagged word blends nothing and leaves the neighbours' motion alone
   Injection flagged;
-  flagged.ref_dram.push_back({0, 1, 63, uint64_t(1) << 1, 0});
+  flagged.ref_dram.push_back({0, 1, 63, uint64_t(3) << 22, 0});
   FrameResult with_flag = temporal_frame(model, frame, flagged);
   size_t at = size_t(1) * width + 63;
   check(with_flag.tnr_weight[at] == 0 && with_flag.ref_unusable[at], "flagged word, weight zero");
+  check(with_flag.tnr_history[at] == 1, "flagged word, history restarts at one");
   check(with_flag.tnr_weight[at - 1] == 204 && with_flag.tnr_weight[at + width] == 204,
         "neighbours still blend");
   check(with_flag.events.count[kCntRefFlagged] == 1, "flagged word counted once");
   check(with_flag.events.count[kCntRefFallback] == 0, "no fallback for a flagged word");
+
+  // A single flip anywhere in the word is corrected and counted as such
+  Injection corrected;
+  for (int bit = 0; bit < 32; ++bit) corrected.ref_dram.push_back({0, 2 + bit / 16, 2 * (bit % 16) + 1, uint64_t(1) << bit, 0});
+  FrameResult with_corrected = temporal_frame(model, frame, corrected);
+  check(with_corrected.events.count[kCntRefCorrected] == 32 && with_corrected.events.count[kCntRefFlagged] == 0,
+        "every single flip corrected");
+  check(with_corrected.tnr_weight[2 * width + 1] == 204 && with_corrected.tnr_history[3 * width + 31] == 4,
+        "corrected words blend");
 
   // A broken word and an error burst each make their tile fall back
   Injection broken;
@@ -1016,8 +1184,45 @@ static void test_temporal() {
   for (int x = 16; x < 32; ++x) tile_clear &= with_fallback.tnr_weight[5 * width + x] == 0;
   for (int x = 48; x < 64; ++x) tile_clear &= with_fallback.tnr_weight[9 * width + x] == 0;
   check(tile_clear, "fallback tiles blend nothing");
-  check(with_fallback.tnr_history[5 * width + 20] == 0, "history reset in a fallback tile");
+  check(with_fallback.tnr_history[5 * width + 20] == 1, "history restarts at one in a fallback tile");
   check(model.apb_read(reg::kErrStatus) & (1u << 16), "REF_READ set");
+
+  // Cache words that the cache code cannot correct are unusable and count once, at their last read
+  Injection cache;
+  cache.ref_cache.push_back({0, 4, 10, 3, 0});           // every read, counted at output row 5
+  cache.ref_cache.push_back({0, 6, 12, 3 << 7, 7});      // after its centre read, counted at output row 7
+  cache.ref_cache.push_back({0, 8, 14, 3 << 20, 10});    // after its last read, never counted
+  cache.ref_cache.push_back({0, height - 1, 30, 3, 0});  // last row, counted as the centre
+  cache.ref_cache.push_back({0, 9, 50, 3, 0});           // fallback tile, not counted
+  cache.ref_cache.push_back({0, 11, 40, 1 << 5, 0});     // corrected, counted nowhere
+  cache.ref_read.push_back({9, 3, 3});
+  FrameResult with_cache = temporal_frame(model, frame, cache);
+  check(with_cache.events.count[kCntRefFlagged] == 3, "cache failures counted once each, at the last read, " +
+                                                          std::to_string(with_cache.events.count[kCntRefFlagged]));
+  check(with_cache.events.count[kCntRefCorrected] == 0 && with_cache.events.count[kCntRefFallback] == 1,
+        "cache corrections not counted, one fallback tile");
+  check(with_cache.tnr_weight[4 * width + 10] == 0 && with_cache.tnr_history[4 * width + 10] == 1 &&
+            with_cache.ref_unusable[4 * width + 10],
+        "cache failure, weight zero and history one");
+  check(with_cache.tnr_weight[(height - 1) * width + 30] == 0, "cache failure in the last row");
+  check(with_cache.tnr_weight[6 * width + 12] == 204 && with_cache.tnr_weight[8 * width + 14] == 204 &&
+            with_cache.tnr_weight[11 * width + 40] == 204 && with_cache.tnr_weight[7 * width + 12] == 204,
+        "words that fail only off the centre, or are corrected, still blend");
+
+  // A disabled frame writes no reference and restarts every history at one
+  Model disabled = temporal_model(width, height, 0x400);
+  FrameResult off = temporal_frame(disabled, frame);
+  check(!off.writes_reference && off.tnr_history[100] == 1 && off.tnr_weight[100] == 0, "enable clear, history one");
+
+  // HMAX 0 passes every pixel with history 0, HMAX 7 saturates at 7/8
+  for (uint32_t hmax : {0u, 7u}) {
+    Model limited = temporal_model(width, height, 1 | (hmax << 8));
+    FrameResult last;
+    for (int n = 0; n < 10; ++n) last = temporal_frame(limited, frame);
+    check(last.tnr_history[100] == int(hmax) && last.tnr_weight[100] == (hmax ? 224 : 0),
+          "HMAX " + std::to_string(hmax) + ": history " + std::to_string(last.tnr_history[100]) + ", weight " +
+              std::to_string(last.tnr_weight[100]));
+  }
 
   // A write error leaves the next frame without the reference
   FrameResult before_error = temporal_frame(model, frame);
@@ -1247,6 +1452,7 @@ int main() {
   run("sec-ded codes", test_secded);
   run("pool word", test_pair_word);
   run("protected word", test_protected_word);
+  run("reference word", test_reference_word);
   run("identity configuration", test_identity);
   run("colour-flat demosaic", test_colour_flat);
   run("tables and tone curve", test_tables_and_tone);

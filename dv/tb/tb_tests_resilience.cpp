@@ -9,6 +9,7 @@
 #include <utility>
 #include <vector>
 
+#include "da_resilience_case.h"
 #include "dv_ram_dpi.h"
 #include "tb_bench.h"
 #include "tb_regs.h"
@@ -22,10 +23,7 @@ constexpr int kInjectedFrames = 8;  // a lead-in frame, six measured, one withou
 constexpr int kAllUnitsFrames = 10;  // eight with draws, then at least two without
 constexpr int kAllUnitsDrawFrames = 8;
 constexpr int kAllUnitsMostFrames = 14;
-constexpr int kPanMargin = 32;       // pixels the lower half can pan
 constexpr uint64_t kFrameLimit = 400000;
-constexpr uint64_t kRefBase0 = 0x0020000000ull;
-constexpr uint64_t kRefBase1 = 0x0028000000ull;
 
 std::string hex(uint32_t value) {
   char text[16];
@@ -370,80 +368,10 @@ double mred_percent(const PlaneError& error) {
   return error.samples ? 100.0 * error.sum / static_cast<double>(error.samples) : 0.0;
 }
 
-std::vector<uint16_t> smooth_lsc_table() {
-  std::vector<uint16_t> table(4 * 17 * 17);
-  for (int channel = 0; channel < 4; channel++) {
-    for (int j = 0; j < 17; j++) {
-      for (int i = 0; i < 17; i++) {
-        double dx = (i - 8) / 8.0;
-        double dy = (j - 8) / 8.0;
-        double gain = 1.0 + 0.3 * (dx * dx + dy * dy) / 2.0 + 0.05 * channel * dx;
-        table[289 * channel + 17 * j + i] = static_cast<uint16_t>(gain * 1024 + 0.5);
-      }
-    }
-  }
-  return table;
-}
-
 struct Rates {
   double single;
   double adjacent_double;
 };
-
-// EVERY UNIT ON
-// LSC, DPC, ghost detection, the temporal denoiser with history, sdn, CCM,
-// local tone mapping from the previous frame and the curve
-void all_units_config(da::Config& config, int width) {
-  config.word[cases::kToneCtrl] = 3;
-  config.word[reg::kToneGrid] = 0;  // zones of 32 x 32
-  const int ccm[9] = {0x1300, -0x200, -0x100, -0x180, 0x1300, -0x180, -0x100, -0x280, 0x1380};
-  for (int index = 0; index < 9; index += 2) {
-    uint32_t high = index + 1 < 9 ? static_cast<uint32_t>(ccm[index + 1]) & 0xffffu : 0u;
-    config.word[cases::kCcm + index / 2] = (static_cast<uint32_t>(ccm[index]) & 0xffffu) | (high << 16);
-  }
-  config.word[reg::kTnrCtrl] = 0x401;  // enable, HMAX 4
-  config.word[reg::kRefBase0Lo] = static_cast<uint32_t>(kRefBase0);
-  config.word[reg::kRefBase0Hi] = static_cast<uint32_t>(kRefBase0 >> 32);
-  config.word[reg::kRefBase1Lo] = static_cast<uint32_t>(kRefBase1);
-  config.word[reg::kRefBase1Hi] = static_cast<uint32_t>(kRefBase1 >> 32);
-  config.word[reg::kRefStride] = (4u * static_cast<uint32_t>(width) + 255u) & ~255u;
-}
-
-// The upper half stands still and the lower half pans by three pixels a
-// frame across a wider noise-free scene. Fresh noise goes into every frame.
-da::RawFrame panned_frame(const da::RawFrame& wide, int width, int index, Random& random) {
-  da::RawFrame frame;
-  frame.width = width;
-  frame.height = wide.height;
-  for (int exposure = 0; exposure < 3; exposure++) {
-    frame.raw[exposure].resize(static_cast<size_t>(width) * wide.height);
-    for (int y = 0; y < wide.height; y++) {
-      int shift = y >= wide.height / 2 ? std::min(kPanMargin, 3 * index) : 0;
-      for (int x = 0; x < width; x++) {
-        int code = wide.raw[exposure][static_cast<size_t>(y) * wide.width + x + shift];
-        code += static_cast<int>(random.below(5)) - 2;
-        frame.raw[exposure][static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(std::clamp(code, 0, 4095));
-      }
-    }
-  }
-  return frame;
-}
-
-// DRAM reference words flipped between the write and the next read
-da::Injection reference_flips(Random& random, int width, int height, const Rates& rates) {
-  da::Injection injection;
-  for (int row = 0; row < height; row++) {
-    for (int col = 0; col < width; col++) {
-      double draw = random.uniform();
-      if (draw < rates.single) {
-        injection.ref_dram.push_back({0, row, col, 1ull << random.below(32), 0});
-      } else if (draw < rates.single + rates.adjacent_double) {
-        injection.ref_dram.push_back({0, row, col, 3ull << random.below(31), 0});
-      }
-    }
-  }
-  return injection;
-}
 
 struct Counts {
   uint32_t value[reg::kCounters] = {};
@@ -570,21 +498,15 @@ void Resilience::wait_frame_end(uint32_t ends_before) {
 
 void Resilience::run() {
   Random& random = bench_.random();
-  geometry_.cfa = random.range(0, 3);
-  cases::SceneSettings scene;
-  if (all_units_) scene.motion = 4;  // ghost detection on
-  da::Config config = cases::scene_config(geometry_, scene);
-  config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
-  config.word[cases::kSdnCtrl] = 1;
-  config.word[cases::kToneCtrl] = 1;
-  config.word[cases::kDpc] = 0x80000000u | 800u;
-  if (all_units_) all_units_config(config, geometry_.width);
+  geometry_ = cases::resilience_geometry(random);
+  cases::SceneSettings scene = cases::resilience_scene(all_units_);
+  da::Config config = cases::resilience_config(geometry_, scene, all_units_);
   tone_grid_ = config.word[reg::kToneGrid];
 
   bench_.power_up();
   bench_.apply_traffic(busy_traffic());
   bench_.load_config(config);
-  bench_.load_table(da::kTableLsc, smooth_lsc_table());
+  bench_.load_table(da::kTableLsc, cases::smooth_lsc_table());
   bench_.load_table(da::kTableSdn, cases::random_sdn_table(random));
   bench_.commit();
   bench_.enable(true);
@@ -606,13 +528,9 @@ void Resilience::run() {
   Env& env = bench_.env();
   GapSettings gaps = busy_traffic().gaps;
   da::RawFrame wide;
-  if (all_units_) {
-    cases::SceneSettings still = scene;
-    still.noise = 0.0;
-    wide = cases::hdr_scene(geometry_.width + kPanMargin, geometry_.height, still, random);
-  }
+  if (all_units_) wide = cases::still_scene(geometry_, scene, random);
   auto next_frame = [&](int index) {
-    return all_units_ ? panned_frame(wide, geometry_.width, index, random)
+    return all_units_ ? cases::panned_frame(wide, geometry_.width, index, random)
                       : cases::hdr_scene(geometry_.width, geometry_.height, scene, random);
   };
   uint64_t start = env.cycle();
@@ -655,7 +573,8 @@ void Resilience::run() {
       if (!bench_.model().frame_start(&run.stamp)) env.fail("test error: the model does not accept the frame start");
       clean_.frame_start(&run.clean_stamp);
       if (draws && bench_.model().uses_reference(run.stamp)) {
-        run.dram = reference_flips(random, geometry_.width, geometry_.height, rates_);
+        run.dram = cases::reference_flips(random, geometry_.width, geometry_.height, rates_.single,
+                                          rates_.adjacent_double);
         dram_flips_ += static_cast<long>(run.dram.ref_dram.size());
         dram_words_ += static_cast<unsigned long long>(geometry_.width) * geometry_.height;
         bench_.arm_reference_faults(run.stamp, run.dram);
@@ -967,10 +886,10 @@ void Resilience::table_abort(const FrameRun& run, uint32_t status) {
   bench_.model().abort_complete();
   dropped_flips_ += dv_ram_live_drop();
   bench_.clear_errors();
-  bench_.load_table(da::kTableLsc, smooth_lsc_table());
+  bench_.load_table(da::kTableLsc, cases::smooth_lsc_table());
   bench_.commit();
   if (all_units_) {
-    std::vector<uint16_t> table = smooth_lsc_table();
+    std::vector<uint16_t> table = cases::smooth_lsc_table();
     clean_.fault(da::kCauseTableFatal, 0, entry);
     clean_.abort_complete();
     for (size_t index = 0; index < table.size(); index++) {
@@ -1377,7 +1296,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
   config.word[reg::kRefStride] = 4 * 256;
   bench.power_up();
   bench.load_config(config);
-  bench.load_table(da::kTableLsc, smooth_lsc_table());
+  bench.load_table(da::kTableLsc, cases::smooth_lsc_table());
   bench.commit();
   bench.enable(true);
 

@@ -50,3 +50,17 @@ test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round
 	$(MODEL_BUILD)/pkg_round_check check < $(MODEL_BUILD)/pkg/package.txt
 
 UNIT_TESTS += test_model test_model_pkg
+
+# Output error of the every-unit resilience scene under storage flips, from the
+# model alone. Not part of the test suite.
+MODEL_RESILIENCE_ARGS ?= --report
+MODEL_CASES_SRC := $(REPO)/dv/tests/cases/da_cases.cpp $(REPO)/dv/tests/cases/da_resilience_case.cpp
+MODEL_CASES_INC := -I$(REPO)/dv/tests/cases -I$(REPO)/dv/tb -I$(REPO)/sw
+
+$(MODEL_BUILD)/model_resilience: $(MODEL_TEST_DIR)/model_resilience.cpp $(MODEL_CASES_SRC) $(DA_MODEL_LIB) \
+  $(MODEL_HEADERS) $(REPO)/dv/tests/cases/da_cases.h $(REPO)/dv/tests/cases/da_resilience_case.h
+	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_CASES_INC) $< $(MODEL_CASES_SRC) $(DA_MODEL_LIB) -o $@
+
+.PHONY: model-resilience
+model-resilience: $(MODEL_BUILD)/model_resilience
+	$(MODEL_BUILD)/model_resilience $(MODEL_RESILIENCE_ARGS)

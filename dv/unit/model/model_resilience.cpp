@@ -25,7 +25,18 @@ constexpr int kCacheSlots = 4;
 // SOURCES
 // Flips are classed by what their code makes of them. A source that is off
 // has its flips removed before the model sees them.
-enum Source { kFlagged = 1, kFallback = 2, kConceal = 4, kCorrected = 8 };
+enum Source {
+  kFlaggedDram = 1,
+  kFlaggedCache = 2,
+  kFallback = 4,
+  kConcealTemporal = 8,
+  kConcealSpatial = 16,
+  kConcealDemosaic = 32,
+  kCorrected = 64
+};
+constexpr int kFlagged = kFlaggedDram | kFlaggedCache;
+constexpr int kConceal = kConcealTemporal | kConcealSpatial | kConcealDemosaic;
+constexpr int kConcealOf[3] = {kConcealTemporal, kConcealSpatial, kConcealDemosaic};
 
 struct Settings {
   double single = 0.04;
@@ -34,8 +45,11 @@ struct Settings {
   int off = 0;  // sources left out
 };
 
+constexpr int kDarkCode = 64;
+
 struct PlaneError {
   double sum = 0.0;
+  double dark_sum = 0.0;  // part of sum from samples below kDarkCode
   long samples = 0;
 };
 
@@ -43,7 +57,9 @@ void add_samples(PlaneError& error, const std::vector<uint16_t>& reference, cons
   for (size_t index = 0; index < reference.size(); index++) {
     int want = reference[index];
     int got = measured[index];
-    error.sum += want == 0 ? (got == 0 ? 0.0 : 1.0) : static_cast<double>(std::abs(got - want)) / want;
+    double relative = want == 0 ? (got == 0 ? 0.0 : 1.0) : static_cast<double>(std::abs(got - want)) / want;
+    error.sum += relative;
+    if (want < kDarkCode) error.dark_sum += relative;
     error.samples++;
   }
 }
@@ -54,6 +70,7 @@ double mred_percent(const PlaneError& error) {
 
 struct Outcome {
   double mred[3] = {};
+  double dark_y = 0.0;  // part of the Y MRED from fault-free codes below 64
   long flips[5] = {};  // tnr, sdn, dms stores, tile cache, DRAM
   long lost[5] = {};   // of those, flips of a source other than corrected
   long fallback_tiles = 0;
@@ -140,9 +157,9 @@ std::vector<Landed> draw_store_flips(uint64_t seed, const cases::Geometry& geome
 }
 
 // Class of a flip from its error pattern alone
-int line_store_source(uint64_t mask) {
+int line_store_source(int store, uint64_t mask) {
   da::ProtDecode decoded = da::prot_decode(da::prot_encode(da::Sample{}) ^ static_cast<uint32_t>(mask));
-  return decoded.head_fail || decoded.mantissa_fail ? kConceal : kCorrected;
+  return decoded.head_fail || decoded.mantissa_fail ? kConcealOf[store] : kCorrected;
 }
 
 int reference_source(uint32_t mask, const da::Rules& rules) {
@@ -150,12 +167,12 @@ int reference_source(uint32_t mask, const da::Rules& rules) {
                               ? da::ref_decode_release_1_0(da::ref_encode_release_1_0(da::Sample{}, 0) ^ mask)
                               : da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ mask);
   if (decoded.broken) return kFallback;
-  if (decoded.flagged) return kFlagged;
+  if (decoded.flagged) return kFlaggedDram;
   return kCorrected;
 }
 
 int cache_source(uint64_t mask) {
-  return da::secded_decode_wide(mask, 32).uncorrectable ? kFlagged : kCorrected;
+  return da::secded_decode_wide(mask, 32).uncorrectable ? kFlaggedCache : kCorrected;
 }
 
 // RUN
@@ -211,7 +228,7 @@ Outcome run(uint64_t seed, const Settings& settings) {
     for (const Landed& flip : store_flips) {
       if (flip.frame != index) continue;
       const Store& store = kStores[flip.store];
-      int source = store.cache ? cache_source(flip.mask) : line_store_source(flip.mask);
+      int source = store.cache ? cache_source(flip.mask) : line_store_source(flip.store, flip.mask);
       outcome.flips[flip.store]++;
       outcome.lost[flip.store] += source != kCorrected;
       if (source & settings.off) continue;
@@ -239,6 +256,7 @@ Outcome run(uint64_t seed, const Settings& settings) {
     add_samples(plane[2], reference.v, faulty.v);
   }
   for (int p = 0; p < 3; p++) outcome.mred[p] = mred_percent(plane[p]);
+  outcome.dark_y = plane[0].samples ? 100.0 * plane[0].dark_sum / static_cast<double>(plane[0].samples) : 0.0;
   return outcome;
 }
 
@@ -253,6 +271,7 @@ struct Summary {
   double low[3] = {1e9, 1e9, 1e9};
   double high[3] = {};
   double sum[3] = {};
+  double dark_y = 0.0;
   int runs = 0;
   long flips[5] = {};
   long lost[5] = {};
@@ -271,6 +290,7 @@ struct Summary {
     }
     fallback_tiles += outcome.fallback_tiles;
     ref_flagged += outcome.ref_flagged;
+    dark_y += outcome.dark_y;
     runs++;
   }
 };
@@ -315,14 +335,17 @@ void print_flips(const Summary& summary) {
     std::printf(" %s %.0f (%.1f)%s", names[s], double(summary.flips[s]) / summary.runs,
                 double(summary.lost[s]) / summary.runs, s < 4 ? "," : "");
   }
-  std::printf("\n%-44s fallback tiles %.1f, CNT_REF_FLAGGED %.1f\n", "  per run:",
-              double(summary.fallback_tiles) / summary.runs, double(summary.ref_flagged) / summary.runs);
+  std::printf("\n%-44s fallback tiles %.1f, CNT_REF_FLAGGED %.1f, Y MRED from codes below 64 %.3f %%\n",
+              "  per run:", double(summary.fallback_tiles) / summary.runs,
+              double(summary.ref_flagged) / summary.runs, summary.dark_y / summary.runs);
 }
 
 void usage() {
   std::printf(
       "usage: model_resilience [--rate 4|1] [--seed N | --seeds FIRST-LAST] [--release] [--error-tiles]\n"
-      "                        [--off flagged,fallback,conceal] [--split] [--report] [--jobs N]\n");
+      "                        [--off SOURCE,...] [--split] [--report] [--jobs N]\n"
+      "sources: flagged (dram_flagged, cache_flagged), fallback, conceal (temporal_conceal,\n"
+      "         spatial_conceal, demosaic_conceal)\n");
 }
 
 int source_bits(const std::string& list) {
@@ -332,8 +355,13 @@ int source_bits(const std::string& list) {
     size_t end = list.find(',', start);
     std::string name = list.substr(start, end == std::string::npos ? std::string::npos : end - start);
     if (name == "flagged") bits |= kFlagged;
+    else if (name == "dram_flagged") bits |= kFlaggedDram;
+    else if (name == "cache_flagged") bits |= kFlaggedCache;
     else if (name == "fallback") bits |= kFallback;
     else if (name == "conceal") bits |= kConceal;
+    else if (name == "temporal_conceal") bits |= kConcealTemporal;
+    else if (name == "spatial_conceal") bits |= kConcealSpatial;
+    else if (name == "demosaic_conceal") bits |= kConcealDemosaic;
     else if (!name.empty()) {
       std::printf("unknown source %s\n", name.c_str());
       std::exit(2);
@@ -366,7 +394,12 @@ void split(const std::vector<uint64_t>& seeds, Settings settings, const char* ti
   } cases[] = {{kFlagged, "  flagged words off"},
                {kFallback, "  fallback tiles off"},
                {kConceal, "  line-store concealment off"},
-               {kFlagged | kFallback | kConceal, "  all three off (everything else)"}};
+               {kFlagged | kFallback | kConceal, "  all three off (everything else)"},
+               {kFlaggedDram, "  flagged DRAM words off"},
+               {kFlaggedCache, "  cache failures off"},
+               {kConcealTemporal, "  temporal-store concealment off"},
+               {kConcealSpatial, "  spatial-store concealment off"},
+               {kConcealDemosaic, "  demosaic-store concealment off"}};
   for (const auto& entry : cases) {
     settings.off = entry.bits;
     print(entry.label, run_seeds(seeds, settings));

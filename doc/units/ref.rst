@@ -105,7 +105,11 @@ fault model draws is adjacent, and no two adjacent bits of a word both belong
 to the head, so a broken head takes two separate upsets in one word. We take
 that as a sign that the burst met more than the fault model, and drop the
 tile. A flagged word is what an adjacent double flip leaves in the mantissa
-and history, and its neighbours are no more suspect than any other word. The
+and history, and its neighbours are no more suspect than any other word.
+With the release 1.0 word, where one adjacent double flip could break a
+word, dropping its tile raised the Y error of the every-unit resilience
+scene, while with the present word no tile falls back under that fault
+model (temporal denoiser chapter, "Fallback and recovery under faults"). The
 words go into the cache as they arrived, and one fallback flag per tile and
 slot is kept in flops. A row counts as complete when the flag of its last
 tile is written.

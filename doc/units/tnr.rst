@@ -310,6 +310,189 @@ times RECIP is split into two 12 x 16 products on the halves of SAD (n = 1
 takes a shift), and each wide value of the blend is split into two 16-bit
 parts and a 2-bit part, each multiplied by the 9-bit weight.
 
+Fallback and recovery under faults
+----------------------------------
+
+A pixel whose reference word is lost blends with weight zero and restarts
+its history at one. This covers a flagged or broken word, a word that the
+tile cache could not read and every pixel of a fallback tile. The next
+still frame blends it again at a cap of 1/2. A current tap that a line
+store conceals passes its error on to the output and, through the motion
+measure, to the weight and history of the pixels whose window holds it.
+
+We measured what these responses cost with the model alone, on the scene,
+settings, frame count, flip rates and DRAM draws of
+``resilience_all_units_4pct`` and ``resilience_all_units_1pct`` (top-level
+testbench, "Every unit on"). Every figure below comes from one command:
+
+.. code-block:: text
+
+   make BUILD=<build folder> model-resilience
+
+It runs ``model_resilience --report``. Single cases run with other arguments
+in ``MODEL_RESILIENCE_ARGS`` (``--rate 1``, ``--seed N`` or ``--seeds
+1-10``, ``--release``, ``--error-tiles``, ``--off`` with a list of sources,
+and ``--split``). The program draws the scene and the DRAM flips from the
+test's own random sequence, so a seed gives the same frames and DRAM flips
+as the test. Every stored word in use of the three line stores and of the
+tile cache draws once per frame, a single flip at F1 and an adjacent double
+at F2. The flip is armed at a time spread evenly over a frame of H + D2 rows
+and lands on the next row written into its word, so every read of that row
+sees it, as in the RAM models of the testbench. The pool, front-end window,
+chroma row, table and statistics words are left out, because their
+interleaved pair codes correct every single and adjacent double flip at
+these rates. MRED is taken per plane over the nine frames after the first
+injected one, against the model without flips under the same rules. The
+release 1.0 rules are the (8,4) history code with mantissa parity only,
+history reset to 0, tile-cache failures kept usable and stored invalid
+pixels serving as neighbours, with HMAX 4 in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rules
+     - F1, F2
+     - Seed
+     - Y
+     - U
+     - V
+   * - specification
+     - 4 %, 0.08 %
+     - default (829183652)
+     - 0.156 %
+     - 0.012 %
+     - 0.014 %
+   * - specification
+     - 4 %, 0.08 %
+     - 1 to 10
+     - 0.053 % to 0.112 %
+     - 0.007 % to 0.016 %
+     - 0.005 % to 0.014 %
+   * - specification
+     - 1 %, 0.02 %
+     - default (4171340049)
+     - 0.020 %
+     - 0.004 %
+     - 0.002 %
+   * - specification
+     - 1 %, 0.02 %
+     - 1 to 10
+     - 0.009 % to 0.037 %
+     - 0.001 % to 0.008 %
+     - 0.001 % to 0.004 %
+   * - release 1.0
+     - 4 %, 0.08 %
+     - default (829183652)
+     - 1.034 %
+     - 0.086 %
+     - 0.089 %
+   * - release 1.0
+     - 4 %, 0.08 %
+     - 1 to 10
+     - 0.837 % to 1.066 %
+     - 0.078 % to 0.097 %
+     - 0.077 % to 0.095 %
+   * - release 1.0
+     - 1 %, 0.02 %
+     - default (4171340049)
+     - 0.289 %
+     - 0.030 %
+     - 0.027 %
+   * - release 1.0
+     - 1 %, 0.02 %
+     - 1 to 10
+     - 0.241 % to 0.401 %
+     - 0.026 % to 0.033 %
+     - 0.022 % to 0.033 %
+
+The release 1.0 rows lie close to what the testbench measured on the design
+of that release, which checks the program. With the rules of the
+specification, Y, U and V stay below the 0.5 % of the requirement at
+F1 = 4 % in every seed we ran.
+
+To split the Y MRED at F1 = 4 % by source we removed, in turn, the flips
+whose code leaves the source behind, and ran the same draws again. A flagged
+word is a DRAM flip that leaves the word flagged or a cache flip that the
+cache code cannot correct. A fallback tile is a DRAM flip that breaks the
+head. Concealment is a line-store flip that leaves the pixel not good. What
+remains when all three are removed are the flips that the codes correct.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flips removed
+     - Specification, default seed
+     - Specification, seeds 1 to 10, mean
+     - Release 1.0, default seed
+     - Release 1.0, seeds 1 to 10, mean
+   * - none
+     - 0.156 %
+     - 0.079 %
+     - 1.034 %
+     - 0.979 %
+   * - flagged words
+     - 0.135 %
+     - 0.061 %
+     - 0.315 %
+     - 0.203 %
+   * - of them, flagged DRAM words
+     - 0.137 %
+     - 0.064 %
+     - 0.317 %
+     - 0.207 %
+   * - of them, cache failures
+     - 0.154 %
+     - 0.075 %
+     - 1.032 %
+     - 0.976 %
+   * - fallback tiles
+     - 0.156 %
+     - 0.079 %
+     - 0.918 %
+     - 0.879 %
+   * - line-store concealment
+     - 0.021 %
+     - 0.019 %
+     - 0.910 %
+     - 0.934 %
+   * - of them, temporal store
+     - 0.051 %
+     - 0.058 %
+     - 0.935 %
+     - 0.966 %
+   * - of them, spatial store
+     - 0.139 %
+     - 0.053 %
+     - 1.019 %
+     - 0.958 %
+   * - of them, demosaic store
+     - 0.146 %
+     - 0.065 %
+     - 1.025 %
+     - 0.967 %
+   * - all three
+     - 0.000 %
+     - 0.000 %
+     - 0.000 %
+     - 0.000 %
+
+Under the release 1.0 rules every mantissa flip flagged its word, and the
+flagged words gave most of the error. The code of the specification corrects
+every single flip, so only adjacent doubles in the mantissa-and-history code
+flag a word (54 counts of ``CNT_REF_FLAGGED`` at the default seed against
+2,163). No head breaks under this fault model, so no tile falls back.
+Line-store concealment is then the largest source, most of it in the
+temporal store at the default seed and spread over the three stores over
+seeds 1 to 10. Corrected flips change no output. At the default seed 0.117 %
+of the 0.156 % comes from samples whose fault-free Y code is below 64, in
+the dark corner of the scene.
+
+The two tile rules give the same MRED under the rules of the specification,
+because no word arrives broken. With the release 1.0 word, where an adjacent
+double flip in the history code broke a word, letting a broken word cost
+only its own pixel lowered the mean Y MRED over seeds 1 to 10 from 0.979 %
+to 0.886 % (``--release --error-tiles``).
+
 Verification
 ------------
 

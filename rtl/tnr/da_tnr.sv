@@ -91,49 +91,30 @@ module da_tnr
   );
 
   // REFERENCE WORDS
-  // Each column is decoded once, on its way into the window.
-  logic [TAP_ROWS-1:0][LANES-1:0] word_good;
-  logic [TAP_ROWS-1:0][LANES-1:0] word_trusted;
-  /* verilator lint_off UNUSEDSIGNAL */  // repairs count at the centre row only
-  logic [TAP_ROWS-1:0][LANES-1:0] word_corrected;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hdr_t [TAP_ROWS-1:0][LANES-1:0] word_sample;
-  logic [TAP_ROWS-1:0][LANES-1:0][HIST_W-1:0] word_history;
+  // Each column is decoded once, on its way into the window. The decoder's correction ends at a
+  // register, and the flags and event counts are formed from the registered word beside the
+  // sample decoder's lookup.
+  hdr_t        [TAP_ROWS-1:0][LANES-1:0]             word_sample;
+  logic        [TAP_ROWS-1:0][LANES-1:0][HIST_W-1:0] word_history;
+  ref_status_t [TAP_ROWS-1:0][LANES-1:0]             word_status;
 
   for (genvar row = 0; row < TAP_ROWS; row++) begin : g_word_row
     for (genvar lane = 0; lane < LANES; lane++) begin : g_word_lane
-      prot_status_t status;
-      ecc_status_t  history_status;
-
       da_ref_dec u_ref_dec (
-          .word          (col_early.word[row][lane]),
-          .sample        (word_sample[row][lane]),
-          .history       (word_history[row][lane]),
-          .status        (status),
-          .history_status(history_status)
+          .word   (col_early.word[row][lane]),
+          .sample (word_sample[row][lane]),
+          .history(word_history[row][lane]),
+          .status (word_status[row][lane])
       );
-
-      assign word_trusted[row][lane] = col_early.usable[row][lane] && !status.head_fail
-                                       && !status.mantissa_fail && !history_status.uncorrectable;
-      assign word_good[row][lane] = word_trusted[row][lane]
-                                    && word_sample[row][lane].cls != CLS_INVALID;
-      assign word_corrected[row][lane] = status.corrected || history_status.corrected;
     end
   end
 
-  // The word decode and the sample decoder's table lookup would not fit one cycle together.
-  typedef struct packed {
-    logic              good;
-    logic              trusted;
-    logic              saturated;
-    logic [HIST_W-1:0] history;
-  } word_flags_t;
-
-  logic                                   check_valid;
-  hdr_t         [TAP_ROWS-1:0][LANES-1:0] check_sample;
-  word_flags_t  [TAP_ROWS-1:0][LANES-1:0] check_flags;
-  event_count_t                           check_corrected;
-  event_count_t                           check_flagged;
+  // DECODED WORDS
+  logic                                              check_valid;
+  hdr_t        [TAP_ROWS-1:0][LANES-1:0]             check_sample;
+  logic        [TAP_ROWS-1:0][LANES-1:0][HIST_W-1:0] check_history;
+  ref_status_t [TAP_ROWS-1:0][LANES-1:0]             check_status;
+  logic        [TAP_ROWS-1:0][LANES-1:0]             check_usable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,36 +126,58 @@ module da_tnr
     end
   end
 
-  // Each reference word is counted once, as the centre tap of its own pixel. A beat that takes no
-  // column carries one that is not usable.
   always_ff @(posedge clk) begin
     if (col_early_valid) begin
-      event_count_t corrected;
-      event_count_t flagged;
-      corrected = '0;
-      flagged   = '0;
+      check_sample  <= word_sample;
+      check_history <= word_history;
+      check_status  <= word_status;
+      check_usable  <= col_early.usable;
+    end
+  end
+
+  // WORD FLAGS
+  typedef struct packed {
+    logic              good;
+    logic              trusted;
+    logic              saturated;
+    logic [HIST_W-1:0] history;
+  } word_flags_t;
+
+  word_flags_t [TAP_ROWS-1:0][LANES-1:0] check_flags;
+
+  always_comb begin
+    for (int unsigned row = 0; row < TAP_ROWS; row++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (col_early.usable[1][lane]) begin
-          if (!word_trusted[1][lane]) begin
-            flagged += 1'b1;
-          end else if (word_corrected[1][lane]) begin
-            corrected += 1'b1;
-          end
+        logic trusted;
+        trusted = check_usable[row][lane] && !check_status[row][lane].broken
+                  && !check_status[row][lane].flagged;
+        check_flags[row][lane] = '{
+            good: trusted && check_sample[row][lane].cls != CLS_INVALID,
+            trusted: trusted,
+            saturated: check_sample[row][lane].cls == CLS_SATURATED,
+            history: check_history[row][lane]
+        };
+      end
+    end
+  end
+
+  // REFERENCE EVENTS
+  // Each reference word is counted once, as the centre tap of its own pixel. A beat that takes no
+  // column carries one that is not usable.
+  event_count_t check_corrected;
+  event_count_t check_flagged;
+
+  always_comb begin
+    check_corrected = '0;
+    check_flagged   = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (check_usable[1][lane]) begin
+        if (!check_flags[1][lane].trusted) begin
+          check_flagged += 1'b1;
+        end else if (check_status[1][lane].corrected) begin
+          check_corrected += 1'b1;
         end
       end
-      for (int unsigned row = 0; row < TAP_ROWS; row++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          check_flags[row][lane] <= '{
-              good: word_good[row][lane],
-              trusted: word_trusted[row][lane],
-              saturated: word_sample[row][lane].cls == CLS_SATURATED,
-              history: word_history[row][lane]
-          };
-        end
-      end
-      check_sample    <= word_sample;
-      check_corrected <= corrected;
-      check_flagged   <= flagged;
     end
   end
 

@@ -115,8 +115,11 @@ module da_tnr_blend
   // WEIGHTS SEEN BY THE BOUND CHECKER
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                    weight_valid;
+  logic                                    weight_ctx;
   logic       [   LANES-1:0][WEIGHT_W-1:0] weight;
   logic       [   LANES-1:0]               weight_trusted;
+  logic       [   LANES-1:0]               weight_still;
+  logic       [   LANES-1:0][  HIST_W-1:0] weight_history;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PIPELINE CONTROL
@@ -408,7 +411,10 @@ module da_tnr_blend
     wide_t     cur_wide_s13;
     wide_t     ref_wide_s13;
     logic      trusted_s13;
+    logic      still_s13;
 
+    // A pixel that does not blend as still holds only its own frame, so its history restarts at
+    // one, or at zero under HMAX = 0.
     always_ff @(posedge clk) begin
       if (stage_valid[12]) begin
         weight_t  chosen;
@@ -420,8 +426,9 @@ module da_tnr_blend
         if (carry_s12.allowed && still_s12) begin
           history_s13 <= (carry_s12.history < hist_max) ? carry_s12.history + 1'b1 : hist_max;
         end else begin
-          history_s13 <= '0;
+          history_s13 <= history_t'(hist_max != '0);
         end
+        still_s13    <= carry_s12.allowed && still_s12;
         class_s13    <= carry_s12.cls;
         cur_wide_s13 <= carry_s12.cur_wide;
         ref_wide_s13 <= carry_s12.ref_wide;
@@ -431,6 +438,8 @@ module da_tnr_blend
 
     assign weight[lane]         = weight_s13;
     assign weight_trusted[lane] = trusted_s13;
+    assign weight_still[lane]   = still_s13;
+    assign weight_history[lane] = history_s13;
 
     // S14: PARTIAL PRODUCTS OF THE BLEND
     split_product_t [1:0] cur_part_s14;
@@ -523,6 +532,7 @@ module da_tnr_blend
   end
 
   assign weight_valid = stage_valid[13];
+  assign weight_ctx   = info_pipe[13].stamp.ctx;
   assign out_valid    = stage_valid[LAST_STAGE];
   assign out_info  = info_pipe[LAST_STAGE];
 

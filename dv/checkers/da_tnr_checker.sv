@@ -2,34 +2,38 @@
 module da_tnr_checker
   import da_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       ctrl_all_abort,
-    input logic                       tnr_ctrl_idle,
-    input logic                       merge_tnr_valid,
-    input hdr_beat_t                  merge_tnr_beat,
-    input logic                       tnr_merge_ready,
-    input logic                       tnr_sdn_valid,
-    input hdr_beat_t                  tnr_sdn_beat,
-    input logic                       sdn_tnr_ready,
-    input logic                       ref_tnr_valid,
-    input ref_col_t                   ref_tnr_col,
-    input logic                       tnr_ref_col_ready,
-    input logic                       tnr_ref_valid,
-    input ref_beat_t                  tnr_ref_beat,
-    input logic                       ref_tnr_ready,
-    input logic                       reserve,
-    input logic                       room,
-    input logic                       issue,
-    input logic                       gap,
-    input logic                       column_valid,
-    input logic                       tail_pending,
-    input logic                       col_take,
-    input ref_col_t                   col_taken,
-    input mark_t                      issue_mark,
-    input logic                       weight_valid,
-    input logic      [LANES-1:0][8:0] weight,
-    input logic      [LANES-1:0]      weight_trusted
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              ctrl_all_abort,
+    input logic                              tnr_ctrl_idle,
+    input logic                              merge_tnr_valid,
+    input hdr_beat_t                         merge_tnr_beat,
+    input logic                              tnr_merge_ready,
+    input logic                              tnr_sdn_valid,
+    input hdr_beat_t                         tnr_sdn_beat,
+    input logic                              sdn_tnr_ready,
+    input logic                              ref_tnr_valid,
+    input ref_col_t                          ref_tnr_col,
+    input logic                              tnr_ref_col_ready,
+    input logic                              tnr_ref_valid,
+    input ref_beat_t                         tnr_ref_beat,
+    input logic                              ref_tnr_ready,
+    input logic                              reserve,
+    input logic                              room,
+    input logic                              issue,
+    input logic                              gap,
+    input logic                              column_valid,
+    input logic                              tail_pending,
+    input logic                              col_take,
+    input ref_col_t                          col_taken,
+    input mark_t                             issue_mark,
+    input tnr_cfg_t  [      1:0]             regs_tnr_cfg,
+    input logic                              weight_valid,
+    input logic                              weight_ctx,
+    input logic      [LANES-1:0][       8:0] weight,
+    input logic      [LANES-1:0]             weight_trusted,
+    input logic      [LANES-1:0]             weight_still,
+    input logic      [LANES-1:0][HIST_W-1:0] weight_history
 );
 
   default clocking @(posedge clk);
@@ -57,6 +61,30 @@ module da_tnr_checker
     assert property (weight_valid && !weight_trusted[lane] |-> weight[lane] == '0)
     else
       $error("da_tnr %m: lane %0d weight %0d with an untrusted reference word", lane, weight[lane]);
+  end
+
+  // HISTORY RESTART AND CAP
+  logic [HIST_W-1:0] hist_max;
+  logic [HIST_W-1:0] hist_restart;
+
+  assign hist_max     = regs_tnr_cfg[weight_ctx].hist_max;
+  assign hist_restart = (hist_max == '0) ? '0 : HIST_W'(1);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_history
+    assert property (weight_valid && !weight_still[lane] |-> weight_history[lane] == hist_restart)
+    else
+      $error(
+          "da_tnr %m: lane %0d history %0d of a pixel not blended as still, HMAX %0d",
+          lane,
+          weight_history[lane],
+          hist_max
+      );
+
+    assert property (weight_valid |-> weight_history[lane] <= hist_max)
+    else
+      $error(
+          "da_tnr %m: lane %0d history %0d above HMAX %0d", lane, weight_history[lane], hist_max
+      );
   end
 
   // ROW TAIL
@@ -149,7 +177,11 @@ bind da_tnr da_tnr_checker u_tnr_checker (
     .col_take         (u_window.col_skid_ready),
     .col_taken        (u_window.col_skid),
     .issue_mark       (u_window.issue_mark),
+    .regs_tnr_cfg     (regs_tnr_cfg),
     .weight_valid     (u_blend.weight_valid),
+    .weight_ctx       (u_blend.weight_ctx),
     .weight           (u_blend.weight),
-    .weight_trusted   (u_blend.weight_trusted)
+    .weight_trusted   (u_blend.weight_trusted),
+    .weight_still     (u_blend.weight_still),
+    .weight_history   (u_blend.weight_history)
 );

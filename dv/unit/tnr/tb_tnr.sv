@@ -22,25 +22,25 @@ module tb_tnr;
   always #1 clk = ~clk;
 
   // DEVICE
-  frame_cfg_t    [1:0] regs_all_frame;
-  tnr_cfg_t      [1:0] regs_tnr_cfg;
-  noise_lut_t    [1:0] regs_tnr_noise;
-  logic                merge_tnr_valid = 1'b0;
-  hdr_beat_t           merge_tnr_beat;
-  logic                tnr_merge_ready;
-  logic                tnr_sdn_valid;
-  hdr_beat_t           tnr_sdn_beat;
-  logic                sdn_tnr_ready = 1'b0;
-  logic                ref_tnr_valid = 1'b0;
-  ref_col_t            ref_tnr_col;
-  logic                tnr_ref_col_ready;
-  logic                tnr_ref_valid;
-  ref_beat_t           tnr_ref_beat;
-  logic                ref_tnr_ready = 1'b0;
-  logic                tnr_ctrl_idle;
-  store_events_t       tnr_regs_store;
-  ref_events_t         tnr_regs_ref;
-  buffer_events_t      tnr_regs_buffer;
+  frame_cfg_t     [1:0] regs_all_frame;
+  tnr_cfg_t       [1:0] regs_tnr_cfg;
+  noise_lut_t     [1:0] regs_tnr_noise;
+  logic                 merge_tnr_valid = 1'b0;
+  hdr_beat_t            merge_tnr_beat;
+  logic                 tnr_merge_ready;
+  logic                 tnr_sdn_valid;
+  hdr_beat_t            tnr_sdn_beat;
+  logic                 sdn_tnr_ready = 1'b0;
+  logic                 ref_tnr_valid = 1'b0;
+  ref_col_t             ref_tnr_col;
+  logic                 tnr_ref_col_ready;
+  logic                 tnr_ref_valid;
+  ref_beat_t            tnr_ref_beat;
+  logic                 ref_tnr_ready = 1'b0;
+  logic                 tnr_ctrl_idle;
+  store_events_t        tnr_regs_store;
+  ref_events_t          tnr_regs_ref;
+  buffer_events_t       tnr_regs_buffer;
 
   da_tnr u_tnr (
       .clk              (clk),
@@ -90,6 +90,76 @@ module tb_tnr;
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("%0t ERROR %s", $time, what);
+  endfunction
+
+  // REFERENCE WORDS HIT BY FLIPS
+  localparam logic [31:0] CACHE_FLAGGED_WORD = 32'h00C0_0000;
+
+  int unsigned words_corrected = 0;
+  int unsigned words_flagged = 0;
+  int unsigned words_broken = 0;
+
+  function automatic void tally_word(logic [31:0] word);
+    ref_read_t read;
+    read = ref_decode(word);
+    words_broken += 32'(read.broken);
+    words_flagged += 32'(read.flagged && !read.broken);
+    words_corrected += 32'(read.corrected && !read.flagged && !read.broken);
+  endfunction
+
+  // Every single flip is corrected. A double flip is corrected when one bit lies in the head and
+  // one in the mantissa-and-history code, broken when both lie in the head and flagged when both
+  // lie in the code.
+  function automatic void check_codec();
+    for (int trial = 0; trial < 64; trial++) begin
+      logic [16:0] sample;
+      logic [2:0] history;
+      logic [31:0] word;
+      ref_read_t read;
+      sample  = 17'($urandom);
+      history = 3'($urandom);
+      word    = ref_encode(sample, history);
+      read    = ref_decode(word);
+      if (read.sample != sample || read.history != history || read.corrected || read.broken
+          || read.flagged) begin
+        fail($sformatf("codec: clean word %h misread", word));
+      end
+      for (int first = 0; first < 32; first++) begin
+        logic [31:0] flipped;
+        flipped = word;
+        flipped[first] = !flipped[first];
+        read = ref_decode(flipped);
+        if (read.sample != sample || read.history != history || !read.corrected || read.broken
+            || read.flagged) begin
+          fail($sformatf("codec: word %h with bit %0d flipped misread", word, first));
+        end
+        for (int second = first + 1; second < 32; second++) begin
+          bit first_head;
+          bit second_head;
+          logic [31:0] twice;
+          twice = flipped;
+          twice[second] = !twice[second];
+          read = ref_decode(twice);
+          first_head = first < 21 && first % 2 == 0;
+          second_head = second < 21 && second % 2 == 0;
+          if (first_head != second_head) begin
+            if (read.sample != sample || read.history != history || !read.corrected
+                || read.broken || read.flagged) begin
+              fail($sformatf(
+                   "codec: word %h with bits %0d and %0d flipped misread", word, first, second));
+            end
+          end else if (read.broken != first_head || read.flagged != !first_head) begin
+            fail($sformatf(
+                 "codec: word %h with bits %0d and %0d flipped not caught", word, first, second));
+          end
+        end
+      end
+    end
+    begin
+      ref_read_t read;
+      read = ref_decode(CACHE_FLAGGED_WORD);
+      if (!read.flagged || read.broken) fail("codec: the cache's flagged word does not flag");
+    end
   endfunction
 
   // QUEUES
@@ -361,17 +431,27 @@ module tb_tnr;
           if (reference_width == width && reference_height == height) begin
             words[index] = reference_words[index];
           end else begin
-            words[index] = ref_encode(17'($urandom), 4'($urandom));
+            words[index] = ref_encode(17'($urandom), 3'($urandom));
           end
           if (plan.scene == SCENE_CLASSES && $urandom_range(9) == 0) begin
-            words[index] = ref_encode({2'($urandom), 15'($urandom)}, 4'($urandom));
+            words[index] = ref_encode({2'($urandom), 15'($urandom)}, 3'($urandom));
           end
           if ($urandom_range(99) < plan.flip_percent) begin
             int first;
+            int second;
             first = $urandom_range(31);
             words[index][first] = !words[index][first];
-            if ($urandom_range(1) == 1 && first < 31)
-              words[index][first+1] = !words[index][first+1];
+            if ($urandom_range(1) == 1) begin
+              second = (first + 1 + $urandom_range(30)) % 32;
+              words[index][second] = !words[index][second];
+            end
+            tally_word(words[index]);
+          end
+
+          // A word that the tile cache could not correct arrives not usable.
+          if ($urandom_range(199) < plan.flip_percent) begin
+            words[index]  = CACHE_FLAGGED_WORD;
+            usable[index] = 1'b0;
           end
         end
       end
@@ -536,6 +616,7 @@ module tb_tnr;
     with_wide = $test$plusargs("wide");
     void'($urandom(seed));
     build_codes();
+    check_codec();
     regs_all_frame = '0;
     regs_tnr_cfg   = '0;
     regs_tnr_noise = '0;
@@ -544,10 +625,10 @@ module tb_tnr;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // Still scene: a frame without reference, then the history builds up to the cap of 15.
+    // Still scene: a frame without reference, then the history builds up to the cap of 7.
     plan = plan_of(64, 16, SCENE_STILL);
     plan.noise_amplitude = 2;
-    plan.cfg.hist_max = 15;
+    plan.cfg.hist_max = 7;
     plan.use_ref = 0;
     run_frame(plan);
     plan.use_ref = 1;
@@ -578,7 +659,7 @@ module tb_tnr;
     plan.fallback_percent = 20;
     plan.random_noise_table = 1;
     for (int frame = 0; frame < 4; frame++) begin
-      plan.cfg.hist_max = $urandom_range(15);
+      plan.cfg.hist_max = $urandom_range(7);
       plan.cfg.still = $urandom_range(65535) >> $urandom_range(16);
       plan.cfg.slope = $urandom_range(65535) >> $urandom_range(16);
       run_frame(plan);
@@ -588,7 +669,7 @@ module tb_tnr;
     plan = plan_of(64, 20, SCENE_CLASSES);
     plan.flip_percent = 5;
     plan.fallback_percent = 10;
-    plan.cfg.hist_max = 15;
+    plan.cfg.hist_max = 7;
     plan.cfg.still = 65535;
     repeat (3) run_frame(plan);
 
@@ -639,8 +720,11 @@ module tb_tnr;
 
     if (store_events != 0) fail($sformatf("%0d line-store events without a flip", store_events));
     if (buffer_corrected != 0 || buffer_uncorrectable != 0) begin
-      fail($sformatf("%0d corrected and %0d uncorrectable buffer events without a flip",
-                     buffer_corrected, buffer_uncorrectable));
+      fail($sformatf(
+           "%0d corrected and %0d uncorrectable buffer events without a flip",
+           buffer_corrected,
+           buffer_uncorrectable
+           ));
     end
 
     // Flipped buffer words count once per pixel beat and once per reference beat
@@ -655,9 +739,12 @@ module tb_tnr;
     buffer_flip = 1'b0;
     if (buffer_corrected != longint'(beats_checked) + longint'(ref_beats_checked) - beats_before
         || buffer_uncorrectable != 0) begin
-      fail($sformatf("buffer flips: %0d corrected and %0d uncorrectable, expected %0d and 0",
-                     buffer_corrected, buffer_uncorrectable,
-                     longint'(beats_checked) + longint'(ref_beats_checked) - beats_before));
+      fail($sformatf(
+           "buffer flips: %0d corrected and %0d uncorrectable, expected %0d and 0",
+           buffer_corrected,
+           buffer_uncorrectable,
+           longint'(beats_checked) + longint'(ref_beats_checked) - beats_before
+           ));
     end
     $display("tb_tnr: %0d corrected buffer beats counted", buffer_corrected);
     if (gap_percent == 0 && stall_percent == 0 && ref_stall_percent == 0 && col_gap_percent == 0
@@ -667,6 +754,11 @@ module tb_tnr;
 
     $display("tb_tnr: %0d pixel beats, %0d reference beats, %0d blended pixels, %0d input stalls",
              beats_checked, ref_beats_checked, blended_pixels, input_stalls);
+    $display("tb_tnr: flipped reference words, %0d corrected, %0d flagged, %0d broken",
+             words_corrected, words_flagged, words_broken);
+    if (words_corrected == 0 || words_flagged == 0 || words_broken == 0) begin
+      fail("not every kind of flipped reference word was drawn");
+    end
     if (errors != 0) $fatal(1, "tb_tnr: FAILED with %0d errors", errors);
     $display("tb_tnr: PASSED");
     $finish;

@@ -122,58 +122,84 @@ package tb_tnr_ref;
   endfunction
 
   // REFERENCE WORD
-  function automatic logic [31:0] ref_encode(logic [16:0] sample, logic [3:0] history);
+  // Data bits of each check row of the mantissa-and-history code, m[0] to m[10] as 0 to 10 and
+  // h[0] to h[2] as 11 to 13. Rows E and O are the mantissa parity bits 23 and 22 of the
+  // protected word, rows 0 to 4 the check bits in word bits 27 to 31.
+  localparam int unsigned CODE_ROWS = 7;
+  localparam logic [13:0] ROW_DATA[CODE_ROWS] = '{
+      14'b00_0101_0101_0101,  // E
+      14'b00_0010_1010_1010,  // O
+      14'b01_1100_0001_0011,  // 0
+      14'b10_0010_0110_1001,  // 1
+      14'b11_0110_1100_0100,  // 2
+      14'b10_1001_0000_1110,  // 3
+      14'b01_1001_1011_0000  // 4
+  };
+  localparam int unsigned ROW_BIT[CODE_ROWS] = '{23, 22, 27, 28, 29, 30, 31};
+
+  function automatic logic [13:0] code_data(logic [31:0] word);
+    logic [13:0] data;
+    for (int i = 0; i < 6; i++) data[2*i] = word[1+4*i];
+    for (int i = 0; i < 5; i++) data[2*i+1] = word[3+4*i];
+    data[13:11] = word[26:24];
+    return data;
+  endfunction
+
+  function automatic logic [31:0] ref_encode(logic [16:0] sample, logic [2:0] history);
     logic [31:0] word;
     logic [63:0] head;
-    logic [63:0] hist;
-    logic [10:0] mantissa;
+    logic [13:0] data;
     word = '0;
-    mantissa = sample[10:0];
     head = secded_encode(64'(sample[16:11]), 6);
     for (int i = 0; i < 11; i++) word[2*i] = head[i];
-    for (int i = 0; i < 6; i++) word[1+4*i] = mantissa[2*i];
-    for (int i = 0; i < 5; i++) word[3+4*i] = mantissa[2*i+1];
-    word[22] = mantissa[1] ^ mantissa[3] ^ mantissa[5] ^ mantissa[7] ^ mantissa[9];
-    word[23] = mantissa[0] ^ mantissa[2] ^ mantissa[4] ^ mantissa[6] ^ mantissa[8] ^ mantissa[10];
-    hist = secded_encode(64'(history), 4);
-    word[31:24] = hist[7:0];
+    for (int i = 0; i < 6; i++) word[1+4*i] = sample[2*i];
+    for (int i = 0; i < 5; i++) word[3+4*i] = sample[2*i+1];
+    word[26:24] = history;
+    data = code_data(word);
+    for (int row = 0; row < CODE_ROWS; row++) word[ROW_BIT[row]] = ^(data & ROW_DATA[row]);
     return word;
   endfunction
 
   typedef struct {
     logic [16:0] sample;
-    logic [3:0]          history;
-    bit                  corrected;  // head or history repaired
-    bit                  broken;
-    bit                  flagged;
+    logic [2:0]          history;
+    bit                  corrected;  // head, mantissa or history repaired
+    bit                  broken;     // head uncorrectable
+    bit                  flagged;    // mantissa and history uncorrectable
   } ref_read_t;
 
   function automatic ref_read_t ref_decode(logic [31:0] word);
     ref_read_t read;
     logic [63:0] head_code;
     logic [63:0] head;
-    logic [63:0] hist;
-    logic [10:0] mantissa;
+    logic [13:0] data;
+    logic [CODE_ROWS-1:0] syndrome;
+    int unsigned flipped;
+    int unsigned column_hits;
     bit head_corrected;
     bit head_failed;
-    bit hist_corrected;
-    bit hist_failed;
-    bit parity_failed;
     head_code = '0;
     for (int i = 0; i < 11; i++) head_code[i] = word[2*i];
     head = secded_decode(head_code, 6, head_corrected, head_failed);
-    for (int i = 0; i < 6; i++) mantissa[2*i] = word[1+4*i];
-    for (int i = 0; i < 5; i++) mantissa[2*i+1] = word[3+4*i];
-    parity_failed = (mantissa[1] ^ mantissa[3] ^ mantissa[5] ^ mantissa[7] ^ mantissa[9]
-                     ^ word[22])
-                  || (mantissa[0] ^ mantissa[2] ^ mantissa[4] ^ mantissa[6] ^ mantissa[8]
-                      ^ mantissa[10] ^ word[23]);
-    hist = secded_decode(64'(word[31:24]), 4, hist_corrected, hist_failed);
-    read.sample = {head[5:0], mantissa};
-    read.history = hist[3:0];
-    read.broken = head_failed || hist_failed;
-    read.flagged = !read.broken && parity_failed;
-    read.corrected = head_corrected || hist_corrected;
+    data = code_data(word);
+    for (int row = 0; row < CODE_ROWS; row++) begin
+      syndrome[row] = word[ROW_BIT[row]] ^ (^(data & ROW_DATA[row]));
+    end
+    column_hits = 0;
+    for (int index = 0; index < 14; index++) begin
+      logic [CODE_ROWS-1:0] column;
+      for (int row = 0; row < CODE_ROWS; row++) column[row] = ROW_DATA[row][index];
+      if (syndrome == column) begin
+        data[index] = !data[index];
+        column_hits++;
+      end
+    end
+    flipped = $countones(syndrome);
+    read.sample = {head[5:0], data[10:0]};
+    read.history = data[13:11];
+    read.broken = head_failed;
+    read.flagged = flipped != 0 && flipped != 1 && column_hits == 0;
+    read.corrected = head_corrected || (flipped != 0 && !read.flagged);
     return read;
   endfunction
 
@@ -201,7 +227,7 @@ package tb_tnr_ref;
 
   typedef struct {
     logic [16:0] out;
-    logic [3:0]  history;
+    logic [2:0]  history;
     int unsigned weight;
     bit          counted_corrected;
     bit          counted_flagged;
@@ -284,9 +310,9 @@ package tb_tnr_ref;
     cap = (256 * history) / (history + 1);
     result.weight = allowed ? int'((ramp < cap) ? ramp : cap) : 0;
     if (allowed && motion <= cfg.still) begin
-      result.history = 4'((history + 1 < cfg.hist_max) ? history + 1 : cfg.hist_max);
+      result.history = 3'((history + 1 < cfg.hist_max) ? history + 1 : cfg.hist_max);
     end else begin
-      result.history = 4'd0;
+      result.history = 3'((cfg.hist_max < 1) ? cfg.hist_max : 1);
     end
 
     if (result.weight == 0) begin

@@ -227,6 +227,13 @@ and this delay.
 Output beat (y, b) is completed by input beat (y + 1, b + 1), and the last
 beat of a row by the last beat of row y + 1.
 
+The decode takes one cycle for the reference-word decoders and
+``SAMPLE_DEC_LAT`` (3) for the sample decoders. The reference-word decoder
+ends at a register, because its syndrome, column compare and correction fill
+most of a cycle. The good, trusted and saturated flags and the reference
+events are formed from that register in the first cycle of the sample
+decoder, beside its table lookup.
+
 The unit takes a beat only while the elastic output buffers of both streams
 (pixels and reference words) have a free credit. It reserves one in each for
 every beat that will leave the unit, so the pipeline never stalls inside.
@@ -313,27 +320,34 @@ parts and a 2-bit part, each multiplied by the 9-bit weight.
 Verification
 ------------
 
-``dv/checkers/da_tnr_checker.sv`` is bound into every ``da_tnr``. It
-asserts that every handshake holds its beat until taken, that the weight is
-zero wherever the centre reference word is flagged, broken or not usable,
-that every issued output beat takes exactly one column whose mark matches
-it, and that when the unit is idle it has sent as many pixel beats and as
-many reference beats as it took columns. It also asserts that no beat is
-issued without a credit or in the idle cycle after a row, and that no column
-reaches the window while the last beat of a row waits there.
+``dv/checkers/da_tnr_checker.sv`` is bound into every ``da_tnr``. It asserts
+that every handshake holds its beat until taken, that the weight is zero
+wherever the centre reference word is flagged, broken or not usable, that a
+pixel that does not blend as still leaves with history min(1, HMAX), that no
+history exceeds HMAX, that every issued output beat takes exactly one column
+whose mark matches it, and that when the unit is idle it has sent as many
+pixel beats and as many reference beats as it took columns. It also asserts
+that no beat is issued without a credit or in the idle cycle after a row,
+and that no column reaches the window while the last beat of a row waits
+there.
 
 The unit testbench (``make test_tnr``) checks every pixel beat and every
 reference beat against its own reference of the arithmetic above. The
 reference frame of each frame is the one the frame before wrote, so the
 history builds up as in the system. The sequence covers a still scene over
 18 frames up to the cap of HMAX = 7, a threshold met exactly, moving edges,
-HMAX = 0, random settings and noise tables, flagged, broken and corrected
-words, fallback tiles, every class in both frames, a disabled frame, a frame
-without reference, frames whose every tile fell back, an abort and a reset
-part way through a frame, and widths 64 to 128. The reference events are
-compared with the reference, and no line-store or buffer event may appear
-until a last run flips output-buffer words on purpose, in which every
-corrected pixel beat and reference beat must count once.
+HMAX = 0, random settings and noise tables, reference words with one flipped
+bit or two (corrected, flagged and broken words), words that the tile cache
+could not correct, fallback tiles, every class in both frames, a disabled
+frame, a frame without reference, frames whose every tile fell back, an
+abort and a reset part way through a frame, and widths 64 to 128. Before the
+frames, the testbench checks its own reference codec against the rules of
+"Reference word" for every single and double flip of 64 random words, and
+each run must draw at least one corrected, one flagged and one broken word.
+The reference events are compared with the reference, and no line-store or
+buffer event may appear until a last run flips output-buffer words on
+purpose, in which every corrected pixel beat and reference beat must count
+once.
 
 .. list-table::
    :header-rows: 1

@@ -13,10 +13,11 @@ module da_ref_cache
     input cache_word_t write_data,
 
     // COLUMN READS, DATA TWO CYCLES LATER
-    input  logic                      read_valid,
-    input  slot_t      [REF_ROWS-1:0] read_slot,
-    input  slot_addr_t                read_addr,
-    output data_t      [REF_ROWS-1:0] read_data
+    input  logic                       read_valid,
+    input  slot_t       [REF_ROWS-1:0] read_slot,
+    input  slot_addr_t                 read_addr,
+    output data_t       [REF_ROWS-1:0] read_data,
+    output cache_fail_t                read_fail
 );
 
   logic        [   SLOTS-1:0]                     slot_read;
@@ -80,8 +81,8 @@ module da_ref_cache
   end
 
   // CHECK AND CORRECT
-  // A word the cache code cannot correct leaves as FLAGGED_WORD, so the
-  // denoiser drops it exactly as it drops a word with a failed mantissa parity.
+  // A word the cache code cannot correct leaves as FLAGGED_WORD, which also
+  // decodes as flagged should its cleared usable bit ever be ignored.
   for (genvar row = 0; row < REF_ROWS; row++) begin : gen_row
     for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_word
       da_secded_dec #(
@@ -92,8 +93,9 @@ module da_ref_cache
           .status(word_status[row][word])
       );
 
+      assign read_fail[row][word] = word_status[row][word].uncorrectable;
       assign read_data[row][word*REF_W+:REF_W] =
-          word_status[row][word].uncorrectable ? FLAGGED_WORD : word_data[row][word];
+          read_fail[row][word] ? FLAGGED_WORD : word_data[row][word];
     end
   end
 

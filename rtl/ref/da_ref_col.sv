@@ -19,15 +19,19 @@ module da_ref_col
     output logic        col_empty,
 
     // CACHE READS
-    output logic                      cache_read,
-    output slot_t      [REF_ROWS-1:0] cache_slot,
-    output slot_addr_t                cache_addr,
-    input  data_t      [REF_ROWS-1:0] cache_data,
+    output logic                       cache_read,
+    output slot_t       [REF_ROWS-1:0] cache_slot,
+    output slot_addr_t                 cache_addr,
+    input  data_t       [REF_ROWS-1:0] cache_data,
+    input  cache_fail_t                cache_fail,
 
     // COLUMNS
     output logic     ref_tnr_valid,
     output ref_col_t ref_tnr_col,
-    input  logic     tnr_ref_col_ready
+    input  logic     tnr_ref_col_ready,
+
+    // EVENTS
+    output event_count_t col_cache_flagged  // failed words at their last read
 );
 
   localparam int unsigned COLUMN_DEPTH = 5;  // four columns of slack past the two RAM stages
@@ -37,6 +41,7 @@ module da_ref_col
   localparam int unsigned LANE_SHIFT = $clog2(REF_TILE_PX / LANES);
 
   typedef logic [$clog2(COLUMN_DEPTH+1)-1:0] column_count_t;
+  typedef logic [REF_ROWS-1:0][LANES-1:0] lane_flags_t;
 
   // POSITION
   logic                         active;
@@ -59,15 +64,23 @@ module da_ref_col
   logic                         stage_use;
   mark_t                        stage_mark;
   logic          [REF_ROWS-1:0] stage_fallback;
+  logic          [REF_ROWS-1:0] stage_last_read;
   logic                         check_valid;
   logic                         check_high;
   logic                         check_use;
   mark_t                        check_mark;
   logic          [REF_ROWS-1:0] check_fallback;
+  logic          [REF_ROWS-1:0] check_last_read;
   data_t         [REF_ROWS-1:0] pair;
   data_t         [REF_ROWS-1:0] stage_data;
   ref_col_t                     column;
   column_count_t                column_count;
+
+  // CACHE FAILURES
+  cache_fail_t                  pair_fail;
+  cache_fail_t                  stage_fail;
+  lane_flags_t                  column_fail;
+  lane_flags_t                  count_taps;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic                         column_in_ready;  // the credit check keeps the FIFO from filling
@@ -156,11 +169,16 @@ module da_ref_col
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      stage_high     <= beat[0];
-      stage_use      <= use_reference;
-      stage_mark.sof <= (col_row == '0) && (beat == '0);
-      stage_mark.eol <= issue_row_end;
-      stage_mark.eof <= issue_row_end && last_row;
+      stage_high                  <= beat[0];
+      stage_use                   <= use_reference;
+      stage_mark.sof              <= (col_row == '0) && (beat == '0);
+      stage_mark.eol              <= issue_row_end;
+      stage_mark.eof              <= issue_row_end && last_row;
+      // A row is read for the last time as the top row of the next output
+      // row, and the last row as the centre of its own.
+      stage_last_read[ROW_ABOVE]  <= col_row != '0;
+      stage_last_read[ROW_CENTRE] <= last_row;
+      stage_last_read[ROW_BELOW]  <= 1'b0;
       // Tiles past the widest row are never read, and the bound keeps the
       // index inside the flag array for synthesis.
       for (int unsigned row = 0; row < REF_ROWS; row++) begin
@@ -172,28 +190,52 @@ module da_ref_col
   // CHECK STAGE
   always_ff @(posedge clk) begin
     if (stage_valid) begin
-      check_high     <= stage_high;
-      check_use      <= stage_use;
-      check_mark     <= stage_mark;
-      check_fallback <= stage_fallback;
+      check_high      <= stage_high;
+      check_use       <= stage_use;
+      check_mark      <= stage_mark;
+      check_fallback  <= stage_fallback;
+      check_last_read <= stage_last_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (check_valid && !check_high && check_use) pair <= cache_data;
+    if (check_valid && !check_high && check_use) begin
+      pair      <= cache_data;
+      pair_fail <= cache_fail;
+    end
   end
 
   // COLUMN
   assign stage_data = check_high ? pair : cache_data;
+  assign stage_fail = check_high ? pair_fail : cache_fail;
 
   always_comb begin
     column.mark = check_mark;
     for (int unsigned row = 0; row < REF_ROWS; row++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        column.usable[row][lane] = check_use && !check_fallback[row];
+        column_fail[row][lane] = check_use && stage_fail[row][LANES*32'(check_high)+lane];
+        column.usable[row][lane] = check_use && !check_fallback[row] && !column_fail[row][lane];
         column.word[row][lane] = check_use ?
             stage_data[row][(LANES*32'(check_high)+lane)*REF_W+:REF_W] : '0;
       end
+    end
+  end
+
+  // CACHE FAILURE COUNT
+  // The taps are registered ahead of the sum to keep the adder off the
+  // decoder path. No frame's done waits for the count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_taps        <= '0;
+      col_cache_flagged <= '0;
+    end else begin
+      for (int unsigned row = 0; row < REF_ROWS; row++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          count_taps[row][lane] <= check_valid && !ctrl_all_abort && check_last_read[row]
+                                   && !check_fallback[row] && column_fail[row][lane];
+        end
+      end
+      col_cache_flagged <= event_count_t'($countones(count_taps));
     end
   end
 

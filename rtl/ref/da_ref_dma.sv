@@ -103,6 +103,7 @@ module da_ref_dma
   slot_t       [             REF_ROWS-1:0] cache_slot;
   slot_addr_t                              cache_addr;
   data_t       [             REF_ROWS-1:0] cache_data;
+  cache_fail_t                             cache_fail;
   logic                                    read_idle;
 
   // WRITE SIDE
@@ -224,7 +225,8 @@ module da_ref_dma
       .read_valid (cache_read),
       .read_slot  (cache_slot),
       .read_addr  (cache_addr),
-      .read_data  (cache_data)
+      .read_data  (cache_data),
+      .read_fail  (cache_fail)
   );
 
   da_ref_col u_col (
@@ -242,9 +244,11 @@ module da_ref_dma
       .cache_slot       (cache_slot),
       .cache_addr       (cache_addr),
       .cache_data       (cache_data),
+      .cache_fail       (cache_fail),
       .ref_tnr_valid    (ref_tnr_valid),
       .ref_tnr_col      (ref_tnr_col),
-      .tnr_ref_col_ready(tnr_ref_col_ready)
+      .tnr_ref_col_ready(tnr_ref_col_ready),
+      .col_cache_flagged(ref_regs_events.cache_flagged)
   );
 
   // WRITE SIDE

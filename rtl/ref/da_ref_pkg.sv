@@ -26,8 +26,9 @@ package da_ref_pkg;
   localparam int unsigned CACHE_CODE_W = secded_width(REF_W);
   localparam int unsigned CACHE_W = WORDS_PER_BEAT * CACHE_CODE_W;
 
-  // Mantissa parity pe set on an all-zero word, which the denoiser reads as flagged.
-  localparam ref_word_t FLAGGED_WORD = ref_word_t'(1) << (PROT_W - 1);
+  // Both mantissa parity rows set on an all-zero word, so its head is clean and
+  // its mantissa-and-history code cannot be corrected.
+  localparam ref_word_t FLAGGED_WORD = ref_word_t'(32'h00C0_0000);
 
   typedef logic [CACHE_CODE_W-1:0] cache_code_t;
   typedef logic [CACHE_W-1:0] cache_word_t;
@@ -37,6 +38,7 @@ package da_ref_pkg;
   typedef logic [$clog2(TILE_BEATS)-1:0] tile_beat_t;
   typedef logic [$clog2(REF_READS_MAX+1)-1:0] read_count_t;
   typedef logic [SLOTS-1:0][TILES_MAX-1:0] tile_flags_t;
+  typedef logic [REF_ROWS-1:0][WORDS_PER_BEAT-1:0] cache_fail_t;  // cache code uncorrectable
 
   // FRAME OF THE READ SIDE
   typedef struct packed {

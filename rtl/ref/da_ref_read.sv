@@ -247,23 +247,23 @@ module da_ref_read
   assign cache_data  = beat_code;
 
   // WORD CHECKS
+  // Only a broken head drops the tile, so synthesis keeps the head decode
+  // alone and the mantissa-and-history correction never reaches this stage.
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_word
     /* verilator lint_off UNUSEDSIGNAL */
-    hdr_t                      sample;  // only the flags decide a fallback
-    logic         [HIST_W-1:0] history;
-    prot_status_t              status;
-    ecc_status_t               history_status;
+    hdr_t                     sample;
+    logic        [HIST_W-1:0] history;
+    ref_status_t              status;
     /* verilator lint_on UNUSEDSIGNAL */
 
     da_ref_dec u_decode (
-        .word          (beat_data[word*REF_W+:REF_W]),
-        .sample        (sample),
-        .history       (history),
-        .status        (status),
-        .history_status(history_status)
+        .word   (beat_data[word*REF_W+:REF_W]),
+        .sample (sample),
+        .history(history),
+        .status (status)
     );
 
-    assign word_broken[word] = status.head_fail || history_status.uncorrectable;
+    assign word_broken[word] = status.broken;
   end
 
   // TILE FLAGS AND COMPLETE ROWS

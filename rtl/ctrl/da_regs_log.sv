@@ -101,7 +101,8 @@ module da_regs_log
                         all_regs_events.sdn_store.concealed, all_regs_events.sdn_store.invalid,
                         all_regs_events.dms_store.concealed, all_regs_events.dms_store.invalid,
                         all_regs_events.chroma_uncorrectable, all_regs_events.tnr_store.concealed,
-                        all_regs_events.tnr_store.invalid, all_regs_events.tnr_ref.flagged};
+                        all_regs_events.tnr_store.invalid, all_regs_events.tnr_ref.flagged,
+                        all_regs_events.ref_dma.cache_flagged};
 
   always_comb begin
     cause_set = '0;
@@ -203,7 +204,8 @@ module da_regs_log
     increment[CNT_TNR_CONCEALED] = counter_t'(all_regs_events.tnr_store.concealed);
     increment[CNT_TNR_INVALID] = counter_t'(all_regs_events.tnr_store.invalid);
     increment[CNT_REF_CORRECTED] = counter_t'(all_regs_events.tnr_ref.corrected);
-    increment[CNT_REF_FLAGGED] = counter_t'(all_regs_events.tnr_ref.flagged);
+    increment[CNT_REF_FLAGGED] = counter_t'(all_regs_events.tnr_ref.flagged)
+        + counter_t'(all_regs_events.ref_dma.cache_flagged);
     increment[CNT_REF_FALLBACK] = counter_t'(all_regs_events.ref_dma.fallback);
     increment[CNT_REF_READ_ERROR] = counter_t'(all_regs_events.ref_dma.read_error);
     increment[CNT_REF_WRITE_ERROR] = counter_t'(all_regs_events.ref_dma.write_error);

@@ -159,20 +159,20 @@ endmodule
 module da_ref_flip_checker
   import da_pkg::*;
 (
-  input logic                       clk,
-  input hdr_t                       sample,
-  input logic         [HIST_W-1:0]  history,
-  input logic         [       1:0]  flips,
-  input hdr_t                       decoded,
-  input prot_status_t               status,
-  input ecc_status_t                history_status,
-  input logic                       word_layout,
-  input logic                       head_exact,
-  input logic                       history_exact,
-  input logic                       head_hit,
-  input logic                       side_hit,
-  input logic                       history_hit,
-  input logic                       probe_rule
+  input logic                     clk,
+  input hdr_t                     sample,
+  input logic        [HIST_W-1:0] history,
+  input logic        [       1:0] flips,
+  input hdr_t                     decoded,
+  input ref_status_t              status,
+  input logic                     word_layout,
+  input logic                     head_exact,
+  input logic                     code_exact,
+  input logic                     exact,
+  input logic                     code_as_read,
+  input logic        [       1:0] head_flips,
+  input logic        [       1:0] code_flips,
+  input logic                     probe_rule
 );
 
   default clocking @(posedge clk);
@@ -183,53 +183,34 @@ module da_ref_flip_checker
   else $error("da_ref %m: sample %h history %h is not stored by the word layout", sample, history);
 
   no_flip :
-  assert property (flips == 2'd0 |->
-                   decoded == sample && history_exact && status == '0 && history_status == '0)
+  assert property (flips == 2'd0 |-> exact && status == '0)
   else $error("da_ref %m: clean sample %h decoded as %h status %b", sample, decoded, status);
 
-  single_head_corrected :
-  assert property (flips == 2'd1 && head_hit |->
-                   decoded == sample && history_exact && status.corrected && !status.head_fail
-                   && !status.mantissa_fail && history_status == '0)
-  else $error("da_ref %m: head flip of %h decoded as %h status %b", sample, decoded, status);
+  single_corrected :
+  assert property (flips == 2'd1 |->
+                   exact && status.corrected && !status.broken && !status.flagged)
+  else $error("da_ref %m: single flip of %h decoded as %h status %b", sample, decoded, status);
 
-  single_side_flagged :
-  assert property (flips == 2'd1 && side_hit |->
-                   head_exact && history_exact && !status.corrected && !status.head_fail
-                   && status.mantissa_fail && history_status == '0)
-  else $error("da_ref %m: mantissa flip of %h decoded as %h status %b", sample, decoded, status);
+  double_split_corrected :
+  assert property (head_flips == 2'd1 && code_flips == 2'd1 |->
+                   exact && status.corrected && !status.broken && !status.flagged)
+  else $error("da_ref %m: head and code flip of %h decoded as %h status %b", sample, decoded,
+              status);
 
-  single_history_corrected :
-  assert property (flips == 2'd1 && history_hit |->
-                   decoded == sample && history_exact && status == '0
-                   && history_status.corrected && !history_status.uncorrectable)
-  else $error("da_ref %m: history flip of %h status %b", history, history_status);
+  double_head_broken :
+  assert property (head_flips == 2'd2 |->
+                   code_exact && !status.corrected && status.broken && !status.flagged)
+  else $error("da_ref %m: double head flip of %h status %b", sample, status);
 
-  adjacent_sample_flagged :
-  assert property (flips == 2'd2 && !history_hit |->
-                   head_exact && history_exact && !status.head_fail && status.mantissa_fail
-                   && status.corrected == head_hit && history_status == '0)
-  else $error("da_ref %m: adjacent flip of %h decoded as %h status %b", sample, decoded, status);
-
-  adjacent_straddle_flagged :
-  assert property (flips == 2'd2 && side_hit && history_hit |->
-                   head_exact && history_exact && !status.corrected && !status.head_fail
-                   && status.mantissa_fail && history_status.corrected
-                   && !history_status.uncorrectable)
-  else $error("da_ref %m: straddling flip of %h status %b %b", sample, status, history_status);
-
-  adjacent_history_broken :
-  assert property (flips == 2'd2 && !side_hit |->
-                   decoded == sample && status == '0 && !history_status.corrected
-                   && history_status.uncorrectable)
-  else $error("da_ref %m: adjacent history flip of %h status %b", history, history_status);
+  double_code_flagged :
+  assert property (code_flips == 2'd2 |->
+                   head_exact && code_as_read && !status.corrected && !status.broken
+                   && status.flagged)
+  else $error("da_ref %m: double code flip of %h history %h status %b", sample, history, status);
 
   never_silent :
-  assert property ((status.head_fail || head_exact)
-                   && (status.mantissa_fail || decoded.mantissa == sample.mantissa)
-                   && (history_status.uncorrectable || history_exact))
-  else $error("da_ref %m: sample %h changed to %h unflagged, status %b %b", sample, decoded,
-              status, history_status);
+  assert property ((status.broken || head_exact) && (status.flagged || code_exact))
+  else $error("da_ref %m: sample %h changed to %h unflagged, status %b", sample, decoded, status);
 
   decode_rule :
   assert property (probe_rule)

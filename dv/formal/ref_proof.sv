@@ -1,35 +1,50 @@
-// One reference word encoded, hit by a single or adjacent double flip, and decoded.
+// One reference word encoded, hit by up to two flips anywhere, and decoded.
 module ref_proof
   import da_pkg::*;
 (
     input logic                   clk,      // sampling clock of the bound checker
     input hdr_t                   sample,
     input logic      [HIST_W-1:0] history,
-    input logic      [       1:0] flips,    // number of adjacent flipped bits
-    input logic      [       4:0] first,    // lower flipped bit
+    input logic      [       1:0] flips,    // number of flipped bits
+    input logic      [       4:0] first,    // flipped bit positions, distinct for two flips
+    input logic      [       4:0] second,
     input ref_word_t              probe     // any stored word, for the decode rule
 );
 
   localparam int unsigned HEAD_W = 6;
   localparam int unsigned HEAD_CODE_W = 11;
+  localparam int unsigned CODE_DATA_W = 14;  // m[10:0] in bits 0 to 10, h[2:0] in 11 to 13
+  localparam int unsigned CODE_ROWS = 7;  // E, O, then c[0] to c[4]
   localparam ref_word_t HEAD_BITS = 32'h0015_5555;  // S[i] in word bit 2i
-  localparam ref_word_t SIDE_BITS = 32'h00ea_aaaa;  // mantissa and its parity bits
-  localparam ref_word_t HISTORY_BITS = 32'hff00_0000;  // (8,4) code bit i in word bit 24 + i
   localparam int unsigned ODD_PARITY_BIT = 22;
   localparam int unsigned EVEN_PARITY_BIT = 23;
+  localparam int unsigned HISTORY_LSB = 24;
+  localparam int unsigned CHECK_LSB = 27;
+
+  // Data bits of each check row, as marked in the table of the specification.
+  localparam logic [CODE_ROWS-1:0][CODE_DATA_W-1:0] ROW_DATA = '{
+      14'h19B0,  // c[4]: m4 m5 m7 m8 h0 h1
+      14'h290E,  // c[3]: m1 m2 m3 m8 h0 h2
+      14'h36C4,  // c[2]: m2 m6 m7 m9 m10 h1 h2
+      14'h2269,  // c[1]: m0 m3 m5 m6 m9 h2
+      14'h1C13,  // c[0]: m0 m1 m4 m10 h0 h1
+      14'h02AA,  // O: odd mantissa bits
+      14'h0555  // E: even mantissa bits
+  };
+
+  typedef logic [CODE_ROWS-1:0] syndrome_t;
+  typedef logic [CODE_DATA_W-1:0] code_data_t;
 
   // ENCODE, FLIP, DECODE
-  ref_word_t                 word;
-  ref_word_t                 flip_mask;
-  ref_word_t                 stored;
-  hdr_t                      decoded;
-  logic         [HIST_W-1:0] decoded_history;
-  prot_status_t              status;
-  ecc_status_t               history_status;
-  hdr_t                      probe_decoded;
-  logic         [HIST_W-1:0] probe_history;
-  prot_status_t              probe_status;
-  ecc_status_t               probe_history_status;
+  ref_word_t                word;
+  ref_word_t                flip_mask;
+  ref_word_t                stored;
+  hdr_t                     decoded;
+  logic        [HIST_W-1:0] decoded_history;
+  ref_status_t              status;
+  hdr_t                     probe_decoded;
+  logic        [HIST_W-1:0] probe_history;
+  ref_status_t              probe_status;
 
   da_ref_enc u_enc (
       .sample (sample),
@@ -40,25 +55,23 @@ module ref_proof
   always_comb begin
     flip_mask = '0;
     if (flips != 2'd0) flip_mask[first] = 1'b1;
-    if (flips == 2'd2) flip_mask[first+1'b1] = 1'b1;
+    if (flips == 2'd2) flip_mask[second] = 1'b1;
   end
 
   assign stored = word ^ flip_mask;
 
   da_ref_dec u_dec (
-      .word          (stored),
-      .sample        (decoded),
-      .history       (decoded_history),
-      .status        (status),
-      .history_status(history_status)
+      .word   (stored),
+      .sample (decoded),
+      .history(decoded_history),
+      .status (status)
   );
 
   da_ref_dec u_probe_dec (
-      .word          (probe),
-      .sample        (probe_decoded),
-      .history       (probe_history),
-      .status        (probe_status),
-      .history_status(probe_history_status)
+      .word   (probe),
+      .sample (probe_decoded),
+      .history(probe_history),
+      .status (probe_status)
   );
 
   // REFERENCE LAYOUT
@@ -76,37 +89,59 @@ module ref_proof
     return mantissa;
   endfunction
 
-  function automatic logic parity_fail(input ref_word_t value);
-    logic [MANTISSA_W-1:0] mantissa;
-    logic even;
-    logic odd;
-    mantissa = mantissa_bits(value);
-    even = value[EVEN_PARITY_BIT];
-    odd = value[ODD_PARITY_BIT];
-    for (int unsigned i = 0; i < MANTISSA_W; i++) begin
-      if (i % 2 == 0) even ^= mantissa[i];
-      else odd ^= mantissa[i];
-    end
-    return even || odd;
+  function automatic code_data_t code_data(input ref_word_t value);
+    return {value[HISTORY_LSB+:HIST_W], mantissa_bits(value)};
   endfunction
 
-  logic [HEAD_W-1:0] word_head;
-  logic              word_head_clean;
-  logic [HIST_W-1:0] word_history;
-  logic              word_history_clean;
-  logic [HEAD_W-1:0] probe_head;
-  logic              probe_head_clean;
-  logic              probe_head_single;
-  logic [HIST_W-1:0] probe_history_rule;
-  logic              probe_history_clean;
-  logic              probe_history_single;
-  logic              word_layout;
-  logic              head_exact;
-  logic              history_exact;
-  logic              head_hit;
-  logic              side_hit;
-  logic              history_hit;
-  logic              probe_rule;
+  function automatic syndrome_t stored_checks(input ref_word_t value);
+    return {value[CHECK_LSB+:REF_CHECK_W], value[ODD_PARITY_BIT], value[EVEN_PARITY_BIT]};
+  endfunction
+
+  // REFERENCE MANTISSA-AND-HISTORY CODE
+  function automatic syndrome_t syndrome_of(input ref_word_t value);
+    syndrome_t syndrome;
+    syndrome = stored_checks(value);
+    for (int unsigned row = 0; row < CODE_ROWS; row++) begin
+      syndrome[row] ^= ^(code_data(value) & ROW_DATA[row]);
+    end
+    return syndrome;
+  endfunction
+
+  function automatic code_data_t code_repair(input syndrome_t syndrome);
+    code_data_t repair;
+    syndrome_t  column;
+    for (int unsigned data_bit = 0; data_bit < CODE_DATA_W; data_bit++) begin
+      for (int unsigned row = 0; row < CODE_ROWS; row++) column[row] = ROW_DATA[row][data_bit];
+      repair[data_bit] = syndrome != '0 && syndrome == column;
+    end
+    return repair;
+  endfunction
+
+  function automatic logic check_bit_flip(input syndrome_t syndrome);
+    int unsigned ones;
+    ones = 0;
+    for (int unsigned row = 0; row < CODE_ROWS; row++) ones += 32'(syndrome[row]);
+    return ones == 1;
+  endfunction
+
+  logic       [HEAD_W-1:0] word_head;
+  logic                    word_head_clean;
+  code_data_t              word_code_data;
+  syndrome_t               word_syndrome;
+  logic       [HEAD_W-1:0] probe_head;
+  logic                    probe_head_clean;
+  logic                    probe_head_single;
+  syndrome_t               probe_syndrome;
+  code_data_t              probe_code_data;
+  logic                    probe_code_single;
+  logic                    word_layout;
+  logic                    head_exact;
+  logic                    code_exact;
+  logic                    exact;
+  logic                    code_as_read;
+  logic       [       1:0] head_flips;
+  logic       [       1:0] code_flips;
+  logic                    probe_rule;
 
   /* verilator lint_off PINCONNECTEMPTY */  // each side needs only some fields
   secded_reference #(
@@ -121,17 +156,6 @@ module ref_proof
   );
 
   secded_reference #(
-      .DATA_W(HIST_W),
-      .CODE_W(HIST_CODE_W)
-  ) u_word_history_reference (
-      .code          (word[REF_W-1:PROT_W]),
-      .data_read     (word_history),
-      .data_corrected(),
-      .clean         (word_history_clean),
-      .single        ()
-  );
-
-  secded_reference #(
       .DATA_W(HEAD_W),
       .CODE_W(HEAD_CODE_W)
   ) u_probe_head_reference (
@@ -141,44 +165,47 @@ module ref_proof
       .clean         (probe_head_clean),
       .single        (probe_head_single)
   );
-
-  secded_reference #(
-      .DATA_W(HIST_W),
-      .CODE_W(HIST_CODE_W)
-  ) u_probe_history_reference (
-      .code          (probe[REF_W-1:PROT_W]),
-      .data_read     (),
-      .data_corrected(probe_history_rule),
-      .clean         (probe_history_clean),
-      .single        (probe_history_single)
-  );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign probe_syndrome = syndrome_of(probe);
+  assign probe_code_data = code_data(probe) ^ code_repair(probe_syndrome);
+  assign probe_code_single = (code_repair(probe_syndrome) != '0) || check_bit_flip(probe_syndrome);
+
+  assign word_code_data = code_data(word);
+  assign word_syndrome = syndrome_of(word);
   assign word_layout = word_head_clean && word_head == {sample.cls, sample.exponent}
-                    && mantissa_bits(
-      word
-  ) == sample.mantissa && !parity_fail(
-      word
-  ) && word_history_clean && word_history == history;
+      && word_code_data == {history, sample.mantissa} && word_syndrome == '0;
+
+  // FLIPS BY CODE
+  // Even bits 0 to 20 are the head, every other bit belongs to the
+  // mantissa-and-history code.
+  always_comb begin
+    head_flips = '0;
+    code_flips = '0;
+    for (int unsigned position = 0; position < REF_W; position++) begin
+      if (flip_mask[position]) begin
+        if (HEAD_BITS[position]) head_flips += 2'd1;
+        else code_flips += 2'd1;
+      end
+    end
+  end
+
   assign head_exact = decoded.cls == sample.cls && decoded.exponent == sample.exponent;
-  assign history_exact = decoded_history == history;
-  assign head_hit = (flip_mask & HEAD_BITS) != '0;
-  assign side_hit = (flip_mask & SIDE_BITS) != '0;
-  assign history_hit = (flip_mask & HISTORY_BITS) != '0;
+  assign code_exact = decoded.mantissa == sample.mantissa && decoded_history == history;
+  assign exact = head_exact && code_exact;
+  assign code_as_read = {decoded_history, decoded.mantissa} == code_data(stored);
+
   assign probe_rule = {probe_decoded.cls, probe_decoded.exponent} == probe_head
-                   && probe_decoded.mantissa == mantissa_bits(
-      probe
-  ) && probe_status.corrected == probe_head_single && probe_status.head_fail ==
-      (!probe_head_single && !probe_head_clean) && probe_status.mantissa_fail == parity_fail(
-      probe
-  ) && probe_history == probe_history_rule && probe_history_status.corrected == probe_history_single
-      && probe_history_status.uncorrectable == (!probe_history_single && !probe_history_clean);
+      && {probe_history, probe_decoded.mantissa} == probe_code_data
+      && probe_status.corrected == (probe_head_single || probe_code_single)
+      && probe_status.broken == (!probe_head_single && !probe_head_clean)
+      && probe_status.flagged == (probe_syndrome != '0 && !probe_code_single);
 
 `ifdef FORMAL
   // FLIP MODEL
   always_comb begin
     assume (flips <= 2'd2);
-    assume (32'(first) + 32'(flips == 2'd2) < REF_W);
+    if (flips == 2'd2) assume (first != second);
   end
 
   // PROPERTIES
@@ -186,50 +213,29 @@ module ref_proof
     encode_layout : assert (word_layout);
 
     if (flips == 2'd0) begin
-      no_flip : assert (decoded == sample && history_exact && status == '0 && history_status == '0);
+      no_flip : assert (exact && status == '0);
     end
 
-    if (flips == 2'd1 && head_hit) begin
-      single_head_corrected :
-      assert (decoded == sample && history_exact && status.corrected && !status.head_fail
-              && !status.mantissa_fail && history_status == '0);
+    if (flips == 2'd1) begin
+      single_corrected : assert (exact && status.corrected && !status.broken && !status.flagged);
     end
 
-    if (flips == 2'd1 && side_hit) begin
-      single_side_flagged :
-      assert (head_exact && history_exact && !status.corrected && !status.head_fail
-              && status.mantissa_fail && history_status == '0);
+    if (head_flips == 2'd1 && code_flips == 2'd1) begin
+      double_split_corrected :
+      assert (exact && status.corrected && !status.broken && !status.flagged);
     end
 
-    if (flips == 2'd1 && history_hit) begin
-      single_history_corrected :
-      assert (decoded == sample && history_exact && status == '0
-              && history_status.corrected && !history_status.uncorrectable);
+    if (head_flips == 2'd2) begin
+      double_head_broken :
+      assert (code_exact && !status.corrected && status.broken && !status.flagged);
     end
 
-    if (flips == 2'd2 && !history_hit) begin
-      adjacent_sample_flagged :
-      assert (head_exact && history_exact && !status.head_fail && status.mantissa_fail
-              && status.corrected == head_hit && history_status == '0);
+    if (code_flips == 2'd2) begin
+      double_code_flagged :
+      assert (head_exact && code_as_read && !status.corrected && !status.broken && status.flagged);
     end
 
-    if (flips == 2'd2 && side_hit && history_hit) begin
-      adjacent_straddle_flagged :
-      assert (head_exact && history_exact && !status.corrected && !status.head_fail
-              && status.mantissa_fail && history_status.corrected
-              && !history_status.uncorrectable);
-    end
-
-    if (flips == 2'd2 && !side_hit) begin
-      adjacent_history_broken :
-      assert (decoded == sample && status == '0 && !history_status.corrected
-              && history_status.uncorrectable);
-    end
-
-    never_silent :
-    assert ((status.head_fail || head_exact)
-            && (status.mantissa_fail || decoded.mantissa == sample.mantissa)
-            && (history_status.uncorrectable || history_exact));
+    never_silent : assert ((status.broken || head_exact) && (status.flagged || code_exact));
 
     decode_rule : assert (probe_rule);
   end

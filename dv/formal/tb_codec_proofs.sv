@@ -6,7 +6,7 @@ module tb_codec_proofs;
   localparam int unsigned CYCLES = 200_000;
   localparam int unsigned SECDED_CODES = 5;
   localparam int unsigned PAIR_CODES = 3;
-  localparam int unsigned SECDED_DATA_W[SECDED_CODES] = '{4, 6, 11, 12, 40};
+  localparam int unsigned SECDED_DATA_W[SECDED_CODES] = '{6, 11, 12, 32, 40};
   localparam int unsigned PAIR_DATA_W[PAIR_CODES] = '{11, 12, 40};
 
   logic clk;
@@ -82,6 +82,7 @@ module tb_codec_proofs;
   logic      [HIST_W-1:0] ref_history;
   logic      [       1:0] ref_flips;
   logic      [       4:0] ref_first;
+  logic      [       4:0] ref_second;
   ref_word_t              ref_probe;
 
   ref_proof u_ref_proof (
@@ -90,6 +91,7 @@ module tb_codec_proofs;
     .history(ref_history),
     .flips  (ref_flips),
     .first  (ref_first),
+    .second (ref_second),
     .probe  (ref_probe)
   );
 
@@ -139,8 +141,9 @@ module tb_codec_proofs;
       ref_sample  = hdr_t'($urandom);
       ref_history = HIST_W'($urandom);
       ref_probe   = ref_word_t'($urandom);
-      draw_flips(REF_W, 1'b1, ref_flips, first, second);
-      ref_first = first[4:0];
+      draw_flips(REF_W, 1'b0, ref_flips, first, second);
+      ref_first  = first[4:0];
+      ref_second = second[4:0];
 
       @(negedge clk);
     end

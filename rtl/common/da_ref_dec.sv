@@ -2,10 +2,10 @@
 module da_ref_dec
   import da_pkg::*;
 (
-    input  ref_word_t                 word,
-    output hdr_t                      sample,
-    output logic         [HIST_W-1:0] history,
-    output ref_status_t               status
+    input  ref_word_t                word,
+    output hdr_t                     sample,
+    output logic        [HIST_W-1:0] history,
+    output ref_status_t              status
 );
 
   localparam int unsigned HISTORY_LSB = PROT_W;
@@ -21,7 +21,7 @@ module da_ref_dec
   ref_column_t                   syndrome;
   logic         [MANTISSA_W-1:0] mantissa_hit;
   logic         [    HIST_W-1:0] history_hit;
-  logic                          check_hit;
+  ref_column_t                   check_hit;
   logic                          code_error;
   logic                          code_corrected;
 
@@ -55,12 +55,14 @@ module da_ref_dec
     for (int unsigned bit_index = 0; bit_index < HIST_W; bit_index++) begin
       history_hit[bit_index] = syndrome == REF_HISTORY_COLUMN[bit_index];
     end
+    // A syndrome of one bit is a flipped check bit, so the data stands as read.
+    for (int unsigned row = 0; row < REF_ROWS_W; row++) begin
+      check_hit[row] = syndrome == ref_column_t'(1 << row);
+    end
   end
 
-  // A syndrome of one bit is a flipped check bit, so the data stands as read.
-  assign check_hit = $onehot(syndrome);
   assign code_error = syndrome != '0;
-  assign code_corrected = check_hit || (|mantissa_hit) || (|history_hit);
+  assign code_corrected = (|check_hit) || (|mantissa_hit) || (|history_hit);
 
   assign sample.cls = head_sample.cls;
   assign sample.exponent = head_sample.exponent;

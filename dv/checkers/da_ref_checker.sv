@@ -25,6 +25,13 @@ module da_ref_checker
     input logic m_ref_wvalid,
     input logic column_offer,
     input logic column_room,
+    input mark_t column_mark,
+    input logic column_use,
+    input logic [REF_ROWS-1:0] column_fallback,
+    input logic [REF_ROWS-1:0][LANES-1:0] column_fail,
+    input logic [REF_ROWS-1:0][LANES-1:0] column_usable,
+    input row_t row_last,
+    input event_count_t cache_flagged,
     input logic ref_tnr_valid,
     input logic tnr_ref_valid,
     input logic ref_tnr_ready
@@ -68,6 +75,52 @@ module da_ref_checker
   a_column_room :
   assert property (column_offer |-> column_room)
   else $error("column leaves the check stage with the column FIFO full");
+
+  // CACHE FAILURES
+  // Output row of the column in the check stage, from its marks.
+  localparam int unsigned ROW_ABOVE = 0;
+  localparam int unsigned ROW_CENTRE = 1;
+
+  int unsigned offer_row;
+  int unsigned column_row;
+  int unsigned last_read_fails;
+  int unsigned count_expected[2];
+
+  assign column_row = column_mark.sof ? 0 : offer_row;
+
+  // Row y - 1 is read for the last time as the top row of output row y, and
+  // row H - 1 as the centre of the last output row.
+  always_comb begin
+    last_read_fails = 0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (column_row != 0 && column_use && !column_fallback[ROW_ABOVE]) begin
+        last_read_fails += 32'(column_fail[ROW_ABOVE][lane]);
+      end
+      if (column_row == 32'(row_last) && column_use && !column_fallback[ROW_CENTRE]) begin
+        last_read_fails += 32'(column_fail[ROW_CENTRE][lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_row      <= 0;
+      count_expected <= '{0, 0};
+    end else begin
+      if (column_offer) offer_row <= column_mark.eol ? column_row + 1 : column_row;
+      count_expected[0] <= column_offer ? last_read_fails : 0;
+      count_expected[1] <= count_expected[0];
+    end
+  end
+
+  a_cache_fail_not_usable :
+  assert property (column_offer |-> (column_fail & column_usable) == '0)
+  else $error("word that the cache code could not correct leaves usable");
+
+  a_cache_flagged_last_read :
+  assert property (32'(cache_flagged) == count_expected[1])
+  else $error("%0d cache failures counted, %0d failed words at their last read",
+              cache_flagged, count_expected[1]);
 
   // FRAMES
   a_queue_room :
@@ -122,6 +175,13 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .m_ref_wvalid    (m_ref_wvalid),
     .column_offer    (u_col.check_valid && !ctrl_all_abort),
     .column_room     (u_col.column_in_ready),
+    .column_mark     (u_col.column.mark),
+    .column_use      (u_col.check_use),
+    .column_fallback (u_col.check_fallback),
+    .column_fail     (u_col.column_fail),
+    .column_usable   (u_col.column.usable),
+    .row_last        (u_col.row_last),
+    .cache_flagged   (ref_regs_events.cache_flagged),
     .ref_tnr_valid   (ref_tnr_valid),
     .tnr_ref_valid   (tnr_ref_valid),
     .ref_tnr_ready   (ref_tnr_ready)

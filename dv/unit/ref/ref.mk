@@ -12,7 +12,8 @@ REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/r
 # Runs: both width limits at 256-cycle latency with full read queues, read errors and broken
 # words, rows that end in a short burst, disabled frames with columns at full rate, write
 # errors, a slave that waits for W before AW, aborts, resets, random flips in the cache RAMs and
-# planted single and double flips in cache words.
+# planted flips in cache words (single, double at one read, and double whose second bit lands at
+# the last read of its row), with the cache failures counted at each word's last read.
 REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=2+width=64+height=16+frames=5+readerr=40+broken=3 \
   +seed=3+width=3840+height=16+frames=3+fullreads+readerr=5+broken=1 \

@@ -11,6 +11,8 @@ module tb_ref;
     input int data_bits,
     input int word_bits
   );
+  import "DPI-C" function longint unsigned dv_ram_placed_waiting();
+  import "DPI-C" function longint unsigned dv_ram_placed_dropped();
 
   // SETTINGS FROM PLUSARGS
   int unsigned     seed = 1;
@@ -35,7 +37,7 @@ module tb_ref;
   bit              aw_waits_for_w = 0;
   bit              expect_full_reads = 0;  // the read limit must be reached
   int unsigned     flip_permille = 0;  // cache RAM words with a single flip, per frame
-  int unsigned     plant_count = 0;  // planted cache flips per frame with reads, every other one double
+  int unsigned     plant_count = 0;  // planted cache words per frame with reads: single, double, late double
 
   // CLOCK AND RESET
   logic            clk = 1'b0;
@@ -229,24 +231,32 @@ module tb_ref;
     return 1;
   endfunction
 
+  // Data bits of the check rows c[0] to c[4] over {h, m}, from the row table
+  // of the reference word.
+  localparam logic [13:0] CHECK_ROWS[5] = '{14'h1C13, 14'h2269, 14'h36C4, 14'h290E, 14'h19B0};
+
   function automatic ref_word_t reference_word(input int unsigned uid, input int x, input int y);
     int unsigned h;
     int unsigned fault;
     logic [15:0] head;
-    logic [15:0] history;
+    logic [10:0] mantissa;
+    logic [2:0] history;
     ref_word_t word;
     h = mix(seed, uid, x, y);
     fault = mix(seed + 7, uid, x, y) % 1000;
     head = secded_encode(16'(h[5:0]), 11);
-    history = secded_encode(16'(h[9:6]), 8);
     word = ref_word_t'(h) ^ ref_word_t'(mix(uid, y, x, 3));
-    for (int i = 0; i < 11; i++) word[2*i] = head[i];
-    word[31:24] = history[7:0];
-    word[22] = word[3] ^ word[7] ^ word[11] ^ word[15] ^ word[19];
-    word[23] = word[1] ^ word[5] ^ word[9] ^ word[13] ^ word[17] ^ word[21];
+    for (int i = 0; i < 11; i++) begin
+      word[2*i] = head[i];
+      mantissa[i] = word[2*i+1];
+    end
+    history = word[26:24];
+    word[22] = ^(mantissa & 11'h2AA);
+    word[23] = ^(mantissa & 11'h555);
+    for (int row = 0; row < 5; row++) word[27+row] = ^({history, mantissa} & CHECK_ROWS[row]);
     if (fault < broken_permille) begin
-      if (h[20]) word[2:0] ^= 3'b101;  // two head bits
-      else word[25:24] ^= 2'b11;  // two history bits
+      if (h[20]) word[2:0] ^= 3'b101;  // two head bits, broken
+      else word[25:24] ^= 2'b11;  // two history bits, flagged only
     end else if (fault < broken_permille + 20) begin
       word[4] ^= 1'b1;  // one head bit, corrected
     end
@@ -257,7 +267,7 @@ module tb_ref;
     logic [15:0] head;
     head = '0;
     for (int i = 0; i < 11; i++) head[i] = word[2*i];
-    return secded_uncorrectable(head, 11) || secded_uncorrectable(16'(word[31:24]), 8);
+    return secded_uncorrectable(head, 11);
   endfunction
 
   // MEMORY
@@ -299,6 +309,11 @@ module tb_ref;
   int unsigned taps_flagged = 0;
   int unsigned singles_planted = 0;
   int unsigned doubles_planted = 0;
+  int unsigned late_planted = 0;
+  int unsigned bits_planted = 0;
+  int unsigned late_counted = 0;  // late doubles counted at a top-row read after their centre read
+  int unsigned cache_flagged_expected = 0;
+  int unsigned cache_flagged_seen = 0;
   int unsigned reads_checked = 0;
   bit strict_counts = 1;
   longint unsigned row_cycles_sum = 0;  // output row period of frames with reads
@@ -552,6 +567,7 @@ module tb_ref;
     if (rst_n && ref_ctrl_frame_done && !ctrl_all_abort) check_frame_done();
     if (rst_n) begin
       fallback_seen += 32'(ref_regs_events.fallback);
+      cache_flagged_seen += 32'(ref_regs_events.cache_flagged);
       read_error_seen += 32'(ref_regs_events.read_error);
       write_error_seen += 32'(ref_regs_events.write_error);
     end
@@ -615,6 +631,49 @@ module tb_ref;
     return bad;
   endfunction
 
+  // CACHE READS OF A ROW
+  // A stored row is read once by every output row whose three taps name it,
+  // once only where the mirror names it twice. Its last read decides its count.
+  function automatic int reads_of_row(input int row);
+    int reads;
+    reads = 0;
+    for (int y = 0; y < int'(height); y++) begin
+      if (mirror(y - 1) == row || y == row || mirror(y + 1) == row) reads++;
+    end
+    return reads;
+  endfunction
+
+  function automatic int read_index(input int row, input int output_row);
+    int index;
+    index = 0;
+    for (int y = 0; y <= output_row; y++) begin
+      if (mirror(y - 1) == row || y == row || mirror(y + 1) == row) index++;
+    end
+    return index;
+  endfunction
+
+  // PLANTED CACHE FLIPS
+  // Each planted bit names its stored row and the read of that row at which it
+  // lands. Two landed bits in one cache codeword make it uncorrectable.
+  typedef struct {
+    int unsigned bits;
+    int land[2];
+    bit late;  // second bit lands at the last read, after the centre read
+  } planted_word_t;
+
+  planted_word_t planted[int];  // row * 4096 + x, for the frame being read
+  planted_word_t planted_next[int];  // the same for the frame after it
+  bit failed_seen[int];  // words seen failed in this frame, under random flips
+  bit counted[int];  // words counted at their last read in this frame
+
+  function automatic bit planted_failed(input int key, input int index);
+    int landed;
+    if (!planted.exists(key)) return 0;
+    landed = 0;
+    for (int flip = 0; flip < int'(planted[key].bits); flip++) landed += int'(planted[key].land[flip] <= index);
+    return landed >= 2;
+  endfunction
+
   function automatic void check_column(input int n, input bit use_ref, input int y, input int beat,
                                        input ref_col_t column);
     int beats;
@@ -625,25 +684,49 @@ module tb_ref;
     end
     for (int k = 0; k < 3; k++) begin
       int row;
-      row = mirror(y - 1 + k);
+      int index;
+      row   = mirror(y - 1 + k);
+      index = read_index(row, y);
       for (int lane = 0; lane < 2; lane++) begin
         int x;
+        int key;
         ref_word_t word;
         bit usable;
+        bit tile_usable;
+        bit cache_fail;
+        bit seen_fail;
         x = 2 * beat + lane;
+        key = row * 4096 + x;
         word = '0;
-        usable = 0;
+        tile_usable = 0;
+        cache_fail = 0;
         if (use_ref) begin
-          word   = reference_word(frame_uid[n-1], x, row);
-          usable = !tile_falls_back(n, row, x / 16);
-          if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!usable);
+          word = reference_word(frame_uid[n-1], x, row);
+          tile_usable = !tile_falls_back(n, row, x / 16);
+          if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!tile_usable);
+          cache_fail = planted_failed(key, index);
         end
-        // The cache corrects a single flip and turns a double into FLAGGED_WORD.
-        if ((flip_permille != 0 || plant_count != 0) && use_ref &&
-            column.word[k][lane] !== word && column.word[k][lane] === da_ref_pkg::FLAGGED_WORD &&
-            column.usable[k][lane] === usable) begin
+
+        // Under random flips only the column tells which words failed. A word
+        // that failed at one read holds its flips and fails at every later one.
+        seen_fail = use_ref && flip_permille != 0 && word !== da_ref_pkg::FLAGGED_WORD &&
+            column.word[k][lane] === da_ref_pkg::FLAGGED_WORD && column.usable[k][lane] === 1'b0;
+        if (flip_permille != 0 && use_ref) begin
+          if (!seen_fail && failed_seen.exists(key)) begin
+            fail($sformatf("frame %0d row %0d pixel %0d failed at an earlier read, not at read %0d",
+                           n, row, x, index));
+          end
+          if (seen_fail) failed_seen[key] = 1;
+          cache_fail |= seen_fail;
+        end
+
+        // A word that the cache code cannot correct leaves as FLAGGED_WORD and is never usable.
+        if (cache_fail) begin
           taps_flagged++;
-        end else if (column.word[k][lane] !== word || column.usable[k][lane] !== usable) begin
+          word = da_ref_pkg::FLAGGED_WORD;
+        end
+        usable = tile_usable && !cache_fail;
+        if (column.word[k][lane] !== word || column.usable[k][lane] !== usable) begin
           fail($sformatf(
                "frame %0d beat %0d row %0d tap %0d lane %0d: word 0x%0h usable %0b, expected 0x%0h %0b",
                n,
@@ -657,13 +740,17 @@ module tb_ref;
                usable
                ));
         end
+
+        // Counted once, at the last read, outside fallback tiles.
+        if (cache_fail && tile_usable && index == reads_of_row(row) && !counted.exists(key)) begin
+          counted[key] = 1;
+          cache_flagged_expected++;
+          if (planted.exists(key) && planted[key].late && reads_of_row(row) == 3) late_counted++;
+        end
       end
     end
   endfunction
 
-  // PLANTED CACHE FLIPS
-  // Each flip lands at the next read of its RAM word. One stored word takes
-  // at most one planting a frame, so a single never joins another flip.
   function automatic bit contains(input string text, input string part);
     for (int i = 0; i + part.len() <= text.len(); i++) begin
       if (text.substr(i, i + part.len() - 1) == part) return 1;
@@ -671,10 +758,13 @@ module tb_ref;
     return 0;
   endfunction
 
+  // Plants the flips of the next frame once every read of this frame is done.
+  // Row r is the (r / 4 + 1)-th fill of its slot address in a frame, so each
+  // flip waits for that many writes and then for its read.
   function automatic void plant_flips();
-    bit taken[int];
     int macro_width;
     int macro_depth;
+    planted_next.delete();
     macro_width = 0;
     macro_depth = 0;
     for (int handle = 0; handle < dv_ram_count(); handle++) begin
@@ -685,33 +775,59 @@ module tb_ref;
     end
     if (macro_width == 0) fail("no cache macro to plant flips in");
     for (int i = 0; i < int'(plant_count); i++) begin
-      int slot;
+      int row;
       int addr;
       int word;
-      int bit_index;
-      int armed;
-      bit double_flip;
-      string path;
-      slot = $urandom_range(da_ref_pkg::SLOTS - 1);
+      int key;
+      int reads;
+      int bit_index[2];
+      planted_word_t plant;
+      row = $urandom_range(int'(height) - 1);
       addr = $urandom_range(int'(width) / da_ref_pkg::WORDS_PER_BEAT - 1);
       word = $urandom_range(da_ref_pkg::WORDS_PER_BEAT - 1);
-      if (taken.exists((slot * 1024 + addr) * 4 + word)) continue;
-      taken[(slot*1024+addr)*4+word] = 1;
-      double_flip = i % 2;
-      bit_index = word * da_ref_pkg::CACHE_CODE_W +
-          $urandom_range(da_ref_pkg::CACHE_CODE_W - 1 - 32'(double_flip));
-      armed = 0;
-      for (int flip = 0; flip <= int'(double_flip); flip++) begin
+      key = row * 4096 + addr * da_ref_pkg::WORDS_PER_BEAT + word;
+      if (planted_next.exists(key)) continue;
+      reads = reads_of_row(row);
+      plant.late = 0;
+      case (i % 3)
+        0: begin
+          plant.bits = 1;
+          plant.land[0] = $urandom_range(reads, 1);
+          singles_planted++;
+        end
+        1: begin
+          plant.bits = 2;
+          plant.land[0] = $urandom_range(reads, 1);
+          plant.land[1] = plant.land[0];
+          doubles_planted++;
+        end
+        default: begin
+          plant.bits = 2;
+          plant.land[0] = 1;
+          plant.land[1] = reads;
+          plant.late = 1;
+          late_planted++;
+        end
+      endcase
+      bit_index[0] = $urandom_range(da_ref_pkg::CACHE_CODE_W - 1);
+      do bit_index[1] = $urandom_range(da_ref_pkg::CACHE_CODE_W - 1);
+      while (bit_index[1] == bit_index[0]);
+      for (int flip = 0; flip < int'(plant.bits); flip++) begin
+        int ram_bit;
+        string path;
+        ram_bit = word * da_ref_pkg::CACHE_CODE_W + bit_index[flip];
         path = $sformatf("u_cache.gen_slot[%0d].u_ram.gen_macros.gen_row[%0d].gen_column[%0d].",
-                         slot, addr / macro_depth, (bit_index + flip) / macro_width);
-        armed += dv_ram_inject(path, addr % macro_depth, (bit_index + flip) % macro_width);
+                         row % da_ref_pkg::SLOTS, addr / macro_depth, ram_bit / macro_width);
+        if (dv_ram_inject_after_reads(
+                path, addr % macro_depth, ram_bit % macro_width, row / da_ref_pkg::SLOTS + 1,
+                plant.land[flip] - 1
+            ) != 1) begin
+          fail($sformatf("planted flip at %s word %0d bit %0d not armed once", path,
+                         addr % macro_depth, ram_bit % macro_width));
+        end
+        bits_planted++;
       end
-      if (armed != 1 + int'(double_flip)) begin
-        fail($sformatf("planted %0d bits at %s word %0d, expected %0d", armed, path, addr,
-                       1 + int'(double_flip)));
-      end
-      if (double_flip) doubles_planted++;
-      else singles_planted++;
+      planted_next[key] = plant;
     end
   endfunction
 
@@ -740,7 +856,10 @@ module tb_ref;
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
             tile_bad.delete();
-            if (use_ref && plant_count != 0) plant_flips();
+            failed_seen.delete();
+            counted.delete();
+            planted = planted_next;
+            planted_next.delete();
           end
           if (use_ref && beat == 0 && y == 1) row_start = cycle;
           if (use_ref && beat == 0 && y == int'(height) - 1) begin
@@ -759,6 +878,18 @@ module tb_ref;
       if (!use_ref && tile_read.size() != 0) fail($sformatf("frame %0d without reference read", n));
       tile_read.delete();
       read_error_at.delete();
+      if (plant_count != 0 && n + 1 < int'(frames)) plant_flips();
+      // The last count follows the last column by three cycles at most. The
+      // column is taken at the edge after the loop ends, so ready drops later.
+      if (strict_counts) begin
+        @(negedge clk);
+        tnr_ref_col_ready = 1'b0;
+        repeat (3) @(negedge clk);
+        if (cache_flagged_seen != cache_flagged_expected) begin
+          fail($sformatf("frame %0d: %0d cache failures counted, %0d expected", n,
+                         cache_flagged_seen, cache_flagged_expected));
+        end
+      end
       consumed_frames++;
       // The next frame's reads start only now, so every cached word draws its flips once.
       if (flip_permille != 0) dv_ram_next_frame();
@@ -958,12 +1089,16 @@ module tb_ref;
       regs_all_frame[ctx].cfa = CFA_RGGB;
       regs_tnr_cfg[ctx] = '0;
       regs_tnr_cfg[ctx].enable = 1'b1;
-      regs_tnr_cfg[ctx].hist_max = 4'd4;
+      regs_tnr_cfg[ctx].hist_max = 3'd4;
       regs_tnr_cfg[ctx].ref_base[0] = base[0];
       regs_tnr_cfg[ctx].ref_base[1] = base[1];
       regs_tnr_cfg[ctx].ref_stride = 16'(stride);
     end
     strict_counts = (sessions == 1);
+    // Planted flips wait for the fills of the next frame, which must read.
+    if (plant_count != 0 && (sessions != 1 || disable_permille != 0 || write_error_permille != 0)) begin
+      $fatal(1, "tb_ref: planted flips need one session and frames that all read");
+    end
 
     @(negedge clk);
     rst_n = 1'b1;
@@ -1013,21 +1148,28 @@ module tb_ref;
       if (dv_ram_flipped_bits() == 0) fail("no bit flipped in the cache");
     end
     if (plant_count != 0) begin
-      $display("tb_ref: %0d single and %0d double flips planted, %0d bits landed, %0d taps flagged",
-               singles_planted, doubles_planted, dv_ram_flipped_bits(), taps_flagged);
-      if (dv_ram_flipped_bits() != longint'(singles_planted + 2 * doubles_planted)) begin
-        fail("a planted flip never reached a read");
+      $display("tb_ref: %0d single, %0d double and %0d late double words planted, %0d of %0d bits landed, %0d taps flagged, %0d late doubles counted after their centre read",
+               singles_planted, doubles_planted, late_planted, dv_ram_flipped_bits(), bits_planted,
+               taps_flagged, late_counted);
+      if (dv_ram_flipped_bits() != longint'(bits_planted) || dv_ram_placed_waiting() != 0 ||
+          dv_ram_placed_dropped() != 0) begin
+        fail($sformatf("planted flips: %0d landed, %0d waiting, %0d dropped, %0d planted",
+                       dv_ram_flipped_bits(), dv_ram_placed_waiting(), dv_ram_placed_dropped(),
+                       bits_planted));
       end
       if (doubles_planted == 0 || taps_flagged == 0) fail("no double flip reached a column");
-      // A stored word serves at most four taps, row 1 through the mirror included.
-      if (taps_flagged > 4 * doubles_planted) fail("more taps flagged than double flips explain");
+      if (late_counted == 0) fail("no late double counted at its top-row read");
+    end
+    if (strict_counts && cache_flagged_seen != cache_flagged_expected) begin
+      fail($sformatf("%0d cache failures counted, %0d expected", cache_flagged_seen,
+                     cache_flagged_expected));
     end
     if (row_cycles_frames != 0) begin
       $display("tb_ref: %0d cycles per output row in frames with reads",
                row_cycles_sum / row_cycles_frames);
     end
-    $display("tb_ref: events fallback %0d, read error %0d, write error %0d", fallback_seen,
-             read_error_seen, write_error_seen);
+    $display("tb_ref: events fallback %0d, read error %0d, write error %0d, cache failures %0d",
+             fallback_seen, read_error_seen, write_error_seen, cache_flagged_seen);
     if (errors != 0) $fatal(1, "tb_ref: FAILED with %0d errors", errors);
     $display("tb_ref: PASSED");
     $finish;

@@ -60,7 +60,8 @@ Ports
    * - ``ref_regs_events``
      - out
      - ``ref_dma_events_t``
-     - fallback tiles, read-error bursts and write-error bursts per cycle
+     - fallback tiles, read-error bursts, write-error bursts and cache
+       failures per cycle
 
 Frame order
 -----------
@@ -234,7 +235,9 @@ read, as the tile cache section says.
      - ``CNT_REF_WRITE_ERROR``, ``REF_WRITE``
 
 Read and write errors count during an abort too. A tile whose beats arrive
-during an abort is not checked and counts no fallback.
+during an abort is not checked and counts no fallback. A column that an abort
+drops counts no cache failure. The count of a column lags its entry into the
+column FIFO by two cycles.
 
 Abort
 -----

@@ -37,7 +37,7 @@ module tb_ref;
   bit              aw_waits_for_w = 0;
   bit              expect_full_reads = 0;  // the read limit must be reached
   int unsigned     flip_permille = 0;  // cache RAM words with a single flip, per frame
-  int unsigned     plant_count = 0;  // planted cache words per frame with reads: single, double, late double
+  int unsigned     plant_count = 0;  // planted cache words per frame with reads
 
   // CLOCK AND RESET
   logic            clk = 1'b0;
@@ -658,7 +658,7 @@ module tb_ref;
   typedef struct {
     int unsigned bits;
     int land[2];
-    bit late;  // second bit lands at the last read, after the centre read
+    bit late;  // second bit lands at the last read of its row
   } planted_word_t;
 
   planted_word_t planted[int];  // row * 4096 + x, for the frame being read
@@ -670,7 +670,9 @@ module tb_ref;
     int landed;
     if (!planted.exists(key)) return 0;
     landed = 0;
-    for (int flip = 0; flip < int'(planted[key].bits); flip++) landed += int'(planted[key].land[flip] <= index);
+    for (int flip = 0; flip < int'(planted[key].bits); flip++) begin
+      landed += int'(planted[key].land[flip] <= index);
+    end
     return landed >= 2;
   endfunction
 
@@ -1096,7 +1098,8 @@ module tb_ref;
     end
     strict_counts = (sessions == 1);
     // Planted flips wait for the fills of the next frame, which must read.
-    if (plant_count != 0 && (sessions != 1 || disable_permille != 0 || write_error_permille != 0)) begin
+    if (plant_count != 0 &&
+        (sessions != 1 || disable_permille != 0 || write_error_permille != 0)) begin
       $fatal(1, "tb_ref: planted flips need one session and frames that all read");
     end
 
@@ -1148,8 +1151,9 @@ module tb_ref;
       if (dv_ram_flipped_bits() == 0) fail("no bit flipped in the cache");
     end
     if (plant_count != 0) begin
-      $display("tb_ref: %0d single, %0d double and %0d late double words planted, %0d of %0d bits landed, %0d taps flagged, %0d late doubles counted after their centre read",
-               singles_planted, doubles_planted, late_planted, dv_ram_flipped_bits(), bits_planted,
+      $display("tb_ref: %0d single, %0d double and %0d late double words planted, %0d of %0d bits",
+               singles_planted, doubles_planted, late_planted, dv_ram_flipped_bits(), bits_planted);
+      $display("tb_ref: %0d taps flagged, %0d late doubles counted after their centre read",
                taps_flagged, late_counted);
       if (dv_ram_flipped_bits() != longint'(bits_planted) || dv_ram_placed_waiting() != 0 ||
           dv_ram_placed_dropped() != 0) begin

@@ -276,7 +276,7 @@ module tb_ctrl;
       '{"DA_ISP_UV_BASE_LO", 32'h0, 32'hFFFF_FFFF},
       '{"DA_ISP_UV_BASE_HI", 32'h0, 32'h0000_00FF},
       '{"DA_ISP_STRIDE", 32'h1E00_1E00, 32'hFFFF_FFFF},
-      '{"DA_ISP_TNR_CTRL", 32'h0000_0400, 32'h0000_0F01},
+      '{"DA_ISP_TNR_CTRL", 32'h0000_0400, 32'h0000_0701},
       '{"DA_ISP_TNR_RAMP", 32'h0800_0020, 32'hFFFF_FFFF},
       '{"DA_ISP_REF_BASE_0_LO", 32'h0, 32'hFFFF_FF00},
       '{"DA_ISP_REF_BASE_0_HI", 32'h0, 32'h0000_00FF},
@@ -593,7 +593,7 @@ module tb_ctrl;
     expect_eq("header TNR_CTRL", hdr("DA_ISP_TNR_CTRL"), tb_cfg_addr(CW_TNR_CTRL));
     expect_eq("header REF_STRIDE", hdr("DA_ISP_REF_STRIDE"), tb_cfg_addr(CW_REF_STRIDE));
     expect_eq("header REF_BASE_1", tb_ref_base_addr(1), tb_cfg_addr(CW_REF_BASE_1_LO));
-    expect_eq("header TNR_CTRL HMAX", hdr("DA_ISP_TNR_CTRL_HMAX_MASK"), 32'h0000_0F00);
+    expect_eq("header TNR_CTRL HMAX", hdr("DA_ISP_TNR_CTRL_HMAX_MASK"), 32'h0000_0700);
     expect_eq("header TNR_RAMP slope shift", hdr("DA_ISP_TNR_RAMP_SLOPE_SHIFT"), 16);
     expect_eq("header cause REF_READ", hdr("DA_ISP_CAUSE_REF_READ"), CAUSE_REF_READ);
     expect_eq("header cause REF_WRITE", hdr("DA_ISP_CAUSE_REF_WRITE"), CAUSE_REF_WRITE);
@@ -1597,6 +1597,17 @@ module tb_ctrl;
       end
     end
 
+    // Tile-cache failures add to the denoiser's flagged words
+    all_regs_events.ref_dma.cache_flagged = 4'd4;
+    cycles(1);
+    all_regs_events.tnr_ref.flagged = 4'd3;
+    cycles(2);
+    all_regs_events = '0;
+    want[23] += 4 + 2 * (4 + 3);
+    foreach (names[check_index]) begin
+      expect_counter(names[check_index], want[check_index]);
+    end
+
     // Clear in the cycle of an increment
     all_regs_events.ghost = 3'd5;
     cycles(10);
@@ -2114,11 +2125,12 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_PIXEL_CORRECTED,
                "PIXEL_CORRECTED from reference words");
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    for (int event_index = 0; event_index < 3; event_index++) begin
+    for (int event_index = 0; event_index < 4; event_index++) begin
       case (event_index)
         0: all_regs_events.tnr_store.concealed = 3'd1;
         1: all_regs_events.tnr_store.invalid = 3'd1;
-        default: all_regs_events.tnr_ref.flagged = 3'd3;
+        2: all_regs_events.tnr_ref.flagged = 3'd3;
+        default: all_regs_events.ref_dma.cache_flagged = 4'd2;
       endcase
       cycles(1);
       all_regs_events = '0;

@@ -143,7 +143,7 @@ Storage
      - 2 + 4 + 4 rows, single-port RAMs, 960 x 96
      - protected word
    * - seen bits of the line stores
-     - one single-port RAM per store, 960 x 16 (tnr) and 960 x 26
+     - one single-port RAM per store, 960 x 26 (tnr) and 960 x 44
      - two SEC-DED codewords per word, bit interleaved
    * - tile cache
      - 4 reference rows, single-port RAMs, 960 x 156

@@ -181,6 +181,12 @@ RAMs as two SEC-DED codewords of 4 x ROWS data bits each, bit-interleaved as
 4r + 2l + 1 the lost bit of lane l of the row in RAM r. The word is 44 bits
 wide with four rows and 26 bits with two.
 
+The RAM wrapper builds the seen RAM from 256 x 32 macros, two columns of four
+with four rows and one column of four with two. With four rows the last 20
+bits of the second column hold nothing. Adjacent bits of the seen word always
+belong to different codewords, so an adjacent double flip, also one that
+spans both columns, is one flip in each codeword.
+
 The seen RAM follows the same schedule of even reads and odd writes:
 
 * an even beat b = 2p reads seen word p,
@@ -307,7 +313,8 @@ right neighbour.
      - read data registered, decode into a one-word window per RAM, pick the
        pixel of the next beat, and the seen word decoded, updated and queued
    * - 4
-     - picked pixels and input pixels registered
+     - picked pixels and input pixels registered, and whether each picked
+       pixel can serve as a neighbour
    * - 5 to 7
      - wide and linear values (``da_sample_dec``, SAMPLE_DEC_LAT stages),
        then in stage 7 the delay line, concealment in W and the event counts

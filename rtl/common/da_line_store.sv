@@ -334,20 +334,26 @@ module da_line_store
   // SEEN BITS
   // An even beat reads the seen word of its own word p and records what its reads of word p
   // found. The odd beat after it uses the same seen word.
-  typedef logic [BEATS_PER_WORD-1:0][ROWS-1:0][LANES-1:0] seen_word_t;  // [beat][ram][lane]
+  typedef struct packed {
+    logic lost;       // counted as concealed or invalid
+    logic corrected;  // counted as corrected
+  } seen_px_t;
+
+  typedef seen_px_t [BEATS_PER_WORD-1:0][ROWS-1:0][LANES-1:0] seen_word_t;  // [beat][ram][lane]
 
   seen_word_t found_s3;
   seen_word_t seen_word_s3;
-  logic [ROWS-1:0][LANES-1:0] seen_odd_held;
+  seen_px_t [ROWS-1:0][LANES-1:0] seen_odd_held;
   logic [ROWS-1:0] keep_s3;
   logic [ROWS-1:0] ram_valid_s3;
-  logic [ROWS:1][LANES-1:0] seen_s3;
-  logic [ROWS:1][LANES-1:0] seen_pipe[DECODED_STAGE:PICK_STAGE];
+  seen_px_t [ROWS:1][LANES-1:0] seen_s3;
+  seen_px_t [ROWS:1][LANES-1:0] seen_pipe[DECODED_STAGE:PICK_STAGE];
   logic seen_read_s1;
   logic seen_write_s1;
   logic seen_update_s3;
   /* verilator lint_off UNUSEDSIGNAL */
   logic seen_full;  // read by the bound checker
+  logic seen_lost_s3;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign seen_read_s1   = valid_s1 && !odd_s1;
@@ -366,8 +372,12 @@ module da_line_store
       keep_s3[ram] = ram_valid_s3[ram] && ram_sel_t'(ram) != write_ram_pipe[3];
       for (int unsigned beat = 0; beat < BEATS_PER_WORD; beat++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          found_s3[beat][ram][lane] = ram_valid_s3[ram]
-              && (!window[ram][beat][lane].good || window[ram][beat][lane].corrected);
+          logic good;
+          logic corrected;
+          good = window[ram][beat][lane].good;
+          corrected = window[ram][beat][lane].corrected;
+          found_s3[beat][ram][lane].lost = ram_valid_s3[ram] && !good;
+          found_s3[beat][ram][lane].corrected = ram_valid_s3[ram] && good && corrected;
         end
       end
     end
@@ -389,7 +399,8 @@ module da_line_store
     .found_s3    (found_s3),
     .keep_s3     (keep_s3),
     .seen_s3     (seen_word_s3),
-    .records_full(seen_full)
+    .records_full(seen_full),
+    .word_lost_s3(seen_lost_s3)
   );
 
   always_ff @(posedge clk) begin
@@ -419,6 +430,7 @@ module da_line_store
     px_class_e cls;
     logic      corrected;
     logic      good;
+    logic      serves;     // good and not stored invalid
   } flags_t;
 
   stored_px_t [ROWS:1][LANES-1:0] pick_s4;
@@ -429,10 +441,13 @@ module da_line_store
     if (valid_pipe[PICK_STAGE]) begin
       for (int unsigned distance = 1; distance <= ROWS; distance++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
+          stored_px_t picked;
+          picked = pick_s4[distance][lane];
           flags_pipe[PICK_STAGE+1][distance][lane] <= '{
-            cls: pick_s4[distance][lane].sample.cls,
-            corrected: pick_s4[distance][lane].corrected,
-            good: pick_s4[distance][lane].good
+            cls: picked.sample.cls,
+            corrected: picked.corrected,
+            good: picked.good,
+            serves: picked.good && picked.sample.cls != CLS_INVALID
           };
         end
       end
@@ -515,6 +530,8 @@ module da_line_store
   localparam wide_sum_t MEAN_LIN_HALF = wide_sum_t'(1) << GUARD_W;
 
   tap_t   [ROWS:0][LANES-1:0] final_tap;
+  logic   [ROWS:1][LANES-1:0] count_corrected_s7;
+  logic   [ROWS:1][LANES-1:0] count_lost_s7;
   count_t                     corrected_count;
   count_t                     concealed_count;
   count_t                     invalid_count;
@@ -535,16 +552,17 @@ module da_line_store
         line_px_t  self;
         line_px_t  left;
         line_px_t  right;
+        seen_px_t  seen;
         wide_sum_t sum;
         wide_sum_t lin_sum;
         tap_t      mean;
         tap_t      single;
-        logic      single_good;
-        logic      any_good;
-        logic      counted;
+        logic      single_serves;
+        logic      any_serves;
         self = self_px[distance][lane];
         left = previous_px[distance][lane];
         right = next_px[distance][lane];
+        seen = seen_pipe[DECODED_STAGE][distance][lane];
         sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide);
         lin_sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide) + MEAN_LIN_HALF;
         mean = '{
@@ -553,19 +571,19 @@ module da_line_store
           lin: lin_t'(lin_sum >> (GUARD_W + 1))
         };
 
-        // Single good neighbour, or the mirrored one at a row end
+        // Single serving neighbour, or the mirrored one at a row end
         if (first_pipe[DECODED_STAGE]) begin
-          single      = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
-          single_good = right.flags.good;
-          any_good    = right.flags.good;
-        end else if (last_pipe[DECODED_STAGE] || left.flags.good) begin
-          single      = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
-          single_good = left.flags.good;
-          any_good    = left.flags.good || (!last_pipe[DECODED_STAGE] && right.flags.good);
+          single        = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
+          single_serves = right.flags.serves;
+          any_serves    = right.flags.serves;
+        end else if (last_pipe[DECODED_STAGE] || left.flags.serves) begin
+          single        = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
+          single_serves = left.flags.serves;
+          any_serves    = left.flags.serves || (!last_pipe[DECODED_STAGE] && right.flags.serves);
         end else begin
-          single      = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
-          single_good = right.flags.good;
-          any_good    = right.flags.good;
+          single        = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
+          single_serves = right.flags.serves;
+          any_serves    = right.flags.serves;
         end
 
         if (!row_valid_pipe[DECODED_STAGE][distance]) begin
@@ -573,20 +591,22 @@ module da_line_store
         end else if (self.flags.good) begin
           final_tap[distance][lane] = '{cls: self.flags.cls, wide: self.wide, lin: self.lin};
         end else if (!first_pipe[DECODED_STAGE] && !last_pipe[DECODED_STAGE]
-                     && left.flags.good && right.flags.good) begin
+                     && left.flags.serves && right.flags.serves) begin
           final_tap[distance][lane] = mean;
-        end else if (single_good) begin
+        end else if (single_serves) begin
           final_tap[distance][lane] = single;
         end else begin
           final_tap[distance][lane] = '{cls: CLS_INVALID, wide: '0, lin: '0};
         end
 
-        // Count at the first read that is not clean
-        counted = row_valid_pipe[DECODED_STAGE][distance]
-            && !seen_pipe[DECODED_STAGE][distance][lane];
-        corrected_count += count_t'(counted && self.flags.good && self.flags.corrected);
-        concealed_count += count_t'(counted && !self.flags.good && any_good);
-        invalid_count += count_t'(counted && !self.flags.good && !any_good);
+        // Count each kind at the first read that finds it
+        count_corrected_s7[distance][lane] = row_valid_pipe[DECODED_STAGE][distance]
+            && self.flags.good && self.flags.corrected && !seen.corrected;
+        count_lost_s7[distance][lane] = row_valid_pipe[DECODED_STAGE][distance]
+            && !self.flags.good && !seen.lost;
+        corrected_count += count_t'(count_corrected_s7[distance][lane]);
+        concealed_count += count_t'(count_lost_s7[distance][lane] && any_serves);
+        invalid_count += count_t'(count_lost_s7[distance][lane] && !any_serves);
       end
     end
   end

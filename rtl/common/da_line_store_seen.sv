@@ -1,4 +1,4 @@
-// Seen bits of the line store, one per stored pixel, in a protected RAM of their own.
+// Seen bits of the line store, a corrected and a lost bit per stored pixel, in a protected RAM.
 module da_line_store_seen
   import da_pkg::*;
 #(
@@ -6,26 +6,28 @@ module da_line_store_seen
   parameter int unsigned DEPTH  = 960,
   parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  logic                                   clear,
-  input  logic                                   read_s1,      // even beat
-  input  logic                                   write_s1,     // odd beat, takes a record
-  input  logic [ADDR_W-1:0]                      word_s1,
-  input  logic                                   capture_s2,   // even beat, read data
-  input  logic                                   update_s3,    // even beat, new record
-  input  logic [ADDR_W-1:0]                      word_s3,
-  input  logic [       1:0][ROWS-1:0][LANES-1:0] found_s3,     // [beat][ram][lane]
-  input  logic [  ROWS-1:0]                      keep_s3,
-  output logic [       1:0][ROWS-1:0][LANES-1:0] seen_s3,
-  output logic                                   records_full
+  input  logic                                        clk,
+  input  logic                                        rst_n,
+  input  logic                                        clear,
+  input  logic                                        read_s1,       // even beat
+  input  logic                                        write_s1,      // odd beat, takes a record
+  input  logic [ADDR_W-1:0]                           word_s1,
+  input  logic                                        capture_s2,    // even beat, read data
+  input  logic                                        update_s3,     // even beat, new record
+  input  logic [ADDR_W-1:0]                           word_s3,
+  // [beat][ram][lane][lost, corrected]
+  input  logic [       1:0][ROWS-1:0][LANES-1:0][1:0] found_s3,
+  input  logic [  ROWS-1:0]                           keep_s3,
+  output logic [       1:0][ROWS-1:0][LANES-1:0][1:0] seen_s3,
+  output logic                                        records_full,
+  output logic                                        word_lost_s3   // read as all clear
 );
 
-  localparam int unsigned DATA_W = ROWS * LANES;
+  localparam int unsigned DATA_W = ROWS * LANES * 2;
   localparam int unsigned CODE_W = 2 * secded_width(DATA_W);
   localparam int unsigned RECORDS = 2;
 
-  typedef logic [1:0][ROWS-1:0][LANES-1:0] seen_word_t;
+  typedef logic [1:0][ROWS-1:0][LANES-1:0][1:0] seen_word_t;
   typedef logic [CODE_W-1:0] code_t;
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -130,8 +132,14 @@ module da_line_store_seen
   );
 
   // An uncorrectable word reads as all clear, so its pixels may count again.
+  logic forward_s3;
+
+  assign forward_s3 = newest_valid && newest_word == word_s3;
+  assign word_lost_s3 = update_s3 && !forward_s3
+                     && (status_a.uncorrectable || status_b.uncorrectable);
+
   always_comb begin
-    if (newest_valid && newest_word == word_s3) begin
+    if (forward_s3) begin
       seen_s3 = newest_seen;
     end else if (status_a.uncorrectable || status_b.uncorrectable) begin
       seen_s3 = '0;

@@ -13,6 +13,7 @@ module tb_line_store #(
   localparam int unsigned LATENCY = LINE_STORE_LAT;
   localparam int unsigned RAM_WORDS = 960;
   localparam int unsigned PX_PER_WORD = 4;
+  localparam int unsigned SEEN_DATA_W = 4 * ROWS;  // corrected and lost bit of each lane and row
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -138,7 +139,8 @@ module tb_line_store #(
     int unsigned beats;
     prot_word_t  word  [$];  // [beat * LANES + lane]
     prot_word_t  flips [$];
-    bit          seen  [$];  // counted in this frame
+    bit          seen_corrected[$];  // counted as corrected in this frame
+    bit          seen_lost     [$];  // counted as concealed or invalid in this frame
   endclass
 
   typedef struct {
@@ -197,32 +199,50 @@ module tb_line_store #(
     return '{cls: cls, wide: wide_t'(wide), lin: lin_t'((wide + 128) >> 8)};
   endfunction
 
+  // A neighbour serves when it is good and was not stored invalid.
+  int unsigned invalid_neighbours = 0;  // good neighbours turned away by their class
+
+  function automatic bit serves(input decoded_t neighbour);
+    if (neighbour.good && neighbour.sample.cls == CLS_INVALID) invalid_neighbours++;
+    return neighbour.good && neighbour.sample.cls != CLS_INVALID;
+  endfunction
+
   // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. A pixel counts
-  // at the first of its reads that finds it not clean.
+  // as corrected at the first read that finds its head corrected, and as concealed or invalid at
+  // the first read that finds it lost.
   function automatic tap_t delivered(input int unsigned row, input int unsigned beat,
                                      input int unsigned lane, inout int unsigned corrected,
                                      inout int unsigned concealed, inout int unsigned invalid);
     decoded_t    self;
     decoded_t    left;
     decoded_t    right;
+    bit          left_serves;
+    bit          right_serves;
     int unsigned beats;
+    int unsigned index;
     bit          counted;
-    beats   = frame_rows[row].beats;
-    self    = stored_px(row, beat, lane);
-    counted = !frame_rows[row].seen[beat*LANES+lane] && (self.corrected || !self.good);
-    if (counted) frame_rows[row].seen[beat*LANES+lane] = 1'b1;
+    beats = frame_rows[row].beats;
+    index = beat * LANES + lane;
+    self  = stored_px(row, beat, lane);
     if (self.good) begin
-      if (counted) corrected++;
+      if (self.corrected && !frame_rows[row].seen_corrected[index]) begin
+        frame_rows[row].seen_corrected[index] = 1'b1;
+        corrected++;
+      end
       return tap_of(wide_of(self.sample), self.sample.cls);
     end
-    left  = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
+    counted = !frame_rows[row].seen_lost[index];
+    frame_rows[row].seen_lost[index] = 1'b1;
+    left = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
     right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
-    if (left.good && right.good) begin
+    left_serves = serves(left);
+    right_serves = serves(right);
+    if (left_serves && right_serves) begin
       if (counted) concealed++;
       return tap_of((wide_of(left.sample) + wide_of(right.sample)) / 2, CLS_CONCEALED);
-    end else if (left.good || right.good) begin
+    end else if (left_serves || right_serves) begin
       if (counted) concealed++;
-      return tap_of(wide_of(left.good ? left.sample : right.sample), CLS_CONCEALED);
+      return tap_of(wide_of(left_serves ? left.sample : right.sample), CLS_CONCEALED);
     end
     if (counted) invalid++;
     return '{cls: CLS_INVALID, wide: '0, lin: '0};
@@ -263,13 +283,19 @@ module tb_line_store #(
     idle(gap);
     eol = (beat == frame_beats - 1);
     for (int unsigned lane = 0; lane < LANES; lane++) px[lane] = random_sample();
+    foreach (planned_classes[i]) begin
+      if (planned_classes[i].row == frame_row && planned_classes[i].beat == beat) begin
+        px[planned_classes[i].lane].cls = planned_classes[i].cls;
+      end
+    end
 
     // An uncorrectable seen word clears the seen bits of both its beats in every stored row
     if (int'(frame_row) == seen_lost_row && beat == 2 * seen_lost_word) begin
       for (int unsigned distance = 1; distance <= ROWS; distance++) begin
         if (frame_row >= distance && frame_row - distance < frame_rows.size()) begin
           for (int unsigned index = beat * LANES; index < (beat + 2) * LANES; index++) begin
-            frame_rows[frame_row-distance].seen[index] = 1'b0;
+            frame_rows[frame_row-distance].seen_corrected[index] = 1'b0;
+            frame_rows[frame_row-distance].seen_lost[index] = 1'b0;
           end
         end
       end
@@ -310,7 +336,8 @@ module tb_line_store #(
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         frame_rows[frame_row].word.push_back(ref_encode(px[lane]));
         frame_rows[frame_row].flips.push_back('0);
-        frame_rows[frame_row].seen.push_back(1'b0);
+        frame_rows[frame_row].seen_corrected.push_back(1'b0);
+        frame_rows[frame_row].seen_lost.push_back(1'b0);
       end
     end
 
@@ -379,6 +406,21 @@ module tb_line_store #(
     end
     seen_flips++;
   endtask
+
+  // Seen word bit of the corrected (kind 0) or lost (kind 1) bit of a stored pixel. Data bits sit
+  // at the codeword positions that are not powers of two, from 3 up.
+  function automatic int unsigned seen_bit(input int unsigned row, input int unsigned beat,
+                                           input int unsigned lane, input int unsigned kind);
+    int unsigned data_bit;
+    int unsigned position;
+    int unsigned found;
+    data_bit = 4 * ram_of_row[row] + 2 * lane + kind;
+    found = 0;
+    for (position = 3; found <= data_bit; position++) begin
+      if ((position & (position - 1)) != 0) found++;
+    end
+    return 2 * (position - 1) + beat % 2;
+  endfunction
 
   // Flips bit `bit_index` of the protected word of (row, beat, lane) in its RAM.
   task automatic inject(input int unsigned row, input int unsigned beat, input int unsigned lane,
@@ -454,7 +496,7 @@ module tb_line_store #(
       int unsigned word;
       int unsigned bit_index;
       word = $urandom_range(0, frame_beats / 2 - 1);
-      bit_index = $urandom_range(0, 2 * secded_width(ROWS * LANES) - 2);
+      bit_index = $urandom_range(0, 2 * secded_width(SEEN_DATA_W) - 2);
       inject_seen(word, bit_index);
       if ($urandom_range(0, 1) == 0) inject_seen(word, bit_index + 1);
     end
@@ -568,6 +610,28 @@ module tb_line_store #(
   } planned_flip_t;
 
   planned_flip_t planned_flips[$];
+
+  // Seen bits flipped once row `after` has been sent, with the next bit too when `double` is set
+  typedef struct {
+    int unsigned after;
+    int unsigned row;
+    int unsigned beat;
+    int unsigned lane;
+    int unsigned kind;
+    bit          double;
+  } planned_seen_flip_t;
+
+  planned_seen_flip_t planned_seen_flips[$];
+
+  // Stored classes given to chosen pixels
+  typedef struct {
+    int unsigned row;
+    int unsigned beat;
+    int unsigned lane;
+    px_class_e   cls;
+  } planned_class_t;
+
+  planned_class_t planned_classes[$];
   int            seen_lost_row = -1;  // row whose read of seen word `seen_lost_word` fails
   int unsigned   seen_lost_word;
 
@@ -614,6 +678,19 @@ module tb_line_store #(
           inject(planned_flips[i].row, planned_flips[i].beat, planned_flips[i].lane,
                  planned_flips[i].bit_index);
           frame_row--;
+        end
+      end
+
+      foreach (planned_seen_flips[i]) begin
+        if (planned_seen_flips[i].after == frame_row) begin
+          int unsigned bit_index;
+          bit_index = seen_bit(planned_seen_flips[i].row, planned_seen_flips[i].beat,
+                               planned_seen_flips[i].lane, planned_seen_flips[i].kind);
+          idle(2);
+          inject_seen(planned_seen_flips[i].beat / 2, bit_index);
+          if (planned_seen_flips[i].double) begin
+            inject_seen(planned_seen_flips[i].beat / 2, bit_index + 1);
+          end
         end
       end
 
@@ -733,8 +810,8 @@ module tb_line_store #(
     planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 0, bit_index: 6}};
     run_planned(8, 7, 1, 0, 0);
 
-    // A flip after the first read counts at the next read, and a second flip of a counted pixel
-    // counts nothing
+    // A flip after the first read counts at the next read. A lost pixel that flips again counts
+    // nothing more, while a corrected pixel that a later flip makes unreadable counts again
     planned_flips = '{
         '{after: 2, row: 1, beat: 5, lane: 1, bit_index: 7},
         '{after: 3, row: 1, beat: 5, lane: 1, bit_index: 2},
@@ -742,7 +819,66 @@ module tb_line_store #(
         '{after: 3, row: 1, beat: 2, lane: 0, bit_index: 9}
     };
     if (ROWS < 3) planned_flips = '{planned_flips[0], planned_flips[2]};
+    run_planned(8, 8, 1, (ROWS >= 3) ? 2 : 1, 0);
+
+    // Corrected at distance 1, lost at distance 2, and a further mantissa flip counts nothing
+    planned_flips = '{
+        '{after: 1, row: 1, beat: 3, lane: 0, bit_index: 4},
+        '{after: 2, row: 1, beat: 3, lane: 0, bit_index: 9},
+        '{after: 3, row: 1, beat: 3, lane: 0, bit_index: 11}
+    };
+    if (ROWS < 3) planned_flips = '{planned_flips[0], planned_flips[1]};
     run_planned(8, 8, 1, 1, 0);
+
+    // Stored invalid neighbours never serve
+    planned_classes = '{
+        '{row: 1, beat: 2, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 4, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 2, lane: 1, cls: CLS_INVALID},
+        '{row: 1, beat: 4, lane: 1, cls: CLS_VALID}
+    };
+    planned_flips = '{
+        '{after: 1, row: 1, beat: 3, lane: 0, bit_index: 1},
+        '{after: 1, row: 1, beat: 3, lane: 1, bit_index: 3}
+    };
+    run_planned(8, 7, 0, 1, 1);
+
+    // Saturated and concealed neighbours serve, also mirrored at the row ends
+    planned_classes = '{
+        '{row: 2, beat: 4, lane: 0, cls: CLS_SATURATED},
+        '{row: 2, beat: 6, lane: 0, cls: CLS_CONCEALED},
+        '{row: 2, beat: 1, lane: 1, cls: CLS_INVALID},
+        '{row: 2, beat: 6, lane: 1, cls: CLS_SATURATED},
+        '{row: 2, beat: 1, lane: 0, cls: CLS_CONCEALED}
+    };
+    planned_flips = '{
+        '{after: 2, row: 2, beat: 5, lane: 0, bit_index: 5},
+        '{after: 2, row: 2, beat: 0, lane: 1, bit_index: 7},
+        '{after: 2, row: 2, beat: 7, lane: 1, bit_index: 13},
+        '{after: 2, row: 2, beat: 0, lane: 0, bit_index: 15}
+    };
+    run_planned(8, 7, 0, 3, 1);
+    planned_classes.delete();
+
+    // Single and adjacent double flips of set seen bits are corrected and count nothing again.
+    // Row `top` sits in the last RAM, whose bits take the top of the seen word. Each seen word
+    // takes one flip or one adjacent pair, so every codeword holds at most one flip.
+    begin
+      int unsigned top;
+      for (top = 1; (ram_next + top) % ROWS != ROWS - 1; top++);
+      planned_flips = '{
+          '{after: 1, row: 1, beat: 2, lane: 0, bit_index: 1},
+          '{after: top, row: top, beat: 5, lane: 1, bit_index: 6},
+          '{after: top, row: top, beat: 6, lane: 0, bit_index: 3}
+      };
+      planned_seen_flips = '{
+          '{after: 2, row: 1, beat: 2, lane: 0, kind: 1, double: 1'b0},
+          '{after: top + 1, row: top, beat: 5, lane: 1, kind: 0, double: 1'b1},
+          '{after: top + 1, row: top, beat: 6, lane: 0, kind: 1, double: 1'b1}
+      };
+      run_planned(8, top + 4, 1, 2, 0);
+      planned_seen_flips.delete();
+    end
 
     // An uncorrectable seen word reads as all clear, so a pixel counted before counts again
     planned_flips = '{'{after: 1, row: 1, beat: 2, lane: 0, bit_index: 9}};
@@ -771,7 +907,8 @@ module tb_line_store #(
     if (expected_beats.size() != 0)
       fail($sformatf("%0d beats never came out", expected_beats.size()));
     dv_ram_print();
-    $display("%0d flips in seen words", seen_flips);
+    $display("%0d flips in seen words, %0d good neighbours turned away as stored invalid",
+             seen_flips, invalid_neighbours);
     $display("%0d beats checked, events %0d corrected, %0d concealed, %0d invalid", beats_checked,
              total_corrected, total_concealed, total_invalid);
     if (errors != 0) begin

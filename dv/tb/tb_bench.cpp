@@ -1,8 +1,10 @@
 #include "tb_bench.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <set>
 
+#include "tb_ref_word.h"
 #include "tb_regs.h"
 
 namespace tb {
@@ -379,9 +381,14 @@ int Bench::written_history(const da::FrameResult& expected, int x, int y) {
     if (!env_.ref_memory.read_byte(address + byte, &value)) return -1;
     word |= static_cast<uint32_t>(value) << (8 * byte);
   }
-  da::RefDecode decoded = da::ref_decode(word);
-  if (decoded.history.uncorrectable) return -2;
-  return static_cast<int>(decoded.history.data & 15);
+  RefWord decoded = decode_reference_word(word);
+  if (decoded.flagged) return -2;
+  return decoded.history;
+}
+
+int Bench::restarted_history(const da::FrameResult& expected) {
+  uint32_t tnr_ctrl = model_.context(expected.stamp.ctx).word[reg::kTnrCtrl];
+  return std::min(1, static_cast<int>((tnr_ctrl & DA_ISP_TNR_CTRL_HMAX_MASK) >> DA_ISP_TNR_CTRL_HMAX_SHIFT));
 }
 
 FrameCompare Bench::compare_reference(const da::FrameResult& expected, bool must_match) {
@@ -411,12 +418,12 @@ FrameCompare Bench::compare_reference(const da::FrameResult& expected, bool must
       if (got == want) continue;
       result.wrong_bytes += 4;
       if (!first.empty()) continue;
-      da::RefDecode seen = da::ref_decode(got);
+      RefWord seen = decode_reference_word(got);
       char text[240];
       std::snprintf(text, sizeof text,
                     "reference word (x %zu, y %zu) is 0x%08x (sample 0x%05x, history %u), model 0x%08x "
                     "(sample 0x%05x, history %u, weight %u%s)",
-                    x, row, got, seen.prot.sample.bits(), seen.history.data, want, expected.tnr[index].bits(),
+                    x, row, got, reference_sample_bits(seen), seen.history, want, expected.tnr[index].bits(),
                     expected.tnr_history[index], expected.tnr_weight[index],
                     unusable ? ", its reference word unusable, so the current pixel with weight 0" : "");
       first = text;

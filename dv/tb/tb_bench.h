@@ -96,15 +96,17 @@ class Bench {
   FrameCompare compare_memory(const da::FrameResult& expected, bool must_match = true);
   // Reference frame in DRAM against the model, and the words of the pixels
   // whose reference word was unusable, which must carry the current pixel
-  // with history 0
+  // with history min(1, HMAX)
   FrameCompare compare_reference(const da::FrameResult& expected, bool must_match = true);
   // DRAM flips and error beats of an injection on the buffer that the frame
   // of the stamp reads
   void arm_reference_faults(const da::Stamp& stamp, const da::Injection& injection);
   // History of the reference word that the design wrote for pixel (x, y)
   // of the frame, -1 where the word was never written and -2 where its
-  // history code is uncorrectable
+  // mantissa-and-history code is uncorrectable
   int written_history(const da::FrameResult& expected, int x, int y);
+  // History that a reset writes in the frame, min(1, HMAX) of its context
+  int restarted_history(const da::FrameResult& expected);
   uint64_t reference_address(const da::Stamp& stamp, bool write, int row, int col);
   // Captures are numbered separately at each tap, because an aborted frame
   // can reach the front-end tap and not the merge tap.

@@ -69,6 +69,10 @@ module tb_cover
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [1:0] RESP_DECERR = 2'd3;
   localparam int unsigned HEAD_CODE_W = 11;
+  // Columns of m[0] to m[10] and h[0] to h[2], row E in bit 0
+  localparam logic [6:0] REF_COLUMNS[14] = '{
+      7'h0d, 7'h26, 7'h31, 7'h2a, 7'h45, 7'h4a, 7'h19, 7'h52, 7'h61, 7'h1a, 7'h15, 7'h64, 7'h54, 7'h38
+  };
 
   typedef enum logic [1:0] {
     STAGE_NONE,
@@ -97,15 +101,28 @@ module tb_cover
     for (int unsigned bit_index = 0; bit_index < HEAD_CODE_W; bit_index++) begin
       head[bit_index] = word[2*bit_index];
     end
-    return secded_bad(head, HEAD_CODE_W) || secded_bad(16'(word[31:24]), HIST_CODE_W);
+    return secded_bad(head, HEAD_CODE_W);
   endfunction
 
+  // Rows E, O and 0 to 4 of the mantissa-and-history code, each the XOR of its marked bits
   function automatic logic word_flagged(input ref_word_t word);
-    logic even_group;
-    logic odd_group;
-    even_group = word[1] ^ word[5] ^ word[9] ^ word[13] ^ word[17] ^ word[21] ^ word[23];
-    odd_group  = word[3] ^ word[7] ^ word[11] ^ word[15] ^ word[19] ^ word[22];
-    return !word_broken(word) && (even_group || odd_group);
+    logic [10:0] mantissa;
+    logic [ 2:0] history;
+    logic [ 6:0] rows;
+    for (int unsigned index = 0; index < 11; index++) begin
+      mantissa[index] = word[(index % 2) != 0 ? 4 * (index / 2) + 3 : 4 * (index / 2) + 1];
+    end
+    history = word[26:24];
+    rows[0] = word[23] ^ mantissa[0] ^ mantissa[2] ^ mantissa[4] ^ mantissa[6] ^ mantissa[8] ^ mantissa[10];
+    rows[1] = word[22] ^ mantissa[1] ^ mantissa[3] ^ mantissa[5] ^ mantissa[7] ^ mantissa[9];
+    rows[2] = word[27] ^ mantissa[0] ^ mantissa[1] ^ mantissa[4] ^ mantissa[10] ^ history[0] ^ history[1];
+    rows[3] = word[28] ^ mantissa[0] ^ mantissa[3] ^ mantissa[5] ^ mantissa[6] ^ mantissa[9] ^ history[2];
+    rows[4] = word[29] ^ mantissa[2] ^ mantissa[6] ^ mantissa[7] ^ mantissa[9] ^ mantissa[10] ^ history[1] ^ history[2];
+    rows[5] = word[30] ^ mantissa[1] ^ mantissa[2] ^ mantissa[3] ^ mantissa[8] ^ history[0] ^ history[2];
+    rows[6] = word[31] ^ mantissa[4] ^ mantissa[5] ^ mantissa[7] ^ mantissa[8] ^ history[0] ^ history[1];
+    if (rows == '0 || $onehot(rows)) return 1'b0;
+    foreach (REF_COLUMNS[index]) if (rows == REF_COLUMNS[index]) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Histogram bin of the statistics chapter

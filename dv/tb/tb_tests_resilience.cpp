@@ -11,6 +11,7 @@
 
 #include "dv_ram_dpi.h"
 #include "tb_bench.h"
+#include "tb_ref_word.h"
 #include "tb_regs.h"
 
 namespace tb {
@@ -118,9 +119,9 @@ int data_bits(Store store) {
   switch (store) {
     case Store::kSdnSeen:
     case Store::kDmsSeen:
-      return 26;
+      return 44;
     case Store::kTnrSeen:
-      return 16;
+      return 26;
     case Store::kPool:
     case Store::kLsc:
       return 36;
@@ -153,9 +154,9 @@ int stored_word_bits(Store store) {
   switch (store) {
     case Store::kSdnSeen:
     case Store::kDmsSeen:
-      return 26;
+      return 44;
     case Store::kTnrSeen:
-      return 16;
+      return 26;
     case Store::kPool:
     case Store::kWindow:
     case Store::kLsc:
@@ -1237,8 +1238,7 @@ void Resilience::trace_reference(const FrameRun& run, const da::Injection& injec
   std::map<std::pair<int, int>, uint64_t> cache;
   for (const da::WordFlip& flip : injection.ref_dram) {
     dram[{flip.row, flip.col}] ^= static_cast<uint32_t>(flip.mask);
-    da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ static_cast<uint32_t>(flip.mask));
-    if (!decoded.prot.head_fail && !decoded.history.uncorrectable) continue;
+    if (!decode_reference_word(static_cast<uint32_t>(flip.mask)).broken) continue;
     mark(flip.row, flip.col & ~15, (flip.col & ~15) + 15, 1);
     sources++;
   }
@@ -1250,10 +1250,10 @@ void Resilience::trace_reference(const FrameRun& run, const da::Injection& injec
   for (const auto& place : places) {
     da::SecdedDecode cached = da::secded_decode_wide(cache.count(place) ? cache[place] : 0, 32);
     uint32_t mask = (dram.count(place) ? dram[place] : 0) ^ cached.data;
-    da::RefDecode decoded = da::ref_decode(da::ref_encode(da::Sample{}, 0) ^ mask);
+    RefWord decoded = decode_reference_word(mask);
     if (cached.uncorrectable) {
       cache_flagged_++;
-    } else if (!decoded.prot.head_fail && !decoded.prot.mantissa_fail && !decoded.history.uncorrectable) {
+    } else if (!decoded.broken && !decoded.flagged) {
       continue;
     }
     mark(place.first, place.second, place.second, 1);

@@ -125,23 +125,25 @@ void expect_counters(Bench& bench) {
 
 // A frame that does not use the reference: no read on m_ref, weight zero
 // everywhere in the model, and every reference word the design wrote
-// carries history 0
+// carries history min(1, HMAX)
 void expect_no_history(Bench& bench, const da::FrameResult& expected, size_t first_read, const std::string& what) {
   bench.check(!expected.uses_reference, "test error: the model uses history in " + what);
   size_t reads = bench.env().ref_read.reads().size() - first_read;
   bench.check(reads == 0, what + " issued " + std::to_string(reads) + " reference reads");
+  int restart = bench.restarted_history(expected);
   long weighted = 0, kept = 0, unwritten = 0;
   for (int y = 0; y < expected.height; y++) {
     for (int x = 0; x < expected.width; x++) {
       weighted += expected.tnr_weight[static_cast<size_t>(y) * expected.width + x] != 0;
       int history = bench.written_history(expected, x, y);
       unwritten += history == -1;
-      kept += history != 0 && history != -1;
+      kept += history != restart && history != -1;
     }
   }
   bench.check(weighted == 0, "test error: the model blends " + std::to_string(weighted) + " pixels in " + what);
   bench.check(unwritten == 0, what + ": " + std::to_string(unwritten) + " reference words never written");
-  bench.check(kept == 0, what + ": " + std::to_string(kept) + " reference words written with history other than 0");
+  bench.check(kept == 0, what + ": " + std::to_string(kept) + " reference words written with history other than " +
+                             std::to_string(restart));
 }
 
 // SATURATED LONG, SHORT AT ZERO
@@ -272,7 +274,7 @@ void ghost_across_stagger(Bench& bench) {
 // FIRST FRAME AFTER AN ABORT
 // History built over three frames, then a stream fault in the middle of a
 // frame. The next frame reads no reference, blends nothing and writes
-// history 0 everywhere, and the one after it builds history 1 at most.
+// history 1 everywhere, and the one after it builds history 2 at most.
 void run_history(Bench& bench, const cases::Geometry& geometry, const cases::SceneSettings& scene,
                  const Traffic& traffic, int frames) {
   for (int index = 0; index < frames; index++) {
@@ -325,18 +327,18 @@ void frames_after_abort(Bench& bench, const cases::Geometry& geometry, const cas
   da::FrameResult second = bench.run_frame(next, geometry.d1, geometry.d2, traffic.gaps);
   expect_counters(bench);
   bench.check(second.uses_reference, "test error: no history in the second frame after the abort");
-  long above = 0, one = 0;
+  long above = 0, two = 0;
   for (int y = 0; y < second.height; y++) {
     for (int x = 0; x < second.width; x++) {
       int history = bench.written_history(second, x, y);
-      above += history > 1;
-      one += history == 1;
+      above += history > 2;
+      two += history == 2;
     }
   }
-  bench.report("second_frame_history_1_pixels", static_cast<double>(one));
+  bench.report("second_frame_history_2_pixels", static_cast<double>(two));
   bench.check(above == 0, std::to_string(above) + " reference words of the second frame after the abort carry " +
-                              "history above 1");
-  bench.check(one > 0, "test error: no pixel of the second frame after the abort built history");
+                              "history above 2");
+  bench.check(two > 0, "test error: no pixel of the second frame after the abort built history");
 }
 
 void abort_without_history(Bench& bench) {
@@ -380,7 +382,7 @@ void short_beyond_stagger(Bench& bench) {
 // FLAGGED REFERENCE TILES AT THE FRAME EDGES
 // Fallback tiles in the four corners and on the left and right edges of
 // the middle row, by error responses and by broken words. Every pixel of
-// such a tile takes weight zero and is written with history 0, and each
+// such a tile takes weight zero and is written with history 1, and each
 // tile counts once.
 void flagged_tile_edges(Bench& bench) {
   cases::Geometry geometry{256, 48, 0, 4, bench.random().range(0, 3)};
@@ -421,13 +423,14 @@ void flagged_tile_edges(Bench& bench) {
   bench.check(expected.uses_reference, "test error: the model has no history");
 
   int tiles_per_row = geometry.width / 16;
+  int restart = bench.restarted_history(expected);
   long kept = 0, blended = 0;
   for (const auto& [row, tile] : tiles) {
     bench.check(expected.tile_fallback[static_cast<size_t>(row) * tiles_per_row + tile] != 0,
                 "test error: tile " + std::to_string(tile) + " of row " + std::to_string(row) + " did not fall back");
     for (int x = 16 * tile; x < 16 * tile + 16; x++) {
       blended += expected.tnr_weight[static_cast<size_t>(row) * geometry.width + x] != 0;
-      kept += bench.written_history(expected, x, row) != 0;
+      kept += bench.written_history(expected, x, row) != restart;
     }
   }
   uint32_t fallback = bench.counter(reg::kCounterRefFallback) - fallback_before;
@@ -435,7 +438,8 @@ void flagged_tile_edges(Bench& bench) {
   bench.report("fallback_tiles", fallback);
   bench.report("read_error_tiles", errors);
   bench.check(blended == 0, "test error: the model blends " + std::to_string(blended) + " pixels of fallback tiles");
-  bench.check(kept == 0, std::to_string(kept) + " pixels of fallback tiles written with history other than 0");
+  bench.check(kept == 0, std::to_string(kept) + " pixels of fallback tiles written with history other than " +
+                             std::to_string(restart));
   bench.check(fallback == 7, "CNT_REF_FALLBACK grew by " + std::to_string(fallback) + ", 7 tiles fell back");
   bench.check(errors == 3, "CNT_REF_READ_ERROR grew by " + std::to_string(errors) + ", 3 tiles had error responses");
 

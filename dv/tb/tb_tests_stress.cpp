@@ -1061,7 +1061,7 @@ void Stress::reference_settings(da::Config& config) {
     for (uint64_t& value : base) value = (random_.next() % (kAddressTop - (uint64_t{1} << 24))) & ~uint64_t{255};
     if (random_.chance(0.3)) base[1] = base[0] + ((size + 255) & ~uint64_t{255});
   } while (base[0] < base[1] + size && base[1] < base[0] + size);
-  config.word[reg::kTnrCtrl] = 1u | (static_cast<uint32_t>(random_.range(0, 15)) << 8);
+  config.word[reg::kTnrCtrl] = 1u | (static_cast<uint32_t>(random_.range(0, 7)) << 8);
   config.word[reg::kTnrRamp] = static_cast<uint32_t>(random_.range(0, 200)) |
                                (static_cast<uint32_t>(random_.range(0x100, 0x2000)) << 16);
   config.word[reg::kRefBase0Lo] = static_cast<uint32_t>(base[0]);
@@ -1132,7 +1132,7 @@ void Stress::commit_temporal_change() {
   da::Config config = model_.shadow();
   switch (random_.below(4)) {
     case 0:
-      config.word[reg::kTnrCtrl] = (config.word[reg::kTnrCtrl] & ~0xf00u) | (random_.below(16) << 8);
+      config.word[reg::kTnrCtrl] = (config.word[reg::kTnrCtrl] & ~0x700u) | (random_.below(8) << 8);
       tally_["temporal_commit_hmax"]++;
       break;
     case 1:

@@ -131,45 +131,52 @@ void check_writes(Bench& bench, const da::FrameResult& expected, size_t first_bu
                   std::to_string(expected.width / 4 * expected.height));
 }
 
-// The model's own record: no weight where the reference word was unusable
+// The model's own record: no weight where the reference word was unusable,
+// and the history restarted
 void check_unusable_pixels(Bench& bench, const da::FrameResult& expected) {
   long unusable = 0;
+  int restart = bench.restarted_history(expected);
   for (size_t index = 0; index < expected.tnr.size(); index++) {
     if (!expected.ref_unusable[index]) continue;
     unusable++;
-    if (expected.tnr_weight[index] != 0 || expected.tnr_history[index] != 0) {
+    if (expected.tnr_weight[index] != 0 || expected.tnr_history[index] != restart) {
       bench.check(false, "model blends pixel " + std::to_string(index) + " with an unusable reference word");
     }
   }
   bench.report("unusable_reference_pixels", static_cast<double>(unusable));
 }
 
-// Weight zero and history reset over every pixel of a tile that fell back,
-// the history as the design wrote it
+// Weight zero and history restarted over every pixel of a tile that fell
+// back, the history as the design wrote it
 void check_fallback_tile(Bench& bench, const da::FrameResult& expected, int row, int tile) {
   std::string name = "tile " + std::to_string(tile) + " of reference row " + std::to_string(row);
   bench.check(expected.tile_fallback[static_cast<size_t>(row) * (expected.width / 16) + tile] != 0,
               "test error: " + name + " did not fall back in the model");
+  int restart = bench.restarted_history(expected);
   long blended = 0, kept = 0;
   for (int x = 16 * tile; x < 16 * tile + 16; x++) {
     blended += expected.tnr_weight[static_cast<size_t>(row) * expected.width + x] != 0;
-    kept += bench.written_history(expected, x, row) != 0;
+    kept += bench.written_history(expected, x, row) != restart;
   }
   bench.check(blended == 0, "test error: the model blends pixels of " + name);
-  bench.check(kept == 0, std::to_string(kept) + " pixels of " + name + " written with history other than 0");
+  bench.check(kept == 0, std::to_string(kept) + " pixels of " + name + " written with history other than " +
+                             std::to_string(restart));
 }
 
-// Every pixel of a frame without history: weight zero and history 0 as written
+// Every pixel of a frame without history: weight zero and history
+// min(1, HMAX) as written
 void check_history_reset(Bench& bench, const da::FrameResult& expected) {
+  int restart = bench.restarted_history(expected);
   long blended = 0, kept = 0;
   for (int y = 0; y < expected.height; y++) {
     for (int x = 0; x < expected.width; x++) {
       blended += expected.tnr_weight[static_cast<size_t>(y) * expected.width + x] != 0;
-      kept += bench.written_history(expected, x, y) != 0;
+      kept += bench.written_history(expected, x, y) != restart;
     }
   }
   bench.check(blended == 0, "test error: the model blends " + std::to_string(blended) + " pixels without history");
-  bench.check(kept == 0, std::to_string(kept) + " reference words written with history other than 0");
+  bench.check(kept == 0, std::to_string(kept) + " reference words written with history other than " +
+                             std::to_string(restart));
 }
 
 void expect_temporal_state(Bench& bench) {
@@ -206,7 +213,7 @@ void moving_sequence(Bench& bench, cases::Geometry geometry, int frames, bool ra
   if (random_settings) {
     config = cases::random_config(geometry, bench.random());
     set_reference(config, geometry.width, kRefBase0, kRefBase1,
-                  1u | (static_cast<uint32_t>(bench.random().range(0, 15)) << 8));
+                  1u | (static_cast<uint32_t>(bench.random().range(0, 7)) << 8));
     config.word[reg::kTnrRamp] = static_cast<uint32_t>(bench.random().range(0, 200)) |
                                  (static_cast<uint32_t>(bench.random().range(0x100, 0x2000)) << 16);
   }
@@ -243,10 +250,10 @@ void flagged_edge(Bench& bench, bool read_error) {
     injection.ref_read.push_back({1, 0, RESP_SLVERR});
     injection.ref_read.push_back({1, last / 16, RESP_DECERR});
   } else {
-    // Uncorrectable head in the left tile, mantissa parity at the right edge
+    // Uncorrectable head in the left tile, the mantissa-and-history code at the right edge
     injection.ref_dram.push_back({0, 1, 3, 0x5, 0});
-    injection.ref_dram.push_back({0, 1, last, 0x2, 0});
-    injection.ref_dram.push_back({0, 1, last - 1, 0x8, 0});
+    injection.ref_dram.push_back({0, 1, last, 0x00c00000, 0});
+    injection.ref_dram.push_back({0, 1, last - 1, 0x03000000, 0});
   }
   da::RawFrame frame = moving_frame(geometry.width, geometry.height, 0, still, 2, 0);
   da::FrameResult expected = temporal_frame(bench, frame, geometry, traffic.gaps, injection, 0, false);
@@ -392,9 +399,10 @@ void cache_flips(Bench& bench) {
 }
 
 // One frame with DRAM and cache flips on single words of rows 0 to 3:
-// a DRAM and a cache flip in one mantissa parity group, single cache flips
-// on clean words and on a word with a corrected DRAM head flip, and double
-// cache flips. A still scene lets the clean neighbours blend.
+// a DRAM and a cache flip in one mantissa parity group, which the two codes
+// correct, single cache flips on clean words and on a word with a corrected
+// DRAM head flip, and double cache flips. A still scene lets the clean
+// neighbours blend.
 void cache_code(Bench& bench) {
   cases::Geometry geometry{256, 64, 0, 2, 0};
   Traffic traffic = busy_traffic();
@@ -413,8 +421,8 @@ void cache_code(Bench& bench) {
     Outcome outcome;
   };
   const Placed placed[] = {
-      {1, 101, 1u << 3, cache_mask(1u << 22), kFlagged},  // m[1] in DRAM, po in the cache
-      {2, 40, 1u << 22, cache_mask(1u << 7), kFlagged},   // po in DRAM, m[3] in the cache
+      {1, 101, 1u << 3, cache_mask(1u << 22), kCorrected},  // m[1] in DRAM, po in the cache
+      {2, 40, 1u << 22, cache_mask(1u << 7), kCorrected},   // po in DRAM, m[3] in the cache
       {0, 7, 0, cache_mask(1u << 9), kClean},              // m[4]
       {3, 200, 0, uint64_t{1} << 16, kClean},              // check bit 16
       {1, 60, 0, uint64_t{1}, kClean},                     // overall parity
@@ -454,6 +462,93 @@ void cache_code(Bench& bench) {
   bench.report("cache_bits_flipped", static_cast<double>(dv_ram_flipped_bits()));
   bench.report("ref_flagged", bench.counter(reg::kCounterRefFlagged));
   bench.report("ref_corrected", bench.counter(reg::kCounterRefCorrected));
+
+  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps);
+}
+
+// Arms the codeword bits of mask in pixel col of reference row `row`, placed
+// by the accesses of the slot word: the flip waits for the write of that row
+// in the next frame, row / 4 + 1 of its slot, lets `reads` reads pass and
+// lands at the next one.
+void arm_cache_flip_after_reads(Bench& bench, int row, int col, uint64_t mask, int reads) {
+  std::string prefix = "u_ref_dma.u_cache.gen_slot[" + std::to_string(row % 4) + "].";
+  int width = 0, depth = 0;
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    if (std::string(dv_ram_path(handle)).find(prefix) == std::string::npos) continue;
+    width = dv_ram_width(handle);
+    depth = dv_ram_depth(handle);
+    break;
+  }
+  if (width == 0 || depth == 0) {
+    bench.check(false, "test error: no macro under " + prefix);
+    return;
+  }
+  int word = col / kCacheLanes;
+  for (int bit = 0; bit < da::kCacheWordBits; bit++) {
+    if (!((mask >> bit) & 1)) continue;
+    int ram_bit = da::kCacheWordBits * (col % kCacheLanes) + bit;
+    std::string path = prefix + "u_ram.gen_macros.gen_row[" + std::to_string(word / depth) + "].gen_column[" +
+                       std::to_string(ram_bit / width) + "]";
+    int armed = dv_ram_inject_after_reads(path.c_str(), word % depth, ram_bit % width, row / 4 + 1, reads);
+    bench.check(armed == 1, "test error: " + std::to_string(armed) + " macros match " + path);
+  }
+}
+
+// Tile-cache words that the cache code cannot correct, each counted once at
+// its last read. Row r is read by output rows r - 1, r and r + 1, row 0 by
+// output rows 0 and 1 and row H - 1 by output rows H - 2 and H - 1. Two
+// words fail only after their read as the centre tap, one of them with a
+// single flip from its first read, and others fail at the centre or from
+// the first read.
+void cache_flagged_late(Bench& bench) {
+  cases::Geometry geometry{128, 16, 0, 0, 0};
+  Traffic traffic = busy_traffic();
+  bring_up(bench, temporal_config(geometry), traffic);
+  Random still(bench.args().seed);
+  temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps);
+
+  struct Placed {
+    int row;
+    int col;
+    uint64_t mask;  // cache codeword bits
+    int reads;      // reads of the word that pass before the flip
+    int from_row;   // first output row that sees it
+  };
+  const int last = geometry.height - 1;
+  const uint64_t low = cache_mask(1u << 9), high = cache_mask(1u << 13);
+  const Placed placed[] = {
+      {3, 21, low, 0, 2},  {3, 21, high, 2, 4},         // single from the bottom read, double at the top read
+      {6, 77, low | high, 2, 7},                        // double at the top read
+      {0, 50, low | high, 1, 1},                        // row 0, double at the top read
+      {9, 102, low | high, 1, 9},                       // double at the centre read
+      {last, 33, low | high, 0, last - 1},              // last row, double from the bottom read
+  };
+  const uint32_t words = 5;
+  da::Injection injection;
+  dv_ram_clear();
+  for (const Placed& flip : placed) {
+    arm_cache_flip_after_reads(bench, flip.row, flip.col, flip.mask, flip.reads);
+    injection.ref_cache.push_back({0, flip.row, flip.col, flip.mask, flip.from_row});
+  }
+  uint32_t flagged_before = bench.counter(reg::kCounterRefFlagged);
+  da::FrameResult expected = temporal_frame(
+      bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps, injection);
+  uint32_t flagged = bench.counter(reg::kCounterRefFlagged) - flagged_before;
+  uint32_t status = bench.read(reg::kErrStatus);
+  bench.report("ref_flagged", flagged);
+  bench.report("ref_corrected", bench.counter(reg::kCounterRefCorrected));
+  bench.report("cache_bits_flipped", static_cast<double>(dv_ram_flipped_bits()));
+  bench.check(dv_ram_placed_waiting() == 0 && dv_ram_placed_dropped() == 0,
+              std::to_string(dv_ram_placed_waiting()) + " cache flips never landed and " +
+                  std::to_string(dv_ram_placed_dropped()) + " were overwritten first");
+  bench.check(expected.uses_reference, "test error: the frame does not use the reference");
+  bench.check(expected.events.count[da::kCntRefFallback] == 0, "test error: a cache flip made a tile fall back");
+  bench.check(flagged == words, "CNT_REF_FLAGGED grew by " + std::to_string(flagged) + ", not " + std::to_string(words));
+  bench.check(expected.events.count[da::kCntRefFlagged] == words,
+              "test error: the model counts " + std::to_string(expected.events.count[da::kCntRefFlagged]) +
+                  " flagged words, " + std::to_string(words) + " placed");
+  bench.check(bench.counter(reg::kCounterRefCorrected) == 0, "CNT_REF_CORRECTED counts a cache correction");
+  bench.check(((status >> DA_ISP_CAUSE_PIXEL_LOST) & 1u) == 1u, "PIXEL_LOST is clear");
 
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps);
 }
@@ -942,9 +1037,9 @@ constexpr StoreGroup kStoreGroups[] = {
     {"u_tnr.u_window.u_line_store.gen_ram[", 96, 24},
     {"u_sdn.u_window.u_line_store.gen_ram[", 96, 24},
     {"u_demosaic.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_tnr.u_window.u_line_store.u_seen.", 16, 16},
-    {"u_sdn.u_window.u_line_store.u_seen.", 26, 26},
-    {"u_demosaic.u_window.u_line_store.u_seen.", 26, 26},
+    {"u_tnr.u_window.u_line_store.u_seen.", 26, 26},
+    {"u_sdn.u_window.u_line_store.u_seen.", 44, 44},
+    {"u_demosaic.u_window.u_line_store.u_seen.", 44, 44},
     {"u_out.u_chroma", 64, 32},
     {"u_ref_dma.u_cache", kCacheLanes * da::kCacheWordBits, da::kCacheWordBits},
     {"u_stats.u_store.u_live_ram.", 308, 44},
@@ -1104,6 +1199,7 @@ Registrar temporal_tests([] {
     int d2 = bench.random().range(0, 16);
     moving_sequence(bench, {192, 40, bench.random().range(0, d2), d2, bench.random().range(0, 3)}, 4, true);
   });
+  add_test("temporal_cache_flagged_late", cache_flagged_late);
   add_test("temporal_flagged_edge_words", [](Bench& bench) { flagged_edge(bench, false); });
   add_test("temporal_flagged_edge_read_error", [](Bench& bench) { flagged_edge(bench, true); });
   add_test("temporal_faults_one_frame", faults_in_one_frame);

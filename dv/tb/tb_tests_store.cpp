@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -98,11 +99,14 @@ struct SeenFlip {
   std::vector<int> bits;
 };
 
-// Word bit of the seen bit of pixel (row, col): codeword a holds the even
-// beat and b the odd one, interleaved, and data bit 2r + l sits at the
-// (2r + l)-th position of its codeword that is not a power of two
-int seen_bit(const Store& store, int row, int col) {
-  int data = 2 * (row % store.rows) + col % 2;
+// Word bit of a seen bit of pixel (row, col): codeword a holds the even
+// beat and b the odd one, interleaved. Data bit 4r + 2l is the corrected bit
+// and 4r + 2l + 1 the lost bit of lane l, and data bit i sits at the i-th
+// position of its codeword that is not a power of two.
+enum SeenKind { kSeenCorrected = 0, kSeenLost = 1 };
+
+int seen_bit(const Store& store, int row, int col, SeenKind kind) {
+  int data = 4 * (row % store.rows) + 2 * (col % 2) + kind;
   int position = 0;
   for (int count = -1; count < data;) {
     position++;
@@ -111,20 +115,50 @@ int seen_bit(const Store& store, int row, int col) {
   return 2 * position + (col / 2) % 2;
 }
 
+// The seen word is narrower than a row RAM word, so the macro width is
+// taken from the model of its first tile.
 void arm_seen(Bench& bench, const Store& store, const SeenFlip& flip) {
+  char first[200];
+  std::snprintf(first, sizeof first, "%s.u_window.u_line_store.u_seen.u_ram.gen_macros.gen_row[0].gen_column[0].",
+                store.unit);
+  int handle = dv_ram_find(first);
+  bench.check(handle >= 0, std::string("no macro matches ") + first);
+  if (handle < 0) return;
+  int width = dv_ram_width(handle);
+  int depth = dv_ram_depth(handle);
   for (int bit : flip.bits) {
     char path[200];
     std::snprintf(path, sizeof path, "%s.u_window.u_line_store.u_seen.u_ram.gen_macros.gen_row[%d].gen_column[%d].",
-                  store.unit, flip.word / kMacroWords, bit / kMacroBits);
-    int armed = dv_ram_inject_after_reads(path, flip.word % kMacroWords, bit % kMacroBits, flip.row, 0);
+                  store.unit, flip.word / depth, bit / width);
+    int armed = dv_ram_inject_after_reads(path, flip.word % depth, bit % width, flip.row, 0);
     bench.check(armed == 1, std::string("no single macro matches ") + path);
   }
 }
 
-// recount holds the counts that an uncorrectable seen word adds, which the
-// model does not know. The registers are then checked here alone.
-void run_store(Bench& bench, const Store& store, const std::vector<Placement>& plan, const Counts& expected,
-               const std::vector<SeenFlip>& seen = {}, const Counts& recount = {}) {
+// Flips of one store and the counts they must give
+struct StorePlan {
+  const Store* store;
+  std::vector<Placement> plan;
+  Counts expected;
+};
+
+void arm_plan(Bench& bench, const StorePlan& part, da::Injection& injection) {
+  for (const Placement& placement : part.plan) {
+    arm(bench, *part.store, placement);
+    da::WordFlip flip;
+    flip.row = placement.row;
+    flip.col = placement.col;
+    flip.mask = uint64_t{1} << placement.bit;
+    flip.reads = placement.reads;
+    store_flips(*part.store, injection).push_back(flip);
+  }
+}
+
+// recount holds the counts that an uncorrectable seen word adds to the
+// first store, which the model does not know. The registers are then
+// checked here alone. shape may change the frame before it is sent.
+void run_stores(Bench& bench, const std::vector<StorePlan>& parts, const std::vector<SeenFlip>& seen = {},
+                const Counts& recount = {}, const std::function<void(da::RawFrame&)>& shape = {}) {
   cases::Geometry geometry{kWidth, kHeight, 0, 0, bench.random().range(0, 3)};
   da::Config config = cases::basic_config(geometry, 0xa0000, 0xc0000);
   config.word[cases::kSdnCtrl] = 1;
@@ -142,18 +176,11 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   // Armed by the writes of their words, so no wait for a row is needed
   dv_ram_clear();
   da::Injection injection;
-  for (const Placement& placement : plan) {
-    arm(bench, store, placement);
-    da::WordFlip flip;
-    flip.row = placement.row;
-    flip.col = placement.col;
-    flip.mask = uint64_t{1} << placement.bit;
-    flip.reads = placement.reads;
-    store_flips(store, injection).push_back(flip);
-  }
-  for (const SeenFlip& flip : seen) arm_seen(bench, store, flip);
+  for (const StorePlan& part : parts) arm_plan(bench, part, injection);
+  for (const SeenFlip& flip : seen) arm_seen(bench, *parts.front().store, flip);
 
   da::RawFrame frame = cases::random_frame(geometry.width, geometry.height, bench.random());
+  if (shape) shape(frame);
   size_t capture = bench.env().merge_frames().size();
   for (std::vector<uint32_t>& samples : stage_samples) samples.clear();
   da::FrameResult model = bench.model().run_frame(frame, injection);
@@ -163,17 +190,11 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   bench.wait_bus_quiet(10000);
 
   const char* kinds[3] = {"corrected", "concealed", "invalid"};
-  const uint32_t wanted[3] = {expected.corrected, expected.concealed, expected.invalid};
-  const uint32_t unknown[3] = {recount.corrected, recount.concealed, recount.invalid};
-  uint32_t got[3];
-  for (int kind = 0; kind < 3; kind++) {
-    got[kind] = bench.counter(store.first_counter + kind);
-    bench.report(reg::counter_name(store.first_counter + kind), got[kind]);
-    bench.report(std::string(kinds[kind]) + "_expected", wanted[kind]);
-  }
   uint32_t status = bench.read(reg::kErrStatus);
   bench.report("err_status", status);
-  bench.report("flips", static_cast<double>(plan.size()));
+  size_t flips = 0;
+  for (const StorePlan& part : parts) flips += part.plan.size();
+  bench.report("flips", static_cast<double>(flips));
   bench.report("flipped_bits", static_cast<double>(dv_ram_flipped_bits()));
   FrameCompare memory = bench.compare_memory(model, false);
   bench.report("differing_bytes", static_cast<double>(memory.wrong_bytes));
@@ -183,27 +204,32 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   bench.check(dv_ram_placed_waiting() == 0 && dv_ram_placed_dropped() == 0,
               std::to_string(dv_ram_placed_waiting()) + " flips never landed and " +
                   std::to_string(dv_ram_placed_dropped()) + " were overwritten first");
-  for (int kind = 0; kind < 3; kind++) {
-    uint32_t predicted = model.events.count[store.first_counter + kind] + unknown[kind];
-    bench.check(predicted == wanted[kind], std::string("test error: the model counts ") + std::to_string(predicted) +
-                                               " " + kinds[kind] + ", the plan " + std::to_string(wanted[kind]));
-  }
-  for (int kind = 0; kind < 3; kind++) {
-    bench.check(got[kind] == wanted[kind], std::string(reg::counter_name(store.first_counter + kind)) + " is " +
-                                               std::to_string(got[kind]) + ", not " + std::to_string(wanted[kind]));
-  }
-
-  // Only this store takes flips, so the other stores count nothing
-  for (const Store* other : {&kSdn, &kDms, &kTnr}) {
-    if (other->first_counter == store.first_counter) continue;
+  bool corrected = false, lost = false;
+  for (const Store* store : {&kSdn, &kDms, &kTnr}) {
+    Counts wanted_counts;
+    Counts unknown_counts;
+    for (const StorePlan& part : parts) {
+      if (part.store != store) continue;
+      wanted_counts = part.expected;
+      if (&part == &parts.front()) unknown_counts = recount;
+    }
+    const uint32_t wanted[3] = {wanted_counts.corrected, wanted_counts.concealed, wanted_counts.invalid};
+    const uint32_t unknown[3] = {unknown_counts.corrected, unknown_counts.concealed, unknown_counts.invalid};
+    corrected |= wanted[0] > 0;
+    lost |= wanted[1] + wanted[2] > 0;
     for (int kind = 0; kind < 3; kind++) {
-      uint32_t count = bench.counter(other->first_counter + kind);
-      bench.check(count == 0, std::string(reg::counter_name(other->first_counter + kind)) + " is " +
-                                  std::to_string(count));
+      int index = store->first_counter + kind;
+      uint32_t got = bench.counter(index);
+      uint32_t predicted = model.events.count[index] + unknown[kind];
+      bench.report(reg::counter_name(index), got);
+      bench.report(std::string(store->name) + "_" + kinds[kind] + "_expected", wanted[kind]);
+      bench.check(got == wanted[kind], std::string(reg::counter_name(index)) + " is " + std::to_string(got) +
+                                           ", not " + std::to_string(wanted[kind]));
+      bench.check(predicted == wanted[kind], std::string("test error: the model counts ") + std::to_string(predicted) +
+                                                 " " + store->name + " " + kinds[kind] + ", the plan " +
+                                                 std::to_string(wanted[kind]));
     }
   }
-  bool corrected = expected.corrected > 0;
-  bool lost = expected.concealed + expected.invalid > 0;
   bench.check(((status >> DA_ISP_CAUSE_PIXEL_CORRECTED) & 1u) == (corrected ? 1u : 0u),
               std::string("PIXEL_CORRECTED is ") + (corrected ? "clear" : "set"));
   bench.check(((status >> DA_ISP_CAUSE_PIXEL_LOST) & 1u) == (lost ? 1u : 0u),
@@ -217,6 +243,12 @@ void run_store(Bench& bench, const Store& store, const std::vector<Placement>& p
   bench.compare_results();
   bench.wait_idle(20000);
   if (recount.corrected + recount.concealed + recount.invalid == 0) bench.expect_state();
+}
+
+// Only this store takes flips, so the other stores count nothing
+void run_store(Bench& bench, const Store& store, const std::vector<Placement>& plan, const Counts& expected,
+               const std::vector<SeenFlip>& seen = {}, const Counts& recount = {}) {
+  run_stores(bench, {{&store, plan, expected}}, seen, recount);
 }
 
 // Rows of a plan kept apart, so that no flip is the neighbour of another
@@ -261,6 +293,8 @@ void word0_flips(Bench& bench, const Store& store) {
 }
 
 // CORRECTED FIRST, THEN BROKEN BETWEEN LATER READS
+// Each pixel counts as corrected at its first read and again as concealed
+// at the read that first finds its mantissa broken.
 void counted_once(Bench& bench, const Store& store) {
   Random& random = bench.random();
   std::vector<int> row = rows(bench, 2);
@@ -280,7 +314,7 @@ void counted_once(Bench& bench, const Store& store) {
     plan.push_back({row[1], other, head_bit(random), 0});
     plan.push_back({row[1], other, mantissa_bit(random), 1});
   }
-  run_store(bench, store, plan, {2, 0, 0});
+  run_store(bench, store, plan, {2, 2, 0});
 }
 
 // ROW ENDS, ONE MIRRORED NEIGHBOUR
@@ -319,33 +353,113 @@ void invalid_flips(Bench& bench, const Store& store) {
 
 // SEEN BITS
 // A pixel corrected at its first read and concealed from a later one counts
-// once. Flips in its seen word that land at the read of that later row must
-// be corrected and change nothing, except where they leave a codeword
-// uncorrectable: the word then reads as all clear and the pixel counts again.
+// once as each. Flips of its lost bit that land at the read that conceals it
+// must be corrected and change nothing. Where two flips leave its codeword
+// uncorrectable at a read after the one that counted the pixel as lost, the
+// word reads as all clear and the pixel counts again as concealed. With two
+// rows that read is the second, so there the pixel is lost from the first.
 void seen_flips(Bench& bench, const Store& store, bool uncorrectable) {
   Random& random = bench.random();
   std::vector<int> row = rows(bench, 2);
-  int late = store.rows == 2 ? 2 : 3;  // distance of the first read that sees the mantissa
+  int late = store.rows == 4 ? 2 : uncorrectable ? 0 : 1;  // reads before the mantissa flip lands
   std::vector<Placement> plan;
   std::vector<SeenFlip> seen;
   for (int index = 0; index < 2; index++) {
     int col = 16 * index + random.range(kWordPixels, 15);
     plan.push_back({row[index], col, head_bit(random), 0});
-    plan.push_back({row[index], col, mantissa_bit(random), late - 1});
-    int bit = seen_bit(store, row[index], col);
-    SeenFlip flip{row[index] + late, col / kWordPixels, {bit}};
+    plan.push_back({row[index], col, mantissa_bit(random), late});
+    int bit = seen_bit(store, row[index], col, kSeenLost);
+    SeenFlip flip{row[index] + late + 1, col / kWordPixels, {bit}};
     if (uncorrectable) {
+      flip.row++;
       flip.bits.push_back(bit % 2);  // overall parity of the same codeword
     } else if (index == 1) {
       flip.bits.push_back(bit ^ 1);  // same position of the other codeword
     }
     seen.push_back(flip);
   }
+  uint32_t corrected = late > 0 ? 2 : 0;
   if (uncorrectable) {
-    run_store(bench, store, plan, {2, 2, 0}, seen, {0, 2, 0});
+    run_store(bench, store, plan, {corrected, 4, 0}, seen, {0, 2, 0});
   } else {
-    run_store(bench, store, plan, {2, 0, 0}, seen);
+    run_store(bench, store, plan, {corrected, 2, 0}, seen);
   }
+}
+
+// CORRECTED, THEN LOST
+// A pixel counted as corrected at its first read counts again at the read
+// that first finds it broken. One such pixel has clean neighbours and is
+// concealed. The other has neighbours broken from their first read, so
+// once broken itself it has no serving neighbour and is invalid.
+void corrected_then_lost(Bench& bench, const Store& store) {
+  Random& random = bench.random();
+  std::vector<int> row = rows(bench, 2);
+  int col = random.range(kWordPixels, kWidth - 1);
+  int x = random.range(6, kWidth - 7);
+  std::vector<Placement> plan = {
+      {row[0], col, head_bit(random), 0},
+      {row[0], col, mantissa_bit(random), random.range(1, store.rows - 1)},
+      {row[1], x, head_bit(random), 0},
+      {row[1], x, mantissa_bit(random), 1},
+      {row[1], x - 2, mantissa_bit(random), 0},
+      {row[1], x + 2, mantissa_bit(random), 0},
+  };
+  run_store(bench, store, plan, {2, 3, 1});
+}
+
+// STORED INVALID, SATURATED AND CONCEALED NEIGHBOURS
+// The temporal store makes pixel x of one row invalid and pixel c of
+// another concealed, and the spatial denoiser's store then holds them with
+// those classes. Pixel s of the second row is saturated in every exposure.
+// Flips in the spatial store next to them show which neighbours serve:
+// x - 2 is concealed from x - 4 alone, x + 2 sits between x and a broken
+// x + 4 and is invalid, and s + 2 and c + 2, each beside a broken pixel,
+// are concealed from s and from c.
+void serving_neighbours(Bench& bench) {
+  Random& random = bench.random();
+  int first = random.range(2, 4);
+  int second = first + 4;
+  int x = random.range(8, kWidth - 10);
+  int s = random.range(6, 20);
+  int c = random.range(34, 50);
+  StorePlan temporal{&kTnr,
+                     {
+                         {first, x - 2, mantissa_bit(random), 0},
+                         {first, x, mantissa_bit(random), 0},
+                         {first, x + 2, mantissa_bit(random), 0},
+                         {second, c, mantissa_bit(random), 0},
+                     },
+                     {0, 3, 1}};
+  StorePlan spatial{&kSdn,
+                    {
+                        {first, x - 2, mantissa_bit(random), 0},
+                        {first, x + 2, mantissa_bit(random), 0},
+                        {first, x + 4, mantissa_bit(random), 0},
+                        {second, s + 2, mantissa_bit(random), 0},
+                        {second, s + 4, mantissa_bit(random), 0},
+                        {second, c + 2, mantissa_bit(random), 0},
+                        {second, c + 4, mantissa_bit(random), 0},
+                    },
+                    {0, 6, 1}};
+  auto saturate = [&](da::RawFrame& frame) {
+    for (int exposure = 0; exposure < 3; exposure++) {
+      frame.raw[exposure][static_cast<size_t>(second) * frame.width + s] = 4095;
+    }
+  };
+  run_stores(bench, {temporal, spatial}, {}, {}, saturate);
+
+  // Classes into the spatial denoiser, as its store then holds them
+  const std::vector<uint32_t>& into = stage_samples[0];
+  auto class_at = [&](int row, int col) {
+    size_t index = static_cast<size_t>(row) * kWidth + col;
+    return index < into.size() ? static_cast<int>(da::Sample::from_bits(into[index]).cls) : -1;
+  };
+  bench.report("class_x", class_at(first, x));
+  bench.report("class_s", class_at(second, s));
+  bench.report("class_c", class_at(second, c));
+  bench.check(class_at(first, x) == da::kClassInvalid, "pixel x does not reach the spatial denoiser invalid");
+  bench.check(class_at(second, s) == da::kClassSaturated, "pixel s does not reach the spatial denoiser saturated");
+  bench.check(class_at(second, c) == da::kClassConcealed, "pixel c does not reach the spatial denoiser concealed");
 }
 
 // EVERY ROW OF ONE BEAT AT ONCE
@@ -488,6 +602,7 @@ void ram_writes(Bench& bench, const Store& store) {
 
 Registrar store_tests([] {
   add_test("store_tnr_history", [](Bench& bench) { tnr_history(bench); });
+  add_test("store_serving_neighbours", serving_neighbours);
   for (const Store* store : {&kSdn, &kDms, &kTnr}) {
     std::string prefix = std::string("store_") + store->name + "_";
     add_test(prefix + "late_flips", [store](Bench& bench) { late_flips(bench, *store); });
@@ -497,6 +612,7 @@ Registrar store_tests([] {
     add_test(prefix + "invalid", [store](Bench& bench) { invalid_flips(bench, *store); });
     add_test(prefix + "seen_corrected", [store](Bench& bench) { seen_flips(bench, *store, false); });
     add_test(prefix + "seen_uncorrectable", [store](Bench& bench) { seen_flips(bench, *store, true); });
+    add_test(prefix + "corrected_then_lost", [store](Bench& bench) { corrected_then_lost(bench, *store); });
     add_test(prefix + "one_beat", [store](Bench& bench) { one_beat(bench, *store); });
     add_test(prefix + "many_concealed", [store](Bench& bench) { many_concealed(bench, *store); });
     add_test(prefix + "ram_writes", [store](Bench& bench) { ram_writes(bench, *store); });

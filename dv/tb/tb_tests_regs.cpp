@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <utility>
 
 #include "tb_bench.h"
 #include "tb_regs.h"
@@ -158,6 +159,28 @@ Registrar registers([] {
       bench.write(limit.first, 0);
       bench.expect_register(limit.first, std::string(limit.second) + " after zero");
     }
+    bench.expect_state();
+  });
+
+  // TNR_CTRL: HMAX in bits [10:8], reset 4, bit 11 reserved
+  add_test("reg_tnr_hist_max", [](Bench& bench) {
+    bench.power_up();
+    const uint32_t address = reg::shadow(reg::kTnrCtrl);
+    uint32_t reset = bench.read(address);
+    bench.report("tnr_ctrl_reset", reset);
+    bench.check(reset == 0x400u, "TNR_CTRL resets to " + hex(reset) + ", not 0x400");
+    bench.expect_register(address, "TNR_CTRL after reset");
+    const std::pair<uint32_t, uint32_t> writes[] = {
+        {0xffffffffu, 0x701u}, {0x00000f00u, 0x700u}, {0x00000801u, 0x001u}, {0x00000501u, 0x501u}, {0, 0}};
+    for (const auto& [value, kept] : writes) {
+      bench.write(address, value);
+      uint32_t got = bench.read(address);
+      bench.report("tnr_ctrl_after_" + hex(value), got);
+      bench.check(got == kept, "TNR_CTRL written " + hex(value) + " reads " + hex(got) + ", not " + hex(kept));
+      bench.expect_register(address, "TNR_CTRL after " + hex(value));
+    }
+    bench.check(DA_ISP_TNR_CTRL_HMAX_MASK == 0x700u, "the register header gives HMAX the mask " +
+                                                         hex(DA_ISP_TNR_CTRL_HMAX_MASK));
     bench.expect_state();
   });
 

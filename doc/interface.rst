@@ -623,7 +623,8 @@ bit is the XOR of the data bits marked in its row.
 Every column, the check bits' own included, has odd weight and no two are
 equal. On decode the syndrome is the seven row checks of the word as read.
 A zero syndrome is clean. A syndrome equal to a data bit's column corrects
-that bit, and one with a single bit set is a flipped check bit. Any other
+that bit, and one with a single bit set is a flipped check bit, which also
+counts as corrected while the data stand as read. Any other
 syndrome is uncorrectable, and the mantissa and h are then passed on as
 read. The head is decoded as in the protected word.
 

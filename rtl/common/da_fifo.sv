@@ -59,7 +59,16 @@ module da_fifo #(
     if (push) slots[write_ptr] <= in_data;
   end
 
-  assign out_data  = slots[read_ptr];
+  // READ MUX
+  // Pointer values from DEPTH up are never reached, but they read zero so that a
+  // depth other than a power of two leaves no read past the end of the slots.
+  always_comb begin
+    out_data = '0;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      out_data |= {WIDTH{read_ptr == ptr_t'(slot)}} & slots[slot];
+    end
+  end
+
   assign out_valid = count != '0;
   assign in_ready  = count != COUNT_W'(DEPTH);
 

@@ -606,7 +606,7 @@ module da_regs
 
   always_comb begin
     read_data = '0;
-    unique case (target)
+    case (target)
       TARGET_NONE, TARGET_LSC, TARGET_HIST, TARGET_ZONES: read_data = '0;
       TARGET_CONTROL: begin
         case (word_addr)
@@ -638,6 +638,7 @@ module da_regs
         end
       end
       TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE: read_data = 32'(table_data_q);
+      default: read_data = '0;
     endcase
   end
 

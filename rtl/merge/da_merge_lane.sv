@@ -274,15 +274,19 @@ module da_merge_lane
   always_ff @(posedge clk) begin
     if (valid[6]) begin
       exposure_t reference;
+      fine_t     reference_fine;
       if (weight_m6[0] >= weight_m6[1] && weight_m6[0] >= weight_m6[2]) begin
-        reference = 2'd0;
+        reference      = 2'd0;
+        reference_fine = fine_m6[0];
       end else if (weight_m6[1] >= weight_m6[2]) begin
-        reference = 2'd1;
+        reference      = 2'd1;
+        reference_fine = fine_m6[1];
       end else begin
-        reference = 2'd2;
+        reference      = 2'd2;
+        reference_fine = fine_m6[2];
       end
       reference_m7 <= reference;
-      reference_value_m7 <= norm_t'(fine_m6[reference] >> (FINE_W - NORM_W));
+      reference_value_m7 <= norm_t'(reference_fine >> (FINE_W - NORM_W));
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         norm_m7[exposure] <= norm_t'(fine_m6[exposure] >> (FINE_W - NORM_W));
       end

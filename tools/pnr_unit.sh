@@ -93,10 +93,19 @@ if [[ " $steps " == *" eq "* ]]; then
       --findings "$eq/in/findings.txt" -o "$eq/in/ref.v" -f "$REPO/rtl/da_top.f" ) \
     > "$eq/ref.log" 2>&1 || { tail -n 20 "$eq/ref.log"; echo "$unit: reference failed" >&2; exit 1; }
 
-  # An x of the RTL (a read past the end of an array) may take any value in the netlist
-  golden_x=free
-  if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$eq/in/findings.txt"; then
-    golden_x=dont_care
+  # UNDEFINED VALUES OF THE RTL
+  # A read past the end, an undriven net, a z or a case that can match nothing fails the
+  # check before it starts. The x constants left in the reference (the hold arm of a register
+  # with an enable, the fill of a shifted part-select) stay free, so the netlist has to agree
+  # for every value they may take.
+  undefined="$(grep -E '^(x|z|undriven|full_case|parallel_case)\b' "$eq/in/findings.txt" \
+    | grep -v -E '^x Const in ' || true)"
+  if [ -n "$undefined" ]; then
+    echo "$undefined"
+    echo "equivalence undefined" > "$eq/result.txt"
+    stamp eq "$start"
+    echo "$unit: the RTL leaves values undefined" >&2
+    exit 1
   fi
 
   lib_list=""
@@ -110,7 +119,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
@@ -120,7 +129,7 @@ report_json: 'report.json'
 JOB
   ( cd "$eq" && eqcheck --config job.yaml ) > "$eq/eq.log" 2>&1
   status=$?
-  echo "equivalence $status golden_x=$golden_x" > "$eq/result.txt"
+  echo "equivalence $status" > "$eq/result.txt"
   stamp eq "$start"
   tail -n 3 "$eq/eq.log"
   if [ $status -ne 0 ]; then

@@ -60,10 +60,10 @@ def drc_count(report, log):
 
 def equivalence(path):
     lines = read(path)
-    m = re.fullmatch(r"equivalence (\d+) golden_x=(\w+)", lines[0]) if lines else None
+    m = re.fullmatch(r"equivalence (\d+|undefined)", lines[0]) if lines else None
     if not m or len(lines) != 1:
         raise ReportError(f"unparsed equivalence result {path}")
-    return int(m.group(1)), m.group(2)
+    return m.group(1)
 
 
 def wall_times(path):
@@ -82,7 +82,7 @@ def summarize(root, unit):
     logs = base / "logs" / "asap7" / unit / "base"
     figures, slack = unit_checks(reports / "unit_checks.rpt")
     drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.log")
-    eq_status, golden_x = equivalence(root / unit / "eq" / "result.txt")
+    eq_status = equivalence(root / unit / "eq" / "result.txt")
     times = wall_times(root / unit / "times.txt")
     row = {
         "unit": unit,
@@ -93,7 +93,6 @@ def summarize(root, unit):
         "drc": drc,
         "routed": figures["unrouted_nets"] == 0,
         "eq": eq_status,
-        "golden_x": golden_x,
         "wall": sum(times.values()),
     }
     faults = []
@@ -102,7 +101,9 @@ def summarize(root, unit):
         faults.append(f"{drc} DRC violations")
     if not row["routed"]:
         faults.append(f"{figures['unrouted_nets']} nets unrouted")
-    if eq_status:
+    if eq_status == "undefined":
+        faults.append("the RTL leaves values undefined")
+    elif eq_status != "0":
         faults.append(f"equivalence check ended with {eq_status}")
     return row, faults
 
@@ -126,9 +127,7 @@ def main():
             unit, row["cells"], row["macros"], row["area"],
             slack[("max", "WC")], slack[("min", "WC")], slack[("max", "BC")], slack[("min", "BC")],
             row["drc"], "yes" if row["routed"] else "no",
-            "pass" if row["eq"] == 0 else f"exit{row['eq']}", row["wall"]))
-        if row["golden_x"] != "free":
-            print(f"{'':12s} equivalence with x of the RTL as don't-care")
+            "pass" if row["eq"] == "0" else "fail", row["wall"]))
         for fault in faults:
             print(f"{'':12s} FAIL: {fault}")
             failed = True

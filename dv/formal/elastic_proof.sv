@@ -86,31 +86,21 @@ module elastic_proof #(
   end
 
   // TRACKED BEAT
-  logic             tracking;
-  logic [WIDTH-1:0] tracked_data;
-  held_t            ahead;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      ahead    <= '0;
-    end else if (clear) begin
-      tracking <= 1'b0;
-      ahead    <= '0;
-    end else if (!tracking) begin
-      if (in_valid && track) begin
-        tracking <= 1'b1;
-        ahead    <= stored - held_t'(take);
-      end
-    end else if (take) begin
-      if (ahead == '0) tracking <= 1'b0;
-      else ahead <= ahead - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!tracking && in_valid && track) tracked_data <= in_data;
-  end
+  tracked_word #(
+      .WIDTH  (WIDTH),
+      .COUNT_W(HELD_W)
+  ) u_tracked (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .check    (started && rst_n),
+      .track    (track),
+      .push     (in_valid),
+      .push_data(in_data),
+      .pop      (take),
+      .pop_data (out_data),
+      .held     (stored)
+  );
 
   // PROPERTIES
   always_comb begin
@@ -121,8 +111,6 @@ module elastic_proof #(
       assert (room == (32'(credits) < DEPTH));
       assert (idle == (pipeline == '0 && stored == '0));
       if (out_valid) assert (stored != '0);
-      if (tracking) assert (ahead < stored);
-      if (tracking && take && ahead == '0) assert (out_data == tracked_data);
       assert (!corrected && !uncorrectable);
     end
   end

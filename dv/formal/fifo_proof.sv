@@ -66,33 +66,21 @@ module fifo_proof #(
   end
 
   // TRACKED WORD
-  // The tracked word leaves after exactly the words that were ahead of it,
-  // with its own data, so no word is lost, duplicated or reordered.
-  logic             tracking;
-  logic [WIDTH-1:0] tracked_data;
-  count_t           ahead;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking <= 1'b0;
-      ahead    <= '0;
-    end else if (clear) begin
-      tracking <= 1'b0;
-      ahead    <= '0;
-    end else if (!tracking) begin
-      if (push && track) begin
-        tracking <= 1'b1;
-        ahead    <= model_count - count_t'(pop);
-      end
-    end else if (pop) begin
-      if (ahead == '0) tracking <= 1'b0;
-      else ahead <= ahead - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!tracking && push && track) tracked_data <= in_data;
-  end
+  tracked_word #(
+      .WIDTH  (WIDTH),
+      .COUNT_W(COUNT_W)
+  ) u_tracked (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .check    (started && rst_n),
+      .track    (track),
+      .push     (push),
+      .push_data(in_data),
+      .pop      (pop),
+      .pop_data (out_data),
+      .held     (model_count)
+  );
 
   // PROPERTIES
   always_comb begin
@@ -101,8 +89,6 @@ module fifo_proof #(
       assert (count == model_count);
       assert (out_valid == (model_count != '0));
       assert (in_ready == (32'(model_count) < DEPTH));
-      if (tracking) assert (ahead < model_count);
-      if (tracking && pop && ahead == '0) assert (out_data == tracked_data);
     end
   end
 `endif

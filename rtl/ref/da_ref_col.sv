@@ -42,48 +42,50 @@ module da_ref_col
 
   typedef logic [$clog2(COLUMN_DEPTH+1)-1:0] column_count_t;
   typedef logic [REF_ROWS-1:0][LANES-1:0] lane_flags_t;
+  typedef logic [(1 << $bits(tile_t))-1:0] tile_row_flags_t;
 
   // POSITION
-  logic                         active;
-  logic                         use_reference;
-  row_t                         row_last;
-  beat_idx_t                    beat_last;
-  beat_idx_t                    beat;
-  row_t                         need_row;
-  row_t                         next_row;
-  logic                         last_row;
-  logic                         rows_ready;
-  logic                         issue;
-  logic                         issue_row_end;
-  tile_t                        tile;
-  slot_t         [REF_ROWS-1:0] row_slot;
+  logic                           active;
+  logic                           use_reference;
+  row_t                           row_last;
+  beat_idx_t                      beat_last;
+  beat_idx_t                      beat;
+  row_t                           need_row;
+  row_t                           next_row;
+  logic                           last_row;
+  logic                           rows_ready;
+  logic                           issue;
+  logic                           issue_row_end;
+  tile_t                          tile;
+  slot_t           [REF_ROWS-1:0] row_slot;
 
   // PIPELINE
-  logic                         stage_valid;
-  logic                         stage_high;
-  logic                         stage_use;
-  mark_t                        stage_mark;
-  logic          [REF_ROWS-1:0] stage_fallback;
-  logic          [REF_ROWS-1:0] stage_last_read;
-  logic                         check_valid;
-  logic                         check_high;
-  logic                         check_use;
-  mark_t                        check_mark;
-  logic          [REF_ROWS-1:0] check_fallback;
-  logic          [REF_ROWS-1:0] check_last_read;
-  data_t         [REF_ROWS-1:0] pair;
-  data_t         [REF_ROWS-1:0] stage_data;
-  ref_col_t                     column;
-  column_count_t                column_count;
+  logic                           stage_valid;
+  logic                           stage_high;
+  logic                           stage_use;
+  mark_t                          stage_mark;
+  tile_row_flags_t [REF_ROWS-1:0] row_fallback;
+  logic            [REF_ROWS-1:0] stage_fallback;
+  logic            [REF_ROWS-1:0] stage_last_read;
+  logic                           check_valid;
+  logic                           check_high;
+  logic                           check_use;
+  mark_t                          check_mark;
+  logic            [REF_ROWS-1:0] check_fallback;
+  logic            [REF_ROWS-1:0] check_last_read;
+  data_t           [REF_ROWS-1:0] pair;
+  data_t           [REF_ROWS-1:0] stage_data;
+  ref_col_t                       column;
+  column_count_t                  column_count;
 
   // CACHE FAILURES
-  cache_fail_t                  pair_fail;
-  cache_fail_t                  stage_fail;
-  lane_flags_t                  column_fail;
-  lane_flags_t                  count_taps;
+  cache_fail_t                    pair_fail;
+  cache_fail_t                    stage_fail;
+  lane_flags_t                    column_fail;
+  lane_flags_t                    count_taps;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         column_in_ready;  // the credit check keeps the FIFO from filling
+  logic                           column_in_ready;  // the credit check keeps the FIFO from filling
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ISSUE
@@ -157,6 +159,14 @@ module da_ref_col
   assign cache_slot = row_slot;
   assign cache_addr = slot_addr_t'(beat >> 1);
 
+  // Tiles past the widest row are never read. The flags are padded to the
+  // range of the tile index, so such a read is defined and reads clear.
+  always_comb begin
+    for (int unsigned row = 0; row < REF_ROWS; row++) begin
+      row_fallback[row] = tile_row_flags_t'(fallback[row_slot[row]]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
@@ -179,10 +189,8 @@ module da_ref_col
       stage_last_read[ROW_ABOVE]  <= col_row != '0;
       stage_last_read[ROW_CENTRE] <= last_row;
       stage_last_read[ROW_BELOW]  <= 1'b0;
-      // Tiles past the widest row are never read, and the bound keeps the
-      // index inside the flag array for synthesis.
       for (int unsigned row = 0; row < REF_ROWS; row++) begin
-        stage_fallback[row] <= (32'(tile) < TILES_MAX) && fallback[row_slot[row]][tile];
+        stage_fallback[row] <= row_fallback[row][tile];
       end
     end
   end

@@ -55,6 +55,10 @@ module da_fe_dpc
   // NEIGHBOUR RANGE AND AXIAL MEAN
   always_comb begin
     raw_t neighbours[8];
+    raw_t pair_max  [4];
+    raw_t pair_min  [4];
+    raw_t half_max  [2];
+    raw_t half_min  [2];
     neighbours[0] = pixel_up_left_s4;
     neighbours[1] = pixel_up_s4;
     neighbours[2] = pixel_up_right_s4;
@@ -63,12 +67,26 @@ module da_fe_dpc
     neighbours[5] = pixel_down_left_s4;
     neighbours[6] = pixel_down_s4;
     neighbours[7] = pixel_down_right_s4;
-    neighbour_max_s4 = neighbours[0];
-    neighbour_min_s4 = neighbours[0];
-    for (int unsigned index = 1; index < 8; index++) begin
-      if (neighbours[index] > neighbour_max_s4) neighbour_max_s4 = neighbours[index];
-      if (neighbours[index] < neighbour_min_s4) neighbour_min_s4 = neighbours[index];
+
+    // Three compare levels in place of a chain of seven, which does not fit
+    // the stage. Each pair shares one compare for its minimum and maximum.
+    for (int unsigned pair = 0; pair < 4; pair++) begin
+      if (neighbours[2*pair] > neighbours[2*pair+1]) begin
+        pair_max[pair] = neighbours[2*pair];
+        pair_min[pair] = neighbours[2*pair+1];
+      end else begin
+        pair_max[pair] = neighbours[2*pair+1];
+        pair_min[pair] = neighbours[2*pair];
+      end
     end
+
+    for (int unsigned half = 0; half < 2; half++) begin
+      half_max[half] = (pair_max[2*half] > pair_max[2*half+1]) ? pair_max[2*half] : pair_max[2*half+1];
+      half_min[half] = (pair_min[2*half] < pair_min[2*half+1]) ? pair_min[2*half] : pair_min[2*half+1];
+    end
+
+    neighbour_max_s4 = (half_max[0] > half_max[1]) ? half_max[0] : half_max[1];
+    neighbour_min_s4 = (half_min[0] < half_min[1]) ? half_min[0] : half_min[1];
   end
 
   assign axial_sum_s4 = sum_t'(pixel_up_s4) + sum_t'(pixel_down_s4) + sum_t'(pixel_left_s4) +

@@ -45,24 +45,31 @@ are listed at the end, and none of them is a silent data corruption or a hang.
   interleaved parity bits. Each stored pixel is decoded once on its way out,
   by one decoder per lane and row, and leaves as a decoded tap. A pixel that
   cannot be read is concealed in the wide value from its same-colour
-  neighbours. Every stored pixel counts exactly once per frame, at the first
-  read that finds it corrected, concealed or invalid, with one seen bit per
-  pixel kept in a protected RAM.
+  neighbours that hold a value (valid, saturated or concealed). A stored
+  pixel counts at most once per frame as corrected and once as lost
+  (concealed or invalid), at the first read that finds it so, with two seen
+  bits per pixel kept in a protected RAM.
 - One window block, with the row count as a parameter, behind the spatial
   denoiser, the demosaic and both windows of the temporal denoiser. The units
   take decoded taps and hold no sample decoder of their own.
 - Temporal denoiser: a motion-adaptive recursive filter over 3x3 windows of
   the current and the reference frame, with a noise-scaled motion measure, a
-  per-pixel history count of still frames under its own SEC-DED code, and a
-  blend weight capped by the history.
+  per-pixel 3-bit count of the frames that the reference word holds, and a
+  blend weight capped by that count. A pixel whose history restarts is
+  written with a count of one, so the next still frame blends it again.
+- Reference word: the protected word plus the history and five check bits,
+  which with the mantissa's two parity bits form one SEC-DED code over
+  mantissa and history. A single flip anywhere in a reference word is
+  corrected, and a double flip is corrected or flagged.
 - Reference DMA on `m_ref`: two reference buffers in DRAM, a four-row tile
   cache filled by 64-byte reads with up to 16 in flight, 256-byte writes, and
   reads of a frame that wait for the last write response of the frame before.
   Each word sits in the tile cache under a (39,32) SEC-DED code of its own, so
   a flip in the cache is corrected and cannot cancel a flip that the word
-  brought from DRAM. A tile with a bus error or a broken word falls back to
-  spatial filtering, and a flagged word loses its temporal weight at its own
-  pixel only.
+  brought from DRAM. A tile with a bus error or a word whose head cannot be
+  corrected falls back to spatial filtering, and a flagged word, or one that
+  the cache code cannot correct, loses its temporal weight at its own pixel
+  only and is counted once.
 - One elastic output buffer for the front end, merge, temporal denoise,
   denoise, demosaic, colour matrix and tone units, with every stored beat
   under bit-interleaved SEC-DED pairs: a single or adjacent double flip is
@@ -155,34 +162,26 @@ Software uses `sw/da_isp_regs.h`.
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
 | The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 76.9, V 77.1 dB | `make test` (`temporal_accuracy`) |
 | The same with local tone mapping on, gains at both limits | at least 48 dB | 69.0 dB or more | `make test` (`tone_ltm_psnr`) |
-| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.97 % (missed, see known issues), U 0.089 %, V 0.084 %; seeds 1 to 10 by hand: Y 0.81 % to 1.01 %, U and V 0.07 % to 0.09 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.29 %, U 0.028 %, V 0.028 %; seeds 1 to 10: Y 0.24 % to 0.39 %, U and V 0.024 % to 0.031 % | `make test` (`resilience_all_units_1pct`) |
-| The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.081 / 0.025 %, U 0.014 / 0.0046 %, V 0.014 / 0.0052 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
-| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.0009 %, V 0.0022 / 0.0015 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
-| Line-store event counts, flips between reads, in word 0, in the seen RAM | each stored pixel once | as the model in every `store_*` test | `make test` (`store_*`) |
+| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.13 %, U 0.016 %, V 0.012 %; seeds 1 to 10 by hand: Y 0.051 % to 0.11 %, U 0.0064 % to 0.015 %, V 0.0058 % to 0.011 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.020 %, U 0.0019 %, V 0.0027 %; seeds 1 to 10: Y 0.0085 % to 0.035 % | `make test` (`resilience_all_units_1pct`) |
+| The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.051 / 0.017 %, U 0.0095 / 0.0031 %, V 0.0085 / 0.0039 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
+| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %; ten seeds: Y 0.073 % to 0.13 % / 0.015 % to 0.042 %, U and V 0.0032 % to 0.0059 % / 0.00039 % to 0.0025 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
+| Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,110 lines, 99.5 % of 1,757 branches, after 9 listed exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 points hit | `make coverage` |
 | Proofs | complete or with a stated depth | 22 tasks pass, 17 complete and 5 bounded (depths 11 to 24) | `make formal` |
 | Mutants | every row killed, proved or waived | 48 rows: 45 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 85 ps to spare, 593,001 cells, 126,221 registers, worst path in the tone unit's gain product | `make synth` |
+| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 88 ps to spare, 589,287 cells, 126,531 registers, worst path in the demosaic line store's concealment | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
-| Routed netlist of every unit equal to its RTL | proved | proved, with X in the RTL taken as any value (see known issues) | `make pnr` |
+| Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
 | Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,384 cycles | `make gls` (`gls_frame_64x16_rggb`) |
 | Synthesized netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset | `make gls` (`gls-reset`) |
 
-The decoding rework took the design from 709,333 cells and 149,738
-registers to 593,001 cells and 126,221 registers (`make synth`). Synthesis of
-one unit at a time, with the same settings, gave:
-
-| Unit | Cells before | Cells after |
-|---|---|---|
-| Line store, four rows | 55,441 | 26,815 |
-| Line store, two rows | 28,667 | 15,435 |
-| Spatial denoiser | 80,885 | 47,505 |
-| Demosaic | 111,192 | 59,964 |
-| Temporal denoiser | 128,030 | 86,679 |
-| Reference DMA, with the tile cache code | 33,113 | 36,844 |
+Against release 1.0 (593,001 cells, 126,221 registers), the reference word
+code, the two seen bits per pixel and the FIFO read multiplexer over the
+slots that exist leave the design at 589,287 cells and 126,531 registers
+(`make synth`).
 
 Synthesis aims at 95 % of the period, so the slack above leaves room for
 layout. The per-instance lines that `make synth` also prints come from a
@@ -202,50 +201,34 @@ and DRC is the router's count.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|
-| regs with the controller | 58,572 | 0 | 8,144 | 55.7 | 19.4 | 339.5 | 8.2 | 0 | yes | yes |
-| align | 20,914 | 40 | 138,139 | 179.8 | 45.5 | 607.7 | 8.8 | 0 | yes | yes |
-| fe | 75,948 | 146 | 66,866 | 52.2 | 25.8 | 386.3 | 13.2 | 0 | yes | yes |
-| merge | 56,518 | 0 | 7,264 | 80.3 | 16.5 | 457.1 | 8.1 | 0 | yes | yes |
-| tnr | 129,623 | 39 | 25,636 | 16.7 | 29.8 | 570.9 | 7.4 | 0 | yes | yes |
-| ref_dma | 52,603 | 80 | 34,785 | 164.5 | 27.0 | 356.5 | 6.2 | 0 | yes | yes |
-| sdn | 64,634 | 52 | 26,490 | 142.1 | 41.2 | 708.6 | 5.0 | 0 | yes | yes |
-| demosaic | 81,159 | 52 | 28,654 | 150.7 | 32.6 | 670.4 | 6.8 | 0 | yes | yes |
-| ccm | 47,739 | 0 | 6,265 | 80.5 | 34.4 | 700.1 | 7.8 | 0 | yes | yes |
+| regs with the controller | 59,864 | 0 | 8,195 | 27.9 | 24.2 | 359.6 | 7.3 | 0 | yes | yes |
+| align | 20,620 | 40 | 138,127 | 175.3 | 14.5 | 553.1 | 9.2 | 0 | yes | yes |
+| fe | 73,547 | 146 | 66,652 | 7.5 | 24.2 | 368.8 | 14.3 | 0 | yes | yes |
+| merge | 56,698 | 0 | 7,331 | 60.3 | 18.2 | 469.2 | 6.1 | 0 | yes | yes |
+| tnr | 127,256 | 28 | 25,749 | 61.7 | 37.4 | 589.2 | 12.8 | 0 | yes | yes |
+| ref_dma | 52,484 | 80 | 34,747 | 73.4 | 19.3 | 361.9 | 6.5 | 0 | yes | yes |
+| sdn | 66,420 | 56 | 28,094 | 156.8 | 42.8 | 665.5 | 7.5 | 0 | yes | yes |
+| demosaic | 81,369 | 56 | 30,119 | 92.7 | 21.8 | 621.7 | 4.2 | 0 | yes | yes |
+| ccm | 47,765 | 0 | 6,256 | 61.6 | 24.2 | 672.5 | 7.6 | 0 | yes | yes |
 | tone | 88,070 | 0 | 11,108 | 80.1 | 31.5 | 417.6 | 2.7 | 0 | yes | yes |
 | stats | 72,717 | 34 | 21,833 | 134.8 | 25.9 | 391.9 | 6.1 | 0 | yes | yes |
-| out | 64,440 | 8 | 11,365 | 35.9 | 28.0 | 567.4 | 7.1 | 0 | yes | yes |
+| out | 67,570 | 8 | 11,704 | 34.8 | 28.9 | 561.7 | 3.1 | 0 | yes | yes |
 | bus watcher, `m_out` | 444 | 0 | 62 | 265.7 | 44.1 | 733.8 | 9.7 | 0 | yes | yes |
 | bus watcher, `m_ref` | 728 | 0 | 100 | 364.8 | 29.6 | 716.8 | 9.7 | 0 | yes | yes |
 
-The equivalence of every unit but the two bus watchers takes X in the RTL
-as any value (see known issues). Every unit of this table was laid out on
-the release's RTL, one unit at a
-time with three or four cores on a machine that other jobs shared, in about
-2,000 s of wall time in all. Two units took a second run: tnr and fe, whose
-first runs missed hold by 1.6 ps and 5.5 ps at a margin of 10 ps. One
-`make pnr` of all fourteen units in a row, on the tree before the decoding
-rework, took 3,661 s with four cores.
+The equivalence check is strict. Every x of the RTL is a free value that the
+netlist must match, and a read past the end of an array, an undriven net, a z
+or a case without a match fails the unit before the proof. Every unit of
+this table was laid out on this release's RTL, one unit at a time with two
+or three cores on a machine that other jobs shared, with 5,052 s of wall time
+in all. The units that the reference-word and line-store changes do not
+reach (align, merge, ccm, tone, stats, out and both bus watchers) were laid
+out from a tree that differed from this one only in those changes. The
+four-row line stores now hold their 44-bit seen words on eight macros, where
+the 26-bit words took four.
 
 ## Known issues
 
-- Output MRED of Y with every unit on misses its target at F1 = 4 %:
-  0.97 % against 0.5 % (`resilience_all_units_4pct`, listed in
-  `dv/tests/known_failures.txt`), 0.81 % to 1.01 % over ten further seeds.
-  U and V meet it, and so does every plane at F1 = 1 %. Of the 0.97 %,
-  0.68 % comes from Y samples below code 64 in the dark part of the scene.
-  There every flagged reference word and every fallback tile sets the
-  temporal weight to zero and resets the history, as the requirements ask,
-  and the pixel needs several frames to blend like the fault-free one again,
-  while local tone mapping raises those dark samples. This release gave the
-  tile cache a code of its own, which removed the flags that cache flips
-  added but moved the figure only from 0.99 % to 0.97 %. The output equals
-  the model under the same flips and every changed word traces to a counted
-  event, so the miss is one of accuracy under faults, not a corruption.
-- The equivalence checks of `make pnr` pass for 12 of the 14 units only with
-  X in the RTL taken as any value. The X comes from `da_fifo`, which indexes
-  past the end of its array when the depth is not a power of two (the pointer
-  wraps before it gets there), and from the register read mux in `da_regs`.
-  The two bus watchers pass with X kept strict.
 - The reference model does not run the watchdog, the bus timeouts or the bus
   hang. The top-level tests of those check `ERR_STATUS`, `ERR_CAUSE`,
   `ERR_LINE` and `STATUS.bus_hang` against the interface specification
@@ -253,9 +236,9 @@ rework, took 3,661 s with four cores.
 - Two bus timers of one master cannot be made to expire in the same cycle
   from the ports, because the writer raises W a cycle after AW. The order of
   faults that expire together is covered by `common_axi_timeout` only.
-- Front-end window words (72 bits), line-store words (96 bits) and tile-cache
-  words (156 bits) sit on 32-bit RAM macros, so one codeword can span two
-  macros. Two single flips, one in each macro, at the same read make that
+- Front-end window words (72 bits), line-store words (96 bits), tile-cache
+  words (156 bits) and the seen words of the four-row line stores (44 bits)
+  sit on 32-bit RAM macros, so one codeword can span two macros. Two single flips, one in each macro, at the same read make that
   word uncorrectable. The pixel is then lost in the front-end window,
   concealed in a line store or flagged as a reference word, and counted, so
   nothing changes silently.
@@ -286,18 +269,32 @@ rework, took 3,661 s with four cores.
 - Only two top-level tests (`store_tnr_history`, `store_dms_many_concealed`)
   see a change of concealment from the unrounded mean to a rounded one. The
   line store's unit test checks the unrounded value directly.
-- A stored pixel counts once per frame, with the kind its first unclean
-  read found. A pixel counted as corrected that a later flip makes
-  unreadable is concealed at the later reads without a second count, so
-  `PIXEL_LOST` can stay clear for a frame that lost a pixel (review table).
-- Concealment takes a stored invalid pixel (W = 0) as a good neighbour, so a
-  pixel beside it is concealed at about half its level, marked concealed
-  (review table).
-- A tile-cache word that becomes uncorrectable after its read as the centre
-  tap is flagged for the rows above and below it and counted nowhere
-  (review table).
 - The decoding rework and the tile-cache code were reviewed from the
   chapters alone after they were built, not before.
+- No flip pattern of the fault model breaks the head of a reference word,
+  because no two adjacent bits of a word both belong to the head. The tile
+  fallback on a broken word is therefore reached only by the directed tests
+  (`corner_flagged_tile_edges`, `temporal_faults_one_frame`, `test_tnr`,
+  `test_ref`), and none of the resilience runs falls back.
+- A tile-cache word that the cache code cannot correct is counted at its
+  last read, on the grounds that its flips stay until the slot is refilled.
+  A third flip in one cache codeword between two reads of it, beyond the
+  fault model, could make the code miscorrect the word, and a failure seen
+  only at an earlier read would then go uncounted.
+- The temporal denoiser's checker takes the blend's own flags for a trusted
+  reference word and a still pixel, so a fault in those flags is caught by
+  the testbenches (`test_tnr` and the top-level tests against the model),
+  not by the weight-zero and history assertions.
+- `store_serving_neighbours` places the stored invalid, saturated and
+  concealed neighbours in the spatial denoiser's store only. The four-row
+  and two-row stores share one line-store block, and `common_line_store`
+  checks every class of neighbour at both sizes.
+- The model-only split of the output error by source (temporal denoiser
+  chapter) draws its own flips at the rates and landing rule of
+  `resilience_all_units_4pct`, not that test's exact flips.
+- The strict equivalence check of `make pnr` proves every x of the RTL as
+  any value the netlist must match, but keeps the checker's replace mode
+  with coarse cells, which the checker lists as relaxations.
 - Layout covers each unit on its own. The top level is not laid out as a
   whole, so the balance of clock delay between units that the port timing
   assumes is not checked, the reset synchronizer is not laid out, and no GDS

@@ -22,8 +22,13 @@ interrupt.
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
-Release 1.0 has every feature of the customer's request. Its known issues
-are listed at the end, and none of them is a silent data corruption or a hang.
+Release 1.1 has every feature of the customer's first release and meets
+every one of its targets. Over release 1.0 it corrects every single flip in a
+reference word, restarts a lost pixel's history at one, counts a pixel that
+is lost after a correction and a tile-cache word that fails after its centre
+read, and no longer conceals from a stored invalid neighbour. Its known
+issues are listed at the end, and none of them is a silent data corruption
+or a hang. Two cameras, the first item of later work, are not built yet.
 
 ## Features
 

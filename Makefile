@@ -28,6 +28,18 @@ lint:
 # TESTS
 UNIT_TESTS :=
 TOP_TESTS :=
+
+# UNIT TEST RECORDS
+# A unit test target that passes leaves its seconds in $(UNIT_RECORDS)/TARGET, and one that
+# fails leaves no record. The mutant baseline reads them in place of a second run. A part of a
+# larger target also removes the record of that target, so a failed part leaves none behind.
+UNIT_RECORDS := $(BUILD)/unit_records
+unit_start = mkdir -p $(UNIT_RECORDS) && rm -f $(addprefix $(UNIT_RECORDS)/,$(1) $(2)) \
+  && date +%s > $(UNIT_RECORDS)/$(1).start
+unit_pass  = echo $$(($$(date +%s) - $$(cat $(UNIT_RECORDS)/$(1).start))) > $(UNIT_RECORDS)/$(1)
+unit_total = awk '{ sum += $$1 } END { print sum }' $(addprefix $(UNIT_RECORDS)/,$(2)) \
+  > $(UNIT_RECORDS)/$(1).part && mv $(UNIT_RECORDS)/$(1).part $(UNIT_RECORDS)/$(1)
+
 -include $(wildcard $(REPO)/dv/unit/*/*.mk)
 -include $(REPO)/dv/formal/formal.mk
 -include $(REPO)/dv/mutants/mutants.mk

@@ -166,28 +166,36 @@ git -C "$repo" ls-files -z --cached --others --exclude-standard \
   | tar -C "$repo" --null -T - -cf - | tar -C "$out/tree" -xf -
 
 # UNMODIFIED RUNS
-# A test that fails without a fault cannot kill one, so its rows are not run. The
-# tests run in the repository's own build folder, where the test stage has
-# usually built them already.
+# A test that fails without a fault cannot kill one, so its rows are not run. A test
+# that passed in the test stage, after the last change to any file of the snapshot,
+# is taken from its record in the build folder. Any other test runs again in the
+# repository's own build folder, where the test stage has usually built it already.
 cut -f7 "$out/selected.tsv" | sort -u > "$out/targets.txt"
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline"
 export out here repo build TIMEOUT_SLACK BUILD_JOBS OBJCACHE
 baseline_one() {
-  local target=$1 start status=0
+  local target=$1 start status=0 record=$build/unit_records/$1 seconds=
+  if [ -f "$record" ] && [ -z "$(find "$out/tree" ! -type d -newer "$record" -print -quit)" ]; then
+    seconds=$(cat "$record")
+  fi
+  if [[ "$seconds" =~ ^[0-9]+$ ]]; then
+    printf '%s\tpass\t%s\trecord\n' "$target" "$seconds"
+    return
+  fi
   start=$(date +%s)
   run_target "$repo" "$build" "$target" 3600 "$out/baseline/$target.log" || status=$?
   if [ "$status" -eq 0 ]; then
-    printf '%s\tpass\t%s\n' "$target" "$(($(date +%s) - start))"
+    printf '%s\tpass\t%s\trun\n' "$target" "$(($(date +%s) - start))"
   else
-    printf '%s\tfail\t%s\n' "$target" "$(($(date +%s) - start))"
+    printf '%s\tfail\t%s\trun\n' "$target" "$(($(date +%s) - start))"
   fi
 }
 export -f baseline_one run_target
 xargs -P "$jobs" -I '{}' bash -c 'baseline_one "$1"' sh '{}' < "$out/targets.txt" \
   > "$out/baseline.tsv"
-while IFS=$'\t' read -r target result seconds; do
-  echo "unmodified $target: $result (${seconds} s)"
+while IFS=$'\t' read -r target result seconds source; do
+  echo "unmodified $target: $result (${seconds} s, $source)"
 done < "$out/baseline.tsv"
 
 # MUTANTS

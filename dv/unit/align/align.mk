@@ -23,12 +23,15 @@ ALIGN_TARGETS := $(addprefix test_align_,$(ALIGN_RUNS))
 
 .PHONY: test_align $(ALIGN_TARGETS)
 test_align: $(ALIGN_TARGETS)
+	@$(call unit_total,test_align,$(ALIGN_TARGETS))
 
 $(ALIGN_TARGETS): test_align_%: $(ALIGN_BIN)
+	@$(call unit_start,$@,test_align)
 	@$(ALIGN_BIN) +verilator+rand+reset+2 +verilator+seed+$(ALIGN_SEED) +test=$* +seed=$(ALIGN_SEED) \
 	  $(call coverage_file,align_$*) \
 	  > $(ALIGN_BUILD)/$*.log 2>&1 \
 	  || { tail -n 30 $(ALIGN_BUILD)/$*.log; exit 1; }
 	@grep "^tb_align $*" $(ALIGN_BUILD)/$*.log
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_align

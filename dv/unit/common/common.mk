@@ -16,6 +16,7 @@ UNIT_TESTS += $(COMMON_TESTS)
 # Builds one testbench from the repository root and runs it.
 # $(1) run name, $(2) top module, $(3) sources after the common RTL, $(4) extra Verilator options
 define common_test
+	@$(call unit_start,common_$(1))
 	@mkdir -p $(COMMON_BUILD)/$(1)
 	cd $(REPO) && $(COMMON_VERILATOR) $(4) --top-module $(2) -Mdir $(COMMON_BUILD)/$(1) \
 	  $(COMMON_RTL) $(3) -o $(2) > $(COMMON_BUILD)/$(1)/build.log 2>&1 \
@@ -24,6 +25,7 @@ define common_test
 	  > $(COMMON_BUILD)/$(1)/run.log 2>&1 || { tail -n 30 $(COMMON_BUILD)/$(1)/run.log; exit 1; }
 	@grep -q '^PASS' $(COMMON_BUILD)/$(1)/run.log || { tail -n 30 $(COMMON_BUILD)/$(1)/run.log; exit 1; }
 	@grep -v '^ram [0-9]' $(COMMON_BUILD)/$(1)/run.log | grep -v '^- ' | tail -n 4
+	@$(call unit_pass,common_$(1))
 endef
 
 COMMON_STORE_SOURCES := $(COMMON_RAMS) $(REPO)/dv/checkers/da_ram_sp_checker.sv \
@@ -76,6 +78,7 @@ COMMON_MODULES := da_reset_sync da_skid da_fifo da_ram_sp da_secded_enc da_secde
   da_sample_dec da_sample_enc da_axi_timeout
 
 common_lint:
+	@$(call unit_start,$@)
 	@mkdir -p $(COMMON_BUILD)/lint
 	cd $(REPO) && for module in $(COMMON_MODULES); do \
 	  verilator --lint-only --quiet -Wall --top-module $$module $(COMMON_RTL) \
@@ -83,3 +86,4 @@ common_lint:
 	  $(or $(SLANG),slang) --top $$module $(COMMON_RTL) -f $(REPO)/dv/ram/dv_ram.f -q || exit 1; \
 	done
 	@echo "common blocks lint clean"
+	@$(call unit_pass,$@)

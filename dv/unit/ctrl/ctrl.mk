@@ -13,6 +13,7 @@ UNIT_TESTS += test_ctrl
 
 .PHONY: test_ctrl
 test_ctrl:
+	@$(call unit_start,$@)
 	@mkdir -p $(CTRL_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert -j 2 \
 	  --x-assign unique --x-initial unique -Wno-fatal \
@@ -21,3 +22,4 @@ test_ctrl:
 	  || { cat $(CTRL_BUILD)/build.log; exit 1; }
 	$(CTRL_BUILD)/obj/Vtb_ctrl +verilator+rand+reset+2 +verilator+seed+1 $(call coverage_file,ctrl) > $(CTRL_BUILD)/run.log 2>&1; \
 	  status=$$?; cat $(CTRL_BUILD)/run.log; exit $$status
+	@$(call unit_pass,$@)

@@ -22,11 +22,13 @@ $(FE_BIN): $(FE_SOURCES)
 
 .PHONY: test_fe
 test_fe: $(FE_BIN)
+	@$(call unit_start,$@)
 	@set -e; for run in $(FE_RUNS); do \
 	  log=$(FE_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(FE_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,fe_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
 	  grep -q "^tb_fe: PASS" $$log || { tail -n 40 $$log; exit 1; }; \
 	  grep "tb_fe:" $$log | tail -n 3; \
 	done
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_fe

@@ -22,11 +22,13 @@ $(MERGE_BIN): $(MERGE_SOURCES)
 
 .PHONY: test_merge
 test_merge: $(MERGE_BIN)
+	@$(call unit_start,$@)
 	@set -e; for run in $(MERGE_RUNS); do \
 	  log=$(MERGE_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(MERGE_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,merge_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 40 $$log; exit 1; }; \
 	  grep -q "^tb_merge: PASS" $$log || { tail -n 40 $$log; exit 1; }; \
 	  grep "tb_merge:" $$log | tail -n 3; \
 	done
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_merge

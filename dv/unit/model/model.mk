@@ -41,13 +41,17 @@ $(MODEL_BUILD)/pkg/Vtb_pkg_round: $(MODEL_PKG_RTL) $(MODEL_TEST_DIR)/tb_pkg_roun
 model_lib: $(DA_MODEL_LIB)
 
 test_model: $(MODEL_BUILD)/model_selftest
+	@$(call unit_start,$@)
 	$(MODEL_BUILD)/model_selftest
+	@$(call unit_pass,$@)
 
 test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round
+	@$(call unit_start,$@)
 	$(MODEL_BUILD)/pkg_round_check vectors > $(MODEL_BUILD)/pkg/vectors.txt
 	$(MODEL_BUILD)/pkg/Vtb_pkg_round +vectors=$(MODEL_BUILD)/pkg/vectors.txt \
 	  > $(MODEL_BUILD)/pkg/package.txt
 	$(MODEL_BUILD)/pkg_round_check check < $(MODEL_BUILD)/pkg/package.txt
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_model test_model_pkg
 

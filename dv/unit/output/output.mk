@@ -48,17 +48,21 @@ $(OUT_BIN): $(OUT_SOURCES)
 
 .PHONY: test_tone test_out
 test_tone: $(TONE_BIN)
+	@$(call unit_start,$@)
 	@set -e; for run in $(TONE_RUNS); do \
 	  log=$(OUTPUT_BUILD)/tone/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(TONE_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,tone_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
 	  grep "tb_tone:" $$log; \
 	done
+	@$(call unit_pass,$@)
 
 test_out: $(OUT_BIN)
+	@$(call unit_start,$@)
 	@set -e; for run in $(OUT_RUNS); do \
 	  log=$(OUTPUT_BUILD)/out/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(OUT_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,out_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
 	  grep "tb_out:" $$log; \
 	done
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_tone test_out

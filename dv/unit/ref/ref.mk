@@ -36,20 +36,24 @@ $(REF_BIN): $(REF_SOURCES)
 
 .PHONY: test_ref
 test_ref: $(REF_BIN)
+	@$(call unit_start,$@)
 	@set -e; for run in $(REF_RUNS); do \
 	  log=$(REF_BUILD)/run$$(echo $$run | tr '+=' '_-').log; \
 	  $(REF_BIN) $$(echo $$run | sed 's/+/ +/g') $(call coverage_file,ref_$$(basename $$log .log)) > $$log 2>&1 || { tail -n 30 $$log; exit 1; }; \
 	  grep "tb_ref:" $$log; \
 	done
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_ref
 
 # Lint of the unit on its own, until the top level instantiates it.
 .PHONY: test_ref_lint
 test_ref_lint:
+	@$(call unit_start,$@)
 	cd $(REPO) && verilator --lint-only --quiet -Wall --top-module da_ref_dma -f dv/ram/dv_ram.f \
 	  -f rtl/common/common.f -f rtl/ref/ref.f rtl/lint_waivers.vlt
 	cd $(REPO) && $(SLANG) --top da_ref_dma -f dv/ram/dv_ram.f -f rtl/common/common.f -f rtl/ref/ref.f -q
 	@echo "reference DMA lint clean"
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_ref_lint

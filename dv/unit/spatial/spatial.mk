@@ -30,10 +30,13 @@ $(SPATIAL_BIN): $(SPATIAL_SOURCES)
 
 .PHONY: test_spatial $(addprefix test_spatial_,$(SPATIAL_RUNS))
 test_spatial: $(addprefix test_spatial_,$(SPATIAL_RUNS))
+	@$(call unit_total,test_spatial,$(addprefix test_spatial_,$(SPATIAL_RUNS)))
 
 $(addprefix test_spatial_,$(SPATIAL_RUNS)): test_spatial_%: $(SPATIAL_BIN)
+	@$(call unit_start,$@,test_spatial)
 	$(SPATIAL_BIN) $(SPATIAL_ARGS_$*) $(call coverage_file,spatial_$*) > $(SPATIAL_BUILD)/$*.log 2>&1 \
 	  || { tail -n 30 $(SPATIAL_BUILD)/$*.log; exit 1; }
 	@grep "tb_spatial:" $(SPATIAL_BUILD)/$*.log
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_spatial

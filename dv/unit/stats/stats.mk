@@ -28,11 +28,14 @@ $(STATS_BIN): $(STATS_SOURCES)
 
 .PHONY: test_stats $(addprefix test_stats_,$(STATS_RUNS))
 test_stats: $(addprefix test_stats_,$(STATS_RUNS))
+	@$(call unit_total,test_stats,$(addprefix test_stats_,$(STATS_RUNS)))
 
 $(addprefix test_stats_,$(STATS_RUNS)): test_stats_%: $(STATS_BIN)
+	@$(call unit_start,$@,test_stats)
 	$(STATS_BIN) $(STATS_ARGS_$*) $(call coverage_file,stats_$*) > $(STATS_BUILD)/$*.log 2>&1 \
 	  || { tail -n 30 $(STATS_BUILD)/$*.log; exit 1; }
 	@grep "tb_stats:" $(STATS_BUILD)/$*.log
 	@grep -q "tb_stats: PASS" $(STATS_BUILD)/$*.log
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_stats

@@ -27,10 +27,13 @@ $(TNR_BIN): $(TNR_SOURCES)
 
 .PHONY: test_tnr $(addprefix test_tnr_,$(TNR_RUNS))
 test_tnr: $(addprefix test_tnr_,$(TNR_RUNS))
+	@$(call unit_total,test_tnr,$(addprefix test_tnr_,$(TNR_RUNS)))
 
 $(addprefix test_tnr_,$(TNR_RUNS)): test_tnr_%: $(TNR_BIN)
+	@$(call unit_start,$@,test_tnr)
 	$(TNR_BIN) $(TNR_ARGS_$*) $(call coverage_file,tnr_$*) > $(TNR_BUILD)/$*.log 2>&1 \
 	  || { tail -n 30 $(TNR_BUILD)/$*.log; exit 1; }
 	@grep "tb_tnr:" $(TNR_BUILD)/$*.log
+	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_tnr

@@ -29,13 +29,15 @@ row_field() {
 
 # Runs one make target in a tree, with the environment of an outer make removed.
 # One copy per core, each compiling with one job, keeps every core busy through the
-# serial steps of a copy (tree copy, verilation, the test run).
+# serial steps of a copy (tree copy, verilation, the test run). Further arguments go
+# to make.
 run_target() {
   local tree=$1 target_build=$2 target=$3 limit=$4 log=$5
+  shift 5
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u REPO -u BUILD \
     OBJCACHE="$OBJCACHE" CCACHE_DIR="$out/ccache" CCACHE_BASEDIR="$tree" CCACHE_NOHASHDIR=1 \
     timeout -k 30 "$limit" make -C "$tree" BUILD="$target_build" \
-    VERILATOR="${VERILATOR:-verilator} --build-jobs $BUILD_JOBS" "$target" > "$log" 2>&1
+    VERILATOR="${VERILATOR:-verilator} --build-jobs $BUILD_JOBS" "$@" "$target" > "$log" 2>&1
 }
 
 # A failed build leaves a compiler error in one of the build logs.
@@ -73,7 +75,9 @@ if [ "${1:-}" = "--one" ]; then
 
   start=$(date +%s)
   status=0
-  run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" || status=$?
+  # A copy needs no coverage data, so it builds without the counters, which also makes
+  # it run faster than the baseline its limit comes from.
+  run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" COVERAGE=0 || status=$?
   seconds=$(($(date +%s) - start))
   if [ "$status" -eq 0 ] && grep -qx "$id" "$out/waived.txt"; then
     record waived "$seconds"

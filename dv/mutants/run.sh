@@ -29,13 +29,15 @@ row_field() {
 
 # Runs one make target in a tree, with the environment of an outer make removed.
 # One copy per core, each compiling with one job, keeps every core busy through the
-# serial steps of a copy (tree copy, verilation, the test run).
+# serial steps of a copy (tree copy, verilation, the test run). Further arguments go
+# to make.
 run_target() {
   local tree=$1 target_build=$2 target=$3 limit=$4 log=$5
+  shift 5
   env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u REPO -u BUILD \
     OBJCACHE="$OBJCACHE" CCACHE_DIR="$out/ccache" CCACHE_BASEDIR="$tree" CCACHE_NOHASHDIR=1 \
     timeout -k 30 "$limit" make -C "$tree" BUILD="$target_build" \
-    VERILATOR="${VERILATOR:-verilator} --build-jobs $BUILD_JOBS" "$target" > "$log" 2>&1
+    VERILATOR="${VERILATOR:-verilator} --build-jobs $BUILD_JOBS" "$@" "$target" > "$log" 2>&1
 }
 
 # A failed build leaves a compiler error in one of the build logs.
@@ -73,7 +75,9 @@ if [ "${1:-}" = "--one" ]; then
 
   start=$(date +%s)
   status=0
-  run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" || status=$?
+  # A copy needs no coverage data, so it builds without the counters, which also makes
+  # it run faster than the baseline its limit comes from.
+  run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" COVERAGE=0 || status=$?
   seconds=$(($(date +%s) - start))
   if [ "$status" -eq 0 ] && grep -qx "$id" "$out/waived.txt"; then
     record waived "$seconds"
@@ -166,28 +170,36 @@ git -C "$repo" ls-files -z --cached --others --exclude-standard \
   | tar -C "$repo" --null -T - -cf - | tar -C "$out/tree" -xf -
 
 # UNMODIFIED RUNS
-# A test that fails without a fault cannot kill one, so its rows are not run. The
-# tests run in the repository's own build folder, where the test stage has
-# usually built them already.
+# A test that fails without a fault cannot kill one, so its rows are not run. A test
+# that passed in the test stage, after the last change to any file of the snapshot,
+# is taken from its record in the build folder. Any other test runs again in the
+# repository's own build folder, where the test stage has usually built it already.
 cut -f7 "$out/selected.tsv" | sort -u > "$out/targets.txt"
 rm -rf "$out/baseline"
 mkdir -p "$out/baseline"
 export out here repo build TIMEOUT_SLACK BUILD_JOBS OBJCACHE
 baseline_one() {
-  local target=$1 start status=0
+  local target=$1 start status=0 record=$build/unit_records/$1 seconds=
+  if [ -f "$record" ] && [ -z "$(find "$out/tree" ! -type d -newer "$record" -print -quit)" ]; then
+    seconds=$(cat "$record")
+  fi
+  if [[ "$seconds" =~ ^[0-9]+$ ]]; then
+    printf '%s\tpass\t%s\trecord\n' "$target" "$seconds"
+    return
+  fi
   start=$(date +%s)
   run_target "$repo" "$build" "$target" 3600 "$out/baseline/$target.log" || status=$?
   if [ "$status" -eq 0 ]; then
-    printf '%s\tpass\t%s\n' "$target" "$(($(date +%s) - start))"
+    printf '%s\tpass\t%s\trun\n' "$target" "$(($(date +%s) - start))"
   else
-    printf '%s\tfail\t%s\n' "$target" "$(($(date +%s) - start))"
+    printf '%s\tfail\t%s\trun\n' "$target" "$(($(date +%s) - start))"
   fi
 }
 export -f baseline_one run_target
 xargs -P "$jobs" -I '{}' bash -c 'baseline_one "$1"' sh '{}' < "$out/targets.txt" \
   > "$out/baseline.tsv"
-while IFS=$'\t' read -r target result seconds; do
-  echo "unmodified $target: $result (${seconds} s)"
+while IFS=$'\t' read -r target result seconds source; do
+  echo "unmodified $target: $result (${seconds} s, $source)"
 done < "$out/baseline.tsv"
 
 # MUTANTS

@@ -38,16 +38,7 @@ struct WordState {
 
 WordState decode_word(uint32_t word, const Rules& rules) {
   WordState state;
-  if (rules.release_1_0) {
-    RefDecode decoded = ref_decode_release_1_0(word);
-    state.sample = decoded.prot.sample;
-    state.history = decoded.history;
-    state.corrected = decoded.corrected;
-    state.broken = decoded.broken;
-    state.flagged = decoded.flagged;
-    return state;
-  }
-  RefDecode decoded = ref_decode(word);
+  RefDecode decoded = rules.release_1_0 ? ref_decode_release_1_0(word) : ref_decode(word);
   state.sample = decoded.prot.sample;
   state.history = decoded.history;
   state.corrected = decoded.corrected;

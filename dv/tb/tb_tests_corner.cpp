@@ -6,6 +6,7 @@
 #include <utility>
 #include <vector>
 
+#include "da_resilience_case.h"
 #include "tb_bench.h"
 #include "tb_regs.h"
 
@@ -47,26 +48,11 @@ da::Config corner_config(const cases::Geometry& geometry, const cases::SceneSett
   return config;
 }
 
-std::vector<uint16_t> smooth_lsc_table() {
-  std::vector<uint16_t> table(4 * 17 * 17);
-  for (int channel = 0; channel < 4; channel++) {
-    for (int j = 0; j < 17; j++) {
-      for (int i = 0; i < 17; i++) {
-        double dx = (i - 8) / 8.0;
-        double dy = (j - 8) / 8.0;
-        double gain = 1.0 + 0.3 * (dx * dx + dy * dy) / 2.0 + 0.05 * channel * dx;
-        table[289 * channel + 17 * j + i] = static_cast<uint16_t>(gain * 1024 + 0.5);
-      }
-    }
-  }
-  return table;
-}
-
 void bring_up(Bench& bench, const da::Config& config, const Traffic& traffic) {
   bench.power_up();
   bench.apply_traffic(traffic);
   bench.load_config(config);
-  bench.load_table(da::kTableLsc, smooth_lsc_table());
+  bench.load_table(da::kTableLsc, cases::smooth_lsc_table());
   bench.commit();
   bench.enable(true);
   bench.set_statistics_check(true);

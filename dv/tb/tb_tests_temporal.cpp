@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "dv_ram_dpi.h"
+#include "da_resilience_case.h"
 #include "tb_bench.h"
 #include "tb_regs.h"
 
@@ -335,9 +336,10 @@ uint64_t cache_mask(uint32_t data_bits) {
   return mask;
 }
 
-// Arms the codeword bits of mask in pixel col of slot's word. The flips
-// land at the slot's next read, which is row slot of the next frame.
-void arm_cache_flip(Bench& bench, int slot, int col, uint64_t mask) {
+// Arms the codeword bits of mask in pixel col of the slot's word through
+// inject(path, word, bit), which returns how many macros it armed.
+template <typename Inject>
+void arm_cache_bits(Bench& bench, int slot, int col, uint64_t mask, Inject inject) {
   std::string prefix = "u_ref_dma.u_cache.gen_slot[" + std::to_string(slot) + "].";
   int width = 0, depth = 0;
   for (int handle = 0; handle < dv_ram_count(); handle++) {
@@ -356,9 +358,16 @@ void arm_cache_flip(Bench& bench, int slot, int col, uint64_t mask) {
     int ram_bit = da::kCacheWordBits * (col % kCacheLanes) + bit;
     std::string path = prefix + "u_ram.gen_macros.gen_row[" + std::to_string(word / depth) + "].gen_column[" +
                        std::to_string(ram_bit / width) + "]";
-    int armed = dv_ram_inject(path.c_str(), word % depth, ram_bit % width);
+    int armed = inject(path.c_str(), word % depth, ram_bit % width);
     bench.check(armed == 1, "test error: " + std::to_string(armed) + " macros match " + path);
   }
+}
+
+// Arms the codeword bits of mask in pixel col of slot's word. The flips
+// land at the slot's next read, which is row slot of the next frame.
+void arm_cache_flip(Bench& bench, int slot, int col, uint64_t mask) {
+  arm_cache_bits(bench, slot, col, mask,
+                 [](const char* path, int word, int bit) { return dv_ram_inject(path, word, bit); });
 }
 
 // Tile-cache flips armed between frames in one word position of every slot.
@@ -471,27 +480,9 @@ void cache_code(Bench& bench) {
 // in the next frame, row / 4 + 1 of its slot, lets `reads` reads pass and
 // lands at the next one.
 void arm_cache_flip_after_reads(Bench& bench, int row, int col, uint64_t mask, int reads) {
-  std::string prefix = "u_ref_dma.u_cache.gen_slot[" + std::to_string(row % 4) + "].";
-  int width = 0, depth = 0;
-  for (int handle = 0; handle < dv_ram_count(); handle++) {
-    if (std::string(dv_ram_path(handle)).find(prefix) == std::string::npos) continue;
-    width = dv_ram_width(handle);
-    depth = dv_ram_depth(handle);
-    break;
-  }
-  if (width == 0 || depth == 0) {
-    bench.check(false, "test error: no macro under " + prefix);
-    return;
-  }
-  int word = col / kCacheLanes;
-  for (int bit = 0; bit < da::kCacheWordBits; bit++) {
-    if (!((mask >> bit) & 1)) continue;
-    int ram_bit = da::kCacheWordBits * (col % kCacheLanes) + bit;
-    std::string path = prefix + "u_ram.gen_macros.gen_row[" + std::to_string(word / depth) + "].gen_column[" +
-                       std::to_string(ram_bit / width) + "]";
-    int armed = dv_ram_inject_after_reads(path.c_str(), word % depth, ram_bit % width, row / 4 + 1, reads);
-    bench.check(armed == 1, "test error: " + std::to_string(armed) + " macros match " + path);
-  }
+  arm_cache_bits(bench, row % 4, col, mask, [row, reads](const char* path, int word, int bit) {
+    return dv_ram_inject_after_reads(path, word, bit, row / 4 + 1, reads);
+  });
 }
 
 // Tile-cache words that the cache code cannot correct, each counted once at
@@ -553,22 +544,6 @@ void cache_flagged_late(Bench& bench) {
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, still, 2, 0), geometry, traffic.gaps);
 }
 
-// DRAM reference words flipped between the write and the next read, single
-// flips at rate single and adjacent doubles at rate double_rate per word
-da::Injection dram_flips(Random& random, int width, int height, double single, double double_rate) {
-  da::Injection injection;
-  for (int row = 0; row < height; row++) {
-    for (int col = 0; col < width; col++) {
-      double draw = random.uniform();
-      if (draw < single) {
-        injection.ref_dram.push_back({0, row, col, 1ull << random.below(32), 0});
-      } else if (draw < single + double_rate) {
-        injection.ref_dram.push_back({0, row, col, 3ull << random.below(31), 0});
-      }
-    }
-  }
-  return injection;
-}
 
 void dram_flip_sequence(Bench& bench, double single, double double_rate) {
   cases::Geometry geometry{256, 64, 0, 4, 0};
@@ -577,7 +552,7 @@ void dram_flip_sequence(Bench& bench, double single, double double_rate) {
   size_t flips = 0;
   for (int index = 0; index < 5; index++) {
     da::Injection injection;
-    if (index >= 1) injection = dram_flips(bench.random(), geometry.width, geometry.height, single, double_rate);
+    if (index >= 1) injection = cases::reference_flips(bench.random(), geometry.width, geometry.height, single, double_rate);
     flips += injection.ref_dram.size();
     temporal_frame(bench, moving_frame(geometry.width, geometry.height, index, bench.random()), geometry, gaps,
                    injection);
@@ -1106,7 +1081,7 @@ void resilience(Bench& bench, double single, double double_rate) {
     bench.model().frame_start(&stamp);
     da::Injection injection;
     if (index >= 1 && bench.model().uses_reference(stamp)) {
-      injection = dram_flips(bench.random(), geometry.width, geometry.height, single, double_rate);
+      injection = cases::reference_flips(bench.random(), geometry.width, geometry.height, single, double_rate);
       dram_flip_count += static_cast<long>(injection.ref_dram.size());
     }
     da::FrameResult expected = bench.model().process(stamp, frame, injection);

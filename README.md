@@ -120,18 +120,23 @@ SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step.
 
-On the eight-core machine `.ci/run` took 24.5 minutes on a clean clone of
-this release, with an empty HOME: 14 minutes for lint, elaboration, proofs,
-the unit tests, 240 top-level tests and the coverage report, and 10.6 for
-`make mutants`. The run used 156 minutes of processor time, so a two-core
-machine needs at least 78 minutes. A two-core run was started on an earlier
-tree of this release and stopped after 61 minutes, with lint, elaboration,
-proofs, the unit tests and 174 of the 201 top-level tests of that tree done,
-so the two-core time has not been measured. The coverage build compiles the
-model at `-O1` and its start-up code at `-O0`, split into up to 64 files.
-Before this, one instrumented build of the top-level testbench was stopped
-after 25.5 minutes with three of its files still compiling. It now takes
-about 8 minutes at four jobs on a shared machine.
+On the eight-core machine, on a clean clone of this release with an empty
+HOME, the first call of `.ci/run` (lint, elaboration, proofs, the unit
+tests, 246 top-level tests and the coverage report) took 1,767 s. Its
+mutant step was stopped after 44 of its rows, because three rows had lost
+their lines to the last RTL edits. The table was mended and those rows run
+again on their own, so the mutant step has not been timed on this tree.
+The test stage records the seconds of every unit test that passes, and the
+mutant step takes its unmodified runs from those records instead of running
+each unit test again. Mutant copies are built without coverage counters.
+
+On two cores `.ci/run` takes far longer than the 100 minutes that CI allows
+it there. Release 1.0's tree took 2 h 32 min on two cores (`taskset -c 6,7`,
+a clean clone, an empty HOME): 6,123 s for the first call and 2,987 s for
+the mutants, with 253 minutes of processor time. The first 17 minutes
+shared those two cores with other jobs. This tree has not been run on two
+cores (see known issues). The coverage build compiles the model at `-O1`
+and its start-up code at `-O0`, split into up to 64 files.
 
 | Target | What it does |
 |---|---|
@@ -164,19 +169,19 @@ Software uses `sw/da_isp_regs.h`.
 | First frame after the next clean start | bit exact | bit exact in every recovery, watchdog and bus-timeout test, CRCs and result frame included | `make test` (`recovery_*`, `bus_timeout_*`, `watchdog_*`, `corner_abort_no_history`) |
 | Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.034 % | `make test` (`accuracy_*`) |
 | Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % from 1 up across every exponent-0 segment edge | `make test` (`accuracy_*`, `sample_edges`, `sample_dark`) |
-| 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`accuracy_*`) |
-| The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 76.9, V 77.1 dB | `make test` (`temporal_accuracy`) |
+| 10-bit YUV output PSNR per plane | at least 48 dB | 70.25 dB or more | `make test` (`accuracy_*`) |
+| The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 77.5, V 77.9 dB | `make test` (`temporal_accuracy`) |
 | The same with local tone mapping on, gains at both limits | at least 48 dB | 69.0 dB or more | `make test` (`tone_ltm_psnr`) |
 | Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.13 %, U 0.016 %, V 0.012 %; seeds 1 to 10 by hand: Y 0.051 % to 0.11 %, U 0.0064 % to 0.015 %, V 0.0058 % to 0.011 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.020 %, U 0.0019 %, V 0.0027 %; seeds 1 to 10: Y 0.0085 % to 0.035 % | `make test` (`resilience_all_units_1pct`) |
 | The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.051 / 0.017 %, U 0.0095 / 0.0031 %, V 0.0085 / 0.0039 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
-| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %; ten seeds: Y 0.073 % to 0.13 % / 0.015 % to 0.042 %, U and V 0.0032 % to 0.0059 % / 0.00039 % to 0.0025 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
+| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.00088 %, V 0.0022 / 0.0015 %; ten seeds: Y 0.073 % to 0.13 % / 0.015 % to 0.042 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
-| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,110 lines, 99.5 % of 1,757 branches, after 9 listed exclusions | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,190 lines, 99.5 % of 1,776 branches, after 9 listed exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 points hit | `make coverage` |
-| Proofs | complete or with a stated depth | 22 tasks pass, 17 complete and 5 bounded (depths 11 to 24) | `make formal` |
-| Mutants | every row killed, proved or waived | 48 rows: 45 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Proofs | complete or with a stated depth | 22 tasks pass, 16 complete and 6 bounded (depths 11 to 24) | `make formal` |
+| Mutants | every row killed, proved or waived | 56 rows: 52 killed, 2 proved equivalent, 2 waived | `make mutants` (44 rows in the stopped run of Build and test, the other 12 run on their own) |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 88 ps to spare, 589,287 cells, 126,531 registers, worst path in the demosaic line store's concealment | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
@@ -259,7 +264,9 @@ the 26-bit words took four.
 - The reference base and stride registers ignore their low 8 bits, so
   software that programs a base or stride that is not a multiple of 256 gets
   the address rounded down rather than an error.
-- Five proofs are bounded (`dv/formal/README.rst`). At depth 11,
+- Six proofs are bounded (`dv/formal/README.rst`): `align_pool` at depth
+  14, `out_axi_beats` 11, `out_axi_frames` 13, `out_axi_limits` 24,
+  `ref_read_limits` 24 and `ref_read_tiles` 14. At depth 11,
   `out_axi_beats` sees only bursts cut short, not a full 16-beat burst. The
   elastic-buffer proof takes one codeword pair and no flips, the reference
   read proof frames of at most 64 x 8 pixels, the bus-watcher proof limits of
@@ -307,8 +314,13 @@ the 26-bit words took four.
 - The gate-level frame test is a variant of `frame_64x16_rggb` checked at
   the ports only, because the bench's taps and bound checkers need RTL nets
   that the flat netlist lacks. It ran at one seed.
-- The two-core time of `.ci/run` has not been measured (see Build and test).
-  Its processor time puts it at 78 minutes or more, against 100.
+- `.ci/run` does not fit the 100 minutes that a two-core CI machine allows
+  it. Release 1.0's tree took 2 h 32 min on two cores (Build and test), and
+  this tree adds 6 top-level tests and 8 mutant rows. The mutant step no
+  longer runs the unit tests a second time and builds its copies without
+  counters, but this tree was not run on two cores, and the test stage alone
+  took about 100 minutes there. The mutant step and the instrumented test
+  stage both need a large cut before CI moves to a two-core machine.
 
 ## Repository
 

@@ -329,6 +329,71 @@ locked from the commit request until the frame that took it has passed the
 last unit, and an abort unlocks it only if the request was already taken. At
 most two frames are in flight, because a third would need a third context.
 
+Two cameras
+-----------
+
+Two cameras can share the pipeline one whole frame at a time. The receiver
+merges them frame by frame, so frames arrive in any camera order, and the
+camera index on ``s_axis_tuser[3]`` names the camera of each frame. The data
+path, line stores, tile cache, pool and DMAs do not change. What a frame
+inherits from an earlier frame (reference frame, no-history, zone gains,
+results) comes from the previous accepted frame of its own camera.
+
+Each camera has its own shadow set, active set, commit request, busy status
+and two banks of every table. The two pipeline contexts stay, and hold the
+settings of the at most two frames in flight, whatever their cameras. At an
+accepted frame start of camera c the register file fills the next context
+from c's shadow set if c has a commit pending, or from c's active set if not.
+Flop tables are held as four banks, bank 2 * camera + b, and the units index
+them with ``table_bank(stamp, table)``. The LSC RAMs and the statistics
+result RAMs hold the four banks in the same order.
+
+The interfaces between units change as follows. Everything else stays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Change
+   * - ``stamp_t``
+     - every beat's stamp
+     - gains ``camera``, ``ref_read`` and ``ref_write``
+   * - ``ctrl_align_stamp``
+     - ctrl to aligner
+     - ``stamp_t [CAMERAS-1:0]``, the stamp that an accepted start of each
+       camera takes; the aligner keeps the entry of its start beat's camera
+   * - ``align_ctrl_frame_camera``
+     - aligner to ctrl
+     - new, the camera index of the start beat, valid with
+       ``align_ctrl_frame_start``
+   * - ``regs_merge_ghost``, ``regs_sdn_lut``, ``regs_tone_lut``,
+       ``regs_tnr_noise``
+     - regs to units
+     - ``[TABLE_BANKS-1:0]``, indexed by ``table_bank``
+   * - ``ctrl_lsc_bank_in_use``
+     - ctrl to front end
+     - ``[TABLE_BANKS-1:0]``
+   * - ``regs_lsc_req``, ``regs_stats_req``
+     - regs to front end, statistics
+     - ``table_req_t`` gains ``camera``, the window's camera; the LSC bank
+       is 2 * camera + bank
+   * - ``fault_t``
+     - every fault source to regs
+     - gains ``camera``, set by the aligner and the LSC table; the error log
+       takes the oldest frame's camera for every other source
+   * - ``stats_tone_camera``
+     - statistics to tone
+     - new, the camera of the frame whose gains are on
+       ``stats_tone_gain_*`` and ``stats_tone_built``
+
+The reference DMA keeps a write-error flag per camera and takes its buffers
+from ``stamp.ref_read`` and ``stamp.ref_write``. The statistics unit keeps
+the visible result bank of each camera, and the tone unit a next grid per
+camera. The register file keeps per camera ``RESULT_FRAME``, the CRCs and
+``results_valid``, and the sequencer keeps per camera the commit request,
+busy, the buffer select and the no-history flag.
+
 Faults and abort
 ----------------
 

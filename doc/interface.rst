@@ -5,6 +5,9 @@ Darmstadt-ISP takes three line-interleaved RAW exposures on an AXI4-Stream
 port and writes 10-bit YUV 4:2:0 frames to DRAM through an AXI4 write master.
 A second AXI4 master reads and writes the temporal reference frame. Software
 programs the block through APB4 and is told of faults by one level interrupt.
+Two cameras can share the block one whole frame at a time. Each frame names
+its camera on the input stream and runs on that camera's settings, tables,
+reference frames and zone gains, with no software action between frames.
 
 This document is what a verifier needs. It covers the ports, the word and
 beat formats, the register map, the commit, abort and reset rules, and the
@@ -59,8 +62,9 @@ Ports
        are ignored
    * - ``s_axis_tuser``
      - in
-     - 3
-     - [0] frame start, [2:1] exposure index (0 longest, 2 shortest)
+     - 4
+     - [0] frame start, [2:1] exposure index (0 longest, 2 shortest),
+       [3] camera index
    * - ``s_axis_tlast``
      - in
      - 1
@@ -93,8 +97,8 @@ Ports
        ``rready``
    * - ``apb_paddr``
      - in
-     - 16
-     - byte address, bits [1:0] ignored
+     - 17
+     - byte address, bits [1:0] ignored, bit 16 the camera window
    * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
      - in
      - 1
@@ -137,6 +141,11 @@ The frame-start flag is set on the first beat of exposure 0 line 0 and on no
 other beat. Every line of the frame precedes the next frame start. Beats may
 have gaps of any length, and ``tvalid`` need not stay high within a line.
 
+The camera index of the frame-start beat names the frame's camera (0 or 1),
+and every other beat of the frame carries the same index. Frames of the two
+cameras arrive in any order (A B A B, A A B, B first after reset, ...). With
+one camera the index is always 0.
+
 The aligner holds the settings of the frame being received, which are those
 of the context that its frame start filled (see Configuration). It checks
 every beat and raises a fatal stream fault as soon as a beat breaks a rule:
@@ -155,6 +164,10 @@ every beat and raises a fatal stream fault as soon as a beat breaks a rule:
    * - ``EXPOSURE_INDEX``
      - a beat with exposure index 3, or a beat whose exposure index differs
        from the first beat of its line
+   * - ``CAMERA_INDEX``
+     - a beat of a frame whose camera index differs from that of the
+       frame's frame-start beat; a beat that also breaks another rule raises
+       only the other fault
    * - ``FRAME_START``
      - a frame-start flag on any beat other than the first beat of
        exposure 0 line 0 of a new frame, or a beat without the flag where a
@@ -169,7 +182,8 @@ every beat and raises a fatal stream fault as soon as a beat breaks a rule:
        readout is running or ready to start
 
 The fault records the exposure and line number that the aligner expected at
-that beat. ``irq`` rises within 8 cycles of the faulting beat when the cause
+that beat, and the camera of the frame being received (of the beat itself
+when no frame is being received). ``irq`` rises within 8 cycles of the faulting beat when the cause
 is enabled. A frame-start beat that raises a fault is not accepted and takes
 no commit.
 
@@ -216,7 +230,7 @@ order, that is the bytes of rows 0, 1, ... of the plane with the bytes of a
 row in address order and the bytes between rows left out. The CRC is the one
 of IEEE 802.3 (polynomial 0x04C11DB7, reflected input and output, initial
 value 0xFFFFFFFF, final XOR 0xFFFFFFFF). At a frame-done event ``CRC_Y`` and
-``CRC_UV`` take the two CRCs of that frame. They are computed from the samples
+``CRC_UV`` of the frame's camera take the two CRCs of that frame. They are computed from the samples
 the writers pack, so a beat sent with ``wstrb`` zero after an uncorrectable
 burst-buffer word does not change them, and such a frame is aborted anyway.
 
@@ -227,24 +241,31 @@ The temporal denoiser blends each frame with the reference frame that the
 previous frame left in DRAM, and writes a new one. The arithmetic is in the
 temporal denoiser chapter. Here we give what is seen on ``m_ref``.
 
-A reference frame holds one reference word per pixel. Pixel (x, y) of
-buffer b sits at the 4-byte little-endian word at
+A reference frame holds one reference word per pixel. Each camera has two
+reference buffers, given by its own ``REF_BASE_0``, ``REF_BASE_1`` and
+``REF_STRIDE`` (the frame's context holds them). Pixel (x, y) of buffer b
+sits at the 4-byte little-endian word at
 ``REF_BASE_b + y * REF_STRIDE + 4 * x``. A 128-bit beat therefore holds
 pixels x to x + 3, pixel x in bits [31:0]. ``REF_BASE_0``, ``REF_BASE_1``
 and ``REF_STRIDE`` are multiples of 256, because their bits [7:0] are
 read-only zero. The stride must be at least 4 * width. Bytes between the end
 of a row and the next row are never written or read.
 
-A frame writes the buffer named by its context index (``stamp.ctx``) and
-reads the other one, which the previous accepted frame wrote. Both alternate
-at every accepted frame start, starting with 0 after reset.
+Each camera keeps a buffer select, 0 after reset. An accepted frame start
+of camera c is stamped with ``ref_write`` equal to c's select and
+``ref_read`` its inverse, so the frame reads the buffer that c's previous
+accepted frame wrote, and c's select then toggles. The first accepted frame
+of each camera after reset writes buffer 0. The reference DMA takes the
+buffers from the stamp alone, never from the context index. An abort does not
+reset the selects. With one camera the select equals the context index, as in
+a single-camera stream.
 
 A frame uses the reference (reads it) when all of these hold:
 
 * ``TNR_CTRL.enable`` is set in its context,
 * its stamp has ``no_history`` clear,
-* none of the previous accepted frame's reference writes had an error
-  response.
+* none of the reference writes of its camera's previous accepted frame had
+  an error response.
 
 A frame that does not use the reference issues no read. A frame with
 ``TNR_CTRL.enable`` set writes its whole reference frame, whether or not it
@@ -252,9 +273,9 @@ used one. A frame with ``TNR_CTRL.enable`` clear neither reads nor writes.
 
 Reads are bursts of 4 beats (one tile of 16 pixels, 64 bytes, aligned to
 64 bytes). At most 16 read bursts are outstanding. The reads of a frame
-start when that frame has been accepted and every reference write of the
-previous frame has its B response, so a read never overtakes a write to the
-same buffer. The order of the reads is free, but no tile of a frame is read
+start when that frame has been accepted and every reference write of every
+earlier accepted frame, of either camera, has its B response, so a read
+never overtakes a write to the same buffer. The order of the reads is free, but no tile of a frame is read
 twice.
 
 Writes are bursts of at most 16 beats (256 bytes) that never cross a
@@ -272,8 +293,8 @@ An ``rresp`` of SLVERR or DECERR on any beat of a read burst makes its tile
 fall back (see the temporal denoiser chapter). It is counted in
 ``CNT_REF_READ_ERROR`` and sets the non-fatal cause ``REF_READ``. A
 ``bresp`` of SLVERR or DECERR is counted in ``CNT_REF_WRITE_ERROR`` and sets
-the non-fatal cause ``REF_WRITE``, and the next frame does not use the
-reference. Neither aborts a frame.
+the non-fatal cause ``REF_WRITE``, and the next frame of the same camera does
+not use the reference. A frame of the other camera is not affected. Neither aborts a frame.
 
 Bus timeouts
 ------------
@@ -639,41 +660,57 @@ or not the two bits are adjacent.
 Configuration
 -------------
 
-Software writes a shadow set of scalar registers and the shadow banks of the
-tables, then writes ``CTRL.commit``. The request is taken by the next
-accepted frame start whose beat is transferred in the cycle in which the
-commit write completes or later. ``CTRL.commit`` reads 0 from a few cycles
-after the taking start.
+Each camera c has its own shadow set of scalar registers, its own active
+set, two banks of every table, its own commit request and its own busy
+status. All of them sit in camera c's register window (see Register map).
+Software writes c's shadow set and the shadow banks of c's tables, then
+writes ``CTRL.commit`` in c's window. The request is taken by the next
+accepted frame start of camera c whose beat is transferred in the cycle in
+which the commit write completes or later. A frame start of the other camera
+never takes it. ``CTRL.commit`` reads 0 from a few cycles after the taking
+start.
 
-The settings used by the pipeline are held in two contexts. Every accepted
-frame start alternates the context index, starting with context 0 after
-reset, and fills that context: from the shadow set if a commit is pending
-(which takes the request), or as a copy of the previous frame's context if
-not. Both contexts hold the reset values after reset, so frames that start
-before the first commit run on the reset values.
+The settings used by the pipeline are held in two contexts, which hold the
+settings of the at most two frames in flight, of one camera or of both. Every
+accepted frame start alternates the context index, starting with context 0
+after reset, and fills that context: from the shadow set of its camera c if c
+has a commit pending (which takes the request and makes that shadow set c's
+active set), or from c's active set if not. Both active sets and both
+contexts hold the reset values after reset, so frames that start before
+their camera's first commit run on the reset values.
 
-Every table has two banks, and bank 0 is active after reset. Software writes
-and reads the shadow bank, which is the one not active in the newest
-context. A commit switches the active bank of exactly those tables that were
-written since the previous commit. A table that is written must be written
-whole, because the shadow bank keeps whatever it held before.
+Every table of camera c has two banks, and bank 0 is c's active bank after
+reset. Software writes and reads c's shadow bank of a table, which is the
+bank that is not c's active bank. A commit of c switches c's active bank of
+exactly those of c's tables that were written since c's previous commit. A
+table that is written must be written whole, because the shadow bank keeps
+whatever it held before. Physically a table has four banks, bank
+2 * camera + b.
 
-The frame-start beat carries a stamp: the low 4 bits of the frame number,
-the context index, every table's active bank and the no-history flag. Units
-take their settings from the stamp alone.
+The frame-start beat carries a stamp: the frame's camera, the low 4 bits of
+the frame number, the context index, the camera's active bank of every
+table, the camera's reference read and write buffer selects (see Reference
+frames) and the no-history flag. Units take their settings, tables and
+buffers from the stamp alone.
 
-``STATUS.busy`` is set by a commit request and stays set until the frame
-that took the request has passed the last unit (its first output row has
-been handed to the output writer) or, if that frame was aborted, until the
-abort has completed. An abort does not clear busy while the request is still
-pending. While busy is set, writes to the shadow set and to the table
-windows are refused with ``pslverr`` and change nothing.
+``STATUS.busy`` of camera c is set by c's commit request and stays set until
+the frame that took the request has passed the last unit (its first output
+row has been handed to the output writer) or, if that frame was aborted,
+until the abort has completed. An abort does not clear busy while the
+request is still pending. While c's busy is set, writes to c's shadow set
+and to c's table windows are refused with ``pslverr`` and change nothing.
+The other camera's window is not affected, so software can prepare one
+camera while the other streams.
 
-The no-history flag is set in the stamp of the first accepted frame after
-reset, after ``CTRL.enable`` is set, and after an abort completes, and of a
-frame whose commit changed ``FRAME_SIZE``, ``TNR_CTRL.enable``,
-``REF_BASE_0``, ``REF_BASE_1`` or ``REF_STRIDE``. Such a frame does not use
-the reference frame, because no previous frame wrote one that fits it.
+The no-history flag is set in the stamp of a frame of camera c when it is
+c's first accepted frame after reset, after ``CTRL.enable`` is set or after
+an abort completes, and when its commit changed c's ``FRAME_SIZE``,
+``TNR_CTRL.enable``, ``REF_BASE_0``, ``REF_BASE_1`` or ``REF_STRIDE``
+(compared with c's active set). Such a frame does not use the reference
+frame, because no earlier frame of c wrote one that fits it. A frame whose
+camera's previous frame had a reference write error does not use the
+reference either, although its stamp does not say so (see Reference
+frames).
 
 Frames in flight
 ----------------
@@ -686,7 +723,7 @@ until one of them ends.
 Faults, abort and restart
 -------------------------
 
-Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 11 are fatal.
+Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 12 are fatal.
 
 .. list-table::
    :header-rows: 1
@@ -704,55 +741,59 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 11 are fatal.
      - ``EXPOSURE_INDEX``
      - aligner
    * - 3
-     - ``FRAME_START``
+     - ``CAMERA_INDEX``
      - aligner
    * - 4
-     - ``BEAT_GAP``
+     - ``FRAME_START``
      - aligner
    * - 5
-     - ``POOL_OVERFLOW``
+     - ``BEAT_GAP``
      - aligner
    * - 6
+     - ``POOL_OVERFLOW``
+     - aligner
+   * - 7
      - ``OUT_WRITE``
      - output writer, SLVERR or DECERR response
-   * - 7
+   * - 8
      - ``TABLE_FATAL``
      - uncorrectable table word in a bank that a frame in flight uses
-   * - 8
+   * - 9
      - ``BUFFER_UNCORRECTABLE``
      - an uncorrectable word in a unit's elastic buffer or an output burst
        buffer
-   * - 9
+   * - 10
      - ``WATCHDOG``
      - a frame in flight for ``WATCHDOG`` cycles without its frame-done
-   * - 10
+   * - 11
      - ``BUS_TIMEOUT``
      - a timer of either master reached ``BUS_TIMEOUT`` (see Bus timeouts)
-   * - 11
+   * - 12
      - ``BUS_HANG``
      - an abort ran for ``ABORT_LIMIT`` cycles without completing
-   * - 12
+   * - 13
      - ``PIXEL_CORRECTED``
      - any corrected pixel event (pool, window, line stores, chroma row,
        elastic buffers, burst buffers, reference words)
-   * - 13
+   * - 14
      - ``PIXEL_LOST``
      - any uncorrectable, concealed or invalid pixel event
-   * - 14
+   * - 15
      - ``TABLE_CORRECTED``
      - the scrubber corrected a table word
-   * - 15
+   * - 16
      - ``TABLE_UNUSED_BANK``
      - uncorrectable table word in a bank that no frame in flight uses
-   * - 16
+   * - 17
      - ``REF_READ``
      - reference read burst with an SLVERR or DECERR beat
-   * - 17
+   * - 18
      - ``REF_WRITE``
      - reference write burst with an SLVERR or DECERR response
 
-Bits 18 to 31 are reserved and read as zero. Causes 12 to 17 are not
-fatal.
+Bits 19 to 31 are reserved and read as zero. Causes 13 to 18 are not
+fatal. The fatal causes are contiguous from bit 0, and ``IRQ_ENABLE``
+enables all of them after reset.
 
 A fatal fault while no abort runs starts an abort:
 
@@ -775,8 +816,12 @@ error response collected during an abort sets ``OUT_WRITE`` (or
 again during that abort takes effect when the abort completes. ``STATUS.idle``
 is set when no frame is in flight and no abort runs.
 
-The first fatal fault after ``ERR_STATUS[11:0]`` was last all clear is logged
-in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_FRAME`` is the number
+The first fatal fault after ``ERR_STATUS[12:0]`` was last all clear is logged
+in ``ERR_CAUSE``, ``ERR_FRAME`` and ``ERR_LINE``. ``ERR_CAUSE.camera`` is the
+camera of the faulting frame: for a stream fault the camera of the frame
+being received (of the beat when no frame is being received), for a table
+fault the camera whose bank holds the word, and for every other cause the
+camera of the oldest frame in flight, or 0 when no frame is in flight. ``ERR_FRAME`` is the number
 of frame starts accepted since reset at the time of the fault. For a table
 fault ``ERR_LINE`` holds the table entry and the exposure field is zero. For
 a buffer fault both are zero, because a buffer word carries no line number.
@@ -821,6 +866,14 @@ Register map
 Every register is 32 bits. An access to an address not listed here reads
 zero, ignores writes, and completes without error.
 
+The 17-bit address holds two windows of 64 KB. Camera c's window starts at
+c * 0x10000, and every offset below is within a window. The registers marked
+"per camera" in the tables below, the shadow set, the table windows and the
+statistics windows exist once in each window and belong to that window's
+camera. Every other register is global and exists in camera 0's window only.
+Its offset in camera 1's window is unlisted. With one camera, software uses
+camera 0's window alone, as before.
+
 Control and status
 ~~~~~~~~~~~~~~~~~~
 
@@ -835,25 +888,28 @@ Control and status
    * - 0x0000
      - ``ID``
      - RO
-     - 0xDA150001
+     - 0xDA150002
      - block identifier and revision
    * - 0x0004
      - ``CTRL``
      - RW
      - 0
-     - [0] ``enable``; [1] ``commit``, write 1 to request, reads 1 while the
-       request is pending
+     - [0] ``enable`` (global, camera 0's window only, reads 0 in camera 1's
+       window); [1] ``commit`` of the window's camera, write 1 to request,
+       reads 1 while the request is pending
    * - 0x0008
      - ``STATUS``
      - RO
      - 0x1
-     - [0] ``idle``; [1] ``busy``; [2] ``init_done``; [3] ``aborting``;
-       [5:4] frames in flight; [6] ``bus_hang``; [7] ``results_valid``, a
-       frame has completed since reset
+     - global fields, in camera 0's window only (read 0 in camera 1's):
+       [0] ``idle``; [2] ``init_done``; [3] ``aborting``; [5:4] frames in
+       flight; [6] ``bus_hang``. Per camera: [1] ``busy``; [7]
+       ``results_valid``, a frame of the window's camera has completed
+       since reset
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
-     - 0x0FFF
+     - 0x1FFF
      - one bit per cause
    * - 0x0010
      - ``ERR_STATUS``
@@ -864,7 +920,7 @@ Control and status
      - ``ERR_CAUSE``
      - RO
      - 0
-     - [3:0] cause, [9:8] exposure, [31] valid
+     - [3:0] cause, [9:8] exposure, [16] camera, [31] valid
    * - 0x0018
      - ``ERR_FRAME``
      - RO
@@ -894,19 +950,19 @@ Control and status
      - ``RESULT_FRAME``
      - RO
      - 0
-     - frame number of the last completed frame
+     - per camera: frame number of the camera's last completed frame
    * - 0x0030
      - ``CRC_Y``
      - RO
      - 0
-     - Y plane CRC-32 of the last completed frame
+     - per camera: Y plane CRC-32 of the camera's last completed frame
    * - 0x0034
      - ``CRC_UV``
      - RO
      - 0
-     - UV plane CRC-32 of the last completed frame
+     - per camera: UV plane CRC-32 of the camera's last completed frame
 
-Clearing the last set bit of ``ERR_STATUS[11:0]`` clears ``ERR_CAUSE.valid``
+Clearing the last set bit of ``ERR_STATUS[12:0]`` clears ``ERR_CAUSE.valid``
 and rearms the first-fault log. ``WATCHDOG``, ``ABORT_LIMIT`` and
 ``BUS_TIMEOUT`` are not part of the shadow set. They act from the cycle after
 the write and are never refused. The reset value of ``WATCHDOG`` is
@@ -914,10 +970,11 @@ the write and are never refused. The reset value of ``WATCHDOG`` is
 at 30 frames per second.
 
 ``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV``, ``STATUS.results_valid`` and the
-statistics windows change together, at the edge that ends the cycle of a
-frame-done event. ``RESULT_FRAME`` is the number of frame starts accepted
-before that frame's start, as in ``ERR_FRAME``. An aborted frame changes none
-of them.
+statistics windows of the frame's camera change together, at the edge that
+ends the cycle of a frame-done event. Those of the other camera do not
+change. ``RESULT_FRAME`` is the number of frame starts accepted before that
+frame's start, counted over both cameras, as in ``ERR_FRAME``. An aborted
+frame changes none of them.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1022,7 +1079,8 @@ increment.
 Shadow set
 ~~~~~~~~~~
 
-Word i sits at 0x0100 + 4i. Reads return the shadow value. Unlisted bits are
+Each camera has its own shadow set in its own window. Word i sits at
+0x0100 + 4i. Reads return the shadow value. Unlisted bits are
 reserved, read as zero and must be written as zero.
 
 .. list-table::
@@ -1162,8 +1220,9 @@ reserved, read as zero and must be written as zero.
 Table windows
 ~~~~~~~~~~~~~
 
-Entry i of a table sits at its base + 4i, in the low bits of the word.
-Accesses reach the shadow bank. A table access before ``STATUS.init_done``
+Each camera has its own tables in its own window. Entry i of a table sits at
+its base + 4i, in the low bits of the word. Accesses reach the window's
+camera's shadow bank. A table access before ``STATUS.init_done``
 waits with ``pready`` low.
 
 .. list-table::
@@ -1204,8 +1263,9 @@ waits with ``pready`` low.
 Statistics windows
 ~~~~~~~~~~~~~~~~~~
 
-The statistics of the last completed frame are read through two read-only
-windows. They are written by no APB access (a write completes without error
+The statistics of the last completed frame of a camera are read through two
+read-only windows in that camera's window. Each camera has its own two result
+banks. They are written by no APB access (a write completes without error
 and changes nothing) and are not part of the shadow banks, so busy does not
 refuse their reads.
 
@@ -1227,8 +1287,8 @@ refuse their reads.
        2 ``BSUM``, 3 ``AWB_COUNT`` [16:0], 4 ``YSUM``, 5 ``PIXELS`` [16:0],
        6 ``GAIN`` [11:0]; word 7 reads zero
 
-The values are defined in the statistics chapter. Both windows read zero until
-the first frame completes after reset. A read waits with ``pready`` low until
+The values are defined in the statistics chapter. Both windows of camera c
+read zero until c's first frame completes after reset. A read waits with ``pready`` low until
 the word has been read from the result RAM. It returns the results that were
 visible in its setup cycle, so a frame-done event during the wait does not
 mix two frames into one word. A single error in either codeword of a stored
@@ -1246,13 +1306,17 @@ arithmetic is in the statistics chapter. At the frame's end of frame the
 statistics unit stores them, which can take up to about 300 cycles, and
 holds the tone unit's input meanwhile. A frame's statistics are stored only
 once the frame before it has ended. They become visible to software at the
-frame's frame-done event, and an aborted frame's statistics are discarded.
+frame's frame-done event, in the windows of the frame's camera, and an
+aborted frame's statistics are discarded.
 
-The zone gains of frame N come from frame N - 1 and are unity (1.0) for the
-first frame after reset, after ``CTRL.enable`` is set and after an abort, for
-a frame whose ``FRAME_SIZE`` or ``TONE_GRID`` differs from the frame before
-it, and for a frame with ``TONE_CTRL[1]`` clear. The tone chapter gives the
-exact rule.
+Each camera has its own grid of zone gains. The zone gains of a frame of
+camera c come from c's previous accepted frame, never from a frame of the
+other camera in between. They are unity (1.0) for c's first frame after
+reset, after ``CTRL.enable`` is set and after an abort, for a frame whose
+``FRAME_SIZE`` or ``TONE_GRID`` differs from c's previous frame, for a frame
+whose camera's previous frame did not reach the end of its statistics, and
+for a frame with ``TONE_CTRL[1]`` clear. The tone chapter gives the exact
+rule.
 
 Where requests meet
 -------------------
@@ -1290,8 +1354,9 @@ Where requests meet
    * - reference reads of frame N + 1 while writes of frame N are
        outstanding
      - the reads wait until every write of frame N has its B response
-   * - reference write error of frame N and reads of frame N + 1
-     - frame N + 1 does not use the reference, whether or not it has
+   * - reference write error of frame N and reads of the next frame of
+       the same camera
+     - that frame does not use the reference, whether or not it has
        started
    * - ``REF_READ`` or ``REF_WRITE`` during an abort
      - cause bit and counter set, no other effect
@@ -1313,6 +1378,35 @@ Where requests meet
    * - first beat of a frame at the tone unit while the statistics of the
        frame before are being stored
      - held until they are stored and its zone gains are built
+   * - commit write of camera c completing in the cycle of an accepted
+       frame-start beat of the other camera
+     - that start does not take it; c's request stays pending for c's next
+       accepted start
+   * - commit written to both windows, back to back
+     - two requests, each taken by the next accepted start of its own
+       camera; each camera's busy is set from its own write
+   * - commit of camera c while a frame of c is in flight
+     - pending until c's next accepted start; the frame in flight keeps its
+       context, and c's shadow set and tables are refused from the write on
+   * - shadow or table write to camera c's window while a frame of the
+       other camera streams, or while the other camera is busy
+     - performed (refused only while c itself is busy)
+   * - statistics, ``RESULT_FRAME`` or CRC read of camera c at the
+       frame-done event of a frame of the other camera
+     - c's values, unchanged by that event
+   * - beat whose camera index differs from its frame's
+     - fatal ``CAMERA_INDEX`` at that beat, logged with the frame's camera;
+       the abort ends every frame in flight of both cameras
+   * - abort with frames of both cameras in flight
+     - every frame in flight ends with frame-abort, in order; both cameras'
+       next frames have no history and unity zone gains; pending commits of
+       either camera survive, taken requests end busy
+   * - reference write error of a frame of camera c
+     - c's next accepted frame does not use the reference; the other
+       camera's frames are not affected
+   * - frame of camera c after frames of the other camera only
+     - reads the buffer that c's previous accepted frame wrote, with c's
+       previous frame's zone gains
 
 Unit chapters
 -------------

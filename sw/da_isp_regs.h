@@ -17,7 +17,16 @@
 #define DA_ISP_CRC_Y                  0x0030u
 #define DA_ISP_CRC_UV                 0x0034u
 
-#define DA_ISP_ID_VALUE               0xDA150001u
+#define DA_ISP_ID_VALUE               0xDA150002u
+
+/* CAMERA WINDOWS
+ * Camera c's commit, busy, results, shadow set, tables and statistics sit at
+ * DA_ISP_CAMERA(c) plus the offsets below. Global registers exist in camera 0's
+ * window only. */
+#define DA_ISP_CAMERAS                2u
+#define DA_ISP_CAMERA_WINDOW          0x10000u
+#define DA_ISP_CAMERA(c)              (DA_ISP_CAMERA_WINDOW * (c))
+#define DA_ISP_APB_ADDR_BITS          17u
 
 /* Field masks are given in place, not shifted. */
 #define DA_ISP_CTRL_ENABLE_SHIFT      0u
@@ -59,6 +68,8 @@
 #define DA_ISP_ERR_CAUSE_CAUSE_MASK     0x0000000Fu
 #define DA_ISP_ERR_CAUSE_EXPOSURE_SHIFT 8u
 #define DA_ISP_ERR_CAUSE_EXPOSURE_MASK  0x00000300u
+#define DA_ISP_ERR_CAUSE_CAMERA_SHIFT   16u
+#define DA_ISP_ERR_CAUSE_CAMERA_MASK    0x00010000u
 #define DA_ISP_ERR_CAUSE_VALID_SHIFT    31u
 #define DA_ISP_ERR_CAUSE_VALID_MASK     0x80000000u
 #define DA_ISP_ERR_LINE_LINE_SHIFT      0u
@@ -68,24 +79,25 @@
 #define DA_ISP_CAUSE_LINE_LENGTH       0u
 #define DA_ISP_CAUSE_LINE_ORDER        1u
 #define DA_ISP_CAUSE_EXPOSURE_INDEX    2u
-#define DA_ISP_CAUSE_FRAME_START       3u
-#define DA_ISP_CAUSE_BEAT_GAP          4u
-#define DA_ISP_CAUSE_POOL_OVERFLOW     5u
-#define DA_ISP_CAUSE_OUT_WRITE         6u
-#define DA_ISP_CAUSE_TABLE_FATAL       7u
-#define DA_ISP_CAUSE_BUFFER_UNCORRECTABLE 8u
-#define DA_ISP_CAUSE_WATCHDOG          9u
-#define DA_ISP_CAUSE_BUS_TIMEOUT       10u
-#define DA_ISP_CAUSE_BUS_HANG          11u
-#define DA_ISP_CAUSE_PIXEL_CORRECTED   12u
-#define DA_ISP_CAUSE_PIXEL_LOST        13u
-#define DA_ISP_CAUSE_TABLE_CORRECTED   14u
-#define DA_ISP_CAUSE_TABLE_UNUSED_BANK 15u
-#define DA_ISP_CAUSE_REF_READ          16u
-#define DA_ISP_CAUSE_REF_WRITE         17u
+#define DA_ISP_CAUSE_CAMERA_INDEX      3u
+#define DA_ISP_CAUSE_FRAME_START       4u
+#define DA_ISP_CAUSE_BEAT_GAP          5u
+#define DA_ISP_CAUSE_POOL_OVERFLOW     6u
+#define DA_ISP_CAUSE_OUT_WRITE         7u
+#define DA_ISP_CAUSE_TABLE_FATAL       8u
+#define DA_ISP_CAUSE_BUFFER_UNCORRECTABLE 9u
+#define DA_ISP_CAUSE_WATCHDOG          10u
+#define DA_ISP_CAUSE_BUS_TIMEOUT       11u
+#define DA_ISP_CAUSE_BUS_HANG          12u
+#define DA_ISP_CAUSE_PIXEL_CORRECTED   13u
+#define DA_ISP_CAUSE_PIXEL_LOST        14u
+#define DA_ISP_CAUSE_TABLE_CORRECTED   15u
+#define DA_ISP_CAUSE_TABLE_UNUSED_BANK 16u
+#define DA_ISP_CAUSE_REF_READ          17u
+#define DA_ISP_CAUSE_REF_WRITE         18u
 
-#define DA_ISP_CAUSE_FATAL_MASK        0x00000FFFu
-#define DA_ISP_CAUSE_ALL_MASK          0x0003FFFFu
+#define DA_ISP_CAUSE_FATAL_MASK        0x00001FFFu
+#define DA_ISP_CAUSE_ALL_MASK          0x0007FFFFu
 
 /* EVENT COUNTERS */
 #define DA_ISP_CNT_FRAME_START          0x0040u

@@ -15,6 +15,8 @@ package da_pkg;
   localparam int unsigned EXP_IDX_W = 2;
   localparam int unsigned MAX_STAGGER = 16;
   localparam int unsigned STAGGER_W = 5;
+  localparam int unsigned CAMERAS = 2;
+  localparam int unsigned TUSER_W = 1 + EXP_IDX_W + 1;  // {camera, exposure, frame start}
 
   typedef logic [COL_W-1:0] col_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -176,12 +178,24 @@ package da_pkg;
   localparam int unsigned TABLES = 5;
   localparam int unsigned FRAME_TAG_W = 4;
 
+  // Every table has two banks per camera; physical bank 2 * camera + bank.
+  localparam int unsigned TABLE_BANKS = 2 * CAMERAS;
+
+  typedef logic [$clog2(TABLE_BANKS)-1:0] table_bank_t;
+
   typedef struct packed {
+    logic camera;                 // camera of the frame
     logic [FRAME_TAG_W-1:0] tag;  // accepted frame count, low bits
     logic ctx;                    // active scalar context
-    logic [TABLES-1:0] bank;      // active bank per table
+    logic [TABLES-1:0] bank;      // the camera's active bank per table
+    logic ref_read;               // reference buffer the frame reads
+    logic ref_write;              // reference buffer the frame writes
     logic no_history;             // temporal history unusable
   } stamp_t;
+
+  function automatic table_bank_t table_bank(input stamp_t stamp, input table_e table_id);
+    return table_bank_t'({stamp.camera, stamp.bank[table_id]});
+  endfunction
 
   typedef struct packed {
     logic sof;  // first beat of the frame, stamp valid
@@ -253,25 +267,27 @@ package da_pkg;
     CAUSE_LINE_LENGTH          = 5'd0,
     CAUSE_LINE_ORDER           = 5'd1,
     CAUSE_EXPOSURE_INDEX       = 5'd2,
-    CAUSE_FRAME_START          = 5'd3,
-    CAUSE_BEAT_GAP             = 5'd4,
-    CAUSE_POOL_OVERFLOW        = 5'd5,
-    CAUSE_OUT_WRITE            = 5'd6,
-    CAUSE_TABLE_FATAL          = 5'd7,
-    CAUSE_BUFFER_UNCORRECTABLE = 5'd8,
-    CAUSE_WATCHDOG             = 5'd9,
-    CAUSE_BUS_TIMEOUT          = 5'd10,
-    CAUSE_BUS_HANG             = 5'd11,
-    CAUSE_PIXEL_CORRECTED      = 5'd12,
-    CAUSE_PIXEL_LOST           = 5'd13,
-    CAUSE_TABLE_CORRECTED      = 5'd14,
-    CAUSE_TABLE_UNUSED_BANK    = 5'd15,
-    CAUSE_REF_READ             = 5'd16,
-    CAUSE_REF_WRITE            = 5'd17
+    CAUSE_CAMERA_INDEX         = 5'd3,
+    CAUSE_FRAME_START          = 5'd4,
+    CAUSE_BEAT_GAP             = 5'd5,
+    CAUSE_POOL_OVERFLOW        = 5'd6,
+    CAUSE_OUT_WRITE            = 5'd7,
+    CAUSE_TABLE_FATAL          = 5'd8,
+    CAUSE_BUFFER_UNCORRECTABLE = 5'd9,
+    CAUSE_WATCHDOG             = 5'd10,
+    CAUSE_BUS_TIMEOUT          = 5'd11,
+    CAUSE_BUS_HANG             = 5'd12,
+    CAUSE_PIXEL_CORRECTED      = 5'd13,
+    CAUSE_PIXEL_LOST           = 5'd14,
+    CAUSE_TABLE_CORRECTED      = 5'd15,
+    CAUSE_TABLE_UNUSED_BANK    = 5'd16,
+    CAUSE_REF_READ             = 5'd17,
+    CAUSE_REF_WRITE            = 5'd18
   } cause_e;
 
   localparam int unsigned CAUSES = 32;
-  localparam logic [CAUSES-1:0] FATAL_CAUSES = 32'h0000_0fff;
+  localparam int unsigned FATAL_CAUSE_COUNT = 13;
+  localparam logic [CAUSES-1:0] FATAL_CAUSES = 32'h0000_1fff;
 
   // Bus timeout faults name the master in the exposure field and the channel in the line field.
   localparam logic [EXP_IDX_W-1:0] MASTER_OUT = 2'd0;
@@ -292,6 +308,7 @@ package da_pkg;
   typedef struct packed {
     logic valid;
     cause_e cause;
+    logic camera;  // aligner and table faults only
     logic [EXP_IDX_W-1:0] exposure;
     row_t line;
   } fault_t;
@@ -369,6 +386,7 @@ package da_pkg;
   typedef struct packed {
     logic valid;
     logic write;
+    logic camera;  // APB window
     logic bank;
     logic [TABLE_ADDR_W-1:0] index;
     logic [31:0] wdata;

@@ -4,7 +4,9 @@ package da_regs_pkg;
   import da_pkg::*;
 
   // ADDRESS MAP
-  localparam int unsigned APB_ADDR_W = 16;
+  // Camera c's window sits at c * 0x10000; global registers sit in camera 0's window only.
+  localparam int unsigned APB_ADDR_W = 17;
+  localparam int unsigned WINDOW_ADDR_W = 16;
 
   typedef logic [APB_ADDR_W-1:0] apb_addr_t;
 
@@ -35,7 +37,7 @@ package da_regs_pkg;
   localparam logic [31:0] ABORT_LIMIT_RESET = 32'h0001_0000;
   localparam timeout_t BUS_TIMEOUT_RESET = timeout_t'(4096);
 
-  localparam logic [31:0] ID_VALUE = 32'hDA15_0001;
+  localparam logic [31:0] ID_VALUE = 32'hDA15_0002;
 
   // CONTROL AND STATUS FIELDS
   localparam int unsigned CTRL_ENABLE_BIT = 0;
@@ -52,9 +54,9 @@ package da_regs_pkg;
     logic idle;
   } status_reg_t;
 
-  // Causes 18 up do not exist, so their bits are never stored.
-  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h0003_FFFF;
-  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 32'h0000_0FFF;
+  // Causes 19 up do not exist, so their bits are never stored.
+  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h0007_FFFF;
+  localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 32'h0000_1FFF;
 
   // EVENT COUNTERS
   typedef enum int unsigned {

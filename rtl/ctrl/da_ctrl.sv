@@ -1,4 +1,4 @@
-// Frame sequencer, commit tracking, stamps and abort controller.
+// Frame sequencer, commit tracking per camera, stamps and abort controller.
 module da_ctrl
   import da_pkg::*;
 #(
@@ -8,51 +8,54 @@ module da_ctrl
     input logic rst_n,
 
     // REGISTER FILE
-    input  logic              regs_ctrl_enable_write,
-    input  logic              regs_ctrl_enable_data,
-    input  logic              regs_ctrl_commit,
-    input  logic [TABLES-1:0] regs_ctrl_written,
-    input  logic              regs_ctrl_history_change,
-    input  logic              regs_ctrl_fatal,
-    input  logic [      31:0] regs_ctrl_watchdog,
-    input  logic [      31:0] regs_ctrl_abort_limit,
-    output logic              ctrl_regs_enable,
-    output logic              ctrl_regs_pending,
-    output logic              ctrl_regs_busy,
-    output logic [       1:0] ctrl_regs_in_flight,
-    output logic              ctrl_regs_fill,
-    output logic              ctrl_regs_take,
-    output logic              ctrl_regs_ctx,
-    output logic [TABLES-1:0] ctrl_regs_bank,
-    output logic [      31:0] ctrl_regs_accepted,
-    output logic              ctrl_regs_start_event,
-    output logic              ctrl_regs_done_event,
-    output logic [      31:0] ctrl_regs_abort_events,
-    output logic              ctrl_regs_bus_hang,
-    output fault_t            ctrl_regs_watchdog_fault,
-    output fault_t            ctrl_regs_hang_fault,
-    output logic              ctrl_regs_results_valid,
-    output logic [      31:0] ctrl_regs_result_frame,
-    output plane_crc_t        ctrl_regs_crc,
+    input  logic                                regs_ctrl_enable_write,
+    input  logic                                regs_ctrl_enable_data,
+    input  logic       [CAMERAS-1:0]              regs_ctrl_commit,
+    input  logic       [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written,
+    input  logic       [CAMERAS-1:0]              regs_ctrl_history_change,
+    input  logic                                regs_ctrl_fatal,
+    input  logic       [     31:0]              regs_ctrl_watchdog,
+    input  logic       [     31:0]              regs_ctrl_abort_limit,
+    output logic                                ctrl_regs_enable,
+    output logic       [CAMERAS-1:0]              ctrl_regs_pending,
+    output logic       [CAMERAS-1:0]              ctrl_regs_busy,
+    output logic       [      1:0]              ctrl_regs_in_flight,
+    output logic                                ctrl_regs_fill,
+    output logic                                ctrl_regs_take,
+    output logic                                ctrl_regs_camera,
+    output logic                                ctrl_regs_ctx,
+    output logic       [CAMERAS-1:0][TABLES-1:0] ctrl_regs_bank,
+    output logic       [     31:0]              ctrl_regs_accepted,
+    output logic                                ctrl_regs_start_event,
+    output logic                                ctrl_regs_done_event,
+    output logic                                ctrl_regs_oldest_camera,
+    output logic       [     31:0]              ctrl_regs_abort_events,
+    output logic                                ctrl_regs_bus_hang,
+    output fault_t                              ctrl_regs_watchdog_fault,
+    output fault_t                              ctrl_regs_hang_fault,
+    output logic       [CAMERAS-1:0]              ctrl_regs_results_valid,
+    output logic       [CAMERAS-1:0][     31:0] ctrl_regs_result_frame,
+    output plane_crc_t [CAMERAS-1:0]              ctrl_regs_crc,
 
     // UNITS
-    input  logic               lsc_regs_init_done,
-    input  logic               align_ctrl_frame_start,
-    input  logic               align_ctrl_frame_accept,
-    input  logic               out_ctrl_sof_passed,
-    input  logic               out_ctrl_frame_done,
-    input  logic               ref_ctrl_frame_done,
-    input  logic               stats_ctrl_frame_done,
-    input  plane_crc_t         out_ctrl_crc,
-    input  logic   [UNITS-1:0] all_ctrl_idle,
-    output logic               ctrl_all_abort,
-    output logic               ctrl_align_enable,
-    output logic               ctrl_align_hold_start,
-    output stamp_t             ctrl_align_stamp,
-    output logic   [      1:0] ctrl_lsc_bank_in_use,
-    output logic               ctrl_ref_valid,
-    output stamp_t             ctrl_ref_stamp,
-    output logic               ctrl_stats_frame_done
+    input  logic                                 lsc_regs_init_done,
+    input  logic                                 align_ctrl_frame_start,
+    input  logic                                 align_ctrl_frame_accept,
+    input  logic                                 align_ctrl_frame_camera,
+    input  logic                                 out_ctrl_sof_passed,
+    input  logic                                 out_ctrl_frame_done,
+    input  logic                                 ref_ctrl_frame_done,
+    input  logic                                 stats_ctrl_frame_done,
+    input  plane_crc_t                           out_ctrl_crc,
+    input  logic       [      UNITS-1:0]         all_ctrl_idle,
+    output logic                                 ctrl_all_abort,
+    output logic                                 ctrl_align_enable,
+    output logic                                 ctrl_align_hold_start,
+    output stamp_t     [    CAMERAS-1:0]         ctrl_align_stamp,
+    output logic       [TABLE_BANKS-1:0]         ctrl_lsc_bank_in_use,
+    output logic                                 ctrl_ref_valid,
+    output stamp_t                               ctrl_ref_stamp,
+    output logic                                 ctrl_stats_frame_done
 );
 
   localparam int unsigned ABORT_MIN_CYCLES = 16;
@@ -64,9 +67,10 @@ module da_ctrl
   typedef logic [31:0] age_t;
 
   typedef struct packed {
-    logic lsc_bank;
-    logic [31:0] number;  // frame starts accepted before this one
-    age_t age;            // cycles since the accepted start
+    logic camera;
+    table_bank_t lsc_bank;  // physical bank, 2 * camera + bank
+    logic [31:0] number;    // frame starts accepted before this one
+    age_t age;              // cycles since the accepted start
   } flight_t;
 
   // ENABLE
@@ -213,6 +217,7 @@ module da_ctrl
   flight_t [MAX_IN_FLIGHT-1:0] flight_q;
   flight_t [MAX_IN_FLIGHT-1:0] flight_next;
   logic [31:0] accepted_q;
+  stamp_t [CAMERAS-1:0] stamps;
   stamp_t stamp;
 
   assign in_flight_kept = in_flight_q - frame_count_t'(frame_done);
@@ -228,7 +233,8 @@ module da_ctrl
       end
     end
     if (start_accepted) begin
-      flight_next[in_flight_kept[0]].lsc_bank = stamp.bank[TBL_LSC];
+      flight_next[in_flight_kept[0]].camera = stamp.camera;
+      flight_next[in_flight_kept[0]].lsc_bank = {stamp.camera, stamp.bank[TBL_LSC]};
       flight_next[in_flight_kept[0]].number = accepted_q;
       flight_next[in_flight_kept[0]].age = age_t'(1);
     end
@@ -246,20 +252,22 @@ module da_ctrl
     end
   end
 
-  // RESULTS OF THE LAST COMPLETED FRAME
-  logic results_valid_q;
-  logic [31:0] result_frame_q;
-  plane_crc_t result_crc_q;
+  // RESULTS OF THE LAST COMPLETED FRAME OF EACH CAMERA
+  logic [CAMERAS-1:0] results_valid_q;
+  logic [CAMERAS-1:0][31:0] result_frame_q;
+  plane_crc_t [CAMERAS-1:0] result_crc_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      results_valid_q <= 1'b0;
-      result_frame_q  <= '0;
-      result_crc_q    <= '0;
-    end else if (frame_done) begin
-      results_valid_q <= 1'b1;
-      result_frame_q  <= flight_q[0].number;
-      result_crc_q    <= crc_seen[0];
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_results
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        results_valid_q[camera] <= 1'b0;
+        result_frame_q[camera]  <= '0;
+        result_crc_q[camera]    <= '0;
+      end else if (frame_done && flight_q[0].camera == camera[0]) begin
+        results_valid_q[camera] <= 1'b1;
+        result_frame_q[camera]  <= flight_q[0].number;
+        result_crc_q[camera]    <= crc_seen[0];
+      end
     end
   end
 
@@ -366,77 +374,113 @@ module da_ctrl
       32'(abort_in_flight_q) + dropped_q + 32'(start_dropped) : '0;
 
   // COMMIT
-  logic pending_q;
+  // Each camera keeps its own request, and only a start of that camera takes it.
+  logic [CAMERAS-1:0] pending_q;
+  logic [CAMERAS-1:0] take_camera;
   logic take;
   frame_count_t sof_wait_q;
   frame_count_t sof_wait_next;
-  frame_count_t commit_wait_q;
+  frame_count_t [CAMERAS-1:0] commit_wait_q;
   logic sof_passed;
 
-  assign take = start_accepted && pending_q;
+  assign take = start_accepted && pending_q[align_ctrl_frame_camera];
+  assign take_camera = CAMERAS'(take) << align_ctrl_frame_camera;
   assign sof_passed = out_ctrl_sof_passed && sof_wait_q != '0;
   assign sof_wait_next = abort_done ? '0 :
       sof_wait_q + frame_count_t'(start_accepted) - frame_count_t'(sof_passed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= 1'b0;
-    end else if (regs_ctrl_commit || take) begin
-      pending_q <= regs_ctrl_commit;
+      sof_wait_q <= '0;
+    end else begin
+      sof_wait_q <= sof_wait_next;
     end
   end
 
   // Busy holds until the sof of the taking frame passes, counted over the
-  // older frames whose sof is still on its way.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sof_wait_q <= '0;
-      commit_wait_q <= '0;
-    end else begin
-      sof_wait_q <= sof_wait_next;
-      if (abort_done) begin
-        commit_wait_q <= '0;
-      end else if (take) begin
-        commit_wait_q <= sof_wait_next;
-      end else if (sof_passed && commit_wait_q != '0) begin
-        commit_wait_q <= commit_wait_q - 1'b1;
+  // older frames of either camera whose sof is still on its way.
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_commit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[camera] <= 1'b0;
+      end else if (regs_ctrl_commit[camera] || take_camera[camera]) begin
+        pending_q[camera] <= regs_ctrl_commit[camera];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_wait_q[camera] <= '0;
+      end else if (abort_done) begin
+        commit_wait_q[camera] <= '0;
+      end else if (take_camera[camera]) begin
+        commit_wait_q[camera] <= sof_wait_next;
+      end else if (sof_passed && commit_wait_q[camera] != '0) begin
+        commit_wait_q[camera] <= commit_wait_q[camera] - 1'b1;
       end
     end
   end
 
-  // CONTEXT, BANKS AND HISTORY
+  // CONTEXT AND FRAME NUMBER
   logic ctx_q;
-  logic [TABLES-1:0] bank_q;
-  logic no_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_q <= 1'b1;
-      bank_q <= '0;
       accepted_q <= '0;
     end else if (start_accepted) begin
       ctx_q <= stamp.ctx;
-      bank_q <= stamp.bank;
       accepted_q <= accepted_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      no_history_q <= 1'b1;
-    end else if (enable_rise || abort_done) begin
-      no_history_q <= 1'b1;
-    end else if (start_accepted) begin
-      no_history_q <= 1'b0;
+  // BANKS, BUFFER SELECT AND HISTORY OF EACH CAMERA
+  // The buffer select survives an abort, so a camera's next frame still reads
+  // the buffer that its last accepted frame wrote.
+  logic [CAMERAS-1:0] start_camera;
+  logic [CAMERAS-1:0][TABLES-1:0] bank_q;
+  logic [CAMERAS-1:0] select_q;
+  logic [CAMERAS-1:0] no_history_q;
+
+  assign start_camera = CAMERAS'(start_accepted) << align_ctrl_frame_camera;
+
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_camera
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_q[camera]   <= '0;
+        select_q[camera] <= 1'b0;
+      end else if (start_camera[camera]) begin
+        bank_q[camera]   <= stamps[camera].bank;
+        select_q[camera] <= !select_q[camera];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        no_history_q[camera] <= 1'b1;
+      end else if (enable_rise || abort_done) begin
+        no_history_q[camera] <= 1'b1;
+      end else if (start_camera[camera]) begin
+        no_history_q[camera] <= 1'b0;
+      end
+    end
+
+    // STAMP OF THE NEXT ACCEPTED START OF THIS CAMERA
+    always_comb begin
+      stamps[camera].camera = camera[0];
+      stamps[camera].tag = accepted_q[FRAME_TAG_W-1:0];
+      stamps[camera].ctx = !ctx_q;
+      stamps[camera].bank = bank_q[camera] ^
+          ({TABLES{pending_q[camera]}} & regs_ctrl_written[camera]);
+      stamps[camera].ref_read = !select_q[camera];
+      stamps[camera].ref_write = select_q[camera];
+      stamps[camera].no_history = no_history_q[camera] ||
+          (pending_q[camera] && regs_ctrl_history_change[camera]);
     end
   end
 
-  // STAMP OF THE NEXT ACCEPTED START
-  assign stamp.tag = accepted_q[FRAME_TAG_W-1:0];
-  assign stamp.ctx = !ctx_q;
-  assign stamp.bank = bank_q ^ ({TABLES{pending_q}} & regs_ctrl_written);
-  assign stamp.no_history = no_history_q || (pending_q && regs_ctrl_history_change);
-  assign ctrl_align_stamp = stamp;
+  assign stamp = stamps[align_ctrl_frame_camera];
+  assign ctrl_align_stamp = stamps;
 
   // REFERENCE DMA ANNOUNCEMENT
   // A start accepted as an abort begins is not announced, because that frame
@@ -466,7 +510,7 @@ module da_ctrl
   // UNIT OUTPUTS
   logic align_enable_q;
   logic hold_start_q;
-  logic [1:0] bank_in_use_q;
+  logic [TABLE_BANKS-1:0] bank_in_use_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -476,10 +520,11 @@ module da_ctrl
     end else begin
       align_enable_q <= enable_next && lsc_regs_init_done && !abort_next && !hang_next;
       hold_start_q   <= in_flight_next == frame_count_t'(MAX_IN_FLIGHT);
-      for (int unsigned bank = 0; bank < 2; bank++) begin
+      for (int unsigned bank = 0; bank < TABLE_BANKS; bank++) begin
         bank_in_use_q[bank] <=
-            (in_flight_next != '0 && flight_next[0].lsc_bank == bank[0]) ||
-            (in_flight_next == frame_count_t'(MAX_IN_FLIGHT) && flight_next[1].lsc_bank == bank[0]);
+            (in_flight_next != '0 && flight_next[0].lsc_bank == table_bank_t'(bank)) ||
+            (in_flight_next == frame_count_t'(MAX_IN_FLIGHT) &&
+             flight_next[1].lsc_bank == table_bank_t'(bank));
       end
     end
   end
@@ -497,13 +542,19 @@ module da_ctrl
   // REGISTER FILE OUTPUTS
   assign ctrl_regs_enable = enable_q;
   assign ctrl_regs_pending = pending_q;
-  assign ctrl_regs_busy = pending_q || commit_wait_q != '0;
+
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_busy
+    assign ctrl_regs_busy[camera] = pending_q[camera] || commit_wait_q[camera] != '0;
+  end
+
   assign ctrl_regs_in_flight = in_flight_q;
   assign ctrl_regs_fill = start_accepted;
   assign ctrl_regs_take = take;
+  assign ctrl_regs_camera = align_ctrl_frame_camera;
   assign ctrl_regs_ctx = ctx_q;
   assign ctrl_regs_bank = bank_q;
   assign ctrl_regs_accepted = accepted_q;
+  assign ctrl_regs_oldest_camera = in_flight_q != '0 && flight_q[0].camera;
   assign ctrl_regs_bus_hang = bus_hang_q;
   assign ctrl_regs_results_valid = results_valid_q;
   assign ctrl_regs_result_frame = result_frame_q;

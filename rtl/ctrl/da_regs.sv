@@ -1,4 +1,4 @@
-// APB register file: shadow set, contexts, tables, counters and error log.
+// APB register file: camera windows, shadow and active sets, contexts, tables and error log.
 module da_regs
   import da_pkg::*;
   import da_regs_pkg::*;
@@ -24,30 +24,31 @@ module da_regs
     output logic                  apb_pslverr,
 
     // SETTINGS AND TABLES
-    output cfg_t       [1:0] regs_all_cfg,
-    output ghost_lut_t [1:0] regs_merge_ghost,
-    output sdn_lut_t   [1:0] regs_sdn_lut,
-    output tone_lut_t  [1:0] regs_tone_lut,
-    output noise_lut_t [1:0] regs_tnr_noise,
-    output timeout_t         regs_all_timeout,
-    output table_req_t       regs_lsc_req,
-    input  table_rsp_t       lsc_regs_rsp,
-    input  logic             lsc_regs_init_done,
-    output table_req_t       regs_stats_req,
-    input  result_rsp_t      stats_regs_rsp,
-    input  events_t          all_regs_events,
+    output cfg_t       [            1:0] regs_all_cfg,
+    output ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
+    output sdn_lut_t   [TABLE_BANKS-1:0] regs_sdn_lut,
+    output tone_lut_t  [TABLE_BANKS-1:0] regs_tone_lut,
+    output noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise,
+    output timeout_t                     regs_all_timeout,
+    output table_req_t                   regs_lsc_req,
+    input  table_rsp_t                   lsc_regs_rsp,
+    input  logic                         lsc_regs_init_done,
+    output table_req_t                   regs_stats_req,
+    input  result_rsp_t                  stats_regs_rsp,
+    input  events_t                      all_regs_events,
 
     // FRAME CONTROL
-    output logic               ctrl_all_abort,
-    output logic               ctrl_align_enable,
-    output logic               ctrl_align_hold_start,
-    output stamp_t             ctrl_align_stamp,
-    output logic   [      1:0] ctrl_lsc_bank_in_use,
-    output logic               ctrl_ref_valid,
-    output stamp_t             ctrl_ref_stamp,
-    output logic               ctrl_stats_frame_done,
-    input  logic               align_ctrl_frame_start,
-    input  logic               align_ctrl_frame_accept,
+    output logic                         ctrl_all_abort,
+    output logic                         ctrl_align_enable,
+    output logic                         ctrl_align_hold_start,
+    output stamp_t     [    CAMERAS-1:0] ctrl_align_stamp,
+    output logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
+    output logic                         ctrl_ref_valid,
+    output stamp_t                       ctrl_ref_stamp,
+    output logic                         ctrl_stats_frame_done,
+    input  logic                         align_ctrl_frame_start,
+    input  logic                         align_ctrl_frame_accept,
+    input  logic                         align_ctrl_frame_camera,
     input  logic               out_ctrl_sof_passed,
     input  logic               out_ctrl_frame_done,
     input  logic               ref_ctrl_frame_done,
@@ -90,36 +91,38 @@ module da_regs
     TARGET_ZONES
   } target_e;
 
-  function automatic logic in_window(input apb_addr_t addr, input apb_addr_t base,
+  function automatic logic in_window(input window_addr_t addr, input window_addr_t base,
                                      input int unsigned entries);
     return addr >= base && 32'(addr) < 32'(base) + 4 * entries;
   endfunction
 
   // SEQUENCER INTERFACE
   logic ctrl_regs_enable;
-  logic ctrl_regs_pending;
-  logic ctrl_regs_busy;
+  logic [CAMERAS-1:0] ctrl_regs_pending;
+  logic [CAMERAS-1:0] ctrl_regs_busy;
   logic [1:0] ctrl_regs_in_flight;
   logic ctrl_regs_fill;
   logic ctrl_regs_take;
+  logic ctrl_regs_camera;
   logic ctrl_regs_ctx;
-  logic [TABLES-1:0] ctrl_regs_bank;
+  logic [CAMERAS-1:0][TABLES-1:0] ctrl_regs_bank;
   logic [31:0] ctrl_regs_accepted;
   logic ctrl_regs_start_event;
   logic ctrl_regs_done_event;
+  logic ctrl_regs_oldest_camera;
   logic [31:0] ctrl_regs_abort_events;
   logic ctrl_regs_bus_hang;
   fault_t ctrl_regs_watchdog_fault;
   fault_t ctrl_regs_hang_fault;
-  logic ctrl_regs_results_valid;
-  logic [31:0] ctrl_regs_result_frame;
-  plane_crc_t ctrl_regs_crc;
+  logic [CAMERAS-1:0] ctrl_regs_results_valid;
+  logic [CAMERAS-1:0][31:0] ctrl_regs_result_frame;
+  plane_crc_t [CAMERAS-1:0] ctrl_regs_crc;
   logic regs_ctrl_enable_write;
-  logic regs_ctrl_commit;
-  logic [TABLES-1:0] regs_ctrl_written;
-  logic regs_ctrl_history_change;
+  logic [CAMERAS-1:0] regs_ctrl_commit;
+  logic [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written;
+  logic [CAMERAS-1:0] regs_ctrl_history_change;
   logic regs_ctrl_fatal;
-  logic [TABLES-1:0] shadow_bank;
+  logic [CAMERAS-1:0][TABLES-1:0] shadow_bank;
 
   // ADDRESS DECODE
   target_e target;
@@ -131,9 +134,16 @@ module da_regs
   logic [TONE_INDEX_W-1:0] tone_index;
   logic [NOISE_INDEX_W-1:0] noise_index;
   logic [TABLE_ADDR_W-1:0] result_index;
-  apb_addr_t word_addr;
+  window_addr_t word_addr;
+  logic window_camera;
+  logic global_window;
 
-  assign word_addr = {apb_paddr[APB_ADDR_W-1:2], 2'b00};
+  // Targets are decoded from the offset within the window. Global registers
+  // are masked at the data in camera 1's window, not in the target decode,
+  // because the read data path has little slack.
+  assign word_addr = {apb_paddr[WINDOW_ADDR_W-1:2], 2'b00};
+  assign window_camera = apb_paddr[APB_ADDR_W-1];
+  assign global_window = !window_camera;
 
   always_comb begin
     target = TARGET_NONE;
@@ -177,8 +187,9 @@ module da_regs
   logic stats_return;
   logic flop_table_read;
   logic table_read_q;
-  logic [GHOST_W-1:0] table_data_q;
-  logic [GHOST_W-1:0] table_data;
+  logic [CAMERAS-1:0][GHOST_W-1:0] table_data_q;
+  logic [CAMERAS-1:0][GHOST_W-1:0] table_data;
+  logic window_busy;
   logic refuse;
   logic held;
   logic apb_open;
@@ -195,7 +206,8 @@ module da_regs
 
   assign table_target = target inside {TARGET_LSC, TARGET_GHOST, TARGET_SDN, TARGET_TONE,
                                        TARGET_NOISE};
-  assign refuse = apb_pwrite && ctrl_regs_busy && (table_target || target == TARGET_SHADOW);
+  assign window_busy = ctrl_regs_busy[window_camera];
+  assign refuse = apb_pwrite && window_busy && (table_target || target == TARGET_SHADOW);
   assign flop_table_read = !apb_pwrite &&
       target inside {TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE};
   assign stats_target = target inside {TARGET_HIST, TARGET_ZONES};
@@ -214,15 +226,18 @@ module da_regs
   // selects of the counters and the shadow words are decoded a cycle ahead. This keeps the
   // address decode off the path from the APB inputs into those registers.
   logic [COUNTERS-1:0] counter_select_q;
-  logic [CFG_WORDS-1:0] shadow_select_q;
+  logic [CAMERAS-1:0][CFG_WORDS-1:0] shadow_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_select_q <= '0;
       shadow_select_q  <= '0;
     end else if (apb_psel) begin
-      counter_select_q <= COUNTERS'(target == TARGET_COUNTER) << counter_index;
-      shadow_select_q  <= CFG_WORDS'(target == TARGET_SHADOW) << cfg_index;
+      counter_select_q <= COUNTERS'(target == TARGET_COUNTER && global_window) << counter_index;
+      for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+        shadow_select_q[camera] <=
+            CFG_WORDS'(target == TARGET_SHADOW && window_camera == camera[0]) << cfg_index;
+      end
     end
   end
 
@@ -258,7 +273,7 @@ module da_regs
       table_read_q <= 1'b0;
     end else if (apb_open && flop_table_read) begin
       table_read_q <= 1'b1;
-      table_data_q <= table_data;
+      table_data_q <= table_data;  // both cameras, picked in the response cycle
     end
   end
 
@@ -271,9 +286,10 @@ module da_regs
     if (!rst_n) begin
       lsc_req_q <= '0;
     end else if (lsc_issue) begin
-      lsc_req_q.valid <= 1'b1;
-      lsc_req_q.write <= apb_pwrite;
-      lsc_req_q.bank  <= shadow_bank[TBL_LSC];
+      lsc_req_q.valid  <= 1'b1;
+      lsc_req_q.write  <= apb_pwrite;
+      lsc_req_q.camera <= window_camera;
+      lsc_req_q.bank   <= shadow_bank[window_camera][TBL_LSC];
       lsc_req_q.index <= lsc_index;
       lsc_req_q.wdata <= apb_pwdata & LSC_ENTRY_MASK;
     end else if (lsc_return) begin
@@ -284,16 +300,19 @@ module da_regs
   assign regs_lsc_req = lsc_req_q;
 
   // STATISTICS WINDOWS
-  // The request names the result bank that was visible in the setup cycle,
-  // so a frame-done event during the wait does not change the frame read.
-  // Bank 0 is visible after reset and every frame-done event flips it.
-  logic stats_visible_q;
+  // The request names the result bank of the window's camera that was visible
+  // in the setup cycle, so a frame-done event during the wait does not change
+  // the frame read. Bank 0 of each camera is visible after reset, and the
+  // frame-done event of a frame flips that of its own camera.
+  logic [CAMERAS-1:0] stats_visible_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stats_visible_q <= 1'b0;
-    end else if (ctrl_stats_frame_done) begin
-      stats_visible_q <= !stats_visible_q;
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_stats_visible
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stats_visible_q[camera] <= 1'b0;
+      end else if (ctrl_stats_frame_done && ctrl_regs_oldest_camera == camera[0]) begin
+        stats_visible_q[camera] <= !stats_visible_q[camera];
+      end
     end
   end
 
@@ -301,9 +320,10 @@ module da_regs
     if (!rst_n) begin
       stats_req_q <= '0;
     end else if (stats_issue) begin
-      stats_req_q.valid <= 1'b1;
-      stats_req_q.write <= 1'b0;
-      stats_req_q.bank  <= stats_visible_q;
+      stats_req_q.valid  <= 1'b1;
+      stats_req_q.write  <= 1'b0;
+      stats_req_q.camera <= window_camera;
+      stats_req_q.bank   <= stats_visible_q[window_camera];
       stats_req_q.index <= result_index;
       stats_req_q.wdata <= '0;
     end else if (stats_return) begin
@@ -315,6 +335,7 @@ module da_regs
 
   // CONTROL REGISTERS
   logic control_write;
+  logic global_write;
   logic [CAUSES-1:0] irq_enable_q;
   logic [CAUSES-1:0] irq_enable_next;
   logic [31:0] watchdog_q;
@@ -322,9 +343,11 @@ module da_regs
   timeout_t bus_timeout_q;
 
   assign control_write = apb_write && target == TARGET_CONTROL;
-  assign regs_ctrl_enable_write = control_write && word_addr == ADDR_CTRL;
-  assign regs_ctrl_commit = regs_ctrl_enable_write && apb_pwdata[CTRL_COMMIT_BIT];
-  assign irq_enable_next = control_write && word_addr == ADDR_IRQ_ENABLE ?
+  assign global_write = control_write && global_window;
+  assign regs_ctrl_enable_write = global_write && word_addr == ADDR_CTRL;
+  assign regs_ctrl_commit = CAMERAS'(control_write && word_addr == ADDR_CTRL &&
+                                     apb_pwdata[CTRL_COMMIT_BIT]) << window_camera;
+  assign irq_enable_next = global_write && word_addr == ADDR_IRQ_ENABLE ?
       apb_pwdata[CAUSES-1:0] & CAUSE_MASK : irq_enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +362,7 @@ module da_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_q <= WATCHDOG_RESET;
-    end else if (control_write && word_addr == ADDR_WATCHDOG) begin
+    end else if (global_write && word_addr == ADDR_WATCHDOG) begin
       watchdog_q <= apb_pwdata;
     end
   end
@@ -347,7 +370,7 @@ module da_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_limit_q <= ABORT_LIMIT_RESET;
-    end else if (control_write && word_addr == ADDR_ABORT_LIMIT) begin
+    end else if (global_write && word_addr == ADDR_ABORT_LIMIT) begin
       abort_limit_q <= apb_pwdata;
     end
   end
@@ -355,41 +378,61 @@ module da_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_timeout_q <= BUS_TIMEOUT_RESET;
-    end else if (control_write && word_addr == ADDR_BUS_TIMEOUT) begin
+    end else if (global_write && word_addr == ADDR_BUS_TIMEOUT) begin
       bus_timeout_q <= apb_pwdata[TIMEOUT_W-1:0];
     end
   end
 
   assign regs_all_timeout = bus_timeout_q;
 
-  // SHADOW SET
-  cfg_words_t shadow_q;
-  logic [CFG_WORDS-1:0] shadow_write;
+  // SHADOW AND ACTIVE SETS
+  // Each camera has a shadow set that software writes and an active set that
+  // its frames run on. A start that takes the camera's commit makes the
+  // shadow set the active one.
+  cfg_words_t [CAMERAS-1:0] shadow_q;
+  logic [CAMERAS-1:0][CFG_WORDS-1:0] shadow_write;
+  cfg_t [CAMERAS-1:0] active_q;
+  logic [CAMERAS-1:0] take_camera;
 
-  assign shadow_write = apb_write ? shadow_select_q : '0;
+  assign take_camera = CAMERAS'(ctrl_regs_take) << ctrl_regs_camera;
 
-  for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_set
+    assign shadow_write[camera] = apb_write ? shadow_select_q[camera] : '0;
+
+    for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_q[camera][word] <= CFG_RESET[word];
+        end else if (shadow_write[camera][word]) begin
+          shadow_q[camera][word] <= apb_pwdata & CFG_MASK[word];
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        shadow_q[word] <= CFG_RESET[word];
-      end else if (shadow_write[word]) begin
-        shadow_q[word] <= apb_pwdata & CFG_MASK[word];
+        active_q[camera] <= cfg_from_words(CFG_RESET);
+      end else if (take_camera[camera]) begin
+        active_q[camera] <= cfg_from_words(shadow_q[camera]);
       end
     end
   end
 
   // CONTEXTS
+  // The next context takes the starting camera's shadow set with a commit,
+  // or its active set without one.
   cfg_t [1:0] context_q;
-  cfg_t newest;
+  cfg_t context_fill;
 
-  assign newest = context_q[ctrl_regs_ctx];
+  assign context_fill = ctrl_regs_take ? cfg_from_words(shadow_q[ctrl_regs_camera]) :
+      active_q[ctrl_regs_camera];
 
   for (genvar ctx = 0; ctx < 2; ctx++) begin : g_context
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         context_q[ctx] <= cfg_from_words(CFG_RESET);
       end else if (ctrl_regs_fill && ctrl_regs_ctx != ctx[0]) begin
-        context_q[ctx] <= ctrl_regs_take ? cfg_from_words(shadow_q) : newest;
+        context_q[ctx] <= context_fill;
       end
     end
   end
@@ -397,8 +440,8 @@ module da_regs
   assign regs_all_cfg = context_q;
 
   // HISTORY CHANGE
-  // Kept as a flag from the next shadow set and the next newest context, so
-  // that the stamp is only a few gates from flops.
+  // Kept per camera as a flag from the next shadow set and the next active
+  // set, so that the stamp is only a few gates from flops.
   typedef struct packed {
     logic [COL_W-1:0] width;
     logic [ROW_W-1:0] height;
@@ -419,128 +462,138 @@ module da_regs
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cfg_words_t shadow_next;
-  history_key_t shadow_key_next;
-  history_key_t newest_key_next;
-  logic history_change_q;
+  cfg_words_t [CAMERAS-1:0] shadow_next;
+  history_key_t [CAMERAS-1:0] shadow_key_next;
+  history_key_t [CAMERAS-1:0] active_key_next;
+  logic [CAMERAS-1:0] history_change_q;
 
-  for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow_next
-    assign shadow_next[word] = shadow_write[word] ? apb_pwdata & CFG_MASK[word] : shadow_q[word];
-  end
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_history
+    for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow_next
+      assign shadow_next[camera][word] = shadow_write[camera][word] ?
+          apb_pwdata & CFG_MASK[word] : shadow_q[camera][word];
+    end
 
-  assign shadow_key_next = history_key(cfg_from_words(shadow_next));
-  assign newest_key_next = ctrl_regs_take ? history_key(cfg_from_words(shadow_q)) :
-      history_key(newest);
+    assign shadow_key_next[camera] = history_key(cfg_from_words(shadow_next[camera]));
+    assign active_key_next[camera] = take_camera[camera] ?
+        history_key(cfg_from_words(shadow_q[camera])) : history_key(active_q[camera]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      history_change_q <= 1'b0;
-    end else begin
-      history_change_q <= shadow_key_next != newest_key_next;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        history_change_q[camera] <= 1'b0;
+      end else begin
+        history_change_q[camera] <= shadow_key_next[camera] != active_key_next[camera];
+      end
     end
   end
 
   assign regs_ctrl_history_change = history_change_q;
 
   // TABLES
-  logic [ TABLES-1:0] table_write;
-  logic [ TABLES-1:0] written_q;
-  logic [GHOST_W-1:0] ghost_read;
-  logic [  SDN_W-1:0] sdn_read;
-  logic [ TONE_W-1:0] tone_read;
-  logic [NOISE_W-1:0] noise_read;
+  // Each camera has its own two banks of every table, physical banks
+  // 2 * camera and 2 * camera + 1.
+  logic [CAMERAS-1:0][TABLES-1:0] table_write;
+  logic [CAMERAS-1:0][TABLES-1:0] written_q;
 
-  assign shadow_bank = ~ctrl_regs_bank;
-  assign table_write[TBL_LSC] = apb_write && target == TARGET_LSC;
-  assign table_write[TBL_GHOST] = apb_write && target == TARGET_GHOST;
-  assign table_write[TBL_SDN] = apb_write && target == TARGET_SDN;
-  assign table_write[TBL_TONE] = apb_write && target == TARGET_TONE;
-  assign table_write[TBL_NOISE] = apb_write && target == TARGET_NOISE;
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_table
+    logic write_here;
+    logic [GHOST_W-1:0] ghost_read;
+    logic [SDN_W-1:0] sdn_read;
+    logic [TONE_W-1:0] tone_read;
+    logic [NOISE_W-1:0] noise_read;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_q <= '0;
-    end else if (ctrl_regs_take || table_write != '0) begin
-      written_q <= (ctrl_regs_take ? '0 : written_q) | table_write;
+    assign shadow_bank[camera] = ~ctrl_regs_bank[camera];
+    assign write_here = apb_write && window_camera == camera[0];
+    assign table_write[camera][TBL_LSC] = write_here && target == TARGET_LSC;
+    assign table_write[camera][TBL_GHOST] = write_here && target == TARGET_GHOST;
+    assign table_write[camera][TBL_SDN] = write_here && target == TARGET_SDN;
+    assign table_write[camera][TBL_TONE] = write_here && target == TARGET_TONE;
+    assign table_write[camera][TBL_NOISE] = write_here && target == TARGET_NOISE;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written_q[camera] <= '0;
+      end else if (take_camera[camera] || table_write[camera] != '0) begin
+        written_q[camera] <= (take_camera[camera] ? '0 : written_q[camera]) | table_write[camera];
+      end
+    end
+
+    da_regs_table #(
+        .ENTRIES (GHOST_ENTRIES),
+        .WIDTH   (GHOST_W),
+        .DEFAULTS(GHOST_DEFAULT)
+    ) u_ghost (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_enable(table_write[camera][TBL_GHOST]),
+        .write_bank  (shadow_bank[camera][TBL_GHOST]),
+        .write_index (ghost_index),
+        .write_data  (apb_pwdata[GHOST_W-1:0]),
+        .read_bank   (shadow_bank[camera][TBL_GHOST]),
+        .read_index  (ghost_index),
+        .read_data   (ghost_read),
+        .table_banks (regs_merge_ghost[2*camera+:2])
+    );
+
+    da_regs_table #(
+        .ENTRIES (SDN_ENTRIES),
+        .WIDTH   (SDN_W),
+        .DEFAULTS(SDN_DEFAULT)
+    ) u_sdn (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_enable(table_write[camera][TBL_SDN]),
+        .write_bank  (shadow_bank[camera][TBL_SDN]),
+        .write_index (sdn_index),
+        .write_data  (apb_pwdata[SDN_W-1:0]),
+        .read_bank   (shadow_bank[camera][TBL_SDN]),
+        .read_index  (sdn_index),
+        .read_data   (sdn_read),
+        .table_banks (regs_sdn_lut[2*camera+:2])
+    );
+
+    da_regs_table #(
+        .ENTRIES (TONE_ENTRIES),
+        .WIDTH   (TONE_W),
+        .DEFAULTS(TONE_DEFAULT)
+    ) u_tone (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_enable(table_write[camera][TBL_TONE]),
+        .write_bank  (shadow_bank[camera][TBL_TONE]),
+        .write_index (tone_index),
+        .write_data  (apb_pwdata[TONE_W-1:0]),
+        .read_bank   (shadow_bank[camera][TBL_TONE]),
+        .read_index  (tone_index),
+        .read_data   (tone_read),
+        .table_banks (regs_tone_lut[2*camera+:2])
+    );
+
+    da_regs_table #(
+        .ENTRIES (NOISE_ENTRIES),
+        .WIDTH   (NOISE_W),
+        .DEFAULTS(NOISE_DEFAULT)
+    ) u_noise (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_enable(table_write[camera][TBL_NOISE]),
+        .write_bank  (shadow_bank[camera][TBL_NOISE]),
+        .write_index (noise_index),
+        .write_data  (apb_pwdata[NOISE_W-1:0]),
+        .read_bank   (shadow_bank[camera][TBL_NOISE]),
+        .read_index  (noise_index),
+        .read_data   (noise_read),
+        .table_banks (regs_tnr_noise[2*camera+:2])
+    );
+
+    always_comb begin
+      table_data[camera] = GHOST_W'(tone_read);
+      if (target == TARGET_GHOST) table_data[camera] = ghost_read;
+      if (target == TARGET_SDN) table_data[camera] = GHOST_W'(sdn_read);
+      if (target == TARGET_NOISE) table_data[camera] = noise_read;
     end
   end
 
   assign regs_ctrl_written = written_q;
-
-  da_regs_table #(
-      .ENTRIES (GHOST_ENTRIES),
-      .WIDTH   (GHOST_W),
-      .DEFAULTS(GHOST_DEFAULT)
-  ) u_ghost (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_enable(table_write[TBL_GHOST]),
-      .write_bank  (shadow_bank[TBL_GHOST]),
-      .write_index (ghost_index),
-      .write_data  (apb_pwdata[GHOST_W-1:0]),
-      .read_bank   (shadow_bank[TBL_GHOST]),
-      .read_index  (ghost_index),
-      .read_data   (ghost_read),
-      .table_banks (regs_merge_ghost)
-  );
-
-  da_regs_table #(
-      .ENTRIES (SDN_ENTRIES),
-      .WIDTH   (SDN_W),
-      .DEFAULTS(SDN_DEFAULT)
-  ) u_sdn (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_enable(table_write[TBL_SDN]),
-      .write_bank  (shadow_bank[TBL_SDN]),
-      .write_index (sdn_index),
-      .write_data  (apb_pwdata[SDN_W-1:0]),
-      .read_bank   (shadow_bank[TBL_SDN]),
-      .read_index  (sdn_index),
-      .read_data   (sdn_read),
-      .table_banks (regs_sdn_lut)
-  );
-
-  da_regs_table #(
-      .ENTRIES (TONE_ENTRIES),
-      .WIDTH   (TONE_W),
-      .DEFAULTS(TONE_DEFAULT)
-  ) u_tone (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_enable(table_write[TBL_TONE]),
-      .write_bank  (shadow_bank[TBL_TONE]),
-      .write_index (tone_index),
-      .write_data  (apb_pwdata[TONE_W-1:0]),
-      .read_bank   (shadow_bank[TBL_TONE]),
-      .read_index  (tone_index),
-      .read_data   (tone_read),
-      .table_banks (regs_tone_lut)
-  );
-
-  da_regs_table #(
-      .ENTRIES (NOISE_ENTRIES),
-      .WIDTH   (NOISE_W),
-      .DEFAULTS(NOISE_DEFAULT)
-  ) u_noise (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_enable(table_write[TBL_NOISE]),
-      .write_bank  (shadow_bank[TBL_NOISE]),
-      .write_index (noise_index),
-      .write_data  (apb_pwdata[NOISE_W-1:0]),
-      .read_bank   (shadow_bank[TBL_NOISE]),
-      .read_index  (noise_index),
-      .read_data   (noise_read),
-      .table_banks (regs_tnr_noise)
-  );
-
-  always_comb begin
-    table_data = GHOST_W'(tone_read);
-    if (target == TARGET_GHOST) table_data = ghost_read;
-    if (target == TARGET_SDN) table_data = GHOST_W'(sdn_read);
-    if (target == TARGET_NOISE) table_data = noise_read;
-  end
 
   // ERROR LOG AND COUNTERS
   fault_t [LOG_SOURCES-1:0] regs_log_fault;
@@ -562,7 +615,7 @@ module da_regs
     fe_ctrl_fault,
     align_ctrl_fault
   };
-  assign regs_log_cause_clear = control_write && word_addr == ADDR_ERR_STATUS ?
+  assign regs_log_cause_clear = global_write && word_addr == ADDR_ERR_STATUS ?
       apb_pwdata[CAUSES-1:0] : '0;
   assign regs_log_counter_clear = apb_write ? counter_select_q : '0;
 
@@ -584,6 +637,7 @@ module da_regs
       .log_regs_counter      (log_regs_counter),
       .log_regs_fatal        (regs_ctrl_fatal),
       .ctrl_regs_accepted    (ctrl_regs_accepted),
+      .ctrl_regs_oldest_camera(ctrl_regs_oldest_camera),
       .ctrl_regs_start_event (ctrl_regs_start_event),
       .ctrl_regs_done_event  (ctrl_regs_done_event),
       .ctrl_regs_abort_events(ctrl_regs_abort_events),
@@ -591,18 +645,52 @@ module da_regs
   );
 
   // READ DATA
+  // Per-camera values are picked by the window's camera, and global values
+  // masked by it, before the offset selects among them. The camera bit thus
+  // acts beside the offset decode rather than after it.
   status_reg_t status;
+  logic [31:0] ctrl_view;
+  logic [31:0] result_frame_view;
+  plane_crc_t crc_view;
+  logic [31:0] id_view;
+  logic [CAUSES-1:0] irq_enable_view;
+  logic [CAUSES-1:0] err_status_view;
+  logic [31:0] err_cause_view;
+  logic [31:0] err_frame_view;
+  row_t err_line_view;
+  logic [31:0] watchdog_view;
+  logic [31:0] abort_limit_view;
+  timeout_t bus_timeout_view;
+  counter_t [COUNTERS-1:0] counter_view;
+  cfg_words_t shadow_view;
+  logic [GHOST_W-1:0] table_view;
 
   always_comb begin
     status = '0;
-    status.idle = ctrl_regs_in_flight == '0 && !ctrl_all_abort;
-    status.busy = ctrl_regs_busy;
-    status.init_done = lsc_regs_init_done;
-    status.aborting = ctrl_all_abort;
-    status.in_flight = ctrl_regs_in_flight;
-    status.bus_hang = ctrl_regs_bus_hang;
-    status.results_valid = ctrl_regs_results_valid;
+    status.idle = global_window && ctrl_regs_in_flight == '0 && !ctrl_all_abort;
+    status.busy = window_busy;
+    status.init_done = global_window && lsc_regs_init_done;
+    status.aborting = global_window && ctrl_all_abort;
+    status.in_flight = global_window ? ctrl_regs_in_flight : '0;
+    status.bus_hang = global_window && ctrl_regs_bus_hang;
+    status.results_valid = ctrl_regs_results_valid[window_camera];
   end
+
+  assign ctrl_view = 32'({ctrl_regs_pending[window_camera], global_window && ctrl_regs_enable});
+  assign result_frame_view = ctrl_regs_result_frame[window_camera];
+  assign crc_view = ctrl_regs_crc[window_camera];
+  assign id_view = global_window ? ID_VALUE : '0;
+  assign irq_enable_view = global_window ? irq_enable_q : '0;
+  assign err_status_view = global_window ? log_regs_err_status : '0;
+  assign err_cause_view = global_window ? log_regs_err_cause : '0;
+  assign err_frame_view = global_window ? log_regs_err_frame : '0;
+  assign err_line_view = global_window ? log_regs_err_line : '0;
+  assign watchdog_view = global_window ? watchdog_q : '0;
+  assign abort_limit_view = global_window ? abort_limit_q : '0;
+  assign bus_timeout_view = global_window ? bus_timeout_q : '0;
+  assign counter_view = global_window ? log_regs_counter : '0;
+  assign shadow_view = shadow_q[window_camera];
+  assign table_view = table_data_q[window_camera];
 
   always_comb begin
     read_data = '0;
@@ -610,34 +698,34 @@ module da_regs
       TARGET_NONE, TARGET_LSC, TARGET_HIST, TARGET_ZONES: read_data = '0;
       TARGET_CONTROL: begin
         case (word_addr)
-          ADDR_ID: read_data = ID_VALUE;
-          ADDR_CTRL: read_data = 32'({ctrl_regs_pending, ctrl_regs_enable});
+          ADDR_ID: read_data = id_view;
+          ADDR_CTRL: read_data = ctrl_view;
           ADDR_STATUS: read_data = status;
-          ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_q);
-          ADDR_ERR_STATUS: read_data = 32'(log_regs_err_status);
-          ADDR_ERR_CAUSE: read_data = log_regs_err_cause;
-          ADDR_ERR_FRAME: read_data = log_regs_err_frame;
-          ADDR_ERR_LINE: read_data = 32'(log_regs_err_line);
-          ADDR_WATCHDOG: read_data = watchdog_q;
-          ADDR_ABORT_LIMIT: read_data = abort_limit_q;
-          ADDR_BUS_TIMEOUT: read_data = 32'(bus_timeout_q);
-          ADDR_RESULT_FRAME: read_data = ctrl_regs_result_frame;
-          ADDR_CRC_Y: read_data = ctrl_regs_crc.y;
-          ADDR_CRC_UV: read_data = ctrl_regs_crc.uv;
+          ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_view);
+          ADDR_ERR_STATUS: read_data = 32'(err_status_view);
+          ADDR_ERR_CAUSE: read_data = err_cause_view;
+          ADDR_ERR_FRAME: read_data = err_frame_view;
+          ADDR_ERR_LINE: read_data = 32'(err_line_view);
+          ADDR_WATCHDOG: read_data = watchdog_view;
+          ADDR_ABORT_LIMIT: read_data = abort_limit_view;
+          ADDR_BUS_TIMEOUT: read_data = 32'(bus_timeout_view);
+          ADDR_RESULT_FRAME: read_data = result_frame_view;
+          ADDR_CRC_Y: read_data = crc_view.y;
+          ADDR_CRC_UV: read_data = crc_view.uv;
           default: read_data = '0;
         endcase
       end
       TARGET_COUNTER: begin
         for (int unsigned index = 0; index < COUNTERS; index++) begin
-          if (counter_index == COUNTER_INDEX_W'(index)) read_data = log_regs_counter[index];
+          if (counter_index == COUNTER_INDEX_W'(index)) read_data = counter_view[index];
         end
       end
       TARGET_SHADOW: begin
         for (int unsigned word = 0; word < CFG_WORDS; word++) begin
-          if (cfg_index == CFG_INDEX_W'(word)) read_data = shadow_q[word];
+          if (cfg_index == CFG_INDEX_W'(word)) read_data = shadow_view[word];
         end
       end
-      TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE: read_data = 32'(table_data_q);
+      TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE: read_data = 32'(table_view);
       default: read_data = '0;
     endcase
   end
@@ -662,11 +750,13 @@ module da_regs
       .ctrl_regs_in_flight    (ctrl_regs_in_flight),
       .ctrl_regs_fill         (ctrl_regs_fill),
       .ctrl_regs_take         (ctrl_regs_take),
+      .ctrl_regs_camera       (ctrl_regs_camera),
       .ctrl_regs_ctx          (ctrl_regs_ctx),
       .ctrl_regs_bank         (ctrl_regs_bank),
       .ctrl_regs_accepted     (ctrl_regs_accepted),
       .ctrl_regs_start_event  (ctrl_regs_start_event),
       .ctrl_regs_done_event   (ctrl_regs_done_event),
+      .ctrl_regs_oldest_camera(ctrl_regs_oldest_camera),
       .ctrl_regs_abort_events (ctrl_regs_abort_events),
       .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
       .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
@@ -677,6 +767,7 @@ module da_regs
       .lsc_regs_init_done     (lsc_regs_init_done),
       .align_ctrl_frame_start (align_ctrl_frame_start),
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
+      .align_ctrl_frame_camera(align_ctrl_frame_camera),
       .out_ctrl_sof_passed    (out_ctrl_sof_passed),
       .out_ctrl_frame_done    (out_ctrl_frame_done),
       .ref_ctrl_frame_done    (ref_ctrl_frame_done),

@@ -26,6 +26,7 @@ module da_regs_log
 
     // FRAME EVENTS
     input logic [31:0] ctrl_regs_accepted,
+    input logic        ctrl_regs_oldest_camera,  // 0 with no frame in flight
     input logic        ctrl_regs_start_event,
     input logic        ctrl_regs_done_event,
     input logic [31:0] ctrl_regs_abort_events,
@@ -67,6 +68,8 @@ module da_regs_log
   logic err_valid_q;
   logic [3:0] err_cause_q;  // fatal causes only
   logic [EXP_IDX_W-1:0] err_exposure_q;
+  logic err_camera_q;
+  logic fault_camera;
   logic [31:0] err_frame_q;
   row_t err_line_q;
   logic pixel_corrected;
@@ -125,6 +128,15 @@ module da_regs_log
     end
   end
 
+  // Stream and table faults name their own camera, and every other fault
+  // takes the camera of the oldest frame in flight.
+  assign fault_camera = first_fault.cause inside {CAUSE_LINE_LENGTH, CAUSE_LINE_ORDER,
+                                                  CAUSE_EXPOSURE_INDEX, CAUSE_CAMERA_INDEX,
+                                                  CAUSE_FRAME_START, CAUSE_BEAT_GAP,
+                                                  CAUSE_POOL_OVERFLOW, CAUSE_TABLE_FATAL,
+                                                  CAUSE_TABLE_UNUSED_BANK} ?
+      first_fault.camera : ctrl_regs_oldest_camera;
+
   assign err_status_next = (err_status_q & ~regs_log_cause_clear) | cause_set;
 
   // A clear and a new fault in one cycle count as the clear first, so the
@@ -147,18 +159,22 @@ module da_regs_log
     if (!rst_n) begin
       err_cause_q <= '0;
       err_exposure_q <= '0;
+      err_camera_q <= 1'b0;
       err_frame_q <= '0;
       err_line_q <= '0;
     end else if (log_fault) begin
       err_cause_q <= first_fault.cause[3:0];
       err_exposure_q <= first_fault.exposure;
+      err_camera_q <= fault_camera;
       err_frame_q <= ctrl_regs_accepted;
       err_line_q <= first_fault.line;
     end
   end
 
   assign log_regs_err_status = err_status_q;
-  assign log_regs_err_cause = {err_valid_q, 21'd0, err_exposure_q, 4'd0, err_cause_q};
+  assign log_regs_err_cause = {
+    err_valid_q, 14'd0, err_camera_q, 6'd0, err_exposure_q, 4'd0, err_cause_q
+  };
   assign log_regs_err_frame = err_frame_q;
   assign log_regs_err_line = err_line_q;
 

@@ -9,29 +9,30 @@ package da_regs_pkg;
   localparam int unsigned WINDOW_ADDR_W = 16;
 
   typedef logic [APB_ADDR_W-1:0] apb_addr_t;
+  typedef logic [WINDOW_ADDR_W-1:0] window_addr_t;  // offset within a camera window
 
-  localparam apb_addr_t ADDR_ID = 16'h0000;
-  localparam apb_addr_t ADDR_CTRL = 16'h0004;
-  localparam apb_addr_t ADDR_STATUS = 16'h0008;
-  localparam apb_addr_t ADDR_IRQ_ENABLE = 16'h000C;
-  localparam apb_addr_t ADDR_ERR_STATUS = 16'h0010;
-  localparam apb_addr_t ADDR_ERR_CAUSE = 16'h0014;
-  localparam apb_addr_t ADDR_ERR_FRAME = 16'h0018;
-  localparam apb_addr_t ADDR_ERR_LINE = 16'h001C;
-  localparam apb_addr_t ADDR_WATCHDOG = 16'h0020;
-  localparam apb_addr_t ADDR_ABORT_LIMIT = 16'h0024;
-  localparam apb_addr_t ADDR_BUS_TIMEOUT = 16'h0028;
-  localparam apb_addr_t ADDR_RESULT_FRAME = 16'h002C;
-  localparam apb_addr_t ADDR_CRC_Y = 16'h0030;
-  localparam apb_addr_t ADDR_CRC_UV = 16'h0034;
-  localparam apb_addr_t ADDR_COUNTER_BASE = 16'h0040;
-  localparam apb_addr_t ADDR_LSC_BASE = 16'h8000;
-  localparam apb_addr_t ADDR_GHOST_BASE = 16'hA000;
-  localparam apb_addr_t ADDR_SDN_BASE = 16'hA100;
-  localparam apb_addr_t ADDR_TONE_BASE = 16'hA200;
-  localparam apb_addr_t ADDR_NOISE_BASE = 16'hA400;
-  localparam apb_addr_t ADDR_HIST_BASE = 16'hB000;
-  localparam apb_addr_t ADDR_ZONES_BASE = 16'hC000;
+  localparam window_addr_t ADDR_ID = 16'h0000;
+  localparam window_addr_t ADDR_CTRL = 16'h0004;
+  localparam window_addr_t ADDR_STATUS = 16'h0008;
+  localparam window_addr_t ADDR_IRQ_ENABLE = 16'h000C;
+  localparam window_addr_t ADDR_ERR_STATUS = 16'h0010;
+  localparam window_addr_t ADDR_ERR_CAUSE = 16'h0014;
+  localparam window_addr_t ADDR_ERR_FRAME = 16'h0018;
+  localparam window_addr_t ADDR_ERR_LINE = 16'h001C;
+  localparam window_addr_t ADDR_WATCHDOG = 16'h0020;
+  localparam window_addr_t ADDR_ABORT_LIMIT = 16'h0024;
+  localparam window_addr_t ADDR_BUS_TIMEOUT = 16'h0028;
+  localparam window_addr_t ADDR_RESULT_FRAME = 16'h002C;
+  localparam window_addr_t ADDR_CRC_Y = 16'h0030;
+  localparam window_addr_t ADDR_CRC_UV = 16'h0034;
+  localparam window_addr_t ADDR_COUNTER_BASE = 16'h0040;
+  localparam window_addr_t ADDR_LSC_BASE = 16'h8000;
+  localparam window_addr_t ADDR_GHOST_BASE = 16'hA000;
+  localparam window_addr_t ADDR_SDN_BASE = 16'hA100;
+  localparam window_addr_t ADDR_TONE_BASE = 16'hA200;
+  localparam window_addr_t ADDR_NOISE_BASE = 16'hA400;
+  localparam window_addr_t ADDR_HIST_BASE = 16'hB000;
+  localparam window_addr_t ADDR_ZONES_BASE = 16'hC000;
 
   localparam logic [31:0] WATCHDOG_RESET = 32'h0200_0000;
   localparam logic [31:0] ABORT_LIMIT_RESET = 32'h0001_0000;
@@ -43,6 +44,7 @@ package da_regs_pkg;
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_COMMIT_BIT = 1;
 
+  // Camera 1's window shows busy and results_valid alone.
   typedef struct packed {
     logic [23:0] reserved;
     logic results_valid;

@@ -5,14 +5,14 @@ module da_top
   parameter int unsigned AXI_ID_W = 4,
   parameter int unsigned AXI_ADDR_W = 40,
   parameter int unsigned AXI_DATA_W = 128,
-  parameter int unsigned APB_ADDR_W = 16
+  parameter int unsigned APB_ADDR_W = 17
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
 
   // RAW INPUT STREAM
   input  logic [31:0]             s_axis_tdata,
-  input  logic [2:0]              s_axis_tuser,
+  input  logic [TUSER_W-1:0]      s_axis_tuser,
   input  logic                    s_axis_tlast,
   input  logic                    s_axis_tvalid,
   output logic                    s_axis_tready,
@@ -108,25 +108,26 @@ module da_top
   tone_cfg_t [1:0] regs_tone_cfg;
   out_cfg_t [1:0] regs_out_cfg;
   tnr_cfg_t [1:0] regs_tnr_cfg;
-  ghost_lut_t [1:0] regs_merge_ghost;
-  sdn_lut_t [1:0] regs_sdn_lut;
-  tone_lut_t [1:0] regs_tone_lut;
-  noise_lut_t [1:0] regs_tnr_noise;
+  ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost;
+  sdn_lut_t [TABLE_BANKS-1:0] regs_sdn_lut;
+  tone_lut_t [TABLE_BANKS-1:0] regs_tone_lut;
+  noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
   table_req_t regs_stats_req;
   result_rsp_t stats_regs_rsp;
   timeout_t regs_all_timeout;
   logic lsc_regs_init_done;
-  logic [1:0] ctrl_lsc_bank_in_use;
+  logic [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use;
   events_t all_regs_events;
 
   logic ctrl_all_abort;
   logic ctrl_align_enable;
   logic ctrl_align_hold_start;
-  stamp_t ctrl_align_stamp;
+  stamp_t [CAMERAS-1:0] ctrl_align_stamp;
   logic align_ctrl_frame_start;
   logic align_ctrl_frame_accept;
+  logic align_ctrl_frame_camera;
   logic out_ctrl_sof_passed;
   logic out_ctrl_frame_done;
   plane_crc_t out_ctrl_crc;
@@ -187,6 +188,7 @@ module da_top
   zone_t stats_tone_gain_zone;
   gain_t stats_tone_gain;
   logic stats_tone_built;
+  logic stats_tone_camera;
   logic tone_out_valid;
   disp_beat_t tone_out_beat;
   logic out_tone_ready;
@@ -258,6 +260,7 @@ module da_top
     .ctrl_stats_frame_done  (ctrl_stats_frame_done),
     .align_ctrl_frame_start (align_ctrl_frame_start),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .align_ctrl_frame_camera(align_ctrl_frame_camera),
     .out_ctrl_sof_passed    (out_ctrl_sof_passed),
     .out_ctrl_frame_done    (out_ctrl_frame_done),
     .ref_ctrl_frame_done    (ref_ctrl_frame_done),
@@ -290,6 +293,7 @@ module da_top
     .ctrl_all_abort         (ctrl_all_abort),
     .align_ctrl_frame_start (align_ctrl_frame_start),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .align_ctrl_frame_camera(align_ctrl_frame_camera),
     .align_ctrl_fault       (align_ctrl_fault),
     .align_ctrl_idle        (all_ctrl_idle[0]),
     .align_fe_valid         (align_fe_valid),
@@ -497,6 +501,7 @@ module da_top
     .stats_tone_gain_zone (stats_tone_gain_zone),
     .stats_tone_gain      (stats_tone_gain),
     .stats_tone_built     (stats_tone_built),
+    .stats_tone_camera    (stats_tone_camera),
     .tone_out_valid       (tone_out_valid),
     .tone_out_beat        (tone_out_beat),
     .out_tone_ready       (out_tone_ready),
@@ -518,6 +523,7 @@ module da_top
     .stats_tone_gain_zone (stats_tone_gain_zone),
     .stats_tone_gain      (stats_tone_gain),
     .stats_tone_built     (stats_tone_built),
+    .stats_tone_camera    (stats_tone_camera),
     .stats_ctrl_frame_done(stats_ctrl_frame_done),
     .ctrl_stats_frame_done(ctrl_stats_frame_done),
     .regs_stats_req       (regs_stats_req),

@@ -2,7 +2,7 @@
 module da_apb_checker
   import da_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 16
+    parameter int unsigned ADDR_W = 17
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -76,7 +76,8 @@ module da_apb_checker
   // STATISTICS WINDOW REQUESTS
   a_stats_request_held :
   assert property (regs_stats_req.valid && !stats_regs_rsp.ready |=> regs_stats_req.valid &&
-                   $stable(regs_stats_req.index) && $stable(regs_stats_req.bank))
+                   $stable(regs_stats_req.index) && $stable(regs_stats_req.bank) &&
+                   $stable(regs_stats_req.camera))
   else $error("statistics request changed before its response");
 
   a_stats_request_read :
@@ -93,7 +94,9 @@ module da_apb_checker
 
 endmodule
 
-bind da_regs da_apb_checker u_apb_checker (
+bind da_regs da_apb_checker #(
+    .ADDR_W(da_regs_pkg::APB_ADDR_W)
+) u_apb_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .apb_paddr     (apb_paddr),

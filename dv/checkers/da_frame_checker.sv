@@ -8,6 +8,7 @@ module da_frame_checker
     input logic             rst_n,
     input logic             align_ctrl_frame_start,
     input logic             align_ctrl_frame_accept,
+    input logic             align_ctrl_frame_camera,
     input logic             out_ctrl_frame_done,
     input logic             ref_ctrl_frame_done,
     input logic             stats_ctrl_frame_done,
@@ -18,11 +19,13 @@ module da_frame_checker
     input logic             ctrl_align_hold_start,
     input logic             ctrl_regs_start_event,
     input logic             ctrl_regs_done_event,
+    input logic             ctrl_regs_oldest_camera,
     input logic [     31:0] ctrl_regs_abort_events,
     input logic [      1:0] ctrl_regs_in_flight,
-    input logic             ctrl_regs_pending,
+    input logic [CAMERAS-1:0] ctrl_regs_pending,
     input logic             ctrl_regs_take,
-    input logic             ctrl_regs_busy,
+    input logic [CAMERAS-1:0] ctrl_regs_busy,
+    input stamp_t [CAMERAS-1:0] ctrl_align_stamp,
     input logic             ctrl_regs_bus_hang,
     input fault_t           ctrl_regs_watchdog_fault,
     input fault_t           ctrl_regs_hang_fault,
@@ -217,14 +220,71 @@ module da_frame_checker
   else $error("frame accepted in cycle %0d neither done nor aborted by cycle %0d",
               accepted_at[0], cycle);
 
-  // COMMIT
-  a_pending_until_taken :
-  assert property (ctrl_regs_pending && !ctrl_regs_take |=> ctrl_regs_pending)
-  else $error("pending commit lost without a frame start");
+  // CAMERA OF EVERY OPEN FRAME
+  // The cameras of the accepted frames still open, oldest first. Every frame
+  // of either camera leaves once, in a frame-done event that the sequencer
+  // gives to that camera, or in the abort.
+  logic camera_open[$];
 
-  a_pending_is_busy :
-  assert property (ctrl_regs_pending |-> ctrl_regs_busy)
-  else $error("commit pending while not busy");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      camera_open.delete();
+    end else begin
+      if (abort_fell) begin
+        camera_open.delete();
+      end else if (ctrl_regs_done_event && camera_open.size() != 0) begin
+        void'(camera_open.pop_front());
+      end
+      if (start_accepted) camera_open.push_back(align_ctrl_frame_camera);
+    end
+  end
+
+  a_camera_count :
+  assert property (32'(camera_open.size()) == accepted_open_q)
+  else $error("%0d frames of known camera open, %0d accepted", camera_open.size(),
+              accepted_open_q);
+
+  a_done_own_camera :
+  assert property (ctrl_regs_done_event |-> camera_open.size() != 0 &&
+                   ctrl_regs_oldest_camera == camera_open[0])
+  else $error("frame-done event given to the other camera");
+
+  // COMMIT, BUFFER SELECT AND STAMP OF EACH CAMERA
+  logic [CAMERAS-1:0] start_camera;
+
+  assign start_camera = CAMERAS'(start_accepted) << align_ctrl_frame_camera;
+
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_camera
+
+    a_pending_until_taken :
+    assert property (ctrl_regs_pending[camera] && !(ctrl_regs_take && start_camera[camera])
+                     |=> ctrl_regs_pending[camera])
+    else $error("pending commit of camera %0d lost without its own frame start", camera);
+
+    a_taken_by_own_start :
+    assert property ($fell(ctrl_regs_pending[camera]) |-> $past(start_camera[camera] && ctrl_regs_take))
+    else $error("commit of camera %0d taken by a start of the other camera", camera);
+
+    a_pending_is_busy :
+    assert property (ctrl_regs_pending[camera] |-> ctrl_regs_busy[camera])
+    else $error("commit of camera %0d pending while not busy", camera);
+
+    a_select_own_start :
+    assert property ($changed(ctrl_align_stamp[camera].ref_write) |-> $past(start_camera[camera]))
+    else $error("buffer select of camera %0d toggled without its own frame start", camera);
+
+    a_select_toggles :
+    assert property (start_camera[camera] |=> $changed(ctrl_align_stamp[camera].ref_write))
+    else $error("buffer select of camera %0d kept at its frame start", camera);
+
+    a_buffers_differ :
+    assert property (ctrl_align_stamp[camera].ref_read != ctrl_align_stamp[camera].ref_write)
+    else $error("camera %0d reads the buffer it writes", camera);
+
+    a_stamp_camera :
+    assert property (ctrl_align_stamp[camera].camera == camera[0])
+    else $error("stamp of camera %0d names the other camera", camera);
+  end
 
 endmodule
 
@@ -235,6 +295,7 @@ bind da_ctrl da_frame_checker #(
     .rst_n                  (rst_n),
     .align_ctrl_frame_start (align_ctrl_frame_start),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
+    .align_ctrl_frame_camera(align_ctrl_frame_camera),
     .out_ctrl_frame_done    (out_ctrl_frame_done),
     .ref_ctrl_frame_done    (ref_ctrl_frame_done),
     .stats_ctrl_frame_done  (stats_ctrl_frame_done),
@@ -245,11 +306,13 @@ bind da_ctrl da_frame_checker #(
     .ctrl_align_hold_start  (ctrl_align_hold_start),
     .ctrl_regs_start_event  (ctrl_regs_start_event),
     .ctrl_regs_done_event   (ctrl_regs_done_event),
+    .ctrl_regs_oldest_camera(ctrl_regs_oldest_camera),
     .ctrl_regs_abort_events (ctrl_regs_abort_events),
     .ctrl_regs_in_flight    (ctrl_regs_in_flight),
     .ctrl_regs_pending      (ctrl_regs_pending),
     .ctrl_regs_take         (ctrl_regs_take),
     .ctrl_regs_busy         (ctrl_regs_busy),
+    .ctrl_align_stamp       (ctrl_align_stamp),
     .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
     .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
     .ctrl_regs_hang_fault   (ctrl_regs_hang_fault),

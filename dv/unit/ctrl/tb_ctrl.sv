@@ -38,6 +38,10 @@ module tb_ctrl;
     input int unsigned index
   );
   import "DPI-C" function int unsigned tb_ref_base_addr(input int unsigned buffer);
+  import "DPI-C" function int unsigned tb_camera_addr(
+    input int unsigned camera,
+    input int unsigned offset
+  );
   import "DPI-C" function int unsigned tb_zone_addr(
     input int unsigned zy,
     input int unsigned zx,
@@ -79,7 +83,7 @@ module tb_ctrl;
   // DUT
   logic clk = 1'b0;
   logic rst_n;
-  logic [15:0] apb_paddr;
+  logic [16:0] apb_paddr;
   logic apb_psel;
   logic apb_penable;
   logic apb_pwrite;
@@ -90,10 +94,10 @@ module tb_ctrl;
   logic apb_pready;
   logic apb_pslverr;
   cfg_t [1:0] regs_all_cfg;
-  ghost_lut_t [1:0] regs_merge_ghost;
-  sdn_lut_t [1:0] regs_sdn_lut;
-  tone_lut_t [1:0] regs_tone_lut;
-  noise_lut_t [1:0] regs_tnr_noise;
+  ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost;
+  sdn_lut_t [TABLE_BANKS-1:0] regs_sdn_lut;
+  tone_lut_t [TABLE_BANKS-1:0] regs_tone_lut;
+  noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise;
   timeout_t regs_all_timeout;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
@@ -104,13 +108,14 @@ module tb_ctrl;
   logic ctrl_all_abort;
   logic ctrl_align_enable;
   logic ctrl_align_hold_start;
-  stamp_t ctrl_align_stamp;
-  logic [1:0] ctrl_lsc_bank_in_use;
+  stamp_t [CAMERAS-1:0] ctrl_align_stamp;
+  logic [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use;
   logic ctrl_ref_valid;
   stamp_t ctrl_ref_stamp;
   logic ctrl_stats_frame_done;
   logic align_ctrl_frame_start;
   logic align_ctrl_frame_accept;
+  logic align_ctrl_frame_camera;
   logic out_ctrl_sof_passed;
   logic out_ctrl_frame_done;
   logic ref_ctrl_frame_done;
@@ -164,6 +169,7 @@ module tb_ctrl;
       .ctrl_stats_frame_done  (ctrl_stats_frame_done),
       .align_ctrl_frame_start (align_ctrl_frame_start),
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
+      .align_ctrl_frame_camera(align_ctrl_frame_camera),
       .out_ctrl_sof_passed    (out_ctrl_sof_passed),
       .out_ctrl_frame_done    (out_ctrl_frame_done),
       .ref_ctrl_frame_done    (ref_ctrl_frame_done),
@@ -182,7 +188,7 @@ module tb_ctrl;
   // LENS-SHADING TABLE MODEL
   // Answers each request after lsc_delay cycles in place of the front end,
   // and keeps the last request for the checks.
-  logic [11:0] lsc_memory[2][LSC_ENTRIES];
+  logic [11:0] lsc_memory[TABLE_BANKS][LSC_ENTRIES];
   int lsc_delay = 3;
   int lsc_count = 0;
   int lsc_writes = 0;
@@ -201,11 +207,13 @@ module tb_ctrl;
         lsc_regs_rsp.ready <= 1'b1;
         if (regs_lsc_req.write) begin
           lsc_writes++;
-          lsc_memory[regs_lsc_req.bank][regs_lsc_req.index] = regs_lsc_req.wdata[11:0];
+          lsc_memory[{regs_lsc_req.camera, regs_lsc_req.bank}][regs_lsc_req.index] =
+              regs_lsc_req.wdata[11:0];
           lsc_regs_rsp.rdata <= $urandom();
         end else begin
           lsc_regs_rsp.rdata <= {
-            $urandom_range(1048575, 0), lsc_memory[regs_lsc_req.bank][regs_lsc_req.index]
+            $urandom_range(1048575, 0),
+            lsc_memory[{regs_lsc_req.camera, regs_lsc_req.bank}][regs_lsc_req.index]
           };
         end
       end
@@ -324,6 +332,7 @@ module tb_ctrl;
     all_regs_events = '0;
     align_ctrl_frame_start = 1'b0;
     align_ctrl_frame_accept = 1'b0;
+    align_ctrl_frame_camera = 1'b0;
     out_ctrl_sof_passed = 1'b0;
     out_ctrl_frame_done = 1'b0;
     ref_ctrl_frame_done = 1'b0;
@@ -354,7 +363,7 @@ module tb_ctrl;
 
   // One APB transfer, started at a falling edge. Returns at the falling edge
   // after the completing rising edge, with PSEL low.
-  task automatic apb_xfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+  task automatic apb_xfer(input bit write, input logic [16:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output bit slverr, output int waits);
     apb_psel = 1'b1;
     apb_penable = 1'b0;
@@ -377,7 +386,7 @@ module tb_ctrl;
     apb_pwrite = 1'b0;
   endtask
 
-  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+  task automatic reg_write(input logic [16:0] addr, input logic [31:0] data);
     logic [31:0] rdata;
     bit slverr;
     int waits;
@@ -385,7 +394,7 @@ module tb_ctrl;
     expect_eq($sformatf("PSLVERR of write to 0x%0h", addr), slverr, 0);
   endtask
 
-  task automatic reg_write_refused(input logic [15:0] addr, input logic [31:0] data);
+  task automatic reg_write_refused(input logic [16:0] addr, input logic [31:0] data);
     logic [31:0] rdata;
     bit slverr;
     int waits;
@@ -393,14 +402,14 @@ module tb_ctrl;
     expect_eq($sformatf("PSLVERR of refused write to 0x%0h", addr), slverr, 1);
   endtask
 
-  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+  task automatic reg_read(input logic [16:0] addr, output logic [31:0] data);
     bit slverr;
     int waits;
     apb_xfer(1'b0, addr, '0, data, slverr, waits);
     expect_eq($sformatf("PSLVERR of read from 0x%0h", addr), slverr, 0);
   endtask
 
-  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] want, input string what);
+  task automatic reg_expect(input logic [16:0] addr, input logic [31:0] want, input string what);
     logic [31:0] data;
     reg_read(addr, data);
     expect_eq(what, data, want);
@@ -421,13 +430,15 @@ module tb_ctrl;
 
   always @(posedge clk) start_allowed_q <= ctrl_align_enable && !ctrl_align_hold_start;
 
-  task automatic pulse_start(input bit accept);
+  task automatic pulse_start(input bit accept, input bit camera = 1'b0);
     if (accept && !start_allowed_q) @(negedge clk);
     align_ctrl_frame_start  = 1'b1;
     align_ctrl_frame_accept = accept;
+    align_ctrl_frame_camera = camera;
     @(negedge clk);
     align_ctrl_frame_start  = 1'b0;
     align_ctrl_frame_accept = 1'b0;
+    align_ctrl_frame_camera = 1'b0;
   endtask
 
   task automatic pulse_sof_passed();
@@ -611,7 +622,7 @@ module tb_ctrl;
     expect_eq("header fatal mask", hdr("DA_ISP_CAUSE_FATAL_MASK"), FATAL_CAUSES);
     expect_eq("header cause mask", hdr("DA_ISP_CAUSE_ALL_MASK"), da_regs_pkg::CAUSE_MASK);
     // Values of the register map
-    expect_eq("header ID value", hdr("DA_ISP_ID_VALUE"), 32'hDA15_0001);
+    expect_eq("header ID value", hdr("DA_ISP_ID_VALUE"), 32'hDA15_0002);
     expect_eq("header CTRL", hdr("DA_ISP_CTRL"), 32'h4);
     expect_eq("header ERR_LINE", hdr("DA_ISP_ERR_LINE"), 32'h1C);
     expect_eq("header CNT_FRAME_ABORT", hdr("DA_ISP_CNT_FRAME_ABORT"), 32'h48);
@@ -621,8 +632,8 @@ module tb_ctrl;
     expect_eq("header CNT_REF_WRITE_ERROR", hdr("DA_ISP_CNT_REF_WRITE_ERROR"), 32'hA8);
     expect_eq("header TONE base", hdr("DA_ISP_TBL_TONE_BASE"), 32'hA200);
     expect_eq("header NOISE base", hdr("DA_ISP_TBL_NOISE_BASE"), 32'hA400);
-    expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_0FFF);
-    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h0003_FFFF);
+    expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_1FFF);
+    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h0007_FFFF);
     expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 49);
   endtask
 
@@ -649,13 +660,13 @@ module tb_ctrl;
     $display("test: reset values and first access");
     do_reset(1'b0);
     apb_xfer(1'b0, hdr("DA_ISP_ID"), '0, rdata, slverr, waits);
-    expect_eq("ID in the first cycle after reset", rdata, 32'hDA15_0001);
+    expect_eq("ID in the first cycle after reset", rdata, 32'hDA15_0002);
     expect_eq("PSLVERR of the first access", slverr, 0);
     expect_eq("wait states of a register read", waits, 0);
 
     reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL reset");
     reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS reset");
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0FFF, "IRQ_ENABLE reset");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h1FFF, "IRQ_ENABLE reset");
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS reset");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE reset");
     reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME reset");
@@ -679,7 +690,7 @@ module tb_ctrl;
     end
 
     // Address bits [1:0] are ignored
-    reg_expect(16'h0003, 32'hDA15_0001, "ID at byte address 3");
+    reg_expect(16'h0003, 32'hDA15_0002, "ID at byte address 3");
     reg_write(16'h010A, 32'h0000_1234);
     reg_expect(hdr("DA_ISP_GAP_LIMIT"), 32'h0000_1234, "GAP_LIMIT written at byte address 0x10A");
 
@@ -689,7 +700,7 @@ module tb_ctrl;
     reg_write(hdr("DA_ISP_ERR_CAUSE"), '1);
     reg_write(hdr("DA_ISP_ERR_FRAME"), '1);
     reg_write(hdr("DA_ISP_ERR_LINE"), '1);
-    reg_expect(hdr("DA_ISP_ID"), 32'hDA15_0001, "ID after a write");
+    reg_expect(hdr("DA_ISP_ID"), 32'hDA15_0002, "ID after a write");
     reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 0, 0, 0), "STATUS after a write");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE after a write");
     reg_expect(hdr("DA_ISP_ERR_FRAME"), 0, "ERR_FRAME after a write");
@@ -702,7 +713,7 @@ module tb_ctrl;
                  shadow_spec[word].name, " implemented bits"});
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_FFFF, "IRQ_ENABLE implemented bits");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0007_FFFF, "IRQ_ENABLE implemented bits");
 
     // Reference bases and stride keep 256-byte alignment
     reg_write(hdr("DA_ISP_REF_BASE_0_LO"), 32'h1234_5678);
@@ -719,10 +730,10 @@ module tb_ctrl;
     expect_eq("ctrl_lsc_bank_in_use out of reset", ctrl_lsc_bank_in_use, 0);
     expect_eq("irq out of reset", irq, 0);
     expect_eq("LSC request out of reset", regs_lsc_req.valid, 0);
-    expect_eq("stamp tag out of reset", ctrl_align_stamp.tag, 0);
-    expect_eq("stamp ctx out of reset", ctrl_align_stamp.ctx, 0);
-    expect_eq("stamp banks out of reset", ctrl_align_stamp.bank, 0);
-    expect_eq("stamp no_history out of reset", ctrl_align_stamp.no_history, 1);
+    expect_eq("stamp tag out of reset", ctrl_align_stamp[0].tag, 0);
+    expect_eq("stamp ctx out of reset", ctrl_align_stamp[0].ctx, 0);
+    expect_eq("stamp banks out of reset", ctrl_align_stamp[0].bank, 0);
+    expect_eq("stamp no_history out of reset", ctrl_align_stamp[0].no_history, 1);
     expect_eq("ctrl_ref_valid out of reset", ctrl_ref_valid, 0);
     for (int ctx = 0; ctx < 2; ctx++) begin
       expect_true($sformatf("context %0d holds the reset values", ctx),
@@ -735,7 +746,7 @@ module tb_ctrl;
                 15360);
       expect_eq($sformatf("context %0d reference bases", ctx), regs_all_cfg[ctx].tnr.ref_base, 0);
     end
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < TABLE_BANKS; bank++) begin
       for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
         expect_eq($sformatf("TONE bank %0d node %0d default", bank, s), regs_tone_lut[bank][s],
                   tone_node(s));
@@ -835,10 +846,10 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_STATUS"), status_word(1, 0, 1, 0, 0), "STATUS enabled and idle");
 
     for (int frame = 0; frame < 20; frame++) begin
-      expect_eq($sformatf("frame %0d stamp tag", frame), ctrl_align_stamp.tag, frame % 16);
-      expect_eq($sformatf("frame %0d stamp ctx", frame), ctrl_align_stamp.ctx, frame % 2);
-      expect_eq($sformatf("frame %0d stamp banks", frame), ctrl_align_stamp.bank, 0);
-      expect_eq($sformatf("frame %0d stamp no_history", frame), ctrl_align_stamp.no_history,
+      expect_eq($sformatf("frame %0d stamp tag", frame), ctrl_align_stamp[0].tag, frame % 16);
+      expect_eq($sformatf("frame %0d stamp ctx", frame), ctrl_align_stamp[0].ctx, frame % 2);
+      expect_eq($sformatf("frame %0d stamp banks", frame), ctrl_align_stamp[0].bank, 0);
+      expect_eq($sformatf("frame %0d stamp no_history", frame), ctrl_align_stamp[0].no_history,
                 frame == 0);
       pulse_start(1'b1);
       accepted++;
@@ -897,7 +908,7 @@ module tb_ctrl;
     cfg_t want;
     ctx  = !model_newest;
     want = takes ? cfg_from_words(model_shadow) : model_context[model_newest];
-    expect_eq({what, ": stamp ctx"}, ctrl_align_stamp.ctx, ctx);
+    expect_eq({what, ": stamp ctx"}, ctrl_align_stamp[0].ctx, ctx);
     pulse_start(1'b1);
     expect_true({what, ": filled context"}, regs_all_cfg[ctx] == want);
     expect_true({what, ": other context kept"},
@@ -926,7 +937,7 @@ module tb_ctrl;
         reg_read(hdr("DA_ISP_CTRL"), ctrl);
         expect_eq("CTRL reads the pending commit", ctrl, 32'h3);
         expect_busy(1, "after the commit request");
-        expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp.no_history,
+        expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp[0].no_history,
                   frame == 0 || voids_history(cfg_from_words(model_shadow),
                                               model_context[model_newest]));
         accept_and_check(1'b1, $sformatf("frame %0d with a commit", frame));
@@ -936,7 +947,7 @@ module tb_ctrl;
         pulse_sof_passed();
         expect_busy(0, "after the frame passed");
       end else begin
-        expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp.no_history, 0);
+        expect_eq($sformatf("frame %0d no_history", frame), ctrl_align_stamp[0].no_history, 0);
         accept_and_check(1'b0, $sformatf("frame %0d without a commit", frame));
         pulse_sof_passed();
       end
@@ -1012,13 +1023,13 @@ module tb_ctrl;
     end
     reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 7)), 4095 - 32 * 7,
                "TONE node 7 reads the shadow bank");
-    expect_eq("stamp banks before the commit", ctrl_align_stamp.bank, 0);
+    expect_eq("stamp banks before the commit", ctrl_align_stamp[0].bank, 0);
     commit();
     banks = 0;
     banks[TBL_TONE] = 1'b1;
-    expect_eq("stamp banks with a tone commit pending", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks with a tone commit pending", ctrl_align_stamp[0].bank, banks);
     pulse_start(1'b1);
-    expect_eq("stamp banks after the tone commit", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks after the tone commit", ctrl_align_stamp[0].bank, banks);
     pulse_sof_passed();
     pulse_done();
     reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 7)), 32'(tone_node(7)),
@@ -1026,7 +1037,7 @@ module tb_ctrl;
 
     // A frame without a commit keeps the banks
     pulse_start(1'b1);
-    expect_eq("stamp banks without a commit", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks without a commit", ctrl_align_stamp[0].bank, banks);
     expect_eq("LSC bank 0 in use", ctrl_lsc_bank_in_use, 2'b01);
     pulse_sof_passed();
     pulse_done();
@@ -1044,12 +1055,12 @@ module tb_ctrl;
     commit();
     banks[TBL_GHOST] = 1'b1;
     banks[TBL_LSC]   = 1'b1;
-    expect_eq("stamp banks with ghost and LSC pending", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks with ghost and LSC pending", ctrl_align_stamp[0].bank, banks);
     pulse_start(1'b1);
     expect_eq("LSC bank 1 in use", ctrl_lsc_bank_in_use, 2'b10);
     pulse_sof_passed();
     expect_eq("GHOST active bank after the commit", regs_merge_ghost[1][31], 131);
-    expect_eq("banks kept after ghost and LSC", ctrl_align_stamp.bank, banks);
+    expect_eq("banks kept after ghost and LSC", ctrl_align_stamp[0].bank, banks);
 
     // The next LSC write goes to bank 0, the shadow bank now
     reg_write(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 3)), 32'h123);
@@ -1069,7 +1080,7 @@ module tb_ctrl;
     end
     commit();
     banks[TBL_TONE] = 1'b0;
-    expect_eq("stamp banks with a tone commit pending", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks with a tone commit pending", ctrl_align_stamp[0].bank, banks);
     pulse_start(1'b1);
     expect_eq("TONE bank 0 now holds the new curve", regs_tone_lut[0][100], 100);
     pulse_sof_passed();
@@ -1103,7 +1114,7 @@ module tb_ctrl;
     expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_01FF);
     reg_write(16'h01C4, 32'h1);
-    expect_eq("refused writes left no table written", ctrl_align_stamp.bank, 0);
+    expect_eq("refused writes left no table written", ctrl_align_stamp[0].bank, 0);
 
     pulse_start(1'b1);
     reg_expect(hdr("DA_ISP_CTRL"), 32'h1, "two commit requests taken by one start");
@@ -1140,7 +1151,7 @@ module tb_ctrl;
     reg_write_refused(hdr("DA_ISP_GAP_LIMIT"), 32'h99);
     reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 0)), 32'h99);
     expect_counter("DA_ISP_CNT_FRAME_ABORT", 1);
-    expect_eq("no_history after the abort", ctrl_align_stamp.no_history, 1);
+    expect_eq("no_history after the abort", ctrl_align_stamp[0].no_history, 1);
     accept_and_check(1'b1, "frame after the abort takes the commit");
     expect_eq("GAP_LIMIT of the new frame", regs_all_cfg[model_newest].align.gap_limit, 16'h77);
     expect_busy(1, "commit taken, frame not passed");
@@ -1223,7 +1234,7 @@ module tb_ctrl;
     cycles(3);
     expect_eq("abort after the stop", ctrl_all_abort, 1);
     pulse_fault(0, make_fault(CAUSE_POOL_OVERFLOW, 2, 44));
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0205, "fault during a stop logged");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0206, "fault during a stop logged");
     wait_abort_end(length);
   endtask
 
@@ -1254,12 +1265,12 @@ module tb_ctrl;
     expect_eq("hold_start after the abort", ctrl_align_hold_start, 0);
     expect_eq("LSC banks after the abort", ctrl_lsc_bank_in_use, 0);
     expect_eq("aligner enabled after the abort", ctrl_align_enable, 1);
-    expect_eq("no_history after the abort", ctrl_align_stamp.no_history, 1);
-    expect_eq("tag after the abort", ctrl_align_stamp.tag, 2);
+    expect_eq("no_history after the abort", ctrl_align_stamp[0].no_history, 1);
+    expect_eq("tag after the abort", ctrl_align_stamp[0].tag, 2);
 
     // A faulting start with no abort running starts one through its fault
     pulse_start(1'b1);
-    expect_eq("no_history cleared by the frame", ctrl_align_stamp.no_history, 0);
+    expect_eq("no_history cleared by the frame", ctrl_align_stamp[0].no_history, 0);
     align_ctrl_fault = make_fault(CAUSE_FRAME_START, 0, 0);
     pulse_start(1'b0);
     align_ctrl_fault = '0;
@@ -1306,7 +1317,7 @@ module tb_ctrl;
 
     // Stop during a running abort
     enable_block();
-    expect_eq("no_history after enable", ctrl_align_stamp.no_history, 1);
+    expect_eq("no_history after enable", ctrl_align_stamp[0].no_history, 1);
     pulse_start(1'b1);
     rises = abort_rises;
     pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 1));
@@ -1355,7 +1366,7 @@ module tb_ctrl;
     lsc_regs_init_done = 1'b1;
     cycles(2);
     expect_eq("enable once init is done", ctrl_align_enable, 1);
-    expect_eq("no_history of the first frame", ctrl_align_stamp.no_history, 1);
+    expect_eq("no_history of the first frame", ctrl_align_stamp[0].no_history, 1);
   endtask
 
   // ERROR LOG
@@ -1380,32 +1391,32 @@ module tb_ctrl;
     wait_abort_end(length);
 
     pulse_fault(2, make_fault(CAUSE_OUT_WRITE, 0, 99));
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h42, "two fatal causes");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h82, "two fatal causes");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0201, "log keeps the first fault");
     wait_abort_end(length);
 
     reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h2);
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h40, "W1C of one cause");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h80, "W1C of one cause");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0201, "log kept while a fatal bit remains");
-    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h40);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h80);
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "W1C of the last cause");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0201, "valid cleared by the last clear");
 
     pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 1, 5));
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0107, "rearmed log");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0108, "rearmed log");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 5, "rearmed log line");
     wait_abort_end(length);
 
     // A clear in the cycle a cause is raised leaves the cause set
     fork
-      apb_xfer(1'b1, hdr("DA_ISP_ERR_STATUS"), 32'h80, rdata, slverr, waits);
+      apb_xfer(1'b1, hdr("DA_ISP_ERR_STATUS"), 32'h100, rdata, slverr, waits);
       begin
         wait_completion();
         pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 0, 6));
       end
     join
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h80, "cause raised during its clear");
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0007, "fault raised during the clear logged");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h100, "cause raised during its clear");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0008, "fault raised during the clear logged");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 6, "line of the fault raised during the clear");
     wait_abort_end(length);
 
@@ -1416,7 +1427,7 @@ module tb_ctrl;
     cycles(1);
     align_ctrl_fault = '0;
     out_ctrl_fault   = '0;
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0104, "aligner first in one cycle");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0105, "aligner first in one cycle");
     wait_abort_end(length);
 
     // Both output faults in one cycle log the write error
@@ -1428,7 +1439,7 @@ module tb_ctrl;
     clear_buffers();
     reg_expect(hdr("DA_ISP_ERR_STATUS"), (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_BUFFER_UNCORRECTABLE),
                "both output causes set");
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "write error first in one cycle");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0007, "write error first in one cycle");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 13, "line of the write error");
     wait_abort_end(length);
 
@@ -1436,7 +1447,7 @@ module tb_ctrl;
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
     pulse_buffer(BUF_OUT, buffer_event(0, 1'b1));
     expect_eq("abort after a burst-buffer fault", ctrl_all_abort, 1);
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0008, "burst-buffer fault logged");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0009, "burst-buffer fault logged");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "line of the burst-buffer fault");
     wait_abort_end(length);
 
@@ -1457,7 +1468,7 @@ module tb_ctrl;
                (1 << CAUSE_TABLE_UNUSED_BANK) | (1 << CAUSE_PIXEL_LOST) |
                (1 << CAUSE_PIXEL_CORRECTED) | (1 << CAUSE_TABLE_CORRECTED),
                "non-fatal causes");
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0008, "non-fatal causes not logged");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0009, "non-fatal causes not logged");
     expect_eq("irq for non-fatal causes with the reset enables", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
 
@@ -1507,10 +1518,10 @@ module tb_ctrl;
     clear_buffers();
     reg_expect(hdr("DA_ISP_ERR_STATUS"), (1 << CAUSE_OUT_WRITE) | (1 << CAUSE_BUFFER_UNCORRECTABLE),
                "writer and buffer faults in one cycle");
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "writer first in one cycle");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0007, "writer first in one cycle");
     wait_abort_end(length);
     reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_OUT_WRITE);
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0006, "log kept while the buffer bit remains");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0007, "log kept while the buffer bit remains");
 
     // Corrected burst-buffer words
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
@@ -1680,8 +1691,8 @@ module tb_ctrl;
     $display("test: interrupt latency");
     do_reset(1'b1);
     enable_block();
-    for (int cause = 0; cause < 9; cause++) begin
-      measure_irq(cause == 8 ? 3 : cause == 6 ? 2 : cause == 7 ? 1 : 0, make_fault(
+    for (int cause = 0; cause < 10; cause++) begin
+      measure_irq(cause == 9 ? 3 : cause == 7 ? 2 : cause == 8 ? 1 : 0, make_fault(
                   cause_e'(cause), 0, 0), $sformatf("cause %0d", cause));
       wait_abort_end(length);
       reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
@@ -1708,7 +1719,7 @@ module tb_ctrl;
     cycles(1);
     expect_eq("irq once the cause is disabled", irq, 0);
     reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
-    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0003_FFFF);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0007_FFFF);
     cycles(1);
     expect_eq("irq with every cause clear", irq, 0);
     measure_irq(1, make_fault(CAUSE_TABLE_UNUSED_BANK, 0, 0), "TABLE_UNUSED_BANK");
@@ -1767,7 +1778,7 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "ERR_STATUS after reset");
     expect_counter("DA_ISP_CNT_GHOST", 0);
     expect_counter("DA_ISP_CNT_FRAME_START", 0);
-    expect_eq("stamp tag after reset", ctrl_align_stamp.tag, 0);
+    expect_eq("stamp tag after reset", ctrl_align_stamp[0].tag, 0);
     reg_expect(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 1)), 32'(lsc_memory[1][1]),
                "LSC read after reset");
   endtask
@@ -1792,7 +1803,7 @@ module tb_ctrl;
         expect_eq("announcement without an accepted start", ctrl_ref_valid, 0);
       end
       announce_due_q   <= align_ctrl_frame_start && align_ctrl_frame_accept;
-      announce_stamp_q <= ctrl_align_stamp;
+      announce_stamp_q <= ctrl_align_stamp[align_ctrl_frame_camera];
     end
   end
 
@@ -1947,11 +1958,11 @@ module tb_ctrl;
                               input string what);
     reg_write(16'(hdr(shadow_spec[word].name)), data);
     commit();
-    expect_eq({what, ": no_history with the commit pending"}, ctrl_align_stamp.no_history, voids);
+    expect_eq({what, ": no_history with the commit pending"}, ctrl_align_stamp[0].no_history, voids);
     pulse_start(1'b1);
     cycles(1);
     expect_eq({what, ": no_history announced"}, ctrl_ref_stamp.no_history, voids);
-    expect_eq({what, ": no_history of the next frame"}, ctrl_align_stamp.no_history, 0);
+    expect_eq({what, ": no_history of the next frame"}, ctrl_align_stamp[0].no_history, 0);
     pulse_sof_passed();
     pulse_done();
   endtask
@@ -1965,7 +1976,7 @@ module tb_ctrl;
     pulse_start(1'b1);
     pulse_sof_passed();
     pulse_done();
-    expect_eq("history usable from the second frame", ctrl_align_stamp.no_history, 0);
+    expect_eq("history usable from the second frame", ctrl_align_stamp[0].no_history, 0);
 
     history_case(CW_FRAME_SIZE, 32'h0438_0780, 1'b1, "FRAME_SIZE");
     history_case(CW_FRAME_SIZE, 32'h0438_0780, 1'b0, "FRAME_SIZE unchanged");
@@ -1983,20 +1994,20 @@ module tb_ctrl;
 
     // A word written and restored before the commit changes nothing
     reg_write(hdr("DA_ISP_REF_STRIDE"), 32'h0000_8000);
-    expect_eq("no_history without a commit", ctrl_align_stamp.no_history, 0);
+    expect_eq("no_history without a commit", ctrl_align_stamp[0].no_history, 0);
     history_case(CW_REF_STRIDE, 32'h0000_4000, 1'b0, "REF_STRIDE restored");
 
     // A commit without a change, then a change written before the commit
     commit();
     cycles(2);
-    expect_eq("commit pending without a change", ctrl_align_stamp.no_history, 0);
+    expect_eq("commit pending without a change", ctrl_align_stamp[0].no_history, 0);
     pulse_start(1'b1);
     pulse_sof_passed();
     pulse_done();
     reg_write(hdr("DA_ISP_REF_BASE_0_LO"), 32'h0002_0000);
     commit();
     cycles(1);
-    expect_eq("change written before the commit", ctrl_align_stamp.no_history, 1);
+    expect_eq("change written before the commit", ctrl_align_stamp[0].no_history, 1);
     pulse_start(1'b1);
     pulse_sof_passed();
     pulse_done();
@@ -2011,14 +2022,14 @@ module tb_ctrl;
     // The older rules still hold
     pulse_fault(0, make_fault(CAUSE_LINE_LENGTH, 0, 0));
     wait_abort_end(length);
-    expect_eq("no_history after an abort", ctrl_align_stamp.no_history, 1);
+    expect_eq("no_history after an abort", ctrl_align_stamp[0].no_history, 1);
     pulse_start(1'b1);
     pulse_sof_passed();
     pulse_done();
     reg_write(hdr("DA_ISP_CTRL"), 0);
     wait_abort_end(length);
     enable_block();
-    expect_eq("no_history after enable", ctrl_align_stamp.no_history, 1);
+    expect_eq("no_history after enable", ctrl_align_stamp[0].no_history, 1);
   endtask
 
   // NOISE TABLE
@@ -2063,10 +2074,10 @@ module tb_ctrl;
     commit();
     banks = '0;
     banks[TBL_NOISE] = 1'b1;
-    expect_eq("stamp banks with a noise commit pending", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks with a noise commit pending", ctrl_align_stamp[0].bank, banks);
     reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 0)), 32'h1);
     pulse_start(1'b1);
-    expect_eq("stamp banks after the noise commit", ctrl_align_stamp.bank, banks);
+    expect_eq("stamp banks after the noise commit", ctrl_align_stamp[0].bank, banks);
     reg_write_refused(16'(tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 0)), 32'h1);
     pulse_sof_passed();
     pulse_done();
@@ -2077,7 +2088,7 @@ module tb_ctrl;
 
     // A frame without a commit keeps the bank
     pulse_start(1'b1);
-    expect_eq("noise bank kept without a commit", ctrl_align_stamp.bank, banks);
+    expect_eq("noise bank kept without a commit", ctrl_align_stamp[0].bank, banks);
     pulse_sof_passed();
     pulse_done();
   endtask
@@ -2096,20 +2107,20 @@ module tb_ctrl;
     cycles(1);
     all_regs_events = '0;
     expect_eq("no abort for REF_READ", ctrl_all_abort, 0);
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0001_0000, "REF_READ sets bit 16");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000, "REF_READ sets bit 17");
     reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "REF_READ not logged");
     expect_eq("irq for REF_READ with the reset enables", irq, 0);
     all_regs_events.ref_dma.write_error = 1'b1;
     cycles(1);
     all_regs_events = '0;
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0003_0000, "REF_WRITE sets bit 17");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0006_0000, "REF_WRITE sets bit 18");
     expect_eq("no abort for REF_WRITE", ctrl_all_abort, 0);
-    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0001_0000);
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000, "W1C of bit 16 alone");
-    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'hFFFC_0000);
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000, "reserved bits clear nothing");
     reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0002_0000);
-    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "W1C of bit 17");
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0004_0000, "W1C of bit 17 alone");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'hFFF8_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0004_0000, "reserved bits clear nothing");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0004_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "W1C of bit 18");
     expect_counter("DA_ISP_CNT_REF_READ_ERROR", 1);
     expect_counter("DA_ISP_CNT_REF_WRITE_ERROR", 1);
 
@@ -2348,15 +2359,15 @@ module tb_ctrl;
   endtask
 
   // STATISTICS UNIT MODEL
-  // Answers each window read after stats_delay cycles from two result banks,
-  // with an uncorrectable word at stats_error_index.
-  logic [31:0] stats_memory[2][RESULT_ENTRIES];
+  // Answers each window read after stats_delay cycles from the four result
+  // banks (two per camera), with an uncorrectable word at stats_error_index.
+  logic [31:0] stats_memory[TABLE_BANKS][RESULT_ENTRIES];
   int stats_delay = 2;
   int stats_wait = -1;
   int stats_count = 0;
   int stats_error_index = -1;
   table_req_t stats_last;
-  bit stats_visible = 1'b0;
+  bit stats_visible[CAMERAS] = '{default: 1'b0};
   int stats_done_pulses = 0;
 
   always @(negedge clk) begin
@@ -2369,19 +2380,43 @@ module tb_ctrl;
         stats_last = regs_stats_req;
         stats_count++;
         stats_regs_rsp.ready <= 1'b1;
-        stats_regs_rsp.rdata <= stats_memory[regs_stats_req.bank][regs_stats_req.index];
+        stats_regs_rsp.rdata <=
+            stats_memory[{regs_stats_req.camera, regs_stats_req.bank}][regs_stats_req.index];
         stats_regs_rsp.error <= int'(regs_stats_req.index) == stats_error_index;
       end
       stats_wait--;
     end
   end
 
-  // The visible bank flips at the edge that ends a frame-done event.
+  // CAMERAS OF THE FRAMES IN FLIGHT
+  // Oldest first, from the accepted start pulses. The end of an abort empties
+  // the list, as it does the sequencer's.
+  bit flight_cameras[$];
+  bit done_camera;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stats_visible <= 1'b0;
+      flight_cameras.delete();
+    end else if (dut.u_ctrl.abort_done) begin
+      flight_cameras.delete();
+    end else begin
+      if (ctrl_stats_frame_done && flight_cameras.size() != 0) begin
+        void'(flight_cameras.pop_front());
+      end
+      if (align_ctrl_frame_start && align_ctrl_frame_accept) begin
+        flight_cameras.push_back(align_ctrl_frame_camera);
+      end
+    end
+  end
+
+  // The visible bank of the frame's camera flips at the edge that ends a
+  // frame-done event.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_visible <= '{default: 1'b0};
     end else if (ctrl_stats_frame_done) begin
-      stats_visible <= !stats_visible;
+      done_camera = flight_cameras.size() != 0 ? flight_cameras[0] : 1'b0;
+      stats_visible[done_camera] <= !stats_visible[done_camera];
       stats_done_pulses <= stats_done_pulses + 1;
     end
   end
@@ -2615,21 +2650,24 @@ module tb_ctrl;
   endtask
 
   // STATISTICS WINDOWS
+  // The bank is the physical one, 2 * camera + bank, and names the window.
   task automatic stats_read(input int unsigned index, input int unsigned bank,
                             input int delay, input string what);
     logic [31:0] rdata;
     bit slverr;
     int waits;
     int count;
-    logic [15:0] address;
-    address = index < HIST_BINS ? 16'(hdr("DA_ISP_HIST_BASE") + 4 * index) :
-        16'(hdr("DA_ISP_ZONES_BASE") + 4 * (index - HIST_BINS));
+    logic [16:0] address;
+    address = index < HIST_BINS ? 17'(hdr("DA_ISP_HIST_BASE") + 4 * index) :
+        17'(hdr("DA_ISP_ZONES_BASE") + 4 * (index - HIST_BINS));
+    address = 17'(tb_camera_addr(bank / 2, 32'(address)));
     stats_delay = delay;
     count = stats_count;
     apb_xfer(1'b0, address, '0, rdata, slverr, waits);
     expect_eq({what, ": one request"}, stats_count, count + 1);
     expect_eq({what, ": index"}, stats_last.index, index);
-    expect_eq({what, ": bank"}, stats_last.bank, bank);
+    expect_eq({what, ": bank"}, stats_last.bank, bank % 2);
+    expect_eq({what, ": camera"}, stats_last.camera, bank / 2);
     expect_eq({what, ": read request"}, stats_last.write, 0);
     expect_eq({what, ": data"}, rdata, stats_memory[bank][index]);
     expect_eq({what, ": PSLVERR"}, slverr, int'(index) == stats_error_index);
@@ -2711,7 +2749,7 @@ module tb_ctrl;
       expect_eq($sformatf("frame done %0d cycles into a read: bank", offset), stats_last.bank, 1);
       expect_eq($sformatf("frame done %0d cycles into a read: data", offset), rdata,
                 stats_memory[1][HIST_BINS+5]);
-      expect_eq("statistics bank after the frame done", stats_visible, 0);
+      expect_eq("statistics bank after the frame done", stats_visible[0], 0);
       stats_read(HIST_BINS + 5, 0, 0, "read after the frame done");
       pulse_start(1'b1);
       pulse_done();
@@ -2932,7 +2970,7 @@ module tb_ctrl;
     cycles(40);
     expect_eq("hang flag in the timeout cycle", dut.ctrl_regs_bus_hang, 1);
     pulse_fault(5, make_fault(CAUSE_BUS_TIMEOUT, 1, 4));
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_010A, "BUS_TIMEOUT logged ahead of BUS_HANG");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_010B, "BUS_TIMEOUT logged ahead of BUS_HANG");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 4, "channel of the timeout");
     do_reset(1'b1);
     enable_block();
@@ -2941,7 +2979,7 @@ module tb_ctrl;
     all_ctrl_idle[7] = 1'b0;
     reg_write(hdr("DA_ISP_CTRL"), 0);
     cycles(45);
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000B, "BUS_HANG logged after a stop");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000C, "BUS_HANG logged after a stop");
     reg_expect(hdr("DA_ISP_ERR_LINE"), 0, "BUS_HANG logs line zero");
     all_ctrl_idle[7] = 1'b1;
     wait_abort_end(length);
@@ -3017,16 +3055,16 @@ module tb_ctrl;
                   "buffer fault and watchdog");
     reg_write(hdr("DA_ISP_WATCHDOG"), 0);
 
-    // ERR_STATUS[11:0] rearms the log: bit 10 alone keeps it armed off
+    // ERR_STATUS[12:0] rearms the log: bit 11 alone keeps it armed off
     pulse_fault(4, make_fault(CAUSE_BUS_TIMEOUT, 0, 0));
     wait_abort_end(length);
     pulse_fault(0, make_fault(CAUSE_BEAT_GAP, 2, 77));
     wait_abort_end(length);
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000A, "log held by bit 10");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000B, "log held by bit 11");
     reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_BEAT_GAP);
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000A, "log held while bit 10 stays");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_000B, "log held while bit 11 stays");
     reg_write(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_BUS_TIMEOUT);
-    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_000A, "log rearmed by clearing bit 10");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_000B, "log rearmed by clearing bit 11");
     pulse_fault(1, make_fault(CAUSE_TABLE_FATAL, 0, 12));
     expect_logged(CAUSE_TABLE_FATAL, 0, 12, 1 << CAUSE_TABLE_FATAL, "fault after the rearm");
 

@@ -26,7 +26,10 @@ static const struct header_entry header_entries[] = {
   ENTRY(DA_ISP_ERR_CAUSE_EXPOSURE_SHIFT), ENTRY(DA_ISP_ERR_CAUSE_VALID_MASK),
   ENTRY(DA_ISP_ERR_LINE_LINE_MASK),
   ENTRY(DA_ISP_CAUSE_LINE_LENGTH), ENTRY(DA_ISP_CAUSE_LINE_ORDER),
-  ENTRY(DA_ISP_CAUSE_EXPOSURE_INDEX), ENTRY(DA_ISP_CAUSE_FRAME_START),
+  ENTRY(DA_ISP_CAUSE_EXPOSURE_INDEX), ENTRY(DA_ISP_CAUSE_CAMERA_INDEX),
+  ENTRY(DA_ISP_CAUSE_FRAME_START),
+  ENTRY(DA_ISP_CAMERAS), ENTRY(DA_ISP_CAMERA_WINDOW), ENTRY(DA_ISP_APB_ADDR_BITS),
+  ENTRY(DA_ISP_ERR_CAUSE_CAMERA_SHIFT), ENTRY(DA_ISP_ERR_CAUSE_CAMERA_MASK),
   ENTRY(DA_ISP_CAUSE_BEAT_GAP), ENTRY(DA_ISP_CAUSE_POOL_OVERFLOW),
   ENTRY(DA_ISP_CAUSE_OUT_WRITE), ENTRY(DA_ISP_CAUSE_TABLE_FATAL),
   ENTRY(DA_ISP_CAUSE_BUFFER_UNCORRECTABLE),
@@ -128,6 +131,8 @@ unsigned tb_lsc_index(unsigned channel, unsigned j, unsigned i) {
 unsigned tb_table_addr(unsigned base, unsigned index) { return DA_ISP_TBL_ADDR(base, index); }
 
 unsigned tb_ref_base_addr(unsigned buffer) { return DA_ISP_REF_BASE_ADDR(buffer); }
+
+unsigned tb_camera_addr(unsigned camera, unsigned offset) { return DA_ISP_CAMERA(camera) + offset; }
 
 unsigned tb_zone_addr(unsigned zy, unsigned zx, unsigned value) {
   return DA_ISP_ZONE_ADDR(zy, zx, value);

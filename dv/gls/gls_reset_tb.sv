@@ -5,7 +5,7 @@ module gls_reset_tb;
   localparam int unsigned ID_W = 4;
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned DATA_W = 128;
-  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_ADDR_W = 17;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned CHECK_CYCLES = 200;
 
@@ -14,7 +14,7 @@ module gls_reset_tb;
 
   // INPUTS HELD IDLE
   logic [31:0] s_axis_tdata = '0;
-  logic [2:0] s_axis_tuser = '0;
+  logic [3:0] s_axis_tuser = '0;
   logic s_axis_tlast = 1'b0;
   logic s_axis_tvalid = 1'b0;
   logic m_out_awready = 1'b1;

@@ -7,7 +7,7 @@ module tb_cover
 
     // INPUT STREAM
     input logic [31:0] s_axis_tdata,
-    input logic [ 2:0] s_axis_tuser,
+    input logic [TUSER_W-1:0] s_axis_tuser,  // camera index unused here
     input logic        s_axis_tlast,
     input logic        s_axis_tvalid,
     input logic        s_axis_tready,

@@ -29,7 +29,7 @@ Ports
      - clock and synchronized reset
    * - ``s_axis_tdata``, ``s_axis_tuser``, ``s_axis_tlast``
      - in
-     - 32, 3, 1 bits
+     - 32, 4, 1 bits
      - input beat, as in the interface specification, section Ports
    * - ``s_axis_tvalid``, ``s_axis_tready``
      - in, out
@@ -41,8 +41,8 @@ Ports
      - width, height, D1, D2 and ``GAP_LIMIT`` per context
    * - ``ctrl_align_stamp``
      - in
-     - ``stamp_t``
-     - stamp of the next accepted frame start
+     - ``stamp_t [CAMERAS-1:0]``
+     - stamp of the next accepted frame start of each camera
    * - ``ctrl_align_enable``
      - in
      - logic
@@ -59,6 +59,11 @@ Ports
      - out
      - logic
      - a frame-start beat was seen, and whether it started a frame
+   * - ``align_ctrl_frame_camera``
+     - out
+     - logic
+     - camera index of that frame-start beat, high only with
+       ``align_ctrl_frame_start``
    * - ``align_ctrl_fault``
      - out
      - ``fault_t``
@@ -160,8 +165,11 @@ is high with it when the beat started a frame cleanly. A frame-start beat
 that raises a fault, arrives inside a frame, or arrives while the aligner is
 halted or aborting is reported with accept low.
 
-The stamp is taken from ``ctrl_align_stamp`` in the cycle of the accept
-pulse. Its ``ctx`` bit selects the context, which is read from the following
+The stamp is taken from the entry of ``ctrl_align_stamp`` that belongs to
+the camera of the frame-start beat, in the cycle of the accept pulse. The
+camera is held in a register from the cycle before, so the pick adds a 2:1
+multiplexer to the stamp path and nothing to the checker. The stamp's
+``ctx`` bit selects the context, which is read from the following
 cycle on. The checker uses its own copy of width, height, D1, D2 and
 ``GAP_LIMIT`` from the second cycle after the pulse. Until then it treats
 beats 0 to 2 of the first line as not last, which holds for every legal
@@ -173,6 +181,25 @@ the interface specification guarantees in its section Configuration.
 
 The aligner keeps a record of at most two frames between their accept and
 their last merged line.
+
+Cameras
+-------
+
+Bit 3 of ``s_axis_tuser`` is the camera index. The index of the frame-start
+beat names the frame's camera, which is held from that beat until the
+frame's last beat. Every other beat of the frame must carry the same index.
+Frames of the two cameras may follow each other in any order, and nothing in
+the pool or the readout depends on the camera. The camera reaches the later
+units only through ``stamp.camera``.
+
+``align_ctrl_frame_camera`` carries the index of every beat that raises
+``align_ctrl_frame_start``, accepted or not, and is low in every other cycle.
+
+A frame is being received from its frame-start beat until its last beat.
+Every fault raised in that time carries the frame's camera in
+``fault_t.camera``. A fault raised where a frame must start (before the
+first frame, after the last beat of a frame, or at a frame-start beat)
+carries the camera index of its own beat.
 
 Input ready
 -----------
@@ -239,13 +266,18 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
    * - ``POOL_OVERFLOW``
      - the first beat of a line, taken with no slot reserved after the pool
        settled
+   * - ``CAMERA_INDEX``
+     - a beat of a frame, after its frame-start beat, whose camera index
+       differs from that of the frame-start beat
    * - ``BEAT_GAP``
      - more than ``GAP_LIMIT`` consecutive idle cycles inside a frame
 
 A beat that breaks several rules raises the first cause in the order of the
-table, so a flagged beat of exposure 1 or 2 where a frame must start raises
-``FRAME_START`` and not ``LINE_ORDER``, and one of exposure 3 raises
-``FRAME_START`` and not ``EXPOSURE_INDEX``.
+table. A flagged beat of exposure 1 or 2 where a frame must start therefore
+raises ``FRAME_START`` and not ``LINE_ORDER``, and one of exposure 3 raises
+``FRAME_START`` and not ``EXPOSURE_INDEX``. A beat with a wrong camera index
+raises ``CAMERA_INDEX`` only when it breaks no other rule, and a frame-start
+flag inside a frame raises ``FRAME_START`` whatever its camera index.
 
 An idle cycle has ``tready`` high and ``tvalid`` low. Any other cycle
 ends the idle run, and a run of exactly ``GAP_LIMIT`` cycles is legal. Idle
@@ -409,3 +441,16 @@ each beat until ``tready``.
      - abort in mid-frame, frame starts during an abort, a disabled stream
      - idle after the abort, starts reported and never accepted, clean
        restart
+   * - ``cameras``
+     - frames of camera 1 first after reset, then of cameras 0, 1, 0, 0, 1
+       and 1 back to back with the two stamp entries differing in every
+       field, then a wrong camera index on a beat inside a line, on the last
+       and on the first beat of a line and on the second beat of a frame, on
+       every exposure of both cameras, together with a short line, an
+       exposure change or a frame-start flag, a short line and a gap in
+       frames of both cameras, misplaced frame starts of each camera before
+       the first frame and after a frame of the other camera
+     - every frame carries the stamp entry of its camera, the frame camera
+       equals the start beat's index at every ``align_ctrl_frame_start`` and
+       is low otherwise, ``CAMERA_INDEX`` only where no other rule is
+       broken, fault camera as above, latency 1, or 2 for ``BEAT_GAP``

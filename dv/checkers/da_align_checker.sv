@@ -8,6 +8,7 @@ module da_align_checker
   input logic                        ctrl_all_abort,
   input logic                        s_axis_tready,
   input logic                        align_ctrl_frame_start,
+  input logic                        align_ctrl_frame_camera,
   input logic                        align_ctrl_frame_accept,
   input fault_t                      align_ctrl_fault,
   input logic                        align_fe_valid,
@@ -67,6 +68,10 @@ module da_align_checker
     align_ctrl_frame_accept |-> align_ctrl_frame_start && !align_ctrl_fault.valid)
   else $error("da_align: accept without a clean frame start");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+    align_ctrl_frame_camera |-> align_ctrl_frame_start)
+  else $error("da_align: frame camera without a frame start");
+
   // READY DURING ABORT
   logic abort_seen;
 
@@ -87,7 +92,7 @@ bind da_align da_align_checker u_align_checker (.*);
 
 bind da_align da_axis_checker #(
   .DATA_W(32),
-  .USER_W(3)
+  .USER_W(da_pkg::TUSER_W)
 ) u_axis_checker (
   .clk   (clk),
   .rst_n (rst_n),

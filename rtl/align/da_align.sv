@@ -8,7 +8,7 @@ module da_align
 
   // INPUT STREAM
   input  logic [31:0] s_axis_tdata,
-  input  logic [ 2:0] s_axis_tuser,
+  input  logic [TUSER_W-1:0] s_axis_tuser,
   input  logic        s_axis_tlast,
   input  logic        s_axis_tvalid,
   output logic        s_axis_tready,
@@ -16,11 +16,12 @@ module da_align
   // SETTINGS AND CONTROL
   input  frame_cfg_t [1:0] regs_all_frame,
   input  align_cfg_t [1:0] regs_align_cfg,
-  input  stamp_t           ctrl_align_stamp,
+  input  stamp_t [CAMERAS-1:0] ctrl_align_stamp,
   input  logic             ctrl_align_enable,
   input  logic             ctrl_align_hold_start,
   input  logic             ctrl_all_abort,
   output logic             align_ctrl_frame_start,
+  output logic             align_ctrl_frame_camera,
   output logic             align_ctrl_frame_accept,
   output fault_t           align_ctrl_fault,
   output logic             align_ctrl_idle,
@@ -60,6 +61,11 @@ module da_align
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        pool_idle;
   logic                        read_idle;
+  logic                        check_read_camera;
+  stamp_t                      frame_stamp;
+
+  // The camera is a flop of the checker, so the pick adds a 2:1 mux to the stamp only.
+  assign frame_stamp = ctrl_align_stamp[check_read_camera];
 
   // STREAM CHECKER
   da_align_check u_check (
@@ -72,13 +78,15 @@ module da_align
     .s_axis_tready          (s_axis_tready),
     .regs_all_frame         (regs_all_frame),
     .regs_align_cfg         (regs_align_cfg),
-    .ctrl_align_ctx         (ctrl_align_stamp.ctx),
+    .ctrl_align_ctx         (frame_stamp.ctx),
     .ctrl_align_enable      (ctrl_align_enable),
     .ctrl_align_hold_start  (ctrl_align_hold_start),
     .ctrl_all_abort         (ctrl_all_abort),
     .align_ctrl_frame_start (align_ctrl_frame_start),
+    .align_ctrl_frame_camera(align_ctrl_frame_camera),
     .align_ctrl_frame_accept(align_ctrl_frame_accept),
     .align_ctrl_fault       (align_ctrl_fault),
+    .check_read_camera      (check_read_camera),
     .pool_check_reserved    (pool_check_reserved),
     .pool_check_settled     (pool_check_settled),
     .pool_check_lines       (pool_check_lines),
@@ -142,7 +150,7 @@ module da_align
     .ctrl_all_abort          (ctrl_all_abort),
     .regs_all_frame          (regs_all_frame),
     .check_read_accept       (align_ctrl_frame_accept),
-    .ctrl_align_stamp        (ctrl_align_stamp),
+    .ctrl_align_stamp        (frame_stamp),
     .read_check_room         (read_check_room),
     .pool_read_ready         (pool_read_ready),
     .read_pool_start         (read_pool_start),

@@ -10,7 +10,7 @@ module da_align_check
   /* verilator lint_off UNUSEDSIGNAL */  // bits [15:12] and [31:28] carry no pixel
   input  logic [31:0] s_axis_tdata,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [ 2:0] s_axis_tuser,
+  input  logic [TUSER_W-1:0] s_axis_tuser,
   input  logic        s_axis_tlast,
   input  logic        s_axis_tvalid,
   output logic        s_axis_tready,
@@ -23,8 +23,10 @@ module da_align_check
   input  logic             ctrl_align_hold_start,
   input  logic             ctrl_all_abort,
   output logic             align_ctrl_frame_start,
+  output logic             align_ctrl_frame_camera,
   output logic             align_ctrl_frame_accept,
   output fault_t           align_ctrl_fault,
+  output logic             check_read_camera,
 
   // POOL AND READOUT
   input  logic                        pool_check_reserved,
@@ -79,6 +81,7 @@ module da_align_check
   logic                        frame_last_q;
 
   // FRAME SETTINGS
+  logic                        frame_camera_q;
   logic                        frame_ctx_q;
   logic                        cfg_load_q;
   logic                        cfg_valid_q;
@@ -95,6 +98,7 @@ module da_align_check
   logic                        idle;
   logic                        sof;
   exposure_t                   exposure;
+  logic                        camera;
   logic                        at_last;
   logic                        frame_begin;
   logic                        start_misplaced;
@@ -112,6 +116,7 @@ module da_align_check
   assign idle = tready_q && !s_axis_tvalid;
   assign sof = s_axis_tuser[0];
   assign exposure = s_axis_tuser[2:1];
+  assign camera = s_axis_tuser[3];
   assign at_last = cfg_valid_q && (beat_index_q == last_beat_q);
   assign frame_begin = live && sof && (mode_q == MODE_SEEK || mode_q == MODE_NEXT);
   assign start_misplaced = sof && (mode_q == MODE_FRAME || exposure != exposure_t'(0));
@@ -126,7 +131,9 @@ module da_align_check
     fault_d          = '0;
     fault_d.exposure = line_open_q ? line_exposure_q : expect_exposure_q;
     fault_d.line     = line_open_q ? line_number_q : expect_line_q;
+    fault_d.camera   = frame_camera_q;
     if (mode_q != MODE_FRAME) begin
+      fault_d.camera   = camera;
       fault_d.exposure = '0;
       fault_d.line     = '0;
     end
@@ -145,6 +152,8 @@ module da_align_check
           fault_d.cause = CAUSE_EXPOSURE_INDEX;
         end else if (s_axis_tlast != at_last) begin
           fault_d.cause = CAUSE_LINE_LENGTH;
+        end else if (camera != frame_camera_q) begin
+          fault_d.cause = CAUSE_CAMERA_INDEX;
         end else begin
           fault_d.valid = 1'b0;
         end
@@ -157,6 +166,8 @@ module da_align_check
           fault_d.cause = CAUSE_LINE_LENGTH;
         end else if (!pool_check_reserved) begin
           fault_d.cause = CAUSE_POOL_OVERFLOW;
+        end else if (mode_q == MODE_FRAME && camera != frame_camera_q) begin
+          fault_d.cause = CAUSE_CAMERA_INDEX;
         end else begin
           fault_d.valid = 1'b0;
         end
@@ -266,6 +277,7 @@ module da_align_check
       started_q               <= '0;
       gap_count_q             <= '0;
       align_ctrl_frame_start  <= 1'b0;
+      align_ctrl_frame_camera <= 1'b0;
       align_ctrl_frame_accept <= 1'b0;
       align_ctrl_fault        <= '0;
       check_pool_write        <= '0;
@@ -280,6 +292,7 @@ module da_align_check
       started_q               <= started_d;
       gap_count_q             <= gap_count_d;
       align_ctrl_frame_start  <= take && sof && (run || ctrl_all_abort);
+      align_ctrl_frame_camera <= take && sof && (run || ctrl_all_abort) && camera;
       align_ctrl_frame_accept <= frame_begin && !fault_d.valid;
       align_ctrl_fault        <= fault_d;
       check_pool_write.valid  <= write_d.valid;
@@ -288,11 +301,13 @@ module da_align_check
   end
 
   assign s_axis_tready = tready_q;
+  assign check_read_camera = frame_camera_q;
 
   // FRAME SETTINGS
   // The context is filled at the accept pulse, so it is read one cycle later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frame_camera_q <= 1'b0;
       frame_ctx_q <= 1'b0;
       cfg_load_q  <= 1'b0;
       cfg_valid_q <= 1'b0;
@@ -303,6 +318,7 @@ module da_align_check
       gap_limit_q <= '0;
     end else begin
       cfg_load_q <= align_ctrl_frame_accept;
+      if (frame_begin) frame_camera_q <= camera;
       if (align_ctrl_frame_accept) frame_ctx_q <= ctrl_align_ctx;
       if (!run || frame_begin || mode_d != MODE_FRAME) begin
         cfg_valid_q <= 1'b0;

@@ -1,7 +1,7 @@
 ALIGN_BUILD := $(BUILD)/align
 ALIGN_BIN   := $(ALIGN_BUILD)/obj/Vtb_align
 ALIGN_SEED  ?= 1
-ALIGN_RUNS  := stagger stagger_random backpressure stall hold faults deep_stagger flips abort throughput
+ALIGN_RUNS  := stagger stagger_random backpressure stall hold faults deep_stagger flips abort throughput cameras
 
 ALIGN_FILES := -f rtl/common/common.f -f rtl/align/align.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
   dv/checkers/da_fifo_checker.sv dv/checkers/da_skid_checker.sv dv/checkers/da_ram_sp_checker.sv \

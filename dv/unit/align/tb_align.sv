@@ -40,17 +40,18 @@ module tb_align;
   logic                clk = 1'b0;
   logic                rst_n;
   logic         [31:0] s_axis_tdata = '0;
-  logic         [ 2:0] s_axis_tuser = '0;
+  logic         [ 3:0] s_axis_tuser = '0;
   logic                s_axis_tlast = 1'b0;
   logic                s_axis_tvalid = 1'b0;
   logic                s_axis_tready;
   frame_cfg_t   [ 1:0] regs_all_frame;
   align_cfg_t   [ 1:0] regs_align_cfg;
-  stamp_t              ctrl_align_stamp;
+  stamp_t       [ 1:0] ctrl_align_stamp;
   logic                ctrl_align_enable;
   logic                ctrl_align_hold_start;
   logic                ctrl_all_abort;
   logic                align_ctrl_frame_start;
+  logic                align_ctrl_frame_camera;
   logic                align_ctrl_frame_accept;
   fault_t              align_ctrl_fault;
   logic                align_ctrl_idle;
@@ -75,6 +76,7 @@ module tb_align;
     .ctrl_align_hold_start   (ctrl_align_hold_start),
     .ctrl_all_abort          (ctrl_all_abort),
     .align_ctrl_frame_start  (align_ctrl_frame_start),
+    .align_ctrl_frame_camera (align_ctrl_frame_camera),
     .align_ctrl_frame_accept (align_ctrl_frame_accept),
     .align_ctrl_fault        (align_ctrl_fault),
     .align_ctrl_idle         (align_ctrl_idle),
@@ -96,6 +98,7 @@ module tb_align;
     int unsigned        d1;
     int unsigned        d2;
     int unsigned        gap_limit;
+    bit                 camera;
     bit                 checked;
     stamp_t             stamp;
     logic        [11:0] pix       [];
@@ -107,6 +110,7 @@ module tb_align;
       this.d1        = d1;
       this.d2        = d2;
       this.gap_limit = gap_limit;
+      this.camera    = 1'b0;
       this.checked   = 1'b1;
       this.stamp     = '0;
       pix            = new[EXPOSURES * height * width];
@@ -134,7 +138,7 @@ module tb_align;
 
   typedef struct {
     logic [31:0] data;
-    logic [2:0]  user;
+    logic [3:0]  user;
     logic        last;
     int unsigned gap;           // idle cycles before the beat
     bit          starts_frame;  // frame-start beat of a frame the testbench expects to be accepted
@@ -172,7 +176,11 @@ module tb_align;
     MUT_START_INDEX,
     MUT_GAP_MID,
     MUT_GAP_START,
-    MUT_GAP_LIMIT
+    MUT_GAP_LIMIT,
+    MUT_CAMERA,
+    MUT_CAMERA_SHORT,
+    MUT_CAMERA_INDEX,
+    MUT_CAMERA_SOF
   } mutation_e;
 
   typedef struct {
@@ -194,7 +202,7 @@ module tb_align;
       4'(urand(16)),
       frame.px(line_ref.exposure, line_ref.line, 2 * index)
     };
-    beat.user = {2'(line_ref.exposure), sof};
+    beat.user = {frame.camera, 2'(line_ref.exposure), sof};
     beat.last = (index == frame.beats() - 1);
     beat.gap = (max_gap == 0) ? 0 : urand(max_gap + 1);
     beat.starts_frame = 1'b0;
@@ -228,11 +236,33 @@ module tb_align;
             end
           end
           MUT_GAP_LIMIT: if (index == mutation.beat) beat.gap = frame.gap_limit;
+          MUT_CAMERA: if (index == mutation.beat) beat.user[3] = !frame.camera;
+          MUT_CAMERA_SHORT: begin
+            if (index == mutation.beat) begin
+              beat.user[3] = !frame.camera;
+              beat.last    = 1'b1;
+            end
+          end
+          MUT_CAMERA_INDEX: begin
+            if (index == mutation.beat) begin
+              beat.user[3]   = !frame.camera;
+              beat.user[2:1] = 2'((line_ref.exposure + 1) % 3);
+            end
+          end
+          MUT_CAMERA_SOF: begin
+            if (index == mutation.beat) begin
+              beat.user[3] = !frame.camera;
+              beat.user[0] = 1'b1;
+            end
+          end
           default: ;
         endcase
       end
       stream.push_back(beat);
-      if (hit && mutation.kind == MUT_SHORT && index == mutation.beat) break;
+      if (hit && (mutation.kind == MUT_SHORT || mutation.kind == MUT_CAMERA_SHORT)
+          && index == mutation.beat) begin
+        break;
+      end
     end
     if (hit && mutation.kind == MUT_LONG) begin
       stream.push_back(make_beat(frame, line_ref, 0, 1'b0));
@@ -282,13 +312,16 @@ module tb_align;
     int unsigned pos;
     int unsigned beat_in_line;
     bit expect_frame;
+    bit frame_camera;
     fault_beat   = -1;
     fault        = '0;
     frame_index  = 0;
     pos          = 0;
     beat_in_line = 0;
     expect_frame = 1'b1;
+    frame_camera = 1'b0;
     for (int unsigned i = 0; i < stream.size(); i++) begin
+      logic camera;
       logic sof;
       logic [1:0] exposure;
       int unsigned expect_exposure;
@@ -298,6 +331,7 @@ module tb_align;
       bit hit;
       sof = stream[i].user[0];
       exposure = stream[i].user[2:1];
+      camera = stream[i].user[3];
       hit = 1'b0;
       cause = CAUSE_LINE_LENGTH;
       if (expect_frame) begin
@@ -306,6 +340,7 @@ module tb_align;
         expect_exposure = 0;
         expect_line = 0;
         beats = frames[frame_index].beats();
+        frame_camera = camera;
         if (!sof || exposure != 2'd0) begin
           hit   = 1'b1;
           cause = CAUSE_FRAME_START;
@@ -332,12 +367,16 @@ module tb_align;
         end else if (stream[i].last != (beat_in_line == beats - 1)) begin
           hit   = 1'b1;
           cause = CAUSE_LINE_LENGTH;
+        end else if (camera != frame_camera) begin
+          hit   = 1'b1;
+          cause = CAUSE_CAMERA_INDEX;
         end
       end
       if (hit) begin
         fault_beat     = i;
         fault.valid    = 1'b1;
         fault.cause    = cause;
+        fault.camera   = frame_camera;
         fault.exposure = 2'(expect_exposure);
         fault.line     = row_t'(expect_line);
         return;
@@ -368,7 +407,8 @@ module tb_align;
   // in flight, and runs the abort after a fault or on request.
   frame_c          pending_frame;
   frame_c          expected                                                   [$];
-  stamp_t          stamp_q = '0;
+  stamp_t          stamp_q                                              [2];
+  bit              start_cameras                                        [$];
   int unsigned     in_flight = 0;
   bit              enable_q = 1'b0;
   bit              abort_q = 1'b0;
@@ -385,7 +425,8 @@ module tb_align;
   int unsigned     starts_seen = 0;
   int unsigned     starts_accepted = 0;
 
-  assign ctrl_align_stamp      = stamp_q;
+  assign ctrl_align_stamp[0]   = stamp_q[0];
+  assign ctrl_align_stamp[1]   = stamp_q[1];
   assign ctrl_align_enable     = enable_q && !abort_q;
   assign ctrl_all_abort        = abort_q;
   assign ctrl_align_hold_start = (in_flight >= 2);
@@ -400,14 +441,41 @@ module tb_align;
     regs_align_cfg[ctx].gap_limit <= 16'(urand(3));
   endtask
 
+  // Each camera's entry differs in every field, so a stamp taken from the wrong one shows.
+  task automatic next_stamps(input bit ctx, input logic [FRAME_TAG_W-1:0] tag);
+    for (int unsigned c = 0; c < CAMERAS; c++) begin
+      stamp_q[c].camera     <= 1'(c);
+      stamp_q[c].tag        <= tag;
+      stamp_q[c].ctx        <= ctx;
+      stamp_q[c].bank       <= 5'(urand(32));
+      stamp_q[c].ref_read   <= 1'(urand(2));
+      stamp_q[c].ref_write  <= 1'(urand(2));
+      stamp_q[c].no_history <= 1'(urand(2));
+    end
+  endtask
+
   always @(posedge clk) begin
     int unsigned flight_next;
     flight_next = in_flight;
     if (!rst_n) begin
       garble_context(1'b0);
       garble_context(1'b1);
+      next_stamps(1'b0, '0);
+      start_cameras.delete();
     end
-    if (rst_n && align_ctrl_frame_start) starts_seen++;
+    if (rst_n && align_ctrl_frame_start) begin
+      starts_seen++;
+      if (start_cameras.size() == 0) begin
+        expect_true("frame start pulse with no flagged beat taken", 1'b0);
+      end else begin
+        bit want;
+        want = start_cameras.pop_front();
+        expect_true($sformatf("frame camera %0d, start beat camera %0d", align_ctrl_frame_camera,
+                              want), align_ctrl_frame_camera == want);
+      end
+    end else if (rst_n) begin
+      expect_true("frame camera pulse without a frame start", !align_ctrl_frame_camera);
+    end
     if (verbose && align_ctrl_frame_start) begin
       $display("cycle %0d: frame start, accept %b", cycle, align_ctrl_frame_accept);
     end
@@ -416,19 +484,21 @@ module tb_align;
       if (pending_frame == null) begin
         expect_true("frame accepted without a frame sent", 1'b0);
       end else begin
-        pending_frame.stamp = stamp_q;
-        regs_all_frame[stamp_q.ctx].width     <= 12'(pending_frame.width);
-        regs_all_frame[stamp_q.ctx].height    <= 12'(pending_frame.height);
-        regs_align_cfg[stamp_q.ctx].d1        <= 5'(pending_frame.d1);
-        regs_align_cfg[stamp_q.ctx].d2        <= 5'(pending_frame.d2);
-        regs_align_cfg[stamp_q.ctx].gap_limit <= 16'(pending_frame.gap_limit);
+        stamp_t taken;
+        taken = stamp_q[align_ctrl_frame_camera];
+        expect_true($sformatf("accepted frame of camera %0d, sent camera %0d",
+                              align_ctrl_frame_camera, pending_frame.camera),
+                    align_ctrl_frame_camera == pending_frame.camera);
+        pending_frame.stamp = taken;
+        regs_all_frame[taken.ctx].width     <= 12'(pending_frame.width);
+        regs_all_frame[taken.ctx].height    <= 12'(pending_frame.height);
+        regs_align_cfg[taken.ctx].d1        <= 5'(pending_frame.d1);
+        regs_align_cfg[taken.ctx].d2        <= 5'(pending_frame.d2);
+        regs_align_cfg[taken.ctx].gap_limit <= 16'(pending_frame.gap_limit);
         expected.push_back(pending_frame);
         pending_frame = null;
       end
-      stamp_q.tag        <= stamp_q.tag + 1'b1;
-      stamp_q.ctx        <= !stamp_q.ctx;
-      stamp_q.bank       <= 4'(urand(16));
-      stamp_q.no_history <= 1'(urand(2));
+      next_stamps(!stamp_q[0].ctx, stamp_q[0].tag + 1'b1);
       flight_next++;
     end
 
@@ -483,7 +553,10 @@ module tb_align;
     if (taken) begin
       tx_cycle.push_back(cycle);
       if (first_handshake == 0) first_handshake = cycle;
-      if (tx_shown.user[0] && (ctrl_align_enable || ctrl_all_abort)) starts_expected++;
+      if (tx_shown.user[0] && (ctrl_align_enable || ctrl_all_abort)) begin
+        starts_expected++;
+        start_cameras.push_back(tx_shown.user[3]);
+      end
     end
     if (taken || !s_axis_tvalid) begin
       if (tx_q.size() != 0 && tx_idle >= tx_q[0].gap) begin
@@ -955,6 +1028,8 @@ module tb_align;
              tready_low - low_before);
   endtask
 
+  bit lead_other_camera = 1'b0;  // leading frame of the other camera than the faulty one
+
   // Runs one stream with a planted error, checks the fault, the abort and a clean restart.
   task automatic fault_case(input string name, input frame_c frame, input mutation_t mutation,
                             input bit leading_frame, input fault_t want_fault, input int want_beat,
@@ -982,6 +1057,7 @@ module tb_align;
     accepts_want   = 0;
     if (leading_frame) begin
       lead = new(frame.width, frame.height, frame.d1, frame.d2, frame.gap_limit);
+      lead.camera = lead_other_camera ? !frame.camera : frame.camera;
       build_stream(lead, NO_MUTATION, 1'b1, stream, gap_beat);
       frames.push_back(lead);
       accepts_want++;
@@ -1002,6 +1078,7 @@ module tb_align;
       at = line_at(frame, gap_beat - (leading_frame ? lead.beats() * 3 * lead.height : 0));
       ref_fault.valid = 1'b1;
       ref_fault.cause = CAUSE_BEAT_GAP;
+      ref_fault.camera = frame.camera;
       ref_fault.exposure = 2'(at.exposure);
       ref_fault.line = row_t'(at.line);
     end
@@ -1030,17 +1107,19 @@ module tb_align;
                 faults.size() == 1);
     if (faults.size() != 0) begin
       expect_true($sformatf(
-                  "%s: cause %0d exposure %0d line %0d, expected %0d %0d %0d",
+                  "%s: cause %0d exposure %0d line %0d camera %0d, expected %0d %0d %0d %0d",
                   name,
                   faults[0].cause,
                   faults[0].exposure,
                   faults[0].line,
+                  faults[0].camera,
                   ref_fault.cause,
                   ref_fault.exposure,
-                  ref_fault.line
+                  ref_fault.line,
+                  ref_fault.camera
                   ),
                   faults[0].cause == ref_fault.cause && faults[0].exposure == ref_fault.exposure
-                  && faults[0].line == ref_fault.line);
+                  && faults[0].line == ref_fault.line && faults[0].camera == ref_fault.camera);
       reference = gap_fault ? gap_violation : tx_cycle[base+ref_beat];
       expect_true($sformatf(
                   "%s: fault %0d cycles after the offending %s",
@@ -1177,6 +1256,137 @@ module tb_align;
     end
   endtask
 
+  // Frames of camera 1 first, then of cameras 0, 1, 0 back to back, each with its own stamp.
+  task automatic test_camera_stamps();
+    bit order[] = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1};
+    frame_c sent[$];
+    max_gap = 1;
+    ready_percent = 80;
+    foreach (order[i]) begin
+      frame_c frame;
+      frame = new(64, 12 + urand(8), urand(3), 3 + urand(4), 0);
+      frame.camera = order[i];
+      sent.push_back(frame);
+      send_frame(frame, NO_MUTATION, 1'b1);
+    end
+    wait_sent();
+    drain("camera stamps");
+    expect_no_faults("camera stamps");
+    expect_true($sformatf("camera stamps: %0d of %0d frames out", frames_out, order.size()),
+                frames_out == order.size());
+    foreach (sent[i]) begin
+      expect_true($sformatf("frame %0d of camera %0d took the stamp of camera %0d", i,
+                            sent[i].camera, sent[i].stamp.camera),
+                  sent[i].stamp.camera == sent[i].camera);
+    end
+    $display("camera stamps: %0d frames, %0d beats out", frames_out, beats_out);
+  endtask
+
+  // A beat whose camera differs from its frame's, alone and together with another fault.
+  task automatic test_camera_faults();
+    frame_c frame;
+    line_ref_t seq[$];
+    ready_percent = 100;
+    max_gap = 2;
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      for (int unsigned e = 0; e < EXPOSURES; e++) begin
+        int unsigned target;
+        string tail;
+        frame = new(64, 16, 2, 5, 12);
+        legal_sequence(frame, seq);
+        target = 0;
+        for (int unsigned k = 0; k < seq.size(); k++) begin
+          if (seq[k].exposure == e && seq[k].line == 7) target = k;
+        end
+        tail = $sformatf("e%0d camera %0d", e, camera);
+
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"camera change in line ", tail}, frame,
+                   '{kind: MUT_CAMERA, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1, 1'b0);
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"camera change at line end ", tail}, frame,
+                   '{kind: MUT_CAMERA, target: target, beat: frame.beats() - 1}, 1'b0, '0, -1,
+                   1'b0);
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"camera change at line start ", tail}, frame,
+                   '{kind: MUT_CAMERA, target: target, beat: 0}, 1'b0, '0, -1, 1'b0);
+
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"camera change on a short line end ", tail}, frame,
+                   '{kind: MUT_CAMERA_SHORT, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
+                   1'b0);
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"camera and exposure change in line ", tail}, frame,
+                   '{kind: MUT_CAMERA_INDEX, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
+                   1'b0);
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"camera and exposure change at line start ", tail}, frame,
+                   '{kind: MUT_CAMERA_INDEX, target: target, beat: 0}, 1'b0, '0, -1, 1'b0);
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"frame start of the other camera in line ", tail}, frame,
+                   '{kind: MUT_CAMERA_SOF, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
+                   1'b0);
+
+        // Faults of other causes still name the frame's camera.
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"short line ", tail}, frame,
+                   '{kind: MUT_SHORT, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1, 1'b0);
+        frame = new(64, 16, 2, 5, 12);
+        frame.camera = 1'(camera);
+        fault_case({"gap in line ", tail}, frame,
+                   '{kind: MUT_GAP_MID, target: target, beat: 3 + urand(20)}, 1'b0, '0, 0, 1'b1);
+      end
+
+      // The beat right after the frame-start beat.
+      frame = new(64, 16, 0, 0, 12);
+      frame.camera = 1'(camera);
+      fault_case($sformatf("camera change on the second beat, camera %0d", camera), frame,
+                 '{kind: MUT_CAMERA, target: 0, beat: 1}, 1'b0, '0, -1, 1'b0);
+    end
+
+    // Without a frame being received, a fault names the camera of its beat.
+    for (int unsigned lead = 0; lead <= 1; lead++) begin
+      for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+        fault_t want;
+        int unsigned want_beat;
+        want        = '0;
+        want.valid  = 1'b1;
+        want.cause  = CAUSE_FRAME_START;
+        want.camera = 1'(camera);
+        frame       = new(64, 16, 1, 3, 12);
+        frame.camera = 1'(camera);
+        want_beat   = lead * EXPOSURES * frame.height * frame.beats();
+        lead_other_camera = 1'b1;
+        fault_case($sformatf("misplaced frame start of camera %0d, %s", camera,
+                             (lead != 0) ? "after a frame of the other camera" : "first frame"),
+                   frame, '{kind: MUT_START_INDEX, target: 0, beat: 2}, lead != 0, want,
+                   want_beat, 1'b0);
+        lead_other_camera = 1'b0;
+      end
+    end
+
+    // A frame of the other camera follows without a gap and is accepted.
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      frame = new(64, 16, 1, 3, 12);
+      frame.camera = 1'(camera);
+      send_frame(frame, NO_MUTATION, 1'b1);
+      frame = new(64, 16, 1, 3, 12);
+      frame.camera = 1'(1 - camera);
+      send_frame(frame, NO_MUTATION, 1'b1);
+      wait_sent();
+      drain("camera switch between frames");
+      expect_no_faults("camera switch between frames");
+    end
+  endtask
+
   // The short exposure lags beyond the stagger depth: the pool fills with no
   // merged line to read, and the 41st line start overflows.
   task automatic test_deep_stagger();
@@ -1193,6 +1403,7 @@ module tb_align;
       for (int unsigned k = 0; k < SLOTS; k++) begin
         expect_true("no exposure 2 line before the overflow", seq[k].exposure != 2);
       end
+      want          = '0;
       want.valid    = 1'b1;
       want.cause    = CAUSE_POOL_OVERFLOW;
       want.exposure = 2'(seq[SLOTS].exposure);
@@ -1402,6 +1613,10 @@ module tb_align;
       "deep_stagger": test_deep_stagger();
       "flips": test_flips();
       "abort": test_abort();
+      "cameras": begin
+        test_camera_stamps();
+        test_camera_faults();
+      end
       "hold": begin
         test_hold();
         test_hold_stray();

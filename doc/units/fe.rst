@@ -50,11 +50,11 @@ Ports
    * - ``lsc_regs_init_done``
      - out
      - logic
-     - both LSC banks hold their defaults
+     - all four LSC banks hold their defaults
    * - ``ctrl_lsc_bank_in_use``
      - in
-     - ``logic [1:0]``
-     - LSC banks that a frame in flight uses
+     - ``logic [TABLE_BANKS-1:0]``
+     - physical LSC banks that a frame in flight uses
    * - ``align_fe_valid``, ``align_fe_beat``, ``fe_align_ready``
      - in, in, out
      - ``raw3_beat_t``
@@ -180,8 +180,8 @@ Shading gain
 
 The gain channel of a pixel is c = p XOR ``frame.cfa`` (0 R, 1 Gr, 2 Gb,
 3 B), which follows from the CFA order codes of ``STAGGER``. G(c, i, j) is
-the u2.10 entry 289c + 17j + i of the frame's LSC bank
-(``stamp.bank[TBL_LSC]``).
+the u2.10 entry 289c + 17j + i of the frame's physical LSC bank
+(``table_bank(stamp, TBL_LSC)``, that is 2 * camera + bank).
 
 The cell size is 2^kx by 2^ky pixels. kx is ``cfg.lsc_cell_log2_x``, except
 that a field value of 0 stands for 8. The same holds for ky. The field is
@@ -253,7 +253,8 @@ Lens-shading table
 Layout
 ~~~~~~
 
-The table holds 2 banks x 1,156 entries. A row of pixels uses two channels,
+The table holds 4 physical banks x 1,156 entries, two banks per camera,
+with physical bank b = 2 * camera + bank. A row of pixels uses two channels,
 R and Gr or Gb and B, so a RAM word holds one node of such a channel pair.
 Codeword A is channel 2h and codeword B is channel 2h + 1, with h = 0 for R
 and Gr and h = 1 for Gb and B. The rows of nodes are split by parity over
@@ -266,15 +267,19 @@ cycle.
    * - RAM
      - Nodes
      - Words
-     - Address of node (i, j), bank b, pair h
+     - Address of node (i, j), physical bank b, pair h
    * - even rows
      - j = 2m, m = 0 to 8
-     - 612 x 36
+     - 1,224 x 36
      - ((2b + h) * 9 + m) * 17 + i
    * - odd rows
      - j = 2m + 1, m = 0 to 7
-     - 544 x 36
+     - 1,088 x 36
      - ((2b + h) * 8 + m) * 17 + i
+
+Camera 0's banks hold the lower half of each RAM at the addresses of the
+single-camera layout, and camera 1's banks follow them. Both RAMs still fit
+in one 2048 x 39 macro each, so the second camera adds no macro.
 
 A word keeps the RAW pool word layout of the interface specification, with
 its two codewords bit-interleaved, and each RAM is built from a single
@@ -305,7 +310,8 @@ and repairs it.
 Register access
 ~~~~~~~~~~~~~~~
 
-A request on ``regs_lsc_req`` names the bank and the entry index. The unit
+A request on ``regs_lsc_req`` names the camera of its window, the bank and
+the entry index, and reaches physical bank 2 * camera + bank. The unit
 splits the index into c, j and i (j = floor(n * 241 / 4096) for the node
 index n = i + 17j, which is exact below 289), reads the word and answers a read with the
 entry's corrected value in ``rdata[11:0]`` and zeros above. A write replaces
@@ -321,17 +327,18 @@ Init and scrub
 ~~~~~~~~~~~~~~
 
 After reset an init engine writes every word of both RAMs with two encoded
-0x400 entries, one word of each RAM per cycle, in 612 cycles.
+0x400 entries, one word of each RAM per cycle, in 1,224 cycles, well inside
+the 4,096 cycles allowed. The defaults are then in all four banks.
 ``lsc_regs_init_done`` is then set, and until then the unit takes no beat and
 holds register requests.
 
 The scrubber starts its first sweep when init ends and the next sweep in the
 cycle after a sweep ends, for as long as the unit is out of reset. A sweep
-reads every word of both banks, even RAM first in address order, in cycles
+reads every word of all four banks, even RAM first in address order, in cycles
 that the fetch and the register port leave free. A step takes 4 cycles, one
 more with a write-back, and longer while the fetch holds the RAMs, so a sweep
-of the 1,156 words takes at least 4,624 cycles, and a 3840 x 2160 frame of
-about 4.1 million cycles sees every word several hundred times. Frame starts
+of the 2,312 words takes at least 9,248 cycles, and a 3840 x 2160 frame of
+about 4.1 million cycles sees every word more than 400 times. Frame starts
 and aborts neither start nor stop a sweep.
 
 A word with a corrected codeword is written back with that codeword
@@ -347,9 +354,11 @@ Faults
 A read that finds an uncorrectable LSC word gives one ``fe_ctrl_fault``
 pulse. A fetch cycle that finds two, one in each RAM, gives one pulse for
 the word of the even RAM. The cause is ``TABLE_FATAL`` when
-``ctrl_lsc_bank_in_use`` marks the word's bank and ``TABLE_UNUSED_BANK``
-otherwise. ``exposure`` is 0 and ``line`` holds the entry index of the
-uncorrectable codeword, that of A when both are. The fetch raises the fault
+``ctrl_lsc_bank_in_use`` marks the word's physical bank and
+``TABLE_UNUSED_BANK`` otherwise. ``camera`` is the camera that owns that
+bank, ``exposure`` is 0 and ``line`` holds the entry index of the
+uncorrectable codeword, that of A when both are. A fetch fault takes the
+bank of the frame, a scrub fault the bank the sweep is in. The fetch raises the fault
 again on every row that reads the word, and the scrubber on every sweep.
 
 An uncorrectable word therefore raises its fault once a sweep until it is

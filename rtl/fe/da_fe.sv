@@ -15,7 +15,7 @@ module da_fe
     input  table_req_t       regs_lsc_req,
     output table_rsp_t       lsc_regs_rsp,
     output logic             lsc_regs_init_done,
-    input  logic       [1:0] ctrl_lsc_bank_in_use,
+    input  logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
 
     // BEATS
     input  logic       align_fe_valid,
@@ -495,7 +495,7 @@ module da_fe
       .lsc_fe_fault            (lsc_fault),
       .fe_lsc_frame_start      (step_new_frame),
       .fe_lsc_frame_ctx        (align_fe_beat.stamp.ctx),
-      .fe_lsc_frame_bank       (align_fe_beat.stamp.bank[TBL_LSC]),
+      .fe_lsc_frame_bank       (table_bank(align_fe_beat.stamp, TBL_LSC)),
       .fe_lsc_row_start        (step_window && step_output_row && step_beat_now == '0),
       .lsc_fe_row_ready        (lsc_row_ready),
       .fe_lsc_valid_s2         (valid_s2 && step_s2.emit),

@@ -15,12 +15,14 @@ package da_fe_pkg;
 
   // Lens-shading table: node rows split by parity over two RAMs, and a word
   // holds one node of a channel pair (A = channel 2h, B = channel 2h + 1).
+  // Each RAM holds a block of node rows for every physical bank and pair.
   localparam int unsigned LSC_CHANNEL_ENTRIES = LSC_NODES * LSC_NODES;  // 289
   localparam int unsigned LSC_LAST_NODE = LSC_NODES - 1;
   localparam int unsigned LSC_EVEN_ROWS = (LSC_NODES + 1) / 2;  // 9
   localparam int unsigned LSC_ODD_ROWS = LSC_NODES / 2;  // 8
-  localparam int unsigned LSC_EVEN_WORDS = 4 * LSC_EVEN_ROWS * LSC_NODES;  // 612
-  localparam int unsigned LSC_ODD_WORDS = 4 * LSC_ODD_ROWS * LSC_NODES;  // 544
+  localparam int unsigned LSC_BLOCKS = 2 * TABLE_BANKS;
+  localparam int unsigned LSC_EVEN_WORDS = LSC_BLOCKS * LSC_EVEN_ROWS * LSC_NODES;  // 1,224
+  localparam int unsigned LSC_ODD_WORDS = LSC_BLOCKS * LSC_ODD_ROWS * LSC_NODES;  // 1,088
   localparam int unsigned LSC_ADDR_W = $clog2(LSC_EVEN_WORDS);
   localparam int unsigned LSC_NODE_W = $clog2(LSC_NODES);
   localparam logic [LSC_GAIN_W-1:0] LSC_GAIN_DEFAULT = 12'h400;

@@ -16,14 +16,14 @@ module da_lsc
     input  table_req_t         regs_lsc_req,
     output table_rsp_t         lsc_regs_rsp,
     output logic               lsc_regs_init_done,
-    input  logic         [1:0] ctrl_lsc_bank_in_use,
+    input  logic         [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
     output event_count_t       lsc_regs_table_corrected,
     output fault_t             lsc_fe_fault,
 
     // FRAME AND ROW CONTROL FROM THE WINDOW
     input  logic fe_lsc_frame_start,
     input  logic fe_lsc_frame_ctx,
-    input  logic fe_lsc_frame_bank,
+    input  table_bank_t fe_lsc_frame_bank,
     input  logic fe_lsc_row_start,    // takes one fetched row
     output logic lsc_fe_row_ready,
 
@@ -79,7 +79,7 @@ module da_lsc
   fetch_state_e fetch_state;
   logic frame_active;
   logic frame_ctx;
-  logic frame_bank;
+  table_bank_t frame_bank;
   row_t fetch_row;
   logic [1:0] rows_ready;
   logic [1:0] slots_free;
@@ -174,7 +174,7 @@ module da_lsc
       fetch_state <= FETCH_IDLE;
       frame_active <= 1'b0;
       frame_ctx <= 1'b0;
-      frame_bank <= 1'b0;
+      frame_bank <= '0;
       fetch_row <= '0;
       rows_ready <= '0;
       slots_free <= 2'd2;
@@ -225,15 +225,15 @@ module da_lsc
       span_t rows;
       logic [4:0] even_row;
       logic [4:0] odd_row;
-      logic [5:0] block;
-      logic [9:0] even_line;
-      logic [9:0] odd_line;
+      logic [6:0] block;
+      logic [10:0] even_line;
+      logic [10:0] odd_line;
       rows = span_of(COL_W'(fetch_row), lsc_cell_log2(regs_fe_cfg[frame_ctx].lsc_cell_log2_y));
       even_row = rows.first[0] ? 5'(rows.second) : 5'(rows.first);
       odd_row = rows.first[0] ? 5'(rows.first) : 5'(rows.second);
-      block = 6'({frame_bank, fetch_row[0] ^ regs_all_frame[frame_ctx].cfa[1]});
-      even_line = 10'(block << 3) + 10'(block) + 10'(even_row[4:1]);
-      odd_line = 10'(block << 3) + 10'(odd_row[4:1]);
+      block = 7'({frame_bank, fetch_row[0] ^ regs_all_frame[frame_ctx].cfa[1]});
+      even_line = 11'(block << 3) + 11'(block) + 11'(even_row[4:1]);
+      odd_line = 11'(block << 3) + 11'(odd_row[4:1]);
 
       fetch_slot <= fetch_row[0];
       fetch_lane_b <= regs_all_frame[frame_ctx].cfa[0];

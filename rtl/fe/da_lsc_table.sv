@@ -14,7 +14,7 @@ module da_lsc_table
     input  lsc_addr_t        fetch_table_odd_addr,
     input  lsc_entry_t       fetch_table_even_entry,  // entry of codeword A, for faults
     input  lsc_entry_t       fetch_table_odd_entry,
-    input  logic             fetch_table_bank,
+    input  table_bank_t      fetch_table_bank,
     output logic             table_fetch_valid,
     output lsc_gain_t  [1:0] table_fetch_even_gain,   // [codeword B, A]
     output lsc_gain_t  [1:0] table_fetch_odd_gain,
@@ -23,7 +23,7 @@ module da_lsc_table
     input  table_req_t       regs_lsc_req,
     output table_rsp_t       lsc_regs_rsp,
     output logic             lsc_regs_init_done,
-    input  logic       [1:0] ctrl_lsc_bank_in_use,
+    input  logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
 
     // REPAIRS AND FAULTS
     output event_count_t lsc_regs_table_corrected,
@@ -99,13 +99,13 @@ module da_lsc_table
   logic                read_odd_t1;
   lsc_entry_t          read_even_entry_t1;
   lsc_entry_t          read_odd_entry_t1;
-  logic                read_bank_t1;
+  table_bank_t         read_bank_t1;
   logic                read_fetch_t2;
   logic                read_even_t2;
   logic                read_odd_t2;
   lsc_entry_t          read_even_entry_t2;
   lsc_entry_t          read_odd_entry_t2;
-  logic                read_bank_t2;
+  table_bank_t         read_bank_t2;
   table_word_t         raw_even_t2;
   table_word_t         raw_odd_t2;
   lsc_gain_t    [ 1:0] even_gain_t2;
@@ -131,7 +131,7 @@ module da_lsc_table
   lsc_addr_t           scrub_addr;
   lsc_node_t           scrub_node;
   logic         [ 3:0] scrub_half_row;
-  logic         [ 1:0] scrub_bank_pair;
+  logic         [ 2:0] scrub_bank_pair;  // {physical bank, pair}
   logic                scrub_last;
 
   table_word_t         check_raw;
@@ -417,17 +417,17 @@ module da_lsc_table
     end
   end
 
-  // Node (i, j) of pair h and bank b sits at ((2b + h) * rows + j / 2) * 17 + i.
+  // Node (i, j) of pair h and physical bank b sits at ((2b + h) * rows + j / 2) * 17 + i.
   always_comb begin
-    logic [5:0] block;
-    logic [9:0] row_base;
-    block = 6'({regs_lsc_req.bank, regs_channel[1]});
+    logic [ 6:0] block;
+    logic [10:0] row_base;
+    block = 7'({regs_lsc_req.camera, regs_lsc_req.bank, regs_channel[1]});
     if (regs_odd) begin
-      row_base = 10'(block << 3) + 10'(regs_row[4:1]);
+      row_base = 11'(block << 3) + 11'(regs_row[4:1]);
     end else begin
-      row_base = 10'(block << 3) + 10'(block) + 10'(regs_row[4:1]);
+      row_base = 11'(block << 3) + 11'(block) + 11'(regs_row[4:1]);
     end
-    regs_addr = lsc_addr_t'((row_base << 4) + row_base + 10'(regs_column));
+    regs_addr = lsc_addr_t'((row_base << 4) + row_base + 11'(regs_column));
   end
 
   // HELD WORDS
@@ -450,7 +450,7 @@ module da_lsc_table
       logic fetch_even_bad;
       logic fetch_odd_bad;
       logic scrub_bad;
-      logic fault_bank;
+      table_bank_t fault_bank;
       lsc_entry_t fault_entry;
       fetch_even_bad = read_fetch_t2 && read_even_t2 &&
           (even_status_t2[0].uncorrectable || even_status_t2[1].uncorrectable);
@@ -469,11 +469,12 @@ module da_lsc_table
         fault_entry = entry_of(scrub_bank_pair[0], scrub_half_row, scrub_odd, scrub_node) +
             (check_status[0].uncorrectable ? '0 : lsc_entry_t'(LSC_CHANNEL_ENTRIES));
       end
-      fault_bank = (fetch_even_bad || fetch_odd_bad) ? read_bank_t2 : scrub_bank_pair[1];
+      fault_bank = (fetch_even_bad || fetch_odd_bad) ? read_bank_t2 : scrub_bank_pair[2:1];
 
       table_fe_fault.valid <= fetch_even_bad || fetch_odd_bad || scrub_bad;
       table_fe_fault.cause <= ctrl_lsc_bank_in_use[fault_bank] ?
           CAUSE_TABLE_FATAL : CAUSE_TABLE_UNUSED_BANK;
+      table_fe_fault.camera <= fault_bank[1];
       table_fe_fault.exposure <= '0;
       table_fe_fault.line <= row_t'(fault_entry);
 

@@ -6,7 +6,7 @@ module tb_fe;
   localparam int MAX_W = 128;
   localparam int MAX_H = 48;
   localparam int NODES = 17;
-  localparam int SWEEP_CYCLES = 6000;  // one sweep of 1,156 steps with margin
+  localparam int SWEEP_CYCLES = 11000;  // one sweep of 2,312 steps with margin
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -18,7 +18,7 @@ module tb_fe;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
   logic lsc_regs_init_done;
-  logic [1:0] ctrl_lsc_bank_in_use;
+  logic [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use;
   logic align_fe_valid = 1'b0;
   raw3_beat_t align_fe_beat;
   logic fe_align_ready;
@@ -46,7 +46,7 @@ module tb_fe;
   logic [11:0] raw[3][MAX_H][MAX_W];
   bit flag[3][MAX_H][MAX_W];
   bit lost_extra[3][MAX_H][MAX_W];  // uncorrectable in the window by injection
-  int lsc_table[2][LSC_ENTRIES];
+  int lsc_table[TABLE_BANKS][LSC_ENTRIES];  // physical bank 2 * camera + bank
 
   fe_beat_t expected[$];
   longint count_corrected;
@@ -184,12 +184,13 @@ module tb_fe;
   int access_cycles_min[2] = '{1000, 1000};
   int access_cycles_max[2] = '{0, 0};
 
-  task automatic table_access(input bit write, input bit bank, input int index, input int wdata,
+  task automatic table_access(input bit write, input int bank, input int index, input int wdata,
                               output int rdata);
     int cycles;
-    regs_lsc_req.valid <= 1'b1;
-    regs_lsc_req.write <= write;
-    regs_lsc_req.bank  <= bank;
+    regs_lsc_req.valid  <= 1'b1;
+    regs_lsc_req.write  <= write;
+    regs_lsc_req.camera <= bank[1];
+    regs_lsc_req.bank   <= bank[0];
     regs_lsc_req.index <= TABLE_ADDR_W'(index);
     regs_lsc_req.wdata <= 32'(wdata);
     cycles = 0;
@@ -208,13 +209,13 @@ module tb_fe;
     repeat (1 + index % 5) @(posedge clk);
   endtask
 
-  task automatic table_write(bit bank, int index, int value);
+  task automatic table_write(int bank, int index, int value);
     int unused;
     table_access(1'b1, bank, index, value, unused);
     if (index < LSC_ENTRIES) lsc_table[bank][index] = value & 12'hfff;
   endtask
 
-  task automatic table_check(bit bank, int index);
+  task automatic table_check(int bank, int index);
     int value;
     int want;
     table_access(1'b0, bank, index, 0, value);
@@ -239,7 +240,7 @@ module tb_fe;
     end
   end
 
-  task automatic send_frame(int width, int height, bit ctx, bit bank);
+  task automatic send_frame(int width, int height, bit ctx, int bank);
     for (int y = 0; y < height; y++) begin
       for (int beat = 0; beat < width / 2; beat++) begin
         raw3_beat_t in;
@@ -249,7 +250,8 @@ module tb_fe;
         in.stamp = '0;
         in.stamp.tag = 4'(y);
         in.stamp.ctx = ctx;
-        in.stamp.bank[TBL_LSC] = bank;
+        in.stamp.camera = bank[1];
+        in.stamp.bank[TBL_LSC] = bank[0];
         for (int exposure = 0; exposure < 3; exposure++) begin
           for (int lane = 0; lane < 2; lane++) begin
             in.px[exposure][lane].value = raw[exposure][y][2*beat+lane];
@@ -437,14 +439,15 @@ module tb_fe;
     repeat (4) @(posedge clk);
   endtask
 
-  task automatic run_frame(string name, int width, int height, bit ctx, bit bank);
+  task automatic run_frame(string name, int width, int height, bit ctx, int bank);
     stamp_t stamp;
     regs_all_frame[ctx].width = 12'(width);
     regs_all_frame[ctx].height = 12'(height);
     stamp = '0;
     stamp.tag = 4'(0);
     stamp.ctx = ctx;
-    stamp.bank[TBL_LSC] = bank;
+    stamp.camera = bank[1];
+    stamp.bank[TBL_LSC] = bank[0];
     build_expected(width, height, regs_fe_cfg[ctx], regs_all_frame[ctx].cfa, bank, stamp);
     refused_cycles = 0;
     send_frame(width, height, ctx, bank);
@@ -530,12 +533,12 @@ module tb_fe;
     errors = 0;
     checked_beats = 0;
     regs_lsc_req = '0;
-    ctrl_lsc_bank_in_use = 2'b01;
+    ctrl_lsc_bank_in_use = 4'b0001;
     regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
     regs_all_frame[1] = '{width: 12'd64, height: 12'd16, cfa: CFA_GBRG};
     regs_fe_cfg[0] = random_cfg(1'b1, 1'b0);
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < TABLE_BANKS; bank++) begin
       for (int index = 0; index < LSC_ENTRIES; index++) lsc_table[bank][index] = 'h400;
     end
 
@@ -554,9 +557,11 @@ module tb_fe;
     end
     $display("tb_fe: init done after %0d cycles", init_cycles);
     for (int index = 0; index < LSC_ENTRIES; index += 97) begin
-      table_check(1'b0, index);
-      table_check(1'b1, LSC_ENTRIES - 1 - index);
+      for (int bank = 0; bank < TABLE_BANKS; bank++) begin
+        table_check(bank, (bank % 2 == 0) ? index : LSC_ENTRIES - 1 - index);
+      end
     end
+    table_check(3, LSC_ENTRIES - 1);
 
     // Table port, whole bank 1 and a few of bank 0, then every entry read back
     for (int index = 0; index < LSC_ENTRIES; index++)
@@ -792,6 +797,76 @@ module tb_fe;
       $display("tb_fe: %0d table accesses during a frame", accesses);
     end
 
+    // CAMERA 1 BANKS
+    // Whole tables in physical banks 2 and 3, every bank read back, then each bank shades a frame.
+    for (int bank = 2; bank < TABLE_BANKS; bank++) begin
+      for (int index = 0; index < LSC_ENTRIES; index++) table_write(bank, index, rand_range(256, 4095));
+    end
+    for (int index = 0; index < LSC_ENTRIES; index += 7) begin
+      for (int bank = 0; bank < TABLE_BANKS; bank++) table_check(bank, index);
+    end
+    for (int bank = 0; bank < TABLE_BANKS; bank++) table_check(bank, LSC_ENTRIES - 1);
+    for (int bank = 0; bank < TABLE_BANKS; bank++) begin
+      bit ctx;
+      ctx = bank[0];
+      regs_all_frame[ctx] = '{width: 12'd64, height: 12'd34, cfa: cfa_e'(bank)};
+      regs_fe_cfg[ctx] = random_cfg(1'b0, 1'b1);
+      regs_fe_cfg[ctx].lsc_cell_log2_x = 3'd2;
+      regs_fe_cfg[ctx].lsc_cell_log2_y = 3'd1;
+      fill_frame(64, 34, 1800, 300);
+      run_frame($sformatf("lsc physical bank %0d", bank), 64, 34, ctx, bank);
+    end
+
+    // Scrubber in camera 1's banks, with bank 2 in use and bank 3 unused. Word 612 + 40 is node
+    // (6, 4) of pair 0 in bank 2 (entry 74), word 612 + 22 is node (5, 2) of pair 0 in bank 2
+    // (codeword B, entry 328), and word 1071 + 22 is node (5, 2) of pair 1 in bank 3 (codeword
+    // A, entry 617).
+    ctrl_lsc_bank_in_use = 4'b0101;
+    faults.delete();
+    count_table_corrected = 0;
+    inject_table(652, 14);
+    inject_table(634, 7);
+    inject_table(634, 9);
+    inject_table(1093, 2);
+    inject_table(1093, 4);
+    repeat (SWEEP_CYCLES) @(posedge clk);
+    if (count_table_corrected != 1) begin
+      $error("tb_fe: camera 1 sweep corrected %0d words, expected 1", count_table_corrected);
+      errors++;
+    end
+    check_camera_faults("camera 1 scrub", 328, 617);
+    table_check(2, 74);
+    table_write(2, 328, lsc_table[2][328]);
+    table_write(3, 617, lsc_table[3][617]);
+    table_check(2, 39);
+    table_check(3, 617 + 289);
+    faults.delete();
+    repeat (SWEEP_CYCLES) @(posedge clk);
+    if (faults.size() != 0) begin
+      $error("tb_fe: %0d faults after the camera 1 words were rewritten", faults.size());
+      errors++;
+    end
+
+    // The fetch of bank 3 names camera 1. Even word 918 + 18 is node (1, 2) of pair 0 in bank 3.
+    ctrl_lsc_bank_in_use = 4'b1001;
+    inject_table(936, 0);
+    inject_table(936, 4);
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
+    regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
+    regs_fe_cfg[0].lsc_cell_log2_y = 3'd2;
+    fill_frame(64, 16, 300, 0);
+    run_frame("fetch bad word of bank 3", 64, 16, 1'b0, 3);
+    check_fault(CAUSE_TABLE_FATAL, 35, "fetch bank 3", 1'b1);
+    if (faults.size() < 4) begin
+      $error("tb_fe: fetch of bank 3 raised %0d faults, expected one per row that reads the word",
+             faults.size());
+      errors++;
+    end
+    table_write(3, 35, lsc_table[3][35]);
+    table_check(3, 35);
+    faults.delete();
+    ctrl_lsc_bank_in_use = 4'b0001;
+
     // Abort in mid-frame, then a clean frame
     fill_frame(64, 16, 1500, 100);
     regs_all_frame[0].width  = 12'd64;
@@ -857,7 +932,7 @@ module tb_fe;
     end
   endtask
 
-  task automatic check_fault(cause_e cause, int entry, string name);
+  task automatic check_fault(cause_e cause, int entry, string name, bit camera = 1'b0);
     bit found;
     found = 1'b0;
     foreach (faults[index]) begin
@@ -867,10 +942,41 @@ module tb_fe;
                faults[index].line);
         errors++;
       end
+      if (faults[index].camera != camera) begin
+        $error("tb_fe: %s: fault of camera %0d, expected %0d", name, faults[index].camera, camera);
+        errors++;
+      end
     end
     if (!found) begin
       $error("tb_fe: %s: no %s fault for entry %0d (%0d faults)", name, cause.name(), entry,
              faults.size());
+      errors++;
+    end
+    $display("tb_fe: %s: %0d fault pulses", name, faults.size());
+  endtask
+
+  // Exactly the two planted camera 1 words fault, each with its bank's cause, on every sweep.
+  task automatic check_camera_faults(string name, int used_entry, int unused_entry);
+    bit found_used;
+    bit found_unused;
+    found_used = 1'b0;
+    found_unused = 1'b0;
+    foreach (faults[index]) begin
+      if (faults[index].cause == CAUSE_TABLE_FATAL && int'(faults[index].line) == used_entry &&
+          faults[index].camera) begin
+        found_used = 1'b1;
+      end else if (faults[index].cause == CAUSE_TABLE_UNUSED_BANK &&
+                   int'(faults[index].line) == unused_entry && faults[index].camera) begin
+        found_unused = 1'b1;
+      end else begin
+        $error("tb_fe: %s: fault cause %s line %0d camera %0d", name, faults[index].cause.name(),
+               faults[index].line, faults[index].camera);
+        errors++;
+      end
+    end
+    if (!found_used || !found_unused) begin
+      $error("tb_fe: %s: fault in the used bank %0d, in the unused bank %0d", name, found_used,
+             found_unused);
       errors++;
     end
     $display("tb_fe: %s: %0d fault pulses", name, faults.size());

@@ -10,8 +10,11 @@ The weights sum to a power of two, so the blend needs no divide.
 
 The unit takes ``fe_beat_t`` beats from the front end and gives
 ``hdr_beat_t`` beats with the same marks, and the stamp on the sof beat. The
-frame's context is ``stamp.ctx`` and the ghost table bank is
-``stamp.bank[TBL_GHOST]`` of the sof beat. Both hold for the whole frame.
+frame's context is ``stamp.ctx`` and the ghost table bank is the physical
+bank ``table_bank(stamp, TBL_GHOST)`` of the sof beat, that is
+2 * camera + bank. Both hold for the whole frame. The bank is carried down
+the lane in registers, and the entry it selects is registered at M9 as
+with one camera.
 
 Ports
 -----
@@ -41,8 +44,8 @@ Ports
      - ratios, knees, slopes and ghost enable per context
    * - ``regs_merge_ghost``
      - in
-     - ``ghost_lut_t [1:0]``
-     - ghost threshold table, both banks
+     - ``ghost_lut_t [TABLE_BANKS-1:0]``
+     - ghost threshold table, all four physical banks
    * - ``fe_merge_valid``, ``fe_merge_beat``, ``merge_fe_ready``
      - in, in, out
      - ``da_fe_pkg::fe_beat_t``
@@ -201,7 +204,7 @@ the knee.
 Ghost table defaults
 --------------------
 
-The default table, written by the init engine into both banks, models
+The default table, written by the init engine into every bank, models
 exposure 0 with a read noise of 4 codes and shot noise of one code per code,
 at three sigma: entry k is round(12 * sqrt(16 + 2^(k - 12))), in quarter
 units. With the unity ratios of the reset settings it fits exposure 0.

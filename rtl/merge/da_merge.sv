@@ -9,7 +9,7 @@ module da_merge
     output logic merge_ctrl_idle,
 
     input merge_cfg_t [1:0] regs_merge_cfg,
-    input ghost_lut_t [1:0] regs_merge_ghost,
+    input ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
 
     // BEATS
     input  logic      fe_merge_valid,
@@ -34,16 +34,16 @@ module da_merge
 
   logic take_beat;
   logic frame_ctx;
-  logic frame_bank;
+  table_bank_t frame_bank;
   logic beat_ctx;
-  logic beat_bank;
+  table_bank_t beat_bank;
   logic buffer_room;
   logic buffer_idle;
 
   logic valid_m1;
   fe_beat_t beat_m1;
   logic ctx_m1;
-  logic bank_m1;
+  table_bank_t bank_m1;
   merge_cfg_t [LANES-1:0] cfg_m1;  // settings of the beat's context, one copy per lane
   logic [OUT_STAGE:2] info_valid;
   beat_info_t info[OUT_STAGE:2];
@@ -57,12 +57,12 @@ module da_merge
 
   // The frame's context and ghost bank come from its sof beat.
   assign beat_ctx = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.ctx : frame_ctx;
-  assign beat_bank = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.bank[TBL_GHOST] : frame_bank;
+  assign beat_bank = fe_merge_beat.mark.sof ? table_bank(fe_merge_beat.stamp, TBL_GHOST) : frame_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_ctx  <= 1'b0;
-      frame_bank <= 1'b0;
+      frame_bank <= '0;
       valid_m1   <= 1'b0;
     end else if (ctrl_all_abort) begin
       valid_m1 <= 1'b0;

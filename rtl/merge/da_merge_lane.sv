@@ -8,7 +8,7 @@ module da_merge_lane
     input logic ctrl_all_abort,
 
     input merge_cfg_t [1:0] regs_merge_cfg,
-    input ghost_lut_t [1:0] regs_merge_ghost,
+    input ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
 
     input logic                   lane_valid_m1,
     input fe_px_t [EXPOSURES-1:0] lane_px_m1,
@@ -16,7 +16,7 @@ module da_merge_lane
     /* verilator lint_off UNUSEDSIGNAL */  // ghost enable is taken at M9 by context
     input merge_cfg_t             lane_cfg_m1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                   lane_bank_m1,
+    input table_bank_t            lane_bank_m1,
 
     output logic lane_ghost_m10,
     output hdr_t lane_sample_m21
@@ -108,7 +108,7 @@ module da_merge_lane
   wide_t value_m15;
 
   logic [9:2] ctx;
-  logic [8:2] bank;
+  table_bank_t [8:2] bank;
   px_class_e class_m10;
   px_class_e class_m11;
   px_class_e class_m12;

@@ -11,7 +11,7 @@ module tb_merge;
   logic ctrl_all_abort = 1'b0;
   logic merge_ctrl_idle;
   merge_cfg_t [1:0] regs_merge_cfg;
-  ghost_lut_t [1:0] regs_merge_ghost;
+  ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost;  // physical bank 2 * camera + bank
   logic fe_merge_valid = 1'b0;
   fe_beat_t fe_merge_beat;
   logic merge_fe_ready;
@@ -282,13 +282,13 @@ module tb_merge;
 
   // Frame state of the model: context and bank from the last sof.
   bit model_ctx;
-  bit model_bank;
+  table_bank_t model_bank;
 
   task automatic push_beat(fe_beat_t beat);
     hdr_beat_t out;
     if (beat.mark.sof) begin
       model_ctx  = beat.stamp.ctx;
-      model_bank = beat.stamp.bank[TBL_GHOST];
+      model_bank = table_bank(beat.stamp, TBL_GHOST);
     end
     out.mark  = beat.mark;
     out.stamp = beat.stamp;
@@ -325,14 +325,15 @@ module tb_merge;
     return px;
   endfunction
 
-  function automatic fe_beat_t blank_beat(bit sof, bit eol, bit eof, bit ctx, bit bank);
+  function automatic fe_beat_t blank_beat(bit sof, bit eol, bit eof, bit ctx, int bank);
     fe_beat_t beat;
     beat = '0;
     beat.mark.sof = sof;
     beat.mark.eol = eol;
     beat.mark.eof = eof;
     beat.stamp.ctx = ctx;
-    beat.stamp.bank[TBL_GHOST] = bank;
+    beat.stamp.camera = bank[1];
+    beat.stamp.bank[TBL_GHOST] = bank[0];
     beat.stamp.tag = 4'($urandom);
     return beat;
   endfunction
@@ -388,7 +389,9 @@ module tb_merge;
     regs_merge_cfg[1] = reset_cfg();
     for (int index = 0; index < 32; index++) begin
       regs_merge_ghost[0][index] = 16'(GHOST_DEFAULT[index]);
-      regs_merge_ghost[1][index] = 16'(rand_range(0, 4000));
+      for (int bank = 1; bank < TABLE_BANKS; bank++) begin
+        regs_merge_ghost[bank][index] = 16'(rand_range(0, 4000));
+      end
     end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -590,6 +593,45 @@ module tb_merge;
     if (error_sum / real'(error_pixels) > 0.0005 || error_max > 0.001) begin
       $display("tb_merge: ERROR accuracy target missed");
       errors++;
+    end
+
+    // Ghost table picked by camera and bank: the frame's own bank flags every disagreement and the
+    // other three flag none, so a frame that reads a wrong bank shows in its samples.
+    for (int frame = 0; frame < 2 * TABLE_BANKS; frame++) begin
+      int bank;
+      bit ctx;
+      longint ghosts_before;
+      bank = frame % TABLE_BANKS;
+      ctx = frame[2];
+      regs_merge_cfg[ctx] = reset_cfg();
+      regs_merge_cfg[ctx].ratio1 = 16'h0400;
+      regs_merge_cfg[ctx].ratio2 = 16'h1000;
+      regs_merge_cfg[ctx].knee[0] = 12'd2000;
+      regs_merge_cfg[ctx].slope[0] = 16'd512;
+      regs_merge_cfg[ctx].knee[1] = 12'd2500;
+      regs_merge_cfg[ctx].slope[1] = 16'd300;
+      regs_merge_cfg[ctx].ghost_enable = 1'b1;
+      for (int other = 0; other < TABLE_BANKS; other++) begin
+        for (int index = 0; index < 32; index++) begin
+          regs_merge_ghost[other][index] = (other == bank) ? 16'(rand_range(0, 8)) : 16'hffff;
+        end
+      end
+      ghosts_before = ghost_seen;
+      for (int index = 0; index < 64; index++) begin
+        beat = blank_beat(index == 0, index % 8 == 7, index == 63, ctx, bank);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [2:0] px;
+          px = scene_pixel(regs_merge_cfg[ctx], rand_range(2000, 3900));
+          if (index % 3 == 0) px[1].gained = gained_t'(longint'(px[1].gained) * 3);
+          for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+        end
+        push_beat(beat);
+      end
+      wait_drained($sformatf("ghost table of camera %0d bank %0d", bank / 2, bank % 2));
+      if (ghost_seen == ghosts_before) begin
+        $display("tb_merge: ERROR no ghost pixel with the table of physical bank %0d", bank);
+        errors++;
+      end
     end
 
     // Abort with beats in flight

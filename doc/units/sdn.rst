@@ -12,8 +12,11 @@ knowledge of the CFA order.
 The unit takes merged HDR samples and gives HDR samples of the same frame, two
 pixels per beat. Marks pass through in place, and the start-of-frame beat
 leaves with the stamp it came in with. The frame's context is taken from
-``stamp.ctx`` and the table bank from ``stamp.bank[TBL_SDN]`` of the
-start-of-frame beat, and both hold for the whole frame.
+``stamp.ctx`` and the physical table bank from ``table_bank(stamp, TBL_SDN)``
+of the start-of-frame beat (2 * camera + bank), and both hold for the whole
+frame. The bank bits come from the window's registered beat information and
+the table from registers, so the four-way bank select settles while the
+centre's exponent is still being computed.
 
 Ports
 -----
@@ -47,8 +50,8 @@ Ports
      - ``SDN_CTRL`` per context
    * - ``regs_sdn_lut``
      - in
-     - ``sdn_lut_t [1:0]``
-     - strength table, both banks
+     - ``sdn_lut_t [TABLE_BANKS-1:0]``
+     - strength table, all four physical banks
    * - ``tnr_sdn_valid``, ``tnr_sdn_beat``, ``sdn_tnr_ready``
      - in, in, out
      - ``hdr_beat_t``
@@ -224,7 +227,7 @@ Strength table
 --------------
 
 The table has 16 entries of 8 bits at ``0xA100``, one per exponent of the
-centre. Its reset and init contents are 0 in every entry of both banks, so
+centre. Its reset and init contents are 0 in every entry of every bank, so
 enabling the filter has no effect until software loads strengths. A table
 suited to the sensor falls with the exponent, because shot noise relative to
 the level falls with the level.

@@ -13,7 +13,7 @@ module da_sdn
     // SETTINGS
     input frame_cfg_t [1:0] regs_all_frame,
     input sdn_cfg_t   [1:0] regs_sdn_cfg,
-    input sdn_lut_t   [1:0] regs_sdn_lut,
+    input sdn_lut_t   [TABLE_BANKS-1:0] regs_sdn_lut,
 
     // BEATS
     input  logic      tnr_sdn_valid,
@@ -163,10 +163,10 @@ module da_sdn
 
   // Settings of the frame that the beat belongs to.
   logic frame_enable;
-  logic frame_bank;
+  table_bank_t frame_bank;
 
   assign frame_enable = regs_sdn_cfg[win_info.stamp.ctx].enable;
-  assign frame_bank   = win_info.stamp.bank[TBL_SDN];
+  assign frame_bank   = table_bank(win_info.stamp, TBL_SDN);
 
   // FILTER PER LANE
   hdr_t [LANES-1:0] lane_out;

@@ -23,7 +23,7 @@ module tb_spatial;
   // CONTEXTS
   frame_cfg_t    [1:0] regs_all_frame;
   sdn_cfg_t      [1:0] regs_sdn_cfg;
-  sdn_lut_t      [1:0] regs_sdn_lut;
+  sdn_lut_t      [TABLE_BANKS-1:0] regs_sdn_lut;  // physical bank 2 * camera + bank
   ccm_cfg_t      [1:0] regs_ccm_cfg;
 
   // CHAIN
@@ -458,21 +458,26 @@ module tb_spatial;
     return settings;
   endfunction
 
+  bit camera_mix = 1'b0;  // frames of both cameras, else camera 0 only
+
   // Program the frame's context and table bank, then start it through the chain.
   task automatic send_frame(hdr_frame frame, frame_settings settings);
     logic ctx;
     logic bank;
+    logic camera;
     int unsigned beats_per_row;
 
     while (frames_done + 1 < frames_sent) @(negedge clk);
 
     ctx = frames_sent[0];
     bank = ctx ^ seed[0];
+    camera = camera_mix ? 1'($urandom_range(1)) : 1'b0;
     settings.stamp = '0;
     settings.stamp.tag = frames_sent[3:0];
     settings.stamp.ctx = ctx;
     settings.stamp.bank = 4'($urandom_range(15));
     settings.stamp.bank[TBL_SDN] = bank;
+    settings.stamp.camera = camera;
     settings.stamp.no_history = 1'($urandom_range(1));
     frame.stamp = settings.stamp;
 
@@ -481,7 +486,14 @@ module tb_spatial;
     regs_all_frame[ctx].cfa = cfa_e'(settings.cfa);
     regs_sdn_cfg[ctx].enable = settings.sdn_enable;
     for (int entry = 0; entry < 16; entry++) begin
-      regs_sdn_lut[bank][entry] = 8'(settings.strength[entry]);
+      regs_sdn_lut[{camera, bank}][entry] = 8'(settings.strength[entry]);
+    end
+
+    // The same bank of the other camera is free, and junk there shows a pick that ignores the camera.
+    if (camera_mix) begin
+      for (int entry = 0; entry < 16; entry++) begin
+        regs_sdn_lut[{!camera, bank}][entry] = 8'($urandom_range(255));
+      end
     end
     for (int row = 0; row < 3; row++) begin
       for (int col = 0; col < 3; col++)
@@ -672,6 +684,14 @@ module tb_spatial;
     end
     send_frame(make_frame(PATTERN_NOISE, 256, 20), make_settings(256, 20, 2, 1'b1, 1'b0));
     wait_drained();
+
+    // Strength tables picked by camera and bank, frames of both cameras in any order.
+    camera_mix = 1'b1;
+    for (int unsigned count = 0; count < 8; count++) begin
+      send_frame(make_frame(PATTERN_NOISE, 64, 16), make_settings(64, 16, count % 4, 1'b1, 1'b0));
+    end
+    wait_drained();
+    camera_mix = 1'b0;
 
     abort_frame(128, 32);
     send_frame(make_frame(PATTERN_EDGE, 64, 16), make_settings(64, 16, 3, 1'b1, 1'b0));

@@ -14,7 +14,9 @@ comes from a two-row protected line store, and the matching 3x3 window over
 the reference frame comes from the reference DMA as one column of three
 reference words per pixel. Both windows are built by the same window block
 as those of the spatial denoiser and the demosaic, with three rows. The frame's context is ``stamp.ctx`` and the
-noise table bank is ``stamp.bank[TBL_NOISE]`` of the sof beat.
+noise table bank is the physical bank ``table_bank(stamp, TBL_NOISE)`` of the
+sof beat (2 * camera + bank), held in a register from S1 and read into the
+S2 register.
 
 Ports
 -----
@@ -52,8 +54,8 @@ Ports
      - enable, HMAX, T0 and slope per context
    * - ``regs_tnr_noise``
      - in
-     - ``noise_lut_t [1:0]``
-     - noise table, both banks
+     - ``noise_lut_t [TABLE_BANKS-1:0]``
+     - noise table, all four physical banks
    * - ``merge_tnr_valid``, ``merge_tnr_beat``, ``tnr_merge_ready``
      - in, in, out
      - ``hdr_beat_t``

@@ -14,7 +14,7 @@ module da_tnr
     // SETTINGS
     input frame_cfg_t [1:0] regs_all_frame,
     input tnr_cfg_t   [1:0] regs_tnr_cfg,
-    input noise_lut_t [1:0] regs_tnr_noise,
+    input noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise,
 
     // CURRENT FRAME IN, FILTERED FRAME OUT
     input  logic      merge_tnr_valid,

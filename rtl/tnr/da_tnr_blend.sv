@@ -9,7 +9,7 @@ module da_tnr_blend
 
     // SETTINGS
     input tnr_cfg_t   [1:0] cfg,
-    input noise_lut_t [1:0] noise,
+    input noise_lut_t [TABLE_BANKS-1:0] noise,
 
     // WINDOWS IN
     input logic       in_valid,
@@ -173,7 +173,7 @@ module da_tnr_blend
       logic      trusted;   // centre reference word usable, neither broken nor flagged
       history_t  history;   // H
       logic      ctx;
-      logic      bank;
+      table_bank_t bank;
     } carry_t;
 
     carry_t carry_s1, carry_s2, carry_s3, carry_s4, carry_s5, carry_s6;
@@ -217,7 +217,7 @@ module da_tnr_blend
         carry_s1.history  <= (taps.ref_centre.history < frame_hist_max_s0)
                              ? taps.ref_centre.history : frame_hist_max_s0;
         carry_s1.ctx <= frame_ctx_s0;
-        carry_s1.bank <= in_info.stamp.bank[TBL_NOISE];
+        carry_s1.bank <= table_bank(in_info.stamp, TBL_NOISE);
       end
     end
 

@@ -24,7 +24,7 @@ module tb_tnr;
   // DEVICE
   frame_cfg_t     [1:0] regs_all_frame;
   tnr_cfg_t       [1:0] regs_tnr_cfg;
-  noise_lut_t     [1:0] regs_tnr_noise;
+  noise_lut_t     [TABLE_BANKS-1:0] regs_tnr_noise;  // physical bank 2 * camera + bank
   logic                 merge_tnr_valid = 1'b0;
   hdr_beat_t            merge_tnr_beat;
   logic                 tnr_merge_ready;
@@ -341,6 +341,8 @@ module tb_tnr;
     end
   endfunction
 
+  bit camera_mix = 1'b0;  // frames of both cameras, else camera 0 only
+
   task automatic run_frame(frame_plan_t plan);
     logic [16:0] cur[];
     logic [31:0] words[];
@@ -374,6 +376,7 @@ module tb_tnr;
     stamp.ctx = 1'(ctx);
     stamp.bank = TABLES'($urandom);
     stamp.no_history = !plan.use_ref;
+    stamp.camera = camera_mix ? 1'($urandom_range(1)) : 1'b0;
     frame_tag++;
     regs_all_frame[ctx].width  = COL_W'(width);
     regs_all_frame[ctx].height = ROW_W'(height);
@@ -388,9 +391,18 @@ module tb_tnr;
     begin
       noise_lut_t table_value;
       for (int k = 0; k < 32; k++) table_value[k] = 16'(cfg.noise[k]);
-      if (regs_tnr_noise[stamp.bank[TBL_NOISE]] != table_value) begin
+      if (regs_tnr_noise[table_bank(stamp, TBL_NOISE)] != table_value) begin
         while (frames_done < frames_queued) @(negedge clk);
-        regs_tnr_noise[stamp.bank[TBL_NOISE]] = table_value;
+        regs_tnr_noise[table_bank(stamp, TBL_NOISE)] = table_value;
+      end
+
+      // Junk in the same bank of the other camera shows a pick that ignores the camera.
+      if (camera_mix) begin
+        stamp_t other;
+        other = stamp;
+        other.camera = !stamp.camera;
+        while (frames_done < frames_queued) @(negedge clk);
+        for (int k = 0; k < 32; k++) regs_tnr_noise[table_bank(other, TBL_NOISE)][k] = 16'($urandom);
       end
     end
 
@@ -664,6 +676,16 @@ module tb_tnr;
       plan.cfg.slope = $urandom_range(65535) >> $urandom_range(16);
       run_frame(plan);
     end
+
+    // Noise tables picked by camera and bank
+    camera_mix = 1'b1;
+    for (int frame = 0; frame < 6; frame++) begin
+      plan.cfg.hist_max = $urandom_range(7);
+      plan.cfg.still = $urandom_range(65535) >> $urandom_range(16);
+      plan.cfg.slope = $urandom_range(65535) >> $urandom_range(16);
+      run_frame(plan);
+    end
+    camera_mix = 1'b0;
 
     // Every class in both frames, still content so that blends happen
     plan = plan_of(64, 20, SCENE_CLASSES);

@@ -8,12 +8,12 @@ module da_align_check
 
   // INPUT STREAM
   /* verilator lint_off UNUSEDSIGNAL */  // bits [15:12] and [31:28] carry no pixel
-  input  logic [31:0] s_axis_tdata,
+  input  logic [       31:0] s_axis_tdata,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [TUSER_W-1:0] s_axis_tuser,
-  input  logic        s_axis_tlast,
-  input  logic        s_axis_tvalid,
-  output logic        s_axis_tready,
+  input  logic               s_axis_tlast,
+  input  logic               s_axis_tvalid,
+  output logic               s_axis_tready,
 
   // SETTINGS AND CONTROL
   input  frame_cfg_t [1:0] regs_all_frame,

@@ -12,9 +12,9 @@ module da_fe
     input fe_cfg_t    [1:0] regs_fe_cfg,
 
     // LENS-SHADING TABLE
-    input  table_req_t       regs_lsc_req,
-    output table_rsp_t       lsc_regs_rsp,
-    output logic             lsc_regs_init_done,
+    input  table_req_t                   regs_lsc_req,
+    output table_rsp_t                   lsc_regs_rsp,
+    output logic                         lsc_regs_init_done,
     input  logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
 
     // BEATS

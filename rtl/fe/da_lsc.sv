@@ -13,19 +13,19 @@ module da_lsc
     input fe_cfg_t    [1:0] regs_fe_cfg,
 
     // TABLE ACCESS AND EVENTS
-    input  table_req_t         regs_lsc_req,
-    output table_rsp_t         lsc_regs_rsp,
-    output logic               lsc_regs_init_done,
+    input  table_req_t                     regs_lsc_req,
+    output table_rsp_t                     lsc_regs_rsp,
+    output logic                           lsc_regs_init_done,
     input  logic         [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
-    output event_count_t       lsc_regs_table_corrected,
-    output fault_t             lsc_fe_fault,
+    output event_count_t                   lsc_regs_table_corrected,
+    output fault_t                         lsc_fe_fault,
 
     // FRAME AND ROW CONTROL FROM THE WINDOW
-    input  logic fe_lsc_frame_start,
-    input  logic fe_lsc_frame_ctx,
+    input  logic        fe_lsc_frame_start,
+    input  logic        fe_lsc_frame_ctx,
     input  table_bank_t fe_lsc_frame_bank,
-    input  logic fe_lsc_row_start,    // takes one fetched row
-    output logic lsc_fe_row_ready,
+    input  logic        fe_lsc_row_start,    // takes one fetched row
+    output logic        lsc_fe_row_ready,
 
     // PIXEL POSITIONS IN, GAINS OUT
     input  logic                  fe_lsc_valid_s2,

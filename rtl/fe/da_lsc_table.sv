@@ -8,21 +8,21 @@ module da_lsc_table
     input logic ctrl_all_abort,
 
     // ROW FETCH, NEVER DELAYED
-    input  logic             fetch_table_read,
-    input  logic             fetch_table_odd_read,    // odd RAM too
-    input  lsc_addr_t        fetch_table_even_addr,
-    input  lsc_addr_t        fetch_table_odd_addr,
-    input  lsc_entry_t       fetch_table_even_entry,  // entry of codeword A, for faults
-    input  lsc_entry_t       fetch_table_odd_entry,
-    input  table_bank_t      fetch_table_bank,
-    output logic             table_fetch_valid,
-    output lsc_gain_t  [1:0] table_fetch_even_gain,   // [codeword B, A]
-    output lsc_gain_t  [1:0] table_fetch_odd_gain,
+    input  logic              fetch_table_read,
+    input  logic              fetch_table_odd_read,    // odd RAM too
+    input  lsc_addr_t         fetch_table_even_addr,
+    input  lsc_addr_t         fetch_table_odd_addr,
+    input  lsc_entry_t        fetch_table_even_entry,  // entry of codeword A, for faults
+    input  lsc_entry_t        fetch_table_odd_entry,
+    input  table_bank_t       fetch_table_bank,
+    output logic              table_fetch_valid,
+    output lsc_gain_t   [1:0] table_fetch_even_gain,   // [codeword B, A]
+    output lsc_gain_t   [1:0] table_fetch_odd_gain,
 
     // REGISTER FILE
-    input  table_req_t       regs_lsc_req,
-    output table_rsp_t       lsc_regs_rsp,
-    output logic             lsc_regs_init_done,
+    input  table_req_t                   regs_lsc_req,
+    output table_rsp_t                   lsc_regs_rsp,
+    output logic                         lsc_regs_init_done,
     input  logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
 
     // REPAIRS AND FAULTS

@@ -57,7 +57,9 @@ module da_merge
 
   // The frame's context and ghost bank come from its sof beat.
   assign beat_ctx = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.ctx : frame_ctx;
-  assign beat_bank = fe_merge_beat.mark.sof ? table_bank(fe_merge_beat.stamp, TBL_GHOST) : frame_bank;
+  assign beat_bank = fe_merge_beat.mark.sof ? table_bank(
+      fe_merge_beat.stamp, TBL_GHOST
+  ) : frame_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

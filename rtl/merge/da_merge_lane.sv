@@ -7,7 +7,7 @@ module da_merge_lane
     input logic rst_n,
     input logic ctrl_all_abort,
 
-    input merge_cfg_t [1:0] regs_merge_cfg,
+    input merge_cfg_t [            1:0] regs_merge_cfg,
     input ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
 
     input logic                   lane_valid_m1,

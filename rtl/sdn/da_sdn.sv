@@ -11,8 +11,8 @@ module da_sdn
     output logic sdn_ctrl_idle,
 
     // SETTINGS
-    input frame_cfg_t [1:0] regs_all_frame,
-    input sdn_cfg_t   [1:0] regs_sdn_cfg,
+    input frame_cfg_t [            1:0] regs_all_frame,
+    input sdn_cfg_t   [            1:0] regs_sdn_cfg,
     input sdn_lut_t   [TABLE_BANKS-1:0] regs_sdn_lut,
 
     // BEATS

@@ -12,8 +12,8 @@ module da_tnr
     output logic tnr_ctrl_idle,
 
     // SETTINGS
-    input frame_cfg_t [1:0] regs_all_frame,
-    input tnr_cfg_t   [1:0] regs_tnr_cfg,
+    input frame_cfg_t [            1:0] regs_all_frame,
+    input tnr_cfg_t   [            1:0] regs_tnr_cfg,
     input noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise,
 
     // CURRENT FRAME IN, FILTERED FRAME OUT

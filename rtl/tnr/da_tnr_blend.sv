@@ -8,7 +8,7 @@ module da_tnr_blend
     input logic clear,
 
     // SETTINGS
-    input tnr_cfg_t   [1:0] cfg,
+    input tnr_cfg_t   [            1:0] cfg,
     input noise_lut_t [TABLE_BANKS-1:0] noise,
 
     // WINDOWS IN
@@ -166,13 +166,13 @@ module da_tnr_blend
 
     // Carried to the blend
     typedef struct packed {
-      px_class_e cls;       // of the current centre
-      wide_t     cur_wide;
-      wide_t     ref_wide;
-      logic      allowed;   // the pixel may blend
-      logic      trusted;   // centre reference word usable, neither broken nor flagged
-      history_t  history;   // H
-      logic      ctx;
+      px_class_e   cls;       // of the current centre
+      wide_t       cur_wide;
+      wide_t       ref_wide;
+      logic        allowed;   // the pixel may blend
+      logic        trusted;   // centre reference word usable, neither broken nor flagged
+      history_t    history;   // H
+      logic        ctx;
       table_bank_t bank;
     } carry_t;
 

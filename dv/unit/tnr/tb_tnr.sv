@@ -22,25 +22,25 @@ module tb_tnr;
   always #1 clk = ~clk;
 
   // DEVICE
-  frame_cfg_t     [1:0] regs_all_frame;
-  tnr_cfg_t       [1:0] regs_tnr_cfg;
+  frame_cfg_t     [            1:0] regs_all_frame;
+  tnr_cfg_t       [            1:0] regs_tnr_cfg;
   noise_lut_t     [TABLE_BANKS-1:0] regs_tnr_noise;  // physical bank 2 * camera + bank
-  logic                 merge_tnr_valid = 1'b0;
-  hdr_beat_t            merge_tnr_beat;
-  logic                 tnr_merge_ready;
-  logic                 tnr_sdn_valid;
-  hdr_beat_t            tnr_sdn_beat;
-  logic                 sdn_tnr_ready = 1'b0;
-  logic                 ref_tnr_valid = 1'b0;
-  ref_col_t             ref_tnr_col;
-  logic                 tnr_ref_col_ready;
-  logic                 tnr_ref_valid;
-  ref_beat_t            tnr_ref_beat;
-  logic                 ref_tnr_ready = 1'b0;
-  logic                 tnr_ctrl_idle;
-  store_events_t        tnr_regs_store;
-  ref_events_t          tnr_regs_ref;
-  buffer_events_t       tnr_regs_buffer;
+  logic                             merge_tnr_valid = 1'b0;
+  hdr_beat_t                        merge_tnr_beat;
+  logic                             tnr_merge_ready;
+  logic                             tnr_sdn_valid;
+  hdr_beat_t                        tnr_sdn_beat;
+  logic                             sdn_tnr_ready = 1'b0;
+  logic                             ref_tnr_valid = 1'b0;
+  ref_col_t                         ref_tnr_col;
+  logic                             tnr_ref_col_ready;
+  logic                             tnr_ref_valid;
+  ref_beat_t                        tnr_ref_beat;
+  logic                             ref_tnr_ready = 1'b0;
+  logic                             tnr_ctrl_idle;
+  store_events_t                    tnr_regs_store;
+  ref_events_t                      tnr_regs_ref;
+  buffer_events_t                   tnr_regs_buffer;
 
   da_tnr u_tnr (
       .clk              (clk),
@@ -402,7 +402,8 @@ module tb_tnr;
         other = stamp;
         other.camera = !stamp.camera;
         while (frames_done < frames_queued) @(negedge clk);
-        for (int k = 0; k < 32; k++) regs_tnr_noise[table_bank(other, TBL_NOISE)][k] = 16'($urandom);
+        for (int k = 0; k < 32; k++)
+        regs_tnr_noise[table_bank(other, TBL_NOISE)][k] = 16'($urandom);
       end
     end
 

@@ -86,7 +86,10 @@ module da_ref_dma
   logic                                    frame_start;
   logic                                    reading;
   pending_t                                writes_pending;
-  logic                                    last_write_error;
+  logic                                    writing_camera;
+  logic        [              CAMERAS-1:0] camera_write_error;  // per camera, its last frame
+  logic        [                      1:0] context_read_buffer;  // per context
+  logic        [                      1:0] context_write_buffer;  // per context
   read_frame_t                             frame_next;
 
   // READ SIDE
@@ -113,7 +116,7 @@ module da_ref_dma
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                    queue_in_ready;  // at most two frames are in flight
-  stamp_t                                  queue_stamp;  // tag and banks are not needed here
+  stamp_t                                  queue_stamp;  // tag, banks and buffers are not needed here
   logic        [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   logic        [                      3:0] id_unused;  // every transaction uses ID 0
   /* verilator lint_on UNUSEDSIGNAL */
@@ -153,36 +156,57 @@ module da_ref_dma
       .count    (queue_count)
   );
 
+  // BUFFERS PER CONTEXT
+  // Each context keeps the buffer selects of the frame start that filled it.
+  // The selects are then flops ahead of the context multiplexers, and the
+  // queue head and the sof beat still pass a single multiplexer level.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_read_buffer  <= '0;
+      context_write_buffer <= '0;
+    end else if (ctrl_ref_valid && !ctrl_all_abort) begin
+      context_read_buffer[ctrl_ref_stamp.ctx]  <= ctrl_ref_stamp.ref_read;
+      context_write_buffer[ctrl_ref_stamp.ctx] <= ctrl_ref_stamp.ref_write;
+    end
+  end
+
   // FRAME START OF THE READ SIDE
-  // A frame starts once every earlier frame has its last write response, so
-  // that its reads never overtake a write to the same buffer and the write
-  // error of the frame before is known.
+  // A frame starts once every earlier frame of either camera has its last
+  // write response, so that its reads never overtake a write to the same
+  // buffer and the write error of its camera's previous frame is known.
   assign frame_start = queue_valid && !reading && (writes_pending == '0) && !ctrl_all_abort;
 
   assign frame_next.use_reference = regs_tnr_cfg[queue_stamp.ctx].enable &&
-                                    !queue_stamp.no_history && !last_write_error;
+                                    !queue_stamp.no_history &&
+                                    !camera_write_error[queue_stamp.camera];
   assign frame_next.width = regs_all_frame[queue_stamp.ctx].width;
   assign frame_next.height = regs_all_frame[queue_stamp.ctx].height;
-  assign frame_next.base = regs_tnr_cfg[queue_stamp.ctx].ref_base[!queue_stamp.ctx];
+  assign frame_next.base =
+      regs_tnr_cfg[queue_stamp.ctx].ref_base[context_read_buffer[queue_stamp.ctx]];
   assign frame_next.stride = regs_tnr_cfg[queue_stamp.ctx].ref_stride;
 
+  // WRITE ERRORS PER CAMERA
+  // The next write_frame_done belongs to the frame that started last, because
+  // a frame starts only with no writes pending.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reading          <= 1'b0;
-      writes_pending   <= '0;
-      last_write_error <= 1'b0;
+      reading            <= 1'b0;
+      writes_pending     <= '0;
+      writing_camera     <= 1'b0;
+      camera_write_error <= '0;
     end else if (ctrl_all_abort) begin
-      reading          <= 1'b0;
-      writes_pending   <= '0;
-      last_write_error <= 1'b0;
+      reading            <= 1'b0;
+      writes_pending     <= '0;
+      camera_write_error <= '0;
     end else begin
       if (frame_start) begin
-        reading <= 1'b1;
+        reading        <= 1'b1;
+        writing_camera <= queue_stamp.camera;
       end else if (col_done) begin
         reading <= 1'b0;
       end
       writes_pending <= writes_pending + pending_t'(frame_start) - pending_t'(write_frame_done);
-      if (write_frame_done) last_write_error <= write_frame_error;
+      if (write_frame_done) camera_write_error[writing_camera] <= write_frame_error;
     end
   end
 
@@ -258,6 +282,7 @@ module da_ref_dma
       .ctrl_all_abort   (ctrl_all_abort),
       .regs_all_frame   (regs_all_frame),
       .regs_tnr_cfg     (regs_tnr_cfg),
+      .write_buffer     (context_write_buffer),
       .tnr_ref_valid    (tnr_ref_valid),
       .tnr_ref_beat     (tnr_ref_beat),
       .ref_tnr_ready    (ref_tnr_ready),

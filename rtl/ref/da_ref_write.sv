@@ -10,6 +10,7 @@ module da_ref_write
     // SETTINGS PER CONTEXT
     input frame_cfg_t [1:0] regs_all_frame,
     input tnr_cfg_t   [1:0] regs_tnr_cfg,
+    input logic       [1:0] write_buffer,    // per context, from its frame start
 
     // REFERENCE BEATS
     input  logic      tnr_ref_valid,
@@ -81,6 +82,7 @@ module da_ref_write
   logic item_enable;
   logic item_ctx;
   logic item_high;
+  addr_t item_base;
   addr_t item_word_addr;
   addr_t item_row_addr;
   addr_t item_next_row;
@@ -153,13 +155,14 @@ module da_ref_write
   assign ref_tnr_ready = input_ready || ctrl_all_abort;
 
   // INPUT POSITION
-  // The sof beat takes its context's settings in the same cycle.
+  // The sof beat takes its context's settings and write buffer in the same cycle.
   assign item_open = beat_in.mark.sof || frame_open;
   assign item_ctx = beat_in.mark.sof ? beat_in.stamp.ctx : frame_ctx;
   assign item_enable = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].enable : frame_enable;
   assign item_high = beat_in.mark.sof ? 1'b0 : high_half;
-  assign item_word_addr = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] : word_addr;
-  assign item_row_addr = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].ref_base[item_ctx] : row_addr;
+  assign item_base = regs_tnr_cfg[item_ctx].ref_base[write_buffer[item_ctx]];
+  assign item_word_addr = beat_in.mark.sof ? item_base : word_addr;
+  assign item_row_addr = beat_in.mark.sof ? item_base : row_addr;
   assign item_stride = beat_in.mark.sof ? regs_tnr_cfg[item_ctx].ref_stride : stride;
   assign item_row_words = beat_in.mark.sof ? words_t'(regs_all_frame[item_ctx].width >> $clog2(
       WORDS_PER_BEAT

@@ -13,7 +13,10 @@ REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/r
 # words, rows that end in a short burst, disabled frames with columns at full rate, write
 # errors, a slave that waits for W before AW, aborts, resets, random flips in the cache RAMs and
 # planted flips in cache words (single, double at one read, and double whose second bit lands at
-# the last read of its row), with the cache failures counted at each word's last read.
+# the last read of its row), with the cache failures counted at each word's last read. The runs
+# with an order mix frames of two cameras (A B A B, A A B A, random), each camera with its own
+# buffers and stride, put write errors on chosen frames of camera A with and without frames of
+# camera B between, and abort or reset with frames of both cameras in flight.
 REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=2+width=64+height=16+frames=5+readerr=40+broken=3 \
   +seed=3+width=3840+height=16+frames=3+fullreads+readerr=5+broken=1 \
@@ -24,7 +27,14 @@ REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=7+width=256+height=16+frames=4+sessions=32+readerr=20+writeerr=4 \
   +seed=8+width=128+height=16+frames=3+sessions=8+reset \
   +seed=10+width=256+height=16+frames=6+flips=20+broken=2 \
-  +seed=11+width=240+height=16+frames=5+plant=24+broken=2
+  +seed=11+width=240+height=16+frames=5+plant=24+broken=2 \
+  +seed=12+width=128+height=16+frames=8+order=AB \
+  +seed=13+width=192+height=16+frames=9+order=AABA+readerr=20+broken=2 \
+  +seed=14+width=128+height=16+frames=10+order=BABAA+errorframes=1,6 \
+  +seed=15+width=128+height=16+frames=12+order=AAAB+errorframes=4,6 \
+  +seed=16+width=128+height=16+frames=6+sessions=24+order=random+writeerr=10+readerr=10 \
+  +seed=17+width=128+height=16+frames=6+sessions=6+reset+order=AB+disable=200 \
+  +seed=18+width=192+height=18+frames=16+order=random+writeerr=8
 
 REF_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 

@@ -38,6 +38,8 @@ module tb_ref;
   bit              expect_full_reads = 0;  // the read limit must be reached
   int unsigned     flip_permille = 0;  // cache RAM words with a single flip, per frame
   int unsigned     plant_count = 0;  // planted cache words per frame with reads
+  string           order = "A";  // camera of each frame, cycled, or "random"
+  bit              error_frame[int];  // frames of a session whose first write response fails
 
   // CLOCK AND RESET
   logic            clk = 1'b0;
@@ -172,12 +174,22 @@ module tb_ref;
   endfunction
 
   // LAYOUT
+  // Each camera has its own two buffers and its own stride.
   localparam logic [39:0] BASE_0 = 40'h12_3400_0000;
-  int unsigned stride;
-  logic [39:0] base[2];
+  int unsigned stride[2];
+  logic [39:0] base[2][2];  // [camera][buffer]
 
-  function automatic logic [39:0] word_address(input int buffer, input int x, input int y);
-    return base[buffer] + 40'(y) * 40'(stride) + 40'(4 * x);
+  function automatic logic [39:0] word_address(input int camera, input int buffer, input int x,
+                                               input int y);
+    return base[camera][buffer] + 40'(y) * 40'(stride[camera]) + 40'(4 * x);
+  endfunction
+
+  function automatic bit outside_buffer(input int camera, input int buffer,
+                                        input logic [39:0] addr);
+    longint unsigned offset;
+    offset = longint'(addr - base[camera][buffer]);
+    return addr < base[camera][buffer] || offset / stride[camera] >= height ||
+        (offset % stride[camera]) / 4 >= width;
   endfunction
 
   // REFERENCE WORDS
@@ -287,6 +299,12 @@ module tb_ref;
   longint unsigned columns_taken = 0;
   int unsigned frame_uid[int];
   int unsigned frame_ctx[int];
+  int unsigned frame_camera[int];
+  int unsigned frame_read_buffer[int];
+  int unsigned frame_write_buffer[int];
+  int frame_previous[int];  // the previous frame of the same camera, -1 for none
+  int last_of_camera[2] = '{-1, -1};
+  bit camera_select[2] = '{0, 0};  // buffer that each camera's next frame writes
   bit frame_enable[int];
   bit frame_no_history[int];
   bit frame_write_error[int];
@@ -315,6 +333,13 @@ module tb_ref;
   int unsigned cache_flagged_expected = 0;
   int unsigned cache_flagged_seen = 0;
   int unsigned reads_checked = 0;
+  int unsigned camera_frames[2] = '{0, 0};
+  int unsigned camera_reads[2] = '{0, 0};  // frames with reads, per camera
+  int unsigned error_skips = 0;  // frames without reference only for their camera's write error
+  int unsigned error_recoveries = 0;  // frames with reads two frames after an error
+  int unsigned cross_uses = 0;  // frames with reads while the other camera's last frame failed
+  int unsigned aborts_both_cameras = 0;  // aborts with frames of both cameras in flight
+  int unsigned error_frames_injected = 0;
   bit strict_counts = 1;
   longint unsigned row_cycles_sum = 0;  // output row period of frames with reads
   int unsigned row_cycles_frames = 0;
@@ -466,7 +491,11 @@ module tb_ref;
         end
         response.due  = cycle + $urandom_range(b_delay);
         response.resp = 2'b00;
-        if (chance(write_error_permille)) begin
+        if (chance(write_error_permille) ||
+            (error_frame.exists(done_count) && !frame_write_error.exists(done_count))) begin
+          if (error_frame.exists(done_count) && !frame_write_error.exists(done_count)) begin
+            error_frames_injected++;
+          end
           response.resp = $urandom_range(1) ? 2'b10 : 2'b11;
           write_errors_injected++;
           frame_write_error[done_count] = 1;
@@ -496,24 +525,25 @@ module tb_ref;
   end
 
   // WRITE CHECKS
+  // The write error that counts is the one of the camera's previous frame,
+  // whatever frames of the other camera came between.
   function automatic bit frame_uses_reference(input int n);
     if (!frame_enable[n] || frame_no_history[n]) return 0;
-    if (n > 0 && frame_write_error.exists(n - 1)) return 0;
+    if (frame_previous[n] >= 0 && frame_write_error.exists(frame_previous[n])) return 0;
     return 1;
   endfunction
 
   function automatic void apply_write(input logic [39:0] addr, input logic [31:0] data);
     int n;
-    longint unsigned offset;
     n = done_count;
     if (!frame_enable.exists(n)) begin
       if (!ctrl_all_abort) fail($sformatf("write to 0x%0h with no frame open", addr));
     end else begin
       if (!frame_enable[n])
         fail($sformatf("write to 0x%0h in frame %0d with TNR enable clear", addr, n));
-      offset = longint'(addr - base[frame_ctx[n]]);
-      if (addr < base[frame_ctx[n]] || offset / stride >= height || (offset % stride) / 4 >= width) begin
-        fail($sformatf("write to 0x%0h outside buffer %0d", addr, frame_ctx[n]));
+      if (outside_buffer(frame_camera[n], frame_write_buffer[n], addr)) begin
+        fail($sformatf("write to 0x%0h outside camera %0d buffer %0d", addr, frame_camera[n],
+                       frame_write_buffer[n]));
       end
     end
     if (writes_seen.exists(longint'(addr))) writes_seen[longint'(addr)]++;
@@ -536,7 +566,7 @@ module tb_ref;
       for (int y = 0; y < int'(height); y++) begin
         for (int x = 0; x < int'(width); x++) begin
           logic [39:0] addr;
-          addr = word_address(frame_ctx[n], x, y);
+          addr = word_address(frame_camera[n], frame_write_buffer[n], x, y);
           if (memory_word(
                   addr
               ) != reference_word(
@@ -586,7 +616,6 @@ module tb_ref;
   // has then finished frame n - 1.
   function automatic void on_read_issue();
     int n;
-    longint unsigned offset;
     logic [39:0] addr;
     n = consumed_frames;
     addr = m_ref_araddr;
@@ -601,9 +630,9 @@ module tb_ref;
     end
     if (!frame_uses_reference(n))
       fail($sformatf("read of 0x%0h in frame %0d without reference", addr, n));
-    offset = longint'(addr - base[!frame_ctx[n]]);
-    if (addr < base[!frame_ctx[n]] || offset / stride >= height || (offset % stride) / 4 >= width) begin
-      fail($sformatf("read of 0x%0h outside buffer %0d", addr, !frame_ctx[n]));
+    if (outside_buffer(frame_camera[n], frame_read_buffer[n], addr)) begin
+      fail($sformatf("read of 0x%0h outside camera %0d buffer %0d", addr, frame_camera[n],
+                     frame_read_buffer[n]));
     end
     if (tile_read.exists(longint'(addr))) fail($sformatf("tile 0x%0h read twice", addr));
     tile_read[longint'(addr)] = 1;
@@ -623,9 +652,10 @@ module tb_ref;
     bit bad;
     key = row * 1024 + tile;
     if (tile_bad.exists(key)) return tile_bad[key];
-    bad = read_error_at.exists(longint'(word_address(frame_ctx[n-1], 16 * tile, row)));
+    bad = read_error_at.exists(longint'(word_address(
+        frame_camera[n], frame_read_buffer[n], 16 * tile, row)));
     for (int x = 16 * tile; x < 16 * tile + 16; x++) begin
-      bad |= word_broken(reference_word(frame_uid[n-1], x, row));
+      bad |= word_broken(reference_word(frame_uid[frame_previous[n]], x, row));
     end
     tile_bad[key] = bad;
     return bad;
@@ -703,7 +733,7 @@ module tb_ref;
         tile_usable = 0;
         cache_fail = 0;
         if (use_ref) begin
-          word = reference_word(frame_uid[n-1], x, row);
+          word = reference_word(frame_uid[frame_previous[n]], x, row);
           tile_usable = !tile_falls_back(n, row, x / 16);
           if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!tile_usable);
           cache_fail = planted_failed(key, index);
@@ -857,6 +887,7 @@ module tb_ref;
             if (done_count < n)
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
+            count_camera_cases(n, use_ref);
             tile_bad.delete();
             failed_seen.delete();
             counted.delete();
@@ -876,7 +907,10 @@ module tb_ref;
         fail($sformatf(
              "frame %0d read %0d tiles, expected %0d", n, tile_read.size(), width * height / 16));
       end
-      if (use_ref) reads_checked++;
+      if (use_ref) begin
+        reads_checked++;
+        camera_reads[frame_camera[n]]++;
+      end
       if (!use_ref && tile_read.size() != 0) fail($sformatf("frame %0d without reference read", n));
       tile_read.delete();
       read_error_at.delete();
@@ -931,11 +965,46 @@ module tb_ref;
   function automatic stamp_t stamp_of(input int n);
     stamp_t stamp;
     stamp = '0;
+    stamp.camera = frame_camera[n][0];
     stamp.tag = 4'(frame_uid[n]);
     stamp.ctx = frame_ctx[n][0];
     stamp.bank = 5'($urandom);
+    stamp.ref_read = frame_read_buffer[n][0];
+    stamp.ref_write = frame_write_buffer[n][0];
     stamp.no_history = frame_no_history[n];
     return stamp;
+  endfunction
+
+  function automatic int unsigned camera_of(input int n);
+    if (order == "random") return $urandom_range(1);
+    return (order.getc(n % order.len()) == "B") ? 1 : 0;
+  endfunction
+
+  // Cases of the write-error rule that a run must reach: a frame that only
+  // its camera's write error keeps from the reference, a frame that reads again
+  // one frame later, and a frame that reads while the other camera's last
+  // frame failed.
+  function automatic void count_camera_cases(input int n, input bit use_ref);
+    int previous;
+    int other;
+    previous = frame_previous[n];
+    camera_frames[frame_camera[n]]++;
+    if (frame_enable[n] && !frame_no_history[n] && previous >= 0 &&
+        frame_write_error.exists(previous)) begin
+      error_skips++;
+    end
+    if (use_ref && previous >= 0 && frame_previous[previous] >= 0 &&
+        frame_write_error.exists(frame_previous[previous])) begin
+      error_recoveries++;
+    end
+    other = -1;
+    for (int k = n - 1; k >= 0; k--) begin
+      if (frame_camera[k] != frame_camera[n]) begin
+        other = k;
+        break;
+      end
+    end
+    if (use_ref && other >= 0 && frame_write_error.exists(other)) cross_uses++;
   endfunction
 
   task automatic announce();
@@ -944,9 +1013,20 @@ module tb_ref;
       frame_uid[n] = uid_next++;
       frame_ctx[n] = ctx_next;
       ctx_next ^= 1;
+      frame_camera[n] = camera_of(n);
+      frame_write_buffer[n] = camera_select[frame_camera[n]];
+      frame_read_buffer[n] = !camera_select[frame_camera[n]];
+      camera_select[frame_camera[n]] ^= 1'b1;
+      frame_previous[n] = last_of_camera[frame_camera[n]];
+      last_of_camera[frame_camera[n]] = n;
       frame_enable[n] = !chance(disable_permille);
-      frame_no_history[n] = (n == 0) || (frame_enable[n] != frame_enable[n-1]);
+      frame_no_history[n] = (frame_previous[n] < 0) ||
+          (frame_enable[n] != frame_enable[frame_previous[n]]);
+      // The context takes the settings of its frame's camera.
       regs_tnr_cfg[frame_ctx[n]].enable = frame_enable[n];
+      regs_tnr_cfg[frame_ctx[n]].ref_base[0] = base[frame_camera[n]][0];
+      regs_tnr_cfg[frame_ctx[n]].ref_base[1] = base[frame_camera[n]][1];
+      regs_tnr_cfg[frame_ctx[n]].ref_stride = 16'(stride[frame_camera[n]]);
       ctrl_ref_valid = 1'b1;
       ctrl_ref_stamp = stamp_of(n);
       @(negedge clk);
@@ -966,6 +1046,11 @@ module tb_ref;
     columns_taken = 0;
     frame_uid.delete();
     frame_ctx.delete();
+    frame_camera.delete();
+    frame_read_buffer.delete();
+    frame_write_buffer.delete();
+    frame_previous.delete();
+    last_of_camera = '{-1, -1};
     frame_enable.delete();
     frame_no_history.delete();
     frame_write_error.delete();
@@ -983,8 +1068,10 @@ module tb_ref;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       ctx_next = 0;
+      camera_select = '{0, 0};
       return;
     end
+    if (frames_in_flight_of_camera(0) && frames_in_flight_of_camera(1)) aborts_both_cameras++;
     abort_stages[0] |= m_ref_arvalid && !m_ref_arready;
     abort_stages[1] |= m_ref_rvalid && read_beat != 0;
     abort_stages[2] |= m_ref_awvalid && !m_ref_awready;
@@ -1007,6 +1094,13 @@ module tb_ref;
     end
     ctrl_all_abort = 1'b0;
   endtask
+
+  function automatic bit frames_in_flight_of_camera(input int camera);
+    for (int n = int'(done_count); n < int'(announced); n++) begin
+      if (frame_camera[n] == camera) return 1;
+    end
+    return 0;
+  endfunction
 
   // Each abort waits a while for one of the stages, in turn.
   function automatic bit stage_present(input int stage);
@@ -1081,10 +1175,30 @@ module tb_ref;
     expect_full_reads = $test$plusargs("fullreads");
     void'($value$plusargs("flips=%d", flip_permille));
     void'($value$plusargs("plant=%d", plant_count));
+    void'($value$plusargs("order=%s", order));
+    begin
+      string list;
+      int value;
+      value = -1;
+      // comma-separated frame numbers of a session
+      if ($value$plusargs("errorframes=%s", list)) begin
+        for (int i = 0; i <= list.len(); i++) begin
+          if (i < list.len() && list.getc(i) >= "0" && list.getc(i) <= "9") begin
+            value = (value < 0 ? 0 : 10 * value) + int'(list.getc(i) - "0");
+          end else if (value >= 0) begin
+            error_frame[value] = 1;
+            value = -1;
+          end
+        end
+      end
+    end
 
-    stride  = ((4 * width + 255) / 256) * 256 + 256;
-    base[0] = BASE_0;
-    base[1] = BASE_0 + 40'(stride) * 40'(height) + 40'h1_0000;
+    stride[0] = ((4 * width + 255) / 256) * 256 + 256;
+    stride[1] = stride[0] + 256;
+    base[0][0] = BASE_0;
+    base[0][1] = BASE_0 + 40'(stride[0]) * 40'(height) + 40'h1_0000;
+    base[1][0] = base[0][1] + 40'(stride[0]) * 40'(height) + 40'h20_0000;
+    base[1][1] = base[1][0] + 40'(stride[1]) * 40'(height) + 40'h1_0000;
     for (int ctx = 0; ctx < 2; ctx++) begin
       regs_all_frame[ctx].width = COL_W'(width);
       regs_all_frame[ctx].height = ROW_W'(height);
@@ -1092,14 +1206,14 @@ module tb_ref;
       regs_tnr_cfg[ctx] = '0;
       regs_tnr_cfg[ctx].enable = 1'b1;
       regs_tnr_cfg[ctx].hist_max = 3'd4;
-      regs_tnr_cfg[ctx].ref_base[0] = base[0];
-      regs_tnr_cfg[ctx].ref_base[1] = base[1];
-      regs_tnr_cfg[ctx].ref_stride = 16'(stride);
+      regs_tnr_cfg[ctx].ref_base[0] = base[0][0];
+      regs_tnr_cfg[ctx].ref_base[1] = base[0][1];
+      regs_tnr_cfg[ctx].ref_stride = 16'(stride[0]);
     end
     strict_counts = (sessions == 1);
     // Planted flips wait for the fills of the next frame, which must read.
-    if (plant_count != 0 &&
-        (sessions != 1 || disable_permille != 0 || write_error_permille != 0)) begin
+    if (plant_count != 0 && (sessions != 1 || disable_permille != 0 || write_error_permille != 0 ||
+                             error_frame.size() != 0 || order != "A")) begin
       $fatal(1, "tb_ref: planted flips need one session and frames that all read");
     end
 
@@ -1145,6 +1259,25 @@ module tb_ref;
     end
     $display("tb_ref: %0d x %0d, %0d frames done and checked, %0d with reads, peak reads %0d",
              width, height, frames_checked, reads_checked, reads_peak);
+    if (order != "A") begin
+      $display("tb_ref: order %s, frames per camera %0d and %0d, with reads %0d and %0d", order,
+               camera_frames[0], camera_frames[1], camera_reads[0], camera_reads[1]);
+      if (camera_reads[0] == 0 || camera_reads[1] == 0) fail("a camera never read its reference");
+    end
+    if (error_frame.size() != 0 || write_error_permille != 0) begin
+      $display("tb_ref: %0d error frames, %0d frames kept from the reference, %0d read again, %0d read beside the other camera's error",
+               error_frames_injected, error_skips, error_recoveries, cross_uses);
+    end
+    if (error_frame.size() != 0) begin
+      if (error_frames_injected == 0 || error_skips == 0 || error_recoveries == 0) begin
+        fail("the write-error cases were not reached");
+      end
+      if (order != "A" && cross_uses == 0) fail("no frame read beside the other camera's error");
+    end
+    if (sessions > 1 && !use_reset && order != "A") begin
+      $display("tb_ref: %0d aborts with frames of both cameras in flight", aborts_both_cameras);
+      if (aborts_both_cameras == 0) fail("no abort met frames of both cameras");
+    end
     if (flip_permille != 0) begin
       $display("tb_ref: %0d cache bits flipped, %0d single and %0d double, %0d taps flagged",
                dv_ram_flipped_bits(), dv_ram_single_flips(), dv_ram_double_flips(), taps_flagged);

@@ -22,6 +22,7 @@ module da_stats
     output zone_t stats_tone_gain_zone,
     output gain_t stats_tone_gain,
     output logic  stats_tone_built,
+    output logic  stats_tone_camera,
 
     // FRAME EVENTS
     output logic stats_ctrl_frame_done,
@@ -73,6 +74,7 @@ module da_stats
   grid_t      zones_x_q;
   grid_t      zones_y_q;
   logic       frame_ctx;
+  logic       frame_camera_q;
   logic       settings_taken_q;
 
   assign frame_ctx = tone_stats_beat.stamp.ctx;
@@ -94,8 +96,10 @@ module da_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settings_taken_q <= 1'b0;
+      frame_camera_q   <= 1'b0;
     end else begin
       settings_taken_q <= take && sof_in;
+      if (take && sof_in) frame_camera_q <= tone_stats_beat.stamp.camera;
     end
   end
 
@@ -275,21 +279,25 @@ module da_stats
   assign stats_tone_gain_valid = gain_valid_g8 && gain_in_grid_g8;
   assign stats_tone_gain_zone = gain_zone_g8;
   assign stats_tone_gain = gain_g8;
+  assign stats_tone_camera = frame_camera_q;
 
   // RESULT BANKS AND WINDOWS
-  logic                         copy_start;
-  logic                         visible_bank_q;
-  logic                         visible_bank_prev_q;
-  logic                         results_valid_q;
-  logic                         results_valid_prev_q;
-  logic         [PENDING_W-1:0] pending_q;  // frames stored, not yet done
-  logic                         frame_done_taken;
-  event_count_t                 store_corrected;
-  logic         [          1:0] check_copy_write;
-  logic         [          1:0] check_read;
+  logic                           copy_start;
+  table_bank_t                    copy_bank;
+  logic                           pending_camera_q;  // camera of the frame awaiting its done
+  logic         [    CAMERAS-1:0] visible_bank_q;
+  logic         [    CAMERAS-1:0] visible_bank_prev_q;
+  logic         [    CAMERAS-1:0] results_valid_q;
+  logic         [    CAMERAS-1:0] results_valid_prev_q;
+  logic         [  PENDING_W-1:0] pending_q;  // frames stored, not yet done
+  logic                           frame_done_taken;
+  event_count_t                   store_corrected;
+  logic         [TABLE_BANKS-1:0] check_copy_write;
+  logic         [TABLE_BANKS-1:0] check_read;
 
   assign copy_start = state_q == ST_WAIT && pending_q == '0 && !ctrl_all_abort;
   assign frame_done_taken = ctrl_stats_frame_done && pending_q != '0;
+  assign copy_bank = {frame_camera_q, !visible_bank_q[frame_camera_q]};
 
   da_stats_store u_store (
       .clk                          (clk),
@@ -305,7 +313,7 @@ module da_stats
       .row_write_sums               (row_write_sums),
       .store_ctrl_row_stored        (row_stored),
       .ctrl_store_copy_start        (copy_start),
-      .ctrl_store_copy_bank         (!visible_bank_q),
+      .ctrl_store_copy_bank         (copy_bank),
       .copy_hist_read_c0            (copy_hist_read_c0),
       .copy_hist_index_c0           (copy_hist_index_c0),
       .hist_copy_count_c1           (hist_copy_count_c1),
@@ -322,19 +330,22 @@ module da_stats
   assign stats_regs_buffer.corrected = store_corrected;
   assign stats_regs_buffer.uncorrectable = 1'b0;
 
+  // At most one frame waits for its frame-done, because a copy starts only when none does.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      visible_bank_q <= 1'b0;
-      visible_bank_prev_q <= 1'b0;
-      results_valid_q <= 1'b0;
-      results_valid_prev_q <= 1'b0;
+      visible_bank_q <= '0;
+      visible_bank_prev_q <= '0;
+      results_valid_q <= '0;
+      results_valid_prev_q <= '0;
+      pending_camera_q <= 1'b0;
       pending_q <= '0;
     end else begin
       visible_bank_prev_q  <= visible_bank_q;
       results_valid_prev_q <= results_valid_q;
+      if (copy_start) pending_camera_q <= frame_camera_q;
       if (frame_done_taken) begin
-        visible_bank_q  <= !visible_bank_q;
-        results_valid_q <= 1'b1;
+        visible_bank_q[pending_camera_q]  <= !visible_bank_q[pending_camera_q];
+        results_valid_q[pending_camera_q] <= 1'b1;
       end
       if (ctrl_all_abort) begin
         pending_q <= '0;
@@ -390,8 +401,8 @@ module da_stats
 
   // Seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       check_building;
-  logic [4:0] check_unused;
+  logic                   check_building;
+  logic [2*TABLE_BANKS:0] check_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign check_building = state_q == ST_ISSUE || state_q == ST_BUILD;

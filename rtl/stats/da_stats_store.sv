@@ -1,4 +1,4 @@
-// Live zone RAM, the two result banks, the end-of-frame copy and the window reads.
+// Live zone RAM, the result banks of both cameras, the end-of-frame copy and the window reads.
 module da_stats_store
   import da_pkg::*;
   import da_stats_pkg::*;
@@ -20,29 +20,29 @@ module da_stats_store
     output logic       store_ctrl_row_stored, // last record of the zone row written
 
     // END-OF-FRAME COPY
-    input  logic                    ctrl_store_copy_start,
-    input  logic                    ctrl_store_copy_bank,
-    output logic                    copy_hist_read_c0,
-    output bin_t                    copy_hist_index_c0,
-    input  logic [HIST_COUNT_W-1:0] hist_copy_count_c1,
-    output logic                    store_ctrl_copy_done,
+    input  logic                           ctrl_store_copy_start,
+    input  table_bank_t                    ctrl_store_copy_bank,
+    output logic                           copy_hist_read_c0,
+    output bin_t                           copy_hist_index_c0,
+    input  logic        [HIST_COUNT_W-1:0] hist_copy_count_c1,
+    output logic                           store_ctrl_copy_done,
 
     // WINDOW READS
-    input  logic         ctrl_store_visible_bank_prev,   // visible in the previous cycle
-    input  logic         ctrl_store_results_valid_prev,
-    input  table_req_t   regs_stats_req,
-    output result_rsp_t  stats_regs_rsp,
+    input logic [CAMERAS-1:0] ctrl_store_visible_bank_prev,  // visible in the previous cycle
+    input logic [CAMERAS-1:0] ctrl_store_results_valid_prev,
+    input table_req_t regs_stats_req,
+    output result_rsp_t stats_regs_rsp,
     output event_count_t store_regs_corrected,
 
     // CHECKER VIEW
-    output logic [1:0] store_check_copy_write,  // copy writes bank b
-    output logic [1:0] store_check_read         // window read of bank b
+    output logic [TABLE_BANKS-1:0] store_check_copy_write,  // copy writes bank b
+    output logic [TABLE_BANKS-1:0] store_check_read         // window read of bank b
 );
 
   localparam int unsigned COPY_STAGES = 4;
   localparam int unsigned BACKLOG_W = 12;
   localparam int unsigned COPY_FIX_W = $clog2(2 * ZONE_VALUES + 1);
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANKS = TABLE_BANKS;
 
   typedef logic [STATS_SUM_W-1:0] value_t;
 
@@ -101,19 +101,19 @@ module da_stats_store
   end
 
   // COPY ISSUE
-  logic                  copy_active;
-  zone_t                 copy_index;
-  logic                  copy_bank;
-  logic  [COPY_STAGES:1] copy_valid_q;
-  zone_t [COPY_STAGES:1] copy_zone_q;
-  logic  [COPY_STAGES:1] copy_in_grid_q;
-  logic                  copy_in_grid_d;
+  logic                        copy_active;
+  zone_t                       copy_index;
+  table_bank_t                 copy_bank;
+  logic        [COPY_STAGES:1] copy_valid_q;
+  zone_t       [COPY_STAGES:1] copy_zone_q;
+  logic        [COPY_STAGES:1] copy_in_grid_q;
+  logic                        copy_in_grid_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_active <= 1'b0;
       copy_index <= '0;
-      copy_bank <= 1'b0;
+      copy_bank <= '0;
       copy_valid_q <= '0;
       store_ctrl_copy_done <= 1'b0;
     end else if (ctrl_all_abort) begin
@@ -278,7 +278,9 @@ module da_stats_store
   logic                             read_zone_d;
   logic        [RESULT_INDEX_W-1:0] read_index_d;
   zone_t                            read_entry_d;
-  logic                             read_bank_r1;
+  logic                             read_camera_d;
+  table_bank_t                      read_bank_d;
+  table_bank_t                      read_bank_r1;
   logic                             read_ram_r1;
   logic                             read_zone_r1;
   logic        [ WORD_SELECT_W-1:0] read_word_r1;
@@ -297,13 +299,16 @@ module da_stats_store
 
   assign write_data_unused = regs_stats_req.wdata;
   assign request_bank_unused = regs_stats_req.bank;
+  assign read_camera_d = regs_stats_req.camera;
+  assign read_bank_d = {read_camera_d, ctrl_store_visible_bank_prev[read_camera_d]};
   assign read_index_d = RESULT_INDEX_W'(regs_stats_req.index);
   assign read_zone_d = read_index_d >= RESULT_INDEX_W'(HIST_BINS);
   assign read_entry_d = read_zone_d ? zone_t'((read_index_d - RESULT_INDEX_W'(HIST_BINS)) >>
                                               WORD_SELECT_W)
                                     : zone_t'(read_index_d);
   assign read_start = regs_stats_req.valid && !read_busy;
-  assign read_ram = read_start && !regs_stats_req.write && ctrl_store_results_valid_prev &&
+  assign read_ram = read_start && !regs_stats_req.write &&
+      ctrl_store_results_valid_prev[read_camera_d] &&
       32'(read_index_d) < RESULT_ENTRIES &&
       !(read_zone_d && regs_stats_req.index[WORD_SELECT_W-1:0] == WORD_SELECT_W'(ZONE_WORDS - 1));
 
@@ -334,7 +339,7 @@ module da_stats_store
 
   always_ff @(posedge clk) begin
     if (read_start) begin
-      read_bank_r1 <= ctrl_store_visible_bank_prev;
+      read_bank_r1 <= read_bank_d;
       read_zone_r1 <= read_zone_d;
       read_word_r1 <= regs_stats_req.index[WORD_SELECT_W-1:0];
     end
@@ -352,9 +357,9 @@ module da_stats_store
     logic read_hist;
     logic read_zone;
 
-    assign copy_here = copy_write_c4 && copy_bank == 1'(bank);
-    assign read_hist = read_ram && !read_zone_d && ctrl_store_visible_bank_prev == 1'(bank);
-    assign read_zone = read_ram && read_zone_d && ctrl_store_visible_bank_prev == 1'(bank);
+    assign copy_here = copy_write_c4 && copy_bank == table_bank_t'(bank);
+    assign read_hist = read_ram && !read_zone_d && read_bank_d == table_bank_t'(bank);
+    assign read_zone = read_ram && read_zone_d && read_bank_d == table_bank_t'(bank);
     assign store_check_copy_write[bank] = copy_here;
     assign store_check_read[bank] = read_hist || read_zone;
 

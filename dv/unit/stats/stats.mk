@@ -12,12 +12,16 @@ STATS_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/stats/*.sv $(STA
   $(REPO)/dv/checkers/da_ram_sp_checker.sv $(REPO)/dv/ram/*)
 
 # Back-to-back frames with random reads, gaps with late frame-done events, aborts and resets,
-# RAM flips with directed reads
-STATS_RUNS        := plain late aborts flips
+# RAM flips with directed reads, then two cameras in turn, two frames of one camera and one of
+# the other with aborts and resets, and flips in both cameras' banks
+STATS_RUNS        := plain late aborts flips cameras cameras_aab cameras_flips
 STATS_ARGS_plain  := +seed=1 +frames=24
 STATS_ARGS_late   := +seed=2 +frames=16 +gap=30 +late=40
 STATS_ARGS_aborts := +seed=3 +frames=30 +gap=10 +late=30 +aborts
 STATS_ARGS_flips  := +seed=4 +frames=8 +flips
+STATS_ARGS_cameras       := +seed=5 +frames=24 +gap=10 +late=30 +cameras=abab
+STATS_ARGS_cameras_aab   := +seed=6 +frames=30 +gap=10 +late=30 +aborts +cameras=aab
+STATS_ARGS_cameras_flips := +seed=7 +frames=8 +flips +cameras=abab
 
 $(STATS_BIN): $(STATS_SOURCES)
 	@mkdir -p $(STATS_BUILD)

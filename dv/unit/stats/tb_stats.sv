@@ -21,6 +21,7 @@ module tb_stats;
   zone_t                stats_tone_gain_zone;
   gain_t                stats_tone_gain;
   logic                 stats_tone_built;
+  logic                 stats_tone_camera;
   logic                 stats_ctrl_frame_done;
   logic                 ctrl_stats_frame_done;
   table_req_t           regs_stats_req;
@@ -42,14 +43,15 @@ module tb_stats;
   bit flips;
   bit aborts;
   bit reads;
+  string camera_order;  // empty for camera 0 alone, else abab or aab
   int errors;
   int checks;
   longint unsigned cycle;
 
   // FRAME QUEUES
-  stats_frame build_queue[$];    // beats sent, gains expected
-  stats_frame store_queue[$];    // gains complete, copy expected
-  stats_frame done_queue[$];     // stored, frame-done pending
+  stats_frame build_queue[$];  // beats sent, gains expected
+  stats_frame store_queue[$];  // gains complete, copy expected
+  stats_frame done_queue[$];  // stored, frame-done pending
   longint unsigned done_due[$];
   stats_frame visible_frame[$];  // every frame made visible
   longint unsigned visible_cycle[$];  // cycle of its frame-done event
@@ -58,6 +60,9 @@ module tb_stats;
   int reads_in_flip_cycle;
   int reads_during_copy;
   int reads_after_flip_cycle;
+  int reads_in_other_flip_cycle;  // set up in a flip cycle of the other camera
+  int reads_before_first;  // of a camera with no frame done while the other has one
+  int bank_checks;
   int late_frames;
   bit pause_reader;
 
@@ -80,14 +85,24 @@ module tb_stats;
     if (errors > 20) $fatal(1, "tb_stats: too many errors");
   endtask
 
-  // Frame visible in a given cycle, null count_before the first
-  function automatic stats_frame visible_in(longint unsigned at_cycle);
+  // Frame of a camera visible in a given cycle, null before the camera's first
+  function automatic stats_frame visible_in(bit camera, longint unsigned at_cycle);
     stats_frame found;
     found = null;
     foreach (visible_frame[i]) begin
-      if (visible_cycle[i] < at_cycle) found = visible_frame[i];
+      if (visible_cycle[i] < at_cycle && visible_frame[i].camera == camera)
+        found = visible_frame[i];
     end
     return found;
+  endfunction
+
+  function automatic int visible_count(bit camera, longint unsigned at_cycle);
+    int count;
+    count = 0;
+    foreach (visible_frame[i]) begin
+      if (visible_cycle[i] < at_cycle && visible_frame[i].camera == camera) count++;
+    end
+    return count;
   endfunction
 
   function automatic void forget_frames();
@@ -104,6 +119,22 @@ module tb_stats;
   always @(negedge clk) begin
     ctrl_stats_frame_done <= 1'b0;
     if (rst_n) begin
+      // Each camera's visible bank flips at that camera's frame-done events alone
+      for (int camera = 0; camera < CAMERAS; camera++) begin
+        int count;
+        count = visible_count(1'(camera), cycle);
+        bank_checks++;
+        if (u_dut.visible_bank_q[camera] != 1'(count) ||
+            u_dut.results_valid_q[camera] != (count != 0)) begin
+          fail($sformatf(
+               "camera %0d: visible bank %0d results valid %0d after %0d frame-done events",
+               camera,
+               u_dut.visible_bank_q[camera],
+               u_dut.results_valid_q[camera],
+               count
+               ));
+        end
+      end
       corrected_total += stats_regs_buffer.corrected;
       if (stats_regs_buffer.uncorrectable) fail("statistics report an uncorrectable buffer word");
       if (stats_tone_gain_valid) begin
@@ -227,6 +258,7 @@ module tb_stats;
         beat.mark.eol = column == beats - 1;
         beat.mark.eof = beat.mark.eol && row == frame.height - 1;
         beat.stamp.ctx = frame.ctx;
+        beat.stamp.camera = frame.camera;
         for (int lane = 0; lane < LANES; lane++) begin
           int index;
           index = row * frame.width + 2 * column + lane;
@@ -262,10 +294,11 @@ module tb_stats;
   // WINDOW READS
   bit read_active;
 
-  task automatic window_read(int index, bit write, output int unsigned data, output bit error,
-                             output longint unsigned first_cycle);
+  task automatic window_read(bit camera, int index, bit write, output int unsigned data,
+                             output bit error, output longint unsigned first_cycle);
     @(negedge clk);
     regs_stats_req.valid = 1'b1;
+    regs_stats_req.camera = camera;
     regs_stats_req.write = write;
     regs_stats_req.bank = 1'($urandom());
     regs_stats_req.index = TABLE_ADDR_W'(index);
@@ -284,21 +317,28 @@ module tb_stats;
     return frame.window_word(index);
   endfunction
 
-  task automatic check_read(int index, int unsigned flip_mask, bit expect_error);
+  task automatic check_read(bit camera, int index, int unsigned flip_mask, bit expect_error);
     int unsigned data;
     bit error;
     longint unsigned first_cycle;
     stats_frame frame;
-    window_read(index, 1'b0, data, error, first_cycle);
-    frame = visible_in(first_cycle - 1);
+    window_read(camera, index, 1'b0, data, error, first_cycle);
+    frame = visible_in(camera, first_cycle - 1);
     foreach (visible_cycle[i]) begin
-      if (visible_cycle[i] == first_cycle - 1) reads_in_flip_cycle++;
-      if (visible_cycle[i] == first_cycle) reads_after_flip_cycle++;
+      if (visible_cycle[i] == first_cycle - 1) begin
+        if (visible_frame[i].camera == camera) reads_in_flip_cycle++;
+        else reads_in_other_flip_cycle++;
+      end
+      if (visible_cycle[i] == first_cycle && visible_frame[i].camera == camera) begin
+        reads_after_flip_cycle++;
+      end
     end
+    if (frame == null && visible_in(!camera, first_cycle - 1) != null) reads_before_first++;
     checks++;
     if (data != (expected_word(frame, index) ^ flip_mask) || error != expect_error) begin
       fail($sformatf(
-           "read %0d (frame %0d): %08x error %0d, expected %08x error %0d",
+           "camera %0d read %0d (frame %0d): %08x error %0d, expected %08x error %0d",
+           camera,
            index,
            (frame == null) ? -1 : frame.id,
            data,
@@ -318,16 +358,26 @@ module tb_stats;
     if (reads) begin
       forever begin
         if (!pause_reader && rst_n) begin
+          bit camera;
           read_active = 1'b1;
+          camera = (camera_order == "") ? 1'b0 : 1'($urandom());
+          // With two cameras every other read is set up at a coming frame-done event, mostly
+          // one of the other camera.
+          if (camera_order != "" && done_queue.size() != 0 && $urandom_range(1) == 0) begin
+            longint unsigned due;
+            due = done_due[0] + $urandom_range(2);
+            camera = ($urandom_range(3) == 0) ? done_queue[0].camera : !done_queue[0].camera;
+            while (done_queue.size() != 0 && cycle + 1 < due && !pause_reader) @(negedge clk);
+          end
           if ($urandom_range(19) == 0) begin
             int unsigned data;
             bit error;
             longint unsigned first_cycle;
-            window_read($urandom_range(READABLE - 1), 1'b1, data, error, first_cycle);
+            window_read(camera, $urandom_range(READABLE - 1), 1'b1, data, error, first_cycle);
             checks++;
             if (data != 0 || error) fail("window write answered with data or error");
           end else begin
-            check_read($urandom_range(READABLE - 1), 0, 1'b0);
+            check_read(camera, $urandom_range(READABLE - 1), 0, 1'b0);
           end
           read_active = 1'b0;
         end
@@ -348,6 +398,11 @@ module tb_stats;
     frame = new(id);
     frame.pattern = pattern;
     frame.ctx = 1'($urandom());
+    case (camera_order)
+      "abab":  frame.camera = 1'(id % 2);
+      "aab":   frame.camera = 1'(id % 3 == 2);
+      default: frame.camera = 1'b0;
+    endcase
     frame.width_code = $urandom_range(3);
     frame.height_code = $urandom_range(3);
     frame.width = 2 * $urandom_range(320, 32);
@@ -421,8 +476,8 @@ module tb_stats;
   int abort_seen[ABORT_RESET+1];
 
   task automatic abort_now(bit by_reset);
-    stats_frame count_before;
-    count_before = visible_in(cycle + 1);
+    stats_frame count_before[CAMERAS];
+    foreach (count_before[camera]) count_before[camera] = visible_in(1'(camera), cycle + 1);
     @(negedge clk);
     if (by_reset) begin
       rst_n = 1'b0;
@@ -444,7 +499,11 @@ module tb_stats;
       row_end_cycle = 0;
       checks++;
       if (!stats_ctrl_idle) fail("not idle during abort");
-      if (visible_in(cycle + 1) != count_before) fail("abort changed the visible frame");
+      foreach (count_before[camera]) begin
+        if (visible_in(1'(camera), cycle + 1) != count_before[camera]) begin
+          fail($sformatf("abort changed the visible frame of camera %0d", camera));
+        end
+      end
       ctrl_all_abort = 1'b0;
     end
   endtask
@@ -516,7 +575,7 @@ module tb_stats;
   endtask
 
   // FLIPS
-  string bank_name[2] = '{"gen_bank[0]", "gen_bank[1]"};
+  string bank_name[TABLE_BANKS] = '{"gen_bank[0]", "gen_bank[1]", "gen_bank[2]", "gen_bank[3]"};
 
   function automatic int inject(string ram, int word_width, int addr, int bit_index);
     string path;
@@ -535,16 +594,19 @@ module tb_stats;
   // low half (data bits 0 and 1 at code bits 3 and 5) reads as error with those bits flipped.
   task automatic result_flips();
     stats_frame frame;
+    bit camera;
     int bank;
     longint unsigned count_before;
     int expected_fixes;
+    int used[$];
     stop_reader();
-    frame = visible_in(cycle + 1);
+    camera = (camera_order == "") ? 1'b0 : 1'($urandom());
+    frame  = visible_in(camera, cycle + 1);
     if (frame == null) begin
       pause_reader = 1'b0;
       return;
     end
-    bank = int'(u_dut.visible_bank_q);
+    bank = 2 * int'(camera) + int'(u_dut.visible_bank_q[camera]);
     count_before = corrected_total;
     expected_fixes = 0;
     for (int trial = 0; trial < 6; trial++) begin
@@ -553,8 +615,13 @@ module tb_stats;
       int entry;
       string ram;
       int armed;
-      index = $urandom_range(READABLE - 1);
-      if (index >= 256 && (index - 256) % 8 == 7) index--;
+      // Each trial takes a value of its own, because a single flip left in one codeword of a
+      // value adds a correction to a later double flip in its other codeword.
+      do begin
+        index = $urandom_range(READABLE - 1);
+        if (index >= 256 && (index - 256) % 8 == 7) index--;
+      end while (index inside {used});
+      used.push_back(index);
       if (index < 256) begin
         ram   = {bank_name[bank], ".u_hist_ram"};
         entry = index;
@@ -567,12 +634,12 @@ module tb_stats;
       if (trial < 4) begin
         armed = inject(ram, (index < 256) ? 44 : 308, entry,
                        word_bit(slot, 1'($urandom()), $urandom_range(21)));
-        check_read(index, 0, 1'b0);
+        check_read(camera, index, 0, 1'b0);
         expected_fixes++;
       end else begin
         armed = inject(ram, (index < 256) ? 44 : 308, entry, word_bit(slot, 1'b0, 3));
         armed += inject(ram, (index < 256) ? 44 : 308, entry, word_bit(slot, 1'b0, 5));
-        check_read(index, 32'h3, 1'b1);
+        check_read(camera, index, 32'h3, 1'b1);
       end
       if (armed == 0) fail($sformatf("no RAM took the flip for index %0d", index));
     end
@@ -630,11 +697,11 @@ module tb_stats;
            ));
     end
     if (live_double_zone >= 0 && 256 + 8 * live_double_zone < READABLE) begin
-      check_read(256 + 8 * live_double_zone + live_double_slot, 32'h3, 1'b1);
+      check_read(frame.camera, 256 + 8 * live_double_zone + live_double_slot, 32'h3, 1'b1);
     end
     for (int k = 0; k < 7; k++) begin
       if (live_double_zone >= 0 && k != live_double_slot && 256 + 8 * live_double_zone < READABLE) begin
-        check_read(256 + 8 * live_double_zone + k, 0, 1'b0);
+        check_read(frame.camera, 256 + 8 * live_double_zone + k, 0, 1'b0);
       end
     end
     pause_reader = 1'b0;
@@ -649,6 +716,7 @@ module tb_stats;
     flips  = $test$plusargs("flips");
     aborts = $test$plusargs("aborts");
     reads  = !$test$plusargs("noreads") && !flips;
+    if (!$value$plusargs("cameras=%s", camera_order)) camera_order = "";
     void'($urandom(seed));
     rst_n = 1'b0;
     ctrl_all_abort = 1'b0;
@@ -669,7 +737,7 @@ module tb_stats;
 
     // Results read zero count_before the first frame
     stop_reader();
-    for (int i = 0; i < 16; i++) check_read($urandom_range(READABLE - 1), 0, 1'b0);
+    for (int i = 0; i < 16; i++) check_read(1'(i % 2), $urandom_range(READABLE - 1), 0, 1'b0);
     pause_reader = 1'b0;
 
     for (int id = 0; id < frames; id++) begin
@@ -696,6 +764,11 @@ module tb_stats;
         // Both banks are rewritten count_before a poisoned word could be read at random
         run_frame(new_frame(1000 + id, PATTERN_RANDOM), ABORT_NONE);
         run_frame(new_frame(2000 + id, PATTERN_RANDOM), ABORT_NONE);
+        // With cameras in turn, the banks of the other camera too
+        if (camera_order == "abab") begin
+          run_frame(new_frame(1001 + id, PATTERN_RANDOM), ABORT_NONE);
+          run_frame(new_frame(2001 + id, PATTERN_RANDOM), ABORT_NONE);
+        end
         settle();
       end else begin
         run_frame(frame, abort);
@@ -706,7 +779,10 @@ module tb_stats;
 
     // Full sweep of the last frame
     stop_reader();
-    for (int i = 0; i < READABLE; i++) check_read(i, 0, 1'b0);
+    for (int i = 0; i < READABLE; i++) check_read(1'b0, i, 0, 1'b0);
+    if (camera_order != "") begin
+      for (int i = 0; i < READABLE; i++) check_read(1'b1, i, 0, 1'b0);
+    end
 
     if (aborts) begin
       $display("tb_stats: aborts in the cycle of a frame-done pulse: %0d", pulses_dropped);
@@ -721,6 +797,15 @@ module tb_stats;
     $display(
         "tb_stats: %0d frames, %0d late frame-done events, %0d reads set up in a flip cycle, %0d in the cycle after",
         frames, late_frames, reads_in_flip_cycle, reads_after_flip_cycle);
+    $display("tb_stats: %0d visible bank checks", bank_checks);
+    if (camera_order != "" && reads) begin
+      $display(
+          "tb_stats: cameras %s, %0d reads set up in a flip cycle of the other camera, %0d of a camera before its first frame",
+          camera_order, reads_in_other_flip_cycle, reads_before_first);
+      if (reads_in_other_flip_cycle == 0) fail("no read met a frame-done of the other camera");
+      if (reads_in_flip_cycle == 0) fail("no read met a frame-done of its own camera");
+      if (reads_before_first == 0) fail("no read of a camera before its first frame");
+    end
     if (errors == 0) begin
       $display("tb_stats: PASS seed %0d, %0d checks", seed, checks);
     end else begin

@@ -34,6 +34,7 @@ package tb_stats_ref_pkg;
   class stats_frame;
     int id;
     bit ctx;
+    bit camera;
     int width;
     int height;
     int width_code;

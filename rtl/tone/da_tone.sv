@@ -8,8 +8,8 @@ module da_tone
     output logic tone_ctrl_idle,
 
     // SETTINGS
-    input tone_cfg_t  [1:0] regs_tone_cfg,
-    input tone_lut_t  [1:0] regs_tone_lut,
+    input tone_cfg_t [1:0] regs_tone_cfg,
+    input tone_lut_t [TABLE_BANKS-1:0] regs_tone_lut,
     input frame_cfg_t [1:0] regs_all_frame,
 
     // BEATS
@@ -28,6 +28,7 @@ module da_tone
     input  zone_t     stats_tone_gain_zone,
     input  gain_t     stats_tone_gain,
     input  logic      stats_tone_built,
+    input  logic      stats_tone_camera,
 
     output ecc_status_t tone_regs_buffer
 );
@@ -41,10 +42,10 @@ module da_tone
   localparam int unsigned BUFFER_DEPTH = 32;
 
   typedef struct packed {
-    mark_t  mark;
-    stamp_t stamp;
-    logic   enable;
-    logic   bank;
+    mark_t       mark;
+    stamp_t      stamp;
+    logic        enable;
+    table_bank_t bank;
   } side_t;
 
   typedef struct packed {
@@ -63,9 +64,9 @@ module da_tone
   logic buffer_idle;
 
   logic frame_enable;
-  logic frame_bank;
+  table_bank_t frame_bank;
   logic beat_enable;
-  logic beat_bank;
+  table_bank_t beat_bank;
   /* verilator lint_off UNUSEDSIGNAL */
   tone_cfg_t beat_tone;  // target, limits and AWB level belong to the statistics unit
   frame_cfg_t beat_frame;  // the CFA order plays no part here
@@ -124,7 +125,7 @@ module da_tone
 
   // FRAME SETTINGS
   assign beat_enable = skid_beat.mark.sof ? regs_tone_cfg[skid_beat.stamp.ctx].enable : frame_enable;
-  assign beat_bank = skid_beat.mark.sof ? skid_beat.stamp.bank[TBL_TONE] : frame_bank;
+  assign beat_bank = skid_beat.mark.sof ? table_bank(skid_beat.stamp, TBL_TONE) : frame_bank;
 
   assign beat_tone = regs_tone_cfg[skid_beat.stamp.ctx];
   assign beat_frame = regs_all_frame[skid_beat.stamp.ctx];
@@ -143,7 +144,7 @@ module da_tone
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_enable <= 1'b0;
-      frame_bank   <= 1'b0;
+      frame_bank   <= '0;
       frame_grid   <= '0;
     end else if (take_sof) begin
       frame_enable <= beat_enable;
@@ -197,6 +198,7 @@ module da_tone
       .rst_n                (rst_n),
       .ctrl_all_abort       (ctrl_all_abort),
       .take_sof             (take_sof),
+      .frame_camera         (skid_beat.stamp.camera),
       .frame_local          (beat_tone.local_enable),
       .frame_width          (beat_frame.width),
       .frame_height         (beat_frame.height),
@@ -206,6 +208,7 @@ module da_tone
       .stats_tone_gain_zone (stats_tone_gain_zone),
       .stats_tone_gain      (stats_tone_gain),
       .stats_tone_built     (stats_tone_built),
+      .stats_tone_camera    (stats_tone_camera),
       .active_gain          (active_gain)
   );
 

@@ -2,16 +2,16 @@
 module da_tone_curve
   import da_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   clear,
-    input  logic                   in_valid,
-    input  lin_t                   in_value,
-    input  logic                   in_enable,
-    input  logic                   in_bank,
-    input  tone_lut_t [       1:0] regs_tone_lut,
-    output logic                   out_valid,
-    output logic      [DISP_W-1:0] out_value
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          in_valid,
+    input  lin_t                          in_value,
+    input  logic                          in_enable,
+    input  table_bank_t                   in_bank,
+    input  tone_lut_t   [TABLE_BANKS-1:0] regs_tone_lut,
+    output logic                          out_valid,
+    output logic        [     DISP_W-1:0] out_value
 );
 
   localparam int unsigned OCTAVE_W = 4;
@@ -33,44 +33,45 @@ module da_tone_curve
   typedef logic signed [RISE_W-1:0] rise_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  logic      [STAGES-1:0] valid_q;
+  logic        [STAGES-1:0] valid_q;
 
-  octave_t                octave_s1;
-  lin_t                   value_s1;
-  disp_t                  bypass_s1;
-  logic                   enable_s1;
-  logic                   bank_s1;
-  segment_t               segment_s2;
-  fraction_t              fraction_s2;
-  disp_t                  bypass_s2;
-  logic                   enable_s2;
-  logic                   bank_s2;
-  disp_t                  node0_s3;
-  disp_t                  node1_s3;
-  fraction_t              fraction_s3;
-  disp_t                  bypass_s3;
-  logic                   enable_s3;
-  disp_t                  node0_s4;
-  rise_t                  rise_s4;
-  fraction_t              fraction_s4;
-  disp_t                  bypass_s4;
-  logic                   enable_s4;
-  disp_t                  node0_s5;
-  product_t               product_s5;
-  disp_t                  bypass_s5;
-  logic                   enable_s5;
+  octave_t                  octave_s1;
+  lin_t                     value_s1;
+  disp_t                    bypass_s1;
+  logic                     enable_s1;
+  table_bank_t              bank_s1;
+  segment_t                 segment_s2;
+  fraction_t                fraction_s2;
+  disp_t                    bypass_s2;
+  logic                     enable_s2;
+  table_bank_t              bank_s2;
+  tone_lut_t                lut_s2;
+  disp_t                    node0_s3;
+  disp_t                    node1_s3;
+  fraction_t                fraction_s3;
+  disp_t                    bypass_s3;
+  logic                     enable_s3;
+  disp_t                    node0_s4;
+  rise_t                    rise_s4;
+  fraction_t                fraction_s4;
+  disp_t                    bypass_s4;
+  logic                     enable_s4;
+  disp_t                    node0_s5;
+  product_t                 product_s5;
+  disp_t                    bypass_s5;
+  logic                     enable_s5;
 
-  octave_t                octave;
-  disp_t                  bypass;
-  logic      [WORD_W-1:0] below_lead;
-  half_t                  even_index;
-  half_t                  odd_index;
-  disp_t                  even_node;
-  disp_t                  odd_node;
-  logic                   segment_odd;
-  logic                   segment_last;
-  product_t               step;
-  disp_t                  interpolated;
+  octave_t                  octave;
+  disp_t                    bypass;
+  logic        [WORD_W-1:0] below_lead;
+  half_t                    even_index;
+  half_t                    odd_index;
+  disp_t                    even_node;
+  disp_t                    odd_node;
+  logic                     segment_odd;
+  logic                     segment_last;
+  product_t                 step;
+  disp_t                    interpolated;
 
   // VALID CHAIN
   always_ff @(posedge clk or negedge rst_n) begin
@@ -118,13 +119,15 @@ module da_tone_curve
 
   // NODE LOOKUP
   // Nodes s and s + 1 always fall one in the even half and one in the odd
-  // half of the table, so two 128-way reads serve both banks.
+  // half of the table, so two 128-way reads serve both nodes. The bank is picked first, in
+  // parallel with the index increment, so the four banks add no level to the index path.
+  assign lut_s2       = regs_tone_lut[bank_s2];
   assign segment_odd  = segment_s2[0];
   assign segment_last = (segment_s2 == '1);
   assign odd_index    = segment_s2[SEGMENT_W-1:1];
   assign even_index   = (segment_odd && !segment_last) ? odd_index + 1'b1 : odd_index;
-  assign even_node    = regs_tone_lut[bank_s2][{even_index, 1'b0}];
-  assign odd_node     = regs_tone_lut[bank_s2][{odd_index, 1'b1}];
+  assign even_node    = lut_s2[{even_index, 1'b0}];
+  assign odd_node     = lut_s2[{odd_index, 1'b1}];
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin

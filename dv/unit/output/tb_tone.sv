@@ -22,24 +22,25 @@ module tb_tone;
   initial #0.5 rst_n = 1'b0;
 
   // DEVICE UNDER TEST
-  tone_cfg_t   [1:0] regs_tone_cfg;
-  tone_lut_t   [1:0] regs_tone_lut;
-  frame_cfg_t  [1:0] regs_all_frame;
-  logic              ccm_tone_valid = 1'b0;
-  rgb_beat_t         ccm_tone_beat;
-  logic              tone_ccm_ready;
-  logic              tone_out_valid;
-  disp_beat_t        tone_out_beat;
-  logic              out_tone_ready = 1'b0;
-  logic              tone_ctrl_idle;
-  logic              tone_stats_valid;
-  rgb_beat_t         tone_stats_beat;
-  logic              stats_tone_ready = 1'b1;
-  logic              stats_tone_gain_valid = 1'b0;
-  zone_t             stats_tone_gain_zone = '0;
-  gain_t             stats_tone_gain = '0;
-  logic              stats_tone_built = 1'b0;
-  ecc_status_t       tone_regs_buffer;
+  tone_cfg_t   [            1:0] regs_tone_cfg;
+  tone_lut_t   [TABLE_BANKS-1:0] regs_tone_lut;
+  frame_cfg_t  [            1:0] regs_all_frame;
+  logic                          ccm_tone_valid = 1'b0;
+  rgb_beat_t                     ccm_tone_beat;
+  logic                          tone_ccm_ready;
+  logic                          tone_out_valid;
+  disp_beat_t                    tone_out_beat;
+  logic                          out_tone_ready = 1'b0;
+  logic                          tone_ctrl_idle;
+  logic                          tone_stats_valid;
+  rgb_beat_t                     tone_stats_beat;
+  logic                          stats_tone_ready = 1'b1;
+  logic                          stats_tone_gain_valid = 1'b0;
+  zone_t                         stats_tone_gain_zone = '0;
+  gain_t                         stats_tone_gain = '0;
+  logic                          stats_tone_built = 1'b0;
+  logic                          stats_tone_camera = 1'b0;
+  ecc_status_t                   tone_regs_buffer;
 
   da_tone u_tone (
       .clk                  (clk),
@@ -62,6 +63,7 @@ module tb_tone;
       .stats_tone_gain_zone (stats_tone_gain_zone),
       .stats_tone_gain      (stats_tone_gain),
       .stats_tone_built     (stats_tone_built),
+      .stats_tone_camera    (stats_tone_camera),
       .tone_regs_buffer     (tone_regs_buffer)
   );
 
@@ -198,19 +200,19 @@ module tb_tone;
 
   // MODEL STATE
   // Updated at every clock edge from the values the unit samples at that edge.
-  rgb_beat_t   sent                                                         [    $];
-  disp_beat_t  expected                                                     [    $];
+  rgb_beat_t   sent                                                         [      $];
+  disp_beat_t  expected                                                     [      $];
 
-  int          model_next                                                   [ZONES];
-  int          model_active                                                 [ZONES];
-  logic        model_built = 1'b0;
-  logic        model_have_last = 1'b0;
-  tone_cfg_t   model_last_tone;
-  frame_cfg_t  model_last_frame;
+  int          model_next                                                   [CAMERAS] [ZONES];
+  int          model_active                                                 [  ZONES];
+  logic        model_built                                                  [CAMERAS];
+  logic        model_have_last                                              [CAMERAS];
+  tone_cfg_t   model_last_tone                                              [CAMERAS];
+  frame_cfg_t  model_last_frame                                             [CAMERAS];
   layout_t     model_layout;
   logic        model_unity;
   logic        model_enable;
-  logic        model_bank;
+  table_bank_t model_bank;
   int          model_column;
   int          model_row;
 
@@ -241,12 +243,13 @@ module tb_tone;
     int gain;
   } gain_write_t;
 
-  gain_write_t gain_queue                                                       [$];
+  gain_write_t gain_queue                                                             [$];
   logic        gains_open = 1'b0;  // the queue may send while the frame streams
   logic        build_armed = 1'b0;
   logic        building = 1'b0;
   logic        scenario_hold = 1'b0;
   logic        built_at_next_take = 1'b0;
+  logic        gain_camera = 1'b0;  // camera of the frame whose gains the queue holds
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,6 +269,7 @@ module tb_tone;
       send = (gains_open || building || start_build) && gain_queue.size() != 0 &&
           $urandom_range(3) != 0;
       stats_tone_gain_valid <= send;
+      stats_tone_camera <= gain_camera;
       if (send) begin
         gain_write_t item;
         item = gain_queue.pop_front();
@@ -302,7 +306,7 @@ module tb_tone;
   task automatic model_clear();
     sent.delete();
     expected.delete();
-    model_built = 1'b0;
+    foreach (model_built[camera]) model_built[camera] = 1'b0;
   endtask
 
   task automatic model_take(input rgb_beat_t beat);
@@ -325,26 +329,30 @@ module tb_tone;
       tone_cfg_t  tone;
       frame_cfg_t frame;
       logic       use_next;
+      logic       camera;
+      camera = beat.stamp.camera;
       tone = regs_tone_cfg[beat.stamp.ctx];
       frame = regs_all_frame[beat.stamp.ctx];
-      use_next = tone.local_enable && (model_built || stats_tone_built) && model_have_last
-          && frame.width == model_last_frame.width && frame.height == model_last_frame.height
-          && tone.zone_width_code == model_last_tone.zone_width_code
-          && tone.zone_height_code == model_last_tone.zone_height_code;
+      use_next = tone.local_enable && model_have_last[camera]
+          && (model_built[camera] || (stats_tone_built && stats_tone_camera == camera))
+          && frame.width == model_last_frame[camera].width
+          && frame.height == model_last_frame[camera].height
+          && tone.zone_width_code == model_last_tone[camera].zone_width_code
+          && tone.zone_height_code == model_last_tone[camera].zone_height_code;
       model_unity = 1'b1;
       for (int zone = 0; zone < ZONES; zone++) begin
-        model_active[zone] = use_next ? model_next[zone] : 256;
+        model_active[zone] = use_next ? model_next[camera][zone] : 256;
         if (model_active[zone] != 256) model_unity = 1'b0;
       end
       if (use_next) frames_local++;
       else frames_unity++;
       model_layout = make_layout(tone, frame);
       model_enable = tone.enable;
-      model_bank = beat.stamp.bank[TBL_TONE];
-      model_last_tone = tone;
-      model_last_frame = frame;
-      model_have_last = 1'b1;
-      model_built = 1'b0;
+      model_bank = table_bank(beat.stamp, TBL_TONE);
+      model_last_tone[camera] = tone;
+      model_last_frame[camera] = frame;
+      model_have_last[camera] = 1'b1;
+      model_built[camera] = 1'b0;
       model_column = 0;
       model_row = 0;
     end
@@ -384,9 +392,15 @@ module tb_tone;
         errors++;
         $error("tb_tone: beat taken while stats_tone_ready is low");
       end
-      if (stats_tone_built && !(tone_stats_valid && tone_stats_beat.mark.sof)) model_built = 1'b1;
+      // A pulse in the cycle of a take of its camera's start of frame belongs to the frame before.
       if (tone_stats_valid) model_take(tone_stats_beat);
-      if (stats_tone_gain_valid) model_next[stats_tone_gain_zone] = int'(stats_tone_gain);
+      if (stats_tone_built && !(tone_stats_valid && tone_stats_beat.mark.sof &&
+                                tone_stats_beat.stamp.camera == stats_tone_camera)) begin
+        model_built[stats_tone_camera] = 1'b1;
+      end
+      if (stats_tone_gain_valid) begin
+        model_next[stats_tone_camera][stats_tone_gain_zone] = int'(stats_tone_gain);
+      end
       if (ccm_tone_valid && tone_ccm_ready) sent.push_back(ccm_tone_beat);
       cycle++;
       if (ccm_tone_valid && tone_ccm_ready && !first_in_seen) begin
@@ -490,7 +504,10 @@ module tb_tone;
         end
         // The stand-in starts once the frame is two rows in, when the build of the frame
         // before has ended.
-        if (build && row == 2 && column == 0) queue_grid(layout, unity_gains);
+        if (build && row == 2 && column == 0) begin
+          gain_camera = stamp.camera;
+          queue_grid(layout, unity_gains);
+        end
         gains_open = build && row >= 2;
         beat.mark.sof = (index == 0);
         beat.mark.eol = (column == width / 2 - 1);
@@ -528,11 +545,13 @@ module tb_tone;
     end
   endtask
 
-  function automatic stamp_t make_stamp(input logic ctx, input logic bank);
+  function automatic stamp_t make_stamp(input logic ctx, input logic bank,
+                                        input logic camera = 1'b0);
     stamp_t stamp;
     stamp = stamp_t'($urandom);
     stamp.ctx = ctx;
     stamp.bank[TBL_TONE] = bank;
+    stamp.camera = camera;
     return stamp;
   endfunction
 
@@ -587,12 +606,19 @@ module tb_tone;
     void'($value$plusargs("hold=%d", hold_percent));
     void'($urandom(seed));
     rate_check = (gap_percent == 0 && stall_percent == 0 && hold_percent == 0);
-    foreach (model_next[zone]) model_next[zone] = 0;
+    foreach (model_next[camera, zone]) model_next[camera][zone] = 0;
+    foreach (model_built[camera]) begin
+      model_built[camera] = 1'b0;
+      model_have_last[camera] = 1'b0;
+    end
 
     // Bank 0 holds the default curve, bank 1 a random one that need not rise.
     regs_tone_lut[0] = default_table();
     for (int s = 0; s < TONE_ENTRIES; s++) regs_tone_lut[1][s] = 12'($urandom);
-    regs_tone_cfg  = '0;
+    // Camera 1's banks hold curves of their own, so a bank of the wrong camera shows.
+    for (int s = 0; s < TONE_ENTRIES; s++) regs_tone_lut[2][s] = 12'($urandom);
+    regs_tone_lut[3] = ~default_table();
+    regs_tone_cfg = '0;
     regs_all_frame = '0;
     set_context(1'b0, 64, 16, 0, 0, 1'b0);
     set_context(1'b1, 64, 16, 0, 0, 1'b0);
@@ -765,6 +791,80 @@ module tb_tone;
     send_frame(make_stamp(1'b0, 1'b1), -1, 1'b0, 1'b0);
     drain();
     expect_choice(1, 2, "reset after a build");
+
+    // TWO CAMERAS
+    // Camera 0 runs on context 0 and camera 1 on context 1, both with local mapping, and an
+    // abort first forgets every earlier build.
+    set_context(1'b0, 128, 64, 0, 0, 1'b1);
+    set_context(1'b1, 128, 64, 0, 0, 1'b1);
+    regs_tone_cfg[0].enable = 1'b1;
+    regs_tone_cfg[1].enable = 1'b1;
+    abort_now();
+
+    // A B A B A, every frame with a grid of its own
+    for (int frame = 0; frame < 5; frame++) begin
+      logic camera;
+      camera = 1'(frame % 2);
+      send_frame(make_stamp(camera, 1'($urandom), camera), -1, frame < 4, 1'b0);
+    end
+    drain();
+    expect_choice(3, 2, "cameras in turn");
+
+    // A A B A: B's first frame on unity, A's frames on A's grids
+    abort_now();
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b0, 1'b1, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b0, 1'b1), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b0, 1'b0);
+    drain();
+    expect_choice(2, 2, "two frames of one camera, then the other");
+
+    // Unity for both cameras after an abort
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b0, 1'b1), -1, 1'b1, 1'b0);
+    drain();
+    expect_choice(1, 1, "both cameras built");
+    abort_now();
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b1, 1'b1), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b0, 1'b1, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b0, 1'b1), -1, 1'b1, 1'b0);
+    drain();
+    expect_choice(2, 2, "both cameras after an abort");
+
+    // A size change of camera 1 alone, then the same size again
+    regs_all_frame[1].height = 66;
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b0, 1'b1), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b0, 1'b1), -1, 1'b0, 1'b0);
+    drain();
+    expect_choice(3, 1, "size change of one camera");
+
+    // Built pulse of camera 1 in the cycle of a take of camera 0's start of frame. Camera 0
+    // stays on unity, and camera 1's next frame, of its previous frame's layout, takes the grid.
+    abort_now();
+    gain_camera = 1'b1;
+    for (int zone = 0; zone < ZONES; zone++)
+    gain_queue.push_back('{zone: zone, gain: pick_gain()});
+    gains_open = 1'b1;
+    while (gain_queue.size() != 0) @(negedge clk);
+    gains_open = 1'b0;
+    scenario_hold = 1'b1;
+    built_at_next_take = 1'b1;
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b0, 1'b0);
+    send_frame(make_stamp(1'b1, 1'b1, 1'b1), -1, 1'b0, 1'b0);
+    drain();
+    expect_choice(1, 1, "built at a take of the other camera");
+
+    // CURVE BANKS BY CAMERA, GLOBAL CURVE ONLY
+    regs_tone_cfg[0].local_enable = 1'b0;
+    regs_tone_cfg[1].local_enable = 1'b0;
+    for (int bank = 0; bank < 4; bank++) begin
+      send_frame(make_stamp(1'(bank % 2), 1'(bank % 2), 1'(bank / 2)), -1, 1'b0, 1'b0);
+    end
+    drain();
+    expect_choice(0, 4, "curve banks by camera");
 
     if (stalls != 0) begin
       errors++;

@@ -193,9 +193,12 @@ package da_pkg;
     logic no_history;             // temporal history unusable
   } stamp_t;
 
+  // A caller passes the whole stamp, of which only the camera and one bank bit are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic table_bank_t table_bank(input stamp_t stamp, input table_e table_id);
     return table_bank_t'({stamp.camera, stamp.bank[table_id]});
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     logic sof;  // first beat of the frame, stamp valid

@@ -1,4 +1,4 @@
-// Reference DMA invariants: read limit, cache port, frame bookkeeping and abort.
+// Reference DMA invariants: read limit, cache port, frame order per camera, buffers and abort.
 module da_ref_checker
   import da_pkg::*;
   import da_ref_pkg::*;
@@ -8,21 +8,31 @@ module da_ref_checker
     input logic ctrl_all_abort,
     input logic ref_ctrl_idle,
     input logic ctrl_ref_valid,
+    input stamp_t ctrl_ref_stamp,
+    input frame_cfg_t [1:0] regs_all_frame,
+    input tnr_cfg_t [1:0] regs_tnr_cfg,
     input logic queue_in_ready,
     input logic write_frame_done,
     input logic [1:0] writes_pending,
     input logic frame_start,
+    input logic start_use,
     input logic fill_valid,
     input slot_t fill_slot,
     input logic cache_read,
     input slot_t [REF_ROWS-1:0] cache_slot,
+    input addr_t m_ref_araddr,
     input logic m_ref_arvalid,
     input logic m_ref_arready,
     input logic m_ref_rvalid,
     input logic m_ref_rready,
     input logic m_ref_rlast,
+    input addr_t m_ref_awaddr,
     input logic m_ref_awvalid,
+    input logic m_ref_awready,
     input logic m_ref_wvalid,
+    input logic [1:0] m_ref_bresp,
+    input logic m_ref_bvalid,
+    input logic m_ref_bready,
     input logic column_offer,
     input logic column_room,
     input mark_t column_mark,
@@ -34,6 +44,7 @@ module da_ref_checker
     input event_count_t cache_flagged,
     input logic ref_tnr_valid,
     input logic tnr_ref_valid,
+    input mark_t tnr_ref_mark,
     input logic ref_tnr_ready
 );
 
@@ -131,6 +142,202 @@ module da_ref_checker
   assert property (write_frame_done |-> writes_pending != '0 || frame_start)
   else $error("reference writes of a frame done before its read side started");
 
+  // FRAMES OF BOTH CAMERAS
+  // Every frame accepted since reset or the last abort, in order. Write bursts
+  // and B responses go to the frames in order. A frame's burst count follows
+  // from its size at its sof beat, because bases and strides are multiples of
+  // 256 bytes, so a row takes one burst per 64 pixels or part of them.
+  typedef struct {
+    logic camera;
+    logic ctx;
+    logic ref_read;
+    logic ref_write;
+    logic no_history;
+    int previous;  // the previous frame of the same camera, -1 for none
+    bit sof_taken;
+    bit eof_taken;
+    int unsigned bursts;
+    int unsigned issued;
+    int unsigned answered;
+    bit error;
+  } frame_model_t;
+
+  frame_model_t frames[$];
+  int           last_of_camera[CAMERAS];
+  int unsigned  settled;  // leading frames with their writes done
+  int unsigned  beat_frame;  // frame whose beats arrive
+  int unsigned  started;  // frames whose reads have started
+  logic         ar_first;
+  int           aw_frame;
+  int           b_frame;
+  int           reading_frame;
+  int           reading_previous;
+  int           head_previous;
+  logic         reading_uses;
+  logic         head_uses;
+  logic         reading_after_all;
+  logic         reading_after_camera;
+  logic         head_after_all;
+  logic         head_after_camera;
+  logic         read_in_buffer;
+  logic         write_in_buffer;
+
+  function automatic bit writes_done(input int k);
+    return frames[k].sof_taken && frames[k].eof_taken && frames[k].answered == frames[k].bursts;
+  endfunction
+
+  function automatic bit earlier_done(input int k);
+    return int'(settled) >= k;
+  endfunction
+
+  function automatic bit uses_reference(input int k, input int previous);
+    return regs_tnr_cfg[frames[k].ctx].enable && !frames[k].no_history &&
+        !(previous >= 0 && frames[previous].error);
+  endfunction
+
+  function automatic bit in_buffer(input int k, input logic buffer, input addr_t addr);
+    addr_t base;
+    addr_t size;
+    base = regs_tnr_cfg[frames[k].ctx].ref_base[buffer];
+    size = addr_t'(regs_all_frame[frames[k].ctx].height) *
+        addr_t'(regs_tnr_cfg[frames[k].ctx].ref_stride);
+    return addr >= base && addr - base < size;
+  endfunction
+
+  // The first frame that still takes bursts or responses.
+  function automatic int open_frame(input bit responses);
+    for (int k = int'(settled); k < frames.size(); k++) begin
+      if (!frames[k].sof_taken) return -1;
+      if ((responses ? frames[k].answered : frames[k].issued) != frames[k].bursts) return k;
+    end
+    return -1;
+  endfunction
+
+  assign ar_first = m_ref_arvalid && !ar_waiting && !ctrl_all_abort;
+
+  always_comb begin
+    reading_frame        = int'(started) - 1;
+    reading_previous     = -1;
+    head_previous        = -1;
+    reading_uses         = 1'b0;
+    head_uses            = 1'b0;
+    reading_after_all    = 1'b0;
+    reading_after_camera = 1'b0;
+    head_after_all       = 1'b0;
+    head_after_camera    = 1'b0;
+    read_in_buffer       = 1'b0;
+    write_in_buffer      = 1'b0;
+    aw_frame             = open_frame(0);
+    b_frame              = open_frame(1);
+    if (reading_frame >= 0 && reading_frame < frames.size()) begin
+      reading_previous     = frames[reading_frame].previous;
+      reading_uses         = uses_reference(reading_frame, reading_previous);
+      reading_after_all    = earlier_done(reading_frame);
+      reading_after_camera = reading_previous < 0 || writes_done(reading_previous);
+      read_in_buffer = in_buffer(reading_frame, frames[reading_frame].ref_read, m_ref_araddr);
+    end
+    if (started < frames.size()) begin
+      head_previous     = frames[started].previous;
+      head_uses         = uses_reference(int'(started), head_previous);
+      head_after_all    = earlier_done(int'(started));
+      head_after_camera = head_previous < 0 || writes_done(head_previous);
+    end
+    if (aw_frame >= 0) write_in_buffer = in_buffer(aw_frame, frames[aw_frame].ref_write, m_ref_awaddr);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_abort) begin
+      frames.delete();
+      last_of_camera = '{default: -1};
+      settled = 0;
+      beat_frame <= 0;
+      started    <= 0;
+    end else begin
+      if (frame_start) started <= started + 1;
+      if (tnr_ref_valid && ref_tnr_ready && beat_frame < frames.size()) begin
+        if (tnr_ref_mark.sof) begin
+          frames[beat_frame].sof_taken = 1'b1;
+          frames[beat_frame].bursts = regs_tnr_cfg[frames[beat_frame].ctx].enable ?
+              32'(regs_all_frame[frames[beat_frame].ctx].height) *
+              ((32'(regs_all_frame[frames[beat_frame].ctx].width) + 63) / 64) : 0;
+        end
+        if (tnr_ref_mark.eof && frames[beat_frame].sof_taken) begin
+          frames[beat_frame].eof_taken = 1'b1;
+          beat_frame <= beat_frame + 1;
+        end
+      end
+      if (m_ref_awvalid && m_ref_awready && aw_frame >= 0) frames[aw_frame].issued++;
+      if (m_ref_bvalid && m_ref_bready && b_frame >= 0) begin
+        frames[b_frame].answered++;
+        if (m_ref_bresp[1]) frames[b_frame].error = 1'b1;
+      end
+      while (settled < frames.size() && writes_done(int'(settled))) settled++;
+      if (ctrl_ref_valid) begin
+        frames.push_back('{
+            camera: ctrl_ref_stamp.camera,
+            ctx: ctrl_ref_stamp.ctx,
+            ref_read: ctrl_ref_stamp.ref_read,
+            ref_write: ctrl_ref_stamp.ref_write,
+            no_history: ctrl_ref_stamp.no_history,
+            previous: last_of_camera[ctrl_ref_stamp.camera],
+            sof_taken: 1'b0,
+            eof_taken: 1'b0,
+            bursts: 0,
+            issued: 0,
+            answered: 0,
+            error: 1'b0
+        });
+        last_of_camera[ctrl_ref_stamp.camera] = frames.size() - 1;
+      end
+    end
+  end
+
+  // The reads of a frame start only once its camera's previous frame, and
+  // every other earlier frame, has the last response of its writes.
+  a_read_after_camera_writes :
+  assert property (ar_first |-> reading_frame >= 0 && reading_after_camera)
+  else $error("read of frame %0d before the writes of frame %0d, its camera's previous, are done",
+              reading_frame, reading_previous);
+
+  a_read_after_all_writes :
+  assert property (ar_first |-> reading_after_all)
+  else $error("read of frame %0d before the writes of an earlier frame are done", reading_frame);
+
+  a_start_after_camera_writes :
+  assert property (frame_start |-> head_after_camera)
+  else $error("frame %0d started before the writes of frame %0d, its camera's previous, are done",
+              started, head_previous);
+
+  a_start_after_all_writes :
+  assert property (frame_start |-> head_after_all)
+  else $error("frame %0d started before the writes of an earlier frame are done", started);
+
+  a_start_use :
+  assert property (frame_start |-> start_use == head_uses)
+  else $error("frame %0d of camera %0d uses the reference %0d, expected %0d", started,
+              frames[started].camera, start_use, head_uses);
+
+  a_read_needs_use :
+  assert property (ar_first |-> reading_uses)
+  else $error("read of frame %0d, which does not use the reference", reading_frame);
+
+  a_read_in_buffer :
+  assert property (ar_first |-> read_in_buffer)
+  else $error("read of 0x%0h outside the read buffer of frame %0d", m_ref_araddr, reading_frame);
+
+  a_write_has_frame :
+  assert property (m_ref_awvalid && m_ref_awready && !ctrl_all_abort |-> aw_frame >= 0)
+  else $error("write burst beyond the bursts of the frames whose beats arrived");
+
+  a_write_in_buffer :
+  assert property (m_ref_awvalid && m_ref_awready && !ctrl_all_abort && aw_frame >= 0 |->
+                   write_in_buffer)
+  else $error("write of 0x%0h outside the write buffer of frame %0d", m_ref_awaddr, aw_frame);
+
+  a_response_has_frame :
+  assert property (m_ref_bvalid && m_ref_bready && !ctrl_all_abort |-> b_frame >= 0)
+  else $error("write response beyond the bursts of the frames whose beats arrived");
+
   // ABORT
   a_no_read_in_abort :
   assert property (ctrl_all_abort && !m_ref_arvalid |=> !m_ref_arvalid)
@@ -158,21 +365,31 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .ctrl_all_abort  (ctrl_all_abort),
     .ref_ctrl_idle   (ref_ctrl_idle),
     .ctrl_ref_valid  (ctrl_ref_valid),
+    .ctrl_ref_stamp  (ctrl_ref_stamp),
+    .regs_all_frame  (regs_all_frame),
+    .regs_tnr_cfg    (regs_tnr_cfg),
     .queue_in_ready  (queue_in_ready),
     .write_frame_done(write_frame_done),
     .writes_pending  (writes_pending),
     .frame_start     (frame_start),
+    .start_use       (frame_next.use_reference),
     .fill_valid      (fill_valid),
     .fill_slot       (fill_slot),
     .cache_read      (cache_read),
     .cache_slot      (cache_slot),
+    .m_ref_araddr    (m_ref_araddr),
     .m_ref_arvalid   (m_ref_arvalid),
     .m_ref_arready   (m_ref_arready),
     .m_ref_rvalid    (m_ref_rvalid),
     .m_ref_rready    (m_ref_rready),
     .m_ref_rlast     (m_ref_rlast),
+    .m_ref_awaddr    (m_ref_awaddr),
     .m_ref_awvalid   (m_ref_awvalid),
+    .m_ref_awready   (m_ref_awready),
     .m_ref_wvalid    (m_ref_wvalid),
+    .m_ref_bresp     (m_ref_bresp),
+    .m_ref_bvalid    (m_ref_bvalid),
+    .m_ref_bready    (m_ref_bready),
     .column_offer    (u_col.check_valid && !ctrl_all_abort),
     .column_room     (u_col.column_in_ready),
     .column_mark     (u_col.column.mark),
@@ -184,6 +401,7 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .cache_flagged   (ref_regs_events.cache_flagged),
     .ref_tnr_valid   (ref_tnr_valid),
     .tnr_ref_valid   (tnr_ref_valid),
+    .tnr_ref_mark    (tnr_ref_beat.mark),
     .ref_tnr_ready   (ref_tnr_ready)
 );
 

@@ -76,20 +76,11 @@ module da_ref_dma
     output ref_dma_events_t ref_regs_events
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned PENDING_W = 2;
-
-  typedef logic [PENDING_W-1:0] pending_t;
-
   // FRAME QUEUE
   logic                                    queue_valid;
   logic                                    frame_start;
   logic                                    reading;
-  pending_t                                writes_pending;
-  logic                                    writing_camera;
-  logic        [              CAMERAS-1:0] camera_write_error;  // per camera, its last frame
-  logic        [                      1:0] context_read_buffer;  // per context
-  logic        [                      1:0] context_write_buffer;  // per context
+  logic        [                      1:0] write_buffer;  // per context
   read_frame_t                             frame_next;
 
   // READ SIDE
@@ -116,8 +107,7 @@ module da_ref_dma
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                    queue_in_ready;  // at most two frames are in flight
-  stamp_t                                  queue_stamp;  // tag, banks and buffers are not needed here
-  logic        [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  pending_t                                writes_pending;  // for the bound checker
   logic        [                      3:0] id_unused;  // every transaction uses ID 0
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -140,75 +130,25 @@ module da_ref_dma
   assign m_ref_arqos   = '0;
 
   // FRAME QUEUE
-  da_fifo #(
-      .WIDTH($bits(stamp_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (ctrl_ref_valid && !ctrl_all_abort),
-      .in_ready (queue_in_ready),
-      .in_data  (ctrl_ref_stamp),
-      .out_valid(queue_valid),
-      .out_ready(frame_start),
-      .out_data (queue_stamp),
-      .count    (queue_count)
+  da_ref_frames u_frames (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctrl_all_abort   (ctrl_all_abort),
+      .regs_all_frame   (regs_all_frame),
+      .regs_tnr_cfg     (regs_tnr_cfg),
+      .ctrl_ref_valid   (ctrl_ref_valid),
+      .ctrl_ref_stamp   (ctrl_ref_stamp),
+      .queue_in_ready   (queue_in_ready),
+      .frame_start      (frame_start),
+      .frame_next       (frame_next),
+      .col_done         (col_done),
+      .write_buffer     (write_buffer),
+      .write_frame_done (write_frame_done),
+      .write_frame_error(write_frame_error),
+      .queue_valid      (queue_valid),
+      .reading          (reading),
+      .writes_pending   (writes_pending)
   );
-
-  // BUFFERS PER CONTEXT
-  // Each context keeps the buffer selects of the frame start that filled it.
-  // The selects are then flops ahead of the context multiplexers, and the
-  // queue head and the sof beat still pass a single multiplexer level.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      context_read_buffer  <= '0;
-      context_write_buffer <= '0;
-    end else if (ctrl_ref_valid && !ctrl_all_abort) begin
-      context_read_buffer[ctrl_ref_stamp.ctx]  <= ctrl_ref_stamp.ref_read;
-      context_write_buffer[ctrl_ref_stamp.ctx] <= ctrl_ref_stamp.ref_write;
-    end
-  end
-
-  // FRAME START OF THE READ SIDE
-  // A frame starts once every earlier frame of either camera has its last
-  // write response, so that its reads never overtake a write to the same
-  // buffer and the write error of its camera's previous frame is known.
-  assign frame_start = queue_valid && !reading && (writes_pending == '0) && !ctrl_all_abort;
-
-  assign frame_next.use_reference = regs_tnr_cfg[queue_stamp.ctx].enable &&
-                                    !queue_stamp.no_history &&
-                                    !camera_write_error[queue_stamp.camera];
-  assign frame_next.width = regs_all_frame[queue_stamp.ctx].width;
-  assign frame_next.height = regs_all_frame[queue_stamp.ctx].height;
-  assign frame_next.base =
-      regs_tnr_cfg[queue_stamp.ctx].ref_base[context_read_buffer[queue_stamp.ctx]];
-  assign frame_next.stride = regs_tnr_cfg[queue_stamp.ctx].ref_stride;
-
-  // WRITE ERRORS PER CAMERA
-  // The next write_frame_done belongs to the frame that started last, because
-  // a frame starts only with no writes pending.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reading            <= 1'b0;
-      writes_pending     <= '0;
-      writing_camera     <= 1'b0;
-      camera_write_error <= '0;
-    end else if (ctrl_all_abort) begin
-      reading            <= 1'b0;
-      writes_pending     <= '0;
-      camera_write_error <= '0;
-    end else begin
-      if (frame_start) begin
-        reading        <= 1'b1;
-        writing_camera <= queue_stamp.camera;
-      end else if (col_done) begin
-        reading <= 1'b0;
-      end
-      writes_pending <= writes_pending + pending_t'(frame_start) - pending_t'(write_frame_done);
-      if (write_frame_done) camera_write_error[writing_camera] <= write_frame_error;
-    end
-  end
 
   // READ ENGINE, CACHE AND COLUMNS
   // The engines latch the frame in the cycle of frame_start.
@@ -282,7 +222,7 @@ module da_ref_dma
       .ctrl_all_abort   (ctrl_all_abort),
       .regs_all_frame   (regs_all_frame),
       .regs_tnr_cfg     (regs_tnr_cfg),
-      .write_buffer     (context_write_buffer),
+      .write_buffer     (write_buffer),
       .tnr_ref_valid    (tnr_ref_valid),
       .tnr_ref_beat     (tnr_ref_beat),
       .ref_tnr_ready    (ref_tnr_ready),

@@ -41,6 +41,10 @@ package da_ref_pkg;
   typedef logic [REF_ROWS-1:0][WORDS_PER_BEAT-1:0] cache_fail_t;  // cache code uncorrectable
 
   // FRAME OF THE READ SIDE
+  localparam int unsigned PENDING_W = 2;  // frames started with writes pending
+
+  typedef logic [PENDING_W-1:0] pending_t;
+
   typedef struct packed {
     logic use_reference;
     col_t width;

@@ -1,4 +1,4 @@
-// Frame queue of the reference DMA: read-side frame starts, buffers per context and write errors per camera.
+// Reference frame queue: read-side starts, buffers per context and write errors per camera.
 module da_ref_frames
   import da_pkg::*;
   import da_ref_pkg::*;

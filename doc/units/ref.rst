@@ -5,9 +5,11 @@ The reference DMA moves the temporal reference frame between DRAM and the
 temporal denoiser over ``m_ref``. Its read side prefetches the rows of the
 reference frame into a tile cache and hands the denoiser one column of three
 reference words per output pixel. Its write side packs the new reference
-words into bursts. The two sides switch buffers separately: the write side
+words into bursts. Frames of two cameras can follow each other in any order.
+A frame reads buffer ``stamp.ref_read`` and writes buffer ``stamp.ref_write``
+of its own camera, whose bases and stride its context holds. The write side
 follows the frame whose beats it receives, and the read side moves on to a
-frame only when every write of the frame before has its B response. The
+frame only when every write of every earlier frame has its B response. The
 DRAM layout, the burst rules and the rules for using a reference are in
 "Reference frames" of the interface specification.
 
@@ -36,11 +38,14 @@ Ports
    * - ``regs_all_frame``, ``regs_tnr_cfg``
      - in
      - ``frame_cfg_t [1:0]``, ``tnr_cfg_t [1:0]``
-     - frame size, enable, bases and stride per context
+     - frame size, enable, bases and stride per context, those of the
+       context's camera
    * - ``ctrl_ref_valid``, ``ctrl_ref_stamp``
      - in
      - logic, ``stamp_t``
-     - one pulse per accepted frame start, with its stamp, in order
+     - one pulse per accepted frame start, with its stamp, in order; the
+       unit reads ``camera``, ``ctx``, ``ref_read``, ``ref_write`` and
+       ``no_history``
    * - ``ref_tnr_valid``, ``ref_tnr_col``, ``tnr_ref_col_ready``
      - out, out, in
      - ``ref_col_t``
@@ -66,18 +71,71 @@ Ports
 Frame order
 -----------
 
-Frame starts from ``ctrl_ref_valid`` wait in a queue of four stamps. The read
-side takes the head of the queue only when it holds no frame and every frame
-it took before has had its ``ref_ctrl_frame_done``. For that frame F it then
-decides, as the interface specification states, whether F uses the
+Frame starts from ``ctrl_ref_valid`` wait in a queue of four stamps in
+``da_ref_frames``. The read side takes the head of the queue only when it
+holds no frame and every frame it took before, of either camera, has had its
+``ref_ctrl_frame_done``. For that frame F it then decides whether F uses the
 reference, and latches the size of context ``stamp.ctx``, the base
-``REF_BASE`` of buffer ``!stamp.ctx`` and the stride. A write error of the
-frame before F is known at this point, because its last B response has
-arrived.
+``REF_BASE`` of buffer ``stamp.ref_read`` and the stride. The context holds
+the settings of F's camera, so base and stride are that camera's own.
 
 The write side does not wait for the read side. It follows the sof beats that
 the denoiser sends, and ``ref_ctrl_frame_done`` pulses for the frames in the
 order of their sof beats.
+
+Buffers per context
+~~~~~~~~~~~~~~~~~~~
+
+At every accepted frame start the unit stores the two buffer selects of the
+stamp in flops of the context that the start filled. The read side takes the
+read select of the head's context and the write side the write select of the
+sof beat's context. Both are the selects of the frame's own stamp, and the
+context index never chooses a buffer. We keep the selects in flops because
+the queue head and the sof beat arrive late in their cycle. They still pass
+one context multiplexer, as they did before the second camera, and the
+buffer multiplexer ahead of it is driven from flops. A context is filled
+again only once its frame has ended its writes, since at most two frames are
+in flight, so the stored selects hold for the whole frame.
+
+Use of the reference
+~~~~~~~~~~~~~~~~~~~~
+
+F uses the reference when ``TNR_CTRL.enable`` is set in its context, its
+stamp has ``no_history`` clear, and the write-error flag of its camera
+(``stamp.camera``) is clear. Each camera has one flag. At every
+``ref_ctrl_frame_done`` the flag of that frame's camera takes whether any B
+response of the frame had SLVERR or DECERR, and the flag of the other camera
+keeps its value. The read side starts a frame only with no writes pending,
+so the frame that ends its writes is always the one it started last, and we
+keep that frame's camera from its start. When F starts, the previous accepted
+frame of its camera has ended its writes, and its flag is the one F reads.
+
+An abort clears both flags. The first frame of each camera after an abort has
+``no_history`` set and reads nothing, so the cleared flags change no
+decision. A B response with an error that arrives during an abort counts as
+an event and sets no flag.
+
+The table gives the cases with a write error on frame A1 of camera A. Frames
+of camera B may come between any two frames of A in each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - Result
+   * - A1 (error), B1, A2
+     - B1 reads if its own rules allow, because A1 set only A's flag. A2
+       does not read, because B1 left A's flag set.
+   * - A1 (error), A2, A3
+     - A2 does not read but writes its whole frame. Its clean writes clear
+       A's flag, so A3 reads.
+   * - A1 (error), A2 (error), A3
+     - neither A2 nor A3 reads
+   * - A1 (error), B1, abort, A2, A3
+     - the abort clears both flags, and A2 has ``no_history`` and does not
+       read. A3 reads when A2's writes were clean.
+   * - abort during A1's writes
+     - A1 sets no flag, and every later frame follows the two rules above
 
 Read side
 ---------
@@ -183,7 +241,8 @@ Write side
 
 Reference beats arrive from the denoiser in raster order, two words each, with
 the stamp on the sof beat. The sof beat takes ``TNR_CTRL.enable``, the width,
-``REF_BASE`` of buffer ``stamp.ctx`` and ``REF_STRIDE`` of its context. For a
+``REF_BASE`` of the buffer ``stamp.ref_write`` stored for its context, and
+``REF_STRIDE`` of its context. For a
 frame with the enable set pixel (x, y) goes to
 ``REF_BASE + y * REF_STRIDE + 4 * x``. For a frame with the enable clear the
 beats are taken and nothing is written. Beats that arrive outside a frame,
@@ -207,7 +266,8 @@ A frame is done once its eof beat has been taken and every burst created up
 to that beat has its B response. B responses come in issue order, so every
 response before that point belongs to the oldest frame not yet done.
 ``ref_ctrl_frame_done`` then pulses, and a SLVERR or DECERR response of the
-frame marks it, so that the next frame does not use the reference.
+frame marks it, so that the next frame of the same camera does not use the
+reference.
 
 Events
 ------
@@ -257,9 +317,10 @@ While ``ctrl_all_abort`` is high the unit:
   no ``ref_ctrl_frame_done`` after its first cycle. A frame whose last
   response came just before the abort pulses in that first cycle, and the
   sequencer drops the pulse,
-* drops frame starts on ``ctrl_ref_valid``, and clears the frame queue, the
-  cache state, the column FIFO, the word buffer, the queued burst addresses
-  and the per-frame marks,
+* drops frame starts on ``ctrl_ref_valid``, and clears the frame queue, both
+  write-error flags, the cache state, the column FIFO, the word buffer, the
+  queued burst addresses and the per-frame marks. The buffer selects of the
+  contexts stay, and the next accepted start of each context replaces them,
 * takes every reference beat and drops it, so ``ref_tnr_ready`` is high.
 
 ``ref_ctrl_idle`` is high when no frame is queued or being read, no column or
@@ -288,3 +349,151 @@ cycles per output row on its 3840-wide frames, with R beats delayed by up to
    * - handshake of the second beat of a burst's first word to ``awvalid``,
        idle channel
      - 3
+
+Verification
+------------
+
+``dv/checkers/da_ref_checker.sv`` is bound into ``da_ref_dma`` and runs in
+the unit test and the top-level testbench. Besides the read limit, the cache
+port, the column room, the cache failure count and the abort rules, it keeps
+a model of every frame accepted since reset or the last abort, with its
+camera, context and buffer selects. Write bursts and B responses go to the
+frames in order. A frame with the enable set takes height times
+ceil(width / 64) bursts, because every row starts at a multiple of 256 bytes.
+The previous frame of a camera is the last frame of that camera before it in
+the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+   * - ``a_read_after_camera_writes``
+     - a read address of frame F rises only after the last B response of the
+       previous accepted frame of F's camera
+   * - ``a_read_after_all_writes``
+     - the same for every earlier accepted frame of either camera
+   * - ``a_start_after_camera_writes``, ``a_start_after_all_writes``
+     - the same two rules at the read side's frame start
+   * - ``a_start_use``
+     - the read side's decision equals the use rule, with the write error of
+       the camera's previous frame taken from the model's B responses
+   * - ``a_read_needs_use``
+     - no read address for a frame that does not use the reference
+   * - ``a_read_in_buffer``, ``a_write_in_buffer``
+     - every read address lies in buffer ``stamp.ref_read``, and every write
+       address in buffer ``stamp.ref_write``, of the frame's context
+   * - ``a_write_has_frame``, ``a_response_has_frame``
+     - no write burst or B response beyond those of the frames whose beats
+       arrived
+
+The proof task ``ref_frames`` (``dv/formal/ref_frames.sby``) takes
+``da_ref_frames`` against a model of the at most two frames whose writes
+are pending, with their cameras, contexts and selects. It proves with abc pdr
+that the read side starts a frame only when no earlier frame of its camera,
+and no earlier frame at all, has writes pending, that its use decision
+follows the rule above, that the base, stride and size come from the head's
+context and read select, and that the write select of every context in use
+is that of its frame's stamp. The environment allows at most two frames in
+flight in different contexts, ``no_history`` on the first frame of each
+camera after reset or an abort, columns that end only while a frame is read
+and writes that end only after the frame's reads started. The task proves
+in under 10 s. The tasks ``ref_read_limits`` and ``ref_read_tiles`` on
+``da_ref_read`` are unchanged.
+
+The unit testbench (``make test_ref``) runs ``da_ref_dma`` against a memory
+model, a random AXI slave and a denoiser model. It checks every column word
+against the words that the camera's previous frame wrote, every written word
+and its address, the read and write buffer of every burst against the
+stamp's selects and the camera's own bases, the use rule per frame and the
+event counts. The two cameras have separate bases and strides (camera 1's
+stride is 256 bytes larger), and each keeps its own buffer select, which an
+abort does not reset and a reset does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Size, frames
+     - Cameras
+     - Also
+   * - 1
+     - 256 x 16, 6
+     - A
+     - read limit reached
+   * - 2
+     - 64 x 16, 5
+     - A
+     - read errors, broken words
+   * - 3
+     - 3840 x 16, 3
+     - A
+     - read limit, read errors, broken words
+   * - 4
+     - 112 x 18, 8
+     - A
+     - disabled frames, column stalls, beat gaps
+   * - 9
+     - 512 x 16, 6
+     - A
+     - disabled frames at full column rate
+   * - 5
+     - 208 x 16, 8
+     - A
+     - write errors
+   * - 6
+     - 336 x 20, 5
+     - A
+     - slave that waits for W before AW, AW and W stalls
+   * - 7
+     - 256 x 16, 4 per session
+     - A
+     - 32 sessions ended by aborts, read and write errors
+   * - 8
+     - 128 x 16, 3 per session
+     - A
+     - 8 sessions ended by resets
+   * - 10
+     - 256 x 16, 6
+     - A
+     - random flips in the cache RAMs
+   * - 11
+     - 240 x 16, 5
+     - A
+     - planted cache flips
+   * - 12
+     - 128 x 16, 8
+     - A B A B
+     - buffers and bases per camera
+   * - 13
+     - 192 x 16, 9
+     - A A B A
+     - read errors, broken words
+   * - 14
+     - 128 x 16, 10
+     - B A B A A
+     - write errors on frames 1 and 6, so A1 (error), B1, A2, A3
+   * - 15
+     - 128 x 16, 12
+     - A A A B
+     - write errors on frames 4 and 6, so A1 (error), A2, A3 and
+       A1 (error), B1, A2, A3
+   * - 16
+     - 128 x 16, 6 per session
+     - random
+     - 24 sessions ended by aborts, read and write errors
+   * - 17
+     - 128 x 16, 6 per session
+     - A B
+     - 6 sessions ended by resets, disabled frames
+   * - 18
+     - 192 x 18, 16
+     - random
+     - write errors
+
+A run with chosen write errors passes only when a frame lost the reference
+to its camera's error and a later frame of that camera read again, and, with
+two cameras, when a frame read while the other camera's last frame had an
+error. A run with two cameras needs frames with reads on both, and a run
+with aborts and two cameras needs an abort with frames of both cameras in
+flight.

@@ -30,8 +30,8 @@ REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=11+width=240+height=16+frames=5+plant=24+broken=2 \
   +seed=12+width=128+height=16+frames=8+order=AB \
   +seed=13+width=192+height=16+frames=9+order=AABA+readerr=20+broken=2 \
-  +seed=14+width=128+height=16+frames=10+order=BABAA+errorframes=1,6 \
-  +seed=15+width=128+height=16+frames=12+order=AAAB+errorframes=4,6 \
+  +seed=14+width=128+height=16+frames=10+order=BABAA+errorframes=1.6 \
+  +seed=15+width=128+height=16+frames=12+order=AAAB+errorframes=4.6 \
   +seed=16+width=128+height=16+frames=6+sessions=24+order=random+writeerr=10+readerr=10 \
   +seed=17+width=128+height=16+frames=6+sessions=6+reset+order=AB+disable=200 \
   +seed=18+width=192+height=18+frames=16+order=random+writeerr=8

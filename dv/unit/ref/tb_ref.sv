@@ -1180,7 +1180,7 @@ module tb_ref;
       string list;
       int value;
       value = -1;
-      // comma-separated frame numbers of a session
+      // frame numbers of a session, split by any other character
       if ($value$plusargs("errorframes=%s", list)) begin
         for (int i = 0; i <= list.len(); i++) begin
           if (i < list.len() && list.getc(i) >= "0" && list.getc(i) <= "9") begin

@@ -396,3 +396,46 @@ pipeline, FIFO and skid buffer and the row-fetch state, and takes nothing.
 The LSC table, the init engine and the scrubber are not affected.
 ``fe_ctrl_idle`` is high when no frame is open and no beat is held, and
 always in the cycle after an abort.
+
+Verification
+------------
+
+The unit testbench drives the front end alone and checks every output beat
+against its own frame-level model of the black level, white level, DPC and
+shading arithmetic, with the model's copy of the four LSC banks. It runs at
+full rate, with gaps and stalls, and with heavy stalls. The bound checker
+asserts that nothing is taken before init or during an abort and that every
+table response answers exactly one request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it covers
+     - Result
+   * - init
+     - defaults after reset, sampled in all four banks
+     - init within 4,096 cycles, every sample 0x400
+   * - table port
+     - whole bank 1, part of bank 0, an index past the table, then whole
+       banks 2 and 3 through camera 1's window, with every bank read back
+     - every entry reads what was written, out-of-range reads zero
+   * - shading
+     - frames on each of the four physical banks with different tables, the
+       largest gain at the corner node
+     - every beat matches the model
+   * - scrubber
+     - single, adjacent double and uncorrectable flips in camera 0's banks,
+       then a corrected word in bank 2, an uncorrectable word in bank 2 (in
+       use) and one in bank 3 (unused)
+     - one repair per corrected word, ``TABLE_FATAL`` for the used bank and
+       ``TABLE_UNUSED_BANK`` for the unused one, each with its camera, and
+       no fault once the words are rewritten
+   * - fetch faults
+     - uncorrectable words read by the fetch in both RAMs of bank 0, and in
+       bank 3 for a frame of camera 1
+     - ``TABLE_FATAL`` on every row that reads the word, with the bank's
+       camera
+   * - access during fetch, abort
+     - table reads and writes while rows fetch, an abort in mid-frame
+     - accesses wait for the fetch, clean frame after the abort

@@ -404,8 +404,8 @@ The unit testbench drives the front end alone and checks every output beat
 against its own frame-level model of the black level, white level, DPC and
 shading arithmetic, with the model's copy of the four LSC banks. It runs at
 full rate, with gaps and stalls, and with heavy stalls. The bound checker
-asserts that nothing is taken before init or during an abort and that every
-table response answers exactly one request.
+asserts that nothing is taken before init or during an abort, and that a
+table response lasts one cycle and comes only while a request is raised.
 
 .. list-table::
    :header-rows: 1

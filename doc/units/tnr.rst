@@ -521,7 +521,8 @@ reference beat against its own reference of the arithmetic above. The
 reference frame of each frame is the one the frame before wrote, so the
 history builds up as in the system. The sequence covers a still scene over
 18 frames up to the cap of HMAX = 7, a threshold met exactly, moving edges,
-HMAX = 0, random settings and noise tables, reference words with one flipped
+HMAX = 0, random settings and noise tables, noise tables picked by camera
+and bank with the other camera's bank filled with junk, reference words with one flipped
 bit or two (corrected, flagged and broken words), words that the tile cache
 could not correct, fallback tiles, every class in both frames, a disabled
 frame, a frame without reference, frames whose every tile fell back, an

@@ -1283,108 +1283,96 @@ module tb_align;
   endtask
 
   // A beat whose camera differs from its frame's, alone and together with another fault.
+  typedef struct {
+    string       name;
+    bit          camera;
+    int unsigned d1;
+    int unsigned d2;
+    mutation_t   mutation;
+    bit          leading_frame;  // a clean frame of the other camera goes first
+    fault_t      want_fault;
+    int          want_beat;
+    bit          gap_fault;
+  } camera_case_t;
+
   task automatic test_camera_faults();
+    camera_case_t cases[$];
+    bit switch_order[] = '{1'b0, 1'b1, 1'b1, 1'b0};
     frame_c frame;
     line_ref_t seq[$];
     ready_percent = 100;
     max_gap = 2;
+
     for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      frame = new(64, 16, 2, 5, 12);
+      legal_sequence(frame, seq);
       for (int unsigned e = 0; e < EXPOSURES; e++) begin
         int unsigned target;
         string tail;
-        frame = new(64, 16, 2, 5, 12);
-        legal_sequence(frame, seq);
         target = 0;
         for (int unsigned k = 0; k < seq.size(); k++) begin
           if (seq[k].exposure == e && seq[k].line == 7) target = k;
         end
         tail = $sformatf("e%0d camera %0d", e, camera);
-
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"camera change in line ", tail}, frame,
-                   '{kind: MUT_CAMERA, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1, 1'b0);
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"camera change at line end ", tail}, frame,
-                   '{kind: MUT_CAMERA, target: target, beat: frame.beats() - 1}, 1'b0, '0, -1,
-                   1'b0);
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"camera change at line start ", tail}, frame,
-                   '{kind: MUT_CAMERA, target: target, beat: 0}, 1'b0, '0, -1, 1'b0);
-
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"camera change on a short line end ", tail}, frame,
-                   '{kind: MUT_CAMERA_SHORT, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
-                   1'b0);
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"camera and exposure change in line ", tail}, frame,
-                   '{kind: MUT_CAMERA_INDEX, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
-                   1'b0);
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"camera and exposure change at line start ", tail}, frame,
-                   '{kind: MUT_CAMERA_INDEX, target: target, beat: 0}, 1'b0, '0, -1, 1'b0);
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"frame start of the other camera in line ", tail}, frame,
-                   '{kind: MUT_CAMERA_SOF, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
-                   1'b0);
+        cases.push_back('{{"camera change in line ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA, target, 5 + urand(20)}, 0, '0, -1, 0});
+        cases.push_back('{{"camera change at line end ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA, target, 31}, 0, '0, -1, 0});
+        cases.push_back('{{"camera change at line start ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA, target, 0}, 0, '0, -1, 0});
+        cases.push_back('{{"camera change on a short line end ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA_SHORT, target, 5 + urand(20)}, 0, '0, -1, 0});
+        cases.push_back('{{"camera and exposure change in line ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA_INDEX, target, 5 + urand(20)}, 0, '0, -1, 0});
+        cases.push_back('{{"camera and exposure change at line start ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA_INDEX, target, 0}, 0, '0, -1, 0});
+        cases.push_back('{{"frame start of the other camera in line ", tail}, camera, 2, 5,
+                          '{MUT_CAMERA_SOF, target, 5 + urand(20)}, 0, '0, -1, 0});
 
         // Faults of other causes still name the frame's camera.
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"short line ", tail}, frame,
-                   '{kind: MUT_SHORT, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1, 1'b0);
-        frame = new(64, 16, 2, 5, 12);
-        frame.camera = 1'(camera);
-        fault_case({"gap in line ", tail}, frame,
-                   '{kind: MUT_GAP_MID, target: target, beat: 3 + urand(20)}, 1'b0, '0, 0, 1'b1);
+        cases.push_back('{{"short line ", tail}, camera, 2, 5,
+                          '{MUT_SHORT, target, 5 + urand(20)}, 0, '0, -1, 0});
+        cases.push_back('{{"gap in line ", tail}, camera, 2, 5,
+                          '{MUT_GAP_MID, target, 3 + urand(20)}, 0, '0, 0, 1});
       end
-
-      // The beat right after the frame-start beat.
-      frame = new(64, 16, 0, 0, 12);
-      frame.camera = 1'(camera);
-      fault_case($sformatf("camera change on the second beat, camera %0d", camera), frame,
-                 '{kind: MUT_CAMERA, target: 0, beat: 1}, 1'b0, '0, -1, 1'b0);
+      cases.push_back('{$sformatf("camera change on the second beat, camera %0d", camera), camera,
+                        0, 0, '{MUT_CAMERA, 0, 1}, 0, '0, -1, 0});
     end
 
     // Without a frame being received, a fault names the camera of its beat.
     for (int unsigned lead = 0; lead <= 1; lead++) begin
       for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
         fault_t want;
-        int unsigned want_beat;
         want        = '0;
         want.valid  = 1'b1;
         want.cause  = CAUSE_FRAME_START;
         want.camera = 1'(camera);
-        frame       = new(64, 16, 1, 3, 12);
-        frame.camera = 1'(camera);
-        want_beat   = lead * EXPOSURES * frame.height * frame.beats();
-        lead_other_camera = 1'b1;
-        fault_case($sformatf("misplaced frame start of camera %0d, %s", camera,
-                             (lead != 0) ? "after a frame of the other camera" : "first frame"),
-                   frame, '{kind: MUT_START_INDEX, target: 0, beat: 2}, lead != 0, want,
-                   want_beat, 1'b0);
-        lead_other_camera = 1'b0;
+        cases.push_back('{$sformatf("misplaced frame start of camera %0d, %s", camera,
+                                    (lead != 0) ? "after a frame of the other camera" :
+                                    "first frame"), camera, 1, 3,
+                          '{MUT_START_INDEX, 0, 2}, lead != 0, want,
+                          lead * EXPOSURES * 16 * 32, 0});
       end
     end
 
-    // A frame of the other camera follows without a gap and is accepted.
-    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
-      frame = new(64, 16, 1, 3, 12);
-      frame.camera = 1'(camera);
-      send_frame(frame, NO_MUTATION, 1'b1);
-      frame = new(64, 16, 1, 3, 12);
-      frame.camera = 1'(1 - camera);
-      send_frame(frame, NO_MUTATION, 1'b1);
-      wait_sent();
-      drain("camera switch between frames");
-      expect_no_faults("camera switch between frames");
+    foreach (cases[i]) begin
+      frame = new(64, 16, cases[i].d1, cases[i].d2, 12);
+      frame.camera = cases[i].camera;
+      lead_other_camera = 1'b1;
+      fault_case(cases[i].name, frame, cases[i].mutation, cases[i].leading_frame,
+                 cases[i].want_fault, cases[i].want_beat, cases[i].gap_fault);
+      lead_other_camera = 1'b0;
     end
+
+    // A frame of the other camera follows without a gap and is accepted.
+    foreach (switch_order[k]) begin
+      frame = new(64, 16, 1, 3, 12);
+      frame.camera = switch_order[k];
+      send_frame(frame, NO_MUTATION, 1'b1);
+    end
+    wait_sent();
+    drain("camera switch between frames");
+    expect_no_faults("camera switch between frames");
   endtask
 
   // The short exposure lags beyond the stagger depth: the pool fills with no

@@ -289,3 +289,15 @@ in every cycle.
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its
 pipeline, FIFO and skid buffer, and takes nothing. ``merge_ctrl_idle`` is
 high when no beat is held.
+
+Verification
+------------
+
+The unit testbench (``make test_merge``) checks every output sample and the
+ghost count against its own model of the arithmetic above, at full rate,
+with gaps and stalls, and with heavy stalls. For the ghost table by camera,
+each of the four physical banks in turn holds thresholds of 0 to 8, which
+flag every disagreement, while the other three hold 0xFFFF, which flags
+none. Frames of both cameras and both banks then run on scenes where one
+pixel in three moved, so a frame that reads a wrong bank differs in its
+samples and in its ghost count.

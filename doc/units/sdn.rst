@@ -283,3 +283,14 @@ While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
 buffers, FIFO, window and line store, and takes nothing. ``sdn_ctrl_idle``
 is high in the cycle after the abort has been high for one cycle, and
 otherwise whenever no frame is open and no beat is held.
+
+Verification
+------------
+
+The unit testbench (``make test_spatial``) checks the denoiser, demosaic and
+colour correction against its own reference, at full rate, with gaps and
+stalls, and with stalls and line-store flips. For the strength table by
+camera, eight frames of random camera run back to back. Each frame's
+strengths go into its own physical bank, and the same bank of the other
+camera, which no frame in flight uses, is filled with random strengths, so
+a frame that ignores the camera differs from the reference.

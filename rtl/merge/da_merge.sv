@@ -36,6 +36,7 @@ module da_merge
   logic frame_ctx;
   table_bank_t frame_bank;
   logic beat_ctx;
+  table_bank_t sof_bank;
   table_bank_t beat_bank;
   logic buffer_room;
   logic buffer_idle;
@@ -57,9 +58,8 @@ module da_merge
 
   // The frame's context and ghost bank come from its sof beat.
   assign beat_ctx = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.ctx : frame_ctx;
-  assign beat_bank = fe_merge_beat.mark.sof ? table_bank(
-      fe_merge_beat.stamp, TBL_GHOST
-  ) : frame_bank;
+  assign sof_bank = table_bank(fe_merge_beat.stamp, TBL_GHOST);
+  assign beat_bank = fe_merge_beat.mark.sof ? sof_bank : frame_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,11 +7,12 @@ histogram for auto exposure and, on a grid of zones, R, G and B sums over the
 pixels below the AWB level for auto white balance, a luminance sum, a pixel
 count and the zone gain that the tone unit uses for the next frame. At the
 frame's end of frame the sets are stored in result RAM, which software reads
-for the last completed frame.
+for the last completed frame of each camera.
 
 The unit takes its settings (``TONE_GRID``, ``LTM_TARGET``, ``LTM_LIMIT``,
 ``STATS_AWB`` and ``FRAME_SIZE``) from the context in ``stamp.ctx`` of the
-frame's start-of-frame beat, and they hold for the whole frame.
+frame's start-of-frame beat, and they hold for the whole frame. The frame's
+camera is taken from ``stamp.camera`` of the same beat.
 
 Ports
 -----
@@ -56,6 +57,11 @@ Ports
      - out
      - logic
      - pulse after the last zone gain of a frame
+   * - ``stats_tone_camera``
+     - out
+     - logic
+     - camera of the frame whose gains are on ``stats_tone_gain_*`` and
+       whose ``stats_tone_built`` pulses
    * - ``stats_ctrl_frame_done``
      - out
      - logic
@@ -67,8 +73,9 @@ Ports
    * - ``regs_stats_req``, ``stats_regs_rsp``
      - in, out
      - ``table_req_t``, ``result_rsp_t``
-     - APB reads of the statistics windows (index 0 to 255 histogram,
-       256 + 8z + k zones)
+     - APB reads of the statistics windows of camera
+       ``regs_stats_req.camera`` (index 0 to 255 histogram, 256 + 8z + k
+       zones)
    * - ``stats_regs_buffer``
      - out
      - ``buffer_events_t``
@@ -188,14 +195,14 @@ unit holds its input while it writes the row's 16 zone records into the live
 zone RAM and builds their gains, one zone per cycle.
 
 At the end of frame the live histogram and the live zone records are copied
-into the hidden one of two result banks, one entry of each per cycle, and the
-live histogram is cleared. The copy of frame N starts only when every earlier
+into the hidden one of the two result banks of the frame's camera, one entry
+of each per cycle, and the live histogram is cleared. The copy of frame N starts only when every earlier
 frame has ended (frame-done or abort), so at most one frame's results wait
 for their frame-done, and the first beat of frame N + 1 waits until the copy
 and the gain build are complete. When the copy is complete the unit pulses
 ``stats_ctrl_frame_done``. At the frame-done event of that frame the
-controller pulses ``ctrl_stats_frame_done`` and the hidden bank becomes the
-visible one.
+controller pulses ``ctrl_stats_frame_done`` and the hidden bank of the
+frame's camera becomes that camera's visible one.
 
 Every stored word of the live zone RAM and the result RAMs holds one 32-bit
 value as two (22,16) SEC-DED codewords, bit-interleaved as in "RAW pool and
@@ -212,7 +219,9 @@ statistics word feeds no pixel.
 
 We hold the RAMs as follows. Each is a single-port RAM of 256 entries behind
 the project's RAM wrapper, and the histogram counts and the counts of a zone
-record are zero-extended to 32 bits before they are encoded.
+record are zero-extended to 32 bits before they are encoded. Bank 2c + b is
+bank b of camera c, so each camera has two histogram banks and two zone banks
+of its own.
 
 .. list-table::
    :header-rows: 1
@@ -224,10 +233,10 @@ record are zero-extended to 32 bits before they are encoded.
      - zone z
      - the seven values ``RSUM`` to ``GAIN`` of zone z, value k at word
        bits [44k + 43 : 44k]
-   * - histogram bank 0 and 1
+   * - histogram bank 0 to 3
      - bin i
      - the count of bin i
-   * - zone bank 0 and 1
+   * - zone bank 0 to 3
      - zone z
      - as the live zone RAM
 
@@ -283,24 +292,53 @@ which is the fourth cycle of the request. The index is decoded as follows:
    * - 2304 and above
      - zero
 
-A read returns the bank that was visible in the cycle before its first
-request cycle, that is its APB setup cycle. A ``ctrl_stats_frame_done`` in
-that cycle makes the other bank visible only for later reads. The RAM is read
+``regs_stats_req.camera`` picks the camera, and a read returns that camera's
+bank that was visible in the cycle before its first request cycle, that is
+its APB setup cycle. A ``ctrl_stats_frame_done`` in that cycle makes the
+other bank visible only for later reads. The RAM is read
 in the first request cycle, and since a copy never starts before the cycle
 after the frame-done that precedes it and writes its first entry four cycles
-after its start, a read and a copy never meet on one RAM. Before the first
-frame-done after reset every read returns zero without reading a RAM. A
+after its start, a read and a copy never meet on one RAM. Until the first
+frame-done of a camera after reset every read of that camera returns zero
+without reading a RAM. A
 write request completes in the same number of cycles with zero data and no
 error, and changes nothing. Neither abort nor ``bank`` of the request affects
 a read.
+
+Two cameras
+-----------
+
+Frames of the two cameras pass the unit one after the other, in any order,
+and share the live histogram, the zone-row sums, the gain pipeline and the
+live zone RAM. Only the result banks and what is visible belong to a camera.
+
+* The camera of a frame is latched with its settings at the start-of-frame
+  beat, and ``stats_tone_camera`` carries it while the frame's gains are
+  sent and ``stats_tone_built`` pulses.
+* Each camera keeps its visible bank (0 after reset) and a flag that one of
+  its frames has completed. Both change only at the frame-done event of a
+  frame of that camera.
+* The copy writes bank 2c + b, where c is the frame's camera and b the bank
+  of c that is not visible. The camera is kept with the frame while it waits
+  for its frame-done, so the next frame may already stream.
+* The copy of a frame still starts only when every earlier frame has ended,
+  whatever the cameras. At most one frame waits for its frame-done, so one
+  camera register is enough.
+* A read of camera c at a frame-done event of the other camera returns c's
+  results, which that event does not change.
+
+The window read picks one of four banks, so the bank multiplexer behind the
+RAM outputs has one more level. The select is the registered bank of the
+request, known a cycle before the RAM data, and the word is registered right
+after the multiplexer as before.
 
 Abort
 -----
 
 While ``ctrl_all_abort`` is high the unit takes no beat, clears its live
 histogram, zone sums, any gain build and any copy in progress, and forgets
-the frames that had not reached frame-done. The visible bank and what
-software reads from it do not change. ``stats_ctrl_idle`` is high when no
+the frames that had not reached frame-done. The visible banks of both cameras
+and what software reads from them do not change. ``stats_ctrl_idle`` is high when no
 frame is being collected, built or copied.
 
 The abort takes effect at the edge that ends its first cycle. From the next
@@ -313,3 +351,47 @@ it.
 A frame whose statistics were stored but whose frame-done had not come is
 forgotten, so its results never become visible, and the next frame's copy
 does not wait for it. A window read in progress completes normally.
+
+Verification
+------------
+
+The unit testbench drives beats with a reference of this chapter's
+arithmetic, plays the controller's frame-done events at random delays, and
+reads the windows at random throughout. A read is checked against the frame
+that was visible for its camera in its setup cycle, or zero before the
+camera's first frame. In every cycle it also checks each camera's visible
+bank and results flag against the number of frame-done events of that
+camera. The bound checker asserts that the copy never writes a visible bank,
+writes at most one bank at a time, and never meets a read on one RAM, and
+that the gains carry the camera of the frame that started last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - What it covers
+     - Result
+   * - ``plain``
+     - 24 frames of camera 0 back to back, with random reads
+     - every gain and read as the reference
+   * - ``late``
+     - gaps of 30 %, frame-done events up to 3,000 cycles late
+     - as ``plain``, the copy waits for the late event
+   * - ``aborts``
+     - aborts in a frame, a build, a copy, a wait and by reset
+     - visible results unchanged by an abort, clean restart
+   * - ``flips``
+     - single and double flips in the live RAM and the visible bank
+     - corrected and counted once, or read with ``pslverr``
+   * - ``cameras``
+     - 24 frames in camera order A B A B, reads of both cameras, half of
+       them set up within two cycles of a frame-done event, mostly of the
+       other camera
+     - each camera reads its own last frame, zero before its first, and its
+       bank flips at its own events only
+   * - ``cameras_aab``
+     - order A A B with aborts and resets
+     - as ``cameras`` and ``aborts``
+   * - ``cameras_flips``
+     - flips in the visible bank of either camera
+     - as ``flips``

@@ -13,9 +13,9 @@ cycle, and the table is held in flops by the register file.
 The unit takes ``rgb_beat_t`` beats (u20.6 linear values) and gives
 ``disp_beat_t`` beats of the same frame, two pixels per beat. Marks pass
 through in place, and the start-of-frame beat leaves with the stamp it came in
-with. The frame's context is taken from ``stamp.ctx`` and the table bank from
-``stamp.bank[TBL_TONE]`` of the start-of-frame beat, and both hold for the
-whole frame.
+with. The frame's context is taken from ``stamp.ctx``, its camera from
+``stamp.camera`` and the table bank from ``table_bank(stamp, TBL_TONE)`` of
+the start-of-frame beat, and all three hold for the whole frame.
 
 Ports
 -----
@@ -45,8 +45,8 @@ Ports
      - ``TONE_CTRL`` per context
    * - ``regs_tone_lut``
      - in
-     - ``tone_lut_t [1:0]``
-     - curve nodes, both banks
+     - ``tone_lut_t [TABLE_BANKS-1:0]``
+     - curve nodes, bank 2 * camera + b
    * - ``ccm_tone_valid``, ``ccm_tone_beat``, ``tone_ccm_ready``
      - in, in, out
      - ``rgb_beat_t``
@@ -72,27 +72,41 @@ Ports
      - in
      - logic, ``zone_t``, ``gain_t``, logic
      - zone gains for the next frame, and the end of their build
+   * - ``stats_tone_camera``
+     - in
+     - logic
+     - camera of the frame whose gains and built pulse are on the four ports
+       above
 
 Local tone mapping
 ------------------
 
-The unit keeps two grids of 256 zone gains (u4.8): the next grid, which takes
-every gain that the statistics unit sends, and the active grid, which the
-pixels of the frame use. When the unit takes a start-of-frame beat for frame
-N, the active grid becomes a copy of the next grid if all of these hold, and
-all unity (256) otherwise:
+The unit keeps grids of 256 zone gains (u4.8): a next grid per camera, which
+takes every gain that the statistics unit sends with ``stats_tone_camera``
+equal to that camera, and one active grid, which the pixels of the frame use.
+When the unit takes the start-of-frame beat of a frame of camera c, the
+active grid becomes a copy of c's next grid if all of these hold, and all
+unity (256) otherwise:
 
-* ``TONE_CTRL[1]`` is set in frame N's context,
-* ``stats_tone_built`` has pulsed since the start-of-frame beat of frame
-  N - 1, with no abort and no reset since, that is frame N - 1 reached its end
-  of frame at the statistics unit and its gains are complete,
-* ``FRAME_SIZE`` and ``TONE_GRID`` of frame N's context equal those of frame
-  N - 1's context.
+* ``TONE_CTRL[1]`` is set in the frame's context,
+* ``stats_tone_built`` with ``stats_tone_camera`` equal to c has pulsed since
+  the start-of-frame beat of c's previous frame, with no abort and no reset
+  since, that is c's previous frame reached its end of frame at the
+  statistics unit and its gains are complete,
+* ``FRAME_SIZE`` and ``TONE_GRID`` of the frame's context equal those of c's
+  previous frame's context.
+
+The unit therefore keeps per camera a built flag and the layout (frame size
+and zone codes) of the camera's previous frame. A frame of the other camera in
+between changes neither, so camera c's frames see c's gains, and c's first
+frame after reset or after an abort runs on unity. With one camera this is
+the rule of frame N and frame N - 1.
 
 The unit takes no beat while ``stats_tone_ready`` is low, so the first beat
-of frame N waits until frame N - 1's gains are built. Output timing and DRAM
-responses therefore play no part in the choice. The gains of frame N - 1 were
-built with frame N - 1's target and limits.
+of a frame waits until the gains of the frame before it, of either camera,
+are built. Output timing and DRAM responses therefore play no part in the
+choice. The gains were built with the target and limits of the frame they
+came from.
 
 Each pixel's gain g is interpolated bilinearly between the zone centres. With
 Wz = 2^a and Hz = 2^b from ``TONE_GRID`` and NX, NY as in the statistics
@@ -133,19 +147,28 @@ beat, so that beat already uses the new active grid, and gains of a frame
 still in flight never reach the active grid. Where several events meet at
 that edge:
 
-* a ``stats_tone_built`` pulse in the cycle of the take counts for the frame
-  being taken, and the flag is cleared for the frame after it,
+* a ``stats_tone_built`` pulse of camera c in the cycle of the take of a
+  frame of camera c counts for the frame being taken, and c's flag is
+  cleared for c's frame after it,
+* a ``stats_tone_built`` pulse of the other camera in that cycle sets that
+  camera's flag and plays no part in the take,
 * a gain that arrives in the cycle of the take goes into the next grid only,
 * an abort in the cycle of a gain drops the gain.
 
 Only the NX x NY zones of the frame's grid are read. The zones outside it
 keep whatever they last held, and the statistics unit need not send them.
 
+The next grid of each camera sits in flops. The load of the active grid is
+an AND-OR of the two next grids and unity, with one select per camera. Each
+select compares the frame's layout with its own camera's previous layout and
+folds in the camera bit last, and the camera bit comes straight from the skid
+register, so the load has the depth that one camera's grid had.
+
 Curve
 -----
 
 Let v be a 26-bit channel value and T[0] to T[127] the nodes of the frame's
-bank. The segment number s (7 bits) and the fraction f (8 bits) are found like
+bank, which is bank 2 * camera + ``stamp.bank[TBL_TONE]`` of the four. The segment number s (7 bits) and the fraction f (8 bits) are found like
 a small floating-point number with a 3-bit mantissa:
 
 * If v < 2048, then E = 0 and w = v.
@@ -404,7 +427,9 @@ because the copy at the take moves all 256 gains in one cycle. We read the
 two grid rows of a beat into registers and pick the four corners from them
 in the next stage, rather than reading four corners from the whole grid at
 once. The curve of one channel is its own module with a fixed latency, fed
-with any 26-bit value. Each multiply has a stage of its own, and its sum is
+with any 26-bit value. Its stage 2 first picks the frame's bank of the four,
+from a register, while the segment number goes through the increment for the
+even node, so the bank choice adds no level to the node read. Each multiply has a stage of its own, and its sum is
 formed in the stage after it. The gain g of a lane is held in three equal
 registers, one for each channel's multiply, and synthesis must keep them
 apart, because one register driving all six partial products of a lane was
@@ -416,7 +441,7 @@ the slowest path of the unit.
    * - Stage
      - Work
    * - take
-     - credit, ``stats_tone_ready``, grid choice and copy at the
+     - credit, ``stats_tone_ready``, grid choice by camera and copy at the
        start-of-frame beat, row zones of the beat
    * - 1
      - column zones and fractions of both lanes, the two grid rows j0 and j1
@@ -451,6 +476,50 @@ the slowest path of the unit.
      - 32 beats
 
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its skid
-buffers, pipeline and FIFO, forgets that a grid was built, and takes
-nothing. ``tone_ctrl_idle`` is high in the cycle after the abort first sees
+buffers, pipeline and FIFO, forgets the built flags of both cameras, and
+takes nothing. ``tone_ctrl_idle`` is high in the cycle after the abort first sees
 it high.
+
+Verification
+------------
+
+The unit testbench stands in for the statistics unit and sends random grids
+with the camera of the frame being built. Its model keeps a next grid, a built
+flag and the previous layout per camera, computes every output beat from this
+chapter, and counts the frames that took a built grid and those on unity.
+Every case runs at full rate and with gaps, output stalls and statistics
+holds (``test_tone``, five runs).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Frames
+     - Result
+   * - global curve, banks and contexts
+     - camera 0, both banks, both contexts
+     - every beat as the model, all unity
+   * - layouts at the limits and random layouts
+     - camera 0, three frames per layout
+     - built grid taken by the second and third frame
+   * - disabled, no build, size and layout changes, aborts, reset
+     - camera 0
+     - unity where the rule says so
+   * - cameras in turn
+     - A B A B A after an abort, each frame with its own grid
+     - A and B unity first, then each camera on its own previous grid
+   * - two frames of one camera, then the other
+     - A A B A
+     - B unity, A's second and third frames on A's grids
+   * - both cameras after an abort
+     - A B, abort, A B A B
+     - both unity after the abort, then built grids again
+   * - size change of one camera
+     - camera 1's height changed, A B A B
+     - camera 1 unity once, camera 0 unaffected
+   * - built at a take of the other camera
+     - camera 1's pulse in the cycle of camera 0's take
+     - camera 0 unity, camera 1's next frame on the grid
+   * - curve banks by camera
+     - banks 0 and 1 of both cameras, camera 1's banks holding other curves
+     - each frame through the bank 2 * camera + b

@@ -585,6 +585,43 @@ module tb_stats;
     return dv_ram_inject(path, addr, bit_index % 32);
   endfunction
 
+  // Every value of every result bank gets a double flip that lands only if the word is read
+  // before its first write, so a read of a bank that holds no frame shows as an error.
+  task automatic poison_unwritten();
+    int placed;
+    int poison_bits[2];
+    poison_bits = '{3, 5};
+    placed = 0;
+    for (int bank = 0; bank < TABLE_BANKS; bank++) begin
+      for (int entry = 0; entry < 256; entry++) begin
+        for (int slot = 0; slot < 7; slot++) begin
+          foreach (poison_bits[i]) begin
+            int bit_index;
+            string path;
+            bit_index = word_bit(slot, 1'b0, poison_bits[i]);
+            path = $sformatf(
+                "u_dut.u_store.%s.u_zone_ram.gen_macros.gen_row[0].gen_column[%0d].",
+                bank_name[bank],
+                bit_index / 32
+            );
+            placed += dv_ram_inject_after_reads(path, entry, bit_index % 32, 0, 0);
+            if (slot == 0) begin
+              path = $sformatf(
+                  "u_dut.u_store.%s.u_hist_ram.gen_macros.gen_row[0].gen_column[%0d].",
+                  bank_name[bank],
+                  bit_index / 32
+              );
+              placed += dv_ram_inject_after_reads(path, entry, bit_index % 32, 0, 0);
+            end
+          end
+        end
+      end
+    end
+    if (placed != TABLE_BANKS * 256 * 8 * 2) begin
+      fail($sformatf("%0d flips placed in unwritten banks", placed));
+    end
+  endtask
+
   // Bit of value word k within a stored word, for codeword half and codeword bit
   function automatic int word_bit(int value_slot, bit high, int code_bit);
     return value_slot * 44 + 2 * code_bit + int'(high);
@@ -731,6 +768,7 @@ module tb_stats;
           READABLE, RESULT_ENTRIES - 1, TABLE_ADDR_W);
     end
     repeat (5) @(negedge clk);
+    poison_unwritten();
     rst_n = 1'b1;
     if (flips) dv_ram_print();
     repeat (5) @(negedge clk);

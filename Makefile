@@ -9,6 +9,18 @@ SLANG     ?= slang
 
 export REPO BUILD
 
+# COMPILER CACHE
+# Every testbench build compiles the same simulator runtime, so all builds of one build folder
+# share a cache there. The precompiled headers are cached too, which needs the sloppiness below.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(REPO)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE ?= 20G
+endif
+
 # COVERAGE=1 builds every testbench with coverage counters, so that make test also gives
 # the data of make coverage (dv/coverage.rst).
 COVERAGE ?= 0

@@ -47,5 +47,11 @@ $(TB_DIR)/results/%.log: $(TB_BIN) tb-force
 	@cd $(TB_DIR) && { timeout 900 $(TB_BIN) $* || true; } > $@.part 2>&1; mv $@.part $@
 	@grep -h -E '^(PASS|FAIL) ' $@ || echo "FAIL $*: no result line, see $@"
 
-tb-test: $(addprefix $(TB_DIR)/results/,$(addsuffix .log,$(TB_TESTS)))
+# Longest first, by the cycle counts of an earlier full run, so that no long test starts last
+# on a machine with few cores. A test without a count is taken for a long one.
+TB_CYCLES := $(REPO)/dv/tb/tb_cycles.txt
+TB_ORDER  := $(shell printf '%s\n' $(TB_TESTS) | awk 'NR == FNR { if ($$1 !~ /^\#/) cycles[$$1] = $$2; next } \
+  { print ($$1 in cycles ? cycles[$$1] : 999999999), $$1 }' $(TB_CYCLES) - | sort -s -k1,1nr | cut -d ' ' -f 2)
+
+tb-test: $(addprefix $(TB_DIR)/results/,$(addsuffix .log,$(TB_ORDER)))
 	@sh $(REPO)/dv/tb/tb_summary.sh $(TB_DIR) $(TB_KNOWN) $(TB_TESTS)

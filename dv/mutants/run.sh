@@ -205,8 +205,11 @@ done < "$out/baseline.tsv"
 # MUTANTS
 rm -rf "$out/results"
 mkdir -p "$out/results"
+# Rows of the longest unmodified runs start first, so that no long row starts last.
 start=$(date +%s)
-cut -f1 "$out/selected.tsv" | xargs -P "$jobs" -n 1 bash "$0" --one
+awk -F'\t' 'FILENAME == ARGV[1] { seconds[$1] = $3; next } { print seconds[$7] + 0 "\t" $1 }' \
+  "$out/baseline.tsv" "$out/selected.tsv" | sort -s -k1,1nr | cut -f2 \
+  | xargs -P "$jobs" -n 1 bash "$0" --one
 elapsed=$(($(date +%s) - start))
 
 # RESULTS

@@ -29,22 +29,26 @@ enum Cause : uint8_t {
   kCauseLineLength = 0,
   kCauseLineOrder = 1,
   kCauseExposureIndex = 2,
-  kCauseFrameStart = 3,
-  kCauseBeatGap = 4,
-  kCausePoolOverflow = 5,
-  kCauseOutWrite = 6,
-  kCauseTableFatal = 7,
-  kCauseOutBuffer = 8,
-  kCauseWatchdog = 9,
-  kCauseBusTimeout = 10,
-  kCauseBusHang = 11,
-  kCausePixelCorrected = 12,
-  kCausePixelLost = 13,
-  kCauseTableCorrected = 14,
-  kCauseTableUnusedBank = 15,
-  kCauseRefRead = 16,
-  kCauseRefWrite = 17
+  kCauseCameraIndex = 3,
+  kCauseFrameStart = 4,
+  kCauseBeatGap = 5,
+  kCausePoolOverflow = 6,
+  kCauseOutWrite = 7,
+  kCauseTableFatal = 8,
+  kCauseOutBuffer = 9,
+  kCauseWatchdog = 10,
+  kCauseBusTimeout = 11,
+  kCauseBusHang = 12,
+  kCausePixelCorrected = 13,
+  kCausePixelLost = 14,
+  kCauseTableCorrected = 15,
+  kCauseTableUnusedBank = 16,
+  kCauseRefRead = 17,
+  kCauseRefWrite = 18
 };
+
+constexpr int kCameras = 2;
+constexpr uint32_t kFatalCauses = 0x1FFF;
 
 // Register addresses
 namespace reg {
@@ -73,6 +77,8 @@ constexpr uint32_t kTableNoiseBase = 0xA400;
 constexpr uint32_t kHistBase = 0xB000;
 constexpr uint32_t kZonesBase = 0xC000;
 constexpr uint32_t kStatusResultsValid = 0x80;
+constexpr uint32_t kCameraWindow = 0x10000;
+constexpr uint32_t kAddressMask = 0x1FFFC;  // 17-bit byte address, bits [1:0] ignored
 }  // namespace reg
 
 // Counter index, address kCounterBase + 4 * index
@@ -294,9 +300,12 @@ struct Rgb {
 };
 
 struct Stamp {
+  uint8_t camera = 0;
   uint8_t tag = 0;
   uint8_t ctx = 0;
-  uint8_t bank[kTables] = {0, 0, 0, 0, 0};
+  uint8_t bank[kTables] = {0, 0, 0, 0, 0};  // the camera's active bank per table
+  uint8_t ref_read = 1;                     // reference buffers of the camera
+  uint8_t ref_write = 0;
   bool no_history = false;
 };
 
@@ -427,6 +436,10 @@ struct Config {
 };
 
 // MODEL
+// Each camera has its own shadow set, active set, two banks of every table,
+// commit request, buffer select, reference buffers, zone gains and results.
+// The two contexts hold the frames in flight of either camera. Every call
+// without a camera argument means camera 0, as with one camera.
 class Model {
  public:
   Model();
@@ -435,52 +448,72 @@ class Model {
   void reset();
   void finish_init();
 
-  // APB. apb_write returns false where the block answers pslverr.
+  // APB, 17-bit byte addresses: camera c's window starts at c * 0x10000 and
+  // the global registers sit in camera 0's window. apb_write returns false
+  // where the block answers pslverr.
   bool apb_write(uint32_t addr, uint32_t data);
   uint32_t apb_read(uint32_t addr) const;
   bool irq() const;
 
   // Frame sequence as seen at the aligner. A frame start while disabled is
   // ignored, during an abort it is dropped. frame_start() returns false
-  // where the start is not accepted.
+  // where the start is not accepted; camera is the index of the start beat.
   // process() computes a frame on the context and banks its stamp names,
   // which stay fixed while the frame is in flight. The events of
   // frame_passed_last_unit() and frame_done() apply to the oldest frame.
-  bool frame_start(Stamp* stamp = nullptr);
+  bool frame_start(Stamp* stamp = nullptr) { return frame_start(0, stamp); }
+  bool frame_start(int camera, Stamp* stamp = nullptr);
   FrameResult process(const Stamp& stamp, const RawFrame& frame,
                       const Injection& injection = {});
   void frame_passed_last_unit();
   void frame_done();
 
   // Accepted start, every stage, done: the usual case
-  FrameResult run_frame(const RawFrame& frame, const Injection& injection = {});
+  FrameResult run_frame(const RawFrame& frame, const Injection& injection = {}) {
+    return run_frame(0, frame, injection);
+  }
+  FrameResult run_frame(int camera, const RawFrame& frame, const Injection& injection = {});
 
   // Faults and abort. A frame-start beat that raises a fault is counted and
   // not accepted. abort_complete() ends every frame in flight and every
-  // dropped start with one frame-abort event, in order.
-  void fault(Cause cause, int exposure = 0, int line = 0);
-  void frame_start_fault(Cause cause, int exposure = 0, int line = 0);
+  // dropped start with one frame-abort event, in order. camera is what
+  // ERR_CAUSE.camera logs: for a stream fault the camera of the frame being
+  // received (of the beat when none is), for a table fault the camera of the
+  // bank. -1 takes the rule of every other cause, the camera of the oldest
+  // frame in flight or 0 when none is.
+  void fault(Cause cause, int exposure = 0, int line = 0, int camera = -1);
+  void frame_start_fault(Cause cause, int exposure = 0, int line = 0, int camera = -1);
   void abort_complete();
   void set_enable(bool enable);
 
   // State for checks
   bool enabled() const { return enable_ && !aborting_; }
   bool aborting() const { return aborting_; }
-  bool busy() const;
+  bool busy(int camera = 0) const;
+  bool commit_pending(int camera = 0) const { return camera_[camera].commit_pending; }
   int frames_in_flight() const { return static_cast<int>(in_flight_.size()); }
+  // Camera of the oldest frame in flight, 0 when none is
+  int oldest_camera() const;
   const Config& context(int index) const { return context_[index]; }
-  const Config& shadow() const { return shadow_; }
-  const Tables& table_bank(int bank) const { return bank_[bank]; }
+  const Config& shadow(int camera = 0) const { return camera_[camera].shadow; }
+  const Config& active(int camera = 0) const { return camera_[camera].active; }
+  const Tables& table_bank(int bank, int camera = 0) const { return camera_[camera].bank[bank]; }
   uint32_t counter(Counter index) const { return counter_[index]; }
 
-  // Reference frames. process() reads the buffer that the previous frame
-  // wrote where the frame uses it, and replaces the frame's own buffer.
-  // ref_write_error() marks the frame of the stamp as written with an error
-  // response, counts it and sets REF_WRITE, so that the next frame does not
-  // use the reference. Call it before process() of that next frame.
+  // Reference frames. process() reads the buffer of stamp.ref_read of the
+  // frame's camera where the frame uses it, and replaces the buffer of
+  // stamp.ref_write. ref_write_error() marks the frame of the stamp as
+  // written with an error response, counts it and sets REF_WRITE, so that
+  // the next frame of its camera does not use the reference. Call it before
+  // process() of that next frame.
   void ref_write_error(const Stamp& stamp, uint32_t bursts = 1);
   bool uses_reference(const Stamp& stamp) const;
-  const ReferenceFrame& reference(int buffer) const { return reference_[buffer]; }
+  const ReferenceFrame& reference(int buffer) const { return camera_[0].reference[buffer]; }
+  const ReferenceFrame& reference(int camera, int buffer) const {
+    return camera_[camera].reference[buffer];
+  }
+  // Buffer that the camera's next accepted frame writes
+  int ref_select(int camera = 0) const { return camera_[camera].ref_select; }
 
   // Pipeline alone, on a given configuration. reference is the buffer that
   // the frame reads, nullptr where it uses none.
@@ -505,17 +538,18 @@ class Model {
   Tables tables_for(const Stamp& stamp) const;
   const Stamp& newest_stamp() const { return newest_stamp_; }
 
-  // Results of the last completed frame: RESULT_FRAME, CRC_Y, CRC_UV and the
-  // statistics windows. results_known() is false where that frame was never
-  // given to process().
-  bool results_valid() const { return results_valid_; }
-  bool results_known() const { return results_known_; }
-  uint32_t result_frame() const { return result_frame_; }
-  uint32_t result_crc_y() const { return result_crc_y_; }
-  uint32_t result_crc_uv() const { return result_crc_uv_; }
-  const FrameStats& result_stats() const { return result_stats_; }
-  // Whether the next processed frame may use the gains built so far
-  bool ltm_built() const { return ltm_built_; }
+  // Results of the camera's last completed frame: RESULT_FRAME, CRC_Y,
+  // CRC_UV and the statistics windows. results_known() is false where that
+  // frame was never given to process().
+  bool results_valid(int camera = 0) const { return camera_[camera].results_valid; }
+  bool results_known(int camera = 0) const { return camera_[camera].results_known; }
+  uint32_t result_frame(int camera = 0) const { return camera_[camera].result_frame; }
+  uint32_t result_crc_y(int camera = 0) const { return camera_[camera].result_crc_y; }
+  uint32_t result_crc_uv(int camera = 0) const { return camera_[camera].result_crc_uv; }
+  const FrameStats& result_stats(int camera = 0) const { return camera_[camera].result_stats; }
+  // Whether the camera's next processed frame may use the gains built so far
+  bool ltm_built(int camera = 0) const { return camera_[camera].ltm_built; }
+  const std::vector<uint16_t>& ltm_next(int camera = 0) const { return camera_[camera].ltm_next; }
 
   // Experiment settings for process(), the specification by default
   void set_rules(const Rules& rules) { rules_ = rules; }
@@ -537,31 +571,52 @@ class Model {
     uint32_t crc_uv = 0;
   };
 
-  void count(Counter index, uint32_t amount = 1);
-  void log_fault(Cause cause, int exposure, int line);
-  void start_abort();
-  bool shadow_writable() const;
+  struct Camera {
+    Config shadow;
+    Config active;
+    Tables bank[2];  // table t of bank b is bank[b] field t
+    uint8_t active_bank[kTables] = {};
+    bool table_written[kTables] = {};
+    bool commit_pending = false;
+    bool no_history_next = true;
+    uint8_t ref_select = 0;
+    ReferenceFrame reference[2];
 
-  Config shadow_;
+    // Zone gains for the camera's next frame and the settings they were
+    // built with
+    bool ltm_built = false;
+    std::vector<uint16_t> ltm_next = std::vector<uint16_t>(kZones, kUnityGain);
+    std::vector<double> ltm_next_double = std::vector<double>(kZones, 1.0);
+    uint32_t ltm_frame_size = 0;
+    uint32_t ltm_tone_grid = 0;
+
+    bool results_valid = false;
+    bool results_known = true;
+    uint32_t result_frame = 0;
+    uint32_t result_crc_y = 0;
+    uint32_t result_crc_uv = 0;
+    FrameStats result_stats;
+  };
+
+  void count(Counter index, uint32_t amount = 1);
+  void log_fault(Cause cause, int exposure, int line, int camera);
+  void start_abort();
+  void lose_history();
+
+  Camera camera_[kCameras];
   Config context_[2];
-  Tables bank_[2];  // table t of bank b is bank_[b] field t
-  uint8_t active_bank_[kTables] = {};
-  bool table_written_[kTables] = {};
   uint8_t context_index_ = 1;
   uint32_t frames_accepted_ = 0;
-  bool no_history_next_ = true;
 
   bool init_done_ = false;
   bool enable_ = false;
   bool ctrl_enable_bit_ = false;
-  bool commit_pending_ = false;
   bool aborting_ = false;
-  bool wait_start_ = true;
   std::deque<Flight> in_flight_;
   std::deque<Flight> dropped_;
   Stamp newest_stamp_;
 
-  uint32_t irq_enable_ = 0xFFF;
+  uint32_t irq_enable_ = kFatalCauses;
   uint32_t watchdog_ = 0x02000000;
   uint32_t abort_limit_ = 0x00010000;
   uint32_t bus_timeout_ = 4096;
@@ -571,22 +626,7 @@ class Model {
   uint32_t err_line_ = 0;
   uint32_t counter_[reg::kCounters] = {};
 
-  ReferenceFrame reference_[2];
   Rules rules_;
-
-  // Zone gains for the next frame and the settings they were built with
-  bool ltm_built_ = false;
-  std::vector<uint16_t> ltm_next_ = std::vector<uint16_t>(kZones, kUnityGain);
-  std::vector<double> ltm_next_double_ = std::vector<double>(kZones, 1.0);
-  uint32_t ltm_frame_size_ = 0;
-  uint32_t ltm_tone_grid_ = 0;
-
-  bool results_valid_ = false;
-  bool results_known_ = true;
-  uint32_t result_frame_ = 0;
-  uint32_t result_crc_y_ = 0;
-  uint32_t result_crc_uv_ = 0;
-  FrameStats result_stats_;
 };
 
 }  // namespace da

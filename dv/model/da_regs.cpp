@@ -40,9 +40,8 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
 constexpr int kHistoryWords[] = {kCwFrameSize, kCwRefBase0Lo, kCwRefBase0Hi, kCwRefBase1Lo,
                                  kCwRefBase1Hi, kCwRefStride};
 
-constexpr uint32_t kIdValue = 0xDA150001;
-constexpr uint32_t kIrqEnableMask = 0x3FFFF;
-constexpr uint32_t kFatalMask = 0x0FFF;
+constexpr uint32_t kIdValue = 0xDA150002;
+constexpr uint32_t kIrqEnableMask = 0x7FFFF;
 
 struct Window {
   uint32_t base;
@@ -92,29 +91,27 @@ uint32_t shadow_field_mask(int word) { return kFieldMask[word]; }
 Model::Model() { reset(); }
 
 void Model::reset() {
-  shadow_ = reset_config();
-  context_[0] = shadow_;
-  context_[1] = shadow_;
-  bank_[0] = default_tables();
-  bank_[1] = default_tables();
-  for (int t = 0; t < kTables; ++t) {
-    active_bank_[t] = 0;
-    table_written_[t] = false;
+  for (Camera& camera : camera_) {
+    camera = Camera{};
+    camera.shadow = reset_config();
+    camera.active = camera.shadow;
+    camera.bank[0] = default_tables();
+    camera.bank[1] = default_tables();
   }
+  context_[0] = reset_config();
+  context_[1] = reset_config();
   context_index_ = 1;
   frames_accepted_ = 0;
-  no_history_next_ = true;
 
   init_done_ = false;
   enable_ = false;
   ctrl_enable_bit_ = false;
-  commit_pending_ = false;
   aborting_ = false;
   in_flight_.clear();
   dropped_.clear();
   newest_stamp_ = Stamp{};
 
-  irq_enable_ = 0xFFF;
+  irq_enable_ = kFatalCauses;
   watchdog_ = 0x02000000;
   abort_limit_ = 0x00010000;
   bus_timeout_ = 4096;
@@ -123,137 +120,146 @@ void Model::reset() {
   err_frame_ = 0;
   err_line_ = 0;
   for (auto& value : counter_) value = 0;
-  reference_[0] = ReferenceFrame{};
-  reference_[1] = ReferenceFrame{};
-
-  ltm_built_ = false;
-  ltm_next_.assign(kZones, kUnityGain);
-  ltm_next_double_.assign(kZones, 1.0);
-  results_valid_ = false;
-  results_known_ = true;
-  result_frame_ = 0;
-  result_crc_y_ = 0;
-  result_crc_uv_ = 0;
-  result_stats_ = FrameStats{};
 }
 
 void Model::finish_init() {
   init_done_ = true;
   if (ctrl_enable_bit_ && !aborting_ && !enable_) {
     enable_ = true;
-    no_history_next_ = true;
-    ltm_built_ = false;
+    lose_history();
+  }
+}
+
+// Reset, enable and abort leave the next frame of every camera without
+// history and with unity zone gains.
+void Model::lose_history() {
+  for (Camera& camera : camera_) {
+    camera.no_history_next = true;
+    camera.ltm_built = false;
   }
 }
 
 // APB
-bool Model::shadow_writable() const { return !busy(); }
-
-bool Model::busy() const {
-  if (commit_pending_) return true;
+bool Model::busy(int camera) const {
+  if (camera_[camera].commit_pending) return true;
   for (const Flight& flight : in_flight_) {
-    if (flight.took_commit && !flight.passed) return true;
+    if (flight.stamp.camera == camera && flight.took_commit && !flight.passed) return true;
   }
   return false;
 }
 
+int Model::oldest_camera() const { return in_flight_.empty() ? 0 : in_flight_.front().stamp.camera; }
+
 bool Model::apb_write(uint32_t addr, uint32_t data) {
-  addr &= 0xFFFC;
+  addr &= reg::kAddressMask;
+  int window = static_cast<int>(addr / reg::kCameraWindow);
+  addr %= reg::kCameraWindow;
+  Camera& camera = camera_[window];
+  bool global = window == 0;
 
   if (addr == reg::kCtrl) {
-    set_enable(data & 1);
-    if (data & 2) commit_pending_ = true;
+    if (global) set_enable(data & 1);
+    if (data & 2) camera.commit_pending = true;
     return true;
   }
-  if (addr == reg::kIrqEnable) {
+  if (global && addr == reg::kIrqEnable) {
     irq_enable_ = data & kIrqEnableMask;
     return true;
   }
-  if (addr == reg::kWatchdog) {
+  if (global && addr == reg::kWatchdog) {
     watchdog_ = data;
     return true;
   }
-  if (addr == reg::kAbortLimit) {
+  if (global && addr == reg::kAbortLimit) {
     abort_limit_ = data;
     return true;
   }
-  if (addr == reg::kBusTimeout) {
+  if (global && addr == reg::kBusTimeout) {
     bus_timeout_ = data & 0xFFFF;
     return true;
   }
-  if (addr == reg::kErrStatus) {
-    bool fatal_before = err_status_ & kFatalMask;
+  if (global && addr == reg::kErrStatus) {
+    bool fatal_before = err_status_ & kFatalCauses;
     err_status_ &= ~data;
-    if (fatal_before && !(err_status_ & kFatalMask)) err_cause_ &= ~(1u << 31);
+    if (fatal_before && !(err_status_ & kFatalCauses)) err_cause_ &= ~(1u << 31);
     return true;
   }
-  if (addr >= reg::kCounterBase && addr < reg::kCounterBase + 4 * reg::kCounters) {
+  if (global && addr >= reg::kCounterBase && addr < reg::kCounterBase + 4 * reg::kCounters) {
     counter_[(addr - reg::kCounterBase) / 4] = 0;
     return true;
   }
 
   if (addr >= reg::kShadowBase && addr < reg::kShadowBase + 4 * kCfgWords) {
-    if (!shadow_writable()) return false;
+    if (busy(window)) return false;
     int word = (addr - reg::kShadowBase) / 4;
-    shadow_.word[word] = data & kFieldMask[word];
+    camera.shadow.word[word] = data & kFieldMask[word];
     return true;
   }
 
   int table = 0, entry = 0;
   if (find_entry(addr, &table, &entry)) {
-    if (!shadow_writable()) return false;
-    int shadow_bank = active_bank_[table] ^ 1;
-    table_of(bank_[shadow_bank], table)[entry] = data & kWindow[table].mask;
-    table_written_[table] = true;
+    if (busy(window)) return false;
+    int shadow_bank = camera.active_bank[table] ^ 1;
+    table_of(camera.bank[shadow_bank], table)[entry] = data & kWindow[table].mask;
+    camera.table_written[table] = true;
     return true;
   }
   return true;
 }
 
 uint32_t Model::apb_read(uint32_t addr) const {
-  addr &= 0xFFFC;
+  addr &= reg::kAddressMask;
+  int window = static_cast<int>(addr / reg::kCameraWindow);
+  addr %= reg::kCameraWindow;
+  const Camera& camera = camera_[window];
+  bool global = window == 0;
 
   switch (addr) {
-    case reg::kId: return kIdValue;
-    case reg::kCtrl: return (ctrl_enable_bit_ ? 1u : 0u) | (commit_pending_ ? 2u : 0u);
+    case reg::kCtrl:
+      return (global && ctrl_enable_bit_ ? 1u : 0u) | (camera.commit_pending ? 2u : 0u);
     case reg::kStatus: {
+      uint32_t value = (busy(window) ? 2u : 0u) | (camera.results_valid ? reg::kStatusResultsValid : 0u);
+      if (!global) return value;
       uint32_t flights = in_flight_.size();
       bool idle = flights == 0 && !aborting_;
-      return (idle ? 1u : 0u) | (busy() ? 2u : 0u) | (init_done_ ? 4u : 0u) |
-             (aborting_ ? 8u : 0u) | (flights << 4) |
-             (results_valid_ ? reg::kStatusResultsValid : 0u);
+      return value | (idle ? 1u : 0u) | (init_done_ ? 4u : 0u) | (aborting_ ? 8u : 0u) | (flights << 4);
     }
-    case reg::kWatchdog: return watchdog_;
-    case reg::kAbortLimit: return abort_limit_;
-    case reg::kBusTimeout: return bus_timeout_;
-    case reg::kResultFrame: return result_frame_;
-    case reg::kCrcY: return result_crc_y_;
-    case reg::kCrcUv: return result_crc_uv_;
-    case reg::kIrqEnable: return irq_enable_;
-    case reg::kErrStatus: return err_status_;
-    case reg::kErrCause: return err_cause_;
-    case reg::kErrFrame: return err_frame_;
-    case reg::kErrLine: return err_line_;
+    case reg::kResultFrame: return camera.result_frame;
+    case reg::kCrcY: return camera.result_crc_y;
+    case reg::kCrcUv: return camera.result_crc_uv;
     default: break;
   }
-
-  if (addr >= reg::kCounterBase && addr < reg::kCounterBase + 4 * reg::kCounters) {
-    return counter_[(addr - reg::kCounterBase) / 4];
+  if (global) {
+    switch (addr) {
+      case reg::kId: return kIdValue;
+      case reg::kWatchdog: return watchdog_;
+      case reg::kAbortLimit: return abort_limit_;
+      case reg::kBusTimeout: return bus_timeout_;
+      case reg::kIrqEnable: return irq_enable_;
+      case reg::kErrStatus: return err_status_;
+      case reg::kErrCause: return err_cause_;
+      case reg::kErrFrame: return err_frame_;
+      case reg::kErrLine: return err_line_;
+      default: break;
+    }
+    if (addr >= reg::kCounterBase && addr < reg::kCounterBase + 4 * reg::kCounters) {
+      return counter_[(addr - reg::kCounterBase) / 4];
+    }
   }
+
   if (addr >= reg::kShadowBase && addr < reg::kShadowBase + 4 * kCfgWords) {
-    return shadow_.word[(addr - reg::kShadowBase) / 4];
+    return camera.shadow.word[(addr - reg::kShadowBase) / 4];
   }
-
   int table = 0, entry = 0;
   if (find_entry(addr, &table, &entry)) {
-    int shadow_bank = active_bank_[table] ^ 1;
-    return table_of(bank_[shadow_bank], table)[entry];
+    int shadow_bank = camera.active_bank[table] ^ 1;
+    return table_of(camera.bank[shadow_bank], table)[entry];
   }
   if (addr >= reg::kHistBase && addr < reg::kHistBase + 4 * kHistBins) {
-    return result_stats_.hist[(addr - reg::kHistBase) / 4];
+    return camera.result_stats.hist[(addr - reg::kHistBase) / 4];
   }
   if (addr >= reg::kZonesBase && addr < reg::kZonesBase + 4 * kZones * kZoneWords) {
-    return result_stats_.zones[(addr - reg::kZonesBase) / 4];
+    return camera.result_stats.zones[(addr - reg::kZonesBase) / 4];
   }
   return 0;
 }
@@ -274,16 +280,16 @@ void Model::set_enable(bool enable) {
   }
   if (enable_ || aborting_ || !init_done_) return;
   enable_ = true;
-  no_history_next_ = true;
-  ltm_built_ = false;
+  lose_history();
 }
 
 // FRAME SEQUENCE
-bool Model::frame_start(Stamp* stamp) {
+bool Model::frame_start(int camera_index, Stamp* stamp) {
   if (aborting_) {
     if (!ctrl_enable_bit_) return false;
     count(kCntFrameStart);
     Flight flight;
+    flight.stamp.camera = static_cast<uint8_t>(camera_index);
     flight.dropped = true;
     dropped_.push_back(flight);
     return false;
@@ -291,31 +297,32 @@ bool Model::frame_start(Stamp* stamp) {
   if (!enable_) return false;
   count(kCntFrameStart);
 
-  int previous = context_index_;
+  Camera& camera = camera_[camera_index];
   context_index_ ^= 1;
   Flight flight;
   bool history_lost = false;
-  if (commit_pending_) {
-    context_[context_index_] = shadow_;
-    for (int word : kHistoryWords) {
-      history_lost |= shadow_.word[word] != context_[previous].word[word];
-    }
-    history_lost |= (shadow_.word[kCwTnrCtrl] ^ context_[previous].word[kCwTnrCtrl]) & 1;
+  if (camera.commit_pending) {
+    for (int word : kHistoryWords) history_lost |= camera.shadow.word[word] != camera.active.word[word];
+    history_lost |= (camera.shadow.word[kCwTnrCtrl] ^ camera.active.word[kCwTnrCtrl]) & 1;
+    camera.active = camera.shadow;
     for (int t = 0; t < kTables; ++t) {
-      if (table_written_[t]) active_bank_[t] ^= 1;
-      table_written_[t] = false;
+      if (camera.table_written[t]) camera.active_bank[t] ^= 1;
+      camera.table_written[t] = false;
     }
-    commit_pending_ = false;
+    camera.commit_pending = false;
     flight.took_commit = true;
-  } else {
-    context_[context_index_] = context_[previous];
   }
+  context_[context_index_] = camera.active;
 
+  flight.stamp.camera = static_cast<uint8_t>(camera_index);
   flight.stamp.tag = frames_accepted_ & 15;
   flight.stamp.ctx = context_index_;
-  for (int t = 0; t < kTables; ++t) flight.stamp.bank[t] = active_bank_[t];
-  flight.stamp.no_history = no_history_next_ || history_lost;
-  no_history_next_ = false;
+  for (int t = 0; t < kTables; ++t) flight.stamp.bank[t] = camera.active_bank[t];
+  flight.stamp.ref_write = camera.ref_select;
+  flight.stamp.ref_read = camera.ref_select ^ 1;
+  camera.ref_select ^= 1;
+  flight.stamp.no_history = camera.no_history_next || history_lost;
+  camera.no_history_next = false;
   flight.number = frames_accepted_;
   ++frames_accepted_;
 
@@ -337,46 +344,51 @@ void Model::frame_passed_last_unit() {
 void Model::frame_done() {
   if (in_flight_.empty()) return;
   Flight& flight = in_flight_.front();
-  results_valid_ = true;
-  results_known_ = flight.processed;
-  result_frame_ = flight.number;
+  Camera& camera = camera_[flight.stamp.camera];
+  camera.results_valid = true;
+  camera.results_known = flight.processed;
+  camera.result_frame = flight.number;
   if (flight.processed) {
-    result_crc_y_ = flight.crc_y;
-    result_crc_uv_ = flight.crc_uv;
-    result_stats_ = flight.stats;
+    camera.result_crc_y = flight.crc_y;
+    camera.result_crc_uv = flight.crc_uv;
+    camera.result_stats = flight.stats;
   }
   in_flight_.pop_front();
   count(kCntFrameDone);
 }
 
 bool Model::uses_reference(const Stamp& stamp) const {
-  const ReferenceFrame& previous = reference_[stamp.ctx ^ 1];
+  const ReferenceFrame& previous = camera_[stamp.camera].reference[stamp.ref_read & 1];
   return (context_[stamp.ctx].word[kCwTnrCtrl] & 1) && !stamp.no_history && previous.written &&
          !previous.write_error;
 }
 
 FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
                            const Injection& injection) {
-  const ReferenceFrame* read = uses_reference(stamp) ? &reference_[stamp.ctx ^ 1] : nullptr;
+  Camera& camera = camera_[stamp.camera];
+  const ReferenceFrame* read = uses_reference(stamp) ? &camera.reference[stamp.ref_read & 1] : nullptr;
 
-  // Local tone mapping takes the previous frame's gains only where that frame
-  // built them under the same frame size and grid
+  // Local tone mapping takes the gains of the camera's previous frame only
+  // where that frame built them under the same frame size and grid
   const Config& config = context_[stamp.ctx];
-  bool ltm_active = (config.word[kCwToneCtrl] & 2) && ltm_built_ &&
-                    config.word[kCwFrameSize] == ltm_frame_size_ &&
-                    config.word[kCwToneGrid] == ltm_tone_grid_;
+  bool ltm_active = (config.word[kCwToneCtrl] & 2) && camera.ltm_built &&
+                    config.word[kCwFrameSize] == camera.ltm_frame_size &&
+                    config.word[kCwToneGrid] == camera.ltm_tone_grid;
   FrameResult result = compute(config, tables_for(stamp), stamp, frame, injection, read,
-                               ltm_active ? &ltm_next_ : nullptr, rules_);
+                               ltm_active ? &camera.ltm_next : nullptr, rules_);
   Cfg cfg = decode_config(config);
   for (int zy = 0; zy < cfg.zones_y; ++zy) {
-    for (int zx = 0; zx < cfg.zones_x; ++zx) ltm_next_[16 * zy + zx] = result.zone_gain[16 * zy + zx];
+    for (int zx = 0; zx < cfg.zones_x; ++zx) camera.ltm_next[16 * zy + zx] = result.zone_gain[16 * zy + zx];
   }
-  ltm_built_ = true;
-  ltm_frame_size_ = config.word[kCwFrameSize];
-  ltm_tone_grid_ = config.word[kCwToneGrid];
+  camera.ltm_built = true;
+  camera.ltm_frame_size = config.word[kCwFrameSize];
+  camera.ltm_tone_grid = config.word[kCwToneGrid];
 
   for (Flight& flight : in_flight_) {
-    if (flight.processed || flight.stamp.tag != stamp.tag || flight.stamp.ctx != stamp.ctx) continue;
+    if (flight.processed || flight.stamp.tag != stamp.tag || flight.stamp.ctx != stamp.ctx ||
+        flight.stamp.camera != stamp.camera) {
+      continue;
+    }
     flight.processed = true;
     flight.stats = result.stats;
     flight.crc_y = result.crc_y;
@@ -385,7 +397,7 @@ FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
   }
 
   if (result.writes_reference) {
-    ReferenceFrame& written = reference_[stamp.ctx];
+    ReferenceFrame& written = camera.reference[stamp.ref_write & 1];
     written.width = result.width;
     written.height = result.height;
     written.words = result.reference;
@@ -416,14 +428,14 @@ FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
 }
 
 void Model::ref_write_error(const Stamp& stamp, uint32_t bursts) {
-  reference_[stamp.ctx].write_error = true;
+  camera_[stamp.camera].reference[stamp.ref_write & 1].write_error = true;
   count(kCntRefWriteError, bursts);
   err_status_ |= 1u << kCauseRefWrite;
 }
 
-FrameResult Model::run_frame(const RawFrame& frame, const Injection& injection) {
+FrameResult Model::run_frame(int camera, const RawFrame& frame, const Injection& injection) {
   Stamp stamp;
-  if (!frame_start(&stamp)) return FrameResult{};
+  if (!frame_start(camera, &stamp)) return FrameResult{};
   FrameResult result = process(stamp, frame, injection);
   frame_passed_last_unit();
   frame_done();
@@ -431,12 +443,13 @@ FrameResult Model::run_frame(const RawFrame& frame, const Injection& injection) 
 }
 
 Tables Model::tables_for(const Stamp& stamp) const {
+  const Camera& camera = camera_[stamp.camera];
   Tables tables;
-  tables.lsc = bank_[stamp.bank[kTableLsc]].lsc;
-  tables.ghost = bank_[stamp.bank[kTableGhost]].ghost;
-  tables.sdn = bank_[stamp.bank[kTableSdn]].sdn;
-  tables.tone = bank_[stamp.bank[kTableTone]].tone;
-  tables.noise = bank_[stamp.bank[kTableNoise]].noise;
+  tables.lsc = camera.bank[stamp.bank[kTableLsc]].lsc;
+  tables.ghost = camera.bank[stamp.bank[kTableGhost]].ghost;
+  tables.sdn = camera.bank[stamp.bank[kTableSdn]].sdn;
+  tables.tone = camera.bank[stamp.bank[kTableTone]].tone;
+  tables.noise = camera.bank[stamp.bank[kTableNoise]].noise;
   return tables;
 }
 
@@ -450,14 +463,15 @@ DoubleResult Model::run_double(const Stamp& stamp, const RawFrame& frame) const 
 
 DoubleResult Model::run_double(const FrameResult& fixed, const RawFrame& frame) {
   const Stamp& stamp = fixed.stamp;
-  const ReferenceFrame* read = fixed.uses_reference ? &reference_[stamp.ctx ^ 1] : nullptr;
+  Camera& camera = camera_[stamp.camera];
+  const ReferenceFrame* read = fixed.uses_reference ? &camera.reference[stamp.ref_read & 1] : nullptr;
   DoubleResult result = compute_double(context_[stamp.ctx], tables_for(stamp), frame, &fixed, read,
-                                       fixed.ltm_active ? &ltm_next_double_ : nullptr);
-  if (fixed.writes_reference) reference_[stamp.ctx].value = result.tnr;
+                                       fixed.ltm_active ? &camera.ltm_next_double : nullptr);
+  if (fixed.writes_reference) camera.reference[stamp.ref_write & 1].value = result.tnr;
   Cfg cfg = decode_config(context_[stamp.ctx]);
   for (int zy = 0; zy < cfg.zones_y; ++zy) {
     for (int zx = 0; zx < cfg.zones_x; ++zx) {
-      ltm_next_double_[16 * zy + zx] = result.zone_gain[16 * zy + zx];
+      camera.ltm_next_double[16 * zy + zx] = result.zone_gain[16 * zy + zx];
     }
   }
   return result;
@@ -466,27 +480,28 @@ DoubleResult Model::run_double(const FrameResult& fixed, const RawFrame& frame) 
 // FAULTS AND ABORT
 void Model::count(Counter index, uint32_t amount) { counter_[index] += amount; }
 
-void Model::log_fault(Cause cause, int exposure, int line) {
+void Model::log_fault(Cause cause, int exposure, int line, int camera) {
   err_status_ |= 1u << cause;
-  if (!((kFatalMask >> cause) & 1)) return;
+  if (!((kFatalCauses >> cause) & 1)) return;
   if (err_cause_ >> 31) return;
-  err_cause_ = (1u << 31) | (uint32_t(exposure & 3) << 8) | (cause & 15);
+  if (camera < 0) camera = oldest_camera();
+  err_cause_ = (1u << 31) | (uint32_t(camera & 1) << 16) | (uint32_t(exposure & 3) << 8) | (cause & 15);
   err_frame_ = frames_accepted_;
   err_line_ = line & 0xFFF;
 }
 
-void Model::fault(Cause cause, int exposure, int line) {
-  log_fault(cause, exposure, line);
-  if (((kFatalMask >> cause) & 1) && !aborting_) start_abort();
+void Model::fault(Cause cause, int exposure, int line, int camera) {
+  log_fault(cause, exposure, line, camera);
+  if (((kFatalCauses >> cause) & 1) && !aborting_) start_abort();
 }
 
-void Model::frame_start_fault(Cause cause, int exposure, int line) {
+void Model::frame_start_fault(Cause cause, int exposure, int line, int camera) {
   if (aborting_ ? !ctrl_enable_bit_ : !enable_) return;
   count(kCntFrameStart);
   Flight flight;
   flight.dropped = true;
   dropped_.push_back(flight);
-  fault(cause, exposure, line);
+  fault(cause, exposure, line, camera);
 }
 
 void Model::start_abort() { aborting_ = true; }
@@ -497,8 +512,7 @@ void Model::abort_complete() {
   in_flight_.clear();
   dropped_.clear();
   aborting_ = false;
-  no_history_next_ = true;
-  ltm_built_ = false;
+  lose_history();
   enable_ = ctrl_enable_bit_ && init_done_;
 }
 

@@ -187,8 +187,8 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
 
   result.uses_reference = cfg.tnr_enable && reference != nullptr;
   result.writes_reference = cfg.tnr_enable;
-  result.ref_write_base = cfg.ref_base[result.stamp.ctx & 1];
-  result.ref_read_base = cfg.ref_base[(result.stamp.ctx & 1) ^ 1];
+  result.ref_write_base = cfg.ref_base[result.stamp.ref_write & 1];
+  result.ref_read_base = cfg.ref_base[result.stamp.ref_read & 1];
   result.ref_stride = cfg.ref_stride;
   ReferenceRead read(result.uses_reference ? reference : nullptr, injection, width, height,
                      rules, result);

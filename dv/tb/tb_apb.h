@@ -5,7 +5,7 @@
 namespace tb {
 
 struct ApbPins {
-  uint16_t paddr = 0;
+  uint32_t paddr = 0;  // 17 bits, bit 16 the camera window
   bool psel = false;
   bool penable = false;
   bool pwrite = false;
@@ -30,8 +30,8 @@ class ApbMaster {
     done_ = false;
   }
 
-  void start(uint16_t address, bool write, uint32_t data) {
-    pins_.paddr = address;
+  void start(uint32_t address, bool write, uint32_t data) {
+    pins_.paddr = address & 0x1FFFFu;
     pins_.pwrite = write;
     pins_.pwdata = write ? data : 0;
     pins_.pstrb = write ? 0xf : 0;

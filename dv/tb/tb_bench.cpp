@@ -164,18 +164,42 @@ void Bench::expect_state() {
   }
 }
 
-void Bench::load_config(const da::Config& config) {
-  for (int word = 0; word < da::kCfgWords; word++) write(reg::shadow(word), config.word[word]);
-}
-
-void Bench::load_table(int table, const std::vector<uint16_t>& values) {
-  for (size_t entry = 0; entry < values.size(); entry++) {
-    write(reg::table(table, static_cast<int>(entry)), values[entry]);
+void Bench::expect_camera_state(int camera) {
+  std::string window = " of camera " + std::to_string(camera);
+  expect_register(reg::camera(camera, reg::kCtrl), "CTRL" + window);
+  expect_register(reg::camera(camera, reg::kStatus), "STATUS" + window);
+  expect_register(reg::camera(camera, reg::kResultFrame), "RESULT_FRAME" + window);
+  if (model_.results_known(camera)) {
+    expect_register(reg::camera(camera, reg::kCrcY), "CRC_Y" + window);
+    expect_register(reg::camera(camera, reg::kCrcUv), "CRC_UV" + window);
   }
 }
 
-void Bench::commit() {
-  write(reg::kCtrl, (model_.apb_read(reg::kCtrl) & reg::kCtrlEnable) | reg::kCtrlCommit);
+void Bench::load_config(const da::Config& config, int camera) {
+  for (int word = 0; word < da::kCfgWords; word++) write(reg::camera(camera, reg::shadow(word)), config.word[word]);
+}
+
+void Bench::load_table(int table, const std::vector<uint16_t>& values, int camera) {
+  for (size_t entry = 0; entry < values.size(); entry++) {
+    write(reg::camera(camera, reg::table(table, static_cast<int>(entry))), values[entry]);
+  }
+}
+
+// The enable bit exists in camera 0's window only, so it is written back
+// there and nowhere else.
+void Bench::commit(int camera) {
+  uint32_t address = reg::camera(camera, reg::kCtrl);
+  write(address, (model_.apb_read(address) & reg::kCtrlEnable) | reg::kCtrlCommit);
+}
+
+void Bench::program_camera(int camera, const da::Config& config, const da::Tables& tables) {
+  load_config(config, camera);
+  const std::vector<uint16_t>* values[da::kTables] = {&tables.lsc, &tables.ghost, &tables.sdn, &tables.tone,
+                                                      &tables.noise};
+  for (int table = 0; table < da::kTables; table++) {
+    if (!values[table]->empty()) load_table(table, *values[table], camera);
+  }
+  commit(camera);
 }
 
 void Bench::enable(bool on) {
@@ -259,20 +283,20 @@ void Bench::wait_bus_quiet(uint64_t limit) {
 }
 
 // FRAMES
-da::FrameResult Bench::run_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
+da::FrameResult Bench::run_frame(int camera, const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
                                  bool compare, const da::Injection& injection) {
   uint32_t done_before = model_.counter(da::kCntFrameDone);
   size_t capture = env_.merge_frames().size();
   size_t fe_capture = env_.fe_frames().size();
   da::Stamp stamp;
-  if (!model_.frame_start(&stamp)) env_.fail("test error: the model does not accept the frame start");
+  if (!model_.frame_start(camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
   da::FrameResult expected = model_.process(stamp, frame, injection);
   model_.frame_passed_last_unit();
   model_.frame_done();
   if (expected.uses_reference) arm_reference_faults(stamp, injection);
   env_.out_memory.clear();
   int frame_id = env_.stream.last_frame_id() + 1;
-  env_.stream.push_frame(frame, d1, d2, gaps, {}, frame_id);
+  env_.stream.push_frame(frame, d1, d2, gaps, {}, frame_id, camera);
   uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(frame.width) * (frame.height + d2) * 2;
   wait_counter(reg::kCounterFrameDone, done_before + 1, budget);
 
@@ -290,38 +314,44 @@ da::FrameResult Bench::run_frame(const da::RawFrame& frame, int d1, int d2, cons
   if (expected.writes_reference) compare_reference(expected);
   FrameCompare result = compare_memory(expected);
   report("frame" + std::to_string(frame_id) + "_bytes_compared", static_cast<double>(result.expected_bytes));
-  compare_results();
+  compare_results(camera);
+  if (env_.camera_windows()) expect_camera_state(camera ^ 1);
   return expected;
 }
 
 // RESULTS
-void Bench::compare_results() {
-  uint32_t status = env_.read(reg::kStatus);
-  if ((status & reg::kStatusResultsValid) != (model_.results_valid() ? reg::kStatusResultsValid : 0u)) {
-    env_.fail(std::string("STATUS.results_valid is ") + ((status & reg::kStatusResultsValid) ? "set" : "clear") +
-              " after frame done " + std::to_string(model_.counter(da::kCntFrameDone)));
+void Bench::compare_results(int camera) {
+  std::string window = camera ? " of camera " + std::to_string(camera) : "";
+  uint32_t status = env_.read(reg::camera(camera, reg::kStatus));
+  bool valid = model_.results_valid(camera);
+  if ((status & reg::kStatusResultsValid) != (valid ? reg::kStatusResultsValid : 0u)) {
+    env_.fail(std::string("STATUS.results_valid") + window + " is " +
+              ((status & reg::kStatusResultsValid) ? "set" : "clear") + " after frame done " +
+              std::to_string(model_.counter(da::kCntFrameDone)));
   }
-  expect_register(reg::kResultFrame, "RESULT_FRAME");
-  if (model_.results_known()) {
-    uint32_t crc_y = env_.read(reg::kCrcY);
-    uint32_t crc_uv = env_.read(reg::kCrcUv);
-    if (crc_y != model_.result_crc_y() || crc_uv != model_.result_crc_uv()) {
-      env_.fail("frame " + std::to_string(model_.result_frame()) + ": CRC_Y " + hex32(crc_y) + " CRC_UV " +
-                hex32(crc_uv) + ", model " + hex32(model_.result_crc_y()) + " and " +
-                hex32(model_.result_crc_uv()));
+  expect_register(reg::camera(camera, reg::kResultFrame), "RESULT_FRAME" + window);
+  if (model_.results_known(camera)) {
+    uint32_t crc_y = env_.read(reg::camera(camera, reg::kCrcY));
+    uint32_t crc_uv = env_.read(reg::camera(camera, reg::kCrcUv));
+    if (crc_y != model_.result_crc_y(camera) || crc_uv != model_.result_crc_uv(camera)) {
+      env_.fail("frame " + std::to_string(model_.result_frame(camera)) + window + ": CRC_Y " + hex32(crc_y) +
+                " CRC_UV " + hex32(crc_uv) + ", model " + hex32(model_.result_crc_y(camera)) + " and " +
+                hex32(model_.result_crc_uv(camera)));
     }
   }
-  if (statistics_check_ && model_.results_known()) {
-    compare_statistics(model_.result_stats(), "frame " + std::to_string(model_.result_frame()));
+  if (statistics_check_ && model_.results_known(camera)) {
+    compare_statistics(model_.result_stats(camera), "frame " + std::to_string(model_.result_frame(camera)) + window,
+                       true, camera);
   }
 }
 
-long Bench::compare_statistics(const da::FrameStats& expected, const std::string& what, bool must_match) {
+long Bench::compare_statistics(const da::FrameStats& expected, const std::string& what, bool must_match,
+                               int camera) {
   static const char* const kZoneNames[8] = {"RSUM", "GSUM", "BSUM", "AWB_COUNT", "YSUM", "PIXELS", "GAIN", "word 7"};
   long wrong = 0;
   std::string first;
   for (int bin = 0; bin < da::kHistBins; bin++) {
-    uint32_t got = env_.read(reg::kHistBase + 4u * static_cast<uint32_t>(bin));
+    uint32_t got = env_.read(reg::camera(camera, reg::kHistBase + 4u * static_cast<uint32_t>(bin)));
     if (got == expected.hist[bin]) continue;
     if (!wrong++) {
       first = "HIST bin " + std::to_string(bin) + " reads " + std::to_string(got) + ", model " +
@@ -329,7 +359,7 @@ long Bench::compare_statistics(const da::FrameStats& expected, const std::string
     }
   }
   for (int index = 0; index < da::kZones * da::kZoneWords; index++) {
-    uint32_t got = env_.read(reg::kZonesBase + 4u * static_cast<uint32_t>(index));
+    uint32_t got = env_.read(reg::camera(camera, reg::kZonesBase + 4u * static_cast<uint32_t>(index)));
     uint32_t want = expected.zones[index];
     if (got == want) continue;
     if (!wrong++) {
@@ -351,7 +381,7 @@ long Bench::compare_statistics(const da::FrameStats& expected, const std::string
 
 uint64_t Bench::reference_address(const da::Stamp& stamp, bool write, int row, int col) {
   const da::Config& context = model_.context(stamp.ctx);
-  int buffer = write ? stamp.ctx : stamp.ctx ^ 1;
+  int buffer = write ? stamp.ref_write : stamp.ref_read;
   uint64_t base = (static_cast<uint64_t>(context.word[reg::kRefBase0Hi + 2 * buffer] & 0xff) << 32) |
                   context.word[reg::kRefBase0Lo + 2 * buffer];
   uint32_t stride = context.word[reg::kRefStride] & 0xffff;

@@ -67,9 +67,15 @@ class Bench {
   void expect_register(uint32_t address, const std::string& name);
   void expect_state();
   void expect_state_after_abort();
-  void load_config(const da::Config& config);
-  void load_table(int table, const std::vector<uint16_t>& values);
-  void commit();
+  // CTRL, STATUS, RESULT_FRAME and the CRCs in the camera's window
+  void expect_camera_state(int camera);
+  // A camera argument names the window, camera 0 where it is left out.
+  void load_config(const da::Config& config, int camera = 0);
+  void load_table(int table, const std::vector<uint16_t>& values, int camera = 0);
+  void commit(int camera = 0);
+  // Shadow set, every non-empty table of tables, then the commit, all in the
+  // camera's window
+  void program_camera(int camera, const da::Config& config, const da::Tables& tables = {});
   void enable(bool on);
   void clear_errors();
   uint32_t counter(int index);
@@ -92,6 +98,12 @@ class Bench {
   // event and compares DRAM and the merged samples with the model. The
   // reference faults of the injection are armed in the m_ref slave first.
   da::FrameResult run_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
+                            bool compare = true, const da::Injection& injection = {}) {
+    return run_frame(0, frame, d1, d2, gaps, compare, injection);
+  }
+  // The same for a frame of the camera. The results of that camera are
+  // compared afterwards, and the other camera's window against the model.
+  da::FrameResult run_frame(int camera, const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
                             bool compare = true, const da::Injection& injection = {});
   FrameCompare compare_memory(const da::FrameResult& expected, bool must_match = true);
   // Reference frame in DRAM against the model, and the words of the pixels
@@ -99,7 +111,7 @@ class Bench {
   // with history min(1, HMAX)
   FrameCompare compare_reference(const da::FrameResult& expected, bool must_match = true);
   // DRAM flips and error beats of an injection on the buffer that the frame
-  // of the stamp reads
+  // of the stamp reads (stamp.ref_read of its camera)
   void arm_reference_faults(const da::Stamp& stamp, const da::Injection& injection);
   // History of the reference word that the design wrote for pixel (x, y)
   // of the frame, -1 where the word was never written and -2 where its
@@ -119,11 +131,12 @@ class Bench {
   // RESULT_FRAME, CRC_Y, CRC_UV and STATUS.results_valid against the model,
   // after every compared frame. The statistics windows (2,304 reads) only
   // where a test turns them on.
-  void compare_results();
+  void compare_results(int camera = 0);
   void set_statistics_check(bool on) { statistics_check_ = on; }
-  // Both windows against expected; returns the number of words that differ
+  // Both windows of the camera against expected; returns the number of words
+  // that differ
   long compare_statistics(const da::FrameStats& expected, const std::string& what,
-                          bool must_match = true);
+                          bool must_match = true, int camera = 0);
 
  private:
   TestArgs args_;

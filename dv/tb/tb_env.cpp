@@ -16,6 +16,12 @@ namespace {
 
 Env* active_env = nullptr;
 
+std::string hex_address(uint32_t address) {
+  char text[16];
+  std::snprintf(text, sizeof text, "%05x", address);
+  return text;
+}
+
 }  // namespace
 
 Env::Env(const EnvOptions& options)
@@ -167,6 +173,8 @@ bool Env::ref_port_quiet() const {
   return !top_->m_ref_awvalid && !top_->m_ref_wvalid && !top_->m_ref_arvalid;
 }
 
+bool Env::camera_windows() const { return sizeof(top_->apb_paddr) > 2; }
+
 bool Env::awvalid_waiting() const { return top_->m_out_awvalid && !top_->m_out_awready; }
 
 // CLOCK
@@ -259,10 +267,10 @@ void Env::arm_irq_monitor() {
 
 // REGISTER PORT
 ApbResult Env::apb(uint32_t address, bool write, uint32_t data) {
-  apb_master.start(static_cast<uint16_t>(address), write, data);
+  apb_master.start(address, write, data);
   drive();
   wait_until([this] { return apb_master.done(); }, 20000,
-             std::string("APB ") + (write ? "write" : "read") + " of " + std::to_string(address));
+             std::string("APB ") + (write ? "write" : "read") + " of 0x" + hex_address(address));
   return apb_master.result();
 }
 
@@ -278,9 +286,7 @@ ApbResult Env::apb_after_reset(uint32_t address, bool write, uint32_t data, int 
 uint32_t Env::read(uint32_t address) {
   ApbResult result = apb(address, false, 0);
   if (result.error) {
-    char text[64];
-    std::snprintf(text, sizeof text, "PSLVERR on a read of 0x%04x", address);
-    fail(text);
+    fail("PSLVERR on a read of 0x" + hex_address(address));
   }
   return result.data;
 }

@@ -101,6 +101,8 @@ class Env {
   }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   bool ref_port_quiet() const;
+  // False for a top level built before the camera window bit of apb_paddr
+  bool camera_windows() const;
   bool awvalid_waiting() const;
 
   // BUS MODELS

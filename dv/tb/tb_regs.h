@@ -96,8 +96,23 @@ inline uint32_t table(int table_index, int entry) {
 
 inline uint32_t cause_bit(int cause) { return 1u << cause; }
 
+constexpr int kCauseCameraIndex = DA_ISP_CAUSE_CAMERA_INDEX;
 constexpr int kCauseRefRead = DA_ISP_CAUSE_REF_READ;
 constexpr int kCauseRefWrite = DA_ISP_CAUSE_REF_WRITE;
+constexpr uint32_t kCauseFatalMask = DA_ISP_CAUSE_FATAL_MASK;
+constexpr uint32_t kCauseAllMask = DA_ISP_CAUSE_ALL_MASK;
+constexpr uint32_t kErrCauseCamera = DA_ISP_ERR_CAUSE_CAMERA_MASK;
+
+// CAMERA WINDOWS
+// Camera c's copy of a per-camera register, shadow word, table entry or
+// statistics word sits at camera(c, address of camera 0). Global registers
+// exist in camera 0's window only.
+constexpr int kCameras = DA_ISP_CAMERAS;
+constexpr uint32_t kCameraWindow = DA_ISP_CAMERA_WINDOW;
+
+inline uint32_t camera(int index, uint32_t address) {
+  return DA_ISP_CAMERA(static_cast<uint32_t>(index)) + address;
+}
 
 // Shadow words of the temporal path
 constexpr int kTnrCtrl = (DA_ISP_TNR_CTRL - DA_ISP_CFG_BASE) / 4;

@@ -16,6 +16,7 @@ const char* fault_name(StreamFault kind) {
     case StreamFault::kMisplacedStart: return "misplaced_start";
     case StreamFault::kBeatGap: return "beat_gap";
     case StreamFault::kStaggerBeyond: return "stagger_beyond";
+    case StreamFault::kCameraIndex: return "camera_index";
   }
   return "?";
 }
@@ -42,10 +43,12 @@ void StreamSource::reset() {
 
 ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2,
                                        const GapSettings& gaps, const FaultPlan& fault,
-                                       int frame_id) {
+                                       int frame_id, int camera) {
   int id = frame_id >= 0 ? frame_id : next_frame_id_;
   next_frame_id_ = std::max(next_frame_id_, id + 1);
   traffic_[id] = FrameTraffic{};
+  traffic_[id].camera = camera;
+  uint8_t camera_bit = camera ? kUserCamera : 0;
   int width = frame.width;
   int beats_per_line = width / 2;
 
@@ -86,6 +89,7 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
   }
 
   ExpectedFault expected;
+  expected.camera = camera;
   int fault_entry = -1;
   if (sequence_fault) {
     // The aligner sees exposure indices only, so the fault is the first line
@@ -93,7 +97,7 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
     for (size_t index = 0; index < programmed.size(); index++) {
       if (index >= sent.size() || sent[index].exposure != programmed[index].exposure) {
         fault_entry = static_cast<int>(index);
-        expected = {true, da::kCauseLineOrder, programmed[index].exposure, programmed[index].line};
+        expected = {true, da::kCauseLineOrder, programmed[index].exposure, programmed[index].line, camera};
         break;
       }
     }
@@ -107,6 +111,7 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
       case StreamFault::kExposureIndex: expected.cause = da::kCauseExposureIndex; break;
       case StreamFault::kMisplacedStart: expected.cause = da::kCauseFrameStart; break;
       case StreamFault::kBeatGap: expected.cause = da::kCauseBeatGap; break;
+      case StreamFault::kCameraIndex: expected.cause = da::kCauseCameraIndex; break;
       default: break;
     }
   }
@@ -114,6 +119,9 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
 
   // Beats
   int middle = fault.beat >= 0 ? std::min(fault.beat, beats_per_line - 1) : beats_per_line / 2;
+  // The first beat of exposure 0 line 0 names the frame's camera, so its
+  // camera-index fault moves to the next beat.
+  if (fault.kind == StreamFault::kCameraIndex && target == 0 && middle == 0) middle = 1;
   for (size_t index = 0; index < sent.size(); index++) {
     const LineEntry& entry = sent[index];
     bool is_target = static_cast<int>(index) == target;
@@ -130,7 +138,7 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
       // Bits [15:12] and [31:28] are ignored by the block, so they carry noise.
       uint32_t noise = static_cast<uint32_t>(random_.next());
       beat.data = left | (right << 16) | (noise & 0xf000f000u);
-      beat.user = static_cast<uint8_t>(entry.exposure << 1);
+      beat.user = static_cast<uint8_t>((entry.exposure << kUserExposureShift) | camera_bit);
       beat.last = beat_index == count - 1;
       beat.frame = id;
       if (index == 0 && beat_index == 0) {
@@ -150,13 +158,20 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
           case StreamFault::kExposureIndex:
             if (beat_index == middle) {
               int wrong = fault.amount == 1 ? 3 : (entry.exposure + 1) % 3;
-              beat.user = static_cast<uint8_t>((beat.user & 1) | (wrong << 1));
+              beat.user = static_cast<uint8_t>((beat.user & (kUserStart | kUserCamera)) |
+                                               (wrong << kUserExposureShift));
               beat.flags |= kBeatFault;
             }
             break;
           case StreamFault::kMisplacedStart:
             if (beat_index == 0) {
               beat.user |= 1;
+              beat.flags |= kBeatFault;
+            }
+            break;
+          case StreamFault::kCameraIndex:
+            if (beat_index == middle) {
+              beat.user ^= kUserCamera;
               beat.flags |= kBeatFault;
             }
             break;

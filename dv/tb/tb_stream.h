@@ -28,7 +28,8 @@ enum class StreamFault {
   kExposureIndex,
   kMisplacedStart,
   kBeatGap,
-  kStaggerBeyond
+  kStaggerBeyond,
+  kCameraIndex
 };
 
 const char* fault_name(StreamFault kind);
@@ -39,7 +40,8 @@ struct FaultPlan {
   int line = 0;
   int amount = 1;     // beats cut or added, extra lag in lines
   int gap_limit = 0;  // programmed GAP_LIMIT for a beat-gap fault
-  int beat = -1;      // beat of an exposure-index or beat-gap fault, -1 for the middle of the line
+  int beat = -1;      // beat of an exposure-index, camera-index or beat-gap fault, -1 for the
+                      // middle of the line
 };
 
 // What the aligner should log for the planned fault.
@@ -48,7 +50,13 @@ struct ExpectedFault {
   da::Cause cause = da::kCauseLineLength;
   int exposure = 0;
   int line = 0;
+  int camera = 0;  // camera of the frame being received
 };
+
+// s_axis_tuser fields
+constexpr uint8_t kUserStart = 1;
+constexpr int kUserExposureShift = 1;
+constexpr uint8_t kUserCamera = 8;
 
 struct StreamBeat {
   uint32_t data = 0;
@@ -78,6 +86,7 @@ struct FrameTraffic {
   uint64_t beats = 0;
   bool started = false;
   bool finished = false;
+  int camera = 0;
 };
 
 // Line order of the specification: period t carries exposure 0 line t,
@@ -93,9 +102,11 @@ class StreamSource {
   void reset();
   void configure(uint64_t seed) { random_.reseed(seed); }
 
-  // Queues a frame and returns the fault the aligner should log.
+  // Queues a frame of a camera and returns the fault the aligner should log.
+  // Every beat of the frame carries the camera index, except the beat of a
+  // planned camera-index fault, which carries the other one.
   ExpectedFault push_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
-                           const FaultPlan& fault = {}, int frame_id = -1);
+                           const FaultPlan& fault = {}, int frame_id = -1, int camera = 0);
   // Queues single beats, for stray traffic.
   void push_beat(const StreamBeat& beat) { queue_.push_back(beat); }
   // Number for a frame queued beat by beat, so that its traffic is recorded.

@@ -516,7 +516,7 @@ static void test_chroma_and_stores() {
   check(result.fe_level[0][6 * 64 + 20] == 1000, "replacement from neighbours");
   model.frame_passed_last_unit();
   model.frame_done();
-  check(model.apb_read(reg::kErrStatus) == ((1u << 12) | (1u << 13)), "pixel causes logged");
+  check(model.apb_read(reg::kErrStatus) == ((1u << 13) | (1u << 14)), "pixel causes logged");
 }
 
 static void test_front_end_and_merge() {
@@ -852,9 +852,9 @@ static void test_random_configurations() {
 // REGISTERS
 static void test_registers() {
   Model model;
-  check(model.apb_read(reg::kId) == 0xDA150001, "ID");
+  check(model.apb_read(reg::kId) == 0xDA150002, "ID");
   check(model.apb_read(reg::kStatus) == 0x1, "STATUS reset");
-  check(model.apb_read(reg::kIrqEnable) == 0xFFF, "IRQ_ENABLE reset");
+  check(model.apb_read(reg::kIrqEnable) == 0x1FFF, "IRQ_ENABLE reset");
   check(model.apb_read(reg::kWatchdog) == 0x02000000 && model.apb_read(reg::kAbortLimit) == 0x10000 &&
             model.apb_read(reg::kBusTimeout) == 4096,
         "WATCHDOG, ABORT_LIMIT and BUS_TIMEOUT reset");
@@ -956,7 +956,7 @@ static void test_registers() {
   // ERR_STATUS clear rearms the log
   model.apb_write(reg::kErrStatus, 0x2);
   check(model.apb_read(reg::kErrCause) >> 31, "one fatal bit left, log kept");
-  model.apb_write(reg::kErrStatus, 0x10);
+  model.apb_write(reg::kErrStatus, 1u << kCauseBeatGap);
   check(!(model.apb_read(reg::kErrCause) >> 31) && !model.irq(), "log rearmed");
 
   // Commit taken by an aborted frame, busy clears with the abort
@@ -1116,7 +1116,7 @@ static void test_temporal() {
   check(noise.size() == 32 && noise[0] == 4094 && noise[6] == 3974 && noise[31] == 3,
         "NOISE defaults");
   fresh.apb_write(reg::kIrqEnable, 0xFFFFFFFF);
-  check(fresh.apb_read(reg::kIrqEnable) == 0x3FFFF, "IRQ_ENABLE width");
+  check(fresh.apb_read(reg::kIrqEnable) == 0x7FFFF, "IRQ_ENABLE width");
   fresh.apb_write(reg::kShadowBase + 4 * 38, 0xFFFFFFFF);
   check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0x701, "TNR_CTRL reserved bits, HMAX in [10:8]");
   fresh.apb_write(reg::kShadowBase + 4 * 40, 0xFFFFFFFF);
@@ -1185,7 +1185,7 @@ static void test_temporal() {
   for (int x = 48; x < 64; ++x) tile_clear &= with_fallback.tnr_weight[9 * width + x] == 0;
   check(tile_clear, "fallback tiles blend nothing");
   check(with_fallback.tnr_history[5 * width + 20] == 1, "history restarts at one in a fallback tile");
-  check(model.apb_read(reg::kErrStatus) & (1u << 16), "REF_READ set");
+  check(model.apb_read(reg::kErrStatus) & (1u << 17), "REF_READ set");
 
   // Cache words that the cache code cannot correct are unusable and count once, at their last read
   Injection cache;
@@ -1446,6 +1446,327 @@ static void test_local_tone() {
   check(!model.run_frame(frame).ltm_active, "after enable");
 }
 
+// TWO CAMERAS
+namespace {
+
+uint32_t window(int camera, uint32_t address) { return uint32_t(camera) * reg::kCameraWindow + address; }
+
+void write_camera(Model& model, int camera, int word, uint32_t value) {
+  model.apb_write(window(camera, reg::kShadowBase + 4 * word), value);
+}
+
+void commit_camera(Model& model, int camera) {
+  model.apb_write(window(camera, reg::kCtrl), (camera == 0 ? (model.apb_read(reg::kCtrl) & 1) : 0) | 2);
+}
+
+FrameResult camera_frame(Model& model, int camera, const RawFrame& frame, Stamp* stamp = nullptr) {
+  Stamp taken;
+  if (!model.frame_start(camera, &taken)) return FrameResult{};
+  FrameResult result = model.process(taken, frame);
+  model.frame_passed_last_unit();
+  model.frame_done();
+  if (stamp) *stamp = taken;
+  return result;
+}
+
+}  // namespace
+
+static void test_camera_registers() {
+  Model model;
+  check(model.apb_read(window(1, reg::kId)) == 0 && model.apb_read(window(1, reg::kIrqEnable)) == 0,
+        "ID and IRQ_ENABLE in camera 0's window only");
+  check(model.apb_read(window(1, reg::kStatus)) == 0, "camera 1 STATUS has no global field");
+  check(model.apb_read(window(1, reg::kWatchdog)) == 0 && model.apb_read(window(1, reg::kBusTimeout)) == 0,
+        "WATCHDOG and BUS_TIMEOUT in camera 0's window only");
+  check(model.apb_read(window(1, reg::kShadowBase)) == (3840 | (2160u << 16)), "camera 1 FRAME_SIZE reset");
+  check(model.apb_read(window(1, reg::kTableLscBase + 4 * 7)) == 0x400, "camera 1 LSC reset");
+  model.finish_init();
+  check(model.apb_read(reg::kStatus) == 0x5 && model.apb_read(window(1, reg::kStatus)) == 0,
+        "init done in camera 0's STATUS only");
+
+  // Global registers written through camera 1's window change nothing
+  model.apb_write(window(1, reg::kIrqEnable), 0);
+  model.apb_write(window(1, reg::kWatchdog), 5);
+  check(model.apb_read(reg::kIrqEnable) == 0x1FFF && model.apb_read(reg::kWatchdog) == 0x02000000,
+        "global writes in camera 1's window ignored");
+  model.apb_write(window(1, reg::kCtrl), 1);
+  check(!model.enabled() && model.apb_read(window(1, reg::kCtrl)) == 0 && model.apb_read(reg::kCtrl) == 0,
+        "enable exists in camera 0's window only");
+
+  // Shadow sets and tables are separate
+  write_camera(model, 1, kCwSdnCtrl, 1);
+  model.apb_write(window(1, reg::kTableToneBase), 77);
+  check(model.apb_read(window(1, reg::kShadowBase + 4 * kCwSdnCtrl)) == 1 &&
+            model.apb_read(reg::kShadowBase + 4 * kCwSdnCtrl) == 0,
+        "shadow write reaches its own camera");
+  check(model.apb_read(window(1, reg::kTableToneBase)) == 77 && model.apb_read(reg::kTableToneBase) == 0,
+        "table write reaches its own camera");
+
+  // A commit of camera 1 is taken only by a start of camera 1
+  model.apb_write(reg::kCtrl, 1);
+  commit_camera(model, 1);
+  check(model.apb_read(window(1, reg::kCtrl)) == 2 && model.apb_read(reg::kCtrl) == 1, "camera 1 commit pending");
+  check(model.busy(1) && !model.busy(0), "busy per camera");
+  check(model.apb_read(window(1, reg::kStatus)) == 2 && !(model.apb_read(reg::kStatus) & 2), "STATUS.busy per camera");
+  check(!model.apb_write(window(1, reg::kShadowBase + 4 * kCwSdnCtrl), 0), "camera 1 shadow refused while busy");
+  check(!model.apb_write(window(1, reg::kTableToneBase + 4), 1), "camera 1 table refused while busy");
+  check(model.apb_write(reg::kShadowBase + 4 * kCwDpc, 0x80000010), "camera 0 shadow written while camera 1 is busy");
+  Stamp stamp;
+  check(model.frame_start(0, &stamp), "camera 0 start accepted");
+  check(stamp.camera == 0 && stamp.ctx == 0 && model.context(0).word[kCwSdnCtrl] == 0 &&
+            model.context(0).word[kCwDpc] == 0,
+        "camera 0 start runs on camera 0's active set");
+  check(model.commit_pending(1) && model.busy(1), "camera 0 start leaves camera 1's request");
+  model.frame_passed_last_unit();
+  model.frame_done();
+  check(model.frame_start(1, &stamp), "camera 1 start accepted");
+  check(stamp.camera == 1 && stamp.ctx == 1 && model.context(1).word[kCwSdnCtrl] == 1, "camera 1 takes its commit");
+  check(stamp.bank[kTableTone] == 1 && stamp.bank[kTableLsc] == 0, "camera 1's written table switches");
+  check(model.tables_for(stamp).tone[0] == 77, "camera 1's frame reads camera 1's bank");
+  check(model.apb_read(window(1, reg::kCtrl)) == 0 && model.busy(1), "request taken, camera 1 still busy");
+  model.frame_passed_last_unit();
+  check(!model.busy(1), "camera 1 busy clears at the last unit");
+  model.frame_done();
+  check(model.frame_start(0, &stamp) && stamp.bank[kTableTone] == 0 && model.tables_for(stamp).tone[0] == 0,
+        "camera 0 keeps bank 0 of its own tone table");
+  check(model.context(0).word[kCwSdnCtrl] == 0, "a start without commit takes its camera's active set");
+  model.frame_passed_last_unit();
+  model.frame_done();
+
+  // Commits written to both windows back to back
+  write_camera(model, 0, kCwSdnCtrl, 1);
+  write_camera(model, 1, kCwSdnCtrl, 0);
+  commit_camera(model, 0);
+  commit_camera(model, 1);
+  check(model.busy(0) && model.busy(1), "both busy");
+  model.frame_start(1, &stamp);
+  check(model.context(stamp.ctx).word[kCwSdnCtrl] == 0 && model.commit_pending(0) && !model.commit_pending(1),
+        "camera 1 takes only its own request");
+  model.frame_start(0, &stamp);
+  check(model.context(stamp.ctx).word[kCwSdnCtrl] == 1 && !model.commit_pending(0), "camera 0 takes its own");
+  check(((model.apb_read(reg::kStatus) >> 4) & 3) == 2, "two frames of two cameras in flight");
+  model.frame_passed_last_unit();
+  check(!model.busy(1) && model.busy(0), "busy clears per camera, in frame order");
+  model.frame_passed_last_unit();
+  model.frame_done();
+  model.frame_done();
+
+  // Results and statistics per camera
+  check(model.results_valid(0) && model.results_valid(1), "both cameras have results");
+  check(model.apb_read(reg::kResultFrame) == 4 && model.apb_read(window(1, reg::kResultFrame)) == 3,
+        "RESULT_FRAME per camera, numbered over both");
+  check((model.apb_read(window(1, reg::kStatus)) & reg::kStatusResultsValid) != 0, "results_valid of camera 1");
+  Model fresh;
+  fresh.finish_init();
+  fresh.apb_write(reg::kCtrl, 1);
+  write_frame_size(fresh, 64, 16);
+  commit_camera(fresh, 0);
+  fresh.apb_write(window(1, reg::kShadowBase), 64 | (16u << 16));
+  commit_camera(fresh, 1);
+  RawFrame dark = flat_frame(64, 16, 300);
+  RawFrame bright = flat_frame(64, 16, 2500);
+  FrameResult first = camera_frame(fresh, 0, dark);
+  check(fresh.results_valid(0) && !fresh.results_valid(1) &&
+            !(fresh.apb_read(window(1, reg::kStatus)) & reg::kStatusResultsValid),
+        "a frame of camera 0 leaves camera 1 without results");
+  check(fresh.apb_read(reg::kCrcY) == first.crc_y && fresh.apb_read(window(1, reg::kCrcY)) == 0,
+        "CRC_Y of camera 0 only");
+  check(fresh.apb_read(window(1, reg::kHistBase + 4 * 100)) == 0 && fresh.apb_read(window(1, reg::kZonesBase)) == 0,
+        "camera 1's statistics windows read zero before its first frame");
+  FrameResult second = camera_frame(fresh, 1, bright);
+  check(fresh.apb_read(reg::kCrcY) == first.crc_y && fresh.apb_read(window(1, reg::kCrcY)) == second.crc_y &&
+            fresh.apb_read(window(1, reg::kCrcUv)) == second.crc_uv,
+        "CRCs per camera");
+  bool stats_kept = true;
+  for (int bin = 0; bin < kHistBins; ++bin) {
+    stats_kept &= fresh.apb_read(reg::kHistBase + 4 * bin) == first.stats.hist[bin];
+    stats_kept &= fresh.apb_read(window(1, reg::kHistBase + 4 * bin)) == second.stats.hist[bin];
+  }
+  stats_kept &= fresh.apb_read(reg::kZonesBase + 4 * kZoneYsum) == first.stats.zone(0, kZoneYsum);
+  stats_kept &= fresh.apb_read(window(1, reg::kZonesBase + 4 * kZoneYsum)) == second.stats.zone(0, kZoneYsum);
+  check(stats_kept && first.stats.hist != second.stats.hist, "statistics windows per camera");
+
+  // Error log names the camera
+  Model log;
+  log.finish_init();
+  log.apb_write(reg::kCtrl, 1);
+  log.frame_start(1, &stamp);
+  log.fault(kCauseCameraIndex, 2, 5, 1);
+  check(log.apb_read(reg::kErrStatus) == (1u << 3) && log.irq(), "CAMERA_INDEX is cause 3, fatal, enabled");
+  check(log.apb_read(reg::kErrCause) == ((1u << 31) | (1u << 16) | (2u << 8) | 3), "ERR_CAUSE with camera 1");
+  check(log.aborting() && log.apb_read(window(1, reg::kErrCause)) == 0, "aborting, log in camera 0's window only");
+  log.abort_complete();
+  log.apb_write(reg::kErrStatus, 0xFFFFFFFF);
+  check(!(log.apb_read(reg::kErrCause) >> 31), "log rearmed");
+  log.frame_start(1, &stamp);
+  log.frame_start(0, &stamp);
+  log.fault(kCauseOutWrite);
+  check(log.apb_read(reg::kErrCause) == ((1u << 31) | (1u << 16) | kCauseOutWrite),
+        "other causes take the oldest frame's camera");
+  log.abort_complete();
+  log.apb_write(reg::kErrStatus, 0xFFFFFFFF);
+  log.fault(kCauseOutWrite);
+  check(log.apb_read(reg::kErrCause) == ((1u << 31) | kCauseOutWrite), "no frame in flight logs camera 0");
+  log.abort_complete();
+  log.apb_write(reg::kErrStatus, 0xFFFFFFFF);
+  log.frame_start_fault(kCauseFrameStart, 0, 0, 1);
+  check(log.apb_read(reg::kErrCause) == ((1u << 31) | (1u << 16) | kCauseFrameStart) &&
+            log.counter(kCntFrameStart) == 4,
+        "faulting start of camera 1 counted and logged");
+  log.abort_complete();
+  check(log.counter(kCntFrameAbort) == 4, "every frame of both cameras aborted");
+}
+
+static void test_camera_history() {
+  const int width = 64, height = 16;
+  Model model;
+  model.finish_init();
+  for (int camera = 0; camera < 2; ++camera) {
+    write_camera(model, camera, kCwFrameSize, width | (uint32_t(height) << 16));
+    write_camera(model, camera, kCwTnrCtrl, 0x401);
+    write_camera(model, camera, kCwRefBase0Lo, 0x100000 + 0x200000 * camera);
+    write_camera(model, camera, kCwRefBase1Lo, 0x180000 + 0x200000 * camera);
+    write_camera(model, camera, kCwRefStride, 4 * width);
+    commit_camera(model, camera);
+  }
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame dark = flat_frame(width, height, 600);
+  RawFrame bright = flat_frame(width, height, 2000);
+
+  // Buffer selects toggle per camera in the order A A B A B B
+  const int order[6] = {0, 0, 1, 0, 1, 1};
+  const int expected_write[6] = {0, 1, 0, 0, 1, 0};
+  const bool expected_no_history[6] = {true, false, true, false, false, false};
+  std::vector<FrameResult> results;
+  for (int n = 0; n < 6; ++n) {
+    Stamp stamp;
+    results.push_back(camera_frame(model, order[n], order[n] ? bright : dark, &stamp));
+    check(stamp.camera == order[n] && stamp.ctx == (n & 1), "frame " + std::to_string(n) + " camera and context");
+    check(stamp.ref_write == expected_write[n] && stamp.ref_read == (expected_write[n] ^ 1),
+          "frame " + std::to_string(n) + " buffer selects");
+    check(stamp.no_history == expected_no_history[n], "frame " + std::to_string(n) + " no-history");
+  }
+  check(results[0].ref_write_base == 0x100000 && results[1].ref_write_base == 0x180000 &&
+            results[1].ref_read_base == 0x100000,
+        "camera 0's buffers");
+  check(results[2].ref_write_base == 0x300000 && !results[2].uses_reference, "camera 1's first frame");
+  check(results[3].uses_reference && results[3].ref_read_base == 0x180000 && results[3].ref_write_base == 0x100000,
+        "camera 0 reads what its previous frame wrote, across camera 1's frame");
+  check(results[4].uses_reference && results[4].ref_read_base == 0x300000, "camera 1 reads its own buffer");
+  bool own_history = results[3].tnr[100] == results[3].merged[100] && results[3].tnr_history[100] == 3 &&
+                     results[4].tnr_history[100] == 2 && results[4].tnr[100] == results[4].merged[100];
+  check(own_history, "history counts per camera, values never mixed");
+  check(model.reference(1, 0).written && model.reference(1, 1).written && model.ref_select(1) == 1,
+        "camera 1's buffers written");
+
+  // A write error of camera 1 leaves camera 0 alone
+  model.ref_write_error(results[5].stamp);
+  FrameResult a = camera_frame(model, 0, dark);
+  FrameResult b = camera_frame(model, 1, bright);
+  check(a.uses_reference && !b.uses_reference && !b.stamp.no_history, "write error per camera");
+  check(model.apb_read(reg::kErrStatus) & (1u << kCauseRefWrite), "REF_WRITE set");
+  check(camera_frame(model, 1, bright).uses_reference, "camera 1 uses its reference again after a clean write");
+
+  // An abort leaves both cameras without history, and the selects run on
+  int select0 = model.ref_select(0), select1 = model.ref_select(1);
+  Stamp stamp;
+  model.frame_start(0, &stamp);
+  model.fault(kCauseLineLength, 0, 2, 0);
+  model.abort_complete();
+  check(model.ref_select(0) == (select0 ^ 1) && model.ref_select(1) == select1, "abort keeps the selects");
+  FrameResult after_b = camera_frame(model, 1, bright);
+  FrameResult after_a = camera_frame(model, 0, dark);
+  check(after_a.stamp.no_history && after_b.stamp.no_history, "no history for both after an abort");
+  check(after_a.stamp.ref_write == (select0 ^ 1) && after_b.stamp.ref_write == select1,
+        "the aborted start toggled camera 0's select");
+  check(camera_frame(model, 0, dark).uses_reference && camera_frame(model, 1, bright).uses_reference,
+        "history again after one frame each");
+
+  // Enable loses the history of both
+  model.apb_write(reg::kCtrl, 0);
+  model.abort_complete();
+  model.apb_write(reg::kCtrl, 1);
+  check(camera_frame(model, 1, bright).stamp.no_history && camera_frame(model, 0, dark).stamp.no_history,
+        "no history for both after enable");
+
+  // A commit compares with its own camera's active set
+  write_camera(model, 1, kCwRefBase1Lo, 0x500000);
+  commit_camera(model, 1);
+  commit_camera(model, 0);
+  FrameResult changed = camera_frame(model, 1, bright);
+  FrameResult unchanged = camera_frame(model, 0, dark);
+  check(changed.stamp.no_history && !unchanged.stamp.no_history && unchanged.uses_reference,
+        "reference base change of camera 1 loses camera 1's history only");
+  write_camera(model, 0, kCwFrameSize, 32 | (uint32_t(height) << 16));
+  commit_camera(model, 0);
+  check(camera_frame(model, 0, flat_frame(32, height, 600)).stamp.no_history, "size change of camera 0");
+  check(!camera_frame(model, 1, bright).stamp.no_history, "camera 1 keeps its history across it");
+  write_camera(model, 1, kCwTnrCtrl, 0x400);
+  commit_camera(model, 1);
+  check(camera_frame(model, 1, bright).stamp.no_history, "TNR enable change of camera 1");
+  write_camera(model, 1, kCwTnrCtrl, 0x401);
+  commit_camera(model, 1);
+  check(camera_frame(model, 1, bright).stamp.no_history, "TNR enable back on");
+  write_camera(model, 0, kCwFrameSize, width | (uint32_t(height) << 16));
+  commit_camera(model, 0);
+  camera_frame(model, 0, dark);
+  write_camera(model, 0, kCwFrameSize, 32 | (uint32_t(height) << 16));
+  commit_camera(model, 0);
+  check(camera_frame(model, 0, flat_frame(32, height, 600)).stamp.no_history,
+        "a size of camera 0 that equals an older context is still a change");
+}
+
+static void test_camera_zone_gains() {
+  Model model;
+  model.finish_init();
+  for (int camera = 0; camera < 2; ++camera) {
+    write_camera(model, camera, kCwFrameSize, 128 | (64u << 16));
+    write_camera(model, camera, kCwToneGrid, 0);
+    write_camera(model, camera, kCwToneCtrl, 3);
+    commit_camera(model, camera);
+  }
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame split = flat_frame(128, 64, 0);
+  for (int y = 0; y < 64; ++y) {
+    for (int x = 0; x < 128; ++x) split.raw[0][size_t(y) * 128 + x] = x < 64 ? 200 : 3000;
+  }
+  for (int e = 1; e < 3; ++e) split.raw[e] = split.raw[0];
+  RawFrame flat = flat_frame(128, 64, 2500);
+
+  FrameResult a1 = camera_frame(model, 0, split);
+  FrameResult b1 = camera_frame(model, 1, flat);
+  check(!a1.ltm_active && !b1.ltm_active, "first frame of each camera is unity");
+  FrameResult a2 = camera_frame(model, 0, split);
+  check(a2.ltm_active && a2.ltm_grid[0] == a1.zone_gain[0] && a2.ltm_grid[3] == a1.zone_gain[3] &&
+            a1.zone_gain[0] != b1.zone_gain[0],
+        "camera 0 takes its own previous frame's gains across camera 1's frame");
+  FrameResult b2 = camera_frame(model, 1, flat);
+  check(b2.ltm_active && b2.ltm_grid[0] == b1.zone_gain[0], "camera 1 takes its own gains");
+  FrameResult b3 = camera_frame(model, 1, flat);
+  FrameResult a3 = camera_frame(model, 0, split);
+  check(b3.ltm_active && a3.ltm_active && a3.ltm_grid[0] == a2.zone_gain[0], "B B A keeps camera 0's grid");
+
+  // A grid change of camera 1 leaves camera 0's gains in use
+  write_camera(model, 1, kCwToneGrid, 1);
+  commit_camera(model, 1);
+  check(!camera_frame(model, 1, flat).ltm_active && camera_frame(model, 0, split).ltm_active,
+        "grid change per camera");
+  check(camera_frame(model, 1, flat).ltm_active, "camera 1 on its new grid");
+
+  // An abort and an enable give unity to both
+  Stamp stamp;
+  model.frame_start(1, &stamp);
+  model.fault(kCauseLineOrder, 0, 1, 1);
+  model.abort_complete();
+  check(!camera_frame(model, 0, split).ltm_active && !camera_frame(model, 1, flat).ltm_active,
+        "unity for both after an abort");
+  model.apb_write(reg::kCtrl, 0);
+  model.abort_complete();
+  model.apb_write(reg::kCtrl, 1);
+  check(!camera_frame(model, 1, flat).ltm_active && !camera_frame(model, 0, split).ltm_active,
+        "unity for both after enable");
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -1469,6 +1790,9 @@ int main() {
   run("signatures", test_signatures);
   run("statistics and zone gains", test_statistics);
   run("local tone mapping", test_local_tone);
+  run("camera windows, commits, results and log", test_camera_registers);
+  run("camera reference buffers and history", test_camera_history);
+  run("camera zone gains", test_camera_zone_gains);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

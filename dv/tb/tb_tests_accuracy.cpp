@@ -206,7 +206,7 @@ void ram_flips(Bench& bench, const FlipRun& run) {
   bench.check(counts[reg::kCounterFrameAbort] == 0, "the frame aborted");
   uint32_t status = bench.read(reg::kErrStatus);
   bench.report("err_status", status);
-  bench.check((status & 0xff) == 0, "a fatal cause was raised by RAM flips");
+  bench.check((status & 0x1ff) == 0, "a fatal cause was raised by RAM flips");
 
   if (run.exact) {
     if (capture < bench.env().merge_frames().size()) bench.compare_merge(expected, capture);

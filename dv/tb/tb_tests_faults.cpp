@@ -145,7 +145,7 @@ Registrar recovery([] {
     da::Config config = cases::basic_config(geometry, 0x30000, 0x50000);
     Traffic traffic = busy_traffic();
     bring_up(bench, config, traffic);
-    bench.write(reg::kIrqEnable, 0xff & ~reg::cause_bit(DA_ISP_CAUSE_LINE_LENGTH));
+    bench.write(reg::kIrqEnable, 0x1ff & ~reg::cause_bit(DA_ISP_CAUSE_LINE_LENGTH));
     FaultPlan plan;
     plan.kind = StreamFault::kLongLine;
     plan.exposure = 2;
@@ -157,7 +157,7 @@ Registrar recovery([] {
     bench.env().arm_irq_monitor();
     settle_abort(bench);
     bench.check(!bench.env().irq_rose(), "irq rose for a masked cause");
-    bench.write(reg::kIrqEnable, 0xff);
+    bench.write(reg::kIrqEnable, 0x1ff);
     bench.env().step(10);
     bench.check(bench.env().irq(), "irq stays low after the logged cause was enabled");
     bench.expect_state();

@@ -368,7 +368,7 @@ void watchdog_disabled(Bench& bench) {
   bench.check(bench.read(DA_ISP_WATCHDOG) == DA_ISP_WATCHDOG_RESET, "WATCHDOG is not at its reset value");
   bench.check(bench.read(DA_ISP_ABORT_LIMIT) == DA_ISP_ABORT_LIMIT_RESET, "ABORT_LIMIT is not at its reset value");
   bench.check(bench.read(DA_ISP_BUS_TIMEOUT) == kBusTimeoutReset, "BUS_TIMEOUT is not at its reset value");
-  bench.check(bench.read(reg::kIrqEnable) == DA_ISP_CAUSE_FATAL_MASK, "IRQ_ENABLE is not at its reset value 0x0FFF");
+  bench.check(bench.read(reg::kIrqEnable) == DA_ISP_CAUSE_FATAL_MASK, "IRQ_ENABLE is not at its reset value 0x1FFF");
   bench.write(DA_ISP_WATCHDOG, 0);
   bench.check(bench.read(DA_ISP_WATCHDOG) == 0, "WATCHDOG does not read back 0");
 

@@ -924,7 +924,7 @@ void Resilience::check_frame(const FrameRun& run) {
             std::to_string(tally.split_records) + " flips spread over two stored words");
   }
 
-  if (status & 0xf7f) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
+  if (status & reg::kCauseFatalMask & ~reg::cause_bit(da::kCauseTableFatal)) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
   if (delta(reg::kCounterFrameAbort) != 0) {
     table_abort(run, status);
     return;

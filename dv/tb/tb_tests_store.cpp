@@ -234,7 +234,7 @@ void run_stores(Bench& bench, const std::vector<StorePlan>& parts, const std::ve
               std::string("PIXEL_CORRECTED is ") + (corrected ? "clear" : "set"));
   bench.check(((status >> DA_ISP_CAUSE_PIXEL_LOST) & 1u) == (lost ? 1u : 0u),
               std::string("PIXEL_LOST is ") + (lost ? "clear" : "set"));
-  bench.check((status & 0xfffu) == 0, "a fatal cause was raised by line-store flips");
+  bench.check((status & reg::kCauseFatalMask) == 0, "a fatal cause was raised by line-store flips");
 
   bench.check(tnr_wrong == 0, std::to_string(tnr_wrong) + " samples out of the temporal denoiser differ from the model");
   bench.check(sdn_wrong == 0, std::to_string(sdn_wrong) + " samples out of the spatial denoiser differ from the model");

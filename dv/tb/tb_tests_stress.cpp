@@ -354,8 +354,8 @@ void Stress::begin_episode() {
   done_start_ = bench_.counter(reg::kCounterFrameDone);
   tone_ends_start_ = env_.flow_ends(kToneInputStage);
   if (random_.chance(0.15)) {
-    uint32_t mask = random_.below(256) | (random_.below(16) << 12);
-    if (random_.chance(0.5)) mask |= 0xff;
+    uint32_t mask = random_.below(512) | (random_.below(16) << 13);
+    if (random_.chance(0.5)) mask |= 0x1ff;
     bench_.write(reg::kIrqEnable, mask);
   }
 }
@@ -1104,7 +1104,7 @@ Flight& Stress::launch_temporal(bool read_error, bool write_error) {
     tally_["temporal_read_errors"]++;
   }
   flight.expected = da::Model::compute(used, model_.tables_for(flight.stamp), flight.stamp, flight.raw,
-                                       flight.injection, uses ? &model_.reference(flight.stamp.ctx ^ 1) : nullptr);
+                                       flight.injection, uses ? &model_.reference(flight.stamp.camera, flight.stamp.ref_read) : nullptr);
   if (uses) bench_.arm_reference_faults(flight.stamp, flight.injection);
   if (writes && write_error) {
     uint64_t address = bench_.reference_address(flight.stamp, true, random_.range(0, shape.height - 1), 0);
@@ -1158,7 +1158,11 @@ void Stress::check_reference(size_t index) {
   const Flight& flight = flights_[index];
   if (!flight.expected.writes_reference) return;
   for (size_t later = index + 1; later < flights_.size(); later++) {
-    if (flights_[later].expected.writes_reference && flights_[later].stamp.ctx == flight.stamp.ctx) return;
+    const da::Stamp& stamp = flights_[later].stamp;
+    if (flights_[later].expected.writes_reference && stamp.camera == flight.stamp.camera &&
+        stamp.ref_write == flight.stamp.ref_write) {
+      return;
+    }
   }
   bench_.compare_reference(flight.expected);
   const std::vector<ReadRecord>& reads = env_.ref_read.reads();
@@ -1509,7 +1513,7 @@ void Stress::clear_some_errors() {
   if (choice < 0.6) {
     bench_.clear_errors();
   } else if (choice < 0.8) {
-    bench_.write(reg::kErrStatus, random_.next() & 0xf0ffu);
+    bench_.write(reg::kErrStatus, random_.next() & 0x1e1ffu);
   }
   bench_.expect_state();
 }

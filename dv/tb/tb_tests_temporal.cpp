@@ -666,7 +666,7 @@ void read_error(Bench& bench, uint8_t response) {
   cases::Geometry geometry{256, 64, 0, 3, 0};
   bring_up(bench, temporal_config(geometry), busy_traffic());
   GapSettings gaps = busy_traffic().gaps;
-  bench.write(reg::kIrqEnable, 0x1ff | reg::cause_bit(reg::kCauseRefRead));
+  bench.write(reg::kIrqEnable, 0x3ff | reg::cause_bit(reg::kCauseRefRead));
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, bench.random()), geometry, gaps);
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 1, bench.random()), geometry, gaps);
 
@@ -687,7 +687,7 @@ void write_error(Bench& bench, uint8_t response) {
   cases::Geometry geometry{256, 64, 0, 3, 0};
   bring_up(bench, temporal_config(geometry), busy_traffic());
   GapSettings gaps = busy_traffic().gaps;
-  bench.write(reg::kIrqEnable, 0x1ff | reg::cause_bit(reg::kCauseRefWrite));
+  bench.write(reg::kIrqEnable, 0x3ff | reg::cause_bit(reg::kCauseRefWrite));
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, bench.random()), geometry, gaps);
 
   // The burst at the start of row 20 of the next frame's buffer fails. That
@@ -717,7 +717,7 @@ void write_error_in_flight(Bench& bench) {
   cases::Geometry geometry{256, 32, 0, 0, 0};
   Traffic traffic = busy_traffic();
   bring_up(bench, temporal_config(geometry), traffic);
-  bench.write(reg::kIrqEnable, 0x1ff | reg::cause_bit(reg::kCauseRefWrite));
+  bench.write(reg::kIrqEnable, 0x3ff | reg::cause_bit(reg::kCauseRefWrite));
   temporal_frame(bench, moving_frame(geometry.width, geometry.height, 0, bench.random()), geometry, traffic.gaps);
 
   Env& env = bench.env();

@@ -210,7 +210,7 @@ void ltm_backpressure(Bench& bench, bool aw_stall) {
     bench.env().step(50000);
     bench.check(bench.counter(reg::kCounterFrameDone) == pending.done_before,
                 "a frame completed while AWREADY was held low");
-    bench.check((bench.env().read(reg::kErrStatus) & 0xfff) == 0, "a fatal fault during the AWREADY stall");
+    bench.check((bench.env().read(reg::kErrStatus) & reg::kCauseFatalMask) == 0, "a fatal fault during the AWREADY stall");
     bench.env().out_write.settings().aw_hold = false;
     finish_frame(bench, pending, 400000);
   } else {

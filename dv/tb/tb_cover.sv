@@ -7,7 +7,7 @@ module tb_cover
 
     // INPUT STREAM
     input logic [31:0] s_axis_tdata,
-    input logic [ 2:0] s_axis_tuser,
+    input logic [TUSER_W-1:0] s_axis_tuser,
     input logic        s_axis_tlast,
     input logic        s_axis_tvalid,
     input logic        s_axis_tready,
@@ -29,6 +29,7 @@ module tb_cover
     input logic         m_ref_wlast,
     input logic         m_ref_bvalid,
     input logic         m_ref_bready,
+    input logic [  1:0] m_ref_bresp,
     input logic         m_ref_arvalid,
     input logic         m_ref_arready,
     input logic         m_ref_rvalid,
@@ -36,6 +37,15 @@ module tb_cover
     input logic         m_ref_rlast,
     input logic [  1:0] m_ref_rresp,
     input logic [127:0] m_ref_rdata,
+
+    // REGISTER PORT
+    input logic [16:0] apb_paddr,
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pwrite,
+    input logic [31:0] apb_pwdata,
+    input logic        apb_pready,
+    input logic        apb_pslverr,
 
     // UNIT BOUNDARIES
     input logic                  ctrl_all_abort,
@@ -62,6 +72,7 @@ module tb_cover
     input rgb_beat_t             tone_stats_beat,
     input logic                  out_ctrl_sof_passed,
     input logic                  ctrl_stats_frame_done,
+    input logic                  ref_ctrl_frame_done,
     input fault_t                out_ctrl_timeout_fault,
     input fault_t                ref_ctrl_timeout_fault
 );
@@ -568,6 +579,252 @@ module tb_cover
     end
   end
 
+  // CAMERAS
+  // Accepted starts come from ctrl_ref_valid and the stamp, two cycles after their beat. Commit
+  // requests and the enable are mirrored from the APB port. A start takes the requests that were
+  // pending in the cycle of its beat, so the mirror keeps a copy from that cycle.
+  localparam logic [13:0] CTRL_WORD = 14'd1;
+  localparam int unsigned ORDER_RUN_MAX = 3;
+
+  logic       apb_ctrl_write;
+  logic [1:0] commit_written;
+  logic [1:0] commit_pending;
+  logic [1:0] commit_at_beat;
+  logic [1:0] commit_since_beat;
+  logic       enable_bit;
+  logic       start_beat;
+
+  assign apb_ctrl_write = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr
+                          && apb_paddr[15:2] == CTRL_WORD && apb_pwdata[1];
+  assign commit_written = apb_ctrl_write ? (apb_paddr[16] ? 2'b10 : 2'b01) : 2'b00;
+  assign start_beat     = beat_taken && s_axis_tuser[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending    <= '0;
+      commit_at_beat    <= '0;
+      commit_since_beat <= '0;
+    end else begin
+      if (start_beat) begin
+        commit_at_beat    <= commit_pending | commit_written;
+        commit_since_beat <= '0;
+      end else begin
+        commit_since_beat <= commit_since_beat | commit_written;
+      end
+      commit_pending <= commit_pending | commit_written;
+      if (ctrl_ref_valid) begin
+        commit_pending[ctrl_ref_stamp.camera] <= commit_since_beat[ctrl_ref_stamp.camera]
+                                                 | commit_written[ctrl_ref_stamp.camera];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_bit <= 1'b0;
+    end else if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_paddr[16]
+                 && apb_paddr[15:2] == CTRL_WORD) begin
+      enable_bit <= apb_pwdata[0];
+    end
+  end
+
+  // Camera order: the run of starts of one camera that a start of the other ends
+  logic       camera_started;
+  logic       last_camera;
+  logic [1:0] camera_run;
+  logic       order_sample;
+  logic [1:0] order_run;
+  logic       first_camera_one;
+  logic [1:0] switch_commits;
+
+  covergroup cg_camera_order;
+    cp_first_start_camera_one: coverpoint first_camera_one {bins seen = {1'b1};}
+    cp_run_before_switch: coverpoint order_run {
+      bins one = {1};
+      bins two = {2};
+      bins three_or_more = {3};
+    }
+  endgroup
+  cg_camera_order camera_order_points = new();
+
+  // Requests pending at a switch of camera, own and other seen from the starting camera
+  covergroup cg_camera_switch;
+    cp_pending_commits: coverpoint switch_commits {
+      bins none = {2'b00};
+      bins own = {2'b01};
+      bins other = {2'b10};
+      bins both = {2'b11};
+    }
+  endgroup
+  cg_camera_switch camera_switch_points = new();
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      camera_started <= 1'b0;
+      last_camera    <= 1'b0;
+      camera_run     <= '0;
+    end else if (ctrl_ref_valid) begin
+      first_camera_one = !camera_started && ctrl_ref_stamp.camera;
+      order_sample     = camera_started && ctrl_ref_stamp.camera != last_camera;
+      order_run        = order_sample ? camera_run : 2'd0;
+      switch_commits   = {commit_at_beat[!ctrl_ref_stamp.camera], commit_at_beat[ctrl_ref_stamp.camera]};
+      camera_order_points.sample();
+      if (order_sample) camera_switch_points.sample();
+      camera_started <= 1'b1;
+      last_camera    <= ctrl_ref_stamp.camera;
+      if (!camera_started || ctrl_ref_stamp.camera != last_camera) begin
+        camera_run <= 2'd1;
+      end else if (camera_run != 2'(ORDER_RUN_MAX)) begin
+        camera_run <= camera_run + 2'd1;
+      end
+    end
+  end
+
+  // No-history causes of each camera, from its own previous start. A reference write error is
+  // given to the oldest frame whose reference DMA has not finished, and shows as a start with
+  // the temporal denoiser on and the stamp's flag clear.
+  typedef struct packed {
+    frame_cfg_t frame;
+    tnr_cfg_t tnr;
+  } camera_view_t;
+
+  logic [1:0]         camera_seen;
+  logic [1:0]         enable_since;
+  logic [1:0]         abort_since;
+  logic [1:0]         write_error_since;
+  camera_view_t [1:0] camera_previous;
+  camera_view_t       camera_now;
+  logic [1:0]         ref_queue;
+  logic [1:0]         ref_queue_count;
+  logic               history_camera;
+  logic               lost_reset;
+  logic               lost_enable;
+  logic               lost_abort;
+  logic               lost_size;
+  logic               lost_tnr_enable;
+  logic               lost_ref_base;
+  logic               lost_write_error;
+
+  assign camera_now = '{frame: regs_all_frame[start_stamp.ctx], tnr: regs_tnr_cfg[start_stamp.ctx]};
+
+  covergroup cg_camera_history;
+    cp_camera: coverpoint history_camera {bins camera[] = {0, 1};}
+    cp_reset: coverpoint lost_reset {bins seen = {1'b1};}
+    cp_enable: coverpoint lost_enable {bins seen = {1'b1};}
+    cp_abort: coverpoint lost_abort {bins seen = {1'b1};}
+    cp_size: coverpoint lost_size {bins seen = {1'b1};}
+    cp_tnr_enable: coverpoint lost_tnr_enable {bins seen = {1'b1};}
+    cp_ref_base: coverpoint lost_ref_base {bins seen = {1'b1};}
+    cp_write_error: coverpoint lost_write_error {bins seen = {1'b1};}
+    reset_camera: cross cp_reset, cp_camera;
+    enable_camera: cross cp_enable, cp_camera;
+    abort_camera: cross cp_abort, cp_camera;
+    size_camera: cross cp_size, cp_camera;
+    tnr_enable_camera: cross cp_tnr_enable, cp_camera;
+    ref_base_camera: cross cp_ref_base, cp_camera;
+    write_error_camera: cross cp_write_error, cp_camera;
+  endgroup
+  cg_camera_history camera_history_points = new();
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_queue       <= '0;
+      ref_queue_count <= '0;
+    end else if (ctrl_all_abort) begin
+      ref_queue_count <= '0;
+    end else begin
+      case ({ctrl_ref_valid, ref_ctrl_frame_done && ref_queue_count != '0})
+        2'b10: begin
+          ref_queue[ref_queue_count[0]] <= ctrl_ref_stamp.camera;
+          ref_queue_count <= ref_queue_count + 2'd1;
+        end
+        2'b01: begin
+          ref_queue[0]    <= ref_queue[1];
+          ref_queue_count <= ref_queue_count - 2'd1;
+        end
+        2'b11: begin
+          ref_queue[0] <= ref_queue_count == 2'd1 ? ctrl_ref_stamp.camera : ref_queue[1];
+          ref_queue[1] <= ctrl_ref_stamp.camera;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Events since the camera's previous start are taken at the start itself, because an abort can
+  // begin between the start and the settled sample.
+  logic [1:0] enable_event;
+  logic [1:0] abort_event;
+  logic [1:0] write_error_event;
+  logic       start_enable;
+  logic       start_abort;
+  logic       start_write_error;
+
+  assign enable_event = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_paddr[16]
+                        && apb_paddr[15:2] == CTRL_WORD && apb_pwdata[0] && !enable_bit ? 2'b11 : 2'b00;
+  assign abort_event = ctrl_all_abort ? 2'b11 : 2'b00;
+  assign write_error_event = m_ref_bvalid && m_ref_bready && m_ref_bresp[1] && ref_queue_count != '0
+                             ? (ref_queue[0] ? 2'b10 : 2'b01) : 2'b00;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_since      <= '0;
+      abort_since       <= '0;
+      write_error_since <= '0;
+      start_enable      <= 1'b0;
+      start_abort       <= 1'b0;
+      start_write_error <= 1'b0;
+    end else begin
+      enable_since      <= enable_since | enable_event;
+      abort_since       <= abort_since | abort_event;
+      write_error_since <= write_error_since | write_error_event;
+      if (ctrl_ref_valid) begin
+        start_enable      <= enable_since[ctrl_ref_stamp.camera];
+        start_abort       <= abort_since[ctrl_ref_stamp.camera];
+        start_write_error <= write_error_since[ctrl_ref_stamp.camera];
+        enable_since[ctrl_ref_stamp.camera]      <= enable_event[ctrl_ref_stamp.camera];
+        abort_since[ctrl_ref_stamp.camera]       <= abort_event[ctrl_ref_stamp.camera];
+        write_error_since[ctrl_ref_stamp.camera] <= write_error_event[ctrl_ref_stamp.camera];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      camera_seen     <= '0;
+      camera_previous <= '0;
+    end else if (start_delay[SETTLE_CYCLES-1]) begin
+      history_camera   = start_stamp.camera;
+      lost_reset       = start_stamp.no_history && !camera_seen[history_camera];
+      lost_enable      = start_stamp.no_history && start_enable;
+      lost_abort       = start_stamp.no_history && start_abort;
+      lost_size        = start_stamp.no_history && camera_seen[history_camera]
+                         && (camera_now.frame.width != camera_previous[history_camera].frame.width
+                             || camera_now.frame.height != camera_previous[history_camera].frame.height);
+      lost_tnr_enable  = start_stamp.no_history && camera_seen[history_camera]
+                         && camera_now.tnr.enable != camera_previous[history_camera].tnr.enable;
+      lost_ref_base    = start_stamp.no_history && camera_seen[history_camera]
+                         && (camera_now.tnr.ref_base != camera_previous[history_camera].tnr.ref_base
+                             || camera_now.tnr.ref_stride != camera_previous[history_camera].tnr.ref_stride);
+      lost_write_error = !start_stamp.no_history && camera_now.tnr.enable && start_write_error;
+      camera_history_points.sample();
+      camera_seen[history_camera]     <= 1'b1;
+      camera_previous[history_camera] <= camera_now;
+    end
+  end
+
+  // A beat of a frame that carries the other camera's index, for each camera of the frame
+  covergroup cg_camera_index;
+    cp_camera: coverpoint align_ctrl_fault.camera {bins camera[] = {0, 1};}
+  endgroup
+  cg_camera_index camera_index_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && align_ctrl_fault.valid && align_ctrl_fault.cause == CAUSE_CAMERA_INDEX) begin
+      camera_index_points.sample();
+    end
+  end
+
   // CORNER CASES
   // Long exposure at or above its white level with the short one at or below its black level
   // in the same merged pixel
@@ -674,6 +931,7 @@ bind da_top tb_cover u_cover (
     .m_ref_wlast            (m_ref_wlast),
     .m_ref_bvalid           (m_ref_bvalid),
     .m_ref_bready           (m_ref_bready),
+    .m_ref_bresp            (m_ref_bresp),
     .m_ref_arvalid          (m_ref_arvalid),
     .m_ref_arready          (m_ref_arready),
     .m_ref_rvalid           (m_ref_rvalid),
@@ -681,6 +939,13 @@ bind da_top tb_cover u_cover (
     .m_ref_rlast            (m_ref_rlast),
     .m_ref_rresp            (m_ref_rresp),
     .m_ref_rdata            (m_ref_rdata),
+    .apb_paddr              (apb_paddr),
+    .apb_psel               (apb_psel),
+    .apb_penable            (apb_penable),
+    .apb_pwrite             (apb_pwrite),
+    .apb_pwdata             (apb_pwdata),
+    .apb_pready             (apb_pready),
+    .apb_pslverr            (apb_pslverr),
     .ctrl_all_abort         (ctrl_all_abort),
     .align_ctrl_fault       (align_ctrl_fault),
     .align_ctrl_frame_start (align_ctrl_frame_start),
@@ -705,6 +970,7 @@ bind da_top tb_cover u_cover (
     .tone_stats_beat        (tone_stats_beat),
     .out_ctrl_sof_passed    (out_ctrl_sof_passed),
     .ctrl_stats_frame_done  (ctrl_stats_frame_done),
+    .ref_ctrl_frame_done    (ref_ctrl_frame_done),
     .out_ctrl_timeout_fault (out_ctrl_timeout_fault),
     .ref_ctrl_timeout_fault (ref_ctrl_timeout_fault)
 );

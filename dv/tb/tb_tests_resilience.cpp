@@ -39,7 +39,9 @@ enum class Store {
 constexpr int kStoreCount = 12;
 
 // Statistics RAMs, as Macro::ram gives them
-enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kZoneBank1 = 2, kHistBank0 = 3, kHistBank1 = 4 };
+// Result banks 2 * camera + b of each kind
+constexpr int kResultBanks = 2 * da::kCameras;
+enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kHistBank0 = kZoneBank0 + kResultBanks };
 constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
 constexpr int kZoneRecordBits = 7 * kStatsValueBits;
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word

@@ -237,7 +237,9 @@ struct Planned {
   size_t first_read = 0;
   size_t first_burst = 0;
   uint32_t done_before = 0;
+  uint64_t tone_rows = 0;   // rows past the tone unit before the frame
   bool overlapped = false;  // another frame was in flight with it
+  bool passed = false;      // last-unit event given to the model
 };
 
 // Expected DRAM contents, later writes over earlier ones
@@ -307,12 +309,12 @@ class Rig {
     flying_.clear();
   }
 
-  void queue(Planned& planned, const GapSettings& gaps, int first_gap = 0) {
+  void queue(Planned& planned, const GapSettings& gaps, int first_gap = 0, const CameraFault& fault = {}) {
     const cases::Geometry& geometry = setups_[planned.camera].geometry;
     planned.capture = next_capture_++;
     planned.fe_capture = next_fe_capture_++;
     planned.id = queue_frame(env_, bench_.random(), planned.frame, geometry.d1, geometry.d2, gaps, planned.camera,
-                             first_gap);
+                             first_gap, fault);
   }
 
   // One frame at a time with every check: merged samples, reference frame,
@@ -322,13 +324,14 @@ class Rig {
   // follow in finish(), with the model's last-unit and done events, so the
   // model's busy status follows the block's while the frame is in flight
   Planned start(int camera, const da::RawFrame& frame, const GapSettings& gaps, const da::Injection& injection = {},
-                int first_gap = 0) {
+                int first_gap = 0, const CameraFault& fault = {}) {
     Planned planned;
     planned.camera = camera;
     planned.frame = frame;
     planned.first_read = env_.ref_read.reads().size();
     planned.first_burst = env_.ref_write.bursts().size();
     planned.done_before = bench_.counter(reg::kCounterFrameDone) + static_cast<uint32_t>(flying_.size());
+    planned.tone_rows = env_.flow_rows(6);
     da::Stamp stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
@@ -336,7 +339,7 @@ class Rig {
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     if (flying_.empty()) env_.out_memory.clear();
     for (int other : flying_) overlapped_.insert(other);
-    queue(planned, gaps, first_gap);
+    queue(planned, gaps, first_gap, fault);
     if (!flying_.empty()) overlapped_.insert(planned.id);
     flying_.push_back(planned.id);
     return planned;
@@ -351,7 +354,7 @@ class Rig {
     const cases::Geometry& geometry = setups_[planned.camera].geometry;
     uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(geometry.width) * (geometry.height + geometry.d2) * 2;
     bench_.wait_counter(reg::kCounterFrameDone, planned.done_before + 1, budget);
-    bench_.model().frame_passed_last_unit();
+    if (!planned.passed) bench_.model().frame_passed_last_unit();
     bench_.model().frame_done();
     planned.results = model_results(bench_, planned.camera);
     const da::FrameResult& expected = planned.expected;
@@ -391,6 +394,24 @@ class Rig {
     Planned planned = start(camera, frame, gaps, injection);
     finish(planned);
     return planned.expected;
+  }
+
+  // The block's busy status of the camera cleared as the frame passed the
+  // last unit, which the model then takes as well
+  void passed(Planned& planned) {
+    env_.wait_until([&] { return (env_.read(reg::camera(planned.camera, reg::kStatus)) & reg::kStatusBusy) == 0; },
+                    400000, std::string("busy of camera ") + camera_name(planned.camera) + " to clear");
+    bench_.check(env_.flow_rows(6) > planned.tone_rows,
+                 std::string("busy of camera ") + camera_name(planned.camera) + " cleared before a row reached the output writer");
+    bench_.model().frame_passed_last_unit();
+    planned.passed = true;
+  }
+
+  // A frame that ended with frame-abort. The reference buffer that it was
+  // writing is no longer known.
+  void abandon(const Planned& planned) {
+    flying_.erase(std::remove(flying_.begin(), flying_.end(), planned.id), flying_.end());
+    if (planned.expected.writes_reference) buffers_.erase({planned.camera, planned.expected.stamp.ref_write});
   }
 
   void set_statistics(bool on) { statistics_ = on; }
@@ -895,6 +916,864 @@ Registrar reference_tests([] {
   add_test("cameras_reference_abab", [](Bench& bench) {
     reference_order(bench, {kCameraA, kCameraB, kCameraA, kCameraB, kCameraA});
   });
+});
+
+// COMMITS
+cases::Geometry commit_geometry(Random& random) {
+  cases::Geometry geometry = random_geometry(random);
+  geometry.width = std::max(geometry.width, 128);
+  geometry.height = std::max(geometry.height, 24);
+  return geometry;
+}
+
+da::RawFrame next_frame(Rig& rig, int camera, int& index) {
+  const cases::Geometry& geometry = rig.setup(camera).geometry;
+  return moving_frame(geometry.width, geometry.height, camera, index++, rig.bench().random());
+}
+
+void expect_windows(Bench& bench, const std::string& when) {
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    std::string name = std::string(" of camera ") + camera_name(camera) + " " + when;
+    bench.expect_register(reg::camera(camera, reg::kCtrl), "CTRL" + name);
+    bench.expect_register(reg::camera(camera, reg::kStatus), "STATUS" + name);
+  }
+}
+
+void wait_beats(Env& env, int id, uint64_t beats) {
+  env.wait_until([&] { return env.stream.traffic(id).beats >= beats; }, 400000, "beats of the streaming frame");
+}
+
+// While a frame of one camera streams and holds that camera busy, the other
+// camera's shadow set and tables are written and committed. Writes to the
+// streaming camera are refused.
+void commit_while_streaming(Bench& bench) {
+  Random& random = bench.random();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, commit_geometry(random), commit_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+
+  for (int streaming : {kCameraB, kCameraA}) {
+    int other = streaming ^ 1;
+    std::string name = std::string("camera ") + camera_name(streaming) + " streaming";
+    CameraSetup own = rig.setup(streaming);
+    second_settings(random, streaming, own);
+    rig.program(streaming, own);
+    Planned flight = rig.start(streaming, next_frame(rig, streaming, index[streaming]), traffic.gaps);
+    uint64_t beats = static_cast<uint64_t>(own.geometry.width / 2) * own.geometry.height;
+    wait_beats(bench.env(), flight.id, beats / 4);
+    expect_windows(bench, "with " + name);
+
+    CameraSetup next = rig.setup(other);
+    second_settings(random, other, next);
+    rig.program(other, next);
+    bench.write_refused(reg::camera(streaming, reg::shadow(cases::kDpc)), 0x80000123u);
+    bench.write_refused(reg::camera(streaming, reg::table(da::kTableTone, 5)), 0x123);
+    bench.check(!bench.env().stream.traffic(flight.id).finished, "test error: the frame ended before the commit of the other camera");
+    expect_windows(bench, "after the commit of the other camera with " + name);
+    rig.finish(flight);
+
+    da::FrameResult taken = rig.run(other, next_frame(rig, other, index[other]), traffic.gaps);
+    bench.check(taken.y_base == plane_base(other), "test error: the frame does not run on its camera's planes");
+    rig.run(streaming, next_frame(rig, streaming, index[streaming]), traffic.gaps);
+  }
+  rig.expect_state();
+}
+
+// Commits written to both windows. First with a read of both windows after
+// each, so busy is seen to follow each camera's own write, then back to back
+// with frames back to back.
+void commit_both(Bench& bench) {
+  Random& random = bench.random();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, random_geometry(random), random_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+
+  CameraSetup next[reg::kCameras] = {rig.setup(kCameraA), rig.setup(kCameraB)};
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    second_settings(random, camera, next[camera]);
+    rig.program(camera, next[camera], false);
+  }
+  expect_windows(bench, "before the commits");
+  rig.commit(kCameraA);
+  expect_windows(bench, "after the commit of camera A");
+  rig.commit(kCameraB);
+  expect_windows(bench, "after both commits");
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+  expect_windows(bench, "after the frame of camera B");
+  bench.check(bench.model().commit_pending(kCameraA), "test error: the frame of camera B took the commit of camera A");
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  expect_windows(bench, "after the frame of camera A");
+
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    second_settings(random, camera, next[camera]);
+    rig.program(camera, next[camera], false);
+  }
+  rig.commit(kCameraA);
+  rig.commit(kCameraB);
+  expect_windows(bench, "after back-to-back commits");
+  std::vector<Planned> frames;
+  for (int camera : {kCameraA, kCameraB, kCameraB, kCameraA}) {
+    frames.push_back(rig.plan(camera, next_frame(rig, camera, index[camera])));
+  }
+  rig.run_back_to_back(frames, traffic.gaps);
+  rig.expect_state();
+}
+
+// Busy refuses writes to its own camera's window only
+void busy_per_camera(Bench& bench) {
+  Random& random = bench.random();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, commit_geometry(random), commit_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+
+  auto refused = [&](int camera, uint32_t value) {
+    bench.write_refused(reg::camera(camera, reg::shadow(cases::kBlack)), value);
+    bench.write_refused(reg::camera(camera, reg::table(da::kTableGhost, 3)), value & 0xffff);
+    bench.write_refused(reg::camera(camera, reg::table(da::kTableLsc, 17)), value & 0x3ff);
+    bench.expect_register(reg::camera(camera, reg::shadow(cases::kBlack)), "BLACK_0_01 after a refused write");
+    bench.expect_register(reg::camera(camera, reg::table(da::kTableGhost, 3)), "GHOST entry after a refused write");
+  };
+  auto accepted = [&](int camera) {
+    uint32_t black = static_cast<uint32_t>(random.range(0, 200) | (random.range(0, 200) << 16));
+    bench.write(reg::camera(camera, reg::shadow(cases::kBlack)), black);
+    uint32_t threshold = rig.setup(camera).tables[da::kTableGhost].empty()
+                             ? 0x1000u
+                             : rig.setup(camera).tables[da::kTableGhost][3];
+    bench.write(reg::camera(camera, reg::table(da::kTableGhost, 3)), threshold + 16);
+    bench.expect_register(reg::camera(camera, reg::shadow(cases::kBlack)), "BLACK_0_01 after a write");
+    bench.expect_register(reg::camera(camera, reg::table(da::kTableGhost, 3)), "GHOST entry after a write");
+  };
+
+  rig.commit(kCameraA);
+  refused(kCameraA, 0x00200020u);
+  accepted(kCameraB);
+  expect_windows(bench, "with camera A busy");
+  rig.commit(kCameraB);
+  refused(kCameraA, 0x00300030u);
+  refused(kCameraB, 0x00300030u);
+  expect_windows(bench, "with both cameras busy");
+
+  // B's frame takes B's request and holds it until it passes the last unit
+  Planned flight = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+  wait_beats(bench.env(), flight.id, 16);
+  refused(kCameraB, 0x00400040u);
+  refused(kCameraA, 0x00400040u);
+  rig.passed(flight);
+  accepted(kCameraB);
+  refused(kCameraA, 0x00500050u);
+  expect_windows(bench, "after the frame of camera B passed the last unit");
+  rig.finish(flight);
+
+  // A's frame takes A's request, and B is free meanwhile
+  flight = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  wait_beats(bench.env(), flight.id, 16);
+  refused(kCameraA, 0x00600060u);
+  accepted(kCameraB);
+  rig.passed(flight);
+  accepted(kCameraA);
+  rig.finish(flight);
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  rig.expect_state();
+}
+
+// A commit of one camera completing a few cycles before, in and after the
+// cycle of the other camera's accepted frame-start beat is never taken by
+// that start, and the committing camera's next start takes it
+void commit_at_other_start(Bench& bench) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  bring_up_cameras(rig, random_geometry(random), random_geometry(random), quiet_traffic());
+  int index[reg::kCameras] = {};
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), {});
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), {});
+  ApbResult probe = env.apb(reg::kCtrl, true, reg::kCtrlEnable);
+  bench.model().apb_write(reg::kCtrl, reg::kCtrlEnable);
+  int waits = static_cast<int>(probe.wait_cycles);
+
+  for (int committing : {kCameraA, kCameraB}) {
+    int starting = committing ^ 1;
+    std::set<long> offsets;
+    for (int target = -5; target <= 3; target++) {
+      CameraSetup next = rig.setup(committing);
+      uint64_t offset_base = 0x00100000ull * static_cast<uint64_t>(target + 8);
+      set_planes(next.config, committing, next.geometry, offset_base);
+      rig.program(committing, next, false);
+
+      uint32_t commit_value = committing == kCameraA ? reg::kCtrlEnable | reg::kCtrlCommit : reg::kCtrlCommit;
+      int lead = target - waits;
+      Planned flight = rig.start(starting, next_frame(rig, starting, index[starting]), {}, {}, lead < 0 ? -lead : 0);
+      if (lead > 0) env.step(static_cast<uint64_t>(lead));
+      ApbResult commit = env.apb(reg::camera(committing, reg::kCtrl), true, commit_value);
+      bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
+      bench.check(!commit.error, "PSLVERR on the commit write");
+      env.wait_until([&] { return env.stream.traffic(flight.id).started; }, 1000, "the frame-start beat");
+      long offset = static_cast<long>(commit.done_cycle) - static_cast<long>(env.stream.traffic(flight.id).first_cycle);
+      offsets.insert(offset);
+      env.step(50);
+      std::string name = std::string("commit of camera ") + camera_name(committing) + " at offset " +
+                         std::to_string(offset) + " from the start of camera " + camera_name(starting);
+      bench.report("offset_" + std::to_string(offset) + "_" + camera_name(committing),
+                   (bench.read(reg::camera(committing, reg::kCtrl)) & reg::kCtrlCommit) ? "pending" : "taken");
+      expect_windows(bench, "after the " + name);
+      rig.finish(flight);
+      expect_windows(bench, "after the frame that met the " + name);
+
+      da::FrameResult taken = rig.run(committing, next_frame(rig, committing, index[committing]), {});
+      bench.check(taken.y_base == plane_base(committing) + offset_base, "the " + name + " was not taken by its own camera's next start");
+    }
+    for (long wanted : {-1L, 0L, 1L}) {
+      bench.check(offsets.count(wanted) != 0, "the commit never completed at offset " + std::to_string(wanted) +
+                                                  " from the other camera's frame start");
+    }
+  }
+  rig.expect_state();
+}
+
+Registrar commit_tests([] {
+  add_test("cameras_commit_while_streaming", commit_while_streaming);
+  add_test("cameras_commit_both", commit_both);
+  add_test("cameras_busy_per_camera", busy_per_camera);
+  add_test("cameras_commit_at_other_start", commit_at_other_start, 6'000'000);
+});
+
+// FAULTS
+// Weight zero and history restarted in every pixel, and no zone gains
+void check_clean_start(Bench& bench, const da::FrameResult& expected, const std::string& name) {
+  bench.check(!expected.uses_reference, "test error: the model gives the " + name + " history");
+  bench.check(!expected.ltm_active, "test error: the model gives the " + name + " zone gains");
+  int restart = bench.restarted_history(expected);
+  long kept = 0;
+  for (int y = 0; y < expected.height; y++) {
+    for (int x = 0; x < expected.width; x++) kept += bench.written_history(expected, x, y) != restart;
+  }
+  bench.check(kept == 0, "the " + name + " wrote " + std::to_string(kept) + " reference words with history other than " +
+                             std::to_string(restart));
+}
+
+// B responses on m_out held, so that a frame cannot end before the fault
+void hold_out_responses(Bench& bench, bool on) {
+  if (on) bench.long_hold(true);
+  bench.env().out_write.settings().b_hold = on;
+  if (!on) bench.long_hold(false);
+}
+
+void settle_abort(Bench& bench, Rig& rig) {
+  Env& env = bench.env();
+  env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
+  bench.wait_idle(200000);
+  bench.model().abort_complete();
+  bench.wait_bus_quiet(20000);
+  bench.expect_state_after_abort();
+  rig.resync();
+}
+
+// A frame of camera B whose beat carries camera A's index, while A's frame
+// is still in flight. With exposure_too the beat also has exposure index 3,
+// so EXPOSURE_INDEX is raised alone.
+void camera_index_fault(Bench& bench, bool exposure_too) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, random_geometry(random), random_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  for (int camera : {kCameraA, kCameraB, kCameraA, kCameraB}) {
+    rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+  }
+
+  const cases::Geometry& geometry = rig.setup(kCameraB).geometry;
+  CameraFault fault;
+  fault.valid = true;
+  fault.exposure = random.range(0, 2);
+  fault.line = random.range(0, geometry.height - 1);
+  fault.beat = random.range(fault.exposure == 0 && fault.line == 0 ? 1 : 0, geometry.width / 2 - 1);
+  fault.exposure_index_too = exposure_too;
+  da::Cause cause = exposure_too ? da::kCauseExposureIndex : da::kCauseCameraIndex;
+  bench.report("fault_at", "exposure " + std::to_string(fault.exposure) + " line " + std::to_string(fault.line) +
+                               " beat " + std::to_string(fault.beat));
+
+  hold_out_responses(bench, true);
+  env.arm_irq_monitor();
+  env.stream.clear_fault();
+  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps, {}, 0, fault);
+  env.wait_until([&] { return env.stream.fault_seen(); }, 2'000'000, "the faulting beat");
+  uint32_t frames_accepted = bench.model().counter(da::kCntFrameStart);
+  env.wait_until([&] { return env.irq_rose(); }, kLineTime, "irq after the faulting beat");
+  uint64_t latency = env.irq_rise_cycle() - env.stream.fault_cycle();
+  bench.report("irq_latency_cycles", static_cast<double>(latency));
+  bench.check(latency <= kStreamIrqCycles, "irq rose " + std::to_string(latency) + " cycles after the faulting beat");
+  bench.model().fault(cause, fault.exposure, fault.line, kCameraB);
+  hold_out_responses(bench, false);
+  settle_abort(bench, rig);
+
+  uint32_t err_cause = bench.read(reg::kErrCause);
+  bench.check((err_cause & DA_ISP_ERR_CAUSE_CAUSE_MASK) == cause, "ERR_CAUSE.cause reads " + std::to_string(err_cause & 15));
+  bench.check((err_cause & reg::kErrCauseCamera) != 0, "ERR_CAUSE.camera does not name camera B, the frame's camera");
+  bench.check(((err_cause & DA_ISP_ERR_CAUSE_EXPOSURE_MASK) >> DA_ISP_ERR_CAUSE_EXPOSURE_SHIFT) ==
+                  static_cast<uint32_t>(fault.exposure),
+              "ERR_CAUSE.exposure reads " + std::to_string((err_cause >> 8) & 3));
+  bench.check(bench.read(reg::kErrLine) == static_cast<uint32_t>(fault.line), "ERR_LINE is not the faulting line");
+  bench.check(bench.read(reg::kErrFrame) == frames_accepted, "ERR_FRAME is not the count of accepted starts");
+  bench.check(bench.counter(reg::kCounterFrameAbort) == 2, "the abort did not end both frames in flight");
+  rig.abandon(first);
+  rig.abandon(second);
+  bench.clear_errors();
+
+  // The first frame of each camera after the abort, in a random order
+  int head = static_cast<int>(random.below(2));
+  for (int camera : {head, head ^ 1}) {
+    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " after the abort");
+  }
+  for (int camera : {kCameraA, kCameraB}) rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+  rig.expect_state();
+}
+
+// Clearing CTRL.enable with a frame of each camera in flight. B's frame had
+// taken B's commit, and A's commit was written after A's frame started.
+void abort_both_in_flight(Bench& bench) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, commit_geometry(random), commit_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+
+  CameraSetup next[reg::kCameras] = {rig.setup(kCameraA), rig.setup(kCameraB)};
+  for (int camera = 0; camera < reg::kCameras; camera++) second_settings(random, camera, next[camera]);
+  rig.program(kCameraB, next[kCameraB]);
+  hold_out_responses(bench, true);
+  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+  wait_beats(env, second.id, 32);
+  rig.program(kCameraA, next[kCameraA]);
+  expect_windows(bench, "with a frame of each camera in flight");
+  bench.check(((bench.status() & reg::kStatusInFlightMask) >> reg::kStatusInFlightShift) == 2,
+              "test error: not two frames in flight");
+
+  bench.enable(false);
+  env.step(200);
+  hold_out_responses(bench, false);
+  settle_abort(bench, rig);
+  bench.check(bench.counter(reg::kCounterFrameAbort) == 2, "the abort did not end both frames in flight");
+  expect_windows(bench, "after the abort");
+  bench.check(bench.model().commit_pending(kCameraA), "test error: the abort ended camera A's pending commit");
+  rig.abandon(first);
+  rig.abandon(second);
+  bench.enable(true);
+
+  int head = static_cast<int>(random.below(2));
+  for (int camera : {head, head ^ 1}) {
+    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " after the abort");
+  }
+  for (int camera : {kCameraB, kCameraA}) rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+  rig.expect_state();
+}
+
+// A reference write error of one camera's frame takes the reference from
+// that camera's next frame only
+void reference_write_error(Bench& bench) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, random_geometry(random), random_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  rig.run(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  rig.run(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+
+  for (int victim : {kCameraA, kCameraB}) {
+    int other = victim ^ 1;
+    const cases::Geometry& geometry = rig.setup(victim).geometry;
+    int row = random.range(0, geometry.height - 1);
+    uint64_t address = reference_base(victim, bench.model().ref_select(victim)) +
+                       static_cast<uint64_t>(row) * ref_stride(geometry.width);
+    env.ref_write.settings().write_error_addresses[address] = random.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
+    da::FrameResult errored = rig.run(victim, next_frame(rig, victim, index[victim]), traffic.gaps);
+    bench.check(env.ref_write.settings().write_error_addresses.empty(), "the reference burst at " + hex(address) + " was never written");
+    bench.model().ref_write_error(errored.stamp, 1);
+
+    da::FrameResult unaffected = rig.run(other, next_frame(rig, other, index[other]), traffic.gaps);
+    bench.check(unaffected.uses_reference, "test error: the other camera's frame runs without history");
+    da::FrameResult fresh = rig.run(victim, next_frame(rig, victim, index[victim]), traffic.gaps);
+    bench.check(!fresh.uses_reference, "test error: the frame after the write error uses the reference");
+    int restart = bench.restarted_history(fresh);
+    long kept = 0;
+    for (int y = 0; y < fresh.height; y++) {
+      for (int x = 0; x < fresh.width; x++) kept += bench.written_history(fresh, x, y) != restart;
+    }
+    bench.check(kept == 0, std::to_string(kept) + " reference words after the write error kept their history");
+    da::FrameResult again = rig.run(victim, next_frame(rig, victim, index[victim]), traffic.gaps);
+    bench.check(again.uses_reference, "test error: no history two frames after the write error");
+  }
+  bench.check(bench.counter(reg::kCounterRefWriteError) == 2, "CNT_REF_WRITE_ERROR is not 2");
+  bench.check((bench.read(reg::kErrStatus) & reg::cause_bit(reg::kCauseRefWrite)) != 0, "REF_WRITE is not set");
+  rig.expect_state();
+}
+
+Registrar fault_tests([] {
+  add_test("cameras_fault_camera_index", [](Bench& bench) { camera_index_fault(bench, false); });
+  add_test("cameras_fault_camera_and_exposure_index", [](Bench& bench) { camera_index_fault(bench, true); });
+  add_test("cameras_abort_both_in_flight", abort_both_in_flight);
+  add_test("cameras_ref_write_error", reference_write_error);
+});
+
+// RESET
+// Reset with frames of both cameras in flight and reference traffic
+// outstanding, then both cameras start again without history or results
+void reset_mid_traffic(Bench& bench) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, commit_geometry(random), commit_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  for (int camera : {kCameraA, kCameraB}) rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+
+  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
+  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
+  env.wait_until([&] { return env.stream.traffic(second.id).started && env.ref_read.outstanding() > 0; }, 400000,
+                 "the frame of camera B started with reads outstanding");
+  bench.report("reads_outstanding_at_reset", static_cast<double>(env.ref_read.outstanding()));
+  bench.report("writes_outstanding_at_reset", static_cast<double>(env.ref_write.outstanding()));
+  bench.reset_both();
+  rig.resync();
+  rig.abandon(first);
+  rig.abandon(second);
+
+  // Results and statistics of both cameras read zero
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    rig.compare_results(camera);
+    bench.check(bench.read(reg::camera(camera, reg::kCrcY)) == 0, std::string("CRC_Y of camera ") + camera_name(camera) + " not zero after reset");
+  }
+  bench.wait_init();
+  for (int camera = 0; camera < reg::kCameras; camera++) rig.compare_statistics(camera, da::FrameStats{});
+  rig.clear_tracking();
+  for (int camera = 0; camera < reg::kCameras; camera++) rig.program(camera, rig.setup(camera));
+  bench.enable(true);
+
+  int head = static_cast<int>(random.below(2));
+  for (int camera : {head, head ^ 1}) {
+    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " after reset");
+  }
+  for (int camera : {kCameraA, kCameraB, kCameraB, kCameraA}) {
+    rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+  }
+  rig.expect_state();
+}
+
+// An access to each window lands in the first cycle after reset
+void first_access(Bench& bench) {
+  Env& env = bench.env();
+  struct Access {
+    uint32_t address;
+    bool write;
+    uint32_t data;
+    const char* name;
+  };
+  const Access accesses[] = {
+      {reg::kIrqEnable, true, 0x155, "IRQ_ENABLE write in camera A's window"},
+      {reg::camera(kCameraB, reg::shadow(cases::kStride)), true, 0x01000080u, "STRIDE write in camera B's window"},
+      {reg::camera(kCameraB, reg::kCtrl), true, reg::kCtrlCommit, "commit in camera B's window"},
+      {reg::camera(kCameraA, reg::shadow(cases::kDpc)), true, 0x80000040u, "DPC write in camera A's window"},
+      {reg::kId, false, 0, "ID read in camera A's window"},
+      {reg::camera(kCameraB, reg::kStatus), false, 0, "STATUS read in camera B's window"},
+      {reg::camera(kCameraB, reg::kResultFrame), false, 0, "RESULT_FRAME read in camera B's window"},
+      {reg::camera(kCameraB, reg::shadow(cases::kFrameSize)), false, 0, "FRAME_SIZE read in camera B's window"},
+  };
+  for (const Access& access : accesses) {
+    bench.model().reset();
+    ApbResult result = env.apb_after_reset(access.address, access.write, access.data, 0);
+    if (access.write) bench.model().apb_write(access.address, access.data);
+    bench.report(std::string(access.name) + " wait cycles", static_cast<double>(result.wait_cycles));
+    bench.check(!result.error, std::string("PSLVERR on the ") + access.name + " in the first cycle after reset");
+    if (!access.write) {
+      uint32_t want = bench.model().apb_read(access.address);
+      bench.check(result.data == want, std::string("the ") + access.name + " in the first cycle after reset gave " +
+                                           hex(result.data) + ", model " + hex(want));
+    } else {
+      bench.expect_register(access.address, access.name);
+    }
+  }
+
+  // Every window access of the last reset, then a frame of each camera
+  bench.wait_init();
+  bench.expect_state();
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    bench.expect_register(reg::camera(camera, reg::kCtrl), std::string("CTRL of camera ") + camera_name(camera));
+    bench.expect_register(reg::camera(camera, reg::kStatus), std::string("STATUS of camera ") + camera_name(camera));
+  }
+  Rig rig(bench);
+  rig.resync();
+  Random& random = bench.random();
+  for (int camera = 0; camera < reg::kCameras; camera++) rig.program(camera, camera_setup(random, camera, random_geometry(random)));
+  bench.enable(true);
+  int index[reg::kCameras] = {};
+  for (int camera : {kCameraB, kCameraA}) rig.run(camera, next_frame(rig, camera, index[camera]), {});
+  rig.expect_state();
+}
+
+Registrar reset_tests([] {
+  add_test("cameras_reset_mid_traffic", reset_mid_traffic);
+  add_test("cameras_reset_first_access", first_access);
+});
+
+// THROUGHPUT
+// Bursts and reads of each frame, found by buffer in the order they came,
+// since the frames that share a buffer use it one after another
+struct FrameBursts {
+  uint64_t first_read = UINT64_MAX;
+  uint64_t last_response = 0;
+};
+
+std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& frames) {
+  std::vector<FrameBursts> result(frames.size());
+  std::map<uint64_t, std::vector<size_t>> readers, writers;
+  for (size_t index = 0; index < frames.size(); index++) {
+    const da::FrameResult& expected = frames[index].expected;
+    if (expected.uses_reference) readers[expected.ref_read_base].push_back(index);
+    if (expected.writes_reference) writers[expected.ref_write_base].push_back(index);
+  }
+  auto owner = [](const std::map<uint64_t, std::vector<size_t>>& users, const std::vector<Planned>& all, uint64_t address,
+                  std::map<uint64_t, uint64_t>& seen, uint64_t per_frame) -> long {
+    for (const auto& [base, list] : users) {
+      const da::FrameResult& first = all[list.front()].expected;
+      if (address < base || address >= base + static_cast<uint64_t>(first.height) * first.ref_stride) continue;
+      uint64_t number = seen[base]++ / per_frame;
+      return number < list.size() ? static_cast<long>(list[number]) : -1;
+    }
+    return -1;
+  };
+  const da::FrameResult& any = frames.front().expected;
+  uint64_t tiles = static_cast<uint64_t>(any.width / 16) * any.height;
+  uint64_t bursts = static_cast<uint64_t>(any.height) * ((4u * any.width + 255u) / 256u);
+  std::map<uint64_t, uint64_t> seen_reads, seen_writes;
+  for (const ReadRecord& read : env.ref_read.reads()) {
+    long frame = owner(readers, frames, read.address, seen_reads, tiles);
+    if (frame >= 0) result[frame].first_read = std::min(result[frame].first_read, read.cycle);
+  }
+  for (const BurstRecord& burst : env.ref_write.bursts()) {
+    long frame = owner(writers, frames, burst.address, seen_writes, bursts);
+    if (frame >= 0) result[frame].last_response = std::max(result[frame].last_response, burst.response_cycle);
+  }
+  return result;
+}
+
+// 3840 x 64 strips of both cameras back to back with history, 256-cycle
+// reads and 25 % W backpressure on both masters
+void camera_throughput(Bench& bench, const std::vector<int>& order) {
+  Random& random = bench.random();
+  Rig rig(bench);
+  Traffic traffic = quiet_traffic();
+  traffic.w_stall = 0.25;
+  traffic.read_latency = 256;
+  traffic.write_latency = 64;
+  bring_up_cameras(rig, {3840, 64, 8, 16, random.range(0, 3)}, {3840, 64, 0, 4, random.range(0, 3)}, traffic);
+  rig.clear_tracking();
+
+  int index[reg::kCameras] = {};
+  std::vector<Planned> frames;
+  for (int camera : order) frames.push_back(rig.plan(camera, next_frame(rig, camera, index[camera])));
+  rig.run_back_to_back(frames, traffic.gaps);
+
+  std::vector<FrameBursts> bursts = frame_bursts(bench.env(), frames);
+  uint64_t written = 0;
+  for (size_t frame = 0; frame < frames.size(); frame++) {
+    const Planned& planned = frames[frame];
+    std::string name = "frame" + std::to_string(frame) + "_" + camera_name(planned.camera);
+    const FrameTraffic& stream = bench.env().stream.traffic(planned.id);
+    bench.report(name + "_tready_low_cycles", static_cast<double>(stream.ready_low));
+    bench.report(name + "_cycles", static_cast<double>(stream.last_cycle - stream.first_cycle + 1));
+    bench.check(stream.ready_low == 0, "s_axis_tready was low for " + std::to_string(stream.ready_low) +
+                                           " cycles during frame " + std::to_string(frame) + " of camera " +
+                                           camera_name(planned.camera));
+    if (planned.expected.uses_reference) {
+      bench.report(name + "_read_after_write_cycles",
+                   static_cast<double>(bursts[frame].first_read) - static_cast<double>(written));
+      bench.check(bursts[frame].first_read != UINT64_MAX, "frame " + std::to_string(frame) + " read no tile");
+      bench.check(bursts[frame].first_read > written, "frame " + std::to_string(frame) +
+                                                          " read before the last B response of an earlier frame");
+    }
+    written = std::max(written, bursts[frame].last_response);
+  }
+  bench.check(frames.back().expected.uses_reference, "test error: the last frame has no history");
+  rig.expect_state();
+}
+
+Registrar throughput_tests([] {
+  add_test("cameras_throughput_alternating", [](Bench& bench) {
+    camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraB, kCameraA, kCameraB});
+  }, 12'000'000);
+  add_test("cameras_throughput_irregular", [](Bench& bench) {
+    camera_throughput(bench, {kCameraA, kCameraA, kCameraB, kCameraA, kCameraB, kCameraB, kCameraA});
+  }, 12'000'000);
+});
+
+// RESILIENCE
+// Every RAM macro belongs to one of these stores. Data bits per RAM word
+// and bits per stored word, the word that one code protects.
+struct StoreGroup {
+  const char* path;
+  int data_bits;
+  int word_bits;
+};
+
+constexpr int kCacheLanes = 4;
+constexpr StoreGroup kStoreGroups[] = {
+    {"u_align.g_slot[", 36, 36},
+    {"u_fe.g_store[", 72, 36},
+    {"u_lsc.u_table", 36, 36},
+    {"u_tnr.u_window.u_line_store.gen_ram[", 96, 24},
+    {"u_sdn.u_window.u_line_store.gen_ram[", 96, 24},
+    {"u_demosaic.u_window.u_line_store.gen_ram[", 96, 24},
+    {"u_tnr.u_window.u_line_store.u_seen.", 26, 26},
+    {"u_sdn.u_window.u_line_store.u_seen.", 44, 44},
+    {"u_demosaic.u_window.u_line_store.u_seen.", 44, 44},
+    {"u_out.u_chroma", 64, 32},
+    {"u_ref_dma.u_cache", kCacheLanes * da::kCacheWordBits, da::kCacheWordBits},
+    {"u_stats.u_store.u_live_ram.", 308, 44},
+    {".u_zone_ram.", 308, 44},
+    {".u_hist_ram.", 44, 44},
+};
+
+int path_index(const std::string& path, const std::string& key) {
+  size_t at = path.find(key);
+  return at == std::string::npos ? 0 : std::atoi(path.c_str() + at + key.size());
+}
+
+void declare_stores(Bench& bench) {
+  dv_ram_clear();
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    std::string path = dv_ram_path(handle);
+    const StoreGroup* group = nullptr;
+    for (const StoreGroup& candidate : kStoreGroups) {
+      if (path.find(candidate.path) != std::string::npos) group = &candidate;
+    }
+    if (!group) {
+      bench.check(false, "macro of no known store: " + path);
+      continue;
+    }
+    int width = dv_ram_width(handle);
+    int used = std::min(width, std::max(0, group->data_bits - path_index(path, ".gen_column[") * width));
+    if (used < width) dv_ram_limit_bits(path.c_str(), used);
+  }
+  for (const StoreGroup& group : kStoreGroups) dv_ram_stored_words(group.path, group.data_bits, group.word_bits);
+  dv_ram_hold_until_read("u_lsc.u_table");
+  dv_ram_track(1);
+}
+
+uint32_t pixel_events(Bench& bench) {
+  uint32_t total = 0;
+  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+    if (index == reg::kCounterDpcReplaced || index == reg::kCounterGhost || index == reg::kCounterRefWriteError) continue;
+    total += bench.counter(index);
+  }
+  return total;
+}
+
+// DRAM flips of several rest periods on one buffer, one word at a time
+da::Injection rest_flips(Random& random, int width, int height, int periods, double single, double adjacent_double,
+                         long& drawn) {
+  std::map<std::pair<int, int>, uint64_t> masks;
+  for (int period = 0; period < periods; period++) {
+    da::Injection draw = cases::reference_flips(random, width, height, single, adjacent_double);
+    drawn += static_cast<long>(draw.ref_dram.size());
+    for (const da::WordFlip& flip : draw.ref_dram) masks[{flip.row, flip.col}] ^= flip.mask;
+  }
+  da::Injection injection;
+  for (const auto& [where, mask] : masks) {
+    if (mask) injection.ref_dram.push_back({0, where.first, where.second, mask, 0});
+  }
+  return injection;
+}
+
+struct ResilienceCamera {
+  cases::Geometry geometry;
+  da::Config config;
+  da::RawFrame wide;
+  int frames = 0;
+  int rest = 0;           // frames of the other camera since this camera's last frame
+  bool tainted = false;   // the last frame handed on a reference or statistics that differ
+  std::vector<double> reference[3];
+  std::vector<double> measured[3];
+};
+
+// Flips in every RAM macro at F1 and F2 per stored word and frame period,
+// and in every DRAM reference word once per period that it rests, with
+// every unit on in both cameras. The output is measured against a
+// fault-free model of the same sequence.
+void camera_resilience(Bench& bench, double single, double adjacent_double, const std::vector<int>& pattern) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  rig.bring_up(traffic);
+
+  cases::SceneSettings scene = cases::resilience_scene(true);
+  ResilienceCamera cameras[reg::kCameras];
+  cameras[kCameraA].geometry = cases::resilience_geometry(random);
+  cameras[kCameraB].geometry = {192, 48, 1, 4, random.range(0, 3)};
+  da::Model clean;
+  clean.finish_init();
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    ResilienceCamera& state = cameras[camera];
+    CameraSetup setup;
+    setup.geometry = state.geometry;
+    setup.config = cases::resilience_config(state.geometry, scene, true);
+    set_planes(setup.config, camera, state.geometry);
+    set_reference(setup.config, camera, state.geometry.width, kTnrOn);
+    setup.tables[da::kTableLsc] = cases::smooth_lsc_table();
+    if (camera == kCameraB) {
+      for (uint16_t& entry : setup.tables[da::kTableLsc]) entry = static_cast<uint16_t>(entry + (entry - 1024) / 2);
+    }
+    state.config = setup.config;
+    state.wide = cases::still_scene(state.geometry, scene, random);
+    rig.program(camera, setup);
+    for (int word = 0; word < da::kCfgWords; word++) {
+      clean.apb_write(reg::camera(camera, reg::shadow(word)), setup.config.word[word]);
+    }
+    for (size_t entry = 0; entry < setup.tables[da::kTableLsc].size(); entry++) {
+      clean.apb_write(reg::camera(camera, reg::table(da::kTableLsc, static_cast<int>(entry))), setup.tables[da::kTableLsc][entry]);
+    }
+    clean.apb_write(reg::camera(camera, reg::kCtrl), reg::kCtrlCommit);
+  }
+  clean.apb_write(reg::kCtrl, reg::kCtrlEnable);
+  bench.enable(true);
+  declare_stores(bench);
+
+  std::vector<int> order;
+  for (int repeat = 0; repeat < 2; repeat++) order.insert(order.end(), pattern.begin(), pattern.end());
+  long dram_flips = 0, changed_frames = 0, traced_by_history = 0;
+  uint64_t period = 0;
+  for (size_t index = 0; index < order.size(); index++) {
+    int camera = order[index];
+    ResilienceCamera& state = cameras[camera];
+    const cases::Geometry& geometry = state.geometry;
+    std::string name = "frame " + std::to_string(index) + " of camera " + camera_name(camera);
+    da::RawFrame frame = cases::panned_frame(state.wide, geometry.width, state.frames, random);
+    da::FrameResult fault_free = clean.run_frame(camera, frame);
+
+    da::Stamp stamp;
+    bench.model().frame_start(camera, &stamp);
+    da::Injection injection;
+    if (index >= 1 && bench.model().uses_reference(stamp)) {
+      injection = rest_flips(random, geometry.width, geometry.height, state.rest + 1, single, adjacent_double, dram_flips);
+    }
+    da::FrameResult expected = bench.model().process(stamp, frame, injection);
+    if (expected.uses_reference) bench.arm_reference_faults(stamp, injection);
+    if (index == 1) dv_ram_inject_live(bench.args().seed, single, adjacent_double);
+
+    uint32_t events_before = pixel_events(bench);
+    uint32_t done_before = bench.counter(reg::kCounterFrameDone);
+    uint32_t aborts_before = bench.counter(reg::kCounterFrameAbort);
+    env.out_memory.clear();
+    uint64_t start = env.cycle();
+    dv_ram_set_cycle(start);
+    if (index >= 1) dv_ram_live_period(period);
+    queue_frame(env, random, frame, geometry.d1, geometry.d2, traffic.gaps, camera);
+    uint64_t end = start + 1'000'000;
+    while (bench.counter(reg::kCounterFrameDone) == done_before && bench.counter(reg::kCounterFrameAbort) == aborts_before) {
+      if (env.cycle() >= end) env.fail(name + " neither done nor aborted; " + bench.progress());
+      for (int step = 0; step < 4; step++) {
+        env.step(16);
+        dv_ram_set_cycle(env.cycle());
+      }
+    }
+    bench.wait_bus_quiet(20000);
+    if (index == 0) period = env.cycle() - start;
+    if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
+      env.fail(name + " aborted, ERR_STATUS " + hex(bench.read(reg::kErrStatus)) + ", ERR_CAUSE " +
+               hex(bench.read(reg::kErrCause)));
+    }
+    bench.model().frame_passed_last_unit();
+    bench.model().frame_done();
+    bench.check(env.ref_read.pending_flips() == 0, "armed DRAM flips of " + name + " were never read");
+    uint32_t events = pixel_events(bench) - events_before;
+
+    // Output against the fault-free model
+    long differing = 0;
+    const std::vector<uint16_t>* planes[3] = {&fault_free.y, &fault_free.u, &fault_free.v};
+    for (int plane = 0; plane < 3; plane++) {
+      std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
+      for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
+        if (index >= 1) {
+          state.reference[plane].push_back((*planes[plane])[i]);
+          state.measured[plane].push_back(got[i]);
+        }
+        differing += got[i] != (*planes[plane])[i];
+      }
+    }
+
+    // What the frame hands on to its camera's next frame
+    long reference_changed = 0;
+    std::vector<da::ByteRow> rows = fault_free.ref_rows();
+    for (const da::ByteRow& row : rows) {
+      for (size_t byte = 0; byte < row.bytes.size(); byte++) {
+        uint8_t got = 0;
+        env.ref_memory.read_byte(row.addr + byte, &got);
+        reference_changed += got != row.bytes[byte];
+      }
+    }
+    long statistics_changed = rig.compare_statistics(camera, clean.result_stats(camera), false);
+
+    if (differing || reference_changed) {
+      changed_frames++;
+      if (!events && !state.tainted) {
+        bench.check(false, name + ": " + std::to_string(differing) + " output samples and " +
+                               std::to_string(reference_changed) + " reference bytes changed with no pixel event " +
+                               "and nothing handed on by the camera's frame before");
+      }
+      traced_by_history += !events;
+    }
+    state.tainted = reference_changed != 0 || statistics_changed != 0;
+    state.frames++;
+    state.rest = 0;
+    cameras[camera ^ 1].rest++;
+  }
+  dv_ram_inject_live(0, 0.0, 0.0);
+  dv_ram_live_drop();
+  bench.report("frame_period_cycles", static_cast<double>(period));
+  bench.report("flips_single", static_cast<double>(dv_ram_single_flips()));
+  bench.report("flips_adjacent_double", static_cast<double>(dv_ram_double_flips()));
+  bench.report("dram_flips", static_cast<double>(dram_flips));
+  bench.report("frames_changed", static_cast<double>(changed_frames));
+  bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
+  const char* const names[3] = {"y", "u", "v"};
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    for (int plane = 0; plane < 3; plane++) {
+      std::string key = std::string("camera_") + camera_name(camera) + "_mred_" + names[plane] + "_percent";
+      da::RedStats stats = da::red(cameras[camera].reference[plane], cameras[camera].measured[plane]);
+      bench.report(key, stats.mred);
+      bench.check(!cameras[camera].reference[plane].empty(), "no measured frame of camera " + std::string(camera_name(camera)));
+      bench.check(stats.mred <= kMredLimit, "output MRED of camera " + std::string(camera_name(camera)) + " plane " +
+                                                names[plane] + " " + std::to_string(stats.mred) + " % above 0.5 %");
+    }
+  }
+}
+
+Registrar resilience_tests([] {
+  const std::vector<int> alternating = {kCameraA, kCameraB, kCameraA, kCameraB};
+  const std::vector<int> irregular = {kCameraA, kCameraA, kCameraA, kCameraB};
+  add_test("cameras_resilience_abab_4pct", [=](Bench& bench) { camera_resilience(bench, 0.04, 0.0008, alternating); });
+  add_test("cameras_resilience_abab_1pct", [=](Bench& bench) { camera_resilience(bench, 0.01, 0.0002, alternating); });
+  add_test("cameras_resilience_aaab_4pct", [=](Bench& bench) { camera_resilience(bench, 0.04, 0.0008, irregular); });
+  add_test("cameras_resilience_aaab_1pct", [=](Bench& bench) { camera_resilience(bench, 0.01, 0.0002, irregular); });
 });
 
 }  // namespace

@@ -317,9 +317,6 @@ class Rig {
                              first_gap, fault);
   }
 
-  // One frame at a time with every check: merged samples, reference frame,
-  // every Y and UV byte, the results and statistics of both cameras, and
-  // every reference buffer of both cameras still in DRAM
   // A frame started in the model and queued. Its done event and checks
   // follow in finish(), with the model's last-unit and done events, so the
   // model's busy status follows the block's while the frame is in flight
@@ -362,6 +359,7 @@ class Rig {
     if (!planned.overlapped && (env_.out_write.outstanding() != 0 || env_.ref_write.outstanding() != 0)) {
       env_.fail(name + " done with write bursts outstanding");
     }
+    std::string key = "frame" + std::to_string(planned.id) + "_camera_" + camera_name(planned.camera);
     compare_results(planned.camera, planned.results);
     if (flying_.empty()) bench_.wait_bus_quiet(10000);
 
@@ -371,7 +369,7 @@ class Rig {
     track_reference(expected);
     if (!planned.overlapped) {
       FrameCompare bytes = bench_.compare_memory(expected);
-      bench_.report(name + "_bytes", static_cast<double>(bytes.expected_bytes));
+      bench_.report(key + "_bytes", static_cast<double>(bytes.expected_bytes));
     } else {
       Image own;
       own.add(expected.y_rows());
@@ -966,8 +964,10 @@ void commit_while_streaming(Bench& bench) {
     wait_beats(bench.env(), flight.id, beats / 4);
     expect_windows(bench, "with " + name);
 
+    // The shadow set and one table, so the commit completes inside the frame
     CameraSetup next = rig.setup(other);
     second_settings(random, other, next);
+    for (int table : {da::kTableLsc, da::kTableSdn, da::kTableNoise}) next.tables[table].clear();
     rig.program(other, next);
     bench.write_refused(reg::camera(streaming, reg::shadow(cases::kDpc)), 0x80000123u);
     bench.write_refused(reg::camera(streaming, reg::table(da::kTableTone, 5)), 0x123);
@@ -1193,10 +1193,14 @@ void camera_index_fault(Bench& bench, bool exposure_too) {
   }
 
   const cases::Geometry& geometry = rig.setup(kCameraB).geometry;
+  // One of the first three lines of the frame, because B's writes wait
+  // behind A's held responses and the input stops a few lines later
+  std::vector<LineEntry> lines = line_sequence(geometry.height, geometry.d1, geometry.d2);
+  const LineEntry& entry = lines[random.below(3)];
   CameraFault fault;
   fault.valid = true;
-  fault.exposure = random.range(0, 2);
-  fault.line = random.range(0, geometry.height - 1);
+  fault.exposure = entry.exposure;
+  fault.line = entry.line;
   fault.beat = random.range(fault.exposure == 0 && fault.line == 0 ? 1 : 0, geometry.width / 2 - 1);
   fault.exposure_index_too = exposure_too;
   da::Cause cause = exposure_too ? da::kCauseExposureIndex : da::kCauseCameraIndex;
@@ -1386,22 +1390,27 @@ void first_access(Bench& bench) {
     bool write;
     uint32_t data;
     const char* name;
+    const char* key;
   };
   const Access accesses[] = {
-      {reg::kIrqEnable, true, 0x155, "IRQ_ENABLE write in camera A's window"},
-      {reg::camera(kCameraB, reg::shadow(cases::kStride)), true, 0x01000080u, "STRIDE write in camera B's window"},
-      {reg::camera(kCameraB, reg::kCtrl), true, reg::kCtrlCommit, "commit in camera B's window"},
-      {reg::camera(kCameraA, reg::shadow(cases::kDpc)), true, 0x80000040u, "DPC write in camera A's window"},
-      {reg::kId, false, 0, "ID read in camera A's window"},
-      {reg::camera(kCameraB, reg::kStatus), false, 0, "STATUS read in camera B's window"},
-      {reg::camera(kCameraB, reg::kResultFrame), false, 0, "RESULT_FRAME read in camera B's window"},
-      {reg::camera(kCameraB, reg::shadow(cases::kFrameSize)), false, 0, "FRAME_SIZE read in camera B's window"},
+      {reg::kIrqEnable, true, 0x155, "IRQ_ENABLE write in camera A's window", "irq_enable_write_a"},
+      {reg::camera(kCameraB, reg::shadow(cases::kStride)), true, 0x01000080u, "STRIDE write in camera B's window",
+       "stride_write_b"},
+      {reg::camera(kCameraB, reg::kCtrl), true, reg::kCtrlCommit, "commit in camera B's window", "commit_b"},
+      {reg::camera(kCameraA, reg::shadow(cases::kDpc)), true, 0x80000040u, "DPC write in camera A's window",
+       "dpc_write_a"},
+      {reg::kId, false, 0, "ID read in camera A's window", "id_read_a"},
+      {reg::camera(kCameraB, reg::kStatus), false, 0, "STATUS read in camera B's window", "status_read_b"},
+      {reg::camera(kCameraB, reg::kResultFrame), false, 0, "RESULT_FRAME read in camera B's window",
+       "result_frame_read_b"},
+      {reg::camera(kCameraB, reg::shadow(cases::kFrameSize)), false, 0, "FRAME_SIZE read in camera B's window",
+       "frame_size_read_b"},
   };
   for (const Access& access : accesses) {
     bench.model().reset();
     ApbResult result = env.apb_after_reset(access.address, access.write, access.data, 0);
     if (access.write) bench.model().apb_write(access.address, access.data);
-    bench.report(std::string(access.name) + " wait cycles", static_cast<double>(result.wait_cycles));
+    bench.report(std::string(access.key) + "_wait_cycles", static_cast<double>(result.wait_cycles));
     bench.check(!result.error, std::string("PSLVERR on the ") + access.name + " in the first cycle after reset");
     if (!access.write) {
       uint32_t want = bench.model().apb_read(access.address);

@@ -39,7 +39,9 @@ enum class Store {
 constexpr int kStoreCount = 12;
 
 // Statistics RAMs, as Macro::ram gives them
-enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kZoneBank1 = 2, kHistBank0 = 3, kHistBank1 = 4 };
+// Result banks 2 * camera + b of each kind
+constexpr int kResultBanks = 2 * da::kCameras;
+enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kHistBank0 = kZoneBank0 + kResultBanks };
 constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
 constexpr int kZoneRecordBits = 7 * kStatsValueBits;
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
@@ -924,7 +926,7 @@ void Resilience::check_frame(const FrameRun& run) {
             std::to_string(tally.split_records) + " flips spread over two stored words");
   }
 
-  if (status & 0xf7f) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
+  if (status & reg::kCauseFatalMask & ~reg::cause_bit(da::kCauseTableFatal)) problem(name + "a fatal cause other than TABLE_FATAL, ERR_STATUS " + hex(status));
   if (delta(reg::kCounterFrameAbort) != 0) {
     table_abort(run, status);
     return;

@@ -1444,8 +1444,9 @@ Registrar reset_tests([] {
 });
 
 // THROUGHPUT
-// Bursts and reads of each frame, found by buffer in the order they came,
-// since the frames that share a buffer use it one after another
+// Reads and write responses of each frame. Frames that share a buffer use it
+// one after another, and each reads every tile and writes every beat once,
+// so the traffic of a buffer falls to its frames in order of arrival.
 struct FrameBursts {
   uint64_t first_read = UINT64_MAX;
   uint64_t last_response = 0;
@@ -1459,26 +1460,25 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
     if (expected.uses_reference) readers[expected.ref_read_base].push_back(index);
     if (expected.writes_reference) writers[expected.ref_write_base].push_back(index);
   }
-  auto owner = [](const std::map<uint64_t, std::vector<size_t>>& users, const std::vector<Planned>& all, uint64_t address,
-                  std::map<uint64_t, uint64_t>& seen, uint64_t per_frame) -> long {
+  std::map<uint64_t, uint64_t> seen;
+  auto owner = [&](const std::map<uint64_t, std::vector<size_t>>& users, uint64_t address, uint64_t beats) -> long {
     for (const auto& [base, list] : users) {
-      const da::FrameResult& first = all[list.front()].expected;
+      const da::FrameResult& first = frames[list.front()].expected;
       if (address < base || address >= base + static_cast<uint64_t>(first.height) * first.ref_stride) continue;
-      uint64_t number = seen[base]++ / per_frame;
+      uint64_t per_frame = static_cast<uint64_t>(first.width / 4) * first.height;
+      uint64_t number = seen[base] / per_frame;
+      seen[base] += beats;
       return number < list.size() ? static_cast<long>(list[number]) : -1;
     }
     return -1;
   };
-  const da::FrameResult& any = frames.front().expected;
-  uint64_t tiles = static_cast<uint64_t>(any.width / 16) * any.height;
-  uint64_t bursts = static_cast<uint64_t>(any.height) * ((4u * any.width + 255u) / 256u);
-  std::map<uint64_t, uint64_t> seen_reads, seen_writes;
   for (const ReadRecord& read : env.ref_read.reads()) {
-    long frame = owner(readers, frames, read.address, seen_reads, tiles);
+    long frame = owner(readers, read.address, static_cast<uint64_t>(read.beats));
     if (frame >= 0) result[frame].first_read = std::min(result[frame].first_read, read.cycle);
   }
+  seen.clear();
   for (const BurstRecord& burst : env.ref_write.bursts()) {
-    long frame = owner(writers, frames, burst.address, seen_writes, bursts);
+    long frame = owner(writers, burst.address, static_cast<uint64_t>(burst.beats));
     if (frame >= 0) result[frame].last_response = std::max(result[frame].last_response, burst.response_cycle);
   }
   return result;

@@ -237,7 +237,8 @@ struct Planned {
   size_t first_read = 0;
   size_t first_burst = 0;
   uint32_t done_before = 0;
-  uint64_t tone_rows = 0;   // rows past the tone unit before the frame
+  uint64_t tone_frames = 0;  // frames past the tone unit before this one
+  da::Stamp stamp;
   bool overlapped = false;  // another frame was in flight with it
   bool passed = false;      // last-unit event given to the model
 };
@@ -320,19 +321,21 @@ class Rig {
   // A frame started in the model and queued. Its done event and checks
   // follow in finish(), with the model's last-unit and done events, so the
   // model's busy status follows the block's while the frame is in flight
+  // A frame that will abort is not computed, because the model would count
+  // pixel events that the block never reaches.
   Planned start(int camera, const da::RawFrame& frame, const GapSettings& gaps, const da::Injection& injection = {},
-                int first_gap = 0, const CameraFault& fault = {}) {
+                int first_gap = 0, const CameraFault& fault = {}, bool compute = true) {
     Planned planned;
     planned.camera = camera;
     planned.frame = frame;
     planned.first_read = env_.ref_read.reads().size();
     planned.first_burst = env_.ref_write.bursts().size();
     planned.done_before = bench_.counter(reg::kCounterFrameDone) + static_cast<uint32_t>(flying_.size());
-    planned.tone_rows = env_.flow_rows(6);
-    da::Stamp stamp;
+    planned.tone_frames = env_.flow_frames(6);
+    da::Stamp& stamp = planned.stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
-    planned.expected = bench_.model().process(stamp, frame, injection);
+    if (compute) planned.expected = bench_.model().process(stamp, frame, injection);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     if (flying_.empty()) env_.out_memory.clear();
     for (int other : flying_) overlapped_.insert(other);
@@ -394,22 +397,23 @@ class Rig {
     return planned.expected;
   }
 
-  // The block's busy status of the camera cleared as the frame passed the
-  // last unit, which the model then takes as well
+  // The block's busy status of the camera cleared as the frame's first beat
+  // passed the tone unit, which the model then takes as its last-unit event
   void passed(Planned& planned) {
     env_.wait_until([&] { return (env_.read(reg::camera(planned.camera, reg::kStatus)) & reg::kStatusBusy) == 0; },
                     400000, std::string("busy of camera ") + camera_name(planned.camera) + " to clear");
-    bench_.check(env_.flow_rows(6) > planned.tone_rows,
-                 std::string("busy of camera ") + camera_name(planned.camera) + " cleared before a row reached the output writer");
+    bench_.check(env_.flow_frames(6) > planned.tone_frames,
+                 std::string("busy of camera ") + camera_name(planned.camera) +
+                     " cleared before the frame's first beat reached the output writer");
     bench_.model().frame_passed_last_unit();
     planned.passed = true;
   }
 
-  // A frame that ended with frame-abort. The reference buffer that it was
-  // writing is no longer known.
+  // A frame that ended with frame-abort. The reference buffer that it may
+  // have been writing is no longer known.
   void abandon(const Planned& planned) {
     flying_.erase(std::remove(flying_.begin(), flying_.end(), planned.id), flying_.end());
-    if (planned.expected.writes_reference) buffers_.erase({planned.camera, planned.expected.stamp.ref_write});
+    buffers_.erase({planned.camera, planned.stamp.ref_write});
   }
 
   void set_statistics(bool on) { statistics_ = on; }
@@ -1210,8 +1214,8 @@ void camera_index_fault(Bench& bench, bool exposure_too) {
   hold_out_responses(bench, true);
   env.arm_irq_monitor();
   env.stream.clear_fault();
-  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
-  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps, {}, 0, fault);
+  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps, {}, 0, {}, false);
+  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps, {}, 0, fault, false);
   env.wait_until([&] { return env.stream.fault_seen(); }, 2'000'000, "the faulting beat");
   uint32_t frames_accepted = bench.model().counter(da::kCntFrameStart);
   env.wait_until([&] { return env.irq_rose(); }, kLineTime, "irq after the faulting beat");
@@ -1245,8 +1249,10 @@ void camera_index_fault(Bench& bench, bool exposure_too) {
   rig.expect_state();
 }
 
-// Clearing CTRL.enable with a frame of each camera in flight. B's frame had
-// taken B's commit, and A's commit was written after A's frame started.
+// Clearing CTRL.enable with a frame of each camera in flight. B's frame
+// takes B's commit, and A's commit is written while A's frame streams, so
+// it is still pending. The enable is cleared as B's start beat is taken,
+// while A's frame is still on its way to the output writer.
 void abort_both_in_flight(Bench& bench) {
   Random& random = bench.random();
   Env& env = bench.env();
@@ -1259,19 +1265,16 @@ void abort_both_in_flight(Bench& bench) {
 
   CameraSetup next[reg::kCameras] = {rig.setup(kCameraA), rig.setup(kCameraB)};
   for (int camera = 0; camera < reg::kCameras; camera++) second_settings(random, camera, next[camera]);
+  for (int table = 0; table < da::kTables; table++) next[kCameraA].tables[table].clear();
   rig.program(kCameraB, next[kCameraB]);
-  hold_out_responses(bench, true);
-  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps);
-  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps);
-  wait_beats(env, second.id, 32);
+  Planned first = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps, {}, 0, {}, false);
+  Planned second = rig.start(kCameraB, next_frame(rig, kCameraB, index[kCameraB]), traffic.gaps, {}, 0, {}, false);
+  wait_beats(env, first.id, 32);
   rig.program(kCameraA, next[kCameraA]);
-  expect_windows(bench, "with a frame of each camera in flight");
-  bench.check(((bench.status() & reg::kStatusInFlightMask) >> reg::kStatusInFlightShift) == 2,
-              "test error: not two frames in flight");
-
+  bench.check(!env.stream.traffic(second.id).started, "test error: camera B's frame started before camera A's commit");
+  env.wait_until([&] { return env.stream.traffic(second.id).started; }, 400000, "the frame start of camera B");
   bench.enable(false);
-  env.step(200);
-  hold_out_responses(bench, false);
+
   settle_abort(bench, rig);
   bench.check(bench.counter(reg::kCounterFrameAbort) == 2, "the abort did not end both frames in flight");
   expect_windows(bench, "after the abort");

@@ -1767,6 +1767,88 @@ static void test_camera_zone_gains() {
         "unity for both after enable");
 }
 
+static void test_camera_abort_both() {
+  const int width = 128, height = 64;
+  Model model;
+  model.finish_init();
+  for (int camera = 0; camera < 2; ++camera) {
+    write_camera(model, camera, kCwFrameSize, width | (uint32_t(height) << 16));
+    write_camera(model, camera, kCwTnrCtrl, 0x401);
+    write_camera(model, camera, kCwRefBase0Lo, 0x100000 + 0x200000 * camera);
+    write_camera(model, camera, kCwRefBase1Lo, 0x180000 + 0x200000 * camera);
+    write_camera(model, camera, kCwRefStride, 4 * width);
+    write_camera(model, camera, kCwToneGrid, 0);
+    write_camera(model, camera, kCwToneCtrl, 3);
+    commit_camera(model, camera);
+  }
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame dark = flat_frame(width, height, 400);
+  RawFrame bright = flat_frame(width, height, 2200);
+
+  // History, gains and results on both cameras
+  camera_frame(model, 0, dark);
+  camera_frame(model, 1, bright);
+  FrameResult last_a = camera_frame(model, 0, dark);
+  FrameResult last_b = camera_frame(model, 1, bright);
+  check(last_a.uses_reference && last_b.uses_reference && last_a.ltm_active && last_b.ltm_active,
+        "both cameras run on history and zone gains");
+  uint32_t result_a = model.apb_read(reg::kResultFrame);
+  uint32_t result_b = model.apb_read(window(1, reg::kResultFrame));
+
+  // Frames of both cameras in flight, B first, with a request taken and one pending
+  write_camera(model, 1, kCwSdnCtrl, 1);
+  commit_camera(model, 1);
+  Stamp stamp_b, stamp_a;
+  model.frame_start(1, &stamp_b);
+  model.frame_start(0, &stamp_a);
+  write_camera(model, 0, kCwSdnCtrl, 1);
+  commit_camera(model, 0);
+  check(model.busy(1) && !model.commit_pending(1) && model.commit_pending(0), "one request taken, one pending");
+  int select0 = model.ref_select(0), select1 = model.ref_select(1);
+  uint32_t aborts = model.counter(kCntFrameAbort);
+
+  model.fault(kCauseWatchdog);
+  check((model.apb_read(reg::kErrCause) >> 16 & 1) == 1, "log takes camera 1, the oldest frame's");
+  model.ref_write_error(stamp_a);
+  check(model.counter(kCntRefWriteError) == 1 && (model.apb_read(reg::kErrStatus) & (1u << kCauseRefWrite)),
+        "write error during the abort counted");
+
+  // A start during the abort is dropped and takes nothing
+  check(!model.frame_start(0), "start during the abort dropped");
+  check(model.ref_select(0) == select0 && model.commit_pending(0), "dropped start keeps select and request");
+  check(model.busy(1), "camera 1 busy until the abort completes");
+  model.abort_complete();
+  check(model.counter(kCntFrameAbort) == aborts + 3, "both frames and the dropped start end in aborts");
+  check(!model.busy(1) && model.busy(0) && model.commit_pending(0), "taken request ends busy, pending one stays");
+  check(model.apb_read(reg::kCtrl) == 3 && model.apb_read(window(1, reg::kCtrl)) == 0, "CTRL.commit per camera");
+
+  // Aborted frames leave both cameras' results
+  check(model.apb_read(reg::kResultFrame) == result_a && model.apb_read(window(1, reg::kResultFrame)) == result_b &&
+            model.apb_read(reg::kCrcY) == last_a.crc_y && model.apb_read(window(1, reg::kCrcUv)) == last_b.crc_uv,
+        "RESULT_FRAME and CRCs kept");
+  check(model.apb_read(reg::kHistBase + 4 * 50) == last_a.stats.hist[50] &&
+            model.apb_read(window(1, reg::kZonesBase + 4 * kZoneYsum)) == last_b.stats.zone(0, kZoneYsum),
+        "statistics windows kept");
+
+  // Next frames of both start afresh, on selects that ran on
+  Stamp next_a, next_b;
+  FrameResult first_a = camera_frame(model, 0, dark, &next_a);
+  FrameResult first_b = camera_frame(model, 1, bright, &next_b);
+  check(next_a.no_history && next_b.no_history && !first_a.uses_reference && !first_b.uses_reference,
+        "no history for both");
+  check(!first_a.ltm_active && !first_b.ltm_active, "unity zone gains for both");
+  check(next_a.ref_write == select0 && next_b.ref_write == select1, "selects toggled by the accepted starts only");
+  check(model.context(next_a.ctx).word[kCwSdnCtrl] == 1 && !model.commit_pending(0),
+        "camera 0's request survives for its next start");
+  FrameResult second_a = camera_frame(model, 0, dark);
+  FrameResult second_b = camera_frame(model, 1, bright);
+  check(second_a.uses_reference && second_b.uses_reference && second_a.ref_read_base == first_a.ref_write_base,
+        "write error before the abort is gone after a clean frame");
+  check(second_a.ltm_active && second_b.ltm_active && second_a.ltm_grid[0] == first_a.zone_gain[0] &&
+            second_b.ltm_grid[0] == first_b.zone_gain[0],
+        "each camera's gains again from its own frame");
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -1793,6 +1875,7 @@ int main() {
   run("camera windows, commits, results and log", test_camera_registers);
   run("camera reference buffers and history", test_camera_history);
   run("camera zone gains", test_camera_zone_gains);
+  run("camera abort with both in flight", test_camera_abort_both);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

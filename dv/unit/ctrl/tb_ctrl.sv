@@ -492,6 +492,14 @@ module tb_ctrl;
     return fault;
   endfunction
 
+  function automatic fault_t make_camera_fault(input cause_e cause, input int unsigned exposure,
+                                               input bit camera, input int unsigned line);
+    fault_t fault;
+    fault = make_fault(cause, exposure, line);
+    fault.camera = camera;
+    return fault;
+  endfunction
+
   function automatic void clear_buffers();
     all_regs_buffer = '0;
   endfunction
@@ -2235,7 +2243,8 @@ module tb_ctrl;
   // Random starts, ends, faults, stops and unit idle levels. The bound
   // checkers watch the sequencer, and the frame counters are compared with
   // the pulses driven here.
-  task automatic test_random(input int unsigned seed, input int cycles_total);
+  task automatic test_random(input int unsigned seed, input int cycles_total,
+                             input bit mix_cameras = 1'b0);
     int starts = 0;
     int dones = 0;
     int accepted = 0;
@@ -2259,7 +2268,7 @@ module tb_ctrl;
     bit enabled_prev = 1'b0;
     int quiet = 0;
 
-    $display("test: random frame traffic, seed %0d", seed);
+    $display("test: random frame traffic, seed %0d, cameras %0d", seed, mix_cameras ? 2 : 1);
     void'($urandom(seed));
     do_reset(1'b1);
     enable_block();
@@ -2272,6 +2281,7 @@ module tb_ctrl;
       if (quiet > 0) quiet--;
       else if ($urandom_range(99, 0) < 8 && !(enable_prev && hold_prev)) begin
         align_ctrl_frame_start = 1'b1;
+        align_ctrl_frame_camera = mix_cameras && $urandom_range(1, 0) == 1;
         if (enable_prev && $urandom_range(99, 0) < 90) begin
           align_ctrl_frame_accept = 1'b1;
           quiet = 2;
@@ -3076,6 +3086,634 @@ module tb_ctrl;
                   "timeout during an abort");
   endtask
 
+  // TWO CAMERAS
+  function automatic logic [16:0] cam(input int unsigned camera, input int unsigned offset);
+    return 17'(tb_camera_addr(camera, offset));
+  endfunction
+
+  // CTRL in camera 1's window holds the commit bit alone.
+  task automatic commit_camera(input int unsigned camera);
+    if (camera == 0) commit();
+    else reg_write(cam(1, hdr("DA_ISP_CTRL")), hdr("DA_ISP_CTRL_COMMIT_MASK"));
+  endtask
+
+  task automatic expect_camera_busy(input int unsigned camera, input bit busy, input string what);
+    logic [31:0] status;
+    reg_read(cam(camera, hdr("DA_ISP_STATUS")), status);
+    expect_eq($sformatf("%s: camera %0d STATUS.busy", what, camera),
+              (status & hdr("DA_ISP_STATUS_BUSY_MASK")) != 0, busy);
+  endtask
+
+  task automatic expect_pending(input int unsigned camera, input bit pending, input string what);
+    logic [31:0] ctrl;
+    reg_read(cam(camera, hdr("DA_ISP_CTRL")), ctrl);
+    expect_eq($sformatf("%s: camera %0d CTRL.commit", what, camera),
+              (ctrl & hdr("DA_ISP_CTRL_COMMIT_MASK")) != 0, pending);
+  endtask
+
+  // Accepts a start of the camera and returns the context it filled.
+  task automatic start_camera(input int unsigned camera, output bit ctx);
+    ctx = ctrl_align_stamp[camera].ctx;
+    pulse_start(1'b1, 1'(camera));
+  endtask
+
+  task automatic test_camera_map();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    logic [16:0] global_offsets[11] = '{
+        17'h0000,
+        17'h000C,
+        17'h0010,
+        17'h0014,
+        17'h0018,
+        17'h001C,
+        17'h0020,
+        17'h0024,
+        17'h0028,
+        17'h0040,
+        17'h00A8
+    };
+
+    $display("test: camera windows, map and reset values");
+    expect_eq("header cameras", hdr("DA_ISP_CAMERAS"), CAMERAS);
+    expect_eq("header camera window", hdr("DA_ISP_CAMERA_WINDOW"), 32'h0001_0000);
+    expect_eq("header address bits", hdr("DA_ISP_APB_ADDR_BITS"), da_regs_pkg::APB_ADDR_W);
+    expect_eq("header ERR_CAUSE camera mask", hdr("DA_ISP_ERR_CAUSE_CAMERA_MASK"), 32'h0001_0000);
+    expect_eq("header ERR_CAUSE camera shift", hdr("DA_ISP_ERR_CAUSE_CAMERA_SHIFT"), 16);
+    expect_eq("header cause CAMERA_INDEX", hdr("DA_ISP_CAUSE_CAMERA_INDEX"), CAUSE_CAMERA_INDEX);
+    expect_eq("CAMERA_INDEX at bit 3", CAUSE_CAMERA_INDEX, 3);
+    expect_eq("camera 1 window", cam(1, 0), 17'h1_0000);
+
+    do_reset(1'b1);
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_1FFF, "IRQ_ENABLE reset enables causes 0 to 12");
+    reg_expect(cam(0, hdr("DA_ISP_STATUS")), status_word(1, 0, 1, 0, 0), "camera 0 STATUS reset");
+    reg_expect(cam(1, hdr("DA_ISP_STATUS")), 0, "camera 1 STATUS reset");
+    reg_expect(cam(1, hdr("DA_ISP_CTRL")), 0, "camera 1 CTRL reset");
+    reg_expect(cam(1, hdr("DA_ISP_RESULT_FRAME")), 0, "camera 1 RESULT_FRAME reset");
+    reg_expect(cam(1, hdr("DA_ISP_CRC_Y")), 0, "camera 1 CRC_Y reset");
+    reg_expect(cam(1, hdr("DA_ISP_CRC_UV")), 0, "camera 1 CRC_UV reset");
+    for (int unsigned word = 0; word < CFG_WORDS; word++) begin
+      reg_expect(cam(1, hdr(shadow_spec[word].name)), shadow_spec[word].reset, {
+                 "camera 1 ", shadow_spec[word].name, " reset"});
+    end
+    for (int unsigned index = 0; index < hdr("DA_ISP_CNT_COUNT"); index++) begin
+      reg_expect(cam(1, hdr("DA_ISP_CNT_BASE") + 4 * index), 0, $sformatf(
+                 "camera 1 counter offset %0d", index));
+    end
+
+    // Global offsets read zero in camera 1's window, with no error and no wait
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    all_regs_events.table_corrected = 3'd1;
+    all_regs_events.ghost = 3'd2;
+    cycles(1);
+    all_regs_events = '0;
+    foreach (global_offsets[index]) begin
+      apb_xfer(1'b0, cam(1, global_offsets[index]), '0, rdata, slverr, waits);
+      expect_eq($sformatf("camera 1 global offset 0x%0h reads zero", global_offsets[index]), rdata,
+                0);
+      expect_eq($sformatf("camera 1 global offset 0x%0h PSLVERR", global_offsets[index]), slverr,
+                0);
+      expect_eq($sformatf("camera 1 global offset 0x%0h wait states", global_offsets[index]), waits,
+                0);
+    end
+
+    // Writes to them change nothing
+    foreach (global_offsets[index]) reg_write(cam(1, global_offsets[index]), 32'h0000_0000);
+    reg_write(cam(1, hdr("DA_ISP_ERR_STATUS")), '1);
+    reg_write(cam(1, hdr("DA_ISP_CTRL")), hdr("DA_ISP_CTRL_ENABLE_MASK"));
+    cycles(2);
+    expect_eq("CTRL.enable in camera 1's window enables nothing", ctrl_align_enable, 0);
+    reg_expect(hdr("DA_ISP_CTRL"), 0, "CTRL.enable after the camera 1 write");
+    reg_expect(cam(1, hdr("DA_ISP_CTRL")), 0, "camera 1 CTRL after its write");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_1FFF, "IRQ_ENABLE kept");
+    reg_expect(hdr("DA_ISP_WATCHDOG"), 32'h0200_0000, "WATCHDOG kept");
+    reg_expect(hdr("DA_ISP_ABORT_LIMIT"), 32'h0001_0000, "ABORT_LIMIT kept");
+    reg_expect(hdr("DA_ISP_BUS_TIMEOUT"), 4096, "BUS_TIMEOUT kept");
+    expect_eq("bus timeout limit kept", regs_all_timeout, 4096);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 1 << CAUSE_TABLE_CORRECTED, "ERR_STATUS kept");
+    expect_counter("DA_ISP_CNT_GHOST", 2);
+    expect_counter("DA_ISP_CNT_TABLE_CORRECTED", 1);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // Each camera's shadow set is its own
+    reg_write(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_1111);
+    reg_write(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_2222);
+    reg_write(cam(1, hdr("DA_ISP_FRAME_SIZE")), '1);
+    reg_expect(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h1111, "camera 1 GAP_LIMIT");
+    reg_expect(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h2222, "camera 0 GAP_LIMIT");
+    reg_expect(cam(1, hdr("DA_ISP_FRAME_SIZE")), 32'h0FFF_0FFF, "camera 1 FRAME_SIZE mask");
+    reg_expect(cam(0, hdr("DA_ISP_FRAME_SIZE")), 32'h0870_0F00, "camera 0 FRAME_SIZE kept");
+
+    // Flop tables: camera 1 reaches banks 2 and 3
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 4)), 32'h0000_0BCD);
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 9)), 32'h0000_0123);
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 1)), 32'h0000_0033);
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 2)), 32'h0000_4321);
+    expect_eq("camera 1 GHOST shadow bank", regs_merge_ghost[3][4], 16'h0BCD);
+    expect_eq("camera 1 GHOST active bank", regs_merge_ghost[2][4], ghost_node(4));
+    expect_eq("camera 0 GHOST shadow bank untouched", regs_merge_ghost[1][4], ghost_node(4));
+    expect_eq("camera 1 TONE shadow bank", regs_tone_lut[3][9], 12'h123);
+    expect_eq("camera 0 TONE shadow bank untouched", regs_tone_lut[1][9], tone_node(9));
+    expect_eq("camera 1 SDN shadow bank", regs_sdn_lut[3][1], 'h33);
+    expect_eq("camera 1 NOISE shadow bank", regs_tnr_noise[3][2], 16'h4321);
+    expect_eq("camera 0 NOISE shadow bank untouched", regs_tnr_noise[1][2], noise_node(2));
+    reg_expect(cam(1, tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 4)), 32'h0BCD,
+               "camera 1 GHOST read");
+    reg_expect(cam(0, tb_table_addr(hdr("DA_ISP_TBL_GHOST_BASE"), 4)), 32'(ghost_node(4)),
+               "camera 0 GHOST read");
+    reg_expect(cam(1, tb_table_addr(hdr("DA_ISP_TBL_NOISE_BASE"), 2)), 32'h4321,
+               "camera 1 NOISE read");
+
+    // LSC requests name the window's camera
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 7)), 32'h0000_0777);
+    expect_eq("camera 1 LSC write camera", lsc_last.camera, 1);
+    expect_eq("camera 1 LSC write bank", lsc_last.bank, 1);
+    reg_write(cam(0, tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 7)), 32'h0000_0555);
+    expect_eq("camera 0 LSC write camera", lsc_last.camera, 0);
+    reg_expect(cam(1, tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 7)), 32'h777, "camera 1 LSC read");
+    reg_expect(cam(0, tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 7)), 32'h555, "camera 0 LSC read");
+    expect_eq("stamp banks of camera 1 with no commit", ctrl_align_stamp[1].bank, 0);
+  endtask
+
+  task automatic test_camera_commits();
+    bit ctx;
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: commits of two cameras");
+    do_reset(1'b1);
+    enable_block();
+
+    // A commit of camera 1 in the cycle of camera 0's accepted start
+    reg_write(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0011);
+    fork
+      commit_camera(1);
+      begin
+        wait_completion();
+        ctx = ctrl_align_stamp[0].ctx;
+        pulse_start(1'b1, 1'b0);
+      end
+    join
+    expect_eq("camera 0 start keeps the reset set", regs_all_cfg[ctx].align.gap_limit, 0);
+    expect_pending(1, 1, "camera 0 start in the commit cycle");
+    expect_pending(0, 0, "camera 0 start in the commit cycle");
+    expect_camera_busy(1, 1, "camera 1 commit pending");
+    expect_camera_busy(0, 0, "camera 1 commit pending");
+    pulse_sof_passed();
+    pulse_done();
+    expect_eq("camera 1 stamp with its commit pending", ctrl_align_stamp[1].no_history, 1);
+    start_camera(1, ctx);
+    expect_eq("camera 1 start takes its commit", regs_all_cfg[ctx].align.gap_limit, 16'h11);
+    expect_pending(1, 0, "camera 1 commit taken");
+    expect_camera_busy(1, 1, "camera 1 frame not passed");
+    pulse_sof_passed();
+    expect_camera_busy(1, 0, "camera 1 frame passed");
+    pulse_done();
+
+    // And the other way round
+    reg_write(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0022);
+    fork
+      commit_camera(0);
+      begin
+        wait_completion();
+        ctx = ctrl_align_stamp[1].ctx;
+        pulse_start(1'b1, 1'b1);
+      end
+    join
+    expect_eq("camera 1 start keeps camera 1's active set", regs_all_cfg[ctx].align.gap_limit,
+              16'h11);
+    expect_pending(0, 1, "camera 1 start in the commit cycle");
+    pulse_sof_passed();
+    pulse_done();
+    start_camera(0, ctx);
+    expect_eq("camera 0 start takes its commit", regs_all_cfg[ctx].align.gap_limit, 16'h22);
+    expect_pending(0, 0, "camera 0 commit taken");
+    pulse_sof_passed();
+    pulse_done();
+
+    // A start without a commit fills from its own camera's active set
+    start_camera(1, ctx);
+    expect_eq("camera 1 active set", regs_all_cfg[ctx].align.gap_limit, 16'h11);
+    start_camera(0, ctx);
+    expect_eq("camera 0 active set", regs_all_cfg[ctx].align.gap_limit, 16'h22);
+    pulse_sof_passed();
+    pulse_done();
+    pulse_sof_passed();
+    pulse_done();
+
+    // Back-to-back commits to both windows
+    reg_write(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0033);
+    reg_write(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0044);
+    commit_camera(0);
+    commit_camera(1);
+    expect_pending(0, 1, "back-to-back commits");
+    expect_pending(1, 1, "back-to-back commits");
+    expect_camera_busy(0, 1, "back-to-back commits");
+    expect_camera_busy(1, 1, "back-to-back commits");
+    start_camera(1, ctx);
+    expect_eq("camera 1 takes its own commit", regs_all_cfg[ctx].align.gap_limit, 16'h44);
+    expect_pending(0, 1, "camera 0 commit left by camera 1's start");
+    expect_pending(1, 0, "camera 1 commit taken");
+    start_camera(0, ctx);
+    expect_eq("camera 0 takes its own commit", regs_all_cfg[ctx].align.gap_limit, 16'h33);
+    expect_pending(0, 0, "camera 0 commit taken");
+    pulse_sof_passed();
+    expect_camera_busy(1, 0, "camera 1 frame passed");
+    expect_camera_busy(0, 1, "camera 0 frame not passed");
+    pulse_sof_passed();
+    expect_camera_busy(0, 0, "camera 0 frame passed");
+    pulse_done();
+    pulse_done();
+
+    // A commit while a frame of the same camera is in flight
+    start_camera(0, ctx);
+    reg_write(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0055);
+    commit_camera(0);
+    expect_eq("frame in flight keeps its context", regs_all_cfg[ctx].align.gap_limit, 16'h33);
+    reg_write_refused(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0066);
+    reg_write_refused(cam(0, tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 0)), 32'h1);
+    pulse_sof_passed();
+    expect_pending(0, 1, "commit pending behind the frame in flight");
+    pulse_done();
+    start_camera(1, ctx);
+    expect_eq("camera 1 start leaves camera 0's commit", regs_all_cfg[ctx].align.gap_limit, 16'h44);
+    expect_pending(0, 1, "camera 0 commit after camera 1's start");
+    start_camera(0, ctx);
+    expect_eq("camera 0 next start takes the commit", regs_all_cfg[ctx].align.gap_limit, 16'h55);
+    reg_expect(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h55, "refused write left the shadow");
+    pulse_sof_passed();
+    pulse_done();
+    pulse_sof_passed();
+    pulse_done();
+
+    // Busy of one camera leaves the other window open
+    commit_camera(0);
+    expect_camera_busy(0, 1, "camera 0 committed");
+    expect_camera_busy(1, 0, "camera 0 committed");
+    reg_write_refused(cam(0, hdr("DA_ISP_STAGGER")), 32'h0000_0101);
+    reg_write(cam(1, hdr("DA_ISP_STAGGER")), 32'h0000_0101);
+    apb_xfer(1'b1, cam(1, tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 3)), 32'h0000_0009, rdata,
+             slverr, waits);
+    expect_eq("camera 1 table write while camera 0 is busy", slverr, 0);
+    apb_xfer(1'b1, cam(0, tb_table_addr(hdr("DA_ISP_TBL_SDN_BASE"), 3)), 32'h0000_0009, rdata,
+             slverr, waits);
+    expect_eq("camera 0 table write while camera 0 is busy", slverr, 1);
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 2)), 32'h0000_0002);
+    expect_eq("camera 1 LSC write while camera 0 is busy", lsc_last.camera, 1);
+    reg_expect(cam(1, hdr("DA_ISP_STAGGER")), 32'h0101, "camera 1 STAGGER written");
+    reg_expect(cam(0, hdr("DA_ISP_STAGGER")), 0, "camera 0 STAGGER refused");
+    expect_eq("camera 1 SDN written", regs_sdn_lut[3][3], 'h9);
+    expect_eq("camera 0 SDN refused", regs_sdn_lut[1][3], 0);
+    expect_eq("camera 1 written tables", ctrl_align_stamp[1].bank, 0);
+    commit_camera(1);
+    expect_eq("camera 1 banks with its commit pending",
+              ctrl_align_stamp[1].bank, (1 << TBL_SDN) | (1 << TBL_LSC));
+    expect_eq("camera 0 banks untouched by camera 1's tables", ctrl_align_stamp[0].bank, 0);
+    start_camera(1, ctx);
+    expect_camera_busy(0, 1, "camera 1 start leaves camera 0 busy");
+    expect_camera_busy(1, 1, "camera 1 start, frame not passed");
+    start_camera(0, ctx);
+    pulse_sof_passed();
+    pulse_sof_passed();
+    expect_camera_busy(0, 0, "both passed");
+    expect_camera_busy(1, 0, "both passed");
+    pulse_done();
+    pulse_done();
+  endtask
+
+  // STAMPS OF EACH CAMERA
+  task automatic expect_stamp(input int unsigned camera, input bit write, input bit no_history,
+                              input string what);
+    expect_eq({what, ": stamp camera"}, ctrl_align_stamp[camera].camera, camera);
+    expect_eq({what, ": ref_write"}, ctrl_align_stamp[camera].ref_write, write);
+    expect_eq({what, ": ref_read"}, ctrl_align_stamp[camera].ref_read, !write);
+    expect_eq({what, ": no_history"}, ctrl_align_stamp[camera].no_history, no_history);
+  endtask
+
+  task automatic camera_frame(input int unsigned camera, input string what);
+    stamp_t stamp;
+    stamp = ctrl_align_stamp[camera];
+    pulse_start(1'b1, 1'(camera));
+    cycles(1);
+    expect_eq({what, ": announced stamp"}, ctrl_ref_stamp, stamp);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
+  task automatic test_camera_stamps();
+    int length;
+    logic [TABLES-1:0] banks;
+
+    $display("test: stamps of each camera");
+    do_reset(1'b1);
+    enable_block();
+
+    // A B A B
+    expect_stamp(0, 0, 1, "first A");
+    expect_stamp(1, 0, 1, "first B");
+    camera_frame(0, "A1");
+    expect_stamp(0, 1, 0, "A after A1");
+    expect_stamp(1, 0, 1, "B after A1");
+    camera_frame(1, "B1");
+    expect_stamp(0, 1, 0, "A after B1");
+    expect_stamp(1, 1, 0, "B after B1");
+    camera_frame(0, "A2");
+    expect_stamp(0, 0, 0, "A after A2");
+    camera_frame(1, "B2");
+    expect_stamp(1, 0, 0, "B after B2");
+    expect_eq("tag counts both cameras", ctrl_align_stamp[0].tag, 4);
+    expect_eq("tag the same for both", ctrl_align_stamp[1].tag, 4);
+    expect_eq("context alternates over both", ctrl_align_stamp[1].ctx, 0);
+
+    // A A B
+    camera_frame(0, "A3");
+    camera_frame(0, "A4");
+    expect_stamp(0, 0, 0, "A after A A");
+    expect_stamp(1, 0, 0, "B after A A");
+    camera_frame(1, "B3");
+    expect_stamp(1, 1, 0, "B after A A B");
+    expect_stamp(0, 0, 0, "A after A A B");
+
+    // Banks of one camera
+    for (int unsigned s = 0; s < TONE_ENTRIES; s++) begin
+      reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), s)), 32'(s));
+    end
+    reg_write(cam(1, tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), 32'h0000_0100);
+    commit_camera(1);
+    banks = '0;
+    banks[TBL_TONE] = 1'b1;
+    banks[TBL_LSC] = 1'b1;
+    expect_eq("camera 1 banks pending", ctrl_align_stamp[1].bank, banks);
+    expect_eq("camera 0 banks", ctrl_align_stamp[0].bank, 0);
+    pulse_start(1'b1, 1'b1);
+    expect_eq("camera 1 LSC bank 1 in use, physical bank 3", ctrl_lsc_bank_in_use, 4'b1000);
+    expect_eq("camera 1 TONE active bank is bank 3", regs_tone_lut[3][100], 100);
+    pulse_start(1'b1, 1'b0);
+    expect_eq("camera 0 LSC bank 0 in use as well", ctrl_lsc_bank_in_use, 4'b1001);
+    expect_eq("camera 1 banks kept", ctrl_align_stamp[1].bank, banks);
+    pulse_sof_passed();
+    pulse_done();
+    expect_eq("camera 0 frame alone in flight", ctrl_lsc_bank_in_use, 4'b0001);
+    pulse_sof_passed();
+    pulse_done();
+    reg_expect(cam(1, tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 7)), 32'(tone_node(7)),
+               "camera 1 TONE reads its new shadow bank");
+    reg_expect(cam(0, tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), 7)), 32'(tone_node(7)),
+               "camera 0 TONE reads bank 1");
+    for (int unsigned s = 0; s < 4; s++) begin
+      reg_write(cam(0, tb_table_addr(hdr("DA_ISP_TBL_TONE_BASE"), s)), 32'(s + 1));
+    end
+    expect_eq("camera 0 tone write reaches bank 1", regs_tone_lut[1][3], 4);
+    expect_eq("camera 1 tone bank 2 untouched", regs_tone_lut[2][3], tone_node(3));
+
+    // No-history compares a commit with the camera's own active set
+    reg_write(cam(0, hdr("DA_ISP_FRAME_SIZE")), 32'h0438_0780);
+    commit_camera(0);
+    expect_stamp(0, 1, 1, "camera 0 frame size commit");
+    expect_stamp(1, 0, 0, "camera 1 beside camera 0's commit");
+    camera_frame(0, "A with the new size");
+    reg_write(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0010);
+    commit_camera(1);
+    cycles(1);
+    expect_eq("camera 1 commit keeps its size, whatever camera 0 runs",
+              ctrl_align_stamp[1].no_history, 0);
+    camera_frame(1, "B without a size change");
+    reg_write(cam(1, hdr("DA_ISP_REF_STRIDE")), 32'h0000_8000);
+    commit_camera(1);
+    cycles(1);
+    expect_eq("camera 1 REF_STRIDE commit", ctrl_align_stamp[1].no_history, 1);
+    expect_eq("camera 0 unaffected", ctrl_align_stamp[0].no_history, 0);
+    camera_frame(1, "B with the new stride");
+    expect_stamp(1, 0, 0, "B after its stride frame");
+
+    // Enable sets no-history for both
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    wait_abort_end(length);
+    enable_block();
+    expect_eq("camera 0 no_history after enable", ctrl_align_stamp[0].no_history, 1);
+    expect_eq("camera 1 no_history after enable", ctrl_align_stamp[1].no_history, 1);
+  endtask
+
+  // RESULTS, LOG AND ABORT OF EACH CAMERA
+  task automatic expect_camera_results(input int unsigned camera, input int unsigned frame,
+                                       input plane_crc_t crc, input bit valid, input string what);
+    logic [31:0] status;
+    reg_expect(cam(camera, hdr("DA_ISP_RESULT_FRAME")), frame, {what, ": RESULT_FRAME"});
+    reg_expect(cam(camera, hdr("DA_ISP_CRC_Y")), crc.y, {what, ": CRC_Y"});
+    reg_expect(cam(camera, hdr("DA_ISP_CRC_UV")), crc.uv, {what, ": CRC_UV"});
+    reg_read(cam(camera, hdr("DA_ISP_STATUS")), status);
+    expect_eq({what, ": results_valid"}, (status & hdr("DA_ISP_STATUS_RESULTS_VALID_MASK")) != 0,
+              valid);
+  endtask
+
+  task automatic test_camera_results();
+    int length;
+    plane_crc_t zero;
+
+    $display("test: results, statistics and error log of each camera");
+    zero = '0;
+    foreach (stats_memory[bank, index]) stats_memory[bank][index] = stats_word(bank, index);
+    stats_error_index = -1;
+    do_reset(1'b1);
+    enable_block();
+
+    // Frame 0 of camera 0, frame 1 of camera 1
+    pulse_start(1'b1, 1'b0);
+    pulse_start(1'b1, 1'b1);
+    stats_read(5, 0, 1, "camera 0 before any frame");
+    stats_read(5, 2, 1, "camera 1 before any frame");
+    pulse_sides(1, 1, 1, crc_of(0));
+    expect_camera_results(0, 0, crc_of(0), 1, "camera 0 frame done");
+    expect_camera_results(1, 0, zero, 0, "camera 1 untouched by camera 0's frame");
+    stats_read(5, 1, 1, "camera 0 flips its bank");
+    stats_read(5, 2, 1, "camera 1 keeps its bank");
+    pulse_sides(1, 1, 1, crc_of(1));
+    expect_camera_results(1, 1, crc_of(1), 1, "camera 1 frame done");
+    expect_camera_results(0, 0, crc_of(0), 1, "camera 0 kept");
+    stats_read(HIST_BINS + 3, 3, 0, "camera 1 flips its bank");
+    stats_read(HIST_BINS + 3, 1, 0, "camera 0 kept its bank");
+
+    // A A B: frame numbers stay global
+    pulse_start(1'b1, 1'b0);
+    pulse_sides(1, 1, 1, crc_of(2));
+    pulse_start(1'b1, 1'b0);
+    pulse_sides(1, 1, 1, crc_of(3));
+    pulse_start(1'b1, 1'b1);
+    pulse_sides(1, 1, 1, crc_of(4));
+    expect_camera_results(0, 3, crc_of(3), 1, "camera 0 after A A B");
+    expect_camera_results(1, 4, crc_of(4), 1, "camera 1 after A A B");
+    stats_read(0, 1, 0, "camera 0 bank after two more frames");
+    stats_read(0, 2, 0, "camera 1 bank after one more frame");
+
+    // Error log camera: a stream fault names its own camera
+    pulse_start(1'b1, 1'b0);
+    pulse_fault(0, make_camera_fault(CAUSE_CAMERA_INDEX, 1, 1, 7));
+    expect_eq("abort on CAMERA_INDEX", ctrl_all_abort, 1);
+    expect_eq("irq on CAMERA_INDEX with the reset enables", irq, 1);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0000_0008, "CAMERA_INDEX at bit 3");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8001_0103, "CAMERA_INDEX logged with camera 1");
+    reg_expect(hdr("DA_ISP_ERR_LINE"), 7, "CAMERA_INDEX line");
+    reg_expect(cam(1, hdr("DA_ISP_ERR_CAUSE")), 0, "ERR_CAUSE absent from camera 1's window");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    expect_camera_results(0, 3, crc_of(3), 1, "camera 0 results after the abort");
+
+    // A table fault names the camera of its bank
+    pulse_start(1'b1, 1'b0);
+    pulse_fault(1, make_camera_fault(CAUSE_TABLE_FATAL, 0, 1, 40));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8001_0008, "TABLE_FATAL logged with camera 1");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+
+    // Other faults take the oldest frame's camera
+    pulse_start(1'b1, 1'b1);
+    pulse_start(1'b1, 1'b0);
+    pulse_fault(2, make_camera_fault(CAUSE_OUT_WRITE, 0, 0, 3));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8001_0007, "OUT_WRITE with camera 1 oldest");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_start(1'b1, 1'b0);
+    pulse_start(1'b1, 1'b1);
+    pulse_fault(5, make_camera_fault(CAUSE_BUS_TIMEOUT, 1, 1, 4));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_010B,
+               "BUS_TIMEOUT with camera 0 oldest, its own camera field ignored");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_buffer(BUF_OUT, buffer_event(0, 1'b1));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0009, "buffer fault with no frame in flight");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_fault(0, make_camera_fault(CAUSE_FRAME_START, 0, 1, 0));
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8001_0004, "stream fault with no frame in flight");
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    out_ctrl_fault = make_camera_fault(CAUSE_BUS_HANG, 0, 0, 0);
+    cycles(1);
+    out_ctrl_fault = '0;
+    expect_eq("irq for cause 12 with the reset enables", irq, 1);
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+  endtask
+
+  task automatic test_camera_abort();
+    int length;
+    bit ctx;
+
+    $display("test: abort with frames of both cameras in flight");
+    do_reset(1'b1);
+    enable_block();
+    camera_frame(0, "A before the abort");
+    camera_frame(1, "B before the abort");
+    camera_frame(1, "second B before the abort");
+    reg_write(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0077);
+    commit_camera(1);
+    pulse_start(1'b1, 1'b1);
+    pulse_start(1'b1, 1'b0);
+    reg_write(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0088);
+    commit_camera(0);
+    pulse_fault(0, make_camera_fault(CAUSE_LINE_LENGTH, 0, 0, 2));
+    expect_camera_busy(0, 1, "camera 0 pending during the abort");
+    expect_camera_busy(1, 1, "camera 1 taken during the abort");
+    wait_abort_end(length);
+    expect_counter("DA_ISP_CNT_FRAME_ABORT", 2);
+    expect_counter("DA_ISP_CNT_FRAME_DONE", 3);
+    expect_eq("camera 0 no_history after the abort", ctrl_align_stamp[0].no_history, 1);
+    expect_eq("camera 1 no_history after the abort", ctrl_align_stamp[1].no_history, 1);
+    expect_eq("camera 0 select kept by the abort", ctrl_align_stamp[0].ref_write, 0);
+    expect_eq("camera 1 select kept by the abort", ctrl_align_stamp[1].ref_write, 1);
+    expect_pending(0, 1, "camera 0 commit survives the abort");
+    expect_camera_busy(0, 1, "camera 0 pending after the abort");
+    expect_pending(1, 0, "camera 1 commit taken before the abort");
+    expect_camera_busy(1, 0, "camera 1 taken commit ends with the abort");
+    expect_eq("nothing in flight", ctrl_lsc_bank_in_use, 0);
+    start_camera(1, ctx);
+    expect_eq("camera 1 runs on its taken set", regs_all_cfg[ctx].align.gap_limit, 16'h77);
+    start_camera(0, ctx);
+    expect_eq("camera 0 takes its surviving commit", regs_all_cfg[ctx].align.gap_limit, 16'h88);
+    pulse_sof_passed();
+    pulse_sof_passed();
+    pulse_done();
+    pulse_done();
+    expect_stamp(0, 1, 0, "A after the abort");
+    expect_stamp(1, 0, 0, "B after the abort");
+  endtask
+
+  // Both cameras with results, selects, written shadows and pending commits,
+  // then a reset in the middle of an abort.
+  task automatic camera_traffic_then_reset();
+    enable_block();
+    pulse_start(1'b1, 1'b0);
+    pulse_start(1'b1, 1'b1);
+    pulse_sides(1, 1, 1, crc_of(0));
+    pulse_sides(1, 1, 1, crc_of(1));
+    reg_write(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0123);
+    reg_write(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0456);
+    commit_camera(0);
+    commit_camera(1);
+    pulse_start(1'b1, 1'b0);
+    all_ctrl_idle = '0;
+    pulse_fault(0, make_camera_fault(CAUSE_CAMERA_INDEX, 0, 1, 3));
+    cycles(3);
+    expect_eq("abort running before the reset", ctrl_all_abort, 1);
+    expect_eq("camera 1 select toggled before the reset", ctrl_align_stamp[1].ref_write, 1);
+    expect_pending(1, 1, "camera 1 commit before the reset");
+
+    rst_n = 1'b0;
+    idle_inputs();
+    #0.1;
+    expect_eq("PREADY in reset", apb_pready, 0);
+    cycles(2);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic test_camera_reset();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    $display("test: reset with both cameras, first access to each window");
+    do_reset(1'b1);
+
+    // Camera 1's window first
+    camera_traffic_then_reset();
+    apb_xfer(1'b0, cam(1, hdr("DA_ISP_STATUS")), '0, rdata, slverr, waits);
+    expect_eq("camera 1 STATUS in the first cycle after reset", rdata, 0);
+    expect_eq("camera 1 STATUS PSLVERR", slverr, 0);
+    expect_eq("camera 1 STATUS wait states", waits, 0);
+    reg_expect(cam(0, hdr("DA_ISP_STATUS")), status_word(1, 0, 1, 0, 0), "camera 0 STATUS");
+    reg_expect(cam(1, hdr("DA_ISP_GAP_LIMIT")), 0, "camera 1 GAP_LIMIT after reset");
+    reg_expect(cam(1, hdr("DA_ISP_CTRL")), 0, "camera 1 commit cleared by reset");
+    reg_expect(cam(1, hdr("DA_ISP_RESULT_FRAME")), 0, "camera 1 RESULT_FRAME after reset");
+    reg_expect(cam(1, hdr("DA_ISP_CRC_Y")), 0, "camera 1 CRC_Y after reset");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "ERR_CAUSE after reset");
+    expect_stamp(0, 0, 1, "camera 0 after reset");
+    expect_stamp(1, 0, 1, "camera 1 after reset");
+    expect_eq("camera 1 banks after reset", ctrl_align_stamp[1].bank, 0);
+
+    // Camera 0's window first
+    camera_traffic_then_reset();
+    apb_xfer(1'b1, cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0abc, rdata, slverr, waits);
+    expect_eq("camera 0 write PSLVERR in the first cycle after reset", slverr, 0);
+    expect_eq("camera 0 write wait states", waits, 0);
+    reg_expect(cam(0, hdr("DA_ISP_GAP_LIMIT")), 32'h0abc, "camera 0 first write taken");
+    reg_expect(cam(1, hdr("DA_ISP_GAP_LIMIT")), 0, "camera 1 GAP_LIMIT after the second reset");
+    reg_expect(cam(0, hdr("DA_ISP_CTRL")), 0, "camera 0 commit cleared by reset");
+
+    // A write to camera 1's window in the first cycle, then its commit
+    camera_traffic_then_reset();
+    apb_xfer(1'b1, cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0000_0def, rdata, slverr, waits);
+    expect_eq("camera 1 write PSLVERR in the first cycle after reset", slverr, 0);
+    expect_eq("camera 1 write wait states", waits, 0);
+    reg_expect(cam(1, hdr("DA_ISP_GAP_LIMIT")), 32'h0def, "camera 1 first write taken");
+    reg_expect(cam(0, hdr("DA_ISP_GAP_LIMIT")), 0, "camera 0 GAP_LIMIT after the third reset");
+    enable_block();
+    commit_camera(1);
+    expect_camera_busy(1, 1, "camera 1 commit after reset");
+    expect_camera_busy(0, 0, "camera 1 commit after reset");
+  endtask
+
   // SEQUENCE
   initial begin
     idle_inputs();
@@ -3113,8 +3751,15 @@ module tb_ctrl;
     test_watchdog();
     test_bus_hang();
     test_new_causes();
+    test_camera_map();
+    test_camera_commits();
+    test_camera_stamps();
+    test_camera_results();
+    test_camera_abort();
+    test_camera_reset();
     test_random(1, 20000);
     test_random(7, 20000);
+    test_random(11, 20000, 1'b1);
 
     $display("irq latency at most %0d cycles", irq_latency_max);
     if (errors != 0) begin

@@ -1,13 +1,15 @@
 Register file and control
 =========================
 
-The register file (``da_regs``) holds the APB slave, the shadow set, the two
-contexts, the ghost, SDN, tone and noise tables, the limit registers and the
-window logic of the LSC and statistics tables. The error log, ``irq`` and the
-event counters sit in ``da_regs_log``. The frame sequencer (``da_ctrl``) keeps
-the frames in flight with their ages, the commit request, the stamp of the next
-frame start, the abort with its bus-hang watch, and the results of the last
-completed frame.
+The register file (``da_regs``) holds the APB slave, a shadow set and an
+active set for each camera, the two contexts, the ghost, SDN, tone and noise
+tables, the limit registers and the window logic of the LSC and statistics
+tables. The error log, ``irq`` and the event counters sit in ``da_regs_log``.
+The frame sequencer (``da_ctrl``) keeps the frames in flight with their
+cameras and ages, and per camera the commit request, busy, the table banks,
+the reference buffer select, the no-history flag and the results of the last
+completed frame. It also builds the stamp of each camera's next frame start and
+runs the abort with its bus-hang watch.
 
 Every signal that leaves for another unit comes from a flop, with two
 exceptions. ``ctrl_align_stamp`` is an XOR and an OR of flops, and
@@ -48,17 +50,32 @@ event.
    * - statistics windows, write
      - 0
 
+Camera windows
+~~~~~~~~~~~~~~
+
+Address bit 16 selects the camera window, and the offset below it is decoded
+the same way in both windows. The shadow set, ``CTRL.commit``,
+``STATUS.busy``, ``STATUS.results_valid``, ``RESULT_FRAME``, the CRCs, the
+table windows and the statistics windows are taken from the window's camera.
+Every other register is global. In camera 1's window a global register reads
+zero, a write to it changes nothing, and both complete without wait state or
+error. We mask the global registers at the read data and the write enables,
+not in the target decode, because the read data path has little slack.
+
 An LSC access raises ``regs_lsc_req`` in the cycle after the setup cycle (or
 after init completes) and holds it until ``lsc_regs_rsp.ready``. The bank is
-the shadow bank of the LSC table when the request is raised. Write data and
+the shadow bank of the window camera's LSC table when the request is raised,
+and ``regs_lsc_req.camera`` names that camera. Write data and
 read data are masked to the 12 bits of an entry.
 
 A read of the statistics windows raises ``regs_stats_req`` in the cycle after
 the setup cycle and holds it until ``stats_regs_rsp.ready``. The index is
 the histogram bin (0 to 255) or 256 plus the zone word number
-((address - 0xC000) / 4). ``regs_stats_req.bank`` names the result bank that
-was visible in the setup cycle. The register file keeps that bit itself. It is
-0 after reset and flips at every ``ctrl_stats_frame_done``. The statistics
+((address - 0xC000) / 4). ``regs_stats_req.camera`` is the window's camera and
+``regs_stats_req.bank`` names that camera's result bank that was visible in the
+setup cycle. The register file keeps one such bit per camera itself. Each is 0
+after reset and flips at a ``ctrl_stats_frame_done`` of a frame of its own
+camera. The statistics
 unit picks the bank by the same rule on its own, so a frame-done event in the
 setup cycle or during the wait does not change the frame that the read
 returns, and the field serves the checks. ``prdata`` is ``stats_regs_rsp.rdata`` as the unit gives it and
@@ -78,31 +95,54 @@ the other two go to the sequencer, which compares them in every cycle.
 Commit and busy
 ---------------
 
-A commit request is pending from the edge that ends the ``CTRL`` write. An
-accepted frame start takes it only if it was pending before that start's
-cycle. A commit written in the cycle in which a start takes the earlier request
+Each camera has its own request and busy. A request is pending from the edge
+that ends the ``CTRL`` write in the camera's window. An accepted frame start
+takes the request of its own camera only, and only if it was pending before
+that start's cycle. A request of the other camera stays pending. A commit written in the cycle in which a start takes the earlier request
 is a new request and stays pending for the next start. The aligner reports a
 start one cycle after the start beat is transferred, so at the ports a commit
 write that completes in the cycle of the start beat is taken by that start.
 
 Busy ends at the ``out_ctrl_sof_passed`` pulse of the frame that took the
-request. Because an older frame may still be on its way to the output writer,
-the sequencer counts the sof pulses still owed by older frames and waits for
-the taking frame's own pulse. An abort that completes after the request was
+request. Because an older frame of either camera may still be on its way to
+the output writer, the sequencer counts the sof pulses still owed by older
+frames and waits for the taking frame's own pulse. While a camera is busy,
+writes to its shadow set and table windows are refused, and the other
+camera's window stays open. An abort that completes after the request was
 taken also ends busy. A request that is still pending survives the abort.
 
 No-history flag
 ---------------
 
-The register file compares the next shadow set with the next newest context
-in every cycle and keeps the result in a flop. The fields compared are the
+For each camera the register file compares the next shadow set with the next
+active set in every cycle and keeps the result in a flop. The fields compared are the
 frame width and height, ``TNR_CTRL.enable``, both reference bases and
 ``REF_STRIDE``. The stamp's no-history bit is that flop ANDed with the pending
-request, ORed with the sequencer's own flag for the first frame after reset,
-after ``CTRL.enable`` is set and after an abort. A word that is written and
+request, ORed with the sequencer's own flag of that camera for its first frame after
+reset, after ``CTRL.enable`` is set and after an abort. A word that is written and
 then restored before the commit therefore changes nothing, and a commit that
 changes only ``TNR_CTRL.hist_max``, ``TNR_RAMP`` or a field outside the list
 keeps the history.
+
+Stamps of each camera
+---------------------
+
+``ctrl_align_stamp`` carries one stamp per camera, and the aligner keeps the
+one of its start beat's camera. The tag and the context index count the
+accepted starts of both cameras, so they are the same in both stamps. The
+banks, the buffer selects and the no-history flag are the camera's own:
+
+* a camera's table banks switch only at an accepted start of that camera that
+  takes its commit,
+* a camera's buffer select toggles at every accepted start of that camera and
+  at no other time, and survives an abort, so ``ref_write`` is the select and
+  ``ref_read`` its inverse,
+* a camera's no-history flag is set by reset, by ``CTRL.enable`` being set and
+  by the end of an abort, and cleared by an accepted start of that camera.
+
+The frames in flight keep their camera and physical LSC bank
+(2 * camera + bank), and ``ctrl_lsc_bank_in_use`` has one bit per physical
+bank.
 
 Frame events
 ------------
@@ -137,8 +177,10 @@ finished, one each for the output writer, the reference DMA and the
 statistics unit. The oldest frame ends, with one frame-done event, in the
 cycle in which all three counts are above zero, and all three then drop by
 one. In the same cycle ``ctrl_stats_frame_done`` pulses, and ``CRC_Y``,
-``CRC_UV``, ``RESULT_FRAME`` and ``STATUS.results_valid`` take that frame's
-values at the edge that ends it.
+``CRC_UV``, ``RESULT_FRAME`` and ``STATUS.results_valid`` of the frame's
+camera take that frame's values at the edge that ends it. The sequencer tells
+the register file the camera on ``ctrl_regs_oldest_camera``, which is 0 with
+no frame in flight. The other camera's results do not change.
 
 The CRCs come on ``out_ctrl_crc`` with ``out_ctrl_frame_done`` and wait in a
 queue of two, whose entries are the frames that the output writer has finished
@@ -293,7 +335,10 @@ Error log
   its own. Its read error, if it had one, sets ``REF_READ``, and its broken
   words are not counted as flagged.
 * ``ERR_FRAME`` is the number of frame starts accepted before the cycle of the
-  fault.
+  fault, over both cameras.
+* ``ERR_CAUSE.camera`` is the fault's own camera field for the seven stream
+  causes and ``TABLE_FATAL``, and the camera of the oldest frame in flight
+  (0 with none) for every other cause.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
   left ``ERR_STATUS[11:0]`` empty.
@@ -449,8 +494,30 @@ reference announcements, the abort rules and the bus-hang rules in every run.
        and a write fault, ``WATCHDOG`` ahead of timeouts and behind a buffer
        fault, rearm by ``ERR_STATUS[10]``, timeout during an abort
      - pass
+   * - camera windows: header names against the register map, reset values
+       of camera 1's shadow set, CTRL, STATUS, results and counter offsets,
+       global offsets in camera 1's window read zero with no wait or error and
+       ignore writes, shadow sets, flop tables, LSC and statistics windows of
+       each camera
+     - pass
+   * - commit of one camera in the cycle of the other camera's accepted
+       start, commit of a camera with its own frame in flight, back-to-back
+       commits to both windows, busy per camera with the other window open
+     - pass
+   * - stamps of each camera in the orders A B A B and A A B: buffer selects,
+       no-history, banks, physical LSC bank in use, tag and context over both
+     - pass
+   * - results, CRCs and statistics banks per camera, ``ERR_CAUSE.camera``
+       for stream, table and other faults
+     - pass
+   * - abort with frames of both cameras in flight: events, no-history and
+       selects of both, pending commit kept, taken commit ending busy
+     - pass
+   * - reset with frames of both cameras, then the first access in the first
+       cycle after reset to camera 1's and to camera 0's window
+     - pass
    * - random frame traffic with the three done pulses, two seeds of 20,000
-       cycles
+       cycles with one camera and one seed with both
      - pass
 
 Counter wrap at 2^32 is not exercised, because it cannot be reached in a

@@ -1,4 +1,4 @@
-// The frame sequencer with a short watchdog, free unit pulses and units that go idle in an abort.
+// The frame sequencer with two cameras, a short watchdog, free unit pulses and units that go idle in an abort.
 module ctrl_proof
   import da_pkg::*;
 #(
@@ -8,15 +8,16 @@ module ctrl_proof
 ) (
     input logic              clk,
     input logic              rst_n,
-    input logic              regs_ctrl_enable_write,
-    input logic              regs_ctrl_enable_data,
-    input logic              regs_ctrl_commit,
-    input logic [TABLES-1:0] regs_ctrl_written,
-    input logic              regs_ctrl_history_change,
+    input logic                             regs_ctrl_enable_write,
+    input logic                             regs_ctrl_enable_data,
+    input logic [CAMERAS-1:0]               regs_ctrl_commit,
+    input logic [CAMERAS-1:0][TABLES-1:0]   regs_ctrl_written,
+    input logic [CAMERAS-1:0]               regs_ctrl_history_change,
     input logic              regs_ctrl_fatal,
     input logic              lsc_regs_init_done,
     input logic              align_ctrl_frame_start,
     input logic              align_ctrl_frame_accept,
+    input logic              align_ctrl_frame_camera,
     input logic              out_ctrl_sof_passed,
     input logic              out_ctrl_frame_done,
     input logic              ref_ctrl_frame_done,
@@ -32,29 +33,31 @@ module ctrl_proof
   typedef logic [OPEN_W-1:0] open_t;
   typedef logic [AGE_W-1:0] age_t;
 
-  logic              ctrl_regs_enable;
-  logic              ctrl_regs_pending;
-  logic              ctrl_regs_busy;
-  logic [       1:0] ctrl_regs_in_flight;
-  logic              ctrl_regs_fill;
-  logic              ctrl_regs_take;
-  logic              ctrl_regs_ctx;
-  logic [TABLES-1:0] ctrl_regs_bank;
-  logic [      31:0] ctrl_regs_accepted;
-  logic              ctrl_regs_start_event;
-  logic              ctrl_regs_done_event;
-  logic [      31:0] ctrl_regs_abort_events;
-  logic              ctrl_regs_bus_hang;
-  fault_t            ctrl_regs_watchdog_fault;
-  fault_t            ctrl_regs_hang_fault;
-  logic              ctrl_regs_results_valid;
-  logic [      31:0] ctrl_regs_result_frame;
-  plane_crc_t        ctrl_regs_crc;
-  logic              ctrl_all_abort;
-  logic              ctrl_align_enable;
-  logic              ctrl_align_hold_start;
-  stamp_t            ctrl_align_stamp;
-  logic [       1:0] ctrl_lsc_bank_in_use;
+  logic                           ctrl_regs_enable;
+  logic [CAMERAS-1:0]             ctrl_regs_pending;
+  logic [CAMERAS-1:0]             ctrl_regs_busy;
+  logic [       1:0]              ctrl_regs_in_flight;
+  logic                           ctrl_regs_fill;
+  logic                           ctrl_regs_take;
+  logic                           ctrl_regs_camera;
+  logic                           ctrl_regs_ctx;
+  logic [CAMERAS-1:0][TABLES-1:0] ctrl_regs_bank;
+  logic [      31:0]              ctrl_regs_accepted;
+  logic                           ctrl_regs_start_event;
+  logic                           ctrl_regs_done_event;
+  logic                           ctrl_regs_oldest_camera;
+  logic [      31:0]              ctrl_regs_abort_events;
+  logic                           ctrl_regs_bus_hang;
+  fault_t                         ctrl_regs_watchdog_fault;
+  fault_t                         ctrl_regs_hang_fault;
+  logic [CAMERAS-1:0]             ctrl_regs_results_valid;
+  logic [CAMERAS-1:0][31:0]       ctrl_regs_result_frame;
+  plane_crc_t [CAMERAS-1:0]       ctrl_regs_crc;
+  logic                           ctrl_all_abort;
+  logic                           ctrl_align_enable;
+  logic                           ctrl_align_hold_start;
+  stamp_t [CAMERAS-1:0]           ctrl_align_stamp;
+  logic [TABLE_BANKS-1:0]         ctrl_lsc_bank_in_use;
   logic              ctrl_ref_valid;
   stamp_t            ctrl_ref_stamp;
   logic              ctrl_stats_frame_done;
@@ -78,11 +81,13 @@ module ctrl_proof
       .ctrl_regs_in_flight     (ctrl_regs_in_flight),
       .ctrl_regs_fill          (ctrl_regs_fill),
       .ctrl_regs_take          (ctrl_regs_take),
+      .ctrl_regs_camera        (ctrl_regs_camera),
       .ctrl_regs_ctx           (ctrl_regs_ctx),
       .ctrl_regs_bank          (ctrl_regs_bank),
       .ctrl_regs_accepted      (ctrl_regs_accepted),
       .ctrl_regs_start_event   (ctrl_regs_start_event),
       .ctrl_regs_done_event    (ctrl_regs_done_event),
+      .ctrl_regs_oldest_camera (ctrl_regs_oldest_camera),
       .ctrl_regs_abort_events  (ctrl_regs_abort_events),
       .ctrl_regs_bus_hang      (ctrl_regs_bus_hang),
       .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
@@ -93,6 +98,7 @@ module ctrl_proof
       .lsc_regs_init_done      (lsc_regs_init_done),
       .align_ctrl_frame_start  (align_ctrl_frame_start),
       .align_ctrl_frame_accept (align_ctrl_frame_accept),
+      .align_ctrl_frame_camera (align_ctrl_frame_camera),
       .out_ctrl_sof_passed     (out_ctrl_sof_passed),
       .out_ctrl_frame_done     (out_ctrl_frame_done),
       .ref_ctrl_frame_done     (ref_ctrl_frame_done),
@@ -221,7 +227,78 @@ module ctrl_proof
     end
   end
 
+  // CAMERAS OF THE ACCEPTED FRAMES
+  // Oldest first, kept beside accepted_open. The tracked start keeps its own.
+  logic [1:0]         camera_queue;
+  logic [1:0]         camera_queue_next;
+  open_t              accepted_kept;
+  logic               tracked_camera;
+  logic               tracked_ends_done;
+  logic [CAMERAS-1:0] start_camera;
+  logic [CAMERAS-1:0] start_camera_before;
+  logic [CAMERAS-1:0] write_before;
+  logic [CAMERAS-1:0] pending_before;
+  logic               take_before;
+  logic               take_camera_before;
+
+  assign start_camera = CAMERAS'(align_ctrl_frame_accept) << align_ctrl_frame_camera;
+  assign accepted_kept = ctrl_regs_abort_events != '0 ? '0 :
+      accepted_open - open_t'(ctrl_regs_done_event);
+  assign tracked_ends_done = tracking && ctrl_regs_abort_events == '0 && ctrl_regs_done_event &&
+      ahead == '0;
+
+  always_comb begin
+    camera_queue_next = camera_queue;
+    if (ctrl_regs_done_event && ctrl_regs_abort_events == '0) camera_queue_next[0] = camera_queue[1];
+    if (align_ctrl_frame_accept) camera_queue_next[accepted_kept[0]] = align_ctrl_frame_camera;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      camera_queue        <= '0;
+      start_camera_before <= '0;
+      write_before        <= '0;
+      pending_before      <= '0;
+      take_before         <= 1'b0;
+      take_camera_before  <= 1'b0;
+    end else begin
+      camera_queue        <= camera_queue_next;
+      start_camera_before <= start_camera;
+      for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+        write_before[camera] <= ctrl_align_stamp[camera].ref_write;
+      end
+      pending_before      <= ctrl_regs_pending;
+      take_before         <= ctrl_regs_take;
+      take_camera_before  <= align_ctrl_frame_camera;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_camera <= 1'b0;
+    end else if (!tracking && ctrl_regs_start_event && align_ctrl_frame_accept && track) begin
+      tracked_camera <= align_ctrl_frame_camera;
+    end
+  end
+
   // PROPERTIES
+  always_comb begin
+    if (started && rst_n) begin
+      if (ctrl_regs_done_event) assert (ctrl_regs_oldest_camera == camera_queue[0]);
+      if (tracked_ends_done) assert (ctrl_regs_oldest_camera == tracked_camera);
+      for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+        assert ((ctrl_align_stamp[camera].ref_write != write_before[camera])
+                == start_camera_before[camera]);
+        assert (ctrl_align_stamp[camera].ref_read != ctrl_align_stamp[camera].ref_write);
+        assert (ctrl_align_stamp[camera].camera == camera[0]);
+        if (pending_before[camera] && !ctrl_regs_pending[camera]) begin
+          assert (take_before && take_camera_before == camera[0]);
+        end
+        if (start_camera[camera] && ctrl_regs_pending[camera]) assert (ctrl_regs_take);
+      end
+    end
+  end
+
   always_comb begin
     if (started && rst_n) begin
       if (ctrl_regs_done_event) assert (open != '0);

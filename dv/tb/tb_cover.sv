@@ -635,10 +635,18 @@ module tb_cover
   logic       order_sample;
   logic [1:0] order_run;
   logic       first_camera_one;
+  logic [2:0] camera_pair;
   logic [1:0] switch_commits;
 
+  // Pairs are {start before seen, camera before, camera now}
   covergroup cg_camera_order;
     cp_first_start_camera_one: coverpoint first_camera_one {bins seen = {1'b1};}
+    cp_camera_after_camera: coverpoint camera_pair {
+      bins a_after_a = {3'b100};
+      bins b_after_a = {3'b101};
+      bins a_after_b = {3'b110};
+      bins b_after_b = {3'b111};
+    }
     cp_run_before_switch: coverpoint order_run {
       bins one = {1};
       bins two = {2};
@@ -665,6 +673,7 @@ module tb_cover
       camera_run     <= '0;
     end else if (ctrl_ref_valid) begin
       first_camera_one = !camera_started && ctrl_ref_stamp.camera;
+      camera_pair      = {camera_started, last_camera, ctrl_ref_stamp.camera};
       order_sample     = camera_started && ctrl_ref_stamp.camera != last_camera;
       order_run        = order_sample ? camera_run : 2'd0;
       switch_commits   = {commit_at_beat[!ctrl_ref_stamp.camera], commit_at_beat[ctrl_ref_stamp.camera]};

@@ -182,16 +182,17 @@ Software uses `sw/da_isp_regs.h`.
 | Cover points of the test plan | every point hit | 65 of 65 points hit | `make coverage` |
 | Proofs | complete or with a stated depth | 22 tasks pass, 16 complete and 6 bounded (depths 11 to 24) | `make formal` |
 | Mutants | every row killed, proved or waived | 56 rows: 52 killed, 2 proved equivalent, 2 waived | `make mutants` (44 rows in the stopped run of Build and test, the other 12 run on their own) |
-| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 88 ps to spare, 589,287 cells, 126,531 registers, worst path in the demosaic line store's concealment | `make synth` |
+| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 101 ps to spare, 642,462 cells, 139,208 registers, worst path in the front end's lens-shading interpolation | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
 | Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,384 cycles | `make gls` (`gls_frame_64x16_rggb`) |
 | Synthesized netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset | `make gls` (`gls-reset`) |
 
-Against release 1.0 (593,001 cells, 126,221 registers), the reference word
-code, the two seen bits per pixel and the FIFO read multiplexer over the
-slots that exist leave the design at 589,287 cells and 126,531 registers
-(`make synth`).
+Against release 1.1 (589,287 cells, 126,531 registers, met with 88 ps), the
+second camera brings the design to 642,462 cells and 139,208 registers
+(`make synth`). Most of the growth is in the register file, which holds the
+settings of both cameras, and in the tone unit, which keeps the next zone-gain
+grid of each camera (layout table below).
 
 Synthesis aims at 95 % of the period, so the slack above leaves room for
 layout. The per-instance lines that `make synth` also prints come from a

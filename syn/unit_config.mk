@@ -37,6 +37,12 @@ ifneq ($(filter $(UNIT),fe tnr),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# The front end missed setup at WC by 10.6 ps on the LSC fetch address, from the cell size at its
+# port to fetch_even_base, after hold buffers landed on that path. Setup is repaired with a margin there.
+ifeq ($(UNIT),fe)
+export SETUP_SLACK_MARGIN = 20
+endif
+
 # HOOKS
 export PRE_CTS_TCL          = $(REPO)/syn/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(REPO)/syn/final_checks.tcl

@@ -206,37 +206,41 @@ SDC (`syn/unit.sdc`), because the design is far past 40,000 cells. Every unit
 instanced in `da_top` is laid out whole, at full size. Port delays are 550 ps
 maximum and 50 ps minimum against the clock at the unit's own registers.
 Hold is repaired with a margin of 10 ps, and of 20 ps for the front end and
-the temporal denoiser, which missed hold by up to 5.5 ps with 10 ps. Cells
-are counted after layout without fill, tap and end cells, slacks are in ps,
-and DRC is the router's count.
+the temporal denoiser, which missed hold by up to 5.5 ps with 10 ps. Setup
+is repaired with a margin of 20 ps in the front end, because its hold
+buffers on the LSC fetch address (the cell size at the unit's port to
+`fetch_even_base`) left setup at WC 10.6 ps short without one
+(`make pnr UNITS=fe`). Cells are counted after layout without fill, tap
+and end cells, slacks are in ps, and DRC is the router's count.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|
-| regs with the controller | 59,864 | 0 | 8,195 | 27.9 | 24.2 | 359.6 | 7.3 | 0 | yes | yes |
-| align | 20,620 | 40 | 138,127 | 175.3 | 14.5 | 553.1 | 9.2 | 0 | yes | yes |
-| fe | 73,547 | 146 | 66,652 | 7.5 | 24.2 | 368.8 | 14.3 | 0 | yes | yes |
-| merge | 56,698 | 0 | 7,331 | 60.3 | 18.2 | 469.2 | 6.1 | 0 | yes | yes |
-| tnr | 127,256 | 28 | 25,749 | 61.7 | 37.4 | 589.2 | 12.8 | 0 | yes | yes |
-| ref_dma | 52,484 | 80 | 34,747 | 73.4 | 19.3 | 361.9 | 6.5 | 0 | yes | yes |
-| sdn | 66,420 | 56 | 28,094 | 156.8 | 42.8 | 665.5 | 7.5 | 0 | yes | yes |
-| demosaic | 81,369 | 56 | 30,119 | 92.7 | 21.8 | 621.7 | 4.2 | 0 | yes | yes |
-| ccm | 47,765 | 0 | 6,256 | 61.6 | 24.2 | 672.5 | 7.6 | 0 | yes | yes |
-| tone | 88,070 | 0 | 11,108 | 80.1 | 31.5 | 417.6 | 2.7 | 0 | yes | yes |
-| stats | 72,717 | 34 | 21,833 | 134.8 | 25.9 | 391.9 | 6.1 | 0 | yes | yes |
-| out | 67,570 | 8 | 11,704 | 34.8 | 28.9 | 561.7 | 3.1 | 0 | yes | yes |
-| bus watcher, `m_out` | 444 | 0 | 62 | 265.7 | 44.1 | 733.8 | 9.7 | 0 | yes | yes |
-| bus watcher, `m_ref` | 728 | 0 | 100 | 364.8 | 29.6 | 716.8 | 9.7 | 0 | yes | yes |
+| regs with the controller | 105,265 | 0 | 14,674 | 29.8 | 50.3 | 325.9 | 9.5 | 0 | yes | yes |
+| align | 21,617 | 40 | 138,233 | 237.0 | 40.8 | 581.0 | 9.3 | 0 | yes | yes |
+| fe | 75,306 | 146 | 66,864 | 76.5 | 34.5 | 359.7 | 12.1 | 0 | yes | yes |
+| merge | 59,673 | 0 | 7,589 | 92.2 | 35.1 | 433.9 | 6.4 | 0 | yes | yes |
+| tnr | 131,937 | 28 | 26,182 | 37.7 | 41.0 | 589.0 | 6.3 | 0 | yes | yes |
+| ref_dma | 57,631 | 80 | 35,174 | 20.4 | 26.5 | 345.3 | 7.8 | 0 | yes | yes |
+| sdn | 67,053 | 56 | 28,214 | 97.2 | 21.9 | 637.1 | 2.7 | 0 | yes | yes |
+| demosaic | 83,279 | 56 | 30,302 | 109.3 | 24.5 | 697.5 | 7.6 | 0 | yes | yes |
+| ccm | 48,395 | 0 | 6,341 | 61.4 | 43.1 | 710.7 | 7.1 | 0 | yes | yes |
+| tone | 108,857 | 0 | 14,037 | 59.6 | 44.3 | 363.1 | 8.5 | 0 | yes | yes |
+| stats | 74,479 | 58 | 30,444 | 144.4 | 35.0 | 370.4 | 6.5 | 0 | yes | yes |
+| out | 67,998 | 8 | 11,715 | 55.6 | 28.4 | 567.2 | 5.5 | 0 | yes | yes |
+| bus watcher, `m_out` | 444 | 0 | 62 | 263.9 | 41.6 | 735.2 | 9.5 | 0 | yes | yes |
+| bus watcher, `m_ref` | 725 | 0 | 99 | 362.7 | 28.0 | 716.0 | 10.1 | 0 | yes | yes |
 
 The equivalence check is strict. Every x of the RTL is a free value that the
 netlist must match, and a read past the end of an array, an undriven net, a z
 or a case without a match fails the unit before the proof. Every unit of
-this table was laid out on this release's RTL, one unit at a time with two
-or three cores on a machine that other jobs shared, with 5,052 s of wall time
-in all. The units that the reference-word and line-store changes do not
-reach (align, merge, ccm, tone, stats, out and both bus watchers) were laid
-out from a tree that differed from this one only in those changes. The
-four-row line stores now hold their 44-bit seen words on eight macros, where
-the 26-bit words took four.
+this table was laid out on the two-camera RTL, one unit at a time on a
+machine that other jobs shared, with 2,882 s of wall time in all. Nine units
+ran on three cores. Demosaic, ccm, out and both bus watchers ran on two, and
+their own files are unchanged, but the package widens the stamp and the
+fault record that they carry. The register file now holds the settings of
+both cameras, and its cells grew from 59,864 to 105,265 (`make pnr`). The
+statistics unit keeps two result banks per camera on 58 macros, where one
+camera took 34.
 
 ## Known issues
 

@@ -2,23 +2,28 @@
 
 Darmstadt-ISP is a camera pipeline for automotive front cameras. It takes
 three line-interleaved RAW exposures over AXI4-Stream, merges them into one
-HDR frame, filters it and writes 10-bit YUV 4:2:0 to DRAM. It is sized for
+HDR frame, filters it and writes 10-bit YUV 4:2:0 to DRAM. Two cameras can
+share it one whole frame at a time, in any order, and every frame runs on
+its own camera's settings, tables, reference frames and zone gains. It is sized for
 3840 x 2160 at 30 frames per second, moves two pixels per clock and runs on
 one 600 MHz clock. Every stored pixel carries a code that corrects or flags a
 bit flip, and every frame either completes or aborts cleanly with an
 interrupt.
 
 ```
- s_axis (32 bit, 3 exposures)                      apb ──> regs + ctrl (watchdog) ──> irq
-   │
+ s_axis (32 bit, 3 exposures,                     apb ──> regs + ctrl (watchdog) ──> irq
+   │     camera index per frame)                          settings, tables, commit, busy,
+   │                                                      buffer selects per camera
  align ─ fe ─ merge ─ tnr ─ sdn ─ demosaic ─ ccm ─ tone ─── out ──> m_out (AXI4 128 bit)
  stagger  DPC  HDR     3x3   5x5    5x5       3x3   local     YUV 4:2:0, Y and UV
  pool     LSC  sample  temp. denoise                gain,     writers, CRC-32
                         │                           curve
                         │                             │
                         │                           stats: AE histogram, AWB zones,
-                        │                                  zone gains for the next frame
+                        │                                  zone gains for the camera's next frame,
+                        │                                  result banks per camera
                       ref_dma: tile cache, reference reads and writes ──> m_ref (AXI4 128 bit)
+                               two buffers per camera
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
@@ -28,7 +33,8 @@ reference word, restarts a lost pixel's history at one, counts a pixel that
 is lost after a correction and a tile-cache word that fails after its centre
 read, and no longer conceals from a stored invalid neighbour. Its known
 issues are listed at the end, and none of them is a silent data corruption
-or a hang. Two cameras, the first item of later work, are not built yet.
+or a hang. This tree adds two cameras time-multiplexed frame by frame, the
+first item of later work.
 
 ## Features
 
@@ -92,12 +98,28 @@ or a hang. Two cameras, the first item of later work, are not built yet.
   logarithmic luminance histogram that takes both pixels of a beat every
   clock, and per zone the R, G and B sums and count over pixels below the AWB
   level, the luminance sum and the pixel count. Results of the last completed
-  frame are read over APB from two result banks under interleaved SEC-DED.
+  frame of each camera are read over APB from that camera's two result banks
+  under interleaved SEC-DED.
 - RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with
   burst buffers under interleaved SEC-DED, up to 16 bursts outstanding and no
   burst across 4 KB. A CRC-32 per plane per frame is readable at frame done.
-- APB4 registers with a shadow set, two contexts, double-banked tables
-  switched only when written, event counters, an error log and one interrupt.
+- APB4 registers with a shadow set per camera, two contexts, double-banked
+  tables per camera switched only when written, event counters, an error log
+  and one interrupt.
+- Two cameras time-multiplexed one whole frame at a time, in any order. The
+  camera index on `s_axis_tuser[3]` names the frame's camera, and a beat
+  whose index differs from its frame start's is the fatal fault
+  `CAMERA_INDEX`. Camera c has its own register window at c * 0x10000 with
+  its shadow and active set, commit and busy, two banks of every table, and
+  its results (statistics, `RESULT_FRAME`, both CRCs). It has its own two
+  reference buffers with a select that toggles at its own accepted frame
+  starts, its own no-history flag, reference write-error flag and zone-gain
+  grid, each taken from its own previous frame. The two pipeline contexts
+  hold the at most two frames in flight, of one camera or both, and the
+  stamp of each frame start carries its camera, banks and buffer selects.
+  The reads of a frame wait for the last write response of every earlier
+  frame. An abort ends every frame in flight, and both cameras then restart
+  without history and with unity grids.
 - Clean abort and restart at the next frame start without reset. A frame
   watchdog, a timeout on every channel of both AXI masters (4,096 cycles
   after reset) and a sticky bus-hang status when an abort cannot retire its
@@ -326,8 +348,6 @@ camera took 34.
   counters, but this tree was not run on two cores, and the test stage alone
   took about 100 minutes there. The mutant step and the instrumented test
   stage both need a large cut before CI moves to a two-core machine.
-
-## Repository
 
 ## Repository
 

@@ -9,7 +9,8 @@ One case was found by a top-level resilience test. A review of the line
 store's single decode and seen bits, the shared window block and the tile
 cache code, read from the chapters alone, added six. A review of the
 fallback rework of the temporal denoiser, after the every-unit resilience
-run missed its target, added two. The table keeps
+run missed its target, added two, and the same review of the two-camera
+plan added four. The table keeps
 every case that held, with its fix, or the reason for none, and the test or
 run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
@@ -316,3 +317,65 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - The history counts the frames a reference word holds, and every reset
        writes one, so the next still frame blends at 1/2.
      - ``temporal_accuracy``, ``temporal_*`` against the model; ``test_tnr``
+   * - With two cameras in the order A B A B, a reference frame of A rests
+       in DRAM through B's frame, so it takes two periods of flips before it
+       is read. Flagged words double, and two single flips in one mantissa
+       parity group (about 1.2e-4 of the words at 4 %) pass the parity, so A
+       blends wrong words silently.
+     - high
+     - The SEC-DED code over mantissa and history of the row above corrects
+       every single flip and flags or corrects every double flip in a
+       reference word, however long the word rests. The two-camera tests
+       draw DRAM flips once for every frame period that a reference rests.
+     - ``cameras_resilience_abab_4pct``, ``cameras_resilience_abab_1pct``,
+       ``cameras_resilience_aaab_4pct``, ``cameras_resilience_aaab_1pct``
+       (a reference that rests through k frames of the other camera takes
+       k + 1 draws, output MRED per camera against a fault-free model, and
+       every changed frame traced to a pixel event or to a changed
+       reference or statistics handed on by its camera's frame before);
+       ``make formal`` (``ref``)
+   * - In A1 A2 B1 A3 with contexts 0 1 0 1, buffers chosen by the context
+       index made A3 read A1's buffer and overwrite A2's, and in A B A B
+       every frame of A read a buffer that no frame of A wrote.
+     - high
+     - The sequencer keeps a buffer select per camera, toggles it at every
+       accepted start of that camera and keeps it through an abort. The
+       stamp carries ``ref_write`` equal to the select and ``ref_read`` its
+       inverse. The reference DMA stores both selects per context at the
+       accepted start and takes its buffers from them and from the camera's
+       own ``REF_BASE_0``, ``REF_BASE_1`` and ``REF_STRIDE``, never from the
+       context index.
+     - ``cameras_reference_a1a2b1a3``, ``cameras_reference_abab`` (all four
+       buffers against the model after every frame, and each frame reads
+       only the buffer that its camera's previous frame wrote),
+       ``cameras_isolation`` (camera A's planes, reference frames,
+       statistics and CRCs equal with and without frames of camera B
+       between); ``test_ref`` (orders A B, A A B A, B A B A A, A A A B and random);
+       ``make formal`` (``ref_frames``)
+   * - ``CAMERA_INDEX`` found no free fatal bit and went to bit 18, which
+       the reset value of ``IRQ_ENABLE`` leaves off.
+     - low
+     - The causes are renumbered so that the 13 fatal ones sit at bits 0 to
+       12, ``CAMERA_INDEX`` at bit 3, and the six others at bits 13 to 18.
+       ``IRQ_ENABLE`` resets to 0x1FFF.
+     - ``cameras_fault_camera_index`` (with ``IRQ_ENABLE`` as after reset,
+       a beat of camera B's frame with camera A's index: irq within 8
+       cycles of the beat, cause, line, frame and camera B logged, both
+       frames aborted, then the first frame of each camera bit for bit),
+       ``cameras_fault_camera_and_exposure_index``; ``test_ctrl`` (cause
+       numbers and ``IRQ_ENABLE`` reset value)
+   * - Two copies of the table and result windows do not fit a 16-bit APB
+       address, and the plan counted two more scalar register sets where
+       three are needed.
+     - low
+     - The APB address has 17 bits, and camera c's window of 64 KB starts
+       at c * 0x10000. The per-camera registers, the shadow set, the table
+       windows and the statistics windows repeat in each window, and the
+       global registers sit in camera 0's window only. The register file
+       holds a shadow and an active set per camera beside the two shared
+       contexts.
+     - ``test_ctrl`` (both windows addressed through ``DA_ISP_CAMERA(c)``
+       of the register header, each camera's shadow set and tables, and
+       the global offsets of camera 1's window, which read zero and ignore
+       writes; every name of the header checked against the register map);
+       ``cameras_reset_first_access``

@@ -351,6 +351,29 @@ module da_ref_checker
   assert property (ref_ctrl_idle |-> !m_ref_arvalid && !m_ref_awvalid && !m_ref_wvalid && !ref_tnr_valid)
   else $error("idle with a transfer presented");
 
+  // FRAMES OPEN AT THE UNIT
+  // A frame is open from its announcement to its frame-done pulse. The unit is
+  // never idle while one is open, also between its read start and its first
+  // reference beat, when neither the queue nor the write side holds it.
+  int unsigned frames_open;
+  int unsigned frames_open_after;
+
+  assign frames_open_after = frames_open - 32'(write_frame_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_open <= 0;
+    end else if (ctrl_all_abort) begin
+      frames_open <= 0;
+    end else begin
+      frames_open <= frames_open_after + 32'(ctrl_ref_valid);
+    end
+  end
+
+  a_busy_with_open_frame :
+  assert property (!ctrl_all_abort && frames_open_after != 0 |-> !ref_ctrl_idle)
+  else $error("idle with %0d frames open", frames_open_after);
+
   a_abort_takes_beats :
   assert property (ctrl_all_abort |-> ref_tnr_ready)
   else $error("beat refused during an abort");

@@ -16,6 +16,8 @@ module da_ref_checker
     input logic [1:0] writes_pending,
     input logic frame_start,
     input logic start_use,
+    input logic reading,
+    input logic col_done,
     input logic fill_valid,
     input slot_t fill_slot,
     input logic cache_read,
@@ -374,6 +376,21 @@ module da_ref_checker
   assert property (!ctrl_all_abort && frames_open_after != 0 |-> !ref_ctrl_idle)
   else $error("idle with %0d frames open", frames_open_after);
 
+  // READ FLAG
+  // The idle output takes "being read" from this flag alone, so it must span a
+  // frame from its start to its last column, whatever else keeps the unit busy.
+  a_reading_from_start :
+  assert property (frame_start && !ctrl_all_abort |=> reading || ctrl_all_abort)
+  else $error("read flag low after a frame start");
+
+  a_reading_to_last_column :
+  assert property (reading && !col_done && !ctrl_all_abort |=> reading || ctrl_all_abort)
+  else $error("read flag dropped before the last column of the frame");
+
+  a_reading_ends :
+  assert property (col_done && !ctrl_all_abort |=> !reading)
+  else $error("read flag held after the last column of the frame");
+
   a_abort_takes_beats :
   assert property (ctrl_all_abort |-> ref_tnr_ready)
   else $error("beat refused during an abort");
@@ -396,6 +413,8 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .writes_pending  (writes_pending),
     .frame_start     (frame_start),
     .start_use       (frame_next.use_reference),
+    .reading         (reading),
+    .col_done        (col_done),
     .fill_valid      (fill_valid),
     .fill_slot       (fill_slot),
     .cache_read      (cache_read),

@@ -386,6 +386,13 @@ the model.
    * - ``a_write_has_frame``, ``a_response_has_frame``
      - no write burst or B response beyond those of the frames whose beats
        arrived
+   * - ``a_busy_with_open_frame``
+     - ``ref_ctrl_idle`` low from the cycle after a frame's ``ctrl_ref_valid``
+       until its ``ref_ctrl_frame_done`` pulse, outside an abort
+   * - ``a_reading_from_start``, ``a_reading_to_last_column``,
+       ``a_reading_ends``
+     - the read flag that ``ref_ctrl_idle`` takes as "being read" is set from
+       the cycle after a frame start until the cycle after its last column
 
 The proof task ``ref_frames`` (``dv/formal/ref_frames.sby``) takes
 ``da_ref_frames`` against a model of the at most two frames whose writes

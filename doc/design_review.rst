@@ -350,8 +350,11 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        only the buffer that its camera's previous frame wrote),
        ``cameras_isolation`` (camera A's planes, reference frames,
        statistics and CRCs equal with and without frames of camera B
-       between); ``test_ref`` (orders A B, A A B A, B A B A A, A A A B and random);
-       ``make formal`` (``ref_frames``)
+       between); ``test_ref`` (orders A B, A A B A, B A B A A, A A A B and
+       random); ``test_ctrl`` (each camera's selects in its stamps, kept
+       through an abort);
+       ``make formal`` (``ref_frames``, and ``ctrl``, in which a camera's
+       buffer select toggles exactly at its own accepted starts)
    * - ``CAMERA_INDEX`` found no free fatal bit and went to bit 18, which
        the reset value of ``IRQ_ENABLE`` leaves off.
      - low
@@ -377,5 +380,6 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - ``test_ctrl`` (both windows addressed through ``DA_ISP_CAMERA(c)``
        of the register header, each camera's shadow set and tables, and
        the global offsets of camera 1's window, which read zero and ignore
-       writes; every name of the header checked against the register map);
+       writes; the header's names and values checked against the register
+       map);
        ``cameras_reset_first_access``

@@ -1524,7 +1524,17 @@ void camera_throughput(Bench& bench, const std::vector<int>& order) {
     }
     written = std::max(written, bursts[frame].last_response);
   }
-  bench.check(frames.back().expected.uses_reference, "test error: the last frame has no history");
+  // Every frame after its camera's first runs with history
+  bool first[reg::kCameras] = {true, true};
+  int with_history = 0;
+  for (const Planned& planned : frames) {
+    with_history += planned.expected.uses_reference;
+    bench.check(planned.expected.uses_reference != first[planned.camera],
+                std::string("test error: a frame of camera ") + camera_name(planned.camera) +
+                    (first[planned.camera] ? " has history after reset" : " runs without history"));
+    first[planned.camera] = false;
+  }
+  bench.report("frames_with_history", with_history);
   rig.expect_state();
 }
 

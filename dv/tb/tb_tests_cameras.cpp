@@ -1625,6 +1625,91 @@ da::Injection rest_flips(Random& random, int width, int height, int periods, dou
   return injection;
 }
 
+// LSC TABLE FLIPS
+// The LSC RAMs, even rows and odd rows, each one macro word per RAM word
+struct LscMacro {
+  int handle = -1;
+  int ram = 0;
+  int word_offset = 0;  // RAM word of the macro's first word
+  int bit_offset = 0;   // RAM word bit of the macro's bit 0
+};
+
+std::map<int, LscMacro> lsc_macros() {
+  std::map<int, LscMacro> macros;
+  for (int handle = 0; handle < dv_ram_count(); handle++) {
+    std::string path = dv_ram_path(handle);
+    if (path.find("u_lsc.u_table") == std::string::npos) continue;
+    LscMacro macro;
+    macro.handle = handle;
+    macro.ram = path.find("u_ram_odd") != std::string::npos ? 1 : 0;
+    macro.word_offset = path_index(path, "gen_row[") * dv_ram_depth(handle);
+    macro.bit_offset = path_index(path, ".gen_column[") * dv_ram_width(handle);
+    macros[handle] = macro;
+  }
+  return macros;
+}
+
+// Physical bank of an LSC RAM word
+int lsc_bank(int ram, int word) { return word / (ram == 0 ? 2 * 9 * 17 : 2 * 8 * 17); }
+
+// RAM words of LSC entry n in both banks of a camera, as (even or odd RAM, word)
+std::vector<std::pair<int, int>> camera_lsc_words(int camera, int entry) {
+  std::vector<std::pair<int, int>> words;
+  int channel = entry / 289;
+  int j = (entry % 289) / 17;
+  int i = entry % 17;
+  int pair = channel / 2;
+  for (int bank = 2 * camera; bank < 2 * camera + 2; bank++) {
+    if (j % 2 == 0) {
+      words.push_back({0, ((2 * bank + pair) * 9 + j / 2) * 17 + i});
+    } else {
+      words.push_back({1, ((2 * bank + pair) * 8 + j / 2) * 17 + i});
+    }
+  }
+  return words;
+}
+
+// Flips that landed in the codeword of an LSC entry of a camera since a cycle
+int lsc_codeword_flips(int camera, int entry, uint64_t since) {
+  std::map<int, LscMacro> macros = lsc_macros();
+  int codeword = (entry / 289) % 2;
+  int flips = 0;
+  for (const std::pair<int, int>& place : camera_lsc_words(camera, entry)) {
+    for (int index = 0; index < dv_ram_landed_count(); index++) {
+      const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+      auto found = macros.find(flip.handle);
+      if (found == macros.end() || flip.landed_cycle < since) continue;
+      const LscMacro& macro = found->second;
+      if (macro.ram != place.first || macro.word_offset + flip.addr != place.second) continue;
+      for (int bit = 0; bit < 64; bit++) {
+        if (((flip.mask >> bit) & 1u) && (macro.bit_offset + flip.low + bit) % 2 == codeword) flips++;
+      }
+    }
+  }
+  return flips;
+}
+
+// Longest wait of a landed LSC flip from its arming to the read that met
+// it, per physical bank. The scrubber reads every word of all four banks in
+// each sweep, so no flip should wait much longer than one sweep.
+void report_lsc_waits(Bench& bench) {
+  std::map<int, LscMacro> macros = lsc_macros();
+  unsigned long long longest[4] = {};
+  long landed[4] = {};
+  for (int index = 0; index < dv_ram_landed_count(); index++) {
+    const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+    auto found = macros.find(flip.handle);
+    if (found == macros.end() || flip.part != 0) continue;
+    int bank = std::min(3, lsc_bank(found->second.ram, found->second.word_offset + flip.addr));
+    landed[bank]++;
+    longest[bank] = std::max(longest[bank], flip.landed_cycle - flip.armed_cycle);
+  }
+  for (int bank = 0; bank < 4; bank++) {
+    bench.report("lsc_bank" + std::to_string(bank) + "_flips", static_cast<double>(landed[bank]));
+    bench.report("lsc_bank" + std::to_string(bank) + "_longest_wait_cycles", static_cast<double>(longest[bank]));
+  }
+}
+
 struct ResilienceCamera {
   cases::Geometry geometry;
   da::Config config;
@@ -1634,6 +1719,9 @@ struct ResilienceCamera {
   bool tainted = false;   // the last frame handed on a reference or statistics that differ
   std::vector<double> reference[3];
   std::vector<double> measured[3];
+  std::vector<double> modelled[3];  // the model with the same DRAM flips
+  std::vector<uint16_t> lsc;
+  unsigned long long table_written = 0;  // cycle of the last LSC table write
 };
 
 // Flips in every RAM macro at F1 and F2 per stored word and frame period,
@@ -1665,6 +1753,7 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
       for (uint16_t& entry : setup.tables[da::kTableLsc]) entry = static_cast<uint16_t>(entry + (entry - 1024) / 2);
     }
     state.config = setup.config;
+    state.lsc = setup.tables[da::kTableLsc];
     state.wide = cases::still_scene(state.geometry, scene, random);
     rig.program(camera, setup);
     for (int word = 0; word < da::kCfgWords; word++) {
@@ -1681,7 +1770,7 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
 
   std::vector<int> order;
   for (int repeat = 0; repeat < 2; repeat++) order.insert(order.end(), pattern.begin(), pattern.end());
-  long dram_flips = 0, changed_frames = 0, traced_by_history = 0;
+  long dram_flips = 0, changed_frames = 0, traced_by_history = 0, aborted_frames = 0;
   uint64_t period = 0;
   for (size_t index = 0; index < order.size(); index++) {
     int camera = order[index];
@@ -1719,9 +1808,50 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     bench.wait_bus_quiet(20000);
     if (index == 0) period = env.cycle() - start;
+    // An LSC word can take a second flip in one codeword before the
+    // scrubber repairs the first, and is then uncorrectable and fatal in a
+    // bank in use, as the specification allows. That abort alone is taken:
+    // software rewrites the camera's table and commits, and the frame is
+    // counted apart from the measured ones.
     if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
-      env.fail(name + " aborted, ERR_STATUS " + hex(bench.read(reg::kErrStatus)) + ", ERR_CAUSE " +
-               hex(bench.read(reg::kErrCause)));
+      uint32_t status = bench.read(reg::kErrStatus);
+      uint32_t cause = bench.read(reg::kErrCause);
+      int entry = static_cast<int>(bench.read(reg::kErrLine) & 0xfff);
+      int owner = (cause & reg::kErrCauseCamera) ? kCameraB : kCameraA;
+      int flips = lsc_codeword_flips(owner, entry, cameras[owner].table_written);
+      bench.report("aborted_frame", name + ", LSC entry " + std::to_string(entry) + " of camera " + camera_name(owner) +
+                                        ", " + std::to_string(flips) + " flips in its codeword since the table was written");
+      bool table_fatal = (cause & DA_ISP_ERR_CAUSE_CAUSE_MASK) == da::kCauseTableFatal &&
+                         (status & reg::kCauseFatalMask) == reg::cause_bit(da::kCauseTableFatal);
+      if (!table_fatal || owner != camera || flips < 2) {
+        report_lsc_waits(bench);
+        env.fail(name + " aborted, ERR_STATUS " + hex(status) + ", ERR_CAUSE " + hex(cause) + ", " +
+                 std::to_string(flips) + " flips in the codeword of the logged entry");
+      }
+      aborted_frames++;
+      env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
+      bench.wait_idle(100000);
+      bench.model().fault(da::kCauseTableFatal, 0, entry, owner);
+      bench.model().abort_complete();
+      clean.fault(da::kCauseTableFatal, 0, entry, owner);
+      clean.abort_complete();
+      dv_ram_live_drop();
+      env.ref_read.drop_flips();
+      bench.clear_errors();
+      const std::vector<uint16_t>& table = cameras[owner].lsc;
+      rig.load_table(owner, da::kTableLsc, table);
+      rig.commit(owner);
+      for (size_t entry_index = 0; entry_index < table.size(); entry_index++) {
+        clean.apb_write(reg::camera(owner, reg::table(da::kTableLsc, static_cast<int>(entry_index))), table[entry_index]);
+      }
+      clean.apb_write(reg::camera(owner, reg::kCtrl),
+                      owner == kCameraA ? reg::kCtrlEnable | reg::kCtrlCommit : reg::kCtrlCommit);
+      cameras[owner].table_written = env.cycle();
+      for (ResilienceCamera& each : cameras) each.tainted = false;
+      state.frames++;
+      state.rest = 0;
+      cameras[camera ^ 1].rest++;
+      continue;
     }
     bench.model().frame_passed_last_unit();
     bench.model().frame_done();
@@ -1731,12 +1861,14 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     // Output against the fault-free model
     long differing = 0;
     const std::vector<uint16_t>* planes[3] = {&fault_free.y, &fault_free.u, &fault_free.v};
+    const std::vector<uint16_t>* modelled[3] = {&expected.y, &expected.u, &expected.v};
     for (int plane = 0; plane < 3; plane++) {
       std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
       for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
         if (index >= 1) {
           state.reference[plane].push_back((*planes[plane])[i]);
           state.measured[plane].push_back(got[i]);
+          if (i < modelled[plane]->size()) state.modelled[plane].push_back((*modelled[plane])[i]);
         }
         differing += got[i] != (*planes[plane])[i];
       }
@@ -1768,6 +1900,7 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     state.rest = 0;
     cameras[camera ^ 1].rest++;
   }
+  report_lsc_waits(bench);
   dv_ram_inject_live(0, 0.0, 0.0);
   dv_ram_live_drop();
   bench.report("frame_period_cycles", static_cast<double>(period));
@@ -1776,12 +1909,17 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
   bench.report("dram_flips", static_cast<double>(dram_flips));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
+  bench.report("frames_aborted_by_table", static_cast<double>(aborted_frames));
   const char* const names[3] = {"y", "u", "v"};
   for (int camera = 0; camera < reg::kCameras; camera++) {
     for (int plane = 0; plane < 3; plane++) {
       std::string key = std::string("camera_") + camera_name(camera) + "_mred_" + names[plane] + "_percent";
       da::RedStats stats = da::red(cameras[camera].reference[plane], cameras[camera].measured[plane]);
       bench.report(key, stats.mred);
+      if (cameras[camera].modelled[plane].size() == cameras[camera].reference[plane].size()) {
+        bench.report(std::string("camera_") + camera_name(camera) + "_model_dram_mred_" + names[plane] + "_percent",
+                     da::red(cameras[camera].reference[plane], cameras[camera].modelled[plane]).mred);
+      }
       bench.check(!cameras[camera].reference[plane].empty(), "no measured frame of camera " + std::string(camera_name(camera)));
       bench.check(stats.mred <= kMredLimit, "output MRED of camera " + std::string(camera_name(camera)) + " plane " +
                                                 names[plane] + " " + std::to_string(stats.mred) + " % above 0.5 %");

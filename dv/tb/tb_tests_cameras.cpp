@@ -1770,7 +1770,7 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
 
   std::vector<int> order;
   for (int repeat = 0; repeat < 2; repeat++) order.insert(order.end(), pattern.begin(), pattern.end());
-  long dram_flips = 0, changed_frames = 0, traced_by_history = 0, aborted_frames = 0;
+  long dram_flips = 0, changed_frames = 0, traced_by_history = 0;
   uint64_t period = 0;
   for (size_t index = 0; index < order.size(); index++) {
     int camera = order[index];
@@ -1808,50 +1808,17 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     bench.wait_bus_quiet(20000);
     if (index == 0) period = env.cycle() - start;
-    // An LSC word can take a second flip in one codeword before the
-    // scrubber repairs the first, and is then uncorrectable and fatal in a
-    // bank in use, as the specification allows. That abort alone is taken:
-    // software rewrites the camera's table and commits, and the frame is
-    // counted apart from the measured ones.
+    // Every abort fails the run. An LSC word with two flips in one codeword
+    // before the scrubber reaches it is reported with its flip count.
     if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
       uint32_t status = bench.read(reg::kErrStatus);
       uint32_t cause = bench.read(reg::kErrCause);
       int entry = static_cast<int>(bench.read(reg::kErrLine) & 0xfff);
       int owner = (cause & reg::kErrCauseCamera) ? kCameraB : kCameraA;
       int flips = lsc_codeword_flips(owner, entry, cameras[owner].table_written);
-      bench.report("aborted_frame", name + ", LSC entry " + std::to_string(entry) + " of camera " + camera_name(owner) +
-                                        ", " + std::to_string(flips) + " flips in its codeword since the table was written");
-      bool table_fatal = (cause & DA_ISP_ERR_CAUSE_CAUSE_MASK) == da::kCauseTableFatal &&
-                         (status & reg::kCauseFatalMask) == reg::cause_bit(da::kCauseTableFatal);
-      if (!table_fatal || owner != camera || flips < 2) {
-        report_lsc_waits(bench);
-        env.fail(name + " aborted, ERR_STATUS " + hex(status) + ", ERR_CAUSE " + hex(cause) + ", " +
-                 std::to_string(flips) + " flips in the codeword of the logged entry");
-      }
-      aborted_frames++;
-      env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
-      bench.wait_idle(100000);
-      bench.model().fault(da::kCauseTableFatal, 0, entry, owner);
-      bench.model().abort_complete();
-      clean.fault(da::kCauseTableFatal, 0, entry, owner);
-      clean.abort_complete();
-      dv_ram_live_drop();
-      env.ref_read.drop_flips();
-      bench.clear_errors();
-      const std::vector<uint16_t>& table = cameras[owner].lsc;
-      rig.load_table(owner, da::kTableLsc, table);
-      rig.commit(owner);
-      for (size_t entry_index = 0; entry_index < table.size(); entry_index++) {
-        clean.apb_write(reg::camera(owner, reg::table(da::kTableLsc, static_cast<int>(entry_index))), table[entry_index]);
-      }
-      clean.apb_write(reg::camera(owner, reg::kCtrl),
-                      owner == kCameraA ? reg::kCtrlEnable | reg::kCtrlCommit : reg::kCtrlCommit);
-      cameras[owner].table_written = env.cycle();
-      for (ResilienceCamera& each : cameras) each.tainted = false;
-      state.frames++;
-      state.rest = 0;
-      cameras[camera ^ 1].rest++;
-      continue;
+      report_lsc_waits(bench);
+      env.fail(name + " aborted, ERR_STATUS " + hex(status) + ", ERR_CAUSE " + hex(cause) + ", " +
+               std::to_string(flips) + " flips in the LSC codeword of the logged entry");
     }
     bench.model().frame_passed_last_unit();
     bench.model().frame_done();
@@ -1909,7 +1876,6 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
   bench.report("dram_flips", static_cast<double>(dram_flips));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
-  bench.report("frames_aborted_by_table", static_cast<double>(aborted_frames));
   const char* const names[3] = {"y", "u", "v"};
   for (int camera = 0; camera < reg::kCameras; camera++) {
     for (int plane = 0; plane < 3; plane++) {

@@ -198,6 +198,12 @@ Software uses `sw/da_isp_regs.h`.
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.020 %, U 0.0019 %, V 0.0027 %; seeds 1 to 10: Y 0.0085 % to 0.035 % | `make test` (`resilience_all_units_1pct`) |
 | The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.051 / 0.017 %, U 0.0095 / 0.0031 %, V 0.0085 / 0.0039 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
 | The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.00088 %, V 0.0022 / 0.0015 %; ten seeds: Y 0.073 % to 0.13 % / 0.015 % to 0.042 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
+| Throughput, two cameras, 3840 x 64 strips back to back in alternating and irregular order, temporal denoiser on with history for both, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters | TREADY never low | 0 low cycles in every frame | `make test` (`cameras_throughput_alternating`, `cameras_throughput_irregular`) |
+| Interrupt after `CAMERA_INDEX` mid-frame, then the first frame of each camera after the next clean start | within 5,760 cycles, then bit exact without history | 1 cycle; bit exact without history | `make test` (`cameras_fault_camera_index`, `cameras_fault_camera_and_exposure_index`) |
+| Output MRED per camera and plane, two cameras in A B A B with every unit on, flips in every RAM at F1 = 4 %, DRAM flips for every frame period a reference rests | at most 0.5 % | A: Y 0.25 %, U 0.023 %, V 0.023 %; B: Y 0.11 %, U 0.010 %, V 0.016 %; no abort | `make test` (`cameras_resilience_abab_4pct`) |
+| The same at F1 = 1 % | at most 0.5 % | A: Y 0.052 %, U 0.0027 %, V 0.0038 %; B: Y 0.016 %, U 0.00081 %, V 0.00083 % | `make test` (`cameras_resilience_abab_1pct`) |
+| The same in A A A B at F1 = 4 % | at most 0.5 % | A: Y 0.13 %, U 0.014 %, V 0.018 %; B: Y 0.44 %, U 0.057 %, V 0.053 %; at seeds 11 and 13 to 18 camera B's Y ranges from 0.22 % to 0.54 % (see known issues) | `make test` (`cameras_resilience_aaab_4pct`) |
+| The same in A A A B at F1 = 1 % | at most 0.5 % | A: Y 0.032 %, U 0.0043 %, V 0.0067 %; B: Y 0.053 %, U 0.0029 %, V 0.0040 % | `make test` (`cameras_resilience_aaab_1pct`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,190 lines, 99.5 % of 1,776 branches, after 9 listed exclusions | `make coverage` |
@@ -341,6 +347,20 @@ camera took 34.
 - The gate-level frame test is a variant of `frame_64x16_rggb` checked at
   the ports only, because the bench's taps and bound checkers need RTL nets
   that the flat netlist lacks. It ran at one seed.
+- In `cameras_resilience_aaab_4pct` the reference of camera B rests through
+  three frames of camera A and takes a DRAM draw for each, so its flagged
+  words alone give the model, with the same DRAM flips and no RAM flips,
+  0.36 % Y MRED at seed 11. With the RAM flips the block gives 0.542 % at
+  seed 11, over the 0.5 % target, and 0.497 % at seed 18. The default seed
+  gives 0.44 %, and seeds 11 to 18 of the other three resilience tests stay
+  under the target. Nothing in the reference path counts or repairs a word
+  while it rests in DRAM.
+- The LSC scrubber sweeps four banks, at least 9,248 cycles a sweep, and
+  flips were seen to wait up to about 22,600 cycles for it. At F1 = 4 % an
+  LSC codeword can therefore take a second flip before its repair, and
+  `cameras_resilience_abab_4pct` aborted with `TABLE_FATAL` at seed 12 (three
+  flips in one codeword of camera B's table). The default seeds do not
+  abort, and the tests fail on every abort.
 - `.ci/run` does not fit the 100 minutes that a two-core CI machine allows
   it. Release 1.0's tree took 2 h 32 min on two cores (Build and test), and
   this tree adds 6 top-level tests and 8 mutant rows. The mutant step no

@@ -352,8 +352,8 @@ camera took 34.
   words alone give the model, with the same DRAM flips and no RAM flips,
   0.36 % Y MRED at seed 11. With the RAM flips the block gives 0.542 % at
   seed 11, over the 0.5 % target, and 0.497 % at seed 18. The default seed
-  gives 0.44 %, and seeds 11 to 18 of the other three resilience tests stay
-  under the target. Nothing in the reference path counts or repairs a word
+  gives 0.44 %. The other three two-camera resilience tests stay under the
+  target in MRED at seeds 11 to 18, apart from the abort below. Nothing in the reference path counts or repairs a word
   while it rests in DRAM.
 - The LSC scrubber sweeps four banks, at least 9,248 cycles a sweep, and
   flips were seen to wait up to about 22,600 cycles for it. At F1 = 4 % an

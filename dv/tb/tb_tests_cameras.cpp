@@ -1165,6 +1165,17 @@ void check_clean_start(Bench& bench, const da::FrameResult& expected, const std:
                              std::to_string(restart));
 }
 
+// The first frame of each camera after an abort or a reset, in a random
+// order, each without history and without zone gains
+void run_clean_starts(Bench& bench, Rig& rig, int (&index)[reg::kCameras], const Traffic& traffic,
+                      const std::string& after) {
+  int head = static_cast<int>(bench.random().below(2));
+  for (int camera : {head, head ^ 1}) {
+    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " " + after);
+  }
+}
+
 // B responses on m_out held, so that a frame cannot end before the fault
 void hold_out_responses(Bench& bench, bool on) {
   if (on) bench.long_hold(true);
@@ -1239,12 +1250,7 @@ void camera_index_fault(Bench& bench, bool exposure_too) {
   rig.abandon(second);
   bench.clear_errors();
 
-  // The first frame of each camera after the abort, in a random order
-  int head = static_cast<int>(random.below(2));
-  for (int camera : {head, head ^ 1}) {
-    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
-    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " after the abort");
-  }
+  run_clean_starts(bench, rig, index, traffic, "after the abort");
   for (int camera : {kCameraA, kCameraB}) rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
   rig.expect_state();
 }
@@ -1283,11 +1289,7 @@ void abort_both_in_flight(Bench& bench) {
   rig.abandon(second);
   bench.enable(true);
 
-  int head = static_cast<int>(random.below(2));
-  for (int camera : {head, head ^ 1}) {
-    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
-    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " after the abort");
-  }
+  run_clean_starts(bench, rig, index, traffic, "after the abort");
   for (int camera : {kCameraB, kCameraA}) rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
   rig.expect_state();
 }
@@ -1374,11 +1376,7 @@ void reset_mid_traffic(Bench& bench) {
   for (int camera = 0; camera < reg::kCameras; camera++) rig.program(camera, rig.setup(camera));
   bench.enable(true);
 
-  int head = static_cast<int>(random.below(2));
-  for (int camera : {head, head ^ 1}) {
-    da::FrameResult expected = rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
-    check_clean_start(bench, expected, std::string("first frame of camera ") + camera_name(camera) + " after reset");
-  }
+  run_clean_starts(bench, rig, index, traffic, "after reset");
   for (int camera : {kCameraA, kCameraB, kCameraB, kCameraA}) {
     rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
   }

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <map>
 #include <string>
@@ -255,6 +256,13 @@ class Soak {
   }
 
  private:
+  // With TB_SOAK_TRACE set, every step of the run is printed with its cycle
+  void trace(const std::string& what) {
+    if (!tracing_) return;
+    std::printf("TRACE %llu %s\n", static_cast<unsigned long long>(env_.cycle()), what.c_str());
+    std::fflush(stdout);
+  }
+
   // BRING-UP
   void bring_up() {
     Traffic traffic = busy_traffic();
@@ -300,6 +308,9 @@ class Soak {
       if (flight.compute) flight.expected = model_.process(flight.stamp, flight.frame);
       flight.started = true;
       if (flight.took_commit) tally_["commits_taken"]++;
+      trace("start of frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera) + " at " +
+            std::to_string(traffic.first_cycle) + (flight.took_commit ? ", takes the commit" : "") + ", context " +
+            std::to_string(flight.stamp.ctx));
     }
   }
 
@@ -320,7 +331,25 @@ class Soak {
   ApbResult commit(int camera) {
     dirty_[camera] = false;
     tally_[std::string("commits_") + camera_name(camera)]++;
-    return write(reg::camera(camera, reg::kCtrl), commit_value(camera));
+    ApbResult result = write(reg::camera(camera, reg::kCtrl), commit_value(camera));
+    trace(std::string("commit of camera ") + camera_name(camera) + " done at " + std::to_string(result.done_cycle));
+    check_busy(camera, "after its commit");
+    check_busy(camera ^ 1, std::string("after the commit of camera ") + camera_name(camera));
+    return result;
+  }
+
+  // STATUS.busy where the model is sure of it: set while a commit is
+  // pending, clear with no commit pending or held by a frame
+  void check_busy(int camera, const std::string& when) {
+    bool pending = model_.commit_pending(camera);
+    bool busy = model_.busy(camera);
+    if (busy && !pending) return;
+    bool got = (env_.read(reg::camera(camera, reg::kStatus)) & reg::kStatusBusy) != 0;
+    sync_starts(UINT64_MAX);
+    if (got != busy && model_.commit_pending(camera) == pending) {
+      env_.fail(std::string("STATUS.busy of camera ") + camera_name(camera) + " " + when + " is " + (got ? "set" : "clear") +
+                ", model " + (busy ? "set" : "clear"));
+    }
   }
 
   // Busy of a camera whose commit a started frame took ends as that frame
@@ -336,6 +365,7 @@ class Soak {
     }
     env_.wait_until([&] { return (env_.read(reg::camera(camera, reg::kStatus)) & reg::kStatusBusy) == 0; }, 400000,
                     std::string("busy of camera ") + camera_name(camera) + " to clear");
+    trace(std::string("busy of camera ") + camera_name(camera) + " cleared");
     for (auto flight = flights_.begin(); flight != std::next(taker); ++flight) {
       if (!flight->passed) {
         model_.frame_passed_last_unit();
@@ -346,6 +376,7 @@ class Soak {
 
   // SHADOW SETS AND TABLES
   void write_settings(int camera, bool all_tables) {
+    trace(std::string("settings of camera ") + camera_name(camera) + (tnr_[camera] ? ", temporal denoiser on" : ""));
     Settings settings = draw_settings(random_, camera, geometry_[camera], tnr_[camera], slot_[camera], all_tables);
     for (int word = 0; word < da::kCfgWords; word++) {
       write(reg::camera(camera, reg::shadow(word)), settings.config.word[word]);
@@ -362,7 +393,9 @@ class Soak {
 
   // New settings for a camera, or a refused write where its commit is still pending
   void prepare(int camera) {
+    sync_starts(UINT64_MAX);
     if (model_.commit_pending(camera)) {
+      trace(std::string("refused write to camera ") + camera_name(camera));
       write(reg::camera(camera, reg::table(da::kTableGhost, 7)), 0x1234);
       tally_["writes_refused"]++;
       return;
@@ -382,6 +415,8 @@ class Soak {
     const cases::Geometry& geometry = geometry_[camera];
     flight.frame = moving_frame(geometry.width, geometry.height, camera, scene_[camera]++, random_);
     flight.id = queue_frame(env_, random_, flight.frame, geometry, gaps_, camera, first_gap, fault);
+    trace("frame " + std::to_string(number) + " of camera " + camera_name(camera) + " queued as stream frame " +
+          std::to_string(flight.id));
     flights_.push_back(std::move(flight));
     tally_[std::string("frames_") + camera_name(camera)]++;
     return flights_.back();
@@ -441,6 +476,7 @@ class Soak {
       commit(camera);
       tally_["own_commit_in_frame"]++;
     }
+    for (int index = 0; index < reg::kCameras; index++) check_busy(index, "in a frame of camera " + std::string(camera_name(camera)));
   }
 
   // The error goes to a row in the lower half of the frame's own write
@@ -465,39 +501,49 @@ class Soak {
   }
 
   // CHECKS AT DONE
+  // Every frame done by now is given to the model in order, since a later
+  // frame of the same camera may have ended while the test waited elsewhere
   void finish_oldest() {
-    Flight& flight = flights_.front();
-    const cases::Geometry& geometry = geometry_[flight.camera];
+    const cases::Geometry& geometry = geometry_[flights_.front().camera];
     uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(geometry.width) * (geometry.height + geometry.d2) * 2;
     bench_.wait_counter(reg::kCounterFrameDone, done_seen_ + 1, budget);
+    uint32_t done = bench_.counter(reg::kCounterFrameDone);
     sync_starts(UINT64_MAX);
-    if (!flight.started) env_.fail("test error: a frame is done before its start was seen");
-    if (!flight.passed) model_.frame_passed_last_unit();
-    model_.frame_done();
-    done_seen_++;
-    std::string name = "frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera);
+    std::vector<Flight> finished;
+    while (done_seen_ != done && !flights_.empty()) {
+      Flight& flight = flights_.front();
+      if (!flight.started) env_.fail("test error: a frame is done before its start was seen");
+      if (!flight.passed) model_.frame_passed_last_unit();
+      model_.frame_done();
+      done_seen_++;
+      trace("done of frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera));
+      finished.push_back(std::move(flight));
+      flights_.pop_front();
+    }
+    const Flight& last = finished.back();
+    std::string name = "frame " + std::to_string(last.number) + " of camera " + camera_name(last.camera);
     for (int camera = 0; camera < reg::kCameras; camera++) compare_results(camera, name);
 
-    const da::FrameResult& expected = flight.expected;
-    if (flight.ref_error) {
-      bench_.check(!env_.ref_write.settings().write_error_addresses.count(flight.ref_error_address),
-                   "the reference burst at " + hex(flight.ref_error_address) + " of " + name + " was never written");
-    }
-    if (expected.writes_reference) {
-      bench_.compare_reference(expected);
-      buffers_[{flight.camera, flight.stamp.ref_write}] = expected.ref_rows();
-    }
-    Image own;
-    own.add(expected.y_rows());
-    own.add(expected.uv_rows());
-    for (const auto& [address, byte] : own.bytes) image_.bytes[address] = byte;
-    int camera = flight.camera;
-    flights_.pop_front();
-    bool same_camera_flying = std::any_of(flights_.begin(), flights_.end(),
-                                          [&](const Flight& other) { return other.camera == camera; });
-    if (!same_camera_flying) {
-      compare_image(own, false, name);
-      if (random_.chance(0.5) || flights_.empty()) compare_statistics(camera);
+    for (size_t index = 0; index < finished.size(); index++) {
+      const Flight& flight = finished[index];
+      const da::FrameResult& expected = flight.expected;
+      std::string frame = "frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera);
+      if (flight.ref_error) {
+        bench_.check(!env_.ref_write.settings().write_error_addresses.count(flight.ref_error_address),
+                     "the reference burst at " + hex(flight.ref_error_address) + " of " + frame + " was never written");
+      }
+      if (expected.writes_reference) buffers_[{flight.camera, flight.stamp.ref_write}] = expected.ref_rows();
+      Image own;
+      own.add(expected.y_rows());
+      own.add(expected.uv_rows());
+      for (const auto& [address, byte] : own.bytes) image_.bytes[address] = byte;
+      auto same = [&](const Flight& other) { return other.camera == flight.camera; };
+      bool later = std::any_of(finished.begin() + static_cast<long>(index) + 1, finished.end(), same) ||
+                   std::any_of(flights_.begin(), flights_.end(), same);
+      if (later) continue;
+      if (expected.writes_reference) bench_.compare_reference(expected);
+      compare_image(own, false, frame);
+      if (random_.chance(0.5) || flights_.empty()) compare_statistics(flight.camera);
     }
     if (flights_.empty()) quiet_checks(name);
   }
@@ -674,6 +720,7 @@ class Soak {
   Random& random_;
   GapSettings gaps_;
   cases::Geometry geometry_[reg::kCameras];
+  bool tracing_ = std::getenv("TB_SOAK_TRACE") != nullptr;
   bool tnr_[reg::kCameras] = {};
   bool dirty_[reg::kCameras] = {};
   int slot_[reg::kCameras] = {};

@@ -194,6 +194,7 @@ struct Flight {
   bool started = false;    // start given to the model
   bool took_commit = false;
   bool passed = false;     // last-unit event given to the model
+  bool retired = false;    // done event given to the model
   bool ref_error = false;  // a reference burst of the frame is answered with an error
   uint64_t ref_error_address = 0;
   da::Stamp stamp;
@@ -237,9 +238,9 @@ class Soak {
         fatal_frame(camera, fault);
         continue;
       }
-      if (!flights_.empty() && (flights_.size() >= 2 || !random_.chance(0.5))) {
-        while (flights_.size() > (random_.chance(0.5) ? 0u : 1u)) finish_oldest();
-      }
+      // Up to two frames wait in the stream, so a start can wait behind two frames in flight
+      size_t keep = random_.chance(0.25) ? 2 : random_.chance(0.5) ? 1 : 0;
+      while (flights_.size() > keep) finish_oldest();
       before_start(camera);
       if (!random_.chance(start_commit_chance_) || !commit_at_start(camera, static_cast<int>(index))) {
         launch(camera, static_cast<int>(index));
@@ -302,6 +303,15 @@ class Soak {
       if (flight.started) continue;
       const FrameTraffic& traffic = env_.stream.traffic(flight.id);
       if (!traffic.started || traffic.first_cycle >= before_cycle) break;
+      // A third start is taken only after the oldest frame ended
+      if (model_.frames_in_flight() >= 2) {
+        for (Flight& older : flights_) {
+          if (older.started && !older.retired) {
+            retire(older);
+            break;
+          }
+        }
+      }
       bool pending = model_.commit_pending(flight.camera);
       if (!model_.frame_start(flight.camera, &flight.stamp)) env_.fail("test error: the model refuses a frame start");
       flight.took_commit = pending && !model_.commit_pending(flight.camera);
@@ -312,6 +322,16 @@ class Soak {
             std::to_string(traffic.first_cycle) + (flight.took_commit ? ", takes the commit" : "") + ", context " +
             std::to_string(flight.stamp.ctx));
     }
+  }
+
+  void retire(Flight& flight) {
+    if (!flight.passed) model_.frame_passed_last_unit();
+    model_.frame_done();
+    flight.passed = true;
+    flight.retired = true;
+    tally_["starts_behind_two_frames"]++;
+    trace("done of frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera) +
+          " before a waiting start");
   }
 
   // A write that the model mirrors, after the starts that came before it
@@ -513,8 +533,10 @@ class Soak {
     while (done_seen_ != done && !flights_.empty()) {
       Flight& flight = flights_.front();
       if (!flight.started) env_.fail("test error: a frame is done before its start was seen");
-      if (!flight.passed) model_.frame_passed_last_unit();
-      model_.frame_done();
+      if (!flight.retired) {
+        if (!flight.passed) model_.frame_passed_last_unit();
+        model_.frame_done();
+      }
       done_seen_++;
       trace("done of frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera));
       finished.push_back(std::move(flight));

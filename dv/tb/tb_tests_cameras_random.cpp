@@ -376,9 +376,11 @@ class Soak {
   // passes the last unit, which the model learns from the block's STATUS
   void sync_passed(int camera) {
     if (!model_.busy(camera) || model_.commit_pending(camera)) return;
-    auto taker = std::find_if(flights_.begin(), flights_.end(), [&](const Flight& flight) {
-      return flight.camera == camera && flight.started && flight.took_commit && !flight.passed;
-    });
+    // The latest start of the camera that took a commit holds its busy
+    auto taker = flights_.end();
+    for (auto flight = flights_.begin(); flight != flights_.end(); ++flight) {
+      if (flight->camera == camera && flight->started && flight->took_commit && !flight->passed) taker = flight;
+    }
     if (taker == flights_.end()) {
       env_.fail(std::string("test error: camera ") + camera_name(camera) + " busy with no frame holding its commit");
       return;
@@ -668,15 +670,20 @@ class Soak {
   }
 
   // FATAL FAULTS
-  // The faulting frame streams alone, so that no other frame completes or
-  // counts pixel events that the model would not know about
+  // The faulting frame streams alone, or for half the camera-index faults
+  // behind a frame of either camera whose B responses on m_out are held
+  // until the fault, so that no frame completes or counts pixel events that
+  // the model would not know about. The fault then sits in one of the first
+  // lines, because the input stops a few lines into the held writes.
   void fatal_frame(int camera, Fault fault) {
     const cases::Geometry& geometry = geometry_[camera];
     uint32_t errors_before = static_cast<uint32_t>(env_.out_write.error_responses());
+    bool held = fault == Fault::kCameraIndex && random_.chance(0.5);
     CameraFault beat_fault;
     if (fault == Fault::kCameraIndex) {
       std::vector<LineEntry> lines = line_sequence(geometry.height, geometry.d1, geometry.d2);
-      const LineEntry& entry = lines[random_.range(1, static_cast<int>(lines.size()) - 1)];
+      int last = held ? 3 : static_cast<int>(lines.size()) - 1;
+      const LineEntry& entry = lines[random_.range(1, last)];
       beat_fault.valid = true;
       beat_fault.exposure = entry.exposure;
       beat_fault.line = entry.line;
@@ -687,6 +694,13 @@ class Soak {
       uint64_t burst = env_.out_write.aw_accepted() + static_cast<uint64_t>(random_.range(2, geometry.height / 2));
       env_.out_write.settings().write_errors[burst] = random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
     }
+    if (held) {
+      bench_.long_hold(true);
+      env_.out_write.settings().b_hold = true;
+      int first = static_cast<int>(random_.below(2));
+      launch(first, -2, 0, {}, false);
+      tally_[std::string("fault_behind_frame_of_") + camera_name(first)]++;
+    }
     env_.stream.clear_fault();
     Flight& flight = launch(camera, -1, 0, beat_fault, false);
     std::string name = std::string("faulting frame of camera ") + camera_name(camera);
@@ -694,6 +708,10 @@ class Soak {
       env_.wait_until([&] { return env_.stream.fault_seen(); }, 800000, "the faulting beat");
       sync_starts(UINT64_MAX);
       model_.fault(da::kCauseCameraIndex, beat_fault.exposure, beat_fault.line, camera);
+      if (held) {
+        env_.out_write.settings().b_hold = false;
+        bench_.long_hold(false);
+      }
     } else {
       env_.wait_until([&] { return env_.out_write.error_responses() > errors_before; }, 800000, "the error response");
       sync_starts(UINT64_MAX);

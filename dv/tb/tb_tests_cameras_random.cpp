@@ -210,16 +210,15 @@ class Soak {
     int frames = random_.range(min_frames, max_frames);
     std::vector<int> order;
     for (int index = 0; index < frames; index++) order.push_back(static_cast<int>(random_.below(2)));
-    order[static_cast<size_t>(random_.below(static_cast<uint32_t>(frames)))] = 0;
-    order[static_cast<size_t>(random_.below(static_cast<uint32_t>(frames)))] ^= 1;
-    if (std::count(order.begin(), order.end(), 0) == 0) order[0] = 0;
-    if (std::count(order.begin(), order.end(), 1) == 0) order[1] = 1;
+    if (std::count(order.begin(), order.end(), order[0]) == frames) order[static_cast<size_t>(random_.range(1, frames - 1))] ^= 1;
 
     Fault fault = Fault::kNone;
     int fault_at = -1;
     if (random_.chance(fault_chance)) {
       fault = static_cast<Fault>(random_.range(1, 3));
       fault_at = random_.range(2, frames - 3);
+      // A reference write error is often answered while the camera's next frame is already in flight
+      if (fault == Fault::kRefWrite && random_.chance(0.5)) order[static_cast<size_t>(fault_at) + 1] = order[static_cast<size_t>(fault_at)];
       // Clean frames of both cameras follow the fault
       order.push_back(0);
       order.push_back(1);
@@ -240,6 +239,7 @@ class Soak {
       }
       // Up to two frames wait in the stream, so a start can wait behind two frames in flight
       size_t keep = random_.chance(0.25) ? 2 : random_.chance(0.5) ? 1 : 0;
+      if (fault == Fault::kRefWrite && static_cast<int>(index) == fault_at + 1) keep = std::max<size_t>(keep, 1);
       while (flights_.size() > keep) finish_oldest();
       before_start(camera);
       if (!random_.chance(start_commit_chance_) || !commit_at_start(camera, static_cast<int>(index))) {
@@ -749,11 +749,6 @@ class Soak {
     tally_[std::string("fault_") + fault_label(fault)]++;
   }
 
- public:
-  // Timed commits replace the plain start of some frames
-  void set_start_commits(double chance) { start_commit_chance_ = chance; }
-
- private:
   Bench& bench_;
   Env& env_;
   da::Model& model_;
@@ -767,7 +762,7 @@ class Soak {
   int scene_[reg::kCameras] = {};
   int ctrl_waits_ = 0;
   uint32_t done_seen_ = 0;
-  double start_commit_chance_ = 0.3;
+  const double start_commit_chance_ = 0.3;
   std::deque<Flight> flights_;
   Image image_;
   std::map<std::pair<int, int>, std::vector<da::ByteRow>> buffers_;

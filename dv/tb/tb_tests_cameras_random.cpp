@@ -529,9 +529,24 @@ class Soak {
     const cases::Geometry& geometry = geometry_[flights_.front().camera];
     uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(geometry.width) * (geometry.height + geometry.d2) * 2;
     bench_.wait_counter(reg::kCounterFrameDone, done_seen_ + 1, budget);
-    uint32_t done = bench_.counter(reg::kCounterFrameDone);
-    sync_starts(UINT64_MAX);
     std::vector<Flight> finished;
+    Results got[reg::kCameras];
+    // The results are read again if another frame ended while they were read
+    for (;;) {
+      uint32_t done = bench_.counter(reg::kCounterFrameDone);
+      sync_starts(UINT64_MAX);
+      retire_done(done, finished);
+      for (int camera = 0; camera < reg::kCameras; camera++) got[camera] = read_results(camera);
+      if (bench_.counter(reg::kCounterFrameDone) == done) break;
+    }
+    const Flight& last = finished.back();
+    std::string name = "frame " + std::to_string(last.number) + " of camera " + camera_name(last.camera);
+    for (int camera = 0; camera < reg::kCameras; camera++) compare_results(camera, got[camera], name);
+    check_finished(finished, name);
+  }
+
+  // Frames up to the done count, to the model in order
+  void retire_done(uint32_t done, std::vector<Flight>& finished) {
     while (done_seen_ != done && !flights_.empty()) {
       Flight& flight = flights_.front();
       if (!flight.started) env_.fail("test error: a frame is done before its start was seen");
@@ -544,10 +559,9 @@ class Soak {
       finished.push_back(std::move(flight));
       flights_.pop_front();
     }
-    const Flight& last = finished.back();
-    std::string name = "frame " + std::to_string(last.number) + " of camera " + camera_name(last.camera);
-    for (int camera = 0; camera < reg::kCameras; camera++) compare_results(camera, name);
+  }
 
+  void check_finished(const std::vector<Flight>& finished, const std::string& name) {
     for (size_t index = 0; index < finished.size(); index++) {
       const Flight& flight = finished[index];
       const da::FrameResult& expected = flight.expected;
@@ -593,23 +607,38 @@ class Soak {
     for (int camera = 0; camera < reg::kCameras; camera++) bench_.expect_camera_state(camera);
   }
 
-  void compare_results(int camera, const std::string& when) {
+  struct Results {
+    bool valid = false;
+    uint32_t frame = 0;
+    uint32_t crc_y = 0;
+    uint32_t crc_uv = 0;
+  };
+
+  Results read_results(int camera) {
+    Results got;
+    got.valid = (env_.read(reg::camera(camera, reg::kStatus)) & reg::kStatusResultsValid) != 0;
+    got.frame = env_.read(reg::camera(camera, reg::kResultFrame));
+    got.crc_y = env_.read(reg::camera(camera, reg::kCrcY));
+    got.crc_uv = env_.read(reg::camera(camera, reg::kCrcUv));
+    return got;
+  }
+
+  void compare_results(int camera, const std::string& when) { compare_results(camera, read_results(camera), when); }
+
+  void compare_results(int camera, const Results& got, const std::string& when) {
     std::string name = std::string("camera ") + camera_name(camera) + " after " + when + ": ";
-    uint32_t status = env_.read(reg::camera(camera, reg::kStatus));
-    bool valid = (status & reg::kStatusResultsValid) != 0;
-    if (valid != model_.results_valid(camera)) {
-      env_.fail(name + "STATUS.results_valid is " + (valid ? "set" : "clear") + ", model " +
+    if (got.valid != model_.results_valid(camera)) {
+      env_.fail(name + "STATUS.results_valid is " + (got.valid ? "set" : "clear") + ", model " +
                 (model_.results_valid(camera) ? "set" : "clear"));
     }
-    uint32_t frame = env_.read(reg::camera(camera, reg::kResultFrame));
-    if (frame != model_.result_frame(camera)) {
-      env_.fail(name + "RESULT_FRAME reads " + std::to_string(frame) + ", model " + std::to_string(model_.result_frame(camera)));
+    if (got.frame != model_.result_frame(camera)) {
+      env_.fail(name + "RESULT_FRAME reads " + std::to_string(got.frame) + ", model " +
+                std::to_string(model_.result_frame(camera)));
     }
-    uint32_t crc_y = env_.read(reg::camera(camera, reg::kCrcY));
-    uint32_t crc_uv = env_.read(reg::camera(camera, reg::kCrcUv));
-    if (model_.results_known(camera) && (crc_y != model_.result_crc_y(camera) || crc_uv != model_.result_crc_uv(camera))) {
-      env_.fail(name + "CRC_Y " + hex(crc_y) + " CRC_UV " + hex(crc_uv) + ", model " + hex(model_.result_crc_y(camera)) +
-                " and " + hex(model_.result_crc_uv(camera)));
+    if (model_.results_known(camera) &&
+        (got.crc_y != model_.result_crc_y(camera) || got.crc_uv != model_.result_crc_uv(camera))) {
+      env_.fail(name + "CRC_Y " + hex(got.crc_y) + " CRC_UV " + hex(got.crc_uv) + ", model " +
+                hex(model_.result_crc_y(camera)) + " and " + hex(model_.result_crc_uv(camera)));
     }
   }
 

@@ -27,8 +27,9 @@ const char* camera_name(int camera) { return camera == 0 ? "A" : "B"; }
 
 // LAYOUT
 uint64_t plane_base(int camera) { return 0x0100000000ull + 0x0100000000ull * static_cast<uint64_t>(camera); }
-uint64_t reference_base(int camera, int buffer) {
-  return 0x0800000000ull + 0x0100000000ull * static_cast<uint64_t>(camera) + 0x0040000000ull * static_cast<uint64_t>(buffer);
+uint64_t reference_base(int camera, int buffer, int slot) {
+  return 0x0800000000ull + 0x0100000000ull * static_cast<uint64_t>(camera) + 0x0040000000ull * static_cast<uint64_t>(buffer) +
+         0x0010000000ull * static_cast<uint64_t>(slot);
 }
 uint32_t ref_stride(int width) { return (4u * static_cast<uint32_t>(width) + 255u) & ~255u; }
 
@@ -63,8 +64,15 @@ struct Settings {
   std::vector<uint16_t> tables[da::kTables];  // empty where the table is left alone
 };
 
+// Where the reference buffers sit and how wide their rows are. A change of
+// either restarts the camera's history.
+struct ReferencePlace {
+  int slot = 0;
+  int extra_stride = 0;  // 256-byte steps beyond the smallest stride
+};
+
 Settings draw_settings(Random& random, int camera, const cases::Geometry& geometry, bool tnr, int slot,
-                       bool all_tables) {
+                       const ReferencePlace& place, bool all_tables) {
   Settings settings;
   da::Config& config = settings.config;
   config = cases::random_config(geometry, random);
@@ -74,11 +82,11 @@ Settings draw_settings(Random& random, int camera, const cases::Geometry& geomet
 
   config.word[reg::kTnrCtrl] = (tnr ? 1u : 0u) | (static_cast<uint32_t>(random.range(2, 7)) << 8);
   for (int buffer = 0; buffer < 2; buffer++) {
-    uint64_t base = reference_base(camera, buffer);
+    uint64_t base = reference_base(camera, buffer, place.slot);
     config.word[reg::kRefBase0Lo + 2 * buffer] = static_cast<uint32_t>(base);
     config.word[reg::kRefBase0Hi + 2 * buffer] = static_cast<uint32_t>(base >> 32);
   }
-  config.word[reg::kRefStride] = ref_stride(geometry.width);
+  config.word[reg::kRefStride] = ref_stride(geometry.width) + 256u * static_cast<uint32_t>(place.extra_stride);
   config.word[reg::kTnrRamp] = static_cast<uint32_t>(random.range(16, 96)) |
                                (static_cast<uint32_t>(random.range(0x200, 0x1000)) << 16);
   config.word[reg::kToneCtrl] = random.chance(0.8) ? 3u : 1u;
@@ -399,7 +407,8 @@ class Soak {
   // SHADOW SETS AND TABLES
   void write_settings(int camera, bool all_tables) {
     trace(std::string("settings of camera ") + camera_name(camera) + (tnr_[camera] ? ", temporal denoiser on" : ""));
-    Settings settings = draw_settings(random_, camera, geometry_[camera], tnr_[camera], slot_[camera], all_tables);
+    Settings settings =
+        draw_settings(random_, camera, geometry_[camera], tnr_[camera], slot_[camera], place_[camera], all_tables);
     for (int word = 0; word < da::kCfgWords; word++) {
       write(reg::camera(camera, reg::shadow(word)), settings.config.word[word]);
     }
@@ -425,6 +434,8 @@ class Soak {
     sync_passed(camera);
     if (random_.chance(0.25)) tnr_[camera] = !tnr_[camera];
     if (random_.chance(0.5)) slot_[camera] = (slot_[camera] + 1) % 4;
+    if (random_.chance(0.1)) place_[camera].slot ^= 1;
+    if (random_.chance(0.1)) place_[camera].extra_stride ^= 1;
     write_settings(camera, false);
   }
 
@@ -449,6 +460,10 @@ class Soak {
     if (random_.chance(0.3)) {
       int target = static_cast<int>(random_.below(2));
       if (dirty_[target] || random_.chance(0.2)) commit(target);
+    } else if (random_.chance(0.1)) {
+      commit(0);
+      commit(1);
+      tally_["commits_back_to_back"]++;
     }
   }
 
@@ -464,6 +479,8 @@ class Soak {
     int id = launch(camera, number, lead < 0 ? -lead : 0).id;
     if (lead > 0) env_.step(static_cast<uint64_t>(lead));
     ApbResult result = commit(target);
+    // Busy is set from the commit on, whichever start takes it
+    if (random_.chance(0.5)) write(reg::camera(target, reg::shadow(cases::kDpc)), 0x80000040u);
     env_.wait_until([&] { return env_.stream.traffic(id).started; }, 400000, "the frame-start beat");
     long offset = static_cast<long>(result.done_cycle) - static_cast<long>(env_.stream.traffic(id).first_cycle);
     tally_[std::string(target == camera ? "own" : "other") + "_start_offset_" + std::to_string(offset)]++;
@@ -514,8 +531,7 @@ class Soak {
     }
     const cases::Geometry& geometry = geometry_[flight.camera];
     int row = random_.range(geometry.height / 2, geometry.height - 1);
-    flight.ref_error_address = reference_base(flight.camera, flight.stamp.ref_write) +
-                               static_cast<uint64_t>(row) * ref_stride(geometry.width);
+    flight.ref_error_address = flight.expected.ref_write_base + static_cast<uint64_t>(row) * flight.expected.ref_stride;
     env_.ref_write.settings().write_error_addresses[flight.ref_error_address] =
         random_.chance(0.5) ? RESP_SLVERR : RESP_DECERR;
     model_.ref_write_error(flight.stamp, 1);
@@ -788,6 +804,7 @@ class Soak {
   bool tnr_[reg::kCameras] = {};
   bool dirty_[reg::kCameras] = {};
   int slot_[reg::kCameras] = {};
+  ReferencePlace place_[reg::kCameras];
   int scene_[reg::kCameras] = {};
   int ctrl_waits_ = 0;
   uint32_t done_seen_ = 0;

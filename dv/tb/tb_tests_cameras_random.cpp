@@ -197,6 +197,7 @@ struct Flight {
   int camera = 0;
   int id = -1;
   int number = 0;          // position in the camera order
+  uint64_t tone_frames = 0;  // frames past the tone unit as it was queued
   da::RawFrame frame;
   bool compute = true;     // false for a frame that will abort
   bool started = false;    // start given to the model
@@ -396,6 +397,9 @@ class Soak {
     env_.wait_until([&] { return (env_.read(reg::camera(camera, reg::kStatus)) & reg::kStatusBusy) == 0; }, 400000,
                     std::string("busy of camera ") + camera_name(camera) + " to clear");
     trace(std::string("busy of camera ") + camera_name(camera) + " cleared");
+    bench_.check(env_.flow_frames(6) > taker->tone_frames,
+                 std::string("busy of camera ") + camera_name(camera) + " cleared before frame " +
+                     std::to_string(taker->number) + ", which took its commit, reached the output writer");
     for (auto flight = flights_.begin(); flight != std::next(taker); ++flight) {
       if (!flight->passed) {
         model_.frame_passed_last_unit();
@@ -445,6 +449,7 @@ class Soak {
     flight.camera = camera;
     flight.number = number;
     flight.compute = compute;
+    flight.tone_frames = env_.flow_frames(6);
     const cases::Geometry& geometry = geometry_[camera];
     flight.frame = moving_frame(geometry.width, geometry.height, camera, scene_[camera]++, random_);
     flight.id = queue_frame(env_, random_, flight.frame, geometry, gaps_, camera, first_gap, fault);

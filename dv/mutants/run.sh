@@ -205,10 +205,13 @@ done < "$out/baseline.tsv"
 # MUTANTS
 rm -rf "$out/results"
 mkdir -p "$out/results"
-# Rows of the longest unmodified runs start first, so that no long row starts last.
+# Rows of the longest unmodified runs start first, so that no long row starts last. One row
+# of each test goes ahead of the others, because copies of one test that build at the same
+# time all miss the compiler cache. The later rows of that test then find its objects there.
 start=$(date +%s)
-awk -F'\t' 'FILENAME == ARGV[1] { seconds[$1] = $3; next } { print seconds[$7] + 0 "\t" $1 }' \
-  "$out/baseline.tsv" "$out/selected.tsv" | sort -s -k1,1nr | cut -f2 \
+awk -F'\t' 'FILENAME == ARGV[1] { seconds[$1] = $3; next }
+  { print (seen[$7]++ ? 1 : 0) "\t" seconds[$7] + 0 "\t" $1 }' \
+  "$out/baseline.tsv" "$out/selected.tsv" | sort -s -k1,1n -k2,2nr | cut -f3 \
   | xargs -P "$jobs" -n 1 bash "$0" --one
 elapsed=$(($(date +%s) - start))
 

@@ -41,6 +41,11 @@ lint:
 UNIT_TESTS :=
 TOP_TESTS :=
 
+# UNIT TESTBENCH BUILDS
+# Unit testbenches compile at -O1. Their start-up code, with the coverage point table, runs
+# once and compiles without optimization, as in the top-level testbench.
+UNIT_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
 # UNIT TEST RECORDS
 # A unit test target that passes leaves its seconds in $(UNIT_RECORDS)/TARGET, and one that
 # fails leaves no record. The mutant baseline reads them in place of a second run. A part of a

@@ -16,7 +16,7 @@ $(ALIGN_BIN): $(ALIGN_SOURCES)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 4 \
 	  --x-assign unique --x-initial unique \
 	  --top-module tb_align -Mdir $(ALIGN_BUILD)/obj -o Vtb_align \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(ALIGN_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(ALIGN_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(ALIGN_BUILD)/build.log 2>&1 || { tail -n 40 $(ALIGN_BUILD)/build.log; exit 1; }
 
 ALIGN_TARGETS := $(addprefix test_align_,$(ALIGN_RUNS))

@@ -7,7 +7,7 @@ COMMON_RAMS  := $(REPO)/dv/ram/dv_ram_pkg.sv -f $(REPO)/dv/ram/dv_ram.f $(REPO)/
 # The generated code of the exhaustive testbenches compiles about five times faster at -O1 than
 # at the default -Os, and runs no slower.
 COMMON_VERILATOR := $(or $(VERILATOR),verilator) --binary --timing --assert --timescale 1ns/1ps -j 0 \
-  -CFLAGS -O1
+  $(UNIT_OPT)
 
 COMMON_TESTS := common_codec common_flow common_ram common_line_store common_line_store_2 \
   common_elastic common_elastic_narrow common_elastic_wide common_sample_codec common_axi_timeout \

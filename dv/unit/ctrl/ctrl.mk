@@ -18,7 +18,7 @@ test_ctrl:
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert -j 2 \
 	  --x-assign unique --x-initial unique -Wno-fatal \
 	  --top-module tb_ctrl --Mdir $(CTRL_BUILD)/obj \
-	  -CFLAGS "-O1 -I$(REPO)/sw" $(CTRL_FILES) > $(CTRL_BUILD)/build.log 2>&1 \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/sw $(CTRL_FILES) > $(CTRL_BUILD)/build.log 2>&1 \
 	  || { cat $(CTRL_BUILD)/build.log; exit 1; }
 	$(CTRL_BUILD)/obj/Vtb_ctrl +verilator+rand+reset+2 +verilator+seed+1 $(call coverage_file,ctrl) > $(CTRL_BUILD)/run.log 2>&1; \
 	  status=$$?; cat $(CTRL_BUILD)/run.log; exit $$status

@@ -17,7 +17,7 @@ $(FE_BIN): $(FE_SOURCES)
 	@mkdir -p $(FE_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --top-module tb_fe -Mdir $(FE_BUILD)/obj -o Vtb_fe \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(FE_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(FE_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(FE_BUILD)/build.log 2>&1 || { tail -n 40 $(FE_BUILD)/build.log; exit 1; }
 
 .PHONY: test_fe

@@ -17,7 +17,7 @@ $(MERGE_BIN): $(MERGE_SOURCES)
 	@mkdir -p $(MERGE_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --top-module tb_merge -Mdir $(MERGE_BUILD)/obj -o Vtb_merge \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(MERGE_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(MERGE_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(MERGE_BUILD)/build.log 2>&1 || { tail -n 40 $(MERGE_BUILD)/build.log; exit 1; }
 
 .PHONY: test_merge

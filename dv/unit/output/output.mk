@@ -37,13 +37,13 @@ OUTPUT_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 $(TONE_BIN): $(TONE_SOURCES)
 	@mkdir -p $(OUTPUT_BUILD)/tone
 	cd $(REPO) && $(OUTPUT_VERILATOR) --top-module tb_tone -Mdir $(OUTPUT_BUILD)/tone -o Vtb_tone \
-	  -CFLAGS -O1 $(TONE_FILES) \
+	  $(UNIT_OPT) $(TONE_FILES) \
 	  > $(OUTPUT_BUILD)/tone/build.log 2>&1 || { tail -n 40 $(OUTPUT_BUILD)/tone/build.log; exit 1; }
 
 $(OUT_BIN): $(OUT_SOURCES)
 	@mkdir -p $(OUTPUT_BUILD)/out
 	cd $(REPO) && $(OUTPUT_VERILATOR) --top-module tb_out -Mdir $(OUTPUT_BUILD)/out -o Vtb_out \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(OUT_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(OUT_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(OUTPUT_BUILD)/out/build.log 2>&1 || { tail -n 40 $(OUTPUT_BUILD)/out/build.log; exit 1; }
 
 .PHONY: test_tone test_out

@@ -41,7 +41,7 @@ REF_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 $(REF_BIN): $(REF_SOURCES)
 	@mkdir -p $(REF_BUILD)
 	cd $(REPO) && $(REF_VERILATOR) --top-module tb_ref -Mdir $(REF_BUILD) -o Vtb_ref \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(REF_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(REF_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(REF_BUILD)/build.log 2>&1 || { tail -n 40 $(REF_BUILD)/build.log; exit 1; }
 
 .PHONY: test_ref

@@ -25,7 +25,7 @@ $(SPATIAL_BIN): $(SPATIAL_SOURCES)
 	@mkdir -p $(SPATIAL_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --top-module tb_spatial -Mdir $(SPATIAL_BUILD)/obj -o Vtb_spatial \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(SPATIAL_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(SPATIAL_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(SPATIAL_BUILD)/build.log 2>&1 || { tail -n 40 $(SPATIAL_BUILD)/build.log; exit 1; }
 
 .PHONY: test_spatial $(addprefix test_spatial_,$(SPATIAL_RUNS))

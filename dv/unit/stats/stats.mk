@@ -27,7 +27,7 @@ $(STATS_BIN): $(STATS_SOURCES)
 	@mkdir -p $(STATS_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --top-module tb_stats -Mdir $(STATS_BUILD)/obj -o Vtb_stats \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(STATS_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(STATS_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(STATS_BUILD)/build.log 2>&1 || { tail -n 40 $(STATS_BUILD)/build.log; exit 1; }
 
 .PHONY: test_stats $(addprefix test_stats_,$(STATS_RUNS))

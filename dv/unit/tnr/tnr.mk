@@ -22,7 +22,7 @@ $(TNR_BIN): $(TNR_SOURCES)
 	@mkdir -p $(TNR_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --top-module tb_tnr -Mdir $(TNR_BUILD)/obj -o Vtb_tnr \
-	  -CFLAGS "-O1 -I$(REPO)/dv/ram" $(TNR_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(TNR_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(TNR_BUILD)/build.log 2>&1 || { tail -n 40 $(TNR_BUILD)/build.log; exit 1; }
 
 .PHONY: test_tnr $(addprefix test_tnr_,$(TNR_RUNS))

@@ -13,13 +13,14 @@ TB_INCLUDES := -I$(REPO)/dv/tb -I$(REPO)/dv/model -I$(REPO)/dv/tests/cases -I$(R
 
 # Random start state and assertions on. Warnings belong to lint, not here.
 # With COVERAGE=1 the same testbench is built with line and user coverage, and every test
-# then writes coverage_TEST.dat. The counters make the model code far larger, so that build
-# compiles at -O1.
+# then writes coverage_TEST.dat.
 TB_EXTRA_VFLAGS ?=
 # Many small files and functions, so the compile spreads over every job. Start-up code
 # (the coverage point table among it) is compiled without optimization, because it runs once.
+# The tests spend nine tenths of their time in the generated model, which runs about a tenth
+# faster at -O2 than at -O1, with counters too.
 TB_SPLIT := --output-split 5000 --output-split-cfuncs 2000 --output-groups 64
-TB_OPT := $(if $(filter 1,$(COVERAGE)),-O1,-O2)
+TB_OPT := -O2
 TB_VFLAGS := $(TB_EXTRA_VFLAGS) $(if $(filter 1,$(COVERAGE)),--coverage-user) \
              --cc --exe --build -j $(TB_JOBS) --top-module da_top --assert \
              --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \

@@ -135,7 +135,7 @@ it there. Release 1.0's tree took 2 h 32 min on two cores (`taskset -c 6,7`,
 a clean clone, an empty HOME): 6,123 s for the first call and 2,987 s for
 the mutants, with 253 minutes of processor time. The first 17 minutes
 shared those two cores with other jobs. This tree has not been run on two
-cores (see known issues). The coverage build compiles the model at `-O1`
+cores (see known issues). The coverage build compiles the model at `-O2`
 and its start-up code at `-O0`, split into up to 64 files.
 
 | Target | What it does |

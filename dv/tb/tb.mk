@@ -17,7 +17,7 @@ TB_INCLUDES := -I$(REPO)/dv/tb -I$(REPO)/dv/model -I$(REPO)/dv/tests/cases -I$(R
 TB_EXTRA_VFLAGS ?=
 # Many small files and functions, so the compile spreads over every job. Start-up code
 # (the coverage point table among it) is compiled without optimization, because it runs once.
-# The tests spend nine tenths of their time in the generated model, which runs about a tenth
+# The tests spend nine tenths of their time in the generated model, which runs 10 to 18 %
 # faster at -O2 than at -O1, with counters too.
 TB_SPLIT := --output-split 5000 --output-split-cfuncs 2000 --output-groups 64
 TB_OPT := -O2

@@ -11,12 +11,20 @@ ALIGN_FILES := -f rtl/common/common.f -f rtl/align/align.f -f dv/ram/dv_ram.f dv
 ALIGN_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/align/*.sv $(REPO)/dv/ram/* \
   $(REPO)/dv/checkers/da_*.sv $(REPO)/dv/unit/align/*.sv)
 
+# The initial block of the testbench becomes one coroutine of about 15 MB, which compiles five
+# times faster at -O0 than at -O1. Its file is compiled without optimization, and without the
+# precompiled header, which is built at -O1 and which the compiler refuses for an -O0 file.
+ALIGN_BENCH_OBJ := Vtb_align_tb_align__0.o
+ALIGN_OPT := $(UNIT_OPT) \
+  -MAKEFLAGS "'OPT_FAST=\$$(if \$$(filter $(ALIGN_BENCH_OBJ),\$$@),-O0,-O1)'" \
+  -MAKEFLAGS "'VK_PCH_I_FAST=\$$(if \$$(filter $(ALIGN_BENCH_OBJ),\$$@),,\$$(CFG_CXXFLAGS_PCH_I) \$$(VM_PREFIX)__pch.h.fast)'"
+
 $(ALIGN_BIN): $(ALIGN_SOURCES)
 	@mkdir -p $(ALIGN_BUILD)
 	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 4 \
 	  --x-assign unique --x-initial unique \
 	  --top-module tb_align -Mdir $(ALIGN_BUILD)/obj -o Vtb_align \
-	  $(UNIT_OPT) -CFLAGS -I$(REPO)/dv/ram $(ALIGN_FILES) dv/ram/dv_ram_dpi.cpp \
+	  $(ALIGN_OPT) -CFLAGS -I$(REPO)/dv/ram $(ALIGN_FILES) dv/ram/dv_ram_dpi.cpp \
 	  > $(ALIGN_BUILD)/build.log 2>&1 || { tail -n 40 $(ALIGN_BUILD)/build.log; exit 1; }
 
 ALIGN_TARGETS := $(addprefix test_align_,$(ALIGN_RUNS))

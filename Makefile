@@ -42,9 +42,11 @@ UNIT_TESTS :=
 TOP_TESTS :=
 
 # UNIT TESTBENCH BUILDS
-# Unit testbenches compile at -O1. Their start-up code, with the coverage point table, runs
-# once and compiles without optimization, as in the top-level testbench.
-UNIT_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+# Unit testbenches compile at UNIT_LEVEL, which mutant copies lower where a build takes far
+# longer than its runs. Their start-up code, with the coverage point table, runs once and
+# compiles without optimization, as in the top-level testbench.
+UNIT_LEVEL ?= -O1
+UNIT_OPT := -MAKEFLAGS OPT_FAST=$(UNIT_LEVEL) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(UNIT_LEVEL)
 
 # UNIT TEST RECORDS
 # A unit test target that passes leaves its seconds in $(UNIT_RECORDS)/TARGET, and one that

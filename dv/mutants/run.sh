@@ -14,6 +14,11 @@ EQUIV_TIMEOUT=900
 MAX_WAIVERS=2
 BUILD_JOBS=1
 
+# A copy builds its unit at -O0, which compiles several times faster than -O1, because most
+# rows are killed within seconds of their run. The tests below run for minutes at -O1 and
+# would run for far longer at -O0, so their copies keep -O1.
+LONG_TESTS="common_codec test_stats test_tone"
+
 # Copies share one compiler cache, so a copy compiles little more than the mutated unit.
 OBJCACHE=
 if command -v ccache > /dev/null 2>&1; then OBJCACHE=ccache; fi
@@ -77,7 +82,10 @@ if [ "${1:-}" = "--one" ]; then
   status=0
   # A copy needs no coverage data, so it builds without the counters, which also makes
   # it run faster than the baseline its limit comes from.
-  run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" COVERAGE=0 || status=$?
+  level=-O0
+  case " $LONG_TESTS " in *" $target "*) level=-O1 ;; esac
+  run_target "$copy" "$copy/build" "$target" "$limit" "$copy/test.log" COVERAGE=0 \
+    UNIT_LEVEL="$level" || status=$?
   seconds=$(($(date +%s) - start))
   if [ "$status" -eq 0 ] && grep -qx "$id" "$out/waived.txt"; then
     record waived "$seconds"

@@ -13,10 +13,10 @@ ALIGN_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/align/*.sv $(REP
 
 # The initial block of the testbench becomes one coroutine of about 15 MB, which compiles five
 # times faster at -O0 than at -O1. Its file is compiled without optimization, and without the
-# precompiled header, which is built at -O1 and which the compiler refuses for an -O0 file.
+# precompiled header, which is built at UNIT_LEVEL and which the compiler refuses for an -O0 file.
 ALIGN_BENCH_OBJ := Vtb_align_tb_align__0.o
 ALIGN_OPT := $(UNIT_OPT) \
-  -MAKEFLAGS "'OPT_FAST=\$$(if \$$(filter $(ALIGN_BENCH_OBJ),\$$@),-O0,-O1)'" \
+  -MAKEFLAGS "'OPT_FAST=\$$(if \$$(filter $(ALIGN_BENCH_OBJ),\$$@),-O0,$(UNIT_LEVEL))'" \
   -MAKEFLAGS "'VK_PCH_I_FAST=\$$(if \$$(filter $(ALIGN_BENCH_OBJ),\$$@),,\$$(CFG_CXXFLAGS_PCH_I) \$$(VM_PREFIX)__pch.h.fast)'"
 
 $(ALIGN_BIN): $(ALIGN_SOURCES)

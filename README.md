@@ -153,12 +153,20 @@ mutant step takes its unmodified runs from those records instead of running
 each unit test again. Mutant copies are built without coverage counters.
 
 On two cores `.ci/run` takes far longer than the 100 minutes that CI allows
-it there. Release 1.0's tree took 2 h 32 min on two cores (`taskset -c 6,7`,
-a clean clone, an empty HOME): 6,123 s for the first call and 2,987 s for
-the mutants, with 253 minutes of processor time. The first 17 minutes
-shared those two cores with other jobs. This tree has not been run on two
-cores (see known issues). The coverage build compiles the model at `-O2`
-and its start-up code at `-O0`, split into up to 64 files.
+it there. The two-camera tree, before the last build changes, took 2 h 15 min
+on two cores (`taskset -c 6,7`, a clean clone, an empty HOME, with the other
+cores loaded): 6,337 s for the first call and 1,780 s for the mutants, with
+203 minutes of processor time. In the first call the unit-test builds took
+most of the first 2,650 s (the aligner's bench alone 1,046 s), the top-level
+testbench build 572 s and the 270 top-level tests about 4,000 s, 14 of their
+37 million cycles in the two-camera tests. That run's coverage report and
+mutant step failed on one stale exclusion and 12 rows whose lines had moved,
+both mended since. The builds have been cut since then: start-up code and the
+aligner's initial block at `-O0`, mutant copies at `-O0` except the three
+long unit tests, and one copy of each unit test built first. The mutant step
+then took 953 s in place of 1,780 s on two cores, but the whole run has not
+been measured again on two cores. The coverage build compiles the model at
+`-O2` and its start-up code at `-O0`, split into up to 64 files.
 
 | Target | What it does |
 |---|---|
@@ -362,12 +370,12 @@ camera took 34.
   flips in one codeword of camera B's table). The default seeds do not
   abort, and the tests fail on every abort.
 - `.ci/run` does not fit the 100 minutes that a two-core CI machine allows
-  it. Release 1.0's tree took 2 h 32 min on two cores (Build and test), and
-  this tree adds 6 top-level tests and 8 mutant rows. The mutant step no
-  longer runs the unit tests a second time and builds its copies without
-  counters, but this tree was not run on two cores, and the test stage alone
-  took about 100 minutes there. The mutant step and the instrumented test
-  stage both need a large cut before CI moves to a two-core machine.
+  it. The two-camera tree took 2 h 15 min on two cores, 106 minutes of it in
+  the first call, before the build cuts above, which were measured on the
+  mutant step alone. The 270 top-level tests, at about 67 minutes on two
+  cores and 93 % of it in the compiled design, are now the largest cost, and
+  no cut within the rules (no test, proof or mutant row removed or
+  shortened) was found for them.
 
 ## Repository
 

@@ -2272,6 +2272,12 @@ module tb_ctrl;
     void'($urandom(seed));
     do_reset(1'b1);
     enable_block();
+
+    // A start in the first cycle is judged on the enable that enable_block left
+    enable_prev = ctrl_align_enable;
+    hold_prev = ctrl_align_hold_start;
+    abort_prev = ctrl_all_abort;
+    enabled_prev = enabled;
     for (int cycle = 0; cycle < cycles_total; cycle++) begin
       idle_inputs();
       if (ctrl_all_abort && $urandom_range(99, 0) < 70) all_ctrl_idle = UNITS'($urandom());

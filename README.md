@@ -216,7 +216,7 @@ Software uses `sw/da_isp_regs.h`.
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,190 lines, 99.5 % of 1,776 branches, after 9 listed exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 points hit | `make coverage` |
-| Proofs | complete or with a stated depth | 22 tasks pass, 16 complete and 6 bounded (depths 11 to 24) | `make formal` |
+| Proofs | complete or with a stated depth | 23 tasks pass, 17 complete and 6 bounded (depths 11 to 24) | `make formal` |
 | Mutants | every row killed, proved or waived | 56 rows: 52 killed, 2 proved equivalent, 2 waived | `make mutants` (44 rows in the stopped run of Build and test, the other 12 run on their own) |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 101 ps to spare, 642,462 cells, 139,208 registers, worst path in the front end's lens-shading interpolation | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |

@@ -418,13 +418,21 @@ class Rig {
 
   void set_statistics(bool on) { statistics_ = on; }
 
+  // Reference buffer addresses that a test moved away from reference_base
+  void move_reference(int camera, int buffer, uint64_t base) { moved_bases_[{camera, buffer}] = base; }
+
+  uint64_t buffer_base(int camera, int buffer) const {
+    auto moved = moved_bases_.find({camera, buffer});
+    return moved == moved_bases_.end() ? reference_base(camera, buffer) : moved->second;
+  }
+
   // Reads of the buffer that the camera's previous frame wrote, each tile
   // once, and writes of the frame's own buffer, each beat once
   void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst) {
     const std::vector<ReadRecord>& reads = env_.ref_read.reads();
     std::string frame = "frame of camera " + std::string(camera_name(expected.stamp.camera));
-    uint64_t read_base = reference_base(expected.stamp.camera, expected.stamp.ref_read);
-    uint64_t write_base = reference_base(expected.stamp.camera, expected.stamp.ref_write);
+    uint64_t read_base = buffer_base(expected.stamp.camera, expected.stamp.ref_read);
+    uint64_t write_base = buffer_base(expected.stamp.camera, expected.stamp.ref_write);
     bench_.check(!expected.writes_reference || expected.ref_write_base == write_base,
                  "test error: the model writes the " + frame + " to " + hex(expected.ref_write_base));
     if (!expected.uses_reference) {
@@ -663,6 +671,7 @@ class Rig {
   Traffic traffic_;
   CameraSetup setups_[reg::kCameras];
   std::map<std::pair<int, int>, Buffer> buffers_;
+  std::map<std::pair<int, int>, uint64_t> moved_bases_;
   size_t next_capture_ = 0;
   size_t next_fe_capture_ = 0;
   std::vector<int> flying_;
@@ -1152,10 +1161,9 @@ Registrar commit_tests([] {
 });
 
 // FAULTS
-// Weight zero and history restarted in every pixel, and no zone gains
-void check_clean_start(Bench& bench, const da::FrameResult& expected, const std::string& name) {
+// Weight zero and history restarted in every pixel
+void check_history_restart(Bench& bench, const da::FrameResult& expected, const std::string& name) {
   bench.check(!expected.uses_reference, "test error: the model gives the " + name + " history");
-  bench.check(!expected.ltm_active, "test error: the model gives the " + name + " zone gains");
   int restart = bench.restarted_history(expected);
   long kept = 0;
   for (int y = 0; y < expected.height; y++) {
@@ -1163,6 +1171,12 @@ void check_clean_start(Bench& bench, const da::FrameResult& expected, const std:
   }
   bench.check(kept == 0, "the " + name + " wrote " + std::to_string(kept) + " reference words with history other than " +
                              std::to_string(restart));
+}
+
+// The same, and no zone gains
+void check_clean_start(Bench& bench, const da::FrameResult& expected, const std::string& name) {
+  bench.check(!expected.ltm_active, "test error: the model gives the " + name + " zone gains");
+  check_history_restart(bench, expected, name);
 }
 
 // The first frame of each camera after an abort or a reset, in a random
@@ -1335,11 +1349,125 @@ void reference_write_error(Bench& bench) {
   rig.expect_state();
 }
 
+// HISTORY CAUSES
+// A commit of one camera that changes its FRAME_SIZE, TNR_CTRL.enable or
+// REF_BASE_0 takes the history from that camera's next frame only. Then a
+// beat of camera A's frame with camera B's index aborts it.
+void history_causes(Bench& bench) {
+  Random& random = bench.random();
+  Env& env = bench.env();
+  Rig rig(bench);
+  Traffic traffic = busy_traffic();
+  bring_up_cameras(rig, random_geometry(random), random_geometry(random), traffic);
+  int index[reg::kCameras] = {};
+  for (int camera : {kCameraA, kCameraB, kCameraA, kCameraB}) {
+    rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
+  }
+
+  auto recommit = [&](int camera, const std::function<void(CameraSetup&)>& change) {
+    CameraSetup setup = rig.setup(camera);
+    for (std::vector<uint16_t>& table : setup.tables) table.clear();
+    change(setup);
+    rig.program(camera, setup);
+  };
+  auto run = [&](int camera) { return rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps); };
+  auto with_history = [&](int camera, const std::string& name) {
+    da::FrameResult expected = run(camera);
+    bench.check(expected.uses_reference, "test error: the model gives the " + name + " no history");
+  };
+
+  for (int changed : {kCameraA, kCameraB}) {
+    int other = changed ^ 1;
+    std::string own = std::string("frame of camera ") + camera_name(changed);
+    std::string kept = std::string("frame of camera ") + camera_name(other);
+
+    // Frame size
+    // Only the height moves, so that REF_STRIDE and the plane strides stay
+    recommit(changed, [](CameraSetup& setup) {
+      setup.geometry.height += setup.geometry.height < 32 ? 2 : -2;
+      setup.config.word[cases::kFrameSize] =
+          static_cast<uint32_t>(setup.geometry.width) | (static_cast<uint32_t>(setup.geometry.height) << 16);
+    });
+    check_clean_start(bench, run(changed), own + " after its FRAME_SIZE commit");
+    with_history(other, kept + " after the FRAME_SIZE commit of the other camera");
+    with_history(changed, own + " after its first frame on the new size");
+
+    // Temporal denoiser off and on
+    recommit(changed, [](CameraSetup& setup) { setup.config.word[reg::kTnrCtrl] &= ~1u; });
+    da::FrameResult off = run(changed);
+    bench.check(!off.uses_reference && !off.writes_reference,
+                "test error: the model gives the " + own + " with TNR_CTRL.enable clear a reference");
+    with_history(other, kept + " after the other camera cleared TNR_CTRL.enable");
+    recommit(changed, [](CameraSetup& setup) { setup.config.word[reg::kTnrCtrl] |= 1u; });
+    check_history_restart(bench, run(changed), own + " after TNR_CTRL.enable set again");
+    with_history(other, kept + " after the other camera set TNR_CTRL.enable again");
+    with_history(changed, own + " after its first frame with the temporal denoiser on again");
+
+    // Reference buffer 0 moved
+    // Two frames follow, so that buffer 0 is written and read at its new place
+    uint64_t moved = reference_base(changed, 0) + 0x0020000000ull;
+    rig.move_reference(changed, 0, moved);
+    recommit(changed, [moved](CameraSetup& setup) {
+      setup.config.word[reg::kRefBase0Lo] = static_cast<uint32_t>(moved);
+      setup.config.word[reg::kRefBase0Hi] = static_cast<uint32_t>(moved >> 32);
+    });
+    check_history_restart(bench, run(changed), own + " after its REF_BASE_0 commit");
+    with_history(other, kept + " after the REF_BASE_0 commit of the other camera");
+    with_history(changed, own + " after its first frame on the moved buffer");
+    with_history(changed, own + " two frames after the moved buffer");
+  }
+
+  // Camera index fault in a frame of camera A
+  const cases::Geometry& geometry = rig.setup(kCameraA).geometry;
+  std::vector<LineEntry> lines = line_sequence(geometry.height, geometry.d1, geometry.d2);
+  const LineEntry& entry = lines[lines.size() / 2 + random.below(2)];
+  CameraFault fault;
+  fault.valid = true;
+  fault.exposure = entry.exposure;
+  fault.line = entry.line;
+  fault.beat = random.range(0, geometry.width / 2 - 1);
+  bench.report("fault_at", "exposure " + std::to_string(fault.exposure) + " line " + std::to_string(fault.line) +
+                               " beat " + std::to_string(fault.beat));
+
+  uint32_t aborts_before = bench.counter(reg::kCounterFrameAbort);
+  env.arm_irq_monitor();
+  env.stream.clear_fault();
+  Planned faulted = rig.start(kCameraA, next_frame(rig, kCameraA, index[kCameraA]), traffic.gaps, {}, 0, fault, false);
+  env.wait_until([&] { return env.stream.fault_seen(); }, 400000, "the faulting beat");
+  uint32_t frames_accepted = bench.model().counter(da::kCntFrameStart);
+  env.wait_until([&] { return env.irq_rose(); }, kLineTime, "irq after the faulting beat");
+  uint64_t latency = env.irq_rise_cycle() - env.stream.fault_cycle();
+  bench.report("irq_latency_cycles", static_cast<double>(latency));
+  bench.check(latency <= kStreamIrqCycles, "irq rose " + std::to_string(latency) + " cycles after the faulting beat");
+  bench.model().fault(da::kCauseCameraIndex, fault.exposure, fault.line, kCameraA);
+  settle_abort(bench, rig);
+
+  uint32_t err_cause = bench.read(reg::kErrCause);
+  bench.check((err_cause & DA_ISP_ERR_CAUSE_CAUSE_MASK) == da::kCauseCameraIndex,
+              "ERR_CAUSE.cause reads " + std::to_string(err_cause & 15));
+  bench.check((err_cause & reg::kErrCauseCamera) == 0, "ERR_CAUSE.camera does not name camera A, the frame's camera");
+  bench.check(((err_cause & DA_ISP_ERR_CAUSE_EXPOSURE_MASK) >> DA_ISP_ERR_CAUSE_EXPOSURE_SHIFT) ==
+                  static_cast<uint32_t>(fault.exposure),
+              "ERR_CAUSE.exposure reads " + std::to_string((err_cause >> 8) & 3));
+  bench.check(bench.read(reg::kErrLine) == static_cast<uint32_t>(fault.line), "ERR_LINE is not the faulting line");
+  bench.check(bench.read(reg::kErrFrame) == frames_accepted, "ERR_FRAME is not the count of accepted starts");
+  bench.check(bench.counter(reg::kCounterFrameAbort) == aborts_before + 1, "the fault did not abort the frame of camera A");
+  rig.abandon(faulted);
+  bench.clear_errors();
+
+  run_clean_starts(bench, rig, index, traffic, "after the CAMERA_INDEX abort");
+  for (int camera : {kCameraA, kCameraB}) {
+    with_history(camera, std::string("second frame of camera ") + camera_name(camera) + " after the abort");
+  }
+  rig.expect_state();
+}
+
 Registrar fault_tests([] {
   add_test("cameras_fault_camera_index", [](Bench& bench) { camera_index_fault(bench, false); });
   add_test("cameras_fault_camera_and_exposure_index", [](Bench& bench) { camera_index_fault(bench, true); });
   add_test("cameras_abort_both_in_flight", abort_both_in_flight);
   add_test("cameras_ref_write_error", reference_write_error);
+  add_test("cameras_history_causes", history_causes, 1'500'000);
 });
 
 // RESET

@@ -1358,7 +1358,16 @@ void history_causes(Bench& bench) {
   Env& env = bench.env();
   Rig rig(bench);
   Traffic traffic = busy_traffic();
-  bring_up_cameras(rig, random_geometry(random), random_geometry(random), traffic);
+  // Small frames, because the test runs over thirty of them
+  auto small_geometry = [&] {
+    cases::Geometry geometry = random_geometry(random);
+    geometry.width = std::min(geometry.width, 128);
+    geometry.height = std::min(geometry.height, 24);
+    return geometry;
+  };
+  cases::Geometry geometry_a = small_geometry();
+  cases::Geometry geometry_b = small_geometry();
+  bring_up_cameras(rig, geometry_a, geometry_b, traffic);
   int index[reg::kCameras] = {};
   for (int camera : {kCameraA, kCameraB, kCameraA, kCameraB}) {
     rig.run(camera, next_frame(rig, camera, index[camera]), traffic.gaps);
@@ -1384,7 +1393,7 @@ void history_causes(Bench& bench) {
     // Frame size
     // Only the height moves, so that REF_STRIDE and the plane strides stay
     recommit(changed, [](CameraSetup& setup) {
-      setup.geometry.height += setup.geometry.height < 32 ? 2 : -2;
+      setup.geometry.height += 2;
       setup.config.word[cases::kFrameSize] =
           static_cast<uint32_t>(setup.geometry.width) | (static_cast<uint32_t>(setup.geometry.height) << 16);
     });

@@ -72,9 +72,9 @@ first item of later work.
   which with the mantissa's two parity bits form one SEC-DED code over
   mantissa and history. A single flip anywhere in a reference word is
   corrected, and a double flip is corrected or flagged.
-- Reference DMA on `m_ref`: two reference buffers in DRAM, a four-row tile
+- Reference DMA on `m_ref`: two reference buffers per camera in DRAM, a four-row tile
   cache filled by 64-byte reads with up to 16 in flight, 256-byte writes, and
-  reads of a frame that wait for the last write response of the frame before.
+  reads of a frame that wait for the last write response of every earlier frame.
   Each word sits in the tile cache under a (39,32) SEC-DED code of its own, so
   a flip in the cache is corrected and cannot cancel a flip that the word
   brought from DRAM. A tile with a bus error or a word whose head cannot be
@@ -142,13 +142,11 @@ SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step.
 
-On the eight-core machine, on a clean clone of this release with an empty
-HOME, the first call of `.ci/run` (lint, elaboration, proofs, the unit
-tests, 246 top-level tests and the coverage report) took 1,767 s. Its
-mutant step was stopped after 44 of its rows, because three rows had lost
-their lines to the last RTL edits. The table was mended and those rows run
-again on their own, so the mutant step has not been timed on this tree.
-The test stage records the seconds of every unit test that passes, and the
+On the eight-core machine, on a clean clone of this tree with an empty HOME
+and no other load, `.ci/run` took 21 min 44 s with 168 minutes of
+processor time: 957 s for the first call (lint, elaboration, 23 proofs, the
+unit tests, 273 top-level tests and the coverage report) and 347 s for the
+64 mutant rows. The test stage records the seconds of every unit test that passes, and the
 mutant step takes its unmodified runs from those records instead of running
 each unit test again. Mutant copies are built without coverage counters.
 
@@ -164,8 +162,9 @@ mutant step failed on one stale exclusion and 12 rows whose lines had moved,
 both mended since. The builds have been cut since then: start-up code and the
 aligner's initial block at `-O0`, mutant copies at `-O0` except the three
 long unit tests, and one copy of each unit test built first. The mutant step
-then took 953 s in place of 1,780 s on two cores, but the whole run has not
-been measured again on two cores. The coverage build compiles the model at
+then took 953 s in place of 1,780 s on two cores. The whole run has not been
+measured again on two cores, and its 168 minutes of processor time on eight
+cores put it at 84 minutes at the least on two. The coverage build compiles the model at
 `-O2` and its start-up code at `-O0`, split into up to 64 files.
 
 | Target | What it does |
@@ -214,10 +213,10 @@ Software uses `sw/da_isp_regs.h`.
 | The same in A A A B at F1 = 1 % | at most 0.5 % | A: Y 0.032 %, U 0.0043 %, V 0.0067 %; B: Y 0.053 %, U 0.0029 %, V 0.0040 % | `make test` (`cameras_resilience_aaab_1pct`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
-| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,190 lines, 99.5 % of 1,776 branches, after 9 listed exclusions | `make coverage` |
-| Cover points of the test plan | every point hit | 65 of 65 points hit | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,268 lines, 99.5 % of 1,818 branches, after 9 listed exclusions | `make coverage` |
+| Cover points of the test plan | every point hit | 102 of 102 points hit | `make coverage` |
 | Proofs | complete or with a stated depth | 23 tasks pass, 17 complete and 6 bounded (depths 11 to 24) | `make formal` |
-| Mutants | every row killed, proved or waived | 56 rows: 52 killed, 2 proved equivalent, 2 waived | `make mutants` (44 rows in the stopped run of Build and test, the other 12 run on their own) |
+| Mutants | every row killed, proved or waived | 64 rows: 60 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 101 ps to spare, 642,462 cells, 139,208 registers, worst path in the front end's lens-shading interpolation | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
@@ -293,9 +292,9 @@ camera took 34.
   word uncorrectable. The pixel is then lost in the front-end window,
   concealed in a line store or flagged as a reference word, and counted, so
   nothing changes silently.
-- The ghost, SDN, tone and noise tables (two banks each), the control
+- The ghost, SDN, tone and noise tables (two banks per camera), the control
   registers, the skid registers between units, the output writers' burst
-  descriptors, the live histogram, the zone-row sums, both zone-gain grids and
+  descriptors, the live histogram, the zone-row sums, the zone-gain grids and
   the one seen word that a line store passes on in flops for rows of two beats
   carry no code. The fault model and the resilience tests cover RAM and DRAM
   words only, so none of these takes a flip in the tests.
@@ -370,9 +369,10 @@ camera took 34.
   flips in one codeword of camera B's table). The default seeds do not
   abort, and the tests fail on every abort.
 - `.ci/run` does not fit the 100 minutes that a two-core CI machine allows
-  it. The two-camera tree took 2 h 15 min on two cores, 106 minutes of it in
-  the first call, before the build cuts above, which were measured on the
-  mutant step alone. The 270 top-level tests, at about 67 minutes on two
+  it, as far as was measured. The two-camera tree took 2 h 15 min on two
+  cores, 106 minutes of it in the first call, before the build cuts above.
+  After them the run takes 168 minutes of processor time, so two cores need
+  at least 84 minutes, but it was not run on two cores again. The 270 top-level tests, at about 67 minutes on two
   cores and 93 % of it in the compiled design, are now the largest cost, and
   no cut within the rules (no test, proof or mutant row removed or
   shortened) was found for them.

@@ -145,35 +145,6 @@ cases::Geometry random_geometry(Random& random) {
   return geometry;
 }
 
-// SCENES
-// A textured background that stands still, noise that changes every frame
-// and a bright block that moves, different for each camera
-da::RawFrame moving_frame(int width, int height, int camera, int index, Random& random) {
-  da::RawFrame frame;
-  frame.width = width;
-  frame.height = height;
-  const int block_width = 24, block_height = std::min(12, height / 2);
-  int block_x = (8 + (5 + 2 * camera) * index) % std::max(1, width - block_width);
-  int block_y = (2 + index) % std::max(1, height - block_height);
-  for (int exposure = 0; exposure < da::kExposures; exposure++) {
-    frame.raw[exposure].resize(static_cast<size_t>(width) * height);
-  }
-  int scale[3] = {1, 4, 16};
-  for (int y = 0; y < height; y++) {
-    for (int x = 0; x < width; x++) {
-      int level = 300 + (x * (7 + camera) + y * 13) % 400 + 150 * ((x / 9 + y / (5 + camera)) % 2);
-      if (x >= block_x && x < block_x + block_width && y >= block_y && y < block_y + block_height) {
-        level = 2600 + 90 * ((x - block_x) % 4);
-      }
-      for (int exposure = 0; exposure < da::kExposures; exposure++) {
-        int code = level * 4 / scale[exposure] + static_cast<int>(random.below(9)) - 4;
-        frame.raw[exposure][static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(std::clamp(code, 0, 4095));
-      }
-    }
-  }
-  return frame;
-}
-
 // STREAM
 // Beats of a frame in the line order of the specification with the camera
 // index on tuser[3]. A camera fault gives one beat the other index, and an
@@ -712,7 +683,7 @@ void camera_order(Bench& bench, const std::vector<int>& order, const cases::Geom
   std::vector<Planned> frames;
   for (int camera : order) {
     const cases::Geometry& geometry = rig.setup(camera).geometry;
-    frames.push_back(rig.plan(camera, moving_frame(geometry.width, geometry.height, camera, index[camera]++, bench.random())));
+    frames.push_back(rig.plan(camera, cases::camera_scene(geometry.width, geometry.height, camera, index[camera]++, bench.random())));
   }
   bool first[reg::kCameras] = {true, true};
   for (const Planned& planned : frames) {
@@ -733,7 +704,7 @@ void camera_order(Bench& bench, const std::vector<int>& order, const cases::Geom
   for (int camera : order) {
     const cases::Geometry& geometry = rig.setup(camera).geometry;
     da::FrameResult expected =
-        rig.run(camera, moving_frame(geometry.width, geometry.height, camera, index[camera]++, bench.random()), traffic.gaps);
+        rig.run(camera, cases::camera_scene(geometry.width, geometry.height, camera, index[camera]++, bench.random()), traffic.gaps);
     with_history += expected.uses_reference;
     bench.check(expected.uses_reference, "test error: a frame of the second pass runs without history");
   }
@@ -832,8 +803,8 @@ void isolation(Bench& bench) {
   CameraSetup setup_b = camera_setup(random, kCameraB, b);
   const int frames_a = 4;
   std::vector<da::RawFrame> scene[reg::kCameras];
-  for (int index = 0; index < frames_a; index++) scene[kCameraA].push_back(moving_frame(a.width, a.height, kCameraA, index, random));
-  for (int index = 0; index < 5; index++) scene[kCameraB].push_back(moving_frame(b.width, b.height, kCameraB, index, random));
+  for (int index = 0; index < frames_a; index++) scene[kCameraA].push_back(cases::camera_scene(a.width, a.height, kCameraA, index, random));
+  for (int index = 0; index < 5; index++) scene[kCameraB].push_back(cases::camera_scene(b.width, b.height, kCameraB, index, random));
   Traffic traffic = busy_traffic();
   Rig rig(bench);
   auto restart = [&] {
@@ -907,7 +878,7 @@ void reference_order(Bench& bench, const std::vector<int>& order) {
   for (int camera : order) {
     const cases::Geometry& geometry = rig.setup(camera).geometry;
     da::FrameResult expected =
-        rig.run(camera, moving_frame(geometry.width, geometry.height, camera, count[camera], random), traffic.gaps);
+        rig.run(camera, cases::camera_scene(geometry.width, geometry.height, camera, count[camera], random), traffic.gaps);
     std::string name = "frame " + std::to_string(count[camera]) + " of camera " + camera_name(camera);
     bench.check(expected.uses_reference == (count[camera] > 0), "test error: history of " + name);
     bench.check(expected.stamp.ref_write == (count[camera] & 1), "test error: buffer select of " + name);
@@ -939,7 +910,7 @@ cases::Geometry commit_geometry(Random& random) {
 
 da::RawFrame next_frame(Rig& rig, int camera, int& index) {
   const cases::Geometry& geometry = rig.setup(camera).geometry;
-  return moving_frame(geometry.width, geometry.height, camera, index++, rig.bench().random());
+  return cases::camera_scene(geometry.width, geometry.height, camera, index++, rig.bench().random());
 }
 
 void expect_windows(Bench& bench, const std::string& when) {

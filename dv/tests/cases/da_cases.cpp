@@ -241,4 +241,30 @@ da::Config scene_config(const Geometry& geometry, const SceneSettings& settings)
   return config;
 }
 
+da::RawFrame camera_scene(int width, int height, int camera, int index, tb::Random& random) {
+  da::RawFrame frame;
+  frame.width = width;
+  frame.height = height;
+  const int block_width = 24, block_height = std::min(12, height / 2);
+  int block_x = (8 + (5 + 2 * camera) * index) % std::max(1, width - block_width);
+  int block_y = (2 + index) % std::max(1, height - block_height);
+  for (int exposure = 0; exposure < da::kExposures; exposure++) {
+    frame.raw[exposure].resize(static_cast<size_t>(width) * height);
+  }
+  int scale[3] = {1, 4, 16};
+  for (int y = 0; y < height; y++) {
+    for (int x = 0; x < width; x++) {
+      int level = 300 + (x * (7 + camera) + y * 13) % 400 + 150 * ((x / 9 + y / (5 + camera)) % 2);
+      if (x >= block_x && x < block_x + block_width && y >= block_y && y < block_y + block_height) {
+        level = 2600 + 90 * ((x - block_x) % 4);
+      }
+      for (int exposure = 0; exposure < da::kExposures; exposure++) {
+        int code = level * 4 / scale[exposure] + static_cast<int>(random.below(9)) - 4;
+        frame.raw[exposure][static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(std::clamp(code, 0, 4095));
+      }
+    }
+  }
+  return frame;
+}
+
 }  // namespace cases

@@ -62,6 +62,10 @@ std::vector<uint16_t> random_tone_table(tb::Random& random);
 // Independent random codes per exposure.
 da::RawFrame random_frame(int width, int height, tb::Random& random);
 
+// A textured background that stands still, noise that changes every frame
+// and a bright block that moves with the frame index, different per camera.
+da::RawFrame camera_scene(int width, int height, int camera, int index, tb::Random& random);
+
 // An HDR scene seen through three exposures: dark corner, highlights,
 // gradients and an object that moves between the exposures.
 struct SceneSettings {

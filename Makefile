@@ -6,6 +6,7 @@ TOP     := da_top
 RTL_F   := $(REPO)/rtl/da_top.f
 VERILATOR ?= verilator
 SLANG     ?= slang
+FORMAT    ?= verible-verilog-format
 
 export REPO BUILD
 
@@ -32,8 +33,14 @@ endif
 all: lint test elab
 
 # LINT
+# Every RTL file must be as the formatter writes it, with its default style. With --verify,
+# --inplace only lets it take several files and changes none.
+RTL_SV := $(sort $(wildcard $(REPO)/rtl/*/*.sv))
+
 lint:
 	@mkdir -p $(BUILD)/lint
+	cd $(REPO) && $(FORMAT) --verify --inplace $(RTL_SV) > $(BUILD)/lint/format.txt 2>&1 \
+	  || { cat $(BUILD)/lint/format.txt; echo "lint: RTL files differ from the formatter's output"; exit 1; }
 	cd $(REPO) && $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(REPO)/dv/ram/dv_ram.f -f $(RTL_F) $(REPO)/rtl/lint_waivers.vlt
 	cd $(REPO) && $(SLANG) --top $(TOP) -f $(REPO)/dv/ram/dv_ram.f -f $(RTL_F) -q
 

@@ -3,37 +3,37 @@ module da_align_check
   import da_pkg::*;
   import da_align_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // INPUT STREAM
-  /* verilator lint_off UNUSEDSIGNAL */  // bits [15:12] and [31:28] carry no pixel
-  input  logic [       31:0] s_axis_tdata,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [TUSER_W-1:0] s_axis_tuser,
-  input  logic               s_axis_tlast,
-  input  logic               s_axis_tvalid,
-  output logic               s_axis_tready,
+    // INPUT STREAM
+    /* verilator lint_off UNUSEDSIGNAL */  // bits [15:12] and [31:28] carry no pixel
+    input  logic [       31:0] s_axis_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [TUSER_W-1:0] s_axis_tuser,
+    input  logic               s_axis_tlast,
+    input  logic               s_axis_tvalid,
+    output logic               s_axis_tready,
 
-  // SETTINGS AND CONTROL
-  input  frame_cfg_t [1:0] regs_all_frame,
-  input  align_cfg_t [1:0] regs_align_cfg,
-  input  logic             ctrl_align_ctx,
-  input  logic             ctrl_align_enable,
-  input  logic             ctrl_align_hold_start,
-  input  logic             ctrl_all_abort,
-  output logic             align_ctrl_frame_start,
-  output logic             align_ctrl_frame_camera,
-  output logic             align_ctrl_frame_accept,
-  output fault_t           align_ctrl_fault,
-  output logic             check_read_camera,
+    // SETTINGS AND CONTROL
+    input  frame_cfg_t [1:0] regs_all_frame,
+    input  align_cfg_t [1:0] regs_align_cfg,
+    input  logic             ctrl_align_ctx,
+    input  logic             ctrl_align_enable,
+    input  logic             ctrl_align_hold_start,
+    input  logic             ctrl_all_abort,
+    output logic             align_ctrl_frame_start,
+    output logic             align_ctrl_frame_camera,
+    output logic             align_ctrl_frame_accept,
+    output fault_t           align_ctrl_fault,
+    output logic             check_read_camera,
 
-  // POOL AND READOUT
-  input  logic                        pool_check_reserved,
-  input  logic                        pool_check_settled,
-  input  logic        [EXPOSURES-1:0] pool_check_lines,
-  input  logic                        read_check_room,
-  output pool_write_t                 check_pool_write
+    // POOL AND READOUT
+    input  logic                        pool_check_reserved,
+    input  logic                        pool_check_settled,
+    input  logic        [EXPOSURES-1:0] pool_check_lines,
+    input  logic                        read_check_room,
+    output pool_write_t                 check_pool_write
 );
 
   typedef enum logic [1:0] {
@@ -308,14 +308,14 @@ module da_align_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_camera_q <= 1'b0;
-      frame_ctx_q <= 1'b0;
-      cfg_load_q  <= 1'b0;
-      cfg_valid_q <= 1'b0;
-      last_beat_q <= '0;
-      height_q    <= '0;
-      d1_q        <= '0;
-      d2_q        <= '0;
-      gap_limit_q <= '0;
+      frame_ctx_q    <= 1'b0;
+      cfg_load_q     <= 1'b0;
+      cfg_valid_q    <= 1'b0;
+      last_beat_q    <= '0;
+      height_q       <= '0;
+      d1_q           <= '0;
+      d2_q           <= '0;
+      gap_limit_q    <= '0;
     end else begin
       cfg_load_q <= align_ctrl_frame_accept;
       if (frame_begin) frame_camera_q <= camera;

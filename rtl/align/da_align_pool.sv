@@ -3,38 +3,38 @@ module da_align_pool
   import da_pkg::*;
   import da_align_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
-  input logic ctrl_all_abort,
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_all_abort,
 
-  // WRITE SIDE
-  input  pool_write_t                 check_pool_write,
-  output logic                        pool_check_reserved,
-  output logic                        pool_check_settled,
-  output logic        [EXPOSURES-1:0] pool_check_lines,
+    // WRITE SIDE
+    input  pool_write_t                 check_pool_write,
+    output logic                        pool_check_reserved,
+    output logic                        pool_check_settled,
+    output logic        [EXPOSURES-1:0] pool_check_lines,
 
-  // READ SIDE
-  output logic                       pool_read_ready,
-  input  logic                       read_pool_start,
-  input  logic                       read_pool_issue,
-  input  beat_idx_t                  read_pool_addr,
-  input  logic                       read_pool_release,
-  output pool_word_t [EXPOSURES-1:0] pool_read_word,
+    // READ SIDE
+    output logic                       pool_read_ready,
+    input  logic                       read_pool_start,
+    input  logic                       read_pool_issue,
+    input  beat_idx_t                  read_pool_addr,
+    input  logic                       read_pool_release,
+    output pool_word_t [EXPOSURES-1:0] pool_read_word,
 
-  // SLOT RAMS
-  output slot_mask_t             pool_slot_read,
-  output slot_mask_t             pool_slot_write,
-  output beat_idx_t              pool_slot_read_addr,
-  output beat_idx_t              pool_slot_write_addr,
-  output pool_word_t             pool_slot_wdata,
-  input  pool_word_t [SLOTS-1:0] slot_pool_rdata,
+    // SLOT RAMS
+    output slot_mask_t             pool_slot_read,
+    output slot_mask_t             pool_slot_write,
+    output beat_idx_t              pool_slot_read_addr,
+    output beat_idx_t              pool_slot_write_addr,
+    output pool_word_t             pool_slot_wdata,
+    input  pool_word_t [SLOTS-1:0] slot_pool_rdata,
 
-  // OCCUPANCY
-  output slot_mask_t                  pool_free_mask,
-  output logic                        pool_reserve_valid,
-  output slot_count_t [EXPOSURES-1:0] pool_queue_count,
-  output logic                        pool_read_held,
-  output logic                        pool_idle
+    // OCCUPANCY
+    output slot_mask_t                  pool_free_mask,
+    output logic                        pool_reserve_valid,
+    output slot_count_t [EXPOSURES-1:0] pool_queue_count,
+    output logic                        pool_read_held,
+    output logic                        pool_idle
 );
 
   // Slot 0 is reserved straight out of reset and abort, so a frame start
@@ -116,19 +116,19 @@ module da_align_pool
   // EXPOSURE QUEUES
   for (genvar e = 0; e < EXPOSURES; e++) begin : g_queue
     da_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(SLOTS)
+        .WIDTH(SLOT_W),
+        .DEPTH(SLOTS)
     ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (ctrl_all_abort),
-      .in_valid (take_start && check_pool_write.exposure == exposure_t'(e)),
-      .in_ready (queue_ready[e]),
-      .in_data  (reserve_slot_q),
-      .out_valid(queue_valid[e]),
-      .out_ready(read_pool_start),
-      .out_data (queue_head[e]),
-      .count    (pool_queue_count[e])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (ctrl_all_abort),
+        .in_valid (take_start && check_pool_write.exposure == exposure_t'(e)),
+        .in_ready (queue_ready[e]),
+        .in_data  (reserve_slot_q),
+        .out_valid(queue_valid[e]),
+        .out_ready(read_pool_start),
+        .out_data (queue_head[e]),
+        .count    (pool_queue_count[e])
     );
   end
 
@@ -153,11 +153,11 @@ module da_align_pool
 
   // WRITE PIPELINE
   da_ecc_pair_enc #(
-    .DATA_W(RAW_W)
+      .DATA_W(RAW_W)
   ) u_enc (
-    .data_a(check_pool_write.px[0]),
-    .data_b(check_pool_write.px[1]),
-    .word  (write_word)
+      .data_a(check_pool_write.px[0]),
+      .data_b(check_pool_write.px[1]),
+      .word  (write_word)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,31 +3,31 @@ module da_align_read
   import da_pkg::*;
   import da_align_pkg::*;
 (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             ctrl_all_abort,
-  input frame_cfg_t [1:0] regs_all_frame,
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ctrl_all_abort,
+    input frame_cfg_t [1:0] regs_all_frame,
 
-  // ACCEPTED FRAMES
-  input  logic   check_read_accept,
-  input  stamp_t ctrl_align_stamp,
-  output logic   read_check_room,
+    // ACCEPTED FRAMES
+    input  logic   check_read_accept,
+    input  stamp_t ctrl_align_stamp,
+    output logic   read_check_room,
 
-  // POOL
-  input  logic                       pool_read_ready,
-  output logic                       read_pool_start,
-  output logic                       read_pool_issue,
-  output beat_idx_t                  read_pool_addr,
-  output logic                       read_pool_release,
-  input  pool_word_t [EXPOSURES-1:0] pool_read_word,
+    // POOL
+    input  logic                       pool_read_ready,
+    output logic                       read_pool_start,
+    output logic                       read_pool_issue,
+    output beat_idx_t                  read_pool_addr,
+    output logic                       read_pool_release,
+    input  pool_word_t [EXPOSURES-1:0] pool_read_word,
 
-  // MERGED BEATS AND EVENTS
-  output logic         align_fe_valid,
-  output raw3_beat_t   align_fe_beat,
-  input  logic         fe_align_ready,
-  output event_count_t align_regs_corrected,
-  output event_count_t align_regs_uncorrectable,
-  output logic         read_idle
+    // MERGED BEATS AND EVENTS
+    output logic         align_fe_valid,
+    output raw3_beat_t   align_fe_beat,
+    input  logic         fe_align_ready,
+    output event_count_t align_regs_corrected,
+    output event_count_t align_regs_uncorrectable,
+    output logic         read_idle
 );
 
   localparam int unsigned PIXELS = EXPOSURES * LANES;
@@ -45,19 +45,19 @@ module da_align_read
 
   // Two frames at most are in flight, so a third record is never pushed.
   da_fifo #(
-    .WIDTH($bits(stamp_t)),
-    .DEPTH(2)
+      .WIDTH($bits(stamp_t)),
+      .DEPTH(2)
   ) u_frames (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (ctrl_all_abort),
-    .in_valid (check_read_accept && !ctrl_all_abort),
-    .in_ready (frame_room),
-    .in_data  (ctrl_align_stamp),
-    .out_valid(frame_valid),
-    .out_ready(frame_pop),
-    .out_data (frame_stamp),
-    .count    (frame_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (check_read_accept && !ctrl_all_abort),
+      .in_ready (frame_room),
+      .in_data  (ctrl_align_stamp),
+      .out_valid(frame_valid),
+      .out_ready(frame_pop),
+      .out_data (frame_stamp),
+      .count    (frame_count)
   );
 
   assign read_check_room = frame_room;
@@ -157,13 +157,13 @@ module da_align_read
 
   for (genvar e = 0; e < EXPOSURES; e++) begin : g_decode
     da_ecc_pair_dec #(
-      .DATA_W(RAW_W)
+        .DATA_W(RAW_W)
     ) u_dec (
-      .word    (pool_read_word[e]),
-      .data_a  (data_s2[e][0]),
-      .data_b  (data_s2[e][1]),
-      .status_a(status_s2[e][0]),
-      .status_b(status_s2[e][1])
+        .word    (pool_read_word[e]),
+        .data_a  (data_s2[e][0]),
+        .data_b  (data_s2[e][1]),
+        .status_a(status_s2[e][0]),
+        .status_b(status_s2[e][1])
     );
   end
 
@@ -226,35 +226,35 @@ module da_align_read
   /* verilator lint_on UNUSEDSIGNAL */
 
   da_fifo #(
-    .WIDTH(BEAT_BITS),
-    .DEPTH(OUT_DEPTH)
+      .WIDTH(BEAT_BITS),
+      .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (ctrl_all_abort),
-    .in_valid (valid_s3),
-    .in_ready (out_in_ready),
-    .in_data  (beat_s3),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (out_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (valid_s3),
+      .in_ready (out_in_ready),
+      .in_data  (beat_s3),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .count    (out_count)
   );
 
   assign out_pop = out_valid && out_ready;
 
   da_skid #(
-    .WIDTH(BEAT_BITS)
+      .WIDTH(BEAT_BITS)
   ) u_out_skid (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (ctrl_all_abort),
-    .in_valid (out_valid),
-    .in_ready (out_ready),
-    .in_data  (out_data),
-    .out_valid(align_fe_valid),
-    .out_ready(fe_align_ready),
-    .out_data (align_fe_beat)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (out_valid),
+      .in_ready (out_ready),
+      .in_data  (out_data),
+      .out_valid(align_fe_valid),
+      .out_ready(fe_align_ready),
+      .out_data (align_fe_beat)
   );
 
   assign read_idle = !active_q && !tag_s1.valid && !tag_s2.valid && !valid_s3 && (out_count == '0)

@@ -134,16 +134,16 @@ module da_ccm
   rgb_lin_t [LANES-1:0] lane_out;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    channels_t                              pixel_s1;
+    channels_t                                          pixel_s1;
     (* keep *)
     logic      [CHANNELS-1:0][CHANNELS-1:0][COEF_W-1:0] coef_s1;
-    partial_t  [CHANNELS-1:0][CHANNELS-1:0] high_s2;
-    partial_t  [CHANNELS-1:0][CHANNELS-1:0] low_s2;
-    prod_t     [CHANNELS-1:0][CHANNELS-1:0] prod_s3;
-    sum_t      [CHANNELS-1:0]               first_s4;
-    sum_t      [CHANNELS-1:0]               second_s4;
-    sum_t      [CHANNELS-1:0]               total_s5;
-    channels_t                              out_s6;
+    partial_t  [CHANNELS-1:0][CHANNELS-1:0]             high_s2;
+    partial_t  [CHANNELS-1:0][CHANNELS-1:0]             low_s2;
+    prod_t     [CHANNELS-1:0][CHANNELS-1:0]             prod_s3;
+    sum_t      [CHANNELS-1:0]                           first_s4;
+    sum_t      [CHANNELS-1:0]                           second_s4;
+    sum_t      [CHANNELS-1:0]                           total_s5;
+    channels_t                                          out_s6;
 
     // Each lane loads its own copy of the coefficients, kept apart in synthesis, so that
     // no register drives the multipliers of both lanes.
@@ -160,7 +160,7 @@ module da_ccm
         for (int unsigned row = 0; row < CHANNELS; row++) begin
           for (int unsigned col = 0; col < CHANNELS; col++) begin
             high_s2[row][col] <= times($signed(coef_s1[row][col]), pixel_s1[col][LIN_W-1:PART_W]);
-            low_s2[row][col] <= times($signed(coef_s1[row][col]), pixel_s1[col][PART_W-1:0]);
+            low_s2[row][col]  <= times($signed(coef_s1[row][col]), pixel_s1[col][PART_W-1:0]);
           end
         end
       end

@@ -1,12 +1,12 @@
 // Decoder for two bit-interleaved SEC-DED codewords.
 module da_ecc_pair_dec #(
-  parameter int unsigned DATA_W = 12
+    parameter int unsigned DATA_W = 12
 ) (
-  input  logic                [2*da_pkg::secded_width(DATA_W)-1:0] word,
-  output logic                [                        DATA_W-1:0] data_a,
-  output logic                [                        DATA_W-1:0] data_b,
-  output da_pkg::ecc_status_t                                      status_a,
-  output da_pkg::ecc_status_t                                      status_b
+    input  logic                [2*da_pkg::secded_width(DATA_W)-1:0] word,
+    output logic                [                        DATA_W-1:0] data_a,
+    output logic                [                        DATA_W-1:0] data_b,
+    output da_pkg::ecc_status_t                                      status_a,
+    output da_pkg::ecc_status_t                                      status_b
 );
 
   localparam int unsigned CODE_W = da_pkg::secded_width(DATA_W);
@@ -22,19 +22,19 @@ module da_ecc_pair_dec #(
   end
 
   da_secded_dec #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_dec_a (
-    .code  (code_a),
-    .data  (data_a),
-    .status(status_a)
+      .code  (code_a),
+      .data  (data_a),
+      .status(status_a)
   );
 
   da_secded_dec #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_dec_b (
-    .code  (code_b),
-    .data  (data_b),
-    .status(status_b)
+      .code  (code_b),
+      .data  (data_b),
+      .status(status_b)
   );
 
 endmodule

@@ -1,27 +1,27 @@
 // Output buffer of a unit: credits, a FIFO of SEC-DED protected words and a skid.
 module da_elastic #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             clear,
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
 
-  // CREDITS
-  input  logic             reserve,        // a beat entered the pipeline ahead
-  output logic             room,           // a further beat may enter
-  output logic             idle,           // nothing reserved and nothing held
+    // CREDITS
+    input  logic reserve,  // a beat entered the pipeline ahead
+    output logic room,     // a further beat may enter
+    output logic idle,     // nothing reserved and nothing held
 
-  // BEATS
-  input  logic             in_valid,
-  input  logic [WIDTH-1:0] in_data,
-  output logic             out_valid,
-  input  logic             out_ready,
-  output logic [WIDTH-1:0] out_data,
+    // BEATS
+    input  logic             in_valid,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
 
-  // EVENTS, ONE CYCLE AFTER THE WORD IS READ
-  output logic             corrected,
-  output logic             uncorrectable
+    // EVENTS, ONE CYCLE AFTER THE WORD IS READ
+    output logic corrected,
+    output logic uncorrectable
 );
 
   localparam int unsigned PAIRS = da_pkg::elastic_pairs(WIDTH);
@@ -33,13 +33,13 @@ module da_elastic #(
   typedef logic [PAIR_W-1:0] pair_word_t;
   typedef logic [$clog2(DEPTH+1)-1:0] count_t;
 
-  count_t reserved;
-  count_t count;
-  logic   push;
-  logic   pop;
-  logic   full;
-  logic   fifo_valid;
-  logic   skid_ready;
+  count_t                             reserved;
+  count_t                             count;
+  logic                               push;
+  logic                               pop;
+  logic                               full;
+  logic                               fifo_valid;
+  logic                               skid_ready;
 
   logic                [PADDED_W-1:0] write_data;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -49,9 +49,9 @@ module da_elastic #(
 
   // Every pair FIFO sees the same pushes and pops, so pair 0 speaks for all.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [PAIRS-1:0] pair_ready;  // credits keep every FIFO from filling
-  logic   [PAIRS-1:0] pair_valid;
-  count_t [PAIRS-1:0] pair_count;
+  logic                [   PAIRS-1:0] pair_ready;  // credits keep every FIFO from filling
+  logic                [   PAIRS-1:0] pair_valid;
+  count_t              [   PAIRS-1:0] pair_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign count      = pair_count[0];
@@ -81,37 +81,37 @@ module da_elastic #(
     pair_word_t read_word;
 
     da_ecc_pair_enc #(
-      .DATA_W(DATA_W)
+        .DATA_W(DATA_W)
     ) u_enc (
-      .data_a(write_data[2*pair*DATA_W+:DATA_W]),
-      .data_b(write_data[(2*pair+1)*DATA_W+:DATA_W]),
-      .word  (write_word)
+        .data_a(write_data[2*pair*DATA_W+:DATA_W]),
+        .data_b(write_data[(2*pair+1)*DATA_W+:DATA_W]),
+        .word  (write_word)
     );
 
     da_fifo #(
-      .WIDTH(PAIR_W),
-      .DEPTH(DEPTH)
+        .WIDTH(PAIR_W),
+        .DEPTH(DEPTH)
     ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (push),
-      .in_ready (pair_ready[pair]),
-      .in_data  (write_word),
-      .out_valid(pair_valid[pair]),
-      .out_ready(skid_ready),
-      .out_data (read_word),
-      .count    (pair_count[pair])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (clear),
+        .in_valid (push),
+        .in_ready (pair_ready[pair]),
+        .in_data  (write_word),
+        .out_valid(pair_valid[pair]),
+        .out_ready(skid_ready),
+        .out_data (read_word),
+        .count    (pair_count[pair])
     );
 
     da_ecc_pair_dec #(
-      .DATA_W(DATA_W)
+        .DATA_W(DATA_W)
     ) u_dec (
-      .word    (read_word),
-      .data_a  (read_data[2*pair*DATA_W+:DATA_W]),
-      .data_b  (read_data[(2*pair+1)*DATA_W+:DATA_W]),
-      .status_a(read_status[2*pair]),
-      .status_b(read_status[2*pair+1])
+        .word    (read_word),
+        .data_a  (read_data[2*pair*DATA_W+:DATA_W]),
+        .data_b  (read_data[(2*pair+1)*DATA_W+:DATA_W]),
+        .status_a(read_status[2*pair]),
+        .status_b(read_status[2*pair+1])
     );
   end
 
@@ -119,17 +119,17 @@ module da_elastic #(
   // The decode sits between the read mux and the skid registers, so the
   // corrected word is registered before it leaves the unit.
   da_skid #(
-    .WIDTH(WIDTH)
+      .WIDTH(WIDTH)
   ) u_skid (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (clear),
-    .in_valid (fifo_valid),
-    .in_ready (skid_ready),
-    .in_data  (read_data[WIDTH-1:0]),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (fifo_valid),
+      .in_ready (skid_ready),
+      .in_data  (read_data[WIDTH-1:0]),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data)
   );
 
   // EVENTS
@@ -140,7 +140,7 @@ module da_elastic #(
     read_corrected     = 1'b0;
     read_uncorrectable = 1'b0;
     for (int unsigned code = 0; code < CODES; code++) begin
-      read_corrected     |= read_status[code].corrected;
+      read_corrected |= read_status[code].corrected;
       read_uncorrectable |= read_status[code].uncorrectable;
     end
   end

@@ -1,18 +1,18 @@
 // First-word-fall-through FIFO in flops.
 module da_fifo #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned DEPTH = 4
+    parameter int unsigned WIDTH = 1,
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  logic                       clear,
-  input  logic                       in_valid,
-  output logic                       in_ready,
-  input  logic [          WIDTH-1:0] in_data,
-  output logic                       out_valid,
-  input  logic                       out_ready,
-  output logic [          WIDTH-1:0] out_data,
-  output logic [$clog2(DEPTH+1)-1:0] count
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       clear,
+    input  logic                       in_valid,
+    output logic                       in_ready,
+    input  logic [          WIDTH-1:0] in_data,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output logic [          WIDTH-1:0] out_data,
+    output logic [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $unsigned($clog2(DEPTH)) : 32'd1;

@@ -2,23 +2,23 @@
 module da_line_store
   import da_pkg::*;
 #(
-  parameter int unsigned ROWS   = 4,
-  parameter int unsigned SIDE_W = 1
+    parameter int unsigned ROWS   = 4,
+    parameter int unsigned SIDE_W = 1
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  logic                                  clear,
-  input  logic                                  in_valid,
-  input  hdr_t          [ LANES-1:0]            in_px,
-  input  logic          [SIDE_W-1:0]            in_side,
-  input  logic                                  in_sof,
-  input  logic                                  in_eol,
-  input  logic                                  in_store,
-  output logic                                  out_valid,
-  output tap_t          [    ROWS:0][LANES-1:0] out_tap,
-  output logic          [    ROWS:0]            out_row_valid,
-  output logic          [SIDE_W-1:0]            out_side,
-  output store_events_t                         out_events
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  clear,
+    input  logic                                  in_valid,
+    input  hdr_t          [ LANES-1:0]            in_px,
+    input  logic          [SIDE_W-1:0]            in_side,
+    input  logic                                  in_sof,
+    input  logic                                  in_eol,
+    input  logic                                  in_store,
+    output logic                                  out_valid,
+    output tap_t          [    ROWS:0][LANES-1:0] out_tap,
+    output logic          [    ROWS:0]            out_row_valid,
+    output logic          [SIDE_W-1:0]            out_side,
+    output store_events_t                         out_events
 );
 
   localparam int unsigned BEATS_PER_WORD = 2;
@@ -136,8 +136,8 @@ module da_line_store
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_encode
     da_prot_enc u_enc (
-      .sample(px_s1[lane]),
-      .word  (encoded_s1[lane])
+        .sample(px_s1[lane]),
+        .word  (encoded_s1[lane])
     );
   end
 
@@ -173,15 +173,15 @@ module da_line_store
 
   for (genvar ram = 0; ram < ROWS; ram++) begin : gen_ram
     da_ram_sp #(
-      .WIDTH(RAM_W),
-      .DEPTH(RAM_DEPTH)
+        .WIDTH(RAM_W),
+        .DEPTH(RAM_DEPTH)
     ) u_ram (
-      .clk  (clk),
-      .en   (ram_read_s1[ram] || ram_write_s1[ram]),
-      .we   (ram_write_s1[ram]),
-      .addr (ram_write_s1[ram] ? word_s1 : read_addr_s1),
-      .wdata(write_word_s1),
-      .rdata(read_word_s2[ram])
+        .clk  (clk),
+        .en   (ram_read_s1[ram] || ram_write_s1[ram]),
+        .we   (ram_write_s1[ram]),
+        .addr (ram_write_s1[ram] ? word_s1 : read_addr_s1),
+        .wdata(write_word_s1),
+        .rdata(read_word_s2[ram])
     );
   end
 
@@ -194,7 +194,7 @@ module da_line_store
 
   if (LAST_STAGE != LINE_STORE_LAT) begin : gen_latency_mismatch
     $error(
-      "da_line_store: pipeline of %0d stages, LINE_STORE_LAT is %0d", LAST_STAGE, LINE_STORE_LAT
+        "da_line_store: pipeline of %0d stages, LINE_STORE_LAT is %0d", LAST_STAGE, LINE_STORE_LAT
     );
   end
 
@@ -297,9 +297,9 @@ module da_line_store
         prot_status_t status;
 
         da_prot_dec u_dec (
-          .word  (read_word_s3[ram][(beat*LANES+lane)*PROT_W+:PROT_W]),
-          .sample(decoded_s3[ram][beat][lane].sample),
-          .status(status)
+            .word  (read_word_s3[ram][(beat*LANES+lane)*PROT_W+:PROT_W]),
+            .sample(decoded_s3[ram][beat][lane].sample),
+            .status(status)
         );
 
         assign decoded_s3[ram][beat][lane].corrected = status.corrected;
@@ -384,23 +384,23 @@ module da_line_store
   end
 
   da_line_store_seen #(
-    .ROWS (ROWS),
-    .DEPTH(RAM_DEPTH)
+      .ROWS (ROWS),
+      .DEPTH(RAM_DEPTH)
   ) u_seen (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .clear       (clear),
-    .read_s1     (seen_read_s1),
-    .write_s1    (seen_write_s1),
-    .word_s1     (word_s1),
-    .capture_s2  (valid_pipe[2] && !odd_pipe[2]),
-    .update_s3   (seen_update_s3),
-    .word_s3     (word_pipe[3]),
-    .found_s3    (found_s3),
-    .keep_s3     (keep_s3),
-    .seen_s3     (seen_word_s3),
-    .records_full(seen_full),
-    .word_lost_s3(seen_lost_s3)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .read_s1     (seen_read_s1),
+      .write_s1    (seen_write_s1),
+      .word_s1     (word_s1),
+      .capture_s2  (valid_pipe[2] && !odd_pipe[2]),
+      .update_s3   (seen_update_s3),
+      .word_s3     (word_pipe[3]),
+      .found_s3    (found_s3),
+      .keep_s3     (keep_s3),
+      .seen_s3     (seen_word_s3),
+      .records_full(seen_full),
+      .word_lost_s3(seen_lost_s3)
   );
 
   always_ff @(posedge clk) begin
@@ -444,10 +444,10 @@ module da_line_store
           stored_px_t picked;
           picked = pick_s4[distance][lane];
           flags_pipe[PICK_STAGE+1][distance][lane] <= '{
-            cls: picked.sample.cls,
-            corrected: picked.corrected,
-            good: picked.good,
-            serves: picked.good && picked.sample.cls != CLS_INVALID
+              cls: picked.sample.cls,
+              corrected: picked.corrected,
+              good: picked.good,
+              serves: picked.good && picked.sample.cls != CLS_INVALID
           };
         end
       end
@@ -469,22 +469,22 @@ module da_line_store
 
   for (genvar lane = 0; lane < LANES; lane++) begin : gen_input_dec
     da_sample_dec u_dec (
-      .clk      (clk),
-      .advance  (decode_advance),
-      .in_sample(px_pipe[PICK_STAGE][lane]),
-      .out_wide (decoded_wide[0][lane]),
-      .out_lin  (decoded_lin[0][lane])
+        .clk      (clk),
+        .advance  (decode_advance),
+        .in_sample(px_pipe[PICK_STAGE][lane]),
+        .out_wide (decoded_wide[0][lane]),
+        .out_lin  (decoded_lin[0][lane])
     );
   end
 
   for (genvar distance = 1; distance <= ROWS; distance++) begin : gen_row_above
     for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
       da_sample_dec u_dec (
-        .clk      (clk),
-        .advance  (decode_advance),
-        .in_sample(pick_s4[distance][lane].sample),
-        .out_wide (decoded_wide[distance][lane]),
-        .out_lin  (decoded_lin[distance][lane])
+          .clk      (clk),
+          .advance  (decode_advance),
+          .in_sample(pick_s4[distance][lane].sample),
+          .out_wide (decoded_wide[distance][lane]),
+          .out_lin  (decoded_lin[distance][lane])
       );
     end
   end
@@ -506,9 +506,9 @@ module da_line_store
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         next_px[distance][lane] = '{
-          flags: flags_pipe[DECODED_STAGE][distance][lane],
-          wide: decoded_wide[distance][lane],
-          lin: decoded_lin[distance][lane]
+            flags: flags_pipe[DECODED_STAGE][distance][lane],
+            wide: decoded_wide[distance][lane],
+            lin: decoded_lin[distance][lane]
         };
       end
     end
@@ -542,9 +542,9 @@ module da_line_store
     invalid_count   = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       final_tap[0][lane] = '{
-        cls: cls_pipe[DECODED_STAGE][lane],
-        wide: decoded_wide[0][lane],
-        lin: decoded_lin[0][lane]
+          cls: cls_pipe[DECODED_STAGE][lane],
+          wide: decoded_wide[0][lane],
+          lin: decoded_lin[0][lane]
       };
     end
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
@@ -566,9 +566,9 @@ module da_line_store
         sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide);
         lin_sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide) + MEAN_LIN_HALF;
         mean = '{
-          cls: CLS_CONCEALED,
-          wide: wide_t'(sum >> 1),
-          lin: lin_t'(lin_sum >> (GUARD_W + 1))
+            cls: CLS_CONCEALED,
+            wide: wide_t'(sum >> 1),
+            lin: lin_t'(lin_sum >> (GUARD_W + 1))
         };
 
         // Single serving neighbour, or the mirrored one at a row end

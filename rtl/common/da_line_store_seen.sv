@@ -2,25 +2,25 @@
 module da_line_store_seen
   import da_pkg::*;
 #(
-  parameter int unsigned ROWS   = 4,
-  parameter int unsigned DEPTH  = 960,
-  parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned ROWS   = 4,
+    parameter int unsigned DEPTH  = 960,
+    parameter int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
-  input  logic                                        clear,
-  input  logic                                        read_s1,       // even beat
-  input  logic                                        write_s1,      // odd beat, takes a record
-  input  logic [ADDR_W-1:0]                           word_s1,
-  input  logic                                        capture_s2,    // even beat, read data
-  input  logic                                        update_s3,     // even beat, new record
-  input  logic [ADDR_W-1:0]                           word_s3,
-  // [beat][ram][lane][lost, corrected]
-  input  logic [       1:0][ROWS-1:0][LANES-1:0][1:0] found_s3,
-  input  logic [  ROWS-1:0]                           keep_s3,
-  output logic [       1:0][ROWS-1:0][LANES-1:0][1:0] seen_s3,
-  output logic                                        records_full,
-  output logic                                        word_lost_s3   // read as all clear
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        clear,
+    input  logic                                        read_s1,       // even beat
+    input  logic                                        write_s1,      // odd beat, takes a record
+    input  logic [ADDR_W-1:0]                           word_s1,
+    input  logic                                        capture_s2,    // even beat, read data
+    input  logic                                        update_s3,     // even beat, new record
+    input  logic [ADDR_W-1:0]                           word_s3,
+    // [beat][ram][lane][lost, corrected]
+    input  logic [       1:0][ROWS-1:0][LANES-1:0][1:0] found_s3,
+    input  logic [  ROWS-1:0]                           keep_s3,
+    output logic [       1:0][ROWS-1:0][LANES-1:0][1:0] seen_s3,
+    output logic                                        records_full,
+    output logic                                        word_lost_s3   // read as all clear
 );
 
   localparam int unsigned DATA_W = ROWS * LANES * 2;
@@ -50,11 +50,11 @@ module da_line_store_seen
   assign ram_write    = write_s1 && record_valid[0];
 
   da_ecc_pair_enc #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_enc (
-    .data_a(record_s3[0]),
-    .data_b(record_s3[1]),
-    .word  (record_code_s3)
+      .data_a(record_s3[0]),
+      .data_b(record_s3[1]),
+      .word  (record_code_s3)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,15 +97,15 @@ module da_line_store_seen
   code_t read_code_s3;
 
   da_ram_sp #(
-    .WIDTH(CODE_W),
-    .DEPTH(DEPTH)
+      .WIDTH(CODE_W),
+      .DEPTH(DEPTH)
   ) u_ram (
-    .clk  (clk),
-    .en   (read_s1 || ram_write),
-    .we   (ram_write),
-    .addr (ram_write ? record_word[0] : word_s1),
-    .wdata(record_code[0]),
-    .rdata(read_code_s2)
+      .clk  (clk),
+      .en   (read_s1 || ram_write),
+      .we   (ram_write),
+      .addr (ram_write ? record_word[0] : word_s1),
+      .wdata(record_code[0]),
+      .rdata(read_code_s2)
   );
 
   always_ff @(posedge clk) begin
@@ -122,13 +122,13 @@ module da_line_store_seen
   /* verilator lint_on UNUSEDSIGNAL */
 
   da_ecc_pair_dec #(
-    .DATA_W(DATA_W)
+      .DATA_W(DATA_W)
   ) u_dec (
-    .word    (read_code_s3),
-    .data_a  (stored_s3[0]),
-    .data_b  (stored_s3[1]),
-    .status_a(status_a),
-    .status_b(status_b)
+      .word    (read_code_s3),
+      .data_a  (stored_s3[0]),
+      .data_b  (stored_s3[1]),
+      .status_a(status_a),
+      .status_b(status_b)
   );
 
   // An uncorrectable word reads as all clear, so its pixels may count again.

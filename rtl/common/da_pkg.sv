@@ -77,7 +77,7 @@ package da_pkg;
   // HDR SAMPLE
   localparam int unsigned EXPONENT_W = 4;
   localparam int unsigned MANTISSA_W = 11;
-  localparam int unsigned LIN_W = 26;       // u20.6 linear value
+  localparam int unsigned LIN_W = 26;  // u20.6 linear value
   localparam int unsigned LIN_FRAC_W = 6;
   localparam int unsigned HDR_W = 2 + EXPONENT_W + MANTISSA_W;
 
@@ -129,9 +129,9 @@ package da_pkg;
   typedef logic [REF_W-1:0] ref_word_t;
 
   typedef struct packed {
-    logic corrected;        // exponent or class repaired
-    logic head_fail;        // exponent or class uncorrectable
-    logic mantissa_fail;    // either mantissa parity failed
+    logic corrected;      // exponent or class repaired
+    logic head_fail;      // exponent or class uncorrectable
+    logic mantissa_fail;  // either mantissa parity failed
   } prot_status_t;
 
   typedef struct packed {
@@ -157,13 +157,13 @@ package da_pkg;
       7'b0101010,  // m[3]
       7'b0110001,  // m[2]
       7'b0100110,  // m[1]
-      7'b0001101   // m[0]
+      7'b0001101  // m[0]
   };
 
   localparam ref_column_t [HIST_W-1:0] REF_HISTORY_COLUMN = '{
       7'b0111000,  // h[2]
       7'b1010100,  // h[1]
-      7'b1100100   // h[0]
+      7'b1100100  // h[0]
   };
 
   // FRAME-START STAMP
@@ -184,13 +184,13 @@ package da_pkg;
   typedef logic [$clog2(TABLE_BANKS)-1:0] table_bank_t;
 
   typedef struct packed {
-    logic camera;                 // camera of the frame
-    logic [FRAME_TAG_W-1:0] tag;  // accepted frame count, low bits
-    logic ctx;                    // active scalar context
-    logic [TABLES-1:0] bank;      // the camera's active bank per table
-    logic ref_read;               // reference buffer the frame reads
-    logic ref_write;              // reference buffer the frame writes
-    logic no_history;             // temporal history unusable
+    logic                   camera;      // camera of the frame
+    logic [FRAME_TAG_W-1:0] tag;         // accepted frame count, low bits
+    logic                   ctx;         // active scalar context
+    logic [TABLES-1:0]      bank;        // the camera's active bank per table
+    logic                   ref_read;    // reference buffer the frame reads
+    logic                   ref_write;   // reference buffer the frame writes
+    logic                   no_history;  // temporal history unusable
   } stamp_t;
 
   // A caller passes the whole stamp, of which only the camera and one bank bit are read.
@@ -236,8 +236,8 @@ package da_pkg;
   localparam int unsigned REF_ROWS = 3;
 
   typedef struct packed {
-    mark_t mark;                               // position of the output beat
-    logic [REF_ROWS-1:0][LANES-1:0] usable;    // tile read without fallback
+    mark_t                               mark;    // position of the output beat
+    logic [REF_ROWS-1:0][LANES-1:0]      usable;  // tile read without fallback
     ref_word_t [REF_ROWS-1:0][LANES-1:0] word;
   } ref_col_t;
 
@@ -247,9 +247,9 @@ package da_pkg;
     ref_word_t [LANES-1:0] word;
   } ref_beat_t;
 
-  localparam int unsigned REF_TILE_PX = 16;     // pixels per read burst
-  localparam int unsigned REF_READS_MAX = 16;   // read bursts in flight
-  localparam int unsigned REF_BURST_BEATS = 16; // beats per full write burst
+  localparam int unsigned REF_TILE_PX = 16;  // pixels per read burst
+  localparam int unsigned REF_READS_MAX = 16;  // read bursts in flight
+  localparam int unsigned REF_BURST_BEATS = 16;  // beats per full write burst
 
   localparam int unsigned DISP_W = 12;
 
@@ -358,8 +358,8 @@ package da_pkg;
 
   // Protected buffer report, one per elastic or burst buffer and cycle.
   typedef struct packed {
-    event_count_t corrected;  // codewords repaired
-    logic uncorrectable;      // a word passed on flagged
+    event_count_t corrected;      // codewords repaired
+    logic         uncorrectable;  // a word passed on flagged
   } buffer_events_t;
 
   typedef enum int unsigned {
@@ -396,13 +396,13 @@ package da_pkg;
   } table_req_t;
 
   typedef struct packed {
-    logic ready;          // request taken, rdata valid for reads
+    logic        ready;  // request taken, rdata valid for reads
     logic [31:0] rdata;
   } table_rsp_t;
 
   typedef struct packed {
-    logic ready;          // read done, rdata valid
-    logic error;          // uncorrectable codeword in the word read
+    logic        ready;  // read done, rdata valid
+    logic        error;  // uncorrectable codeword in the word read
     logic [31:0] rdata;
   } result_rsp_t;
 
@@ -415,10 +415,10 @@ package da_pkg;
   localparam int unsigned HIST_COUNT_W = 23;
   localparam int unsigned STATS_SUM_W = 32;
   localparam int unsigned STATS_COUNT_W = 17;
-  localparam int unsigned ZONE_VALUES = 7;   // RSUM, GSUM, BSUM, AWB_COUNT, YSUM, PIXELS, GAIN
-  localparam int unsigned ZONE_WORDS = 8;    // APB words per zone
+  localparam int unsigned ZONE_VALUES = 7;  // RSUM, GSUM, BSUM, AWB_COUNT, YSUM, PIXELS, GAIN
+  localparam int unsigned ZONE_WORDS = 8;  // APB words per zone
   localparam int unsigned RESULT_ENTRIES = HIST_BINS + ZONES * ZONE_WORDS;  // window index space
-  localparam int unsigned GAIN_W = 12;       // u4.8
+  localparam int unsigned GAIN_W = 12;  // u4.8
   localparam int unsigned TARGET_W = 12;
   localparam int unsigned AWB_LEVEL_W = 16;
 
@@ -485,46 +485,46 @@ package da_pkg;
   localparam int unsigned CFG_WORDS = 49;
 
   typedef enum int unsigned {
-    CW_FRAME_SIZE = 0,
-    CW_STAGGER    = 1,
-    CW_GAP_LIMIT  = 2,
-    CW_BLACK_0_01 = 3,
-    CW_BLACK_0_23 = 4,
-    CW_BLACK_1_01 = 5,
-    CW_BLACK_1_23 = 6,
-    CW_BLACK_2_01 = 7,
-    CW_BLACK_2_23 = 8,
-    CW_WHITE_01   = 9,
-    CW_WHITE_2    = 10,
-    CW_DPC        = 11,
-    CW_LSC        = 12,
-    CW_MERGE_RATIO = 13,
-    CW_MERGE_KNEE0 = 14,
-    CW_MERGE_KNEE1 = 15,
-    CW_MERGE_CTRL  = 16,
-    CW_SDN_CTRL    = 17,
-    CW_CCM_0       = 18,
-    CW_CCM_1       = 19,
-    CW_CCM_2       = 20,
-    CW_CCM_3       = 21,
-    CW_CCM_4       = 22,
-    CW_CCM_OFF_0   = 23,
-    CW_CCM_OFF_1   = 24,
-    CW_TONE_CTRL   = 25,
-    CW_YUV_0       = 26,
-    CW_YUV_1       = 27,
-    CW_YUV_2       = 28,
-    CW_YUV_3       = 29,
-    CW_YUV_4       = 30,
-    CW_YUV_OFF_0   = 31,
-    CW_YUV_OFF_1   = 32,
-    CW_Y_BASE_LO   = 33,
-    CW_Y_BASE_HI   = 34,
-    CW_UV_BASE_LO  = 35,
-    CW_UV_BASE_HI  = 36,
-    CW_STRIDE      = 37,
-    CW_TNR_CTRL    = 38,
-    CW_TNR_RAMP    = 39,
+    CW_FRAME_SIZE    = 0,
+    CW_STAGGER       = 1,
+    CW_GAP_LIMIT     = 2,
+    CW_BLACK_0_01    = 3,
+    CW_BLACK_0_23    = 4,
+    CW_BLACK_1_01    = 5,
+    CW_BLACK_1_23    = 6,
+    CW_BLACK_2_01    = 7,
+    CW_BLACK_2_23    = 8,
+    CW_WHITE_01      = 9,
+    CW_WHITE_2       = 10,
+    CW_DPC           = 11,
+    CW_LSC           = 12,
+    CW_MERGE_RATIO   = 13,
+    CW_MERGE_KNEE0   = 14,
+    CW_MERGE_KNEE1   = 15,
+    CW_MERGE_CTRL    = 16,
+    CW_SDN_CTRL      = 17,
+    CW_CCM_0         = 18,
+    CW_CCM_1         = 19,
+    CW_CCM_2         = 20,
+    CW_CCM_3         = 21,
+    CW_CCM_4         = 22,
+    CW_CCM_OFF_0     = 23,
+    CW_CCM_OFF_1     = 24,
+    CW_TONE_CTRL     = 25,
+    CW_YUV_0         = 26,
+    CW_YUV_1         = 27,
+    CW_YUV_2         = 28,
+    CW_YUV_3         = 29,
+    CW_YUV_4         = 30,
+    CW_YUV_OFF_0     = 31,
+    CW_YUV_OFF_1     = 32,
+    CW_Y_BASE_LO     = 33,
+    CW_Y_BASE_HI     = 34,
+    CW_UV_BASE_LO    = 35,
+    CW_UV_BASE_HI    = 36,
+    CW_STRIDE        = 37,
+    CW_TNR_CTRL      = 38,
+    CW_TNR_RAMP      = 39,
     CW_REF_BASE_0_LO = 40,
     CW_REF_BASE_0_HI = 41,
     CW_REF_BASE_1_LO = 42,
@@ -568,9 +568,7 @@ package da_pkg;
     logic ghost_enable;
   } merge_cfg_t;
 
-  typedef struct packed {
-    logic enable;
-  } sdn_cfg_t;
+  typedef struct packed {logic enable;} sdn_cfg_t;
 
   typedef struct packed {
     logic [2:0][2:0][15:0] coef;  // [row][col], s3.12
@@ -578,32 +576,32 @@ package da_pkg;
   } ccm_cfg_t;
 
   typedef struct packed {
-    logic enable;                    // global curve
-    logic local_enable;              // local tone mapping
-    logic [1:0] zone_width_code;     // zone width 32 << code
-    logic [1:0] zone_height_code;    // zone height 32 << code
-    logic [TARGET_W-1:0] target;     // target zone mean, integer linear units
-    gain_t gain_min;
-    gain_t gain_max;
+    logic                   enable;            // global curve
+    logic                   local_enable;      // local tone mapping
+    logic [1:0]             zone_width_code;   // zone width 32 << code
+    logic [1:0]             zone_height_code;  // zone height 32 << code
+    logic [TARGET_W-1:0]    target;            // target zone mean, integer linear units
+    gain_t                  gain_min;
+    gain_t                  gain_max;
     logic [AWB_LEVEL_W-1:0] awb_level;
   } tone_cfg_t;
 
   typedef struct packed {
-    logic enable;
+    logic              enable;
     logic [HIST_W-1:0] hist_max;
-    logic [15:0] still;           // motion threshold T0
-    logic [15:0] slope;           // u8.8 weight per motion unit
-    logic [1:0][39:0] ref_base;   // [buffer]
-    logic [15:0] ref_stride;
+    logic [15:0]       still;       // motion threshold T0
+    logic [15:0]       slope;       // u8.8 weight per motion unit
+    logic [1:0][39:0]  ref_base;    // [buffer]
+    logic [15:0]       ref_stride;
   } tnr_cfg_t;
 
   typedef struct packed {
-    logic [2:0][2:0][15:0] coef;  // [Y, U, V][R, G, B], s2.13
-    logic [2:0][9:0] offset;      // [Y, U, V]
-    logic [39:0] y_base;
-    logic [39:0] uv_base;
-    logic [15:0] y_stride;
-    logic [15:0] uv_stride;
+    logic [2:0][2:0][15:0] coef;       // [Y, U, V][R, G, B], s2.13
+    logic [2:0][9:0]       offset;     // [Y, U, V]
+    logic [39:0]           y_base;
+    logic [39:0]           uv_base;
+    logic [15:0]           y_stride;
+    logic [15:0]           uv_stride;
   } out_cfg_t;
 
   typedef struct packed {

@@ -2,9 +2,9 @@
 module da_prot_dec
   import da_pkg::*;
 (
-  input  prot_word_t   word,
-  output hdr_t         sample,
-  output prot_status_t status
+    input  prot_word_t   word,
+    output hdr_t         sample,
+    output prot_status_t status
 );
 
   localparam int unsigned HEAD_W = EXPONENT_W + 2;
@@ -29,11 +29,11 @@ module da_prot_dec
   end
 
   da_secded_dec #(
-    .DATA_W(HEAD_W)
+      .DATA_W(HEAD_W)
   ) u_head_dec (
-    .code  (head_code),
-    .data  (head),
-    .status(head_status)
+      .code  (head_code),
+      .data  (head),
+      .status(head_status)
   );
 
   assign sample.cls = px_class_e'(head[HEAD_W-1-:2]);

@@ -2,8 +2,8 @@
 module da_prot_enc
   import da_pkg::*;
 (
-  input  hdr_t       sample,
-  output prot_word_t word
+    input  hdr_t       sample,
+    output prot_word_t word
 );
 
   localparam int unsigned HEAD_W = EXPONENT_W + 2;
@@ -16,10 +16,10 @@ module da_prot_enc
   logic [HEAD_CODE_W-1:0] head_code;
 
   da_secded_enc #(
-    .DATA_W(HEAD_W)
+      .DATA_W(HEAD_W)
   ) u_head_enc (
-    .data({sample.cls, sample.exponent}),
-    .code(head_code)
+      .data({sample.cls, sample.exponent}),
+      .code(head_code)
   );
 
   always_comb begin

@@ -1,15 +1,15 @@
 // Single-port RAM on ASAP7 macros, or on flops up to 4,096 bits.
 module da_ram_sp #(
-  parameter int unsigned WIDTH      = 32,
-  parameter int unsigned DEPTH      = 1024,
-  parameter bit          WHOLE_WORD = 1'b0  // every word in one macro, no column split
+    parameter int unsigned WIDTH      = 32,
+    parameter int unsigned DEPTH      = 1024,
+    parameter bit          WHOLE_WORD = 1'b0   // every word in one macro, no column split
 ) (
-  input  logic                     clk,
-  input  logic                     en,
-  input  logic                     we,
-  input  logic [$clog2(DEPTH)-1:0] addr,
-  input  logic [        WIDTH-1:0] wdata,
-  output logic [        WIDTH-1:0] rdata
+    input  logic                     clk,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
@@ -101,8 +101,15 @@ module da_ram_sp #(
     macro_e best;
     best = MACRO_2048X39;
     for (int unsigned index = 1; index < MACROS; index++) begin
-      if (macro_allowed(macro_e'(index))
-          && (!macro_allowed(best) || tiling_area(macro_e'(index)) < tiling_area(best))) begin
+      if (macro_allowed(
+              macro_e'(index)
+          ) && (!macro_allowed(
+              best
+          ) || tiling_area(
+              macro_e'(index)
+          ) < tiling_area(
+              best
+          ))) begin
         best = macro_e'(index);
       end
     end
@@ -189,53 +196,53 @@ module da_ram_sp #(
         case (KIND)
           MACRO_2048X39: begin : gen_2048x39
             fakeram7_2048x39 u_macro (
-              .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (macro_wdata),
-              .rd_out (macro_rdata)
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wdata),
+                .rd_out (macro_rdata)
             );
           end
           MACRO_256X256: begin : gen_256x256
             fakeram7_256x256 u_macro (
-              .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (macro_wdata),
-              .rd_out (macro_rdata)
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wdata),
+                .rd_out (macro_rdata)
             );
           end
           MACRO_256X32: begin : gen_256x32
             fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (macro_wdata),
-              .rd_out (macro_rdata)
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wdata),
+                .rd_out (macro_rdata)
             );
           end
           MACRO_256X34: begin : gen_256x34
             fakeram7_256x34 u_macro (
-              .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (macro_wdata),
-              .rd_out (macro_rdata)
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wdata),
+                .rd_out (macro_rdata)
             );
           end
           default:
           begin : gen_64x21
             fakeram7_64x21 u_macro (
-              .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(macro_addr),
-              .wd_in  (macro_wdata),
-              .rd_out (macro_rdata)
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(macro_addr),
+                .wd_in  (macro_wdata),
+                .rd_out (macro_rdata)
             );
           end
         endcase

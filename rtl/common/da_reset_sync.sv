@@ -1,8 +1,8 @@
 // Reset synchronizer with asynchronous assertion and a two-flop release.
 module da_reset_sync (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
   logic [1:0] stages;

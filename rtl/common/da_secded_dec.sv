@@ -1,10 +1,10 @@
 // SEC-DED decoder that corrects one error and flags two.
 module da_secded_dec #(
-  parameter int unsigned DATA_W = 12
+    parameter int unsigned DATA_W = 12
 ) (
-  input  logic                [da_pkg::secded_width(DATA_W)-1:0] code,
-  output logic                [                      DATA_W-1:0] data,
-  output da_pkg::ecc_status_t                                    status
+    input  logic                [da_pkg::secded_width(DATA_W)-1:0] code,
+    output logic                [                      DATA_W-1:0] data,
+    output da_pkg::ecc_status_t                                    status
 );
 
   localparam int unsigned CHECKS = da_pkg::secded_checks(DATA_W);

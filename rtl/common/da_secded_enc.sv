@@ -1,9 +1,9 @@
 // SEC-DED encoder with the overall parity in bit 0.
 module da_secded_enc #(
-  parameter int unsigned DATA_W = 12
+    parameter int unsigned DATA_W = 12
 ) (
-  input  logic [                      DATA_W-1:0] data,
-  output logic [da_pkg::secded_width(DATA_W)-1:0] code
+    input  logic [                      DATA_W-1:0] data,
+    output logic [da_pkg::secded_width(DATA_W)-1:0] code
 );
 
   localparam int unsigned CHECKS = da_pkg::secded_checks(DATA_W);

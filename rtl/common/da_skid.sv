@@ -1,16 +1,16 @@
 // Two-entry registered skid buffer between units.
 module da_skid #(
-  parameter int unsigned WIDTH = 1
+    parameter int unsigned WIDTH = 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             clear,
-  input  logic             in_valid,
-  output logic             in_ready,
-  input  logic [WIDTH-1:0] in_data,
-  output logic             out_valid,
-  input  logic             out_ready,
-  output logic [WIDTH-1:0] out_data
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clear,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data
 );
 
   logic             main_valid;

@@ -8,54 +8,54 @@ module da_ctrl
     input logic rst_n,
 
     // REGISTER FILE
-    input  logic                                regs_ctrl_enable_write,
-    input  logic                                regs_ctrl_enable_data,
-    input  logic       [CAMERAS-1:0]              regs_ctrl_commit,
+    input  logic                                 regs_ctrl_enable_write,
+    input  logic                                 regs_ctrl_enable_data,
+    input  logic       [CAMERAS-1:0]             regs_ctrl_commit,
     input  logic       [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written,
-    input  logic       [CAMERAS-1:0]              regs_ctrl_history_change,
-    input  logic                                regs_ctrl_fatal,
-    input  logic       [     31:0]              regs_ctrl_watchdog,
-    input  logic       [     31:0]              regs_ctrl_abort_limit,
-    output logic                                ctrl_regs_enable,
-    output logic       [CAMERAS-1:0]              ctrl_regs_pending,
-    output logic       [CAMERAS-1:0]              ctrl_regs_busy,
-    output logic       [      1:0]              ctrl_regs_in_flight,
-    output logic                                ctrl_regs_fill,
-    output logic                                ctrl_regs_take,
-    output logic                                ctrl_regs_camera,
-    output logic                                ctrl_regs_ctx,
+    input  logic       [CAMERAS-1:0]             regs_ctrl_history_change,
+    input  logic                                 regs_ctrl_fatal,
+    input  logic       [       31:0]             regs_ctrl_watchdog,
+    input  logic       [       31:0]             regs_ctrl_abort_limit,
+    output logic                                 ctrl_regs_enable,
+    output logic       [CAMERAS-1:0]             ctrl_regs_pending,
+    output logic       [CAMERAS-1:0]             ctrl_regs_busy,
+    output logic       [        1:0]             ctrl_regs_in_flight,
+    output logic                                 ctrl_regs_fill,
+    output logic                                 ctrl_regs_take,
+    output logic                                 ctrl_regs_camera,
+    output logic                                 ctrl_regs_ctx,
     output logic       [CAMERAS-1:0][TABLES-1:0] ctrl_regs_bank,
-    output logic       [     31:0]              ctrl_regs_accepted,
-    output logic                                ctrl_regs_start_event,
-    output logic                                ctrl_regs_done_event,
-    output logic                                ctrl_regs_oldest_camera,
-    output logic       [     31:0]              ctrl_regs_abort_events,
-    output logic                                ctrl_regs_bus_hang,
-    output fault_t                              ctrl_regs_watchdog_fault,
-    output fault_t                              ctrl_regs_hang_fault,
-    output logic       [CAMERAS-1:0]              ctrl_regs_results_valid,
-    output logic       [CAMERAS-1:0][     31:0] ctrl_regs_result_frame,
-    output plane_crc_t [CAMERAS-1:0]              ctrl_regs_crc,
+    output logic       [       31:0]             ctrl_regs_accepted,
+    output logic                                 ctrl_regs_start_event,
+    output logic                                 ctrl_regs_done_event,
+    output logic                                 ctrl_regs_oldest_camera,
+    output logic       [       31:0]             ctrl_regs_abort_events,
+    output logic                                 ctrl_regs_bus_hang,
+    output fault_t                               ctrl_regs_watchdog_fault,
+    output fault_t                               ctrl_regs_hang_fault,
+    output logic       [CAMERAS-1:0]             ctrl_regs_results_valid,
+    output logic       [CAMERAS-1:0][      31:0] ctrl_regs_result_frame,
+    output plane_crc_t [CAMERAS-1:0]             ctrl_regs_crc,
 
     // UNITS
-    input  logic                                 lsc_regs_init_done,
-    input  logic                                 align_ctrl_frame_start,
-    input  logic                                 align_ctrl_frame_accept,
-    input  logic                                 align_ctrl_frame_camera,
-    input  logic                                 out_ctrl_sof_passed,
-    input  logic                                 out_ctrl_frame_done,
-    input  logic                                 ref_ctrl_frame_done,
-    input  logic                                 stats_ctrl_frame_done,
-    input  plane_crc_t                           out_ctrl_crc,
-    input  logic       [      UNITS-1:0]         all_ctrl_idle,
-    output logic                                 ctrl_all_abort,
-    output logic                                 ctrl_align_enable,
-    output logic                                 ctrl_align_hold_start,
-    output stamp_t     [    CAMERAS-1:0]         ctrl_align_stamp,
-    output logic       [TABLE_BANKS-1:0]         ctrl_lsc_bank_in_use,
-    output logic                                 ctrl_ref_valid,
-    output stamp_t                               ctrl_ref_stamp,
-    output logic                                 ctrl_stats_frame_done
+    input  logic                         lsc_regs_init_done,
+    input  logic                         align_ctrl_frame_start,
+    input  logic                         align_ctrl_frame_accept,
+    input  logic                         align_ctrl_frame_camera,
+    input  logic                         out_ctrl_sof_passed,
+    input  logic                         out_ctrl_frame_done,
+    input  logic                         ref_ctrl_frame_done,
+    input  logic                         stats_ctrl_frame_done,
+    input  plane_crc_t                   out_ctrl_crc,
+    input  logic       [      UNITS-1:0] all_ctrl_idle,
+    output logic                         ctrl_all_abort,
+    output logic                         ctrl_align_enable,
+    output logic                         ctrl_align_hold_start,
+    output stamp_t     [    CAMERAS-1:0] ctrl_align_stamp,
+    output logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
+    output logic                         ctrl_ref_valid,
+    output stamp_t                       ctrl_ref_stamp,
+    output logic                         ctrl_stats_frame_done
 );
 
   localparam int unsigned ABORT_MIN_CYCLES = 16;
@@ -67,10 +67,10 @@ module da_ctrl
   typedef logic [31:0] age_t;
 
   typedef struct packed {
-    logic camera;
+    logic        camera;
     table_bank_t lsc_bank;  // physical bank, 2 * camera + bank
     logic [31:0] number;    // frame starts accepted before this one
-    age_t age;              // cycles since the accepted start
+    age_t        age;       // cycles since the accepted start
   } flight_t;
 
   // ENABLE
@@ -485,7 +485,7 @@ module da_ctrl
   // REFERENCE DMA ANNOUNCEMENT
   // A start accepted as an abort begins is not announced, because that frame
   // is aborted and the reference DMA clears its frame queue anyway.
-  logic ref_valid_q;
+  logic   ref_valid_q;
   stamp_t ref_stamp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -24,18 +24,18 @@ module da_regs
     output logic                  apb_pslverr,
 
     // SETTINGS AND TABLES
-    output cfg_t       [            1:0] regs_all_cfg,
-    output ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
-    output sdn_lut_t   [TABLE_BANKS-1:0] regs_sdn_lut,
-    output tone_lut_t  [TABLE_BANKS-1:0] regs_tone_lut,
-    output noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise,
-    output timeout_t                     regs_all_timeout,
-    output table_req_t                   regs_lsc_req,
-    input  table_rsp_t                   lsc_regs_rsp,
-    input  logic                         lsc_regs_init_done,
-    output table_req_t                   regs_stats_req,
-    input  result_rsp_t                  stats_regs_rsp,
-    input  events_t                      all_regs_events,
+    output cfg_t        [            1:0] regs_all_cfg,
+    output ghost_lut_t  [TABLE_BANKS-1:0] regs_merge_ghost,
+    output sdn_lut_t    [TABLE_BANKS-1:0] regs_sdn_lut,
+    output tone_lut_t   [TABLE_BANKS-1:0] regs_tone_lut,
+    output noise_lut_t  [TABLE_BANKS-1:0] regs_tnr_noise,
+    output timeout_t                      regs_all_timeout,
+    output table_req_t                    regs_lsc_req,
+    input  table_rsp_t                    lsc_regs_rsp,
+    input  logic                          lsc_regs_init_done,
+    output table_req_t                    regs_stats_req,
+    input  result_rsp_t                   stats_regs_rsp,
+    input  events_t                       all_regs_events,
 
     // FRAME CONTROL
     output logic                         ctrl_all_abort,
@@ -49,17 +49,17 @@ module da_regs
     input  logic                         align_ctrl_frame_start,
     input  logic                         align_ctrl_frame_accept,
     input  logic                         align_ctrl_frame_camera,
-    input  logic               out_ctrl_sof_passed,
-    input  logic               out_ctrl_frame_done,
-    input  logic               ref_ctrl_frame_done,
-    input  logic               stats_ctrl_frame_done,
-    input  plane_crc_t         out_ctrl_crc,
-    input  fault_t             align_ctrl_fault,
-    input  fault_t             fe_ctrl_fault,
-    input  fault_t             out_ctrl_fault,
-    input  fault_t             out_ctrl_timeout_fault,
-    input  fault_t             ref_ctrl_timeout_fault,
-    input  logic   [UNITS-1:0] all_ctrl_idle,
+    input  logic                         out_ctrl_sof_passed,
+    input  logic                         out_ctrl_frame_done,
+    input  logic                         ref_ctrl_frame_done,
+    input  logic                         stats_ctrl_frame_done,
+    input  plane_crc_t                   out_ctrl_crc,
+    input  fault_t                       align_ctrl_fault,
+    input  fault_t                       fe_ctrl_fault,
+    input  fault_t                       out_ctrl_fault,
+    input  fault_t                       out_ctrl_timeout_fault,
+    input  fault_t                       ref_ctrl_timeout_fault,
+    input  logic       [      UNITS-1:0] all_ctrl_idle,
 
     // PROTECTED BUFFERS
     input buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer,
@@ -173,8 +173,11 @@ module da_regs
   // zone window starts at a multiple of its own size, so its offset is the
   // low eleven word-address bits.
   assign result_index = target == TARGET_ZONES ?
-      TABLE_ADDR_W'(HIST_BINS) + TABLE_ADDR_W'(apb_paddr[2+:$clog2(ZONE_ENTRIES)]) :
-      TABLE_ADDR_W'(apb_paddr[2+:$clog2(HIST_BINS)]);
+      TABLE_ADDR_W'(HIST_BINS) + TABLE_ADDR_W'(apb_paddr[2+:$clog2(
+      ZONE_ENTRIES
+  )]) : TABLE_ADDR_W'(apb_paddr[2+:$clog2(
+      HIST_BINS
+  )]);
 
   // APB RESPONSE
   // The response is decided in the setup or wait cycle and registered, so
@@ -290,8 +293,8 @@ module da_regs
       lsc_req_q.write  <= apb_pwrite;
       lsc_req_q.camera <= window_camera;
       lsc_req_q.bank   <= shadow_bank[window_camera][TBL_LSC];
-      lsc_req_q.index <= lsc_index;
-      lsc_req_q.wdata <= apb_pwdata & LSC_ENTRY_MASK;
+      lsc_req_q.index  <= lsc_index;
+      lsc_req_q.wdata  <= apb_pwdata & LSC_ENTRY_MASK;
     end else if (lsc_return) begin
       lsc_req_q.valid <= 1'b0;
     end
@@ -324,8 +327,8 @@ module da_regs
       stats_req_q.write  <= 1'b0;
       stats_req_q.camera <= window_camera;
       stats_req_q.bank   <= stats_visible_q[window_camera];
-      stats_req_q.index <= result_index;
-      stats_req_q.wdata <= '0;
+      stats_req_q.index  <= result_index;
+      stats_req_q.wdata  <= '0;
     end else if (stats_return) begin
       stats_req_q.valid <= 1'b0;
     end
@@ -424,8 +427,9 @@ module da_regs
   cfg_t [1:0] context_q;
   cfg_t context_fill;
 
-  assign context_fill = ctrl_regs_take ? cfg_from_words(shadow_q[ctrl_regs_camera]) :
-      active_q[ctrl_regs_camera];
+  assign context_fill = ctrl_regs_take ? cfg_from_words(
+      shadow_q[ctrl_regs_camera]
+  ) : active_q[ctrl_regs_camera];
 
   for (genvar ctx = 0; ctx < 2; ctx++) begin : g_context
     always_ff @(posedge clk or negedge rst_n) begin
@@ -474,8 +478,11 @@ module da_regs
     end
 
     assign shadow_key_next[camera] = history_key(cfg_from_words(shadow_next[camera]));
-    assign active_key_next[camera] = take_camera[camera] ?
-        history_key(cfg_from_words(shadow_q[camera])) : history_key(active_q[camera]);
+    assign active_key_next[camera] = take_camera[camera] ? history_key(
+        cfg_from_words(shadow_q[camera])
+    ) : history_key(
+        active_q[camera]
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -622,26 +629,26 @@ module da_regs
   da_regs_log #(
       .SOURCES(LOG_SOURCES)
   ) u_log (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_log_fault        (regs_log_fault),
-      .all_regs_events       (all_regs_events),
-      .all_regs_buffer       (all_regs_buffer),
-      .regs_log_cause_clear  (regs_log_cause_clear),
-      .regs_log_irq_enable   (irq_enable_next),
-      .regs_log_counter_clear(regs_log_counter_clear),
-      .log_regs_err_status   (log_regs_err_status),
-      .log_regs_err_cause    (log_regs_err_cause),
-      .log_regs_err_frame    (log_regs_err_frame),
-      .log_regs_err_line     (log_regs_err_line),
-      .log_regs_counter      (log_regs_counter),
-      .log_regs_fatal        (regs_ctrl_fatal),
-      .ctrl_regs_accepted    (ctrl_regs_accepted),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_log_fault         (regs_log_fault),
+      .all_regs_events        (all_regs_events),
+      .all_regs_buffer        (all_regs_buffer),
+      .regs_log_cause_clear   (regs_log_cause_clear),
+      .regs_log_irq_enable    (irq_enable_next),
+      .regs_log_counter_clear (regs_log_counter_clear),
+      .log_regs_err_status    (log_regs_err_status),
+      .log_regs_err_cause     (log_regs_err_cause),
+      .log_regs_err_frame     (log_regs_err_frame),
+      .log_regs_err_line      (log_regs_err_line),
+      .log_regs_counter       (log_regs_counter),
+      .log_regs_fatal         (regs_ctrl_fatal),
+      .ctrl_regs_accepted     (ctrl_regs_accepted),
       .ctrl_regs_oldest_camera(ctrl_regs_oldest_camera),
-      .ctrl_regs_start_event (ctrl_regs_start_event),
-      .ctrl_regs_done_event  (ctrl_regs_done_event),
-      .ctrl_regs_abort_events(ctrl_regs_abort_events),
-      .irq                   (irq)
+      .ctrl_regs_start_event  (ctrl_regs_start_event),
+      .ctrl_regs_done_event   (ctrl_regs_done_event),
+      .ctrl_regs_abort_events (ctrl_regs_abort_events),
+      .irq                    (irq)
   );
 
   // READ DATA
@@ -734,54 +741,54 @@ module da_regs
   da_ctrl #(
       .UNITS(UNITS)
   ) u_ctrl (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_ctrl_enable_write (regs_ctrl_enable_write),
-      .regs_ctrl_enable_data  (apb_pwdata[CTRL_ENABLE_BIT]),
-      .regs_ctrl_commit       (regs_ctrl_commit),
-      .regs_ctrl_written      (regs_ctrl_written),
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_ctrl_enable_write  (regs_ctrl_enable_write),
+      .regs_ctrl_enable_data   (apb_pwdata[CTRL_ENABLE_BIT]),
+      .regs_ctrl_commit        (regs_ctrl_commit),
+      .regs_ctrl_written       (regs_ctrl_written),
       .regs_ctrl_history_change(regs_ctrl_history_change),
-      .regs_ctrl_fatal        (regs_ctrl_fatal),
-      .regs_ctrl_watchdog     (watchdog_q),
-      .regs_ctrl_abort_limit  (abort_limit_q),
-      .ctrl_regs_enable       (ctrl_regs_enable),
-      .ctrl_regs_pending      (ctrl_regs_pending),
-      .ctrl_regs_busy         (ctrl_regs_busy),
-      .ctrl_regs_in_flight    (ctrl_regs_in_flight),
-      .ctrl_regs_fill         (ctrl_regs_fill),
-      .ctrl_regs_take         (ctrl_regs_take),
-      .ctrl_regs_camera       (ctrl_regs_camera),
-      .ctrl_regs_ctx          (ctrl_regs_ctx),
-      .ctrl_regs_bank         (ctrl_regs_bank),
-      .ctrl_regs_accepted     (ctrl_regs_accepted),
-      .ctrl_regs_start_event  (ctrl_regs_start_event),
-      .ctrl_regs_done_event   (ctrl_regs_done_event),
-      .ctrl_regs_oldest_camera(ctrl_regs_oldest_camera),
-      .ctrl_regs_abort_events (ctrl_regs_abort_events),
-      .ctrl_regs_bus_hang     (ctrl_regs_bus_hang),
+      .regs_ctrl_fatal         (regs_ctrl_fatal),
+      .regs_ctrl_watchdog      (watchdog_q),
+      .regs_ctrl_abort_limit   (abort_limit_q),
+      .ctrl_regs_enable        (ctrl_regs_enable),
+      .ctrl_regs_pending       (ctrl_regs_pending),
+      .ctrl_regs_busy          (ctrl_regs_busy),
+      .ctrl_regs_in_flight     (ctrl_regs_in_flight),
+      .ctrl_regs_fill          (ctrl_regs_fill),
+      .ctrl_regs_take          (ctrl_regs_take),
+      .ctrl_regs_camera        (ctrl_regs_camera),
+      .ctrl_regs_ctx           (ctrl_regs_ctx),
+      .ctrl_regs_bank          (ctrl_regs_bank),
+      .ctrl_regs_accepted      (ctrl_regs_accepted),
+      .ctrl_regs_start_event   (ctrl_regs_start_event),
+      .ctrl_regs_done_event    (ctrl_regs_done_event),
+      .ctrl_regs_oldest_camera (ctrl_regs_oldest_camera),
+      .ctrl_regs_abort_events  (ctrl_regs_abort_events),
+      .ctrl_regs_bus_hang      (ctrl_regs_bus_hang),
       .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
-      .ctrl_regs_hang_fault   (ctrl_regs_hang_fault),
-      .ctrl_regs_results_valid(ctrl_regs_results_valid),
-      .ctrl_regs_result_frame (ctrl_regs_result_frame),
-      .ctrl_regs_crc          (ctrl_regs_crc),
-      .lsc_regs_init_done     (lsc_regs_init_done),
-      .align_ctrl_frame_start (align_ctrl_frame_start),
-      .align_ctrl_frame_accept(align_ctrl_frame_accept),
-      .align_ctrl_frame_camera(align_ctrl_frame_camera),
-      .out_ctrl_sof_passed    (out_ctrl_sof_passed),
-      .out_ctrl_frame_done    (out_ctrl_frame_done),
-      .ref_ctrl_frame_done    (ref_ctrl_frame_done),
-      .stats_ctrl_frame_done  (stats_ctrl_frame_done),
-      .out_ctrl_crc           (out_ctrl_crc),
-      .all_ctrl_idle          (all_ctrl_idle),
-      .ctrl_all_abort         (ctrl_all_abort),
-      .ctrl_align_enable      (ctrl_align_enable),
-      .ctrl_align_hold_start  (ctrl_align_hold_start),
-      .ctrl_align_stamp       (ctrl_align_stamp),
-      .ctrl_lsc_bank_in_use   (ctrl_lsc_bank_in_use),
-      .ctrl_ref_valid         (ctrl_ref_valid),
-      .ctrl_ref_stamp         (ctrl_ref_stamp),
-      .ctrl_stats_frame_done  (ctrl_stats_frame_done)
+      .ctrl_regs_hang_fault    (ctrl_regs_hang_fault),
+      .ctrl_regs_results_valid (ctrl_regs_results_valid),
+      .ctrl_regs_result_frame  (ctrl_regs_result_frame),
+      .ctrl_regs_crc           (ctrl_regs_crc),
+      .lsc_regs_init_done      (lsc_regs_init_done),
+      .align_ctrl_frame_start  (align_ctrl_frame_start),
+      .align_ctrl_frame_accept (align_ctrl_frame_accept),
+      .align_ctrl_frame_camera (align_ctrl_frame_camera),
+      .out_ctrl_sof_passed     (out_ctrl_sof_passed),
+      .out_ctrl_frame_done     (out_ctrl_frame_done),
+      .ref_ctrl_frame_done     (ref_ctrl_frame_done),
+      .stats_ctrl_frame_done   (stats_ctrl_frame_done),
+      .out_ctrl_crc            (out_ctrl_crc),
+      .all_ctrl_idle           (all_ctrl_idle),
+      .ctrl_all_abort          (ctrl_all_abort),
+      .ctrl_align_enable       (ctrl_align_enable),
+      .ctrl_align_hold_start   (ctrl_align_hold_start),
+      .ctrl_align_stamp        (ctrl_align_stamp),
+      .ctrl_lsc_bank_in_use    (ctrl_lsc_bank_in_use),
+      .ctrl_ref_valid          (ctrl_ref_valid),
+      .ctrl_ref_stamp          (ctrl_ref_stamp),
+      .ctrl_stats_frame_done   (ctrl_stats_frame_done)
   );
 
 endmodule

@@ -14,15 +14,15 @@ module da_regs_log
     input buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer,
 
     // REGISTER ACCESS
-    input  logic     [ CAUSES-1:0] regs_log_cause_clear,
-    input  logic     [ CAUSES-1:0] regs_log_irq_enable,      // value after this cycle's write
+    input  logic     [  CAUSES-1:0] regs_log_cause_clear,
+    input  logic     [  CAUSES-1:0] regs_log_irq_enable,     // value after this cycle's write
     input  logic     [COUNTERS-1:0] regs_log_counter_clear,
-    output logic     [ CAUSES-1:0] log_regs_err_status,
-    output logic     [       31:0] log_regs_err_cause,
-    output logic     [       31:0] log_regs_err_frame,
-    output row_t                   log_regs_err_line,
+    output logic     [  CAUSES-1:0] log_regs_err_status,
+    output logic     [        31:0] log_regs_err_cause,
+    output logic     [        31:0] log_regs_err_frame,
+    output row_t                    log_regs_err_line,
     output counter_t [COUNTERS-1:0] log_regs_counter,
-    output logic                   log_regs_fatal,
+    output logic                    log_regs_fatal,
 
     // FRAME EVENTS
     input logic [31:0] ctrl_regs_accepted,

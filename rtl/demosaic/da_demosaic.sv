@@ -133,8 +133,11 @@ module da_demosaic
   end
 
   if (BUFFER_DEPTH < CREDIT_LOOP) begin : gen_shallow_buffer
-    $error("da_demosaic: output buffer of %0d beats under a credit loop of %0d cycles",
-           BUFFER_DEPTH, CREDIT_LOOP);
+    $error(
+        "da_demosaic: output buffer of %0d beats under a credit loop of %0d cycles",
+        BUFFER_DEPTH,
+        CREDIT_LOOP
+    );
   end
 
   cfa_e frame_cfa;
@@ -202,7 +205,7 @@ module da_demosaic
     rgb_lin_t             out_s7;
 
     // CFA PHASE
-    centre_e kind_s0;
+    centre_e              kind_s0;
 
     assign kind_s0 = centre_kind(frame_cfa, win_info.odd_row, lane == 1);
 

@@ -28,12 +28,12 @@ module da_lsc
     output logic        lsc_fe_row_ready,
 
     // PIXEL POSITIONS IN, GAINS OUT
-    input  logic                  fe_lsc_valid_s2,
-    input  beat_idx_t             fe_lsc_beat_s2,
-    input  logic                  fe_lsc_odd_row_s2,
-    input  logic                  fe_lsc_ctx_s2,
-    input  logic                  fe_lsc_eol_s2,
-    output shading_gain_t     [LANES-1:0][COPIES-1:0] lsc_fe_gain_s7
+    input  logic                                  fe_lsc_valid_s2,
+    input  beat_idx_t                             fe_lsc_beat_s2,
+    input  logic                                  fe_lsc_odd_row_s2,
+    input  logic                                  fe_lsc_ctx_s2,
+    input  logic                                  fe_lsc_eol_s2,
+    output shading_gain_t [LANES-1:0][COPIES-1:0] lsc_fe_gain_s7
 );
 
   typedef enum logic [1:0] {

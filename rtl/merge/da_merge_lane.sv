@@ -10,13 +10,13 @@ module da_merge_lane
     input merge_cfg_t [            1:0] regs_merge_cfg,
     input ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
 
-    input logic                   lane_valid_m1,
-    input fe_px_t [EXPOSURES-1:0] lane_px_m1,
-    input logic                   lane_ctx_m1,
+    input logic                        lane_valid_m1,
+    input fe_px_t      [EXPOSURES-1:0] lane_px_m1,
+    input logic                        lane_ctx_m1,
     /* verilator lint_off UNUSEDSIGNAL */  // ghost enable is taken at M9 by context
-    input merge_cfg_t             lane_cfg_m1,
+    input merge_cfg_t                  lane_cfg_m1,
     /* verilator lint_on UNUSEDSIGNAL */
-    input table_bank_t            lane_bank_m1,
+    input table_bank_t                 lane_bank_m1,
 
     output logic lane_ghost_m10,
     output hdr_t lane_sample_m21
@@ -201,8 +201,7 @@ module da_merge_lane
         quotient_m3[exposure] <= quotient_t'(product >> FINE_SHIFT);
       end
       for (int unsigned exposure = 0; exposure < 2; exposure++) begin
-        drop_m3[exposure] <= drop_t'(excess_m2[exposure]) *
-            drop_t'(slope_m2[exposure]);
+        drop_m3[exposure] <= drop_t'(excess_m2[exposure]) * drop_t'(slope_m2[exposure]);
       end
       sat_m3 <= sat_m2;
     end

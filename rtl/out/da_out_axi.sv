@@ -43,10 +43,10 @@ module da_out_axi
     output logic       m_out_bready,
 
     // FRAME EVENTS
-    output logic         out_ctrl_frame_done,
-    output fault_t       out_ctrl_fault,
+    output logic           out_ctrl_frame_done,
+    output fault_t         out_ctrl_fault,
     output buffer_events_t out_regs_buffer,
-    output logic         axi_idle
+    output logic           axi_idle
 );
 
   localparam int unsigned OUT_W = $clog2(MAX_OUTSTANDING + 1);

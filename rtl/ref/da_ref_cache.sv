@@ -76,7 +76,8 @@ module da_ref_cache
 
   always_ff @(posedge clk) begin
     if (ram_valid) begin
-      for (int unsigned row = 0; row < REF_ROWS; row++) row_code[row] <= slot_code[read_slot_q[row]];
+      for (int unsigned row = 0; row < REF_ROWS; row++)
+      row_code[row] <= slot_code[read_slot_q[row]];
     end
   end
 

@@ -77,38 +77,38 @@ module da_ref_dma
 );
 
   // FRAME QUEUE
-  logic                                    queue_valid;
-  logic                                    frame_start;
-  logic                                    reading;
-  logic        [                      1:0] write_buffer;  // per context
-  read_frame_t                             frame_next;
+  logic                       queue_valid;
+  logic                       frame_start;
+  logic                       reading;
+  logic        [         1:0] write_buffer;  // per context
+  read_frame_t                frame_next;
 
   // READ SIDE
-  row_t                                    rows_complete;
-  row_t                                    col_row;
-  logic                                    col_done;
-  logic                                    col_empty;
-  tile_flags_t                             fallback;
-  logic                                    fill_valid;
-  slot_t                                   fill_slot;
-  slot_addr_t                              fill_addr;
-  cache_word_t                             fill_data;
-  logic                                    cache_read;
-  slot_t       [             REF_ROWS-1:0] cache_slot;
-  slot_addr_t                              cache_addr;
-  data_t       [             REF_ROWS-1:0] cache_data;
-  cache_fail_t                             cache_fail;
-  logic                                    read_idle;
+  row_t                       rows_complete;
+  row_t                       col_row;
+  logic                       col_done;
+  logic                       col_empty;
+  tile_flags_t                fallback;
+  logic                       fill_valid;
+  slot_t                      fill_slot;
+  slot_addr_t                 fill_addr;
+  cache_word_t                fill_data;
+  logic                       cache_read;
+  slot_t       [REF_ROWS-1:0] cache_slot;
+  slot_addr_t                 cache_addr;
+  data_t       [REF_ROWS-1:0] cache_data;
+  cache_fail_t                cache_fail;
+  logic                       read_idle;
 
   // WRITE SIDE
-  logic                                    write_frame_done;
-  logic                                    write_frame_error;
-  logic                                    write_idle;
+  logic                       write_frame_done;
+  logic                       write_frame_error;
+  logic                       write_idle;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    queue_in_ready;  // at most two frames are in flight
-  pending_t                                writes_pending;  // for the bound checker
-  logic        [                      3:0] id_unused;  // every transaction uses ID 0
+  logic                       queue_in_ready;  // at most two frames are in flight
+  pending_t                   writes_pending;  // for the bound checker
+  logic        [         3:0] id_unused;  // every transaction uses ID 0
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign id_unused = m_ref_bid | m_ref_rid;

@@ -128,8 +128,11 @@ module da_sdn
   );
 
   if (BUFFER_DEPTH < CREDIT_LOOP) begin : gen_shallow_buffer
-    $error("da_sdn: output buffer of %0d beats under a credit loop of %0d cycles", BUFFER_DEPTH,
-           CREDIT_LOOP);
+    $error(
+        "da_sdn: output buffer of %0d beats under a credit loop of %0d cycles",
+        BUFFER_DEPTH,
+        CREDIT_LOOP
+    );
   end
 
   // PIPELINE CONTROL
@@ -215,11 +218,11 @@ module da_sdn
     // STRENGTH AND BYPASS
     // A bypassed pixel blends with weight 0 from its own W, so the encoder gives back the centre
     // sample. A concealed centre has no code, so it counts as the sample its W rounds to.
-    tap_t    [TAPS-1:0] taps;
-    tap_t               centre;
-    weight_t            entry;
-    logic               bypass;
-    lin_t    [TAPS-1:0] tap_value;
+    tap_t       [      TAPS-1:0] taps;
+    tap_t                        centre;
+    weight_t                     entry;
+    logic                        bypass;
+    lin_t       [      TAPS-1:0] tap_value;
 
     always_comb begin
       for (int unsigned tap = 0; tap < TAPS; tap++) begin
@@ -228,7 +231,7 @@ module da_sdn
     end
 
     assign centre = taps[CENTRE];
-    assign entry  = regs_sdn_lut[frame_bank][rounded_exponent(centre.wide)];
+    assign entry = regs_sdn_lut[frame_bank][rounded_exponent(centre.wide)];
 
     // A zero strength bypasses too, because the filter on L would move an exponent-0 centre by
     // the rounding of L although the blend leaves it where it is.

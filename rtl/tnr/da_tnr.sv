@@ -41,8 +41,11 @@ module da_tnr
   localparam int unsigned CREDIT_LOOP = LINE_STORE_LAT + BLEND_LAT + 5;  // issue to credit return
 
   if (BUFFER_DEPTH < CREDIT_LOOP) begin : gen_shallow_buffer
-    $error("da_tnr: output buffers of %0d beats under a credit loop of %0d cycles", BUFFER_DEPTH,
-           CREDIT_LOOP);
+    $error(
+        "da_tnr: output buffers of %0d beats under a credit loop of %0d cycles",
+        BUFFER_DEPTH,
+        CREDIT_LOOP
+    );
   end
 
   // WINDOW

@@ -457,8 +457,7 @@ module da_tnr_blend
           ref_part_s14[part] <= split_product_t'(ref_wide_s13[SPLIT_W*part+:SPLIT_W])
                                 * split_product_t'(weight_s13);
         end
-        cur_top_s14 <= top_product_t'(cur_wide_s13[WIDE_W-1:2*SPLIT_W])
-                       * top_product_t'(keep_s13);
+        cur_top_s14 <= top_product_t'(cur_wide_s13[WIDE_W-1:2*SPLIT_W]) * top_product_t'(keep_s13);
         ref_top_s14 <= top_product_t'(ref_wide_s13[WIDE_W-1:2*SPLIT_W])
                        * top_product_t'(weight_s13);
         history_s14 <= history_s13;

@@ -218,7 +218,7 @@ module da_tone_interp
     end
   end
 
-  assign out_gain = gain_q;
+  assign out_gain  = gain_q;
 
   assign out_valid = valid_q[STAGES-1];
 

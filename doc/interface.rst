@@ -222,8 +222,9 @@ of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault, and a word that the
 output writer's burst buffer cannot correct is a fatal ``BUFFER_UNCORRECTABLE`` fault.
 
 A frame is done when every write of its Y and UV planes and of its
-reference frame has its B response and its statistics are stored (see
-Statistics).
+reference frame has its B response, its statistics are stored (see
+Statistics) and the sweep that it started, if any, has completed (see Rest
+scrub).
 
 The output writer computes a CRC-32 over the bytes of each plane in address
 order, that is the bytes of rows 0, 1, ... of the plane with the bytes of a
@@ -280,8 +281,10 @@ twice.
 
 Writes are bursts of at most 16 beats (256 bytes) that never cross a
 256-byte boundary; the last burst of a row is shorter when the row length is
-not a multiple of 256 bytes. Every write beat has all strobes set, except
-the beats of a burst that an abort cut short, which have ``wstrb`` zero.
+not a multiple of 256 bytes. Every write beat of a frame has all strobes
+set, except the beats of a burst that an abort cut short, which have
+``wstrb`` zero. Scrub writes (see Rest scrub) set the strobes of corrected
+words only.
 The order of the write bursts is free. Each row is written exactly once.
 
 The rules of ``m_out`` apply to ``m_ref`` too: an address counts as issued
@@ -295,6 +298,108 @@ fall back (see the temporal denoiser chapter). It is counted in
 ``bresp`` of SLVERR or DECERR is counted in ``CNT_REF_WRITE_ERROR`` and sets
 the non-fatal cause ``REF_WRITE``, and the next frame of the same camera does
 not use the reference. A frame of the other camera is not affected. Neither aborts a frame.
+
+Rest scrub
+~~~~~~~~~~
+
+A camera's reference frame rests in DRAM while the other camera streams, and
+collects flips for every frame period it rests. The reference DMA therefore
+sweeps a resting reference and writes back the words that it corrects.
+
+Let camera c stream while camera r (the other camera) rests. An accepted
+frame start of c sweeps r's reference when all of these hold:
+
+* the accepted frame before it, since reset, the last setting of
+  ``CTRL.enable`` or the last completed abort, was also of camera c, and an
+  accepted frame of r came earlier in that time (the frame is the second or
+  a later consecutive frame of c after r's last frame),
+* ``TNR_CTRL.enable`` is set in r's active set,
+* no commit of r is pending. A commit write of r that completes in the cycle
+  of the frame-start beat counts as pending,
+* none of the reference writes of r's last accepted frame had an error
+  response, and no scrub write of r since then had one.
+
+A B A B therefore sweeps nothing, and A A A B sweeps in the second and third
+A frames. The sweep covers r's read buffer, the buffer that r's next frame
+will read, with r's ``FRAME_SIZE``, ``REF_BASE_0`` or ``REF_BASE_1`` and
+``REF_STRIDE`` from r's active set, taken at the frame start.
+
+A sweep reads every row of that buffer in address order, rows from 0 to
+height - 1 and each row from its start. Its reads are bursts of at most 16
+beats (256 bytes) that never cross a 256-byte boundary, so the last burst of
+a row is shorter when the row is not a multiple of 256 bytes. They carry the
+same ARID as the frame's reads, so every R beat returns in issue order. At
+most eight scrub read bursts are outstanding beside the frame's 16. A frame
+read address that is ready in the same cycle as a scrub read address is
+presented first.
+
+Every word of a scrub burst is decoded with the reference-word code. A word is
+corrected when the head or the mantissa-and-history code corrected a flip and
+neither is uncorrectable. A burst with at least one corrected word and no
+SLVERR or DECERR beat is written back to the same address with the same
+length. Its W beats carry the corrected words, and ``wstrb`` is set on the
+four byte lanes of each corrected word only, so every other word, including
+one that the code cannot correct, stays exactly as read. A burst without a
+corrected word is not written. The scrub write address is presented only
+once the whole burst is corrected and buffered. Write bursts of the frame
+and of the sweep are ordered at AW, and the W beats of each burst follow in
+the order of their addresses, with no beat of another burst between them.
+At most 16 frame write bursts and 8 scrub write bursts are outstanding.
+
+The sweep belongs to the frame that starts it. It starts when that frame is
+accepted, or, when the sweep of an earlier frame still runs, as soon as that
+sweep ends. It is never cut short except by an abort. The frame's frame-done
+event waits until every scrub read has its last R beat and every scrub write
+its B response. The reads of every later frame wait for the same, as they
+wait for the writes of every earlier frame, so r's next frame reads the
+swept buffer.
+
+A sweep of r's buffer takes about half a cycle per pixel of r's frame
+(4 bytes a pixel at about 8 bytes a cycle with 256-cycle reads), and a
+three-exposure frame of c lasts about 1.5 input cycles per pixel of c's
+frame. A sweep therefore ends within the frame that starts it while r's
+frame has at most 2.5 times the pixels of c's frame, the size limit. Beyond
+it, the frame's done and r's next reads wait for the sweep, and a later frame
+start may wait with ``tready`` low while two frames are in flight. In A A A B
+with two 3840 x 2160 cameras at 15 frames per second each, two of every four
+frame periods sweep a 33 MB reference, which adds about 1.0 GB/s of reads
+to the 2.75 GB/s of the frames, plus the writes of every burst that holds a
+corrected word (at most the same again). A B A B adds nothing.
+
+The outcome where a sweep meets something else:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - r's frame start accepted while a sweep of r runs
+     - the sweep goes on; r's frame's reads wait until the sweeping frame
+       is done, so they read the swept buffer
+   * - commit of r while a sweep of r runs
+     - the running sweep completes; no later frame start sweeps r while the
+       commit is pending
+   * - abort during a sweep
+     - no new scrub address; issued bursts retire as every burst does in an
+       abort; the sweep counts nothing more and is not completed
+   * - scrub read burst with SLVERR or DECERR
+     - not written back, counted in r's ``CNT_SCRUB_READ_ERROR``, sets the
+       non-fatal cause ``SCRUB_READ``; the sweep goes on
+   * - scrub write response SLVERR or DECERR
+     - counted in r's ``CNT_SCRUB_WRITE_ERROR``, sets the non-fatal cause
+       ``SCRUB_WRITE``; r's next frame does not use the reference
+   * - scrub transaction and a hung slave
+     - the bus timeouts of ``m_ref`` count scrub transactions like any other
+   * - counter clear in the cycle of a scrub increment
+     - the counter holds the increment
+
+``STATUS.scrubbing`` of camera r is set from the second cycle after the
+frame-start beat that starts a sweep of r (or waits to start it) until that
+sweep's last response, or until an abort completes. Once it reads 0 after a
+commit of r, no scrub transaction of r is outstanding and none will be
+issued while the commit is pending, so r's buffers may be reused.
+``CNT_SCRUB_CORRECTED`` counts the words written back, ``CNT_SCRUB_SWEEPS``
+the completed sweeps. Both are per camera, in the window of the swept camera.
 
 Bus timeouts
 ------------
@@ -790,8 +895,14 @@ Every fault sets its cause bit in ``ERR_STATUS``. Causes 0 to 12 are fatal.
    * - 18
      - ``REF_WRITE``
      - reference write burst with an SLVERR or DECERR response
+   * - 19
+     - ``SCRUB_READ``
+     - scrub read burst with an SLVERR or DECERR beat (see Rest scrub)
+   * - 20
+     - ``SCRUB_WRITE``
+     - scrub write burst with an SLVERR or DECERR response
 
-Bits 19 to 31 are reserved and read as zero. Causes 13 to 18 are not
+Bits 21 to 31 are reserved and read as zero. Causes 13 to 20 are not
 fatal. The fatal causes are contiguous from bit 0, and ``IRQ_ENABLE``
 enables all of them after reset.
 
@@ -905,7 +1016,8 @@ Control and status
        [0] ``idle``; [2] ``init_done``; [3] ``aborting``; [5:4] frames in
        flight; [6] ``bus_hang``. Per camera: [1] ``busy``; [7]
        ``results_valid``, a frame of the window's camera has completed
-       since reset
+       since reset; [8] ``scrubbing``, a sweep of the window's camera's
+       reference runs or waits to run (see Rest scrub)
    * - 0x000C
      - ``IRQ_ENABLE``
      - RW
@@ -1075,6 +1187,21 @@ increment.
    * - 0x00A8
      - ``CNT_REF_WRITE_ERROR``
      - reference write bursts with an SLVERR or DECERR response
+   * - 0x00B0
+     - ``CNT_SCRUB_CORRECTED``
+     - per camera: words of the camera's reference written back by sweeps
+   * - 0x00B4
+     - ``CNT_SCRUB_SWEEPS``
+     - per camera: sweeps of the camera's reference completed
+   * - 0x00B8
+     - ``CNT_SCRUB_READ_ERROR``
+     - per camera: scrub read bursts with an SLVERR or DECERR beat
+   * - 0x00BC
+     - ``CNT_SCRUB_WRITE_ERROR``
+     - per camera: scrub write bursts with an SLVERR or DECERR response
+
+The four scrub counters exist once in each camera window and count the sweeps
+of that window's camera's reference, whichever camera's frame ran them.
 
 Shadow set
 ~~~~~~~~~~
@@ -1407,6 +1534,15 @@ Where requests meet
    * - frame of camera c after frames of the other camera only
      - reads the buffer that c's previous accepted frame wrote, with c's
        previous frame's zone gains
+   * - LSC table write to a word that the table scrubber has read and
+       not yet written back
+     - the write's value is stored; the scrubber does not write that word
+       back, so a scrub never restores an old value over a new one
+   * - frame start of camera c while a commit of the resting camera r is
+       pending, or completes in that cycle
+     - the frame sweeps nothing; a sweep of r already running completes
+   * - frame start of the resting camera r while a sweep of r runs
+     - accepted; its reads wait for the sweep (see Rest scrub)
 
 Unit chapters
 -------------

@@ -579,7 +579,7 @@ module da_line_store
         end else if (last_pipe[DECODED_STAGE] || left.flags.serves) begin
           single        = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
           single_serves = left.flags.serves;
-          any_serves    = left.flags.serves || (!last_pipe[DECODED_STAGE] && right.flags.serves);
+          any_serves    = left.flags.serves;
         end else begin
           single        = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
           single_serves = right.flags.serves;

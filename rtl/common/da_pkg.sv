@@ -332,11 +332,21 @@ package da_pkg;
     event_count_t flagged;    // flagged or broken at use
   } ref_events_t;
 
+  // Rest scrub report of the swept camera
+  typedef struct packed {
+    logic         camera;       // camera whose reference is swept
+    event_count_t corrected;    // strobed words of a scrub W beat sent
+    logic         sweep_done;   // a sweep completed
+    logic         read_error;   // a scrub read burst had an error beat
+    logic         write_error;  // a scrub write burst had an error response
+  } scrub_events_t;
+
   typedef struct packed {
     event_count_t cache_flagged;  // words the cache code could not correct, at their last read
     logic fallback;     // a tile fell back
     logic read_error;   // a read burst had an error beat
     logic write_error;  // a write burst had an error response
+    scrub_events_t scrub;
   } ref_dma_events_t;
 
   typedef struct packed {

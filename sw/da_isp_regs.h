@@ -48,6 +48,8 @@
 #define DA_ISP_STATUS_BUS_HANG_MASK   0x00000040u
 #define DA_ISP_STATUS_RESULTS_VALID_SHIFT 7u
 #define DA_ISP_STATUS_RESULTS_VALID_MASK  0x00000080u
+#define DA_ISP_STATUS_SCRUBBING_SHIFT 8u
+#define DA_ISP_STATUS_SCRUBBING_MASK  0x00000100u
 
 #define DA_ISP_WATCHDOG_RESET         0x02000000u
 #define DA_ISP_ABORT_LIMIT_RESET      0x00010000u
@@ -95,9 +97,11 @@
 #define DA_ISP_CAUSE_TABLE_UNUSED_BANK 16u
 #define DA_ISP_CAUSE_REF_READ          17u
 #define DA_ISP_CAUSE_REF_WRITE         18u
+#define DA_ISP_CAUSE_SCRUB_READ        19u
+#define DA_ISP_CAUSE_SCRUB_WRITE       20u
 
 #define DA_ISP_CAUSE_FATAL_MASK        0x00001FFFu
-#define DA_ISP_CAUSE_ALL_MASK          0x0007FFFFu
+#define DA_ISP_CAUSE_ALL_MASK          0x001FFFFFu
 
 /* EVENT COUNTERS */
 #define DA_ISP_CNT_FRAME_START          0x0040u
@@ -130,6 +134,12 @@
 
 #define DA_ISP_CNT_BASE                 0x0040u
 #define DA_ISP_CNT_COUNT                27u
+
+/* Rest scrub counters, per camera, in the window of the swept camera */
+#define DA_ISP_CNT_SCRUB_CORRECTED      0x00B0u
+#define DA_ISP_CNT_SCRUB_SWEEPS         0x00B4u
+#define DA_ISP_CNT_SCRUB_READ_ERROR     0x00B8u
+#define DA_ISP_CNT_SCRUB_WRITE_ERROR    0x00BCu
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u

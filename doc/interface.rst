@@ -398,8 +398,11 @@ frame-start beat that starts a sweep of r (or waits to start it) until that
 sweep's last response, or until an abort completes. Once it reads 0 after a
 commit of r, no scrub transaction of r is outstanding and none will be
 issued while the commit is pending, so r's buffers may be reused.
-``CNT_SCRUB_CORRECTED`` counts the words written back, ``CNT_SCRUB_SWEEPS``
-the completed sweeps. Both are per camera, in the window of the swept camera.
+When r's write error keeps an announced sweep from starting, the bit reads 1
+in that second cycle only. ``CNT_SCRUB_CORRECTED`` counts the words written
+back, ``CNT_SCRUB_SWEEPS`` the completed sweeps. Both are per camera, in the
+window of the swept camera. A word corrected by a sweep sets no
+``PIXEL_CORRECTED`` cause, because no pixel of a frame in flight reads it.
 
 Bus timeouts
 ------------

@@ -13,6 +13,7 @@ module da_ref_checker
     input tnr_cfg_t [1:0] regs_tnr_cfg,
     input logic queue_in_ready,
     input logic write_frame_done,
+    input logic frame_done,
     input logic [1:0] writes_pending,
     input logic frame_start,
     input logic start_use,
@@ -360,7 +361,7 @@ module da_ref_checker
   int unsigned frames_open;
   int unsigned frames_open_after;
 
-  assign frames_open_after = frames_open - 32'(write_frame_done);
+  assign frames_open_after = frames_open - 32'(frame_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,6 +411,7 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .regs_tnr_cfg    (regs_tnr_cfg),
     .queue_in_ready  (queue_in_ready),
     .write_frame_done(write_frame_done),
+    .frame_done      (ref_ctrl_frame_done),
     .writes_pending  (writes_pending),
     .frame_start     (frame_start),
     .start_use       (frame_next.use_reference),
@@ -419,19 +421,19 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .fill_slot       (fill_slot),
     .cache_read      (cache_read),
     .cache_slot      (cache_slot),
-    .m_ref_araddr    (m_ref_araddr),
-    .m_ref_arvalid   (m_ref_arvalid),
+    .m_ref_araddr    (read_araddr),
+    .m_ref_arvalid   (read_arvalid),
     .m_ref_arready   (m_ref_arready),
-    .m_ref_rvalid    (m_ref_rvalid),
+    .m_ref_rvalid    (read_rvalid),
     .m_ref_rready    (m_ref_rready),
     .m_ref_rlast     (m_ref_rlast),
     .m_ref_awaddr    (m_ref_awaddr),
-    .m_ref_awvalid   (m_ref_awvalid),
+    .m_ref_awvalid   (m_ref_awvalid && (u_warb.aw_owner == OWNER_FRAME)),
     .m_ref_awready   (m_ref_awready),
     .m_ref_wvalid    (m_ref_wvalid),
     .m_ref_bresp     (m_ref_bresp),
-    .m_ref_bvalid    (m_ref_bvalid),
-    .m_ref_bready    (m_ref_bready),
+    .m_ref_bvalid    (write_response),
+    .m_ref_bready    (1'b1),
     .column_offer    (u_col.check_valid && !ctrl_all_abort),
     .column_room     (u_col.column_in_ready),
     .column_mark     (u_col.column.mark),

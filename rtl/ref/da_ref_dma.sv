@@ -1,4 +1,4 @@
-// Reference DMA: tile cache reads and reference writes on m_ref.
+// Reference DMA: tile cache reads, reference writes and the rest scrub on m_ref.
 module da_ref_dma
   import da_pkg::*;
   import da_ref_pkg::*;
@@ -15,6 +15,13 @@ module da_ref_dma
     // FRAME STARTS
     input logic   ctrl_ref_valid,
     input stamp_t ctrl_ref_stamp,
+
+    // REST SCRUB
+    input  logic                     ctrl_ref_scrub,
+    input  logic                     ctrl_ref_scrub_buffer,
+    input  frame_cfg_t [CAMERAS-1:0] regs_ref_active_frame,
+    input  tnr_cfg_t   [CAMERAS-1:0] regs_ref_active_tnr,
+    output logic       [CAMERAS-1:0] ref_regs_scrubbing,
 
     // TEMPORAL DENOISER
     output logic      ref_tnr_valid,
@@ -77,38 +84,77 @@ module da_ref_dma
 );
 
   // FRAME QUEUE
-  logic                       queue_valid;
-  logic                       frame_start;
-  logic                       reading;
-  logic        [         1:0] write_buffer;  // per context
-  read_frame_t                frame_next;
+  logic queue_valid;
+  logic frame_start;
+  logic reading;
+  logic frames_open;
+  logic [1:0] write_buffer;  // per context
+  read_frame_t frame_next;
 
   // READ SIDE
-  row_t                       rows_complete;
-  row_t                       col_row;
-  logic                       col_done;
-  logic                       col_empty;
-  tile_flags_t                fallback;
-  logic                       fill_valid;
-  slot_t                      fill_slot;
-  slot_addr_t                 fill_addr;
-  cache_word_t                fill_data;
-  logic                       cache_read;
-  slot_t       [REF_ROWS-1:0] cache_slot;
-  slot_addr_t                 cache_addr;
-  data_t       [REF_ROWS-1:0] cache_data;
-  cache_fail_t                cache_fail;
-  logic                       read_idle;
+  row_t rows_complete;
+  row_t col_row;
+  logic col_done;
+  logic col_empty;
+  tile_flags_t fallback;
+  logic fill_valid;
+  slot_t fill_slot;
+  slot_addr_t fill_addr;
+  cache_word_t fill_data;
+  logic cache_read;
+  slot_t [REF_ROWS-1:0] cache_slot;
+  slot_addr_t cache_addr;
+  data_t [REF_ROWS-1:0] cache_data;
+  cache_fail_t cache_fail;
+  logic read_idle;
 
   // WRITE SIDE
-  logic                       write_frame_done;
-  logic                       write_frame_error;
-  logic                       write_idle;
+  logic write_frame_done;
+  logic write_frame_error;
+  logic write_idle;
+  logic write_aw_valid;
+  burst_t write_aw;
+  logic write_aw_grant;
+  logic write_w_valid;
+  data_t write_w_data;
+  logic write_w_take;
+  logic write_response;
+  logic warb_idle;
+
+  // READ CHANNEL
+  logic read_arvalid;
+  addr_t read_araddr;
+  logic [7:0] read_arlen;
+  logic read_issue;
+  logic read_rvalid;
+  logic owner_valid;
+  logic owner;
+  logic ar_scrub;
+
+  // REST SCRUB
+  logic [CAMERAS-1:0] camera_write_error;
+  logic sweep_request;
+  logic sweep_end;
+  logic scrub_arvalid;
+  addr_t scrub_araddr;
+  logic [7:0] scrub_arlen;
+  logic scrub_rvalid;
+  logic scrub_aw_valid;
+  burst_t scrub_aw;
+  logic scrub_aw_grant;
+  logic scrub_w_valid;
+  scrub_beat_t scrub_w_beat;
+  logic scrub_w_take;
+  logic scrub_response;
+  logic scrub_write_error;
+  logic scrub_idle;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       queue_in_ready;  // at most two frames are in flight
-  pending_t                   writes_pending;  // for the bound checker
-  logic        [         3:0] id_unused;  // every transaction uses ID 0
+  logic queue_in_ready;  // at most two frames are in flight
+  pending_t writes_pending;  // for the bound checker
+  logic [3:0] id_unused;  // every transaction uses ID 0
+  logic owner_in_ready;  // both read limits keep the owner queue from filling
+  logic [$clog2(READ_OWNERS_MAX+1)-1:0] owner_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign id_unused = m_ref_bid | m_ref_rid;
@@ -131,23 +177,30 @@ module da_ref_dma
 
   // FRAME QUEUE
   da_ref_frames u_frames (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ctrl_all_abort   (ctrl_all_abort),
-      .regs_all_frame   (regs_all_frame),
-      .regs_tnr_cfg     (regs_tnr_cfg),
-      .ctrl_ref_valid   (ctrl_ref_valid),
-      .ctrl_ref_stamp   (ctrl_ref_stamp),
-      .queue_in_ready   (queue_in_ready),
-      .frame_start      (frame_start),
-      .frame_next       (frame_next),
-      .col_done         (col_done),
-      .write_buffer     (write_buffer),
-      .write_frame_done (write_frame_done),
-      .write_frame_error(write_frame_error),
-      .queue_valid      (queue_valid),
-      .reading          (reading),
-      .writes_pending   (writes_pending)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_all_abort    (ctrl_all_abort),
+      .regs_all_frame    (regs_all_frame),
+      .regs_tnr_cfg      (regs_tnr_cfg),
+      .ctrl_ref_valid    (ctrl_ref_valid),
+      .ctrl_ref_stamp    (ctrl_ref_stamp),
+      .queue_in_ready    (queue_in_ready),
+      .frame_start       (frame_start),
+      .frame_next        (frame_next),
+      .col_done          (col_done),
+      .write_buffer      (write_buffer),
+      .write_frame_done  (write_frame_done),
+      .write_frame_error (write_frame_error),
+      .sweep_request     (sweep_request),
+      .sweep_end         (sweep_end),
+      .scrub_write_error (scrub_write_error),
+      .scrub_camera      (ref_regs_events.scrub.camera),
+      .camera_write_error(camera_write_error),
+      .frame_done        (ref_ctrl_frame_done),
+      .queue_valid       (queue_valid),
+      .reading           (reading),
+      .frames_open       (frames_open),
+      .writes_pending    (writes_pending)
   );
 
   // READ ENGINE, CACHE AND COLUMNS
@@ -165,14 +218,16 @@ module da_ref_dma
       .cache_slot    (fill_slot),
       .cache_addr    (fill_addr),
       .cache_data    (fill_data),
-      .m_ref_araddr  (m_ref_araddr),
-      .m_ref_arlen   (m_ref_arlen),
-      .m_ref_arvalid (m_ref_arvalid),
+      .m_ref_araddr  (read_araddr),
+      .m_ref_arlen   (read_arlen),
+      .m_ref_arvalid (read_arvalid),
       .m_ref_arready (m_ref_arready),
+      .scrub_arvalid (scrub_arvalid),
+      .read_issue    (read_issue),
       .m_ref_rdata   (m_ref_rdata),
       .m_ref_rresp   (m_ref_rresp),
       .m_ref_rlast   (m_ref_rlast),
-      .m_ref_rvalid  (m_ref_rvalid),
+      .m_ref_rvalid  (read_rvalid),
       .m_ref_rready  (m_ref_rready),
       .read_fallback (ref_regs_events.fallback),
       .read_error    (ref_regs_events.read_error),
@@ -215,6 +270,34 @@ module da_ref_dma
       .col_cache_flagged(ref_regs_events.cache_flagged)
   );
 
+  // READ CHANNEL
+  // The scrub engine raises its address only while the read engine presents
+  // none, so the two valids are never high together. An owner queue in issue
+  // order steers every R beat, because both use ARID 0.
+  assign m_ref_arvalid = read_arvalid || scrub_arvalid;
+  assign m_ref_araddr  = read_arvalid ? read_araddr : scrub_araddr;
+  assign m_ref_arlen   = read_arvalid ? read_arlen : scrub_arlen;
+  assign ar_scrub      = !read_arvalid;
+
+  da_fifo #(
+      .WIDTH(1),
+      .DEPTH(READ_OWNERS_MAX)
+  ) u_owners (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (m_ref_arvalid && m_ref_arready),
+      .in_ready (owner_in_ready),
+      .in_data  (ar_scrub),
+      .out_valid(owner_valid),
+      .out_ready(m_ref_rvalid && m_ref_rready && m_ref_rlast),
+      .out_data (owner),
+      .count    (owner_count)
+  );
+
+  assign read_rvalid  = m_ref_rvalid && owner_valid && (owner == OWNER_FRAME);
+  assign scrub_rvalid = m_ref_rvalid && m_ref_rready && owner_valid && (owner == OWNER_SCRUB);
+
   // WRITE SIDE
   da_ref_write u_write (
       .clk              (clk),
@@ -226,26 +309,97 @@ module da_ref_dma
       .tnr_ref_valid    (tnr_ref_valid),
       .tnr_ref_beat     (tnr_ref_beat),
       .ref_tnr_ready    (ref_tnr_ready),
-      .m_ref_awaddr     (m_ref_awaddr),
-      .m_ref_awlen      (m_ref_awlen),
-      .m_ref_awvalid    (m_ref_awvalid),
-      .m_ref_awready    (m_ref_awready),
-      .m_ref_wdata      (m_ref_wdata),
-      .m_ref_wstrb      (m_ref_wstrb),
-      .m_ref_wlast      (m_ref_wlast),
-      .m_ref_wvalid     (m_ref_wvalid),
-      .m_ref_wready     (m_ref_wready),
+      .write_aw_valid   (write_aw_valid),
+      .write_aw         (write_aw),
+      .write_aw_grant   (write_aw_grant),
+      .write_w_valid    (write_w_valid),
+      .write_w_data     (write_w_data),
+      .write_w_take     (write_w_take),
       .m_ref_bresp      (m_ref_bresp),
-      .m_ref_bvalid     (m_ref_bvalid),
-      .m_ref_bready     (m_ref_bready),
+      .write_response   (write_response),
       .write_frame_done (write_frame_done),
       .write_frame_error(write_frame_error),
       .write_error      (ref_regs_events.write_error),
       .write_idle       (write_idle)
   );
 
-  assign ref_ctrl_frame_done = write_frame_done;
+  // WRITE ARBITER
+  da_ref_warb u_warb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl_all_abort (ctrl_all_abort),
+      .write_aw_valid (write_aw_valid),
+      .write_aw       (write_aw),
+      .write_aw_grant (write_aw_grant),
+      .write_w_valid  (write_w_valid),
+      .write_w_data   (write_w_data),
+      .write_w_take   (write_w_take),
+      .write_response (write_response),
+      .scrub_aw_valid (scrub_aw_valid),
+      .scrub_aw       (scrub_aw),
+      .scrub_aw_grant (scrub_aw_grant),
+      .scrub_w_valid  (scrub_w_valid),
+      .scrub_w_beat   (scrub_w_beat),
+      .scrub_w_take   (scrub_w_take),
+      .scrub_response (scrub_response),
+      .m_ref_awaddr   (m_ref_awaddr),
+      .m_ref_awlen    (m_ref_awlen),
+      .m_ref_awvalid  (m_ref_awvalid),
+      .m_ref_awready  (m_ref_awready),
+      .m_ref_wdata    (m_ref_wdata),
+      .m_ref_wstrb    (m_ref_wstrb),
+      .m_ref_wlast    (m_ref_wlast),
+      .m_ref_wvalid   (m_ref_wvalid),
+      .m_ref_wready   (m_ref_wready),
+      .m_ref_bvalid   (m_ref_bvalid),
+      .m_ref_bready   (m_ref_bready),
+      .scrub_corrected(ref_regs_events.scrub.corrected),
+      .warb_idle      (warb_idle)
+  );
 
-  assign ref_ctrl_idle = !queue_valid && !reading && col_empty && read_idle && write_idle;
+  // REST SCRUB
+  da_ref_scrub u_scrub (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_all_abort       (ctrl_all_abort),
+      .ctrl_ref_valid       (ctrl_ref_valid),
+      .ctrl_ref_camera      (ctrl_ref_stamp.camera),
+      .ctrl_ref_scrub       (ctrl_ref_scrub),
+      .ctrl_ref_scrub_buffer(ctrl_ref_scrub_buffer),
+      .regs_ref_active_frame(regs_ref_active_frame),
+      .regs_ref_active_tnr  (regs_ref_active_tnr),
+      .camera_write_error   (camera_write_error),
+      .sweep_request        (sweep_request),
+      .sweep_end            (sweep_end),
+      .ref_regs_scrubbing   (ref_regs_scrubbing),
+      .read_issue           (read_issue),
+      .read_arvalid         (read_arvalid),
+      .m_ref_arready        (m_ref_arready),
+      .scrub_arvalid        (scrub_arvalid),
+      .scrub_araddr         (scrub_araddr),
+      .scrub_arlen          (scrub_arlen),
+      .scrub_rvalid         (scrub_rvalid),
+      .m_ref_rdata          (m_ref_rdata),
+      .m_ref_rresp          (m_ref_rresp),
+      .m_ref_rlast          (m_ref_rlast),
+      .scrub_aw_valid       (scrub_aw_valid),
+      .scrub_aw             (scrub_aw),
+      .scrub_aw_grant       (scrub_aw_grant),
+      .scrub_w_valid        (scrub_w_valid),
+      .scrub_w_beat         (scrub_w_beat),
+      .scrub_w_take         (scrub_w_take),
+      .scrub_response       (scrub_response),
+      .m_ref_bresp          (m_ref_bresp),
+      .scrub_camera         (ref_regs_events.scrub.camera),
+      .scrub_sweep_done     (ref_regs_events.scrub.sweep_done),
+      .scrub_read_error     (ref_regs_events.scrub.read_error),
+      .scrub_write_error    (scrub_write_error),
+      .scrub_idle           (scrub_idle)
+  );
+
+  assign ref_regs_events.scrub.write_error = scrub_write_error;
+
+  assign ref_ctrl_idle = !queue_valid && !frames_open && !reading && col_empty && read_idle && write_idle &&
+                         warb_idle && scrub_idle;
 
 endmodule

@@ -1,4 +1,4 @@
-// Reference frame queue: read-side starts, buffers per context and write errors per camera.
+// Reference frame queue: read-side starts, frame ends, buffers per context and write errors per camera.
 module da_ref_frames
   import da_pkg::*;
   import da_ref_pkg::*;
@@ -26,21 +26,36 @@ module da_ref_frames
     input  logic       write_frame_done,
     input  logic       write_frame_error,
 
+    // REST SCRUB
+    input  logic               sweep_request,       // with ctrl_ref_valid
+    input  logic               sweep_end,
+    input  logic               scrub_write_error,
+    input  logic               scrub_camera,
+    output logic [CAMERAS-1:0] camera_write_error,  // per camera, its last frame and sweeps since
+    output logic               frame_done,
+
     // STATE
     output logic     queue_valid,
     output logic     reading,
+    output logic     frames_open,
     output pending_t writes_pending
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
 
   logic writing_camera;
-  logic [CAMERAS-1:0] camera_write_error;  // per camera, its last frame
   logic [1:0] context_read_buffer;  // per context
+  logic end_sweeps;
+  logic end_valid;
+  logic end_ready;
+  logic [1:0] writes_ended;  // frames with writes done and done not yet raised
+  logic [1:0] sweeps_ended;
 
   /* verilator lint_off UNUSEDSIGNAL */
   stamp_t queue_stamp;  // tag, banks and buffer selects are not needed here
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic end_in_ready;  // at most two frames are in flight
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] end_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FRAME QUEUE
@@ -73,6 +88,46 @@ module da_ref_frames
       write_buffer[ctrl_ref_stamp.ctx]        <= ctrl_ref_stamp.ref_write;
     end
   end
+
+  // FRAME ENDS
+  // A frame is done once its writes are done and the sweep that it started,
+  // if any, has ended. Writes and sweeps both end in frame order.
+  da_fifo #(
+      .WIDTH(1),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_ends (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (ctrl_ref_valid && !ctrl_all_abort),
+      .in_ready (end_in_ready),
+      .in_data  (sweep_request),
+      .out_valid(end_valid),
+      .out_ready(end_ready),
+      .out_data (end_sweeps),
+      .count    (end_count)
+  );
+
+  assign end_ready = end_valid && (writes_ended != '0) && (!end_sweeps || (sweeps_ended != '0)) &&
+                     !ctrl_all_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_ended <= '0;
+      sweeps_ended <= '0;
+      frame_done   <= 1'b0;
+    end else if (ctrl_all_abort) begin
+      writes_ended <= '0;
+      sweeps_ended <= '0;
+      frame_done   <= 1'b0;
+    end else begin
+      writes_ended <= writes_ended + 2'(write_frame_done) - 2'(end_ready);
+      sweeps_ended <= sweeps_ended + 2'(sweep_end) - 2'(end_ready && end_sweeps);
+      frame_done   <= end_ready;
+    end
+  end
+
+  assign frames_open = end_valid || frame_done;
 
   // FRAME START OF THE READ SIDE
   // A frame starts once every earlier frame of either camera has its last
@@ -109,8 +164,9 @@ module da_ref_frames
       end else if (col_done) begin
         reading <= 1'b0;
       end
-      writes_pending <= writes_pending + pending_t'(frame_start) - pending_t'(write_frame_done);
+      writes_pending <= writes_pending + pending_t'(frame_start) - pending_t'(frame_done);
       if (write_frame_done) camera_write_error[writing_camera] <= write_frame_error;
+      if (scrub_write_error) camera_write_error[scrub_camera] <= 1'b1;
     end
   end
 

@@ -16,6 +16,17 @@ package da_ref_pkg;
   typedef logic [DATA_W-1:0] data_t;
   typedef logic [BURST_LEN_W-1:0] burst_len_t;
 
+  typedef struct packed {
+    addr_t addr;
+    burst_len_t len;
+  } burst_t;
+
+  // Owner of a read or write burst on the shared channels
+  typedef enum logic {
+    OWNER_FRAME = 1'b0,
+    OWNER_SCRUB = 1'b1
+  } owner_e;
+
   // TILE CACHE
   localparam int unsigned SLOTS = 4;
   localparam int unsigned TILE_BEATS = REF_TILE_PX / WORDS_PER_BEAT;
@@ -52,5 +63,31 @@ package da_ref_pkg;
     addr_t base;
     logic [15:0] stride;
   } read_frame_t;
+
+  // REST SCRUB
+  localparam int unsigned SCRUB_READS_MAX = 8;  // one buffer slot per read burst
+  localparam int unsigned SCRUB_WRITES_MAX = 8;
+  localparam int unsigned READ_OWNERS_MAX = REF_READS_MAX + SCRUB_READS_MAX;
+  localparam int unsigned WRITE_ORDER_MAX = WRITES_MAX + SCRUB_WRITES_MAX;
+  localparam int unsigned ROW_BEATS_W = $clog2(MAX_WIDTH / WORDS_PER_BEAT + 1);
+
+  typedef logic [ROW_BEATS_W-1:0] row_beats_t;
+  typedef logic [$clog2(SCRUB_READS_MAX)-1:0] scrub_slot_t;
+  typedef logic [$clog2(SCRUB_READS_MAX+1)-1:0] scrub_count_t;
+  typedef logic [WORDS_PER_BEAT-1:0] word_flags_t;
+
+  // One buffered beat of a scrub burst with its corrected words
+  typedef struct packed {
+    word_flags_t corrected;
+    data_t data;
+  } scrub_beat_t;
+
+  typedef struct packed {
+    logic camera;
+    addr_t base;
+    logic [15:0] stride;
+    col_t width;
+    row_t height;
+  } sweep_t;
 
 endpackage

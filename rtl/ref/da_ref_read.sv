@@ -25,6 +25,8 @@ module da_ref_read
     output logic  [7:0] m_ref_arlen,
     output logic        m_ref_arvalid,
     input  logic        m_ref_arready,
+    input  logic        scrub_arvalid,  // a scrub address holds the channel
+    output logic        read_issue,
 
     // READ DATA
     input  data_t       m_ref_rdata,
@@ -88,8 +90,10 @@ module da_ref_read
                     ({1'b0, fetch_row} <= {1'b0, col_row} + (ROW_W + 1)'(2));
 
   assign issue = fetch_active && row_free && !ctrl_all_abort &&
-                 (!m_ref_arvalid || m_ref_arready) &&
+                 (!(m_ref_arvalid || scrub_arvalid) || m_ref_arready) &&
                  (outstanding != read_count_t'(REF_READS_MAX));
+
+  assign read_issue = issue;
 
   // ADDRESS ISSUE
   always_ff @(posedge clk or negedge rst_n) begin

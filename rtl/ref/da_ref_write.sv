@@ -1,4 +1,4 @@
-// Write side: packs reference beats into bursts and drives AW, W and B.
+// Write side: packs reference beats into bursts for the write arbiter and counts their responses.
 module da_ref_write
   import da_pkg::*;
   import da_ref_pkg::*;
@@ -17,23 +17,17 @@ module da_ref_write
     input  ref_beat_t tnr_ref_beat,
     output logic      ref_tnr_ready,
 
-    // WRITE ADDRESS
-    output addr_t       m_ref_awaddr,
-    output logic  [7:0] m_ref_awlen,
-    output logic        m_ref_awvalid,
-    input  logic        m_ref_awready,
-
-    // WRITE DATA
-    output data_t              m_ref_wdata,
-    output logic  [STRB_W-1:0] m_ref_wstrb,
-    output logic               m_ref_wlast,
-    output logic               m_ref_wvalid,
-    input  logic               m_ref_wready,
+    // BURSTS
+    output logic   write_aw_valid,
+    output burst_t write_aw,
+    input  logic   write_aw_grant,
+    output logic   write_w_valid,
+    output data_t  write_w_data,
+    input  logic   write_w_take,
 
     // WRITE RESPONSE
-    input  logic [1:0] m_ref_bresp,
-    input  logic       m_ref_bvalid,
-    output logic       m_ref_bready,
+    input logic [1:0] m_ref_bresp,
+    input logic       write_response,
 
     // FRAMES AND EVENTS
     output logic write_frame_done,
@@ -53,11 +47,6 @@ module da_ref_write
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [WORDS_W-1:0] words_t;
   typedef logic [OUT_W-1:0] out_count_t;
-
-  typedef struct packed {
-    addr_t addr;
-    burst_len_t len;
-  } burst_t;
 
   // INPUT REGISTER
   logic input_ready;
@@ -107,15 +96,11 @@ module da_ref_write
   burst_t burst;
   logic frame_valid;
   seq_t frame_end;
-  logic job_valid;
-  burst_len_t job_len;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic job_in_ready;  // the outstanding limit keeps the job queue from filling
   logic [$clog2(WORD_DEPTH+1)-1:0] word_count;
   logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
   logic [$clog2(FRAME_DEPTH+1)-1:0] frame_count;
-  logic [$clog2(WRITES_MAX+1)-1:0] job_count;
   logic okay_bit_unused;  // SLVERR and DECERR both have bit 1 set
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -125,11 +110,6 @@ module da_ref_write
   seq_t responded;
   out_count_t outstanding;
   logic response;
-  logic beat_ready;
-  logic beat_load;
-  logic beat_last;
-  logic burst_open;
-  burst_len_t beats_left;
   logic frame_done;
   logic frame_error;
 
@@ -235,7 +215,7 @@ module da_ref_write
       .in_ready (word_in_ready),
       .in_data  ({beat_in.word, low_words}),
       .out_valid(word_valid),
-      .out_ready(beat_load && !ctrl_all_abort),
+      .out_ready(write_w_take),
       .out_data (word),
       .count    (word_count)
   );
@@ -274,25 +254,10 @@ module da_ref_write
   );
 
   // ADDRESS ISSUE
-  assign issue = !ctrl_all_abort && burst_valid && (!m_ref_awvalid || m_ref_awready) &&
-                 (outstanding != out_count_t'(WRITES_MAX));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_ref_awvalid <= 1'b0;
-    end else if (issue) begin
-      m_ref_awvalid <= 1'b1;
-    end else if (m_ref_awready) begin
-      m_ref_awvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      m_ref_awaddr <= burst.addr;
-      m_ref_awlen  <= 8'(burst.len);
-    end
-  end
+  assign write_aw_valid = !ctrl_all_abort && burst_valid &&
+                          (outstanding != out_count_t'(WRITES_MAX));
+  assign write_aw = burst;
+  assign issue = write_aw_grant;
 
   // Bursts not yet issued are dropped by an abort, so the count of created
   // bursts falls back to the issued ones.
@@ -306,64 +271,20 @@ module da_ref_write
     end
   end
 
-  da_fifo #(
-      .WIDTH(BURST_LEN_W),
-      .DEPTH(WRITES_MAX)
-  ) u_jobs (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (issue),
-      .in_ready (job_in_ready),
-      .in_data  (burst.len),
-      .out_valid(job_valid),
-      .out_ready(beat_load && !burst_open),
-      .out_data (job_len),
-      .count    (job_count)
-  );
-
-  // WRITE DATA
-  // During an abort the buffered words are gone, so the rest of every issued
-  // burst goes out with zero strobes. A presented beat keeps its payload.
-  assign beat_last  = burst_open ? (beats_left == '0) : (job_len == '0);
-  assign beat_ready = (burst_open || job_valid) && (ctrl_all_abort || word_valid);
-  assign beat_load  = beat_ready && (!m_ref_wvalid || m_ref_wready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_ref_wvalid <= 1'b0;
-      burst_open   <= 1'b0;
-      beats_left   <= '0;
-    end else if (beat_load) begin
-      m_ref_wvalid <= 1'b1;
-      burst_open   <= !beat_last;
-      beats_left   <= burst_open ? beats_left - 1'b1 : job_len - 1'b1;
-    end else if (m_ref_wready) begin
-      m_ref_wvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_load) begin
-      m_ref_wdata <= ctrl_all_abort ? '0 : word;
-      m_ref_wstrb <= ctrl_all_abort ? '0 : '1;
-      m_ref_wlast <= beat_last;
-    end
-  end
+  assign write_w_valid = word_valid;
+  assign write_w_data = word;
 
   // RESPONSES
-  assign response = m_ref_bvalid && m_ref_bready;
+  assign response = write_response;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_ref_bready <= 1'b0;
-      responded    <= '0;
-      outstanding  <= '0;
-      write_error  <= 1'b0;
+      responded   <= '0;
+      outstanding <= '0;
+      write_error <= 1'b0;
     end else begin
-      m_ref_bready <= 1'b1;
-      responded    <= responded + seq_t'(response);
-      write_error  <= response && m_ref_bresp[1];
+      responded   <= responded + seq_t'(response);
+      write_error <= response && m_ref_bresp[1];
       if (issue && !response) begin
         outstanding <= outstanding + 1'b1;
       end else if (response && !issue) begin
@@ -397,8 +318,7 @@ module da_ref_write
     end
   end
 
-  assign write_idle = !beat_in_valid && (outstanding == '0) && !m_ref_awvalid && !m_ref_wvalid &&
-                      !job_valid && !burst_open && !frame_open && !frame_valid && !word_valid &&
-                      !burst_valid;
+  assign write_idle = !beat_in_valid && (outstanding == '0) && !frame_open && !frame_valid &&
+                      !word_valid && !burst_valid;
 
 endmodule

@@ -4,4 +4,6 @@ rtl/ref/da_ref_read.sv
 rtl/ref/da_ref_col.sv
 rtl/ref/da_ref_frames.sv
 rtl/ref/da_ref_write.sv
+rtl/ref/da_ref_warb.sv
+rtl/ref/da_ref_scrub.sv
 rtl/ref/da_ref_dma.sv

@@ -58,6 +58,11 @@ module tb_ref;
   tnr_cfg_t [1:0] regs_tnr_cfg;
   logic ctrl_ref_valid = 1'b0;
   stamp_t ctrl_ref_stamp = '0;
+  logic ctrl_ref_scrub = 1'b0;
+  logic ctrl_ref_scrub_buffer = 1'b0;
+  frame_cfg_t [1:0] regs_ref_active_frame;
+  tnr_cfg_t [1:0] regs_ref_active_tnr;
+  logic [1:0] ref_regs_scrubbing;
   logic ref_ctrl_idle;
   logic ref_tnr_valid;
   ref_col_t ref_tnr_col;
@@ -115,6 +120,11 @@ module tb_ref;
       .regs_tnr_cfg       (regs_tnr_cfg),
       .ctrl_ref_valid     (ctrl_ref_valid),
       .ctrl_ref_stamp     (ctrl_ref_stamp),
+      .ctrl_ref_scrub       (ctrl_ref_scrub),
+      .ctrl_ref_scrub_buffer(ctrl_ref_scrub_buffer),
+      .regs_ref_active_frame(regs_ref_active_frame),
+      .regs_ref_active_tnr  (regs_ref_active_tnr),
+      .ref_regs_scrubbing   (ref_regs_scrubbing),
       .ref_tnr_valid      (ref_tnr_valid),
       .ref_tnr_col        (ref_tnr_col),
       .tnr_ref_col_ready  (tnr_ref_col_ready),
@@ -1363,7 +1373,7 @@ bind da_ref_dma da_axi_read_checker #(
 bind da_ref_dma da_axi_write_checker #(
     .ADDR_W         (da_ref_pkg::ADDR_W),
     .DATA_W         (da_ref_pkg::DATA_W),
-    .MAX_OUTSTANDING(da_ref_pkg::WRITES_MAX)
+    .MAX_OUTSTANDING(da_ref_pkg::WRITE_ORDER_MAX)
 ) u_write_checker (
     .clk    (clk),
     .rst_n  (rst_n),

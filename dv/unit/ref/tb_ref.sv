@@ -39,6 +39,12 @@ module tb_ref;
   int unsigned     flip_permille = 0;  // cache RAM words with a single flip, per frame
   int unsigned     plant_count = 0;  // planted cache words per frame with reads
   string           order = "A";  // camera of each frame, cycled, or "random"
+  bit              scrub_enable = 0;  // frame starts carry the sweep decision of the controller
+  int unsigned     scrub_plant = 0;  // flips planted in the resting buffer ahead of a sweep
+  int unsigned     scrub_write_error_permille = 0;  // per scrub write burst
+  int              disable_camera = -1;  // camera whose frames have TNR enable clear
+  bit              expect_sweeps = 0;  // the run must complete sweeps
+  bit              expect_rest_wait = 0;  // a sweep must outlast the frame that starts it
   bit              error_frame[int];  // frames of a session whose first write response fails
 
   // CLOCK AND RESET
@@ -292,8 +298,84 @@ module tb_ref;
     return secded_uncorrectable(head, 11);
   endfunction
 
+  // REFERENCE CODE MODEL
+  // Head code over the even bits, and the mantissa-and-history code over the
+  // odd bits 1 to 21, the history and bits 22, 23 and 27 to 31, as the word
+  // generator above builds them. A word is fixed when one code corrected a flip
+  // and neither failed.
+  typedef struct {
+    bit fixed;
+    bit failed;
+    logic [31:0] word;
+  } decoded_word_t;
+
+  function automatic decoded_word_t decode_word(input logic [31:0] word);
+    decoded_word_t result;
+    int unsigned syndrome;
+    bit parity;
+    logic [13:0] data;
+    logic [6:0] rows;
+    bit head_fixed;
+    bit code_fixed;
+    result.word = word;
+    result.fixed = 0;
+    result.failed = 0;
+    head_fixed = 0;
+    code_fixed = 0;
+
+    syndrome = 0;
+    parity = 0;
+    for (int position = 0; position < 11; position++) begin
+      if (word[2*position]) begin
+        parity ^= 1'b1;
+        syndrome ^= position;
+      end
+    end
+    if (syndrome != 0 || parity) begin
+      if (parity && syndrome < 11) begin
+        result.word[2*syndrome] ^= 1'b1;
+        head_fixed = 1;
+      end else begin
+        result.failed = 1;
+      end
+    end
+
+    for (int i = 0; i < 11; i++) data[i] = word[2*i+1];
+    data[13:11] = word[26:24];
+    rows[0] = word[22] ^ (^(data[10:0] & 11'h2AA));
+    rows[1] = word[23] ^ (^(data[10:0] & 11'h555));
+    for (int row = 0; row < 5; row++) rows[2+row] = word[27+row] ^ (^(data & CHECK_ROWS[row]));
+    if (rows != 0) begin
+      int hits;
+      hits = 0;
+      for (int j = 0; j < 14; j++) begin
+        logic [6:0] column;
+        column[0] = (j < 11) && ((11'h2AA >> (j % 11)) & 1) != 0;
+        column[1] = (j < 11) && ((11'h555 >> (j % 11)) & 1) != 0;
+        for (int row = 0; row < 5; row++) column[2+row] = CHECK_ROWS[row][j];
+        if (column == rows) begin
+          hits++;
+          if (j < 11) result.word[2*j+1] ^= 1'b1;
+          else result.word[24+j-11] ^= 1'b1;
+        end
+      end
+      if ($countones(rows) == 1) begin
+        hits++;
+        for (int row = 0; row < 7; row++) begin
+          if (rows[row]) result.word[(row == 0) ? 22 : (row == 1) ? 23 : 27 + row - 2] ^= 1'b1;
+        end
+      end
+      if (hits == 1) code_fixed = 1;
+      else result.failed = 1;
+    end
+    result.fixed = (head_fixed || code_fixed) && !result.failed;
+    if (!result.fixed) result.word = word;
+    return result;
+  endfunction
+
   // MEMORY
   logic [31:0] memory[longint unsigned];
+  bit touched[longint unsigned];  // words that a scrub or a planted flip changed since their write
   int unsigned writes_seen[longint unsigned];  // word address to writes in the current frame
 
   function automatic logic [31:0] memory_word(input logic [39:0] addr);
@@ -321,6 +403,142 @@ module tb_ref;
   bit read_error_at[longint unsigned];  // tile address to injected read error, current frame
   bit tile_read[longint unsigned];
   int unsigned first_read_frame = 0;
+  bit frame_sweeps[int];  // frame start carried a sweep that the unit accepts
+  bit frame_sweep_ended[int];
+  bit frame_scrub_denied[int];  // a scrub write error of its camera keeps it from the reference
+  bit scrub_error_since[2] = '{0, 0};
+
+  // A word read by frame n: as its camera's previous frame wrote it, or as a
+  // planted flip or a checked scrub write left it.
+  function automatic ref_word_t read_word(input int n, input int x, input int y);
+    logic [39:0] addr;
+    addr = word_address(frame_camera[n], frame_read_buffer[n], x, y);
+    if (touched.exists(longint'(addr))) return memory_word(addr);
+    return reference_word(frame_uid[frame_previous[n]], x, y);
+  endfunction
+
+  // REST SCRUB MODEL
+  typedef struct {
+    int frame;
+    int camera;
+    int buffer;
+    int unsigned issued;
+    int unsigned bursts;
+    longint unsigned first_cycle;
+  } sweep_model_t;
+
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+    logic [63:0] fix;
+    logic [31:0] words[64];
+  } scrub_write_t;
+
+  sweep_model_t sweeps[$];  // accepted sweeps in order, the head one runs
+  scrub_write_t scrub_expected[$];
+  bit scrub_error_burst[longint unsigned];
+  int unsigned scrub_reads_outstanding = 0;
+  int unsigned scrub_reads_peak = 0;
+  int unsigned scrub_writes_outstanding = 0;
+  int unsigned scrub_read_errors_injected = 0;
+  int unsigned scrub_write_errors_injected = 0;
+  int unsigned scrub_read_error_seen = 0;
+  int unsigned scrub_write_error_seen = 0;
+  int unsigned scrub_corrected_seen = 0;
+  int unsigned scrub_corrected_sent = 0;
+  int unsigned scrub_corrected_expected = 0;
+  int unsigned sweeps_requested = 0;
+  int unsigned sweeps_done_seen = 0;
+  int unsigned sweeps_dropped = 0;
+  int unsigned scrub_bursts_written = 0;
+  int unsigned flips_planted = 0;
+  int unsigned flips_corrected = 0;
+  int unsigned frames_denied_by_scrub = 0;
+  int unsigned aborts_in_sweep = 0;
+  int unsigned done_waits = 0;  // frames whose writes were done before their sweep
+  longint unsigned sweep_bytes = 0;
+  longint unsigned sweep_cycles = 0;
+  longint unsigned scrub_error_cycle = 0;
+
+  function automatic int unsigned bursts_per_row();
+    return (width + 63) / 64;
+  endfunction
+
+  function automatic logic [39:0] sweep_address(input sweep_model_t sweep, input int unsigned k);
+    return word_address(sweep.camera, sweep.buffer, 64 * (k % bursts_per_row()),
+                        k / bursts_per_row());
+  endfunction
+
+  function automatic int unsigned sweep_beats(input int unsigned k);
+    int unsigned left;
+    left = width / 4 - 16 * (k % bursts_per_row());
+    return left > 16 ? 16 : left;
+  endfunction
+
+  function automatic bit in_sweep_buffer(input logic [39:0] addr);
+    if (sweeps.size() == 0) return 0;
+    return !outside_buffer(sweeps[0].camera, sweeps[0].buffer, addr);
+  endfunction
+
+  // The write error flag of the unit: the camera's last frame failed, or a
+  // scrub write of it failed since.
+  function automatic bit camera_flag(input int camera);
+    int last;
+    last = last_of_camera[camera];
+    return (last >= 0 && frame_write_error.exists(last)) || scrub_error_since[camera];
+  endfunction
+
+  // A queued sweep whose camera failed a scrub write meanwhile does not start.
+  function automatic void drop_failed_sweeps();
+    while (sweeps.size() != 0 && sweeps[0].issued == 0 && camera_flag(sweeps[0].camera)) begin
+      frame_sweep_ended[sweeps[0].frame] = 1;
+      sweeps_dropped++;
+      void'(sweeps.pop_front());
+    end
+  endfunction
+
+  // Every word of the swept buffer now decodes clean or failed, outside bursts
+  // with a read error.
+  function automatic void check_swept_buffer(input sweep_model_t sweep);
+    int mismatches;
+    mismatches = 0;
+    for (int y = 0; y < int'(height); y++) begin
+      for (int x = 0; x < int'(width); x++) begin
+        logic [39:0] addr;
+        logic [39:0] burst_addr;
+        decoded_word_t decoded;
+        addr = word_address(sweep.camera, sweep.buffer, x, y);
+        burst_addr = word_address(sweep.camera, sweep.buffer, 64 * (x / 64), y);
+        decoded = decode_word(memory_word(addr));
+        if (decoded.fixed && !scrub_error_burst.exists(longint'(burst_addr)) && mismatches++ < 4) begin
+          fail($sformatf("camera %0d buffer %0d pixel (%0d, %0d) still correctable after its sweep",
+                         sweep.camera, sweep.buffer, x, y));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void plant_in_buffer(input int camera, input int buffer);
+    for (int i = 0; i < int'(scrub_plant); i++) begin
+      int x;
+      int y;
+      int bit_index;
+      logic [39:0] addr;
+      logic [31:0] word;
+      x = $urandom_range(int'(width) - 1);
+      y = $urandom_range(int'(height) - 1);
+      addr = word_address(camera, buffer, x, y);
+      word = memory_word(addr);
+      if (!memory.exists(longint'(addr)) || decode_word(word).fixed || decode_word(word).failed)
+        continue;
+      bit_index = $urandom_range(30);
+      word[bit_index] ^= 1'b1;
+      if (i % 4 == 3) word[bit_index+1] ^= 1'b1;
+      memory[longint'(addr)] = word;
+      touched[longint'(addr)] = 1;
+      flips_planted++;
+    end
+  endfunction
 
   // COUNTS
   int unsigned reads_outstanding = 0;
@@ -358,8 +576,10 @@ module tb_ref;
   typedef struct {
     logic [39:0] addr;
     longint unsigned due;
-    int unsigned error_beat;  // 4 when no error
+    int unsigned beats;
+    int unsigned error_beat;  // beats when no error
     logic [1:0] error_code;
+    bit scrub;
   } read_burst_t;
 
   read_burst_t read_queue[$];
@@ -367,21 +587,29 @@ module tb_ref;
   bit hold_ar = 0;
   bit hold_aw = 0;
   logic arvalid_seen = 1'b0;
+  bit ar_scrub = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_queue.delete();
       read_beat = 0;
       reads_outstanding = 0;
+      scrub_reads_outstanding = 0;
       m_ref_arready <= 1'b0;
       m_ref_rvalid  <= 1'b0;
       arvalid_seen  <= 1'b0;
     end else begin
       // outstanding from the cycle arvalid rises
       if (m_ref_arvalid && !arvalid_seen) begin
-        reads_outstanding++;
-        if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
-        on_read_issue();
+        ar_scrub = sweeps.size() != 0 && sweeps[0].issued < sweeps[0].bursts &&
+            m_ref_araddr == sweep_address(sweeps[0], sweeps[0].issued);
+        if (ar_scrub) begin
+          on_scrub_read_issue();
+        end else begin
+          reads_outstanding++;
+          if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
+          on_read_issue();
+        end
       end
       arvalid_seen <= m_ref_arvalid && !m_ref_arready;
 
@@ -389,25 +617,38 @@ module tb_ref;
         read_burst_t burst;
         burst.addr = m_ref_araddr;
         burst.due = cycle + latency + $urandom_range(r_delay);
-        burst.error_beat = 4;
+        burst.beats = m_ref_arlen + 1;
+        burst.error_beat = burst.beats;
         burst.error_code = 2'b00;
+        burst.scrub = ar_scrub;
         if (chance(read_error_permille)) begin
-          burst.error_beat = $urandom_range(3);
+          burst.error_beat = $urandom_range(burst.beats - 1);
           burst.error_code = $urandom_range(1) ? 2'b10 : 2'b11;
-          read_errors_injected++;
-          read_error_at[longint'(m_ref_araddr)] = 1;
+          if (ar_scrub) begin
+            scrub_read_errors_injected++;
+            scrub_error_burst[longint'(m_ref_araddr)] = 1;
+          end else begin
+            read_errors_injected++;
+            read_error_at[longint'(m_ref_araddr)] = 1;
+          end
         end
-        if (m_ref_arlen != 8'd3) fail($sformatf("read burst of %0d beats", m_ref_arlen + 1));
-        if (m_ref_araddr[5:0] != 0) fail($sformatf("read at 0x%0h not tile aligned", m_ref_araddr));
+        if (ar_scrub) begin
+          expect_scrub_write(m_ref_araddr, burst.beats, burst.error_beat != burst.beats);
+        end else begin
+          if (m_ref_arlen != 8'd3) fail($sformatf("read burst of %0d beats", m_ref_arlen + 1));
+          if (m_ref_araddr[5:0] != 0)
+            fail($sformatf("read at 0x%0h not tile aligned", m_ref_araddr));
+        end
         read_queue.push_back(burst);
       end
       m_ref_arready <= !hold_ar && ($urandom_range(99) >= ar_stall);
 
       if (m_ref_rvalid && m_ref_rready) begin
         if (m_ref_rlast) begin
+          if (read_queue[0].scrub) scrub_reads_outstanding--;
+          else reads_outstanding--;
           void'(read_queue.pop_front());
           read_beat = 0;
-          reads_outstanding--;
         end else begin
           read_beat++;
         end
@@ -423,7 +664,7 @@ module tb_ref;
           m_ref_rvalid <= 1'b1;
           m_ref_rdata <= data;
           m_ref_rresp <= (read_beat == read_queue[0].error_beat) ? read_queue[0].error_code : 2'b00;
-          m_ref_rlast <= (read_beat == 3);
+          m_ref_rlast <= (read_beat == read_queue[0].beats - 1);
         end else begin
           m_ref_rvalid <= 1'b0;
         end
@@ -435,12 +676,21 @@ module tb_ref;
   typedef struct {
     logic [39:0] addr;
     int unsigned beats;
+    bit scrub;
   } write_address_t;
 
   typedef struct {
     longint unsigned due;
     logic [1:0] resp;
+    bit scrub;
+    int camera;
   } write_response_t;
+
+  // Bursts in the order of their awvalid, which their W beats must follow.
+  write_address_t w_order[$];
+  int unsigned w_beat = 0;
+  logic awvalid_seen = 1'b0;
+  bit aw_scrub = 0;
 
   write_address_t aw_queue[$];
   logic [127:0] w_data[$];
@@ -459,21 +709,40 @@ module tb_ref;
       w_bursts_done = 0;
       w_bursts_started = 0;
       w_in_burst = 0;
+      w_order.delete();
+      w_beat = 0;
+      awvalid_seen <= 1'b0;
+      scrub_writes_outstanding = 0;
       aw_accepted = 0;
       b_sent = 0;
       m_ref_awready <= 1'b0;
       m_ref_wready  <= 1'b0;
       m_ref_bvalid  <= 1'b0;
     end else begin
+      if (m_ref_awvalid && !awvalid_seen) begin
+        aw_scrub = in_sweep_buffer(m_ref_awaddr);
+        w_order.push_back('{addr: m_ref_awaddr, beats: m_ref_awlen + 1, scrub: aw_scrub});
+        if (aw_scrub) scrub_writes_outstanding++;
+      end
+      awvalid_seen <= m_ref_awvalid && !m_ref_awready;
+      if (m_ref_wvalid) check_w_beat();
       if (m_ref_wvalid && !w_in_burst) begin
         w_in_burst = 1;
         w_bursts_started++;
       end
       if (m_ref_awvalid && m_ref_awready) begin
-        aw_queue.push_back('{addr: m_ref_awaddr, beats: m_ref_awlen + 1});
+        aw_queue.push_back('{addr: m_ref_awaddr, beats: m_ref_awlen + 1, scrub: aw_scrub});
         aw_accepted++;
       end
       if (m_ref_wvalid && m_ref_wready) begin
+        if (w_order.size() != 0 && w_order[0].scrub && !ctrl_all_abort) begin
+          for (int word = 0; word < 4; word++) scrub_corrected_sent += 32'(m_ref_wstrb[4*word]);
+        end
+        w_beat++;
+        if (m_ref_wlast && w_order.size() != 0) begin
+          void'(w_order.pop_front());
+          w_beat = 0;
+        end
         w_data.push_back(m_ref_wdata);
         w_strb.push_back(m_ref_wstrb);
         if (m_ref_wlast) begin
@@ -488,20 +757,32 @@ module tb_ref;
         write_response_t response;
         burst = aw_queue.pop_front();
         w_bursts_done--;
-        for (int beat = 0; beat < burst.beats; beat++) begin
-          logic [127:0] data;
-          logic [ 15:0] strb;
-          data = w_data.pop_front();
-          strb = w_strb.pop_front();
-          if (strb == 16'hffff) begin
-            for (int word = 0; word < 4; word++) begin
-              apply_write(burst.addr + 40'(16 * beat + 4 * word), data[32*word+:32]);
+        response.due = cycle + $urandom_range(b_delay);
+        response.resp = 2'b00;
+        response.scrub = burst.scrub;
+        response.camera = sweeps.size() != 0 ? sweeps[0].camera : 0;
+        if (burst.scrub) begin
+          apply_scrub_write(burst);
+          if (chance(scrub_write_error_permille)) begin
+            response.resp = $urandom_range(1) ? 2'b10 : 2'b11;
+            scrub_write_errors_injected++;
+          end
+        end else begin
+          for (int beat = 0; beat < burst.beats; beat++) begin
+            logic [127:0] data;
+            logic [ 15:0] strb;
+            data = w_data.pop_front();
+            strb = w_strb.pop_front();
+            if (strb == 16'hffff) begin
+              for (int word = 0; word < 4; word++) begin
+                apply_write(burst.addr + 40'(16 * beat + 4 * word), data[32*word+:32]);
+              end
             end
           end
         end
-        response.due  = cycle + $urandom_range(b_delay);
-        response.resp = 2'b00;
-        if (chance(write_error_permille) ||
+        if (burst.scrub) begin
+          // scrub responses take no frame error
+        end else if (chance(write_error_permille) ||
             (error_frame.exists(done_count) && !frame_write_error.exists(done_count))) begin
           if (error_frame.exists(done_count) && !frame_write_error.exists(done_count)) begin
             error_frames_injected++;
@@ -520,6 +801,10 @@ module tb_ref;
       m_ref_wready <= ($urandom_range(99) >= w_stall);
 
       if (m_ref_bvalid && m_ref_bready) begin
+        if (b_queue[0].scrub) begin
+          scrub_writes_outstanding--;
+          if (b_queue[0].resp[1] && !ctrl_all_abort) on_scrub_write_error(b_queue[0].camera);
+        end
         void'(b_queue.pop_front());
         b_sent++;
       end
@@ -540,6 +825,7 @@ module tb_ref;
   function automatic bit frame_uses_reference(input int n);
     if (!frame_enable[n] || frame_no_history[n]) return 0;
     if (frame_previous[n] >= 0 && frame_write_error.exists(frame_previous[n])) return 0;
+    if (frame_scrub_denied.exists(n)) return 0;
     return 1;
   endfunction
 
@@ -559,6 +845,113 @@ module tb_ref;
     if (writes_seen.exists(longint'(addr))) writes_seen[longint'(addr)]++;
     else writes_seen[longint'(addr)] = 1;
     memory[longint'(addr)] = data;
+    touched.delete(longint'(addr));
+  endfunction
+
+  // SCRUB CHECKS
+  // A scrub read burst is expected back as a write when the testbench's own
+  // decoder fixes a word in it and no beat had an error.
+  function automatic void on_scrub_read_issue();
+    if (ctrl_all_abort) fail("scrub read issued during an abort");
+    if (m_ref_arlen != 8'(sweep_beats(sweeps[0].issued) - 1)) begin
+      fail($sformatf("scrub read at 0x%0h of %0d beats, expected %0d", m_ref_araddr,
+                     m_ref_arlen + 1, sweep_beats(sweeps[0].issued)));
+    end
+    if (sweeps[0].issued == 0) sweeps[0].first_cycle = cycle;
+    sweeps[0].issued++;
+    scrub_reads_outstanding++;
+    if (scrub_reads_outstanding > scrub_reads_peak) scrub_reads_peak = scrub_reads_outstanding;
+  endfunction
+
+  function automatic void expect_scrub_write(input logic [39:0] addr, input int unsigned beats,
+                                             input bit error);
+    scrub_write_t write;
+    write.addr  = addr;
+    write.beats = beats;
+    write.fix   = '0;
+    for (int word = 0; word < 4 * int'(beats); word++) begin
+      decoded_word_t decoded;
+      decoded = decode_word(memory_word(addr + 40'(4 * word)));
+      write.fix[word] = decoded.fixed;
+      write.words[word] = decoded.word;
+    end
+    if (write.fix != 0 && !error) scrub_expected.push_back(write);
+  endfunction
+
+  // W beats in the order of the addresses, and never ahead of their own.
+  function automatic void check_w_beat();
+    if (w_order.size() == 0) begin
+      fail("W beat with no write address presented");
+      return;
+    end
+    if (m_ref_wlast != (w_beat == w_order[0].beats - 1)) begin
+      fail($sformatf("W beat %0d of a %0d-beat burst at 0x%0h with wlast %0b", w_beat,
+                     w_order[0].beats, w_order[0].addr, m_ref_wlast));
+    end
+    if (w_order[0].scrub) begin
+      for (int word = 0; word < 4; word++) begin
+        if (m_ref_wstrb[4*word+:4] != 4'h0 && m_ref_wstrb[4*word+:4] != 4'hf)
+          fail($sformatf("scrub beat with strobes 0x%0h", m_ref_wstrb));
+      end
+    end else if (m_ref_wstrb != 16'hffff && !ctrl_all_abort && !abort_seen) begin
+      fail($sformatf("write beat with strobes 0x%0h outside an abort", m_ref_wstrb));
+    end
+  endfunction
+
+  function automatic void apply_scrub_write(input write_address_t burst);
+    scrub_write_t expected;
+    bit cut;
+    bit have;
+    have = scrub_expected.size() != 0 && scrub_expected[0].addr == burst.addr;
+    if (!have) begin
+      fail($sformatf("scrub write at 0x%0h with no corrected read burst there", burst.addr));
+    end else begin
+      expected = scrub_expected.pop_front();
+      if (expected.beats != burst.beats) begin
+        fail($sformatf("scrub write at 0x%0h of %0d beats, read %0d", burst.addr, burst.beats,
+                       expected.beats));
+      end
+    end
+    cut = ctrl_all_abort || abort_seen;
+    scrub_bursts_written++;
+    for (int beat = 0; beat < int'(burst.beats); beat++) begin
+      logic [127:0] data;
+      logic [ 15:0] strb;
+      data = w_data.pop_front();
+      strb = w_strb.pop_front();
+      for (int word = 0; word < 4; word++) begin
+        int index;
+        logic [39:0] addr;
+        index = 4 * beat + word;
+        addr  = burst.addr + 40'(4 * index);
+        if (!have) continue;
+        if (strb[4*word] && (!expected.fix[index] || data[32*word+:32] != expected.words[index])) begin
+          fail($sformatf("scrub write of 0x%0h to 0x%0h, expected %s 0x%0h", data[32*word+:32],
+                         addr, expected.fix[index] ? "fixed" : "no write", expected.words[index]));
+        end
+        if (!strb[4*word] && expected.fix[index] && !cut) begin
+          fail($sformatf("corrected word at 0x%0h not written back", addr));
+        end
+        if (strb[4*word]) begin
+          memory[longint'(addr)] = data[32*word+:32];
+          touched[longint'(addr)] = 1;
+          flips_corrected++;
+        end
+        if (!cut) scrub_corrected_expected += 32'(expected.fix[index]);
+      end
+    end
+  endfunction
+
+  // A failed scrub write keeps every frame of the camera from the reference
+  // whose previous frame is done, until the camera's next frame is done.
+  function automatic void on_scrub_write_error(input int camera);
+    scrub_error_since[camera] = 1;
+    scrub_error_cycle = cycle;
+    for (int n = int'(consumed_frames); n < int'(announced); n++) begin
+      if (frame_camera[n] == camera && (frame_previous[n] < int'(done_count))) begin
+        frame_scrub_denied[n] = 1;
+      end
+    end
   endfunction
 
   // Frame n is done: its buffer holds exactly the words the denoiser sent.
@@ -568,6 +961,10 @@ module tb_ref;
     n = done_count;
     mismatches = 0;
     if (n >= int'(announced)) fail("frame done before its frame start");
+    if (frame_sweeps.exists(n) && !frame_sweep_ended.exists(n)) begin
+      fail($sformatf("frame %0d done before its sweep ended", n));
+    end
+    if (frame_camera.exists(n)) scrub_error_since[frame_camera[n]] = 0;
     if (frame_enable[n]) begin
       if (writes_seen.size() != width * height) begin
         fail($sformatf(
@@ -610,15 +1007,52 @@ module tb_ref;
       cache_flagged_seen += 32'(ref_regs_events.cache_flagged);
       read_error_seen += 32'(ref_regs_events.read_error);
       write_error_seen += 32'(ref_regs_events.write_error);
+      scrub_read_error_seen += 32'(ref_regs_events.scrub.read_error);
+      scrub_write_error_seen += 32'(ref_regs_events.scrub.write_error);
+      scrub_corrected_seen += 32'(ref_regs_events.scrub.corrected);
+      if (ref_regs_events.scrub.sweep_done) on_sweep_done();
+      if ((ref_regs_events.scrub.read_error || ref_regs_events.scrub.write_error ||
+           ref_regs_events.scrub.corrected != 0) && sweeps.size() != 0 &&
+          ref_regs_events.scrub.camera != 1'(sweeps[0].camera)) begin
+        fail("scrub event with the wrong camera");
+      end
+      if (sweeps.size() != 0 && sweeps[0].issued != 0 && !ctrl_all_abort &&
+          !ref_regs_scrubbing[sweeps[0].camera]) begin
+        fail($sformatf("camera %0d not shown scrubbing while its sweep runs", sweeps[0].camera));
+      end
+      if (sweeps.size() == 0 && quiet_cycles > 3 && ref_regs_scrubbing != 0) begin
+        fail("scrubbing shown with no sweep");
+      end
+      quiet_cycles <= (sweeps.size() == 0 && !ctrl_all_abort) ? quiet_cycles + 1 : 0;
     end
   end
+
+  int unsigned quiet_cycles = 0;
+
+  function automatic void on_sweep_done();
+    if (sweeps.size() == 0 || sweeps[0].issued != sweeps[0].bursts) begin
+      fail("sweep done with no complete sweep");
+      return;
+    end
+    if (ctrl_all_abort) fail("sweep done during an abort");
+    if (scrub_expected.size() != 0) fail("sweep done with a corrected burst not written");
+    if (scrub_reads_outstanding != 0 || scrub_writes_outstanding != 0) begin
+      fail("sweep done with a scrub transaction outstanding");
+    end
+    if (ref_regs_events.scrub.camera != 1'(sweeps[0].camera)) fail("sweep done of the wrong camera");
+    check_swept_buffer(sweeps[0]);
+    sweep_bytes += longint'(4 * width * height);
+    sweep_cycles += cycle - sweeps[0].first_cycle;
+    frame_sweep_ended[sweeps[0].frame] = 1;
+    if (int'(consumed_frames) > sweeps[0].frame) done_waits++;
+    sweeps_done_seen++;
+    void'(sweeps.pop_front());
+    drop_failed_sweeps();
+  endfunction
 
   // Zero strobes only on the beats of an abort.
   always @(posedge clk) begin
     abort_seen <= ctrl_all_abort;
-    if (rst_n && m_ref_wvalid && m_ref_wstrb != 16'hffff && !ctrl_all_abort && !abort_seen) begin
-      fail($sformatf("write beat with strobes 0x%0h outside an abort", m_ref_wstrb));
-    end
   end
 
   // READ CHECKS
@@ -635,6 +1069,10 @@ module tb_ref;
       return;
     end
     if (done_count < n) fail($sformatf("read of frame %0d before frame %0d is done", n, n - 1));
+    if (sweeps.size() != 0 && sweeps[0].camera == int'(frame_camera[n]) &&
+        (scrub_reads_outstanding != 0 || scrub_writes_outstanding != 0 || sweeps[0].issued != 0)) begin
+      fail($sformatf("read of frame %0d while a sweep of its camera is outstanding", n));
+    end
     if (tile_read.size() == 0 && (aw_accepted != b_sent || m_ref_awvalid)) begin
       fail($sformatf("first read of frame %0d with a write outstanding", n));
     end
@@ -665,7 +1103,7 @@ module tb_ref;
     bad = read_error_at.exists(longint'(word_address(
         frame_camera[n], frame_read_buffer[n], 16 * tile, row)));
     for (int x = 16 * tile; x < 16 * tile + 16; x++) begin
-      bad |= word_broken(reference_word(frame_uid[frame_previous[n]], x, row));
+      bad |= word_broken(read_word(n, x, row));
     end
     tile_bad[key] = bad;
     return bad;
@@ -743,7 +1181,7 @@ module tb_ref;
         tile_usable = 0;
         cache_fail = 0;
         if (use_ref) begin
-          word = reference_word(frame_uid[frame_previous[n]], x, row);
+          word = read_word(n, x, row);
           tile_usable = !tile_falls_back(n, row, x / 16);
           if (k == 1 && lane == 0 && beat % 8 == 0) fallback_expected += 32'(!tile_usable);
           cache_fail = planted_failed(key, index);
@@ -897,6 +1335,9 @@ module tb_ref;
             if (done_count < n)
               fail($sformatf("frame %0d columns before frame %0d is done", n, n - 1));
             use_ref = frame_uses_reference(n);
+            if (frame_scrub_denied.exists(n) && frame_enable[n] && !frame_no_history[n]) begin
+              frames_denied_by_scrub++;
+            end
             count_camera_cases(n, use_ref);
             tile_bad.delete();
             failed_seen.delete();
@@ -1019,7 +1460,8 @@ module tb_ref;
 
   task automatic announce();
     for (int n = 0; n < int'(frames); n++) begin
-      do @(negedge clk); while (announced - done_count >= 2 || chance(100));
+      do @(negedge clk);
+      while (announced - done_count >= 2 || chance(100) || cycle < scrub_error_cycle + 4);
       frame_uid[n] = uid_next++;
       frame_ctx[n] = ctx_next;
       ctx_next ^= 1;
@@ -1029,7 +1471,7 @@ module tb_ref;
       camera_select[frame_camera[n]] ^= 1'b1;
       frame_previous[n] = last_of_camera[frame_camera[n]];
       last_of_camera[frame_camera[n]] = n;
-      frame_enable[n] = !chance(disable_permille);
+      frame_enable[n] = !chance(disable_permille) && (int'(frame_camera[n]) != disable_camera);
       frame_no_history[n] = (frame_previous[n] < 0) ||
           (frame_enable[n] != frame_enable[frame_previous[n]]);
       // The context takes the settings of its frame's camera.
@@ -1037,13 +1479,45 @@ module tb_ref;
       regs_tnr_cfg[frame_ctx[n]].ref_base[0] = base[frame_camera[n]][0];
       regs_tnr_cfg[frame_ctx[n]].ref_base[1] = base[frame_camera[n]][1];
       regs_tnr_cfg[frame_ctx[n]].ref_stride = 16'(stride[frame_camera[n]]);
+      regs_ref_active_tnr[frame_camera[n]] = regs_tnr_cfg[frame_ctx[n]];
+      ctrl_ref_scrub = scrub_enable && sweep_rule(n);
+      ctrl_ref_scrub_buffer = !camera_select[1-frame_camera[n]];
+      if (frame_scrub_denied_at_start(n)) frame_scrub_denied[n] = 1;
+      if (ctrl_ref_scrub && !camera_flag(1 - int'(frame_camera[n]))) begin
+        sweep_model_t sweep;
+        sweep.frame = n;
+        sweep.camera = 1 - int'(frame_camera[n]);
+        sweep.buffer = ctrl_ref_scrub_buffer;
+        sweep.issued = 0;
+        sweep.bursts = height * bursts_per_row();
+        if (sweeps.size() == 0 && scrub_plant != 0) plant_in_buffer(sweep.camera, sweep.buffer);
+        sweeps.push_back(sweep);
+        frame_sweeps[n] = 1;
+        sweeps_requested++;
+      end
       ctrl_ref_valid = 1'b1;
       ctrl_ref_stamp = stamp_of(n);
       @(negedge clk);
       ctrl_ref_valid = 1'b0;
+      ctrl_ref_scrub = 1'b0;
       announced++;
     end
   endtask
+
+  // The controller's part of the sweep rule: the frame before this one in the
+  // session was of the same camera, and the other camera had a frame earlier,
+  // whose active set has TNR enable set.
+  function automatic bit sweep_rule(input int n);
+    int other;
+    if (n == 0 || frame_camera[n-1] != frame_camera[n]) return 0;
+    other = last_of_camera[1-frame_camera[n]];
+    return other >= 0 && frame_enable[other];
+  endfunction
+
+  // A frame whose camera failed a scrub write after its previous frame was done.
+  function automatic bit frame_scrub_denied_at_start(input int n);
+    return scrub_error_since[frame_camera[n]] && frame_previous[n] < int'(done_count);
+  endfunction
 
   // SESSIONS
   bit [5:0] abort_stages = '0;  // AR waiting, R in a burst, AW waiting, W in a burst, B awaited,
@@ -1067,6 +1541,13 @@ module tb_ref;
     writes_seen.delete();
     tile_read.delete();
     read_error_at.delete();
+    frame_sweeps.delete();
+    frame_sweep_ended.delete();
+    frame_scrub_denied.delete();
+    scrub_error_since = '{0, 0};
+    sweeps.delete();
+    scrub_expected.delete();
+    scrub_error_burst.delete();
   endtask
 
   task automatic interrupt_session();
@@ -1082,6 +1563,7 @@ module tb_ref;
       return;
     end
     if (frames_in_flight_of_camera(0) && frames_in_flight_of_camera(1)) aborts_both_cameras++;
+    if (sweeps.size() != 0 && sweeps[0].issued != 0) aborts_in_sweep++;
     abort_stages[0] |= m_ref_arvalid && !m_ref_arready;
     abort_stages[1] |= m_ref_rvalid && read_beat != 0;
     abort_stages[2] |= m_ref_awvalid && !m_ref_awready;
@@ -1186,6 +1668,13 @@ module tb_ref;
     void'($value$plusargs("flips=%d", flip_permille));
     void'($value$plusargs("plant=%d", plant_count));
     void'($value$plusargs("order=%s", order));
+    scrub_enable = $test$plusargs("scrub");
+    expect_sweeps = $test$plusargs("sweeps");
+    expect_rest_wait = $test$plusargs("restwait");
+    void'($value$plusargs("scrubplant=%d", scrub_plant));
+    void'($value$plusargs("scruberr=%d", scrub_write_error_permille));
+    void'($value$plusargs("disablecamera=%d", disable_camera));
+    void'($value$plusargs("rgap=%d", r_gap));
     begin
       string list;
       int value;
@@ -1219,6 +1708,8 @@ module tb_ref;
       regs_tnr_cfg[ctx].ref_base[0] = base[0][0];
       regs_tnr_cfg[ctx].ref_base[1] = base[0][1];
       regs_tnr_cfg[ctx].ref_stride = 16'(stride[0]);
+      regs_ref_active_frame[ctx] = regs_all_frame[ctx];
+      regs_ref_active_tnr[ctx] = regs_tnr_cfg[ctx];
     end
     strict_counts = (sessions == 1);
     // Planted flips wait for the fills of the next frame, which must read.
@@ -1250,6 +1741,54 @@ module tb_ref;
     if (reads_peak > REF_READS_MAX) fail($sformatf("%0d reads outstanding", reads_peak));
     if (expect_full_reads && reads_peak != REF_READS_MAX) begin
       fail($sformatf("read limit not reached, peak %0d", reads_peak));
+    end
+    if (scrub_reads_peak > da_ref_pkg::SCRUB_READS_MAX) begin
+      fail($sformatf("%0d scrub reads outstanding", scrub_reads_peak));
+    end
+    if (scrub_read_error_seen != scrub_read_errors_injected) begin
+      fail($sformatf("%0d scrub read error events, %0d bursts injected", scrub_read_error_seen,
+                     scrub_read_errors_injected));
+    end
+    if (scrub_write_error_seen != scrub_write_errors_injected) begin
+      fail($sformatf("%0d scrub write error events, %0d injected", scrub_write_error_seen,
+                     scrub_write_errors_injected));
+    end
+    if (scrub_corrected_seen != scrub_corrected_sent ||
+        (strict_counts && scrub_corrected_seen != scrub_corrected_expected)) begin
+      fail($sformatf("%0d corrected words counted, %0d sent, %0d expected", scrub_corrected_seen,
+                     scrub_corrected_sent, scrub_corrected_expected));
+    end
+    if (scrub_enable) begin
+      $display("tb_ref: %0d sweeps accepted, %0d done, %0d dropped, peak scrub reads %0d",
+               sweeps_requested, sweeps_done_seen, sweeps_dropped, scrub_reads_peak);
+      $display("tb_ref: %0d flips planted, %0d scrub bursts written, %0d words written back",
+               flips_planted, scrub_bursts_written, flips_corrected);
+      $display("tb_ref: scrub events corrected %0d, read error %0d, write error %0d",
+               scrub_corrected_seen, scrub_read_error_seen, scrub_write_error_seen);
+      if (sweep_cycles != 0) begin
+        $display("tb_ref: sweep rate %0.2f bytes per cycle", real'(sweep_bytes) / real'(sweep_cycles));
+      end
+      $display("tb_ref: %0d sweeps outlasted the columns of their frame", done_waits);
+      if (expect_sweeps && sweeps_done_seen == 0) fail("no sweep completed");
+      if (expect_rest_wait && done_waits == 0) fail("no frame waited for its sweep");
+      if (frames_denied_by_scrub != 0 || scrub_write_error_permille != 0) begin
+        $display("tb_ref: %0d frames kept from the reference by a scrub write error",
+                 frames_denied_by_scrub);
+      end
+      if (scrub_write_error_permille != 0 && frames_denied_by_scrub == 0) begin
+        fail("no frame lost the reference to a scrub write error");
+      end
+      if (!expect_sweeps && sweeps_requested != 0) fail("a sweep was started");
+      if (scrub_plant != 0 && (flips_planted == 0 || scrub_corrected_seen == 0)) begin
+        fail("no planted flip was written back");
+      end
+      if (scrub_write_error_permille != 0 && scrub_write_errors_injected == 0) begin
+        fail("no scrub write error injected");
+      end
+      if (sessions > 1 && !use_reset) begin
+        $display("tb_ref: %0d aborts during a sweep", aborts_in_sweep);
+        if (aborts_in_sweep == 0) fail("no abort met a running sweep");
+      end
     end
     if (read_error_seen != read_errors_injected) begin
       fail($sformatf(
@@ -1389,7 +1928,8 @@ bind da_ref_dma da_axi_write_checker #(
     .awvalid(m_ref_awvalid),
     .awready(m_ref_awready),
     .wdata  (m_ref_wdata),
-    .wstrb  (m_ref_wstrb),
+    // Scrub beats strobe corrected words only; the reference checker checks them word by word.
+    .wstrb  ((m_ref_wstrb != '0) ? {da_ref_pkg::STRB_W{1'b1}} : '0),
     .wlast  (m_ref_wlast),
     .wvalid (m_ref_wvalid),
     .wready (m_ref_wready),

@@ -9,9 +9,11 @@ words into bursts. Frames of two cameras can follow each other in any order.
 A frame reads buffer ``stamp.ref_read`` and writes buffer ``stamp.ref_write``
 of its own camera, whose bases and stride its context holds. The write side
 follows the frame whose beats it receives, and the read side moves on to a
-frame only when every write of every earlier frame has its B response. The
-DRAM layout, the burst rules and the rules for using a reference are in
-"Reference frames" of the interface specification.
+frame only when every write of every earlier frame has its B response. While
+one camera streams, a rest scrub sweeps the other camera's resting reference
+and writes back the words it corrects. The DRAM layout, the burst rules and
+the rules for using and sweeping a reference are in "Reference frames" of the
+interface specification.
 
 Ports
 -----
@@ -34,7 +36,8 @@ Ports
    * - ``ref_ctrl_idle``
      - out
      - logic
-     - no frame held and no transaction outstanding
+     - no frame held, no sweep running or queued and no transaction
+       outstanding
    * - ``regs_all_frame``, ``regs_tnr_cfg``
      - in
      - ``frame_cfg_t [1:0]``, ``tnr_cfg_t [1:0]``
@@ -46,6 +49,20 @@ Ports
      - one pulse per accepted frame start, with its stamp, in order; the
        unit reads ``camera``, ``ctx``, ``ref_read``, ``ref_write`` and
        ``no_history``
+   * - ``ctrl_ref_scrub``, ``ctrl_ref_scrub_buffer``
+     - in
+     - logic, logic
+     - with ``ctrl_ref_valid``: the controller's part of the sweep rule holds
+       for the other camera r, and r's read buffer
+   * - ``regs_ref_active_frame``, ``regs_ref_active_tnr``
+     - in
+     - ``frame_cfg_t [1:0]``, ``tnr_cfg_t [1:0]``
+     - active set per camera, taken for a sweep at ``ctrl_ref_valid``
+   * - ``ref_regs_scrubbing``
+     - out
+     - ``logic [1:0]``
+     - per camera: a sweep of its reference runs or waits, or an abort met
+       one
    * - ``ref_tnr_valid``, ``ref_tnr_col``, ``tnr_ref_col_ready``
      - out, out, in
      - ``ref_col_t``
@@ -61,12 +78,13 @@ Ports
    * - ``ref_ctrl_frame_done``
      - out
      - logic
-     - one pulse per frame, in order, when its reference writes are done
+     - one pulse per frame, in order, when its reference writes are done and
+       its sweep, if any, has ended
    * - ``ref_regs_events``
      - out
      - ``ref_dma_events_t``
-     - fallback tiles, read-error bursts, write-error bursts and cache
-       failures per cycle
+     - fallback tiles, read-error bursts, write-error bursts, cache
+       failures and the scrub events per cycle
 
 Frame order
 -----------
@@ -80,8 +98,13 @@ reference, and latches the size of context ``stamp.ctx``, the base
 the settings of F's camera, so base and stride are that camera's own.
 
 The write side does not wait for the read side. It follows the sof beats that
-the denoiser sends, and ``ref_ctrl_frame_done`` pulses for the frames in the
-order of their sof beats.
+the denoiser sends. A frame is done once the write side has ended its writes
+and the sweep that the frame started, if any, has ended. Both end in frame
+order, so ``da_ref_frames`` keeps one flag per accepted frame (does it
+sweep) and two counts of ended writes and ended sweeps, and raises
+``ref_ctrl_frame_done`` for the oldest frame when both parts are in. The read
+side waits for these done pulses, so the reads of every later frame also
+wait for the sweep. The pulse comes two cycles after the write side's end.
 
 Buffers per context
 ~~~~~~~~~~~~~~~~~~~
@@ -109,6 +132,9 @@ keeps its value. The read side starts a frame only with no writes pending,
 so the frame that ends its writes is always the one it started last, and we
 keep that frame's camera from its start. When F starts, the previous accepted
 frame of its camera has ended its writes, and its flag is the one F reads.
+A scrub write with an error response also sets the flag of the swept camera
+(see Rest scrub), so the camera's next frame does not use the reference and
+no later sweep of it starts until one of its frames writes cleanly.
 
 An abort clears both flags. The first frame of each camera after an abort has
 ``no_history`` set and reads nothing, so the cleared flags change no
@@ -269,6 +295,119 @@ response before that point belongs to the oldest frame not yet done.
 frame marks it, so that the next frame of the same camera does not use the
 reference.
 
+Rest scrub
+----------
+
+The scrub engine ``da_ref_scrub`` sweeps the read buffer of the resting
+camera r, the buffer that r's next frame will read. The controller decides
+its part of the sweep rule at every accepted frame start and raises
+``ctrl_ref_scrub`` with ``ctrl_ref_valid``. The unit adds the last condition:
+r's write-error flag in ``da_ref_frames`` must be clear. It then takes r's
+width, height, ``REF_BASE`` of ``ctrl_ref_scrub_buffer`` and ``REF_STRIDE``
+from ``regs_ref_active_frame[r]`` and ``regs_ref_active_tnr[r]`` into a
+request register. ``ref_regs_scrubbing[r]`` is set from the next cycle.
+
+Sweeps run one at a time in the order of their frames. A request starts as
+soon as no sweep runs, one cycle after it was taken at the earliest. At most
+one request waits. A frame start that sweeps finds at most one other frame
+in flight, so only that frame's sweep can run. A third sweeping frame is
+accepted only after the first frame is done, and that frame's done waits for
+its sweep, so by then the waiting request has started. A waiting request
+whose camera's flag was set meanwhile (by a scrub write error of the
+running sweep) is dropped at its start, ends without a ``sweep_done``
+pulse, and its frame's done does not wait for it.
+
+Reads
+~~~~~
+
+A sweep reads the buffer row by row, each row from its start, in bursts of
+16 beats. The last burst of a row holds the beats left, a multiple of 4
+because a row is a multiple of 64 bytes. Bases and strides are multiples of
+256, so no burst crosses a 256-byte boundary. Every scrub read carries
+ARID 0, as the frame's reads do.
+
+A scrub address is raised only in a cycle in which the read engine neither
+presents an address nor issues one, and it is then held with its payload
+until ``arready``. The read engine in turn issues only when neither address
+is waiting. Frame reads therefore win, and the two ``arvalid`` flops are never
+high together, so ``m_ref_ar*`` is a two-way multiplexer behind flops.
+
+Each scrub read takes one of eight buffer slots from its address until its
+data has left, so the buffer has room for every R beat and ``rready`` stays
+high. At most eight scrub reads are in flight beside the frame's 16.
+
+Owner queue
+~~~~~~~~~~~
+
+Both engines share ARID 0, so R beats return in issue order. The owner
+queue (24 entries, ``da_fifo``) takes one bit per address handshake, set for
+a scrub read, and drops it at the burst's ``rlast``. The head bit steers each
+beat to the read engine or the scrub engine. The two read limits keep the
+queue from filling.
+
+Decode and buffer
+~~~~~~~~~~~~~~~~~
+
+A scrub beat is registered before the four reference-word decoders
+(``da_ref_dec``), their outputs are registered, and four encoders
+(``da_ref_enc``) rebuild each corrected word from its corrected sample and
+history in the next stage. A word is corrected when either code corrected a
+flip and neither is uncorrectable. Every other word keeps the value as read.
+Two beats form one buffer word of 264 bits (two times 128 data bits and four
+corrected flags). The buffer ``u_buffer`` is a 64 x 264 single-port RAM behind
+the RAM wrapper, eight slots of eight words. A buffer word is written at most
+every second cycle, and the write-back reads take the cycles between. Enable,
+write enable, address and write data reach the RAM from flops.
+
+The buffer has no code of its own. A flip in a stored word reaches DRAM as
+one flip in a written word, which the next read corrects or flags, as a flip
+in the write side's word buffer does. A flip in a corrected flag either
+drops one write-back or writes back a word that is not corrected. That word
+is stored as read, so DRAM takes the value it already holds.
+
+A slot is marked once its last beat is decoded. It is written back when it
+holds a corrected word and none of its beats had SLVERR or DECERR. A slot
+with an error beat pulses ``scrub.read_error`` after its ``rlast`` and is
+not written back. Slots leave in issue order. A slot without a write leaves
+at once. A slot with a write asks the write arbiter for its address and, in
+parallel, reads its words into a four-word prefetch queue. It leaves when
+the address was granted and every word was read. The address therefore rises
+only when the whole burst is corrected and buffered, and its W beats follow
+within a few cycles.
+
+Write arbiter
+~~~~~~~~~~~~~
+
+``da_ref_warb`` owns the AW, W and B channels. Frame and scrub bursts are
+arbitrated whole at AW, and a frame burst wins. The write side queues a
+burst at most once per 16 denoiser beats, so scrub bursts still find free
+cycles. Each granted burst enters two queues of 24 entries in address
+order, one with its owner and length for the W beats, and one with its owner
+for the B responses. The W sequencer takes the beats of the head burst from
+its owner only (the frame's word buffer, or the scrub prefetch queue with the
+strobes of the corrected words), so the beats of one burst are never split by
+another burst. The first beat of a burst is loaded no earlier than the cycle
+after its address was raised, and no beat waits for ``awready``. The frame
+keeps its limit of 16 bursts outstanding, the scrub engine its limit of 8.
+
+B responses return in issue order. The head of the B queue routes each one to
+the write side (frame done counting and the frame's write errors) or to the
+scrub engine, which pulses ``scrub.write_error`` on SLVERR or DECERR and sets
+the swept camera's write-error flag.
+
+Sweep end and counting
+~~~~~~~~~~~~~~~~~~~~~~
+
+A sweep ends when every address is issued, no scrub read is outstanding,
+every slot has left and every scrub write has its B response. The engine then
+pulses ``scrub.sweep_done``, ends the frame's sweep for ``da_ref_frames``
+and clears ``ref_regs_scrubbing`` of the camera in the next cycle, two cycles
+after the last response. ``scrub.corrected`` counts the strobed words of each
+scrub W beat one cycle after its handshake. ``scrub.camera`` is the camera of
+the running or last sweep, and every scrub event belongs to it, because the
+sweeps of a camera follow each other and sweeps of the other camera start only
+after a frame of r.
+
 Events
 ------
 
@@ -295,10 +434,23 @@ read, as the tile cache section says.
      - once per read burst with an SLVERR or DECERR beat, after its ``rlast``
      - ``CNT_REF_READ_ERROR``, ``REF_READ``
    * - ``write_error``
-     - once per SLVERR or DECERR write response
+     - once per SLVERR or DECERR write response of a frame
      - ``CNT_REF_WRITE_ERROR``, ``REF_WRITE``
+   * - ``scrub.corrected``
+     - the strobed words of a scrub W beat (0 to 4), outside an abort
+     - ``CNT_SCRUB_CORRECTED`` of ``scrub.camera``
+   * - ``scrub.sweep_done``
+     - once per completed sweep, outside an abort
+     - ``CNT_SCRUB_SWEEPS``
+   * - ``scrub.read_error``
+     - once per scrub read burst with an SLVERR or DECERR beat, after its
+       ``rlast``
+     - ``CNT_SCRUB_READ_ERROR``, ``SCRUB_READ``
+   * - ``scrub.write_error``
+     - once per SLVERR or DECERR response of a scrub write
+     - ``CNT_SCRUB_WRITE_ERROR``, ``SCRUB_WRITE``
 
-Read and write errors count during an abort too. A tile whose beats arrive
+Read and write errors of frames and sweeps count during an abort too. A tile whose beats arrive
 during an abort is not checked and counts no fallback. A column that an abort
 drops counts no cache failure. The count of a column lags its entry into the
 column FIFO by two cycles.
@@ -321,11 +473,17 @@ While ``ctrl_all_abort`` is high the unit:
   write-error flags, the cache state, the column FIFO, the word buffer, the
   queued burst addresses and the per-frame marks. The buffer selects of the
   contexts stay, and the next accepted start of each context replaces them,
-* takes every reference beat and drops it, so ``ref_tnr_ready`` is high.
+* takes every reference beat and drops it, so ``ref_tnr_ready`` is high,
+* issues no scrub address, clears the running sweep, the waiting request, the
+  slots, the decode stages and the prefetch queue, and counts no corrected
+  word and no completed sweep. A scrub burst whose address was already
+  granted completes like a frame burst, its remaining beats with ``wstrb``
+  and ``wdata`` zero, because the prefetch queue is cleared.
+  ``ref_regs_scrubbing`` of the camera stays set until the abort ends.
 
-``ref_ctrl_idle`` is high when no frame is queued or being read, no column or
-word is held, no beat of an open frame is expected and no transaction is
-outstanding or presented. The abort must last until it is high, because
+``ref_ctrl_idle`` is high when no frame is queued, being read or waiting for
+its done, no column or word is held, no beat of an open frame is expected,
+no sweep runs or waits and no transaction is outstanding or presented. The abort must last until it is high, because
 responses that arrive after the abort would be taken for the next frame.
 
 Timing
@@ -349,6 +507,30 @@ cycles per output row on its 3840-wide frames, with R beats delayed by up to
    * - handshake of the second beat of a burst's first word to ``awvalid``,
        idle channel
      - 3
+   * - ``ctrl_ref_valid`` of a sweeping frame to ``ref_regs_scrubbing``
+     - 1
+   * - ``ctrl_ref_valid`` to the first scrub ``arvalid``, no sweep running
+     - 3
+   * - ``rlast`` of a scrub burst to its ``awvalid``, idle channels
+     - 4
+   * - ``awvalid`` of a scrub burst to its first ``wvalid``, idle channels
+     - 3
+   * - last response of a sweep to ``scrub.sweep_done``
+     - 2
+   * - write side's frame end to ``ref_ctrl_frame_done``, sweep ended
+     - 2
+
+At a read latency of 256 cycles the eight scrub reads bring at most 8 x 256
+bytes per round trip, about 7.5 bytes per cycle. The unit test measures 6.35
+bytes per cycle on a 3840 x 8 buffer (R beats delayed by up to 16 cycles,
+10 % address stalls, frame reads of the other camera beside it) and about
+4.8 bytes per cycle on 128 x 16 buffers, where the first and last round
+trips weigh more.
+
+The paths that the scrub adds are short. The R beat is registered before the
+decoders, decoders and encoders sit in separate stages, the AR multiplexer
+and the AW arbiter follow flops and take two request bits each, and the W
+sequencer selects between two sources by the owner bit of its queue head.
 
 Verification
 ------------
@@ -394,6 +576,51 @@ the model.
      - the read flag that ``ref_ctrl_idle`` takes as "being read" is set from
        the cycle after a frame start until the cycle after its last column
 
+The frame model sees only the frame's own traffic: the read engine's
+addresses and beats, write addresses whose owner is the frame and the B
+responses routed to the write side. Its use rule also takes a scrub write
+error of the camera after the frame's previous frame ended its writes.
+``da_ref_scrub_checker``, bound into ``da_ref_dma`` as well, checks the
+shared channels and the sweep against its own queues of address owners and
+swept buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+   * - ``a_scrub_ar_yields``
+     - a scrub read address is never presented beside a frame read address
+   * - ``a_ar_stable``, ``a_aw_stable``, ``a_w_stable``
+     - an address or W beat that waits for ``ready`` keeps its valid and
+       payload
+   * - ``a_owner_no_overflow``, ``a_owner_no_underflow``, ``a_owner_in_order``
+     - the owner queue has room at every address handshake, holds an entry
+       for every R beat, and its head is the owner of the oldest read
+   * - ``a_scrub_read_limit``, ``a_write_limits``
+     - at most 8 scrub reads, 8 scrub writes and 16 frame writes outstanding
+   * - ``a_write_queues_room``
+     - the W and B order queues have room for every write address
+   * - ``a_w_after_aw``, ``a_w_in_aw_order``
+     - every W beat belongs to a presented address, and the beats follow the
+       addresses in order with ``wlast`` on each burst's last beat
+   * - ``a_scrub_write_in_buffer``
+     - a scrub write lies in a row of the running sweep's buffer, as taken
+       from the active set at its frame start
+   * - ``a_frame_strobes``, ``a_scrub_word_strobes``
+     - frame beats carry all strobes or none, and scrub beats strobe whole
+       words. The unit test checks that only corrected words are strobed,
+       because flips injected into the buffer RAM legally reach DRAM
+   * - ``a_one_queued_sweep``
+     - a sweep request never meets another waiting request
+   * - ``a_frame_read_after_scrub``, ``a_frame_reads_without_scrub``
+     - no scrub transaction of a camera is outstanding when a frame of that
+       camera starts or raises a read address
+   * - ``a_no_scrub_read_in_abort``, ``a_no_scrub_write_in_abort``,
+       ``a_idle_without_scrub``
+     - no scrub address rises during an abort, and the unit is idle only
+       with no scrub transaction outstanding
+
 The proof task ``ref_frames`` (``dv/formal/ref_frames.sby``) takes
 ``da_ref_frames`` against a model of the at most two frames whose writes
 are pending, with their cameras, contexts and selects. It proves with abc pdr
@@ -406,7 +633,8 @@ flight in different contexts, ``no_history`` on the first frame of each
 camera after reset or an abort, columns that end only while a frame is read
 and writes that end only after the frame's reads started. The task proves
 in under 10 s. The tasks ``ref_read_limits`` and ``ref_read_tiles`` on
-``da_ref_read`` are unchanged.
+``da_ref_read`` are unchanged. The scrub engine and the write arbiter are
+checked in simulation only, and no proof task covers them.
 
 The unit testbench (``make test_ref``) runs ``da_ref_dma`` against a memory
 model, a random AXI slave and a denoiser model. It checks every column word
@@ -497,10 +725,63 @@ abort does not reset and a reset does.
      - 192 x 18, 16
      - random
      - write errors
+   * - 19
+     - 128 x 16, 8
+     - A B A B
+     - sweep decisions on every start, no sweep
+   * - 20
+     - 128 x 16, 12
+     - A A A B
+     - sweeps, planted flips
+   * - 21
+     - 192 x 16, 12
+     - A A A A A B
+     - longer rest, planted flips, broken words
+   * - 22
+     - 128 x 16, 16
+     - A A A B
+     - scrub read and write errors, planted flips, slave that waits for W
+       before AW
+   * - 23
+     - 128 x 16, 8 per session
+     - A A A B B B
+     - 24 sessions ended by aborts, some during sweeps, scrub read and write
+       errors
+   * - 24
+     - 512 x 16, 8
+     - A A A B
+     - camera A without TNR at full column rate and 2,000-cycle reads, so
+       the sweeps outlast the frames that start them
+   * - 25
+     - 256 x 16, 12
+     - A A A B
+     - 25 % stalls on AR, AW, W, R, columns and beats
+   * - 26
+     - 3840 x 8, 8
+     - A A A B
+     - sweep rate at the widest frame
+
+In the runs with sweeps the testbench gives every frame start the
+controller's part of the sweep rule and keeps its own model of the sweeps.
+Its slave takes W beats strictly in the order of the write addresses and
+fails a W beat whose address was never presented. The expected write-back of
+every scrub read burst is computed from the words the slave returned, with
+the testbench's own decoder of the reference-word codes. Every scrub write is
+compared with it word by word (address, length, strobes and data), and at
+each sweep end every word of the swept buffer must decode clean or
+uncorrectable, outside bursts with a read error. Flips are planted in the
+resting buffer before a sweep starts, single or adjacent double. Frame reads
+of a swept buffer are compared with the written-back words. Both cameras use
+one frame size in the unit test, so a resting frame larger than the size
+limit is stood in for by slow sweeps beside fast frames (seed 24), which
+makes the frames' done pulses and the next frames wait for the sweeps.
 
 A run with chosen write errors passes only when a frame lost the reference
 to its camera's error and a later frame of that camera read again, and, with
 two cameras, when a frame read while the other camera's last frame had an
 error. A run with two cameras needs frames with reads on both, and a run
 with aborts and two cameras needs an abort with frames of both cameras in
-flight.
+flight. A run with sweeps needs a completed sweep, with planted flips a word
+written back, with scrub write errors a frame that lost the reference to
+one, and with aborts an abort during a sweep. The scrub event counts must
+match the injected errors and the strobed words sent.

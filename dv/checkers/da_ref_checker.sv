@@ -48,7 +48,9 @@ module da_ref_checker
     input logic ref_tnr_valid,
     input logic tnr_ref_valid,
     input mark_t tnr_ref_mark,
-    input logic ref_tnr_ready
+    input logic ref_tnr_ready,
+    input logic scrub_write_error,
+    input logic scrub_camera
 );
 
   default clocking cb @(posedge clk);
@@ -163,10 +165,12 @@ module da_ref_checker
     int unsigned issued;
     int unsigned answered;
     bit error;
+    bit scrub_denied;  // a scrub write of its camera failed after its previous frame
   } frame_model_t;
 
   frame_model_t frames[$];
   int           last_of_camera[CAMERAS];
+  bit           scrub_error_since[CAMERAS];
   int unsigned  settled;  // leading frames with their writes done
   int unsigned  beat_frame;  // frame whose beats arrive
   int unsigned  started;  // frames whose reads have started
@@ -195,7 +199,7 @@ module da_ref_checker
 
   function automatic bit uses_reference(input int k, input int previous);
     return regs_tnr_cfg[frames[k].ctx].enable && !frames[k].no_history &&
-        !(previous >= 0 && frames[previous].error);
+        !(previous >= 0 && frames[previous].error) && !frames[k].scrub_denied;
   endfunction
 
   function automatic bit in_buffer(input int k, input logic buffer, input addr_t addr);
@@ -252,6 +256,7 @@ module da_ref_checker
     if (!rst_n || ctrl_all_abort) begin
       frames.delete();
       last_of_camera = '{default: -1};
+      scrub_error_since = '{default: 0};
       settled = 0;
       beat_frame <= 0;
       started    <= 0;
@@ -274,7 +279,19 @@ module da_ref_checker
         frames[b_frame].answered++;
         if (m_ref_bresp[1]) frames[b_frame].error = 1'b1;
       end
-      while (settled < frames.size() && writes_done(int'(settled))) settled++;
+      while (settled < frames.size() && writes_done(int'(settled))) begin
+        scrub_error_since[frames[settled].camera] = 0;
+        settled++;
+      end
+      if (scrub_write_error) begin
+        scrub_error_since[scrub_camera] = 1;
+        for (int k = int'(started); k < frames.size(); k++) begin
+          if (frames[k].camera == scrub_camera &&
+              (frames[k].previous < 0 || writes_done(frames[k].previous))) begin
+            frames[k].scrub_denied = 1'b1;
+          end
+        end
+      end
       if (ctrl_ref_valid) begin
         frames.push_back('{
             camera: ctrl_ref_stamp.camera,
@@ -288,7 +305,10 @@ module da_ref_checker
             bursts: 0,
             issued: 0,
             answered: 0,
-            error: 1'b0
+            error: 1'b0,
+            scrub_denied: scrub_error_since[ctrl_ref_stamp.camera] &&
+                (last_of_camera[ctrl_ref_stamp.camera] < 0 ||
+                 writes_done(last_of_camera[ctrl_ref_stamp.camera]))
         });
         last_of_camera[ctrl_ref_stamp.camera] = frames.size() - 1;
       end
@@ -446,7 +466,9 @@ bind da_ref_dma da_ref_checker u_ref_checker (
     .ref_tnr_valid   (ref_tnr_valid),
     .tnr_ref_valid   (tnr_ref_valid),
     .tnr_ref_mark    (tnr_ref_beat.mark),
-    .ref_tnr_ready   (ref_tnr_ready)
+    .ref_tnr_ready   (ref_tnr_ready),
+    .scrub_write_error(scrub_write_error),
+    .scrub_camera     (ref_regs_events.scrub.camera)
 );
 
 // Reference read engine: beats into the slot and words of their burst, and no row overwritten early.
@@ -603,4 +625,303 @@ bind da_ref_cache da_ref_cache_checker u_ref_cache_checker (
     .rst_n     (rst_n),
     .read_valid(read_valid),
     .ram_valid (ram_valid)
+);
+
+// Rest scrub on the shared channels: AR and AW arbitration, owner queues, W order, scrub writes.
+module da_ref_scrub_checker
+  import da_pkg::*;
+  import da_ref_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             ctrl_all_abort,
+    input logic                             ref_ctrl_idle,
+    input logic                             ctrl_ref_valid,
+    input logic                             ctrl_ref_camera,
+    input logic                             ctrl_ref_scrub_buffer,
+    input frame_cfg_t [        CAMERAS-1:0] regs_ref_active_frame,
+    input tnr_cfg_t   [        CAMERAS-1:0] regs_ref_active_tnr,
+    input logic                             sweep_request,
+    input logic                             sweep_end,
+    input logic                             sweep_pending,
+    input logic                             sweep_start,
+    input logic                             read_arvalid,
+    input logic                             scrub_arvalid,
+    input logic                             frame_start,
+    input logic                             frame_camera,
+    input logic                             owner_valid,
+    input logic                             owner,
+    input logic                             owner_in_ready,
+    input addr_t                            m_ref_araddr,
+    input logic       [                7:0] m_ref_arlen,
+    input logic                             m_ref_arvalid,
+    input logic                             m_ref_arready,
+    input logic                             m_ref_rvalid,
+    input logic                             m_ref_rready,
+    input logic                             m_ref_rlast,
+    input addr_t                            m_ref_awaddr,
+    input logic       [                7:0] m_ref_awlen,
+    input logic                             m_ref_awvalid,
+    input logic                             m_ref_awready,
+    input logic                             aw_owner,
+    input logic                             scrub_aw_grant,
+    input logic                             jobs_in_ready,
+    input logic                             order_in_ready,
+    input data_t                            m_ref_wdata,
+    input logic       [         STRB_W-1:0] m_ref_wstrb,
+    input logic                             m_ref_wlast,
+    input logic                             m_ref_wvalid,
+    input logic                             m_ref_wready,
+    input logic                             w_owner,
+    input logic                             m_ref_bvalid,
+    input logic                             m_ref_bready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int unsigned WORD_BYTES = REF_W / 8;
+
+  // SWEPT BUFFERS
+  // The buffer of every accepted sweep, from the camera's active set at its
+  // frame start. Sweeps run in order, so the head one is the running sweep.
+  typedef struct {
+    logic camera;
+    addr_t base;
+    int unsigned stride;
+    int unsigned row_bytes;
+    int unsigned height;
+  } swept_t;
+
+  typedef struct {
+    logic owner;
+    int unsigned len;
+  } burst_owner_t;
+
+  swept_t       swept[$];
+  logic         ar_waiting;
+  logic         aw_waiting;
+  logic         ar_owners[$];
+  logic         b_owners[$];
+  burst_owner_t w_order[$];
+  int unsigned  w_beat;
+  int unsigned  scrub_reads;
+  int unsigned  scrub_writes;
+  int unsigned  frame_writes;
+  logic         scrub_write_inside;
+  logic         scrub_camera_busy;
+
+  always_comb begin
+    scrub_write_inside = 1'b0;
+    scrub_camera_busy  = 1'b0;
+    if (swept.size() != 0) begin
+      scrub_write_inside = m_ref_awaddr >= swept[0].base &&
+          32'(m_ref_awaddr - swept[0].base) / swept[0].stride < swept[0].height &&
+          32'(m_ref_awaddr - swept[0].base) % swept[0].stride + 16 * (32'(m_ref_awlen) + 1) <=
+          swept[0].row_bytes;
+      scrub_camera_busy = swept[0].camera == frame_camera && (scrub_reads + scrub_writes != 0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swept.delete();
+      ar_owners.delete();
+      b_owners.delete();
+      w_order.delete();
+      ar_waiting   <= 1'b0;
+      aw_waiting   <= 1'b0;
+      w_beat       <= 0;
+      scrub_reads  <= 0;
+      scrub_writes <= 0;
+      frame_writes <= 0;
+    end else begin
+      ar_waiting <= m_ref_arvalid && !m_ref_arready;
+      aw_waiting <= m_ref_awvalid && !m_ref_awready;
+      if (ctrl_all_abort) swept.delete();
+      if (sweep_end && swept.size() != 0) void'(swept.pop_front());
+      if (sweep_request) begin
+        swept.push_back('{
+            camera: !ctrl_ref_camera,
+            base: regs_ref_active_tnr[!ctrl_ref_camera].ref_base[ctrl_ref_scrub_buffer],
+            stride: 32'(regs_ref_active_tnr[!ctrl_ref_camera].ref_stride),
+            row_bytes: 4 * 32'(regs_ref_active_frame[!ctrl_ref_camera].width),
+            height: 32'(regs_ref_active_frame[!ctrl_ref_camera].height)
+        });
+      end
+
+      scrub_reads <= scrub_reads + 32'(m_ref_arvalid && !ar_waiting && scrub_arvalid) -
+          32'(m_ref_rvalid && m_ref_rready && m_ref_rlast && ar_owners.size() != 0 && ar_owners[0]);
+      if (m_ref_rvalid && m_ref_rready && m_ref_rlast && ar_owners.size() != 0) begin
+        void'(ar_owners.pop_front());
+      end
+      if (m_ref_arvalid && m_ref_arready) ar_owners.push_back(scrub_arvalid);
+
+      if (m_ref_awvalid && !aw_waiting) begin
+        w_order.push_back('{owner: aw_owner, len: 32'(m_ref_awlen)});
+        b_owners.push_back(aw_owner);
+      end
+      if (m_ref_wvalid && m_ref_wready) begin
+        w_beat <= m_ref_wlast ? 0 : w_beat + 1;
+        if (m_ref_wlast && w_order.size() != 0) void'(w_order.pop_front());
+      end
+      scrub_writes <= scrub_writes + 32'(m_ref_awvalid && !aw_waiting && aw_owner) -
+          32'(m_ref_bvalid && m_ref_bready && b_owners.size() != 0 && b_owners[0]);
+      frame_writes <= frame_writes + 32'(m_ref_awvalid && !aw_waiting && !aw_owner) -
+          32'(m_ref_bvalid && m_ref_bready && b_owners.size() != 0 && !b_owners[0]);
+      if (m_ref_bvalid && m_ref_bready && b_owners.size() != 0) void'(b_owners.pop_front());
+    end
+  end
+
+  // READ CHANNEL
+  a_scrub_ar_yields :
+  assert property (scrub_arvalid |-> !read_arvalid)
+  else $error("scrub and frame read addresses presented together");
+
+  a_ar_stable :
+  assert property (m_ref_arvalid && !m_ref_arready |=>
+                   m_ref_arvalid && $stable(m_ref_araddr) && $stable(m_ref_arlen))
+  else $error("read address changed while it waits for arready");
+
+  a_owner_no_overflow :
+  assert property (m_ref_arvalid && m_ref_arready |-> owner_in_ready)
+  else $error("read owner queue full at an address handshake");
+
+  a_owner_no_underflow :
+  assert property (m_ref_rvalid |-> owner_valid)
+  else $error("R beat with the read owner queue empty");
+
+  a_owner_in_order :
+  assert property (m_ref_rvalid && ar_owners.size() != 0 |-> owner == ar_owners[0])
+  else $error("R beat steered to the wrong owner");
+
+  a_scrub_read_limit :
+  assert property (scrub_reads <= SCRUB_READS_MAX)
+  else $error("%0d scrub read bursts outstanding", scrub_reads);
+
+  // WRITE CHANNELS
+  a_aw_stable :
+  assert property (m_ref_awvalid && !m_ref_awready |=>
+                   m_ref_awvalid && $stable(m_ref_awaddr) && $stable(m_ref_awlen))
+  else $error("write address changed while it waits for awready");
+
+  a_w_stable :
+  assert property (m_ref_wvalid && !m_ref_wready |=> m_ref_wvalid && $stable(m_ref_wdata) &&
+                   $stable(m_ref_wstrb) && $stable(m_ref_wlast))
+  else $error("W beat changed while it waits for wready");
+
+  a_write_queues_room :
+  assert property (m_ref_awvalid && !aw_waiting |-> jobs_in_ready && order_in_ready)
+  else $error("W or B order queue full at a write address");
+
+  a_w_after_aw :
+  assert property (m_ref_wvalid |-> w_order.size() != 0)
+  else $error("W beat of a burst whose address was never presented");
+
+  a_w_in_aw_order :
+  assert property (m_ref_wvalid && w_order.size() != 0 |->
+                   w_owner == w_order[0].owner && m_ref_wlast == (w_beat == w_order[0].len))
+  else $error("W beat out of address order");
+
+  a_write_limits :
+  assert property (scrub_writes <= SCRUB_WRITES_MAX && frame_writes <= WRITES_MAX)
+  else $error("%0d scrub and %0d frame write bursts outstanding", scrub_writes, frame_writes);
+
+  a_scrub_write_in_buffer :
+  assert property (m_ref_awvalid && !aw_waiting && aw_owner && !ctrl_all_abort |->
+                   scrub_write_inside)
+  else $error("scrub write of 0x%0h outside the swept buffer", m_ref_awaddr);
+
+  a_frame_strobes :
+  assert property (m_ref_wvalid && !w_owner |-> m_ref_wstrb == '1 || m_ref_wstrb == '0)
+  else $error("frame beat with strobes 0x%0h", m_ref_wstrb);
+
+  // Strobes cover whole reference words. Whether a strobed word decodes clean
+  // is left to the testbenches, because flips injected into the buffer RAM
+  // legally reach DRAM.
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : gen_word
+    logic [WORD_BYTES-1:0] strobes;
+
+    assign strobes = m_ref_wstrb[word*WORD_BYTES+:WORD_BYTES];
+
+    a_scrub_word_strobes :
+    assert property (m_ref_wvalid && w_owner |-> strobes == '0 || strobes == '1)
+    else $error("scrub beat with strobes 0x%0h", m_ref_wstrb);
+  end
+
+  // SWEEPS AND FRAMES
+  a_one_queued_sweep :
+  assert property (sweep_request |-> !sweep_pending || sweep_start)
+  else $error("sweep request with one already queued");
+
+  a_frame_read_after_scrub :
+  assert property (frame_start |=> !scrub_camera_busy)
+  else $error("frame of camera %0d starts with a scrub transaction of its camera outstanding",
+              frame_camera);
+
+  a_frame_reads_without_scrub :
+  assert property (read_arvalid && !$past(read_arvalid) |-> !scrub_camera_busy)
+  else $error("frame read of camera %0d with a scrub transaction of its camera outstanding",
+              frame_camera);
+
+  a_no_scrub_read_in_abort :
+  assert property (ctrl_all_abort && !scrub_arvalid |=> !scrub_arvalid)
+  else $error("scrub read address issued during an abort");
+
+  a_no_scrub_write_in_abort :
+  assert property (ctrl_all_abort |-> !scrub_aw_grant)
+  else $error("scrub write address issued during an abort");
+
+  a_idle_without_scrub :
+  assert property (ref_ctrl_idle |-> scrub_reads == 0 && scrub_writes == 0 && !scrub_arvalid)
+  else $error("idle with scrub transactions outstanding");
+
+endmodule
+
+bind da_ref_dma da_ref_scrub_checker u_ref_scrub_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctrl_all_abort       (ctrl_all_abort),
+    .ref_ctrl_idle        (ref_ctrl_idle),
+    .ctrl_ref_valid       (ctrl_ref_valid),
+    .ctrl_ref_camera      (ctrl_ref_stamp.camera),
+    .ctrl_ref_scrub_buffer(ctrl_ref_scrub_buffer),
+    .regs_ref_active_frame(regs_ref_active_frame),
+    .regs_ref_active_tnr  (regs_ref_active_tnr),
+    .sweep_request        (sweep_request),
+    .sweep_end            (sweep_end),
+    .sweep_pending        (u_scrub.pending_valid),
+    .sweep_start          (u_scrub.start),
+    .read_arvalid         (read_arvalid),
+    .scrub_arvalid        (scrub_arvalid),
+    .frame_start          (frame_start),
+    .frame_camera         (u_frames.writing_camera),
+    .owner_valid          (owner_valid),
+    .owner                (owner),
+    .owner_in_ready       (owner_in_ready),
+    .m_ref_araddr         (m_ref_araddr),
+    .m_ref_arlen          (m_ref_arlen),
+    .m_ref_arvalid        (m_ref_arvalid),
+    .m_ref_arready        (m_ref_arready),
+    .m_ref_rvalid         (m_ref_rvalid),
+    .m_ref_rready         (m_ref_rready),
+    .m_ref_rlast          (m_ref_rlast),
+    .m_ref_awaddr         (m_ref_awaddr),
+    .m_ref_awlen          (m_ref_awlen),
+    .m_ref_awvalid        (m_ref_awvalid),
+    .m_ref_awready        (m_ref_awready),
+    .aw_owner             (u_warb.aw_owner),
+    .scrub_aw_grant       (scrub_aw_grant),
+    .jobs_in_ready        (u_warb.job_in_ready),
+    .order_in_ready       (u_warb.order_in_ready),
+    .m_ref_wdata          (m_ref_wdata),
+    .m_ref_wstrb          (m_ref_wstrb),
+    .m_ref_wlast          (m_ref_wlast),
+    .m_ref_wvalid         (m_ref_wvalid),
+    .m_ref_wready         (m_ref_wready),
+    .w_owner              (u_warb.w_owner),
+    .m_ref_bvalid         (m_ref_bvalid),
+    .m_ref_bready         (m_ref_bready)
 );

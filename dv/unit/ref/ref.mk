@@ -16,7 +16,10 @@ REF_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/ref/*.sv $(REPO)/r
 # the last read of its row), with the cache failures counted at each word's last read. The runs
 # with an order mix frames of two cameras (A B A B, A A B A, random), each camera with its own
 # buffers and stride, put write errors on chosen frames of camera A with and without frames of
-# camera B between, and abort or reset with frames of both cameras in flight.
+# camera B between, and abort or reset with frames of both cameras in flight. The runs with scrub
+# sweep the resting camera's buffer (A B A B sweeps nothing) with planted flips, scrub read and
+# write errors, aborts during sweeps, a sweep that outlasts its frames, 25 % stalls on every
+# channel, and the widest frame for the sweep rate.
 REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=2+width=64+height=16+frames=5+readerr=40+broken=3 \
   +seed=3+width=3840+height=16+frames=3+fullreads+readerr=5+broken=1 \
@@ -34,7 +37,15 @@ REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=15+width=128+height=16+frames=12+order=AAAB+errorframes=4.6 \
   +seed=16+width=128+height=16+frames=6+sessions=24+order=random+writeerr=10+readerr=10 \
   +seed=17+width=128+height=16+frames=6+sessions=6+reset+order=AB+disable=200 \
-  +seed=18+width=192+height=18+frames=16+order=random+writeerr=8
+  +seed=18+width=192+height=18+frames=16+order=random+writeerr=8 \
+  +seed=19+width=128+height=16+frames=8+order=AB+scrub \
+  +seed=20+width=128+height=16+frames=12+order=AAAB+scrub+sweeps+scrubplant=40 \
+  +seed=21+width=192+height=16+frames=12+order=AAAAAB+scrub+sweeps+scrubplant=30+broken=3 \
+  +seed=22+width=128+height=16+frames=16+order=AAAB+scrub+sweeps+readerr=30+scruberr=15+scrubplant=60+wfirst \
+  +seed=23+width=128+height=16+frames=8+sessions=24+order=AAABBB+scrub+sweeps+scrubplant=20+readerr=10+scruberr=100 \
+  +seed=24+width=512+height=16+frames=8+order=AAAB+scrub+sweeps+disablecamera=0+latency=2000+scrubplant=30+restwait \
+  +seed=25+width=256+height=16+frames=12+order=AAAB+scrub+sweeps+scrubplant=30+arstall=25+awstall=25+wstall=25+rgap=25+colstall=25+beatgap=25 \
+  +seed=26+width=3840+height=8+frames=8+order=AAAB+scrub+sweeps+scrubplant=20
 
 REF_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 

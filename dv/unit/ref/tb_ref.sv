@@ -438,6 +438,8 @@ module tb_ref;
   scrub_write_t scrub_expected[$];
   bit scrub_error_burst[longint unsigned];
   int unsigned scrub_reads_outstanding = 0;
+  int unsigned scrub_aw_accepted = 0;
+  int unsigned scrub_b_sent = 0;
   int unsigned scrub_reads_peak = 0;
   int unsigned scrub_writes_outstanding = 0;
   int unsigned scrub_read_errors_injected = 0;
@@ -715,6 +717,8 @@ module tb_ref;
       scrub_writes_outstanding = 0;
       aw_accepted = 0;
       b_sent = 0;
+      scrub_aw_accepted = 0;
+      scrub_b_sent = 0;
       m_ref_awready <= 1'b0;
       m_ref_wready  <= 1'b0;
       m_ref_bvalid  <= 1'b0;
@@ -733,6 +737,7 @@ module tb_ref;
       if (m_ref_awvalid && m_ref_awready) begin
         aw_queue.push_back('{addr: m_ref_awaddr, beats: m_ref_awlen + 1, scrub: aw_scrub});
         aw_accepted++;
+        scrub_aw_accepted += 32'(aw_scrub);
       end
       if (m_ref_wvalid && m_ref_wready) begin
         if (w_order.size() != 0 && w_order[0].scrub && !ctrl_all_abort) begin
@@ -803,6 +808,7 @@ module tb_ref;
       if (m_ref_bvalid && m_ref_bready) begin
         if (b_queue[0].scrub) begin
           scrub_writes_outstanding--;
+          scrub_b_sent++;
           if (b_queue[0].resp[1] && !ctrl_all_abort) on_scrub_write_error(b_queue[0].camera);
         end
         void'(b_queue.pop_front());
@@ -1073,7 +1079,8 @@ module tb_ref;
         (scrub_reads_outstanding != 0 || scrub_writes_outstanding != 0 || sweeps[0].issued != 0)) begin
       fail($sformatf("read of frame %0d while a sweep of its camera is outstanding", n));
     end
-    if (tile_read.size() == 0 && (aw_accepted != b_sent || m_ref_awvalid)) begin
+    if (tile_read.size() == 0 && (aw_accepted - scrub_aw_accepted != b_sent - scrub_b_sent ||
+                                  (m_ref_awvalid && !in_sweep_buffer(m_ref_awaddr)))) begin
       fail($sformatf("first read of frame %0d with a write outstanding", n));
     end
     if (!frame_uses_reference(n))
@@ -1811,7 +1818,8 @@ module tb_ref;
     if (order != "A") begin
       $display("tb_ref: order %s, frames per camera %0d and %0d, with reads %0d and %0d", order,
                camera_frames[0], camera_frames[1], camera_reads[0], camera_reads[1]);
-      if (camera_reads[0] == 0 || camera_reads[1] == 0) fail("a camera never read its reference");
+      if ((camera_reads[0] == 0 && disable_camera != 0) || (camera_reads[1] == 0 && disable_camera != 1))
+        fail("a camera never read its reference");
     end
     if (error_frame.size() != 0 || write_error_permille != 0) begin
       $display("tb_ref: %0d error frames, %0d frames kept from the reference, %0d read again, %0d read beside the other camera's error",

@@ -622,19 +622,21 @@ swept buffers.
        with no scrub transaction outstanding
 
 The proof task ``ref_frames`` (``dv/formal/ref_frames.sby``) takes
-``da_ref_frames`` against a model of the at most two frames whose writes
-are pending, with their cameras, contexts and selects. It proves with abc pdr
-that the read side starts a frame only when no earlier frame of its camera,
-and no earlier frame at all, has writes pending, that its use decision
-follows the rule above, that the base, stride and size come from the head's
-context and read select, and that the write select of every context in use
-is that of its frame's stamp. The environment allows at most two frames in
-flight in different contexts, ``no_history`` on the first frame of each
-camera after reset or an abort, columns that end only while a frame is read
-and writes that end only after the frame's reads started. The task proves
-in under 10 s. The tasks ``ref_read_limits`` and ``ref_read_tiles`` on
-``da_ref_read`` are unchanged. The scrub engine and the write arbiter are
-checked in simulation only, and no proof task covers them.
+``da_ref_frames`` against a model of the at most two frames not yet done,
+with their cameras, contexts, selects and sweeps. It proves with abc pdr that
+the read side starts a frame only when no earlier frame of its camera, and no
+earlier frame at all, has writes pending or a sweep running, that a frame is
+done only once its writes and its sweep have ended, that its use decision
+follows the rule above with scrub write errors, that the base, stride and
+size come from the head's context and read select, and that the write select
+of every context in use is that of its frame's stamp. The environment allows
+at most two frames in flight in different contexts, ``no_history`` on the
+first frame of each camera after reset or an abort, columns that end only
+while a frame is read, writes that end only after the frame's reads started,
+and sweeps that end in frame order. The task proves in under 10 s. The tasks
+``ref_read_limits`` and ``ref_read_tiles`` on ``da_ref_read`` take the
+scrub address as never raised. The ordering of the shared channels (AR
+yield, owner queue, W order) is checked in simulation only.
 
 The unit testbench (``make test_ref``) runs ``da_ref_dma`` against a memory
 model, a random AXI slave and a denoiser model. It checks every column word

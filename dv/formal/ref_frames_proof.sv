@@ -1,4 +1,4 @@
-// The reference frame queue against a model of the frames in flight and their cameras.
+// The reference frame queue against a model of the frames in flight, their cameras and sweeps.
 module ref_frames_proof
   import da_pkg::*;
   import da_ref_pkg::*;
@@ -12,7 +12,11 @@ module ref_frames_proof
     input stamp_t                 ctrl_ref_stamp,
     input logic                   col_done,
     input logic                   write_frame_done,
-    input logic                   write_frame_error
+    input logic                   write_frame_error,
+    input logic                   sweep_request,
+    input logic                   sweep_end,
+    input logic                   scrub_write_error,
+    input logic                   scrub_camera
 );
 
   logic        queue_in_ready;
@@ -22,6 +26,9 @@ module ref_frames_proof
   logic        queue_valid;
   logic        reading;
   pending_t    writes_pending;
+  logic [CAMERAS-1:0] camera_write_error;
+  logic        frame_done;
+  logic        frames_open;
 
   da_ref_frames u_dut (
       .clk              (clk),
@@ -38,8 +45,15 @@ module ref_frames_proof
       .write_buffer     (write_buffer),
       .write_frame_done (write_frame_done),
       .write_frame_error(write_frame_error),
+      .sweep_request     (sweep_request),
+      .sweep_end         (sweep_end),
+      .scrub_write_error (scrub_write_error),
+      .scrub_camera      (scrub_camera),
+      .camera_write_error(camera_write_error),
+      .frame_done        (frame_done),
       .queue_valid      (queue_valid),
       .reading          (reading),
+      .frames_open      (frames_open),
       .writes_pending   (writes_pending)
   );
 
@@ -54,8 +68,9 @@ module ref_frames_proof
   end
 
   // FRAMES IN FLIGHT
-  // Entry 0 is the oldest frame whose writes are not done. A frame leaves at
-  // its write_frame_done, and its write error becomes its camera's record.
+  // Entry 0 is the oldest frame not done. Its write_frame_done marks it
+  // written, and its write error becomes its camera's record. A frame that
+  // sweeps also waits for its sweep end, and it leaves at its frame_done.
   typedef struct packed {
     logic camera;
     logic ctx;
@@ -63,6 +78,9 @@ module ref_frames_proof
     logic ref_write;
     logic no_history;
     logic started;
+    logic written;
+    logic sweeps;
+    logic swept;
   } entry_t;
 
   entry_t [1:0]       entry;
@@ -72,12 +90,19 @@ module ref_frames_proof
   logic [CAMERAS-1:0] camera_fresh;  // no frame of the camera since reset or abort
   logic               accept;
   logic               done;
+  logic               leave;
+  logic               end_slot;  // entry whose sweep ends next
+  logic               sweep_open;
   logic               head;  // the oldest frame not started
   entry_t             head_entry;
   entry_t             new_entry;
 
   assign accept = ctrl_ref_valid && !ctrl_all_abort;
   assign done   = write_frame_done && !ctrl_all_abort;
+  assign leave  = frame_done && !ctrl_all_abort;
+  assign end_slot = (count != '0 && entry[0].sweeps && !entry[0].swept) ? 1'b0 : 1'b1;
+  assign sweep_open = entry[end_slot].sweeps && !entry[end_slot].swept &&
+                      (count > {1'b0, end_slot});
   assign head   = (count != '0 && entry[0].started) ? 1'b1 : 1'b0;
   assign head_entry = entry[head];
 
@@ -88,6 +113,7 @@ module ref_frames_proof
     new_entry.ref_read   = ctrl_ref_stamp.ref_read;
     new_entry.ref_write  = ctrl_ref_stamp.ref_write;
     new_entry.no_history = ctrl_ref_stamp.no_history;
+    new_entry.sweeps     = sweep_request;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,6 +136,11 @@ module ref_frames_proof
       if (frame_start) next[head].started = 1'b1;
       if (done) begin
         camera_error[entry[0].camera] <= write_frame_error;
+        next[0].written = 1'b1;
+      end
+      if (scrub_write_error) camera_error[scrub_camera] <= 1'b1;
+      if (sweep_end) next[end_slot].swept = 1'b1;
+      if (leave) begin
         next[0]    = next[1];
         next[1]    = '0;
         next_count = next_count - 1'b1;
@@ -139,7 +170,9 @@ module ref_frames_proof
         if (camera_fresh[ctrl_ref_stamp.camera]) assume (ctrl_ref_stamp.no_history);
       end
       if (col_done && !ctrl_all_abort) assume (model_reading);
-      if (done) assume (count != '0 && entry[0].started);
+      if (done) assume (count != '0 && entry[0].started && !entry[0].written);
+      if (sweep_end) assume (sweep_open);
+      if (sweep_request) assume (accept);
     end
   end
 
@@ -164,6 +197,9 @@ module ref_frames_proof
         assert (frame_next.width == regs_all_frame[head_entry.ctx].width);
         assert (frame_next.height == regs_all_frame[head_entry.ctx].height);
       end
+      // a frame is done only once written and swept, and the read side waits for it
+      if (leave) assert (count != '0 && entry[0].written && (!entry[0].sweeps || entry[0].swept));
+      if (count != '0) assert (frames_open);
       if (count != '0) assert (write_buffer[entry[0].ctx] == entry[0].ref_write);
       if (count == 2'd2) assert (write_buffer[entry[1].ctx] == entry[1].ref_write);
     end

@@ -33,6 +33,7 @@ module ref_read_proof
   addr_t       m_ref_araddr;
   logic [7:0]  m_ref_arlen;
   logic        m_ref_arvalid;
+  logic        read_issue;
   logic        m_ref_rlast;
   logic        m_ref_rready;
   logic        read_fallback;
@@ -56,6 +57,8 @@ module ref_read_proof
       .m_ref_arlen   (m_ref_arlen),
       .m_ref_arvalid (m_ref_arvalid),
       .m_ref_arready (m_ref_arready),
+      .scrub_arvalid (1'b0),
+      .read_issue    (read_issue),
       .m_ref_rdata   ('0),
       .m_ref_rresp   (m_ref_rresp),
       .m_ref_rlast   (m_ref_rlast),

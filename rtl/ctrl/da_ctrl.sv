@@ -13,6 +13,7 @@ module da_ctrl
     input  logic       [CAMERAS-1:0]             regs_ctrl_commit,
     input  logic       [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written,
     input  logic       [CAMERAS-1:0]             regs_ctrl_history_change,
+    input  logic       [CAMERAS-1:0]             regs_ctrl_tnr_enable,      // of the active sets
     input  logic                                 regs_ctrl_fatal,
     input  logic       [       31:0]             regs_ctrl_watchdog,
     input  logic       [       31:0]             regs_ctrl_abort_limit,
@@ -55,6 +56,8 @@ module da_ctrl
     output logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
     output logic                         ctrl_ref_valid,
     output stamp_t                       ctrl_ref_stamp,
+    output logic                         ctrl_ref_scrub,
+    output logic                         ctrl_ref_scrub_buffer,
     output logic                         ctrl_stats_frame_done
 );
 
@@ -506,6 +509,51 @@ module da_ctrl
 
   assign ctrl_ref_valid = ref_valid_q;
   assign ctrl_ref_stamp = ref_stamp_q;
+
+  // REST SCRUB
+  // A start of camera c may sweep the other camera r when the frame before it
+  // was also of c. The no-history flags double as "no accepted frame of the
+  // camera since reset, enable or the end of an abort". A commit of r written
+  // in the cycle of the start beat is already pending here, because the
+  // aligner reports the start a cycle after its beat.
+  logic last_camera_q;
+  logic rest_camera;
+  logic sweep_rest;
+  logic ref_scrub_q;
+  logic ref_scrub_buffer_q;
+
+  assign rest_camera = !align_ctrl_frame_camera;
+  assign sweep_rest = last_camera_q == align_ctrl_frame_camera &&
+      !no_history_q[align_ctrl_frame_camera] && !no_history_q[rest_camera] &&
+      regs_ctrl_tnr_enable[rest_camera] && !pending_q[rest_camera];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_camera_q <= 1'b0;
+    end else if (start_accepted) begin
+      last_camera_q <= align_ctrl_frame_camera;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_scrub_q <= 1'b0;
+    end else begin
+      ref_scrub_q <= start_accepted && !abort_next && sweep_rest;
+    end
+  end
+
+  // Read buffer of the resting camera
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_scrub_buffer_q <= 1'b0;
+    end else if (start_accepted) begin
+      ref_scrub_buffer_q <= !select_q[rest_camera];
+    end
+  end
+
+  assign ctrl_ref_scrub = ref_scrub_q;
+  assign ctrl_ref_scrub_buffer = ref_scrub_buffer_q;
 
   // UNIT OUTPUTS
   logic align_enable_q;

@@ -46,6 +46,11 @@ module da_regs
     output logic                         ctrl_ref_valid,
     output stamp_t                       ctrl_ref_stamp,
     output logic                         ctrl_stats_frame_done,
+    output logic                         ctrl_ref_scrub,
+    output logic                         ctrl_ref_scrub_buffer,
+    output frame_cfg_t [    CAMERAS-1:0] regs_ref_active_frame,
+    output tnr_cfg_t   [    CAMERAS-1:0] regs_ref_active_tnr,
+    input  logic       [    CAMERAS-1:0] ref_regs_scrubbing,
     input  logic                         align_ctrl_frame_start,
     input  logic                         align_ctrl_frame_accept,
     input  logic                         align_ctrl_frame_camera,
@@ -76,6 +81,7 @@ module da_regs
   localparam int unsigned TONE_INDEX_W = $clog2(TONE_ENTRIES);
   localparam int unsigned NOISE_INDEX_W = $clog2(NOISE_ENTRIES);
   localparam int unsigned ZONE_ENTRIES = ZONES * ZONE_WORDS;
+  localparam int unsigned SCRUB_INDEX = (32'(ADDR_SCRUB_COUNTER_BASE) - 32'(ADDR_COUNTER_BASE)) / 4;
 
   typedef enum logic [3:0] {
     TARGET_NONE,
@@ -121,6 +127,7 @@ module da_regs
   logic [CAMERAS-1:0] regs_ctrl_commit;
   logic [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written;
   logic [CAMERAS-1:0] regs_ctrl_history_change;
+  logic [CAMERAS-1:0] regs_ctrl_tnr_enable;
   logic regs_ctrl_fatal;
   logic [CAMERAS-1:0][TABLES-1:0] shadow_bank;
 
@@ -148,7 +155,7 @@ module da_regs
   always_comb begin
     target = TARGET_NONE;
     if (in_window(word_addr, ADDR_ID, CONTROL_WORDS)) target = TARGET_CONTROL;
-    if (in_window(word_addr, ADDR_COUNTER_BASE, COUNTERS)) target = TARGET_COUNTER;
+    if (in_window(word_addr, ADDR_COUNTER_BASE, COUNTER_WORDS)) target = TARGET_COUNTER;
     if (in_window(word_addr, CFG_BASE, CFG_WORDS)) target = TARGET_SHADOW;
     if (in_window(word_addr, ADDR_LSC_BASE, LSC_ENTRIES)) target = TARGET_LSC;
     if (in_window(word_addr, ADDR_GHOST_BASE, GHOST_ENTRIES)) target = TARGET_GHOST;
@@ -159,7 +166,7 @@ module da_regs
     if (in_window(word_addr, ADDR_ZONES_BASE, ZONE_ENTRIES)) target = TARGET_ZONES;
   end
 
-  // The counter window is 27 words from word 16, so five address bits
+  // The counter window is 32 words from word 16, so five address bits
   // taken modulo 32 give the index directly.
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W] - ADDR_COUNTER_BASE[2+:COUNTER_INDEX_W];
   assign cfg_index = apb_paddr[2+:CFG_INDEX_W];
@@ -229,15 +236,24 @@ module da_regs
   // selects of the counters and the shadow words are decoded a cycle ahead. This keeps the
   // address decode off the path from the APB inputs into those registers.
   logic [COUNTERS-1:0] counter_select_q;
+  logic [CAMERAS-1:0][SCRUB_COUNTERS-1:0] scrub_select_q;
   logic [CAMERAS-1:0][CFG_WORDS-1:0] shadow_select_q;
+  logic scrub_target;
+  logic [$clog2(SCRUB_COUNTERS)-1:0] scrub_index;
+
+  assign scrub_target = target == TARGET_COUNTER && counter_index >= COUNTER_INDEX_W'(SCRUB_INDEX);
+  assign scrub_index  = counter_index[$clog2(SCRUB_COUNTERS)-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_select_q <= '0;
+      scrub_select_q   <= '0;
       shadow_select_q  <= '0;
     end else if (apb_psel) begin
       counter_select_q <= COUNTERS'(target == TARGET_COUNTER && global_window) << counter_index;
       for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+        scrub_select_q[camera] <=
+            SCRUB_COUNTERS'(scrub_target && window_camera == camera[0]) << scrub_index;
         shadow_select_q[camera] <=
             CFG_WORDS'(target == TARGET_SHADOW && window_camera == camera[0]) << cfg_index;
       end
@@ -443,6 +459,13 @@ module da_regs
 
   assign regs_all_cfg = context_q;
 
+  // ACTIVE SETS FOR THE REST SCRUB
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_active
+    assign regs_ref_active_frame[camera] = active_q[camera].frame;
+    assign regs_ref_active_tnr[camera]   = active_q[camera].tnr;
+    assign regs_ctrl_tnr_enable[camera]  = active_q[camera].tnr.enable;
+  end
+
   // HISTORY CHANGE
   // Kept per camera as a flag from the next shadow set and the next active
   // set, so that the stamp is only a few gates from flops.
@@ -606,11 +629,13 @@ module da_regs
   fault_t [LOG_SOURCES-1:0] regs_log_fault;
   logic [CAUSES-1:0] regs_log_cause_clear;
   logic [COUNTERS-1:0] regs_log_counter_clear;
+  logic [CAMERAS-1:0][SCRUB_COUNTERS-1:0] regs_log_scrub_clear;
   logic [CAUSES-1:0] log_regs_err_status;
   logic [31:0] log_regs_err_cause;
   logic [31:0] log_regs_err_frame;
   row_t log_regs_err_line;
   counter_t [COUNTERS-1:0] log_regs_counter;
+  counter_t [CAMERAS-1:0][SCRUB_COUNTERS-1:0] log_regs_scrub_counter;
 
   // The log inserts the buffer fault after the output writer's.
   assign regs_log_fault = {
@@ -625,6 +650,7 @@ module da_regs
   assign regs_log_cause_clear = global_write && word_addr == ADDR_ERR_STATUS ?
       apb_pwdata[CAUSES-1:0] : '0;
   assign regs_log_counter_clear = apb_write ? counter_select_q : '0;
+  assign regs_log_scrub_clear = apb_write ? scrub_select_q : '0;
 
   da_regs_log #(
       .SOURCES(LOG_SOURCES)
@@ -637,11 +663,13 @@ module da_regs
       .regs_log_cause_clear   (regs_log_cause_clear),
       .regs_log_irq_enable    (irq_enable_next),
       .regs_log_counter_clear (regs_log_counter_clear),
+      .regs_log_scrub_clear   (regs_log_scrub_clear),
       .log_regs_err_status    (log_regs_err_status),
       .log_regs_err_cause     (log_regs_err_cause),
       .log_regs_err_frame     (log_regs_err_frame),
       .log_regs_err_line      (log_regs_err_line),
       .log_regs_counter       (log_regs_counter),
+      .log_regs_scrub_counter (log_regs_scrub_counter),
       .log_regs_fatal         (regs_ctrl_fatal),
       .ctrl_regs_accepted     (ctrl_regs_accepted),
       .ctrl_regs_oldest_camera(ctrl_regs_oldest_camera),
@@ -669,8 +697,19 @@ module da_regs
   logic [31:0] abort_limit_view;
   timeout_t bus_timeout_view;
   counter_t [COUNTERS-1:0] counter_view;
+  counter_t [SCRUB_COUNTERS-1:0] scrub_view;
+  logic [CAMERAS-1:0] scrubbing;
   cfg_words_t shadow_view;
   logic [GHOST_W-1:0] table_view;
+
+  // The reference DMA raises its scrubbing bit in the cycle after the
+  // announcement, so the announcement itself covers that cycle. A commit
+  // written in the cycle after the start beat then never reads scrubbing 0
+  // ahead of a sweep that the start still runs.
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_scrubbing
+    assign scrubbing[camera] = ref_regs_scrubbing[camera] ||
+        (ctrl_ref_valid && ctrl_ref_scrub && ctrl_ref_stamp.camera != camera[0]);
+  end
 
   always_comb begin
     status = '0;
@@ -681,6 +720,7 @@ module da_regs
     status.in_flight = global_window ? ctrl_regs_in_flight : '0;
     status.bus_hang = global_window && ctrl_regs_bus_hang;
     status.results_valid = ctrl_regs_results_valid[window_camera];
+    status.scrubbing = scrubbing[window_camera];
   end
 
   assign ctrl_view = 32'({ctrl_regs_pending[window_camera], global_window && ctrl_regs_enable});
@@ -696,6 +736,7 @@ module da_regs
   assign abort_limit_view = global_window ? abort_limit_q : '0;
   assign bus_timeout_view = global_window ? bus_timeout_q : '0;
   assign counter_view = global_window ? log_regs_counter : '0;
+  assign scrub_view = log_regs_scrub_counter[window_camera];
   assign shadow_view = shadow_q[window_camera];
   assign table_view = table_data_q[window_camera];
 
@@ -726,6 +767,9 @@ module da_regs
         for (int unsigned index = 0; index < COUNTERS; index++) begin
           if (counter_index == COUNTER_INDEX_W'(index)) read_data = counter_view[index];
         end
+        for (int unsigned index = 0; index < SCRUB_COUNTERS; index++) begin
+          if (counter_index == COUNTER_INDEX_W'(SCRUB_INDEX + index)) read_data = scrub_view[index];
+        end
       end
       TARGET_SHADOW: begin
         for (int unsigned word = 0; word < CFG_WORDS; word++) begin
@@ -748,6 +792,7 @@ module da_regs
       .regs_ctrl_commit        (regs_ctrl_commit),
       .regs_ctrl_written       (regs_ctrl_written),
       .regs_ctrl_history_change(regs_ctrl_history_change),
+      .regs_ctrl_tnr_enable    (regs_ctrl_tnr_enable),
       .regs_ctrl_fatal         (regs_ctrl_fatal),
       .regs_ctrl_watchdog      (watchdog_q),
       .regs_ctrl_abort_limit   (abort_limit_q),
@@ -788,6 +833,8 @@ module da_regs
       .ctrl_lsc_bank_in_use    (ctrl_lsc_bank_in_use),
       .ctrl_ref_valid          (ctrl_ref_valid),
       .ctrl_ref_stamp          (ctrl_ref_stamp),
+      .ctrl_ref_scrub          (ctrl_ref_scrub),
+      .ctrl_ref_scrub_buffer   (ctrl_ref_scrub_buffer),
       .ctrl_stats_frame_done   (ctrl_stats_frame_done)
   );
 

@@ -14,15 +14,17 @@ module da_regs_log
     input buffer_events_t [BUFFER_SOURCES-1:0] all_regs_buffer,
 
     // REGISTER ACCESS
-    input  logic     [  CAUSES-1:0] regs_log_cause_clear,
-    input  logic     [  CAUSES-1:0] regs_log_irq_enable,     // value after this cycle's write
-    input  logic     [COUNTERS-1:0] regs_log_counter_clear,
-    output logic     [  CAUSES-1:0] log_regs_err_status,
-    output logic     [        31:0] log_regs_err_cause,
-    output logic     [        31:0] log_regs_err_frame,
-    output row_t                    log_regs_err_line,
+    input logic [CAUSES-1:0] regs_log_cause_clear,
+    input logic [CAUSES-1:0] regs_log_irq_enable,  // value after this cycle's write
+    input logic [COUNTERS-1:0] regs_log_counter_clear,
+    input logic [CAMERAS-1:0][SCRUB_COUNTERS-1:0] regs_log_scrub_clear,
+    output logic [CAUSES-1:0] log_regs_err_status,
+    output logic [31:0] log_regs_err_cause,
+    output logic [31:0] log_regs_err_frame,
+    output row_t log_regs_err_line,
     output counter_t [COUNTERS-1:0] log_regs_counter,
-    output logic                    log_regs_fatal,
+    output counter_t [CAMERAS-1:0][SCRUB_COUNTERS-1:0] log_regs_scrub_counter,
+    output logic log_regs_fatal,
 
     // FRAME EVENTS
     input logic [31:0] ctrl_regs_accepted,
@@ -114,6 +116,8 @@ module da_regs_log
     cause_set[CAUSE_TABLE_CORRECTED] = all_regs_events.table_corrected != '0;
     cause_set[CAUSE_REF_READ] = all_regs_events.ref_dma.read_error;
     cause_set[CAUSE_REF_WRITE] = all_regs_events.ref_dma.write_error;
+    cause_set[CAUSE_SCRUB_READ_BIT] = all_regs_events.ref_dma.scrub.read_error;
+    cause_set[CAUSE_SCRUB_WRITE_BIT] = all_regs_events.ref_dma.scrub.write_error;
     for (int unsigned source = 0; source <= SOURCES; source++) begin
       fault_fatal[source] = fault[source].valid && FATAL_CAUSES[fault[source].cause];
       if (fault[source].valid) cause_set[fault[source].cause] = 1'b1;
@@ -241,5 +245,40 @@ module da_regs_log
   end
 
   assign log_regs_counter = counter_q;
+
+  // REST SCRUB COUNTERS
+  // Every event names the swept camera, whose window holds the counts.
+  scrub_events_t scrub;
+  counter_t [SCRUB_COUNTERS-1:0] scrub_increment;
+  counter_t [CAMERAS-1:0][SCRUB_COUNTERS-1:0] scrub_counter_q;
+
+  assign scrub = all_regs_events.ref_dma.scrub;
+
+  always_comb begin
+    scrub_increment = '0;
+    scrub_increment[CNT_SCRUB_CORRECTED] = counter_t'(scrub.corrected);
+    scrub_increment[CNT_SCRUB_SWEEPS] = counter_t'(scrub.sweep_done);
+    scrub_increment[CNT_SCRUB_READ_ERROR] = counter_t'(scrub.read_error);
+    scrub_increment[CNT_SCRUB_WRITE_ERROR] = counter_t'(scrub.write_error);
+  end
+
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_scrub_camera
+    for (genvar index = 0; index < SCRUB_COUNTERS; index++) begin : g_scrub_counter
+      counter_t increment_here;
+
+      assign increment_here = scrub.camera == camera[0] ? scrub_increment[index] : '0;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          scrub_counter_q[camera][index] <= '0;
+        end else if (regs_log_scrub_clear[camera][index] || increment_here != '0) begin
+          scrub_counter_q[camera][index] <= regs_log_scrub_clear[camera][index] ? increment_here :
+              scrub_counter_q[camera][index] + increment_here;
+        end
+      end
+    end
+  end
+
+  assign log_regs_scrub_counter = scrub_counter_q;
 
 endmodule

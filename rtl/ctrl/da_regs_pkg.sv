@@ -26,6 +26,7 @@ package da_regs_pkg;
   localparam window_addr_t ADDR_CRC_Y = 16'h0030;
   localparam window_addr_t ADDR_CRC_UV = 16'h0034;
   localparam window_addr_t ADDR_COUNTER_BASE = 16'h0040;
+  localparam window_addr_t ADDR_SCRUB_COUNTER_BASE = 16'h00B0;
   localparam window_addr_t ADDR_LSC_BASE = 16'h8000;
   localparam window_addr_t ADDR_GHOST_BASE = 16'hA000;
   localparam window_addr_t ADDR_SDN_BASE = 16'hA100;
@@ -44,9 +45,10 @@ package da_regs_pkg;
   localparam int unsigned CTRL_ENABLE_BIT = 0;
   localparam int unsigned CTRL_COMMIT_BIT = 1;
 
-  // Camera 1's window shows busy and results_valid alone.
+  // Camera 1's window shows busy, results_valid and scrubbing alone.
   typedef struct packed {
-    logic [23:0] reserved;
+    logic [22:0] reserved;
+    logic scrubbing;
     logic results_valid;
     logic bus_hang;
     logic [1:0] in_flight;
@@ -56,8 +58,12 @@ package da_regs_pkg;
     logic idle;
   } status_reg_t;
 
-  // Causes 19 up do not exist, so their bits are never stored.
-  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h0007_FFFF;
+  // REST SCRUB CAUSES
+  localparam int unsigned CAUSE_SCRUB_READ_BIT = 19;
+  localparam int unsigned CAUSE_SCRUB_WRITE_BIT = 20;
+
+  // Causes 21 up do not exist, so their bits are never stored.
+  localparam logic [CAUSES-1:0] CAUSE_MASK = 32'h001F_FFFF;
   localparam logic [CAUSES-1:0] IRQ_ENABLE_RESET = 32'h0000_1FFF;
 
   // EVENT COUNTERS
@@ -92,6 +98,18 @@ package da_regs_pkg;
   } counter_e;
 
   localparam int unsigned COUNTERS = 27;
+
+  // REST SCRUB COUNTERS
+  // One set in each camera window, at counter window indices 28 to 31.
+  typedef enum int unsigned {
+    CNT_SCRUB_CORRECTED = 0,
+    CNT_SCRUB_SWEEPS = 1,
+    CNT_SCRUB_READ_ERROR = 2,
+    CNT_SCRUB_WRITE_ERROR = 3
+  } scrub_counter_e;
+
+  localparam int unsigned SCRUB_COUNTERS = 4;
+  localparam int unsigned COUNTER_WORDS = 32;  // counter window, both sets and the gap at 0x00AC
 
   typedef logic [31:0] counter_t;
 

@@ -113,6 +113,11 @@ module tb_ctrl;
   logic ctrl_ref_valid;
   stamp_t ctrl_ref_stamp;
   logic ctrl_stats_frame_done;
+  logic ctrl_ref_scrub;
+  logic ctrl_ref_scrub_buffer;
+  frame_cfg_t [CAMERAS-1:0] regs_ref_active_frame;
+  tnr_cfg_t [CAMERAS-1:0] regs_ref_active_tnr;
+  logic [CAMERAS-1:0] ref_regs_scrubbing;
   logic align_ctrl_frame_start;
   logic align_ctrl_frame_accept;
   logic align_ctrl_frame_camera;
@@ -167,6 +172,11 @@ module tb_ctrl;
       .ctrl_ref_valid         (ctrl_ref_valid),
       .ctrl_ref_stamp         (ctrl_ref_stamp),
       .ctrl_stats_frame_done  (ctrl_stats_frame_done),
+      .ctrl_ref_scrub         (ctrl_ref_scrub),
+      .ctrl_ref_scrub_buffer  (ctrl_ref_scrub_buffer),
+      .regs_ref_active_frame  (regs_ref_active_frame),
+      .regs_ref_active_tnr    (regs_ref_active_tnr),
+      .ref_regs_scrubbing     (ref_regs_scrubbing),
       .align_ctrl_frame_start (align_ctrl_frame_start),
       .align_ctrl_frame_accept(align_ctrl_frame_accept),
       .align_ctrl_frame_camera(align_ctrl_frame_camera),
@@ -344,6 +354,7 @@ module tb_ctrl;
     out_ctrl_timeout_fault = '0;
     ref_ctrl_timeout_fault = '0;
     all_ctrl_idle = '1;
+    ref_regs_scrubbing = '0;
     clear_buffers();
   endtask
 
@@ -641,7 +652,8 @@ module tb_ctrl;
     expect_eq("header TONE base", hdr("DA_ISP_TBL_TONE_BASE"), 32'hA200);
     expect_eq("header NOISE base", hdr("DA_ISP_TBL_NOISE_BASE"), 32'hA400);
     expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_1FFF);
-    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h0007_FFFF);
+    expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h001F_FFFF);
+    test_scrub_header();
     expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 49);
   endtask
 
@@ -721,7 +733,7 @@ module tb_ctrl;
                  shadow_spec[word].name, " implemented bits"});
     end
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), '1);
-    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0007_FFFF, "IRQ_ENABLE implemented bits");
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h001F_FFFF, "IRQ_ENABLE implemented bits");
 
     // Reference bases and stride keep 256-byte alignment
     reg_write(hdr("DA_ISP_REF_BASE_0_LO"), 32'h1234_5678);
@@ -3720,6 +3732,460 @@ module tb_ctrl;
     expect_camera_busy(0, 0, "camera 1 commit after reset");
   endtask
 
+  // REST SCRUB
+  // A sweep decision leaves only with an announcement.
+  always @(negedge clk) begin
+    if (rst_n && !ctrl_ref_valid && ctrl_ref_scrub) begin
+      errors++;
+      $display("ERROR %0t: sweep decision without an announcement", $time);
+    end
+  end
+
+  string scrub_names[da_regs_pkg::SCRUB_COUNTERS] = '{
+      "DA_ISP_CNT_SCRUB_CORRECTED",
+      "DA_ISP_CNT_SCRUB_SWEEPS",
+      "DA_ISP_CNT_SCRUB_READ_ERROR",
+      "DA_ISP_CNT_SCRUB_WRITE_ERROR"
+  };
+
+  task automatic test_scrub_header();
+    da_regs_pkg::status_reg_t status;
+    status = '0;
+    status.scrubbing = 1'b1;
+    expect_eq("header STATUS.scrubbing mask", hdr("DA_ISP_STATUS_SCRUBBING_MASK"), 32'(status));
+    expect_eq("header STATUS.scrubbing mask value", hdr("DA_ISP_STATUS_SCRUBBING_MASK"),
+              32'h0000_0100);
+    expect_eq("header STATUS.scrubbing shift", hdr("DA_ISP_STATUS_SCRUBBING_SHIFT"), 8);
+    expect_eq("header cause SCRUB_READ", hdr("DA_ISP_CAUSE_SCRUB_READ"),
+              da_regs_pkg::CAUSE_SCRUB_READ_BIT);
+    expect_eq("header cause SCRUB_WRITE", hdr("DA_ISP_CAUSE_SCRUB_WRITE"),
+              da_regs_pkg::CAUSE_SCRUB_WRITE_BIT);
+    expect_eq("header cause SCRUB_READ value", hdr("DA_ISP_CAUSE_SCRUB_READ"), 19);
+    expect_eq("header cause SCRUB_WRITE value", hdr("DA_ISP_CAUSE_SCRUB_WRITE"), 20);
+    expect_eq("scrub causes are not fatal", FATAL_CAUSES[19] || FATAL_CAUSES[20], 0);
+    for (int unsigned index = 0; index < da_regs_pkg::SCRUB_COUNTERS; index++) begin
+      expect_eq({"header ", scrub_names[index]}, hdr(scrub_names[index]),
+                32'(da_regs_pkg::ADDR_SCRUB_COUNTER_BASE) + 4 * index);
+      expect_eq({"header value of ", scrub_names[index]}, hdr(scrub_names[index]),
+                32'h0000_00B0 + 4 * index);
+    end
+  endtask
+
+  int scrub_frames[CAMERAS];  // accepted frames of each camera since reset
+
+  task automatic scrub_reset();
+    do_reset(1'b1);
+    foreach (scrub_frames[camera]) scrub_frames[camera] = 0;
+  endtask
+
+  // TNR_CTRL of the camera, committed; hist_max keeps its reset value.
+  task automatic scrub_tnr(input int unsigned camera, input bit enable);
+    reg_write(cam(camera, hdr("DA_ISP_TNR_CTRL")),
+              (enable ? hdr("DA_ISP_TNR_CTRL_ENABLE_MASK") : 0) | 32'h0000_0400);
+    commit_camera(camera);
+  endtask
+
+  // Accepts a start of the camera and checks the sweep decision announced
+  // with it. The swept buffer is the one that the other camera's last frame
+  // wrote, counted from reset.
+  task automatic scrub_start(input int unsigned camera, input bit sweep, input string what);
+    int unsigned rest;
+    rest = 1 - camera;
+    pulse_start(1'b1, 1'(camera));
+    expect_eq({what, ": announced"}, ctrl_ref_valid, 1);
+    expect_eq({what, ": sweep"}, ctrl_ref_scrub, sweep);
+    if (sweep) begin
+      expect_eq({what, ": swept buffer"}, ctrl_ref_scrub_buffer, scrub_frames[rest] % 2 == 0);
+      expect_eq({what, ": swept camera's read select"}, ctrl_align_stamp[rest].ref_read,
+                ctrl_ref_scrub_buffer);
+    end
+    scrub_frames[camera]++;
+  endtask
+
+  task automatic scrub_frame(input int unsigned camera, input bit sweep, input string what);
+    scrub_start(camera, sweep, what);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
+  // Frames named by camera letter, with a 1 for every start that sweeps.
+  task automatic scrub_sequence(input string cameras, input string sweeps, input string what);
+    for (int index = 0; index < cameras.len(); index++) begin
+      scrub_frame(cameras.getc(index) == "B", sweeps.getc(index) == "1", $sformatf(
+                  "%s, frame %0d (%s)", what, index, cameras));
+    end
+  endtask
+
+  task automatic test_scrub_decision();
+    int length;
+
+    $display("test: rest scrub decision");
+    scrub_reset();
+    scrub_tnr(0, 1'b1);
+    scrub_tnr(1, 1'b1);
+    enable_block();
+    scrub_sequence("ABAB", "0000", "after reset");
+    scrub_sequence("AAAB", "0110", "A A A B");
+    scrub_sequence("BBA", "110", "B B after A A A B");
+
+    // A commit of the resting camera holds its sweeps off until it is taken.
+    // A commit in camera 0's window writes CTRL.enable again, which is no
+    // new setting of it.
+    scrub_tnr(1, 1'b1);
+    scrub_sequence("AA", "00", "camera 1 commit pending");
+    scrub_sequence("BAA", "001", "camera 1 commit taken");
+    scrub_tnr(0, 1'b1);
+    scrub_sequence("BB", "00", "camera 0 commit pending");
+    scrub_sequence("ABB", "001", "camera 0 commit taken");
+
+    // A commit written in the cycle of the start beat counts as pending
+    scrub_sequence("AA", "01", "before the commit at the beat");
+    fork
+      commit_camera(1);
+      begin
+        wait_completion();
+        @(negedge clk);
+        scrub_start(0, 1'b0, "commit of camera 1 in the cycle of the start beat");
+      end
+    join
+    pulse_sof_passed();
+    pulse_done();
+    expect_pending(1, 1, "commit at the beat, after camera 0's start");
+    scrub_sequence("BAA", "001", "commit at the beat taken");
+
+    // One written a cycle after the beat does not
+    fork
+      commit_camera(1);
+      begin
+        wait_completion();
+        scrub_start(0, 1'b1, "commit of camera 1 a cycle after the start beat");
+      end
+    join
+    pulse_sof_passed();
+    pulse_done();
+    expect_pending(1, 1, "commit after the beat, after camera 0's start");
+    scrub_sequence("ABAA", "0001", "commit after the beat taken");
+
+    // The resting camera's temporal denoiser off in its active set
+    scrub_tnr(1, 1'b0);
+    scrub_sequence("BAAA", "0000", "camera 1 without TNR");
+    scrub_sequence("BB", "01", "camera 0 swept beside camera 1 without TNR");
+    scrub_tnr(1, 1'b1);
+    scrub_sequence("BAA", "101", "camera 1 TNR back on");
+
+    // CTRL.enable set again starts the history over
+    scrub_sequence("B", "0", "before the stop");
+    reg_write(hdr("DA_ISP_CTRL"), 0);
+    wait_abort_end(length);
+    enable_block();
+    scrub_sequence("BBAA", "0001", "after CTRL.enable");
+
+    // So does the end of an abort
+    pulse_fault(0, make_fault(CAUSE_LINE_ORDER, 0, 0));
+    wait_abort_end(length);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    scrub_sequence("AABB", "0001", "after an abort");
+
+    // Camera 1's frames first after reset
+    scrub_reset();
+    scrub_tnr(0, 1'b1);
+    scrub_tnr(1, 1'b1);
+    enable_block();
+    scrub_sequence("BBAAB", "00010", "after reset, B first");
+
+    // Both cameras with the reset settings never sweep
+    scrub_reset();
+    enable_block();
+    scrub_sequence("ABAABB", "000000", "TNR off in both");
+  endtask
+
+  task automatic expect_scrubbing(input int unsigned camera, input bit scrubbing,
+                                  input string what);
+    logic [31:0] status;
+    reg_read(cam(camera, hdr("DA_ISP_STATUS")), status);
+    expect_eq($sformatf("%s: camera %0d STATUS.scrubbing", what, camera),
+              (status & hdr("DA_ISP_STATUS_SCRUBBING_MASK")) != 0, scrubbing);
+  endtask
+
+  task automatic test_scrub_status();
+    logic [31:0] status;
+
+    $display("test: scrubbing status");
+    scrub_reset();
+    expect_scrubbing(0, 0, "reset");
+    expect_scrubbing(1, 0, "reset");
+
+    // The bit of the swept camera shows in its own window, from the cycle of
+    // the reference DMA's bit
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      ref_regs_scrubbing = CAMERAS'(1 << camera);
+      expect_scrubbing(camera, 1, "reference DMA scrubbing");
+      expect_scrubbing(1 - camera, 0, "reference DMA scrubbing the other camera");
+      reg_read(cam(camera, hdr("DA_ISP_STATUS")), status);
+      expect_eq($sformatf("camera %0d STATUS while scrubbing", camera), status,
+                camera == 0 ? status_word(1, 0, 1, 0, 0) | hdr("DA_ISP_STATUS_SCRUBBING_MASK") :
+                hdr("DA_ISP_STATUS_SCRUBBING_MASK"));
+      ref_regs_scrubbing = '0;
+      expect_scrubbing(camera, 0, "reference DMA done");
+    end
+
+    // From the announcement: the start pulse follows the beat by a cycle and
+    // the announcement by another, and the reference DMA raises its bit in
+    // the cycle after that.
+    scrub_tnr(0, 1'b1);
+    scrub_tnr(1, 1'b1);
+    enable_block();
+    scrub_sequence("ABA", "000", "status, before the sweep");
+    fork
+      scrub_start(0, 1'b1, "status, sweep of camera 1");
+      expect_scrubbing(1, 0, "read set up in the cycle of the start pulse");
+    join
+    pulse_sof_passed();
+    pulse_done();
+    expect_scrubbing(1, 0, "sweep refused by the reference DMA");
+
+    pulse_start(1'b1, 1'b0);
+    scrub_frames[0]++;
+    expect_eq("sweep of camera 1 again", ctrl_ref_valid && ctrl_ref_scrub, 1);
+    fork
+      expect_scrubbing(1, 1, "read set up in the second cycle after the beat");
+      begin
+        @(negedge clk);
+        ref_regs_scrubbing[1] = 1'b1;
+      end
+    join
+    expect_scrubbing(1, 1, "sweep running");
+    expect_scrubbing(0, 0, "sweep running, other camera");
+    pulse_sof_passed();
+    pulse_done();
+    expect_scrubbing(1, 1, "sweep going on after the frame");
+    ref_regs_scrubbing[1] = 1'b0;
+    expect_scrubbing(1, 0, "sweep done");
+
+    // A commit of the resting camera written a cycle after the beat of a
+    // sweeping start reads scrubbing at once
+    fork
+      commit_camera(1);
+      begin
+        wait_completion();
+        scrub_start(0, 1'b1, "status, commit after the beat");
+      end
+    join
+    fork
+      expect_scrubbing(1, 1, "first read after the commit");
+      begin
+        @(negedge clk);
+        ref_regs_scrubbing[1] = 1'b1;
+      end
+    join
+    pulse_sof_passed();
+    pulse_done();
+    ref_regs_scrubbing[1] = 1'b0;
+    expect_scrubbing(1, 0, "sweep done after the commit");
+    scrub_sequence("BAA", "001", "status, commit taken");
+
+    // A start accepted as an abort begins sweeps nothing
+    align_ctrl_fault = make_fault(CAUSE_LINE_ORDER, 0, 0);
+    pulse_start(1'b1, 1'b0);
+    align_ctrl_fault = '0;
+    expect_eq("abort with the sweeping start", ctrl_all_abort, 1);
+    expect_eq("no announcement into an abort", ctrl_ref_valid, 0);
+    expect_scrubbing(1, 0, "start into an abort");
+  endtask
+
+  task automatic pulse_scrub(input bit camera, input int unsigned corrected, input bit sweep_done,
+                             input bit read_error, input bit write_error, input int count = 1);
+    all_regs_events.ref_dma.scrub.camera = camera;
+    all_regs_events.ref_dma.scrub.corrected = event_count_t'(corrected);
+    all_regs_events.ref_dma.scrub.sweep_done = sweep_done;
+    all_regs_events.ref_dma.scrub.read_error = read_error;
+    all_regs_events.ref_dma.scrub.write_error = write_error;
+    cycles(count);
+    all_regs_events = '0;
+  endtask
+
+  task automatic expect_scrub_counters(input logic [31:0] want[CAMERAS][4], input string what);
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      for (int unsigned index = 0; index < da_regs_pkg::SCRUB_COUNTERS; index++) begin
+        reg_expect(cam(camera, hdr(scrub_names[index])), want[camera][index], $sformatf(
+                   "%s: camera %0d %s", what, camera, scrub_names[index]));
+      end
+    end
+  endtask
+
+  task automatic test_scrub_counters();
+    logic [31:0] want[CAMERAS][4];
+
+    $display("test: rest scrub counters");
+    scrub_reset();
+    foreach (want[camera, index]) want[camera][index] = 0;
+    expect_scrub_counters(want, "reset");
+
+    // Each window counts the sweeps of its own camera
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      pulse_scrub(1'(camera), 4, 0, 0, 0, 2);
+      pulse_scrub(1'(camera), 1, 0, 0, 0);
+      want[camera][0] += 9;
+      expect_scrub_counters(want, $sformatf("corrected words of camera %0d", camera));
+      pulse_scrub(1'(camera), 0, 1, 0, 0);
+      want[camera][1] += 1;
+      pulse_scrub(1'(camera), 0, 0, 1, 0, 3);
+      want[camera][2] += 3;
+      pulse_scrub(1'(camera), 0, 0, 0, 1, 2);
+      want[camera][3] += 2;
+      expect_scrub_counters(want, $sformatf("each event of camera %0d", camera));
+      pulse_scrub(1'(camera), 3, 1, 1, 1);
+      want[camera][0] += 3;
+      want[camera][1] += 1;
+      want[camera][2] += 1;
+      want[camera][3] += 1;
+      expect_scrub_counters(want, $sformatf("all events of camera %0d in one cycle", camera));
+    end
+    expect_counter("DA_ISP_CNT_REF_CORRECTED", 0);
+    expect_counter("DA_ISP_CNT_REF_READ_ERROR", 0);
+    expect_counter("DA_ISP_CNT_REF_WRITE_ERROR", 0);
+    reg_expect(16'h00AC, 0, "gap below the scrub counters");
+    reg_expect(cam(1, 16'h00AC), 0, "gap below camera 1's scrub counters");
+
+    // A write of any value clears one counter of one window
+    reg_write(cam(1, hdr("DA_ISP_CNT_SCRUB_SWEEPS")), 32'hDEAD_BEEF);
+    want[1][1] = 0;
+    expect_scrub_counters(want, "clear of camera 1's sweeps");
+    reg_write(cam(0, hdr("DA_ISP_CNT_SCRUB_WRITE_ERROR")), 0);
+    want[0][3] = 0;
+    expect_scrub_counters(want, "clear of camera 0's write errors");
+
+    // A clear in the cycle of an increment keeps the increment
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      for (int unsigned index = 0; index < da_regs_pkg::SCRUB_COUNTERS; index++) begin
+        fork
+          reg_write(cam(camera, hdr(scrub_names[index])), 32'h0000_1234);
+          begin
+            wait_completion();
+            pulse_scrub(1'(camera), 2, 1, 1, 1);
+          end
+        join
+        for (int unsigned other = 0; other < da_regs_pkg::SCRUB_COUNTERS; other++) begin
+          if (other == index) want[camera][other] = other == 0 ? 2 : 1;
+          else want[camera][other] += other == 0 ? 2 : 1;
+        end
+        expect_scrub_counters(want, $sformatf("clear of camera %0d %s at an increment", camera,
+                                              scrub_names[index]));
+      end
+    end
+
+    // A clear of one window meets an increment of the other
+    fork
+      reg_write(cam(0, hdr("DA_ISP_CNT_SCRUB_CORRECTED")), 32'h0000_0001);
+      begin
+        wait_completion();
+        pulse_scrub(1'b1, 3, 0, 0, 0);
+      end
+    join
+    want[0][0] = 0;
+    want[1][0] += 3;
+    expect_scrub_counters(want, "clear of camera 0 at an increment of camera 1");
+  endtask
+
+  task automatic test_scrub_causes();
+    int length;
+    logic [31:0] status;
+    logic [31:0] scrub_causes;
+
+    $display("test: rest scrub causes");
+    scrub_causes = (1 << 19) | (1 << 20);
+    scrub_reset();
+    reg_expect(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_1FFF, "scrub causes not enabled after reset");
+    enable_block();
+    pulse_start(1'b1);
+
+    pulse_scrub(1'b1, 0, 0, 1, 0);
+    expect_eq("no abort for SCRUB_READ", ctrl_all_abort, 0);
+    expect_eq("irq for SCRUB_READ with the reset enables", irq, 0);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0008_0000, "SCRUB_READ sets bit 19");
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 0, "SCRUB_READ not logged");
+    pulse_scrub(1'b0, 0, 0, 0, 1);
+    expect_eq("no abort for SCRUB_WRITE", ctrl_all_abort, 0);
+    expect_eq("irq for SCRUB_WRITE with the reset enables", irq, 0);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), scrub_causes, "SCRUB_WRITE sets bit 20");
+    reg_expect(cam(1, hdr("DA_ISP_ERR_STATUS")), 0, "camera 1 window ERR_STATUS");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'hFFE0_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), scrub_causes, "reserved bits clear nothing");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0008_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 32'h0010_0000, "W1C of bit 19 alone");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), 32'h0010_0000);
+    reg_expect(hdr("DA_ISP_ERR_STATUS"), 0, "W1C of bit 20");
+    expect_eq("frame still in flight", frames_in_flight(), 1);
+
+    // Enabled, each raises irq one cycle after its pulse
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0008_0000);
+    pulse_scrub(1'b0, 0, 0, 0, 1);
+    expect_eq("irq for SCRUB_WRITE with SCRUB_READ enabled", irq, 0);
+    pulse_scrub(1'b0, 0, 0, 1, 0);
+    expect_eq("irq one cycle after SCRUB_READ", irq, 1);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0010_0000);
+    expect_eq("irq after the clear", irq, 0);
+    pulse_scrub(1'b1, 0, 0, 0, 1);
+    expect_eq("irq one cycle after SCRUB_WRITE", irq, 1);
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_1FFF);
+
+    // During an abort: cause bits and counters, nothing else
+    pulse_fault(0, make_fault(CAUSE_LINE_ORDER, 1, 7));
+    all_ctrl_idle[9] = 1'b0;
+    cycles(3);
+    pulse_scrub(1'b1, 0, 0, 1, 1);
+    all_ctrl_idle[9] = 1'b1;
+    wait_abort_end(length);
+    reg_read(hdr("DA_ISP_ERR_STATUS"), status);
+    expect_eq("scrub causes during an abort", status, (1 << CAUSE_LINE_ORDER) | scrub_causes);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h8000_0101, "log keeps the fatal fault");
+    reg_expect(cam(1, hdr("DA_ISP_CNT_SCRUB_READ_ERROR")), 2, "camera 1 read errors");
+    reg_expect(cam(1, hdr("DA_ISP_CNT_SCRUB_WRITE_ERROR")), 2, "camera 1 write errors");
+    reg_expect(cam(0, hdr("DA_ISP_CNT_SCRUB_WRITE_ERROR")), 2, "camera 0 write errors");
+
+    // With the log empty a scrub cause is not logged
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+    pulse_scrub(1'b0, 0, 0, 1, 1);
+    reg_expect(hdr("DA_ISP_ERR_CAUSE"), 32'h0000_0101, "scrub causes leave the log empty");
+    reg_write(hdr("DA_ISP_ERR_STATUS"), '1);
+  endtask
+
+  // ACTIVE SETS FOR THE REFERENCE DMA
+  task automatic test_scrub_active();
+    $display("test: active sets for the rest scrub");
+    scrub_reset();
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      expect_true($sformatf("camera %0d active frame after reset", camera),
+                  regs_ref_active_frame[camera] == cfg_from_words(spec_reset_words()).frame);
+      expect_true($sformatf("camera %0d active TNR after reset", camera),
+                  regs_ref_active_tnr[camera] == cfg_from_words(spec_reset_words()).tnr);
+    end
+    reg_write(cam(1, hdr("DA_ISP_FRAME_SIZE")), 32'h0100_0200);
+    reg_write(cam(1, hdr("DA_ISP_REF_BASE_1_LO")), 32'h0012_3400);
+    reg_write(cam(1, hdr("DA_ISP_REF_BASE_1_HI")), 32'h0000_0056);
+    reg_write(cam(1, hdr("DA_ISP_REF_STRIDE")), 32'h0000_1000);
+    reg_write(cam(1, hdr("DA_ISP_TNR_CTRL")), 32'h0000_0301);
+    commit_camera(1);
+    enable_block();
+    expect_eq("shadow set not active before the start", regs_ref_active_frame[1].width, 3840);
+    pulse_start(1'b1, 1'b1);
+    expect_eq("camera 1 active width", regs_ref_active_frame[1].width, 32'h200);
+    expect_eq("camera 1 active height", regs_ref_active_frame[1].height, 32'h100);
+    expect_eq("camera 1 active buffer 1 base", regs_ref_active_tnr[1].ref_base[1],
+              40'h56_0012_3400);
+    expect_eq("camera 1 active buffer 0 base", regs_ref_active_tnr[1].ref_base[0], 0);
+    expect_eq("camera 1 active stride", regs_ref_active_tnr[1].ref_stride, 16'h1000);
+    expect_eq("camera 1 active TNR enable", regs_ref_active_tnr[1].enable, 1);
+    expect_eq("camera 1 active hist_max", regs_ref_active_tnr[1].hist_max, 3);
+    expect_true("camera 0 active set unchanged",
+                regs_ref_active_frame[0] == cfg_from_words(spec_reset_words()).frame &&
+                regs_ref_active_tnr[0] == cfg_from_words(spec_reset_words()).tnr);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
   // SEQUENCE
   initial begin
     idle_inputs();
@@ -3763,6 +4229,11 @@ module tb_ctrl;
     test_camera_results();
     test_camera_abort();
     test_camera_reset();
+    test_scrub_decision();
+    test_scrub_status();
+    test_scrub_counters();
+    test_scrub_causes();
+    test_scrub_active();
     test_random(1, 20000);
     test_random(7, 20000);
     test_random(11, 20000, 1'b1);

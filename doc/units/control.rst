@@ -8,8 +8,9 @@ tables. The error log, ``irq`` and the event counters sit in ``da_regs_log``.
 The frame sequencer (``da_ctrl``) keeps the frames in flight with their
 cameras and ages, and per camera the commit request, busy, the table banks,
 the reference buffer select, the no-history flag and the results of the last
-completed frame. It also builds the stamp of each camera's next frame start and
-runs the abort with its bus-hang watch.
+completed frame. It also builds the stamp of each camera's next frame start,
+decides its part of the rest scrub at every accepted start, and runs the abort
+with its bus-hang watch.
 
 Every signal that leaves for another unit comes from a flop, with two
 exceptions. ``ctrl_align_stamp`` is an XOR and an OR of flops, and
@@ -55,8 +56,9 @@ Camera windows
 
 Address bit 16 selects the camera window, and the offset below it is decoded
 the same way in both windows. The shadow set, ``CTRL.commit``,
-``STATUS.busy``, ``STATUS.results_valid``, ``RESULT_FRAME``, the CRCs, the
-table windows and the statistics windows are taken from the window's camera.
+``STATUS.busy``, ``STATUS.results_valid``, ``STATUS.scrubbing``,
+``RESULT_FRAME``, the CRCs, the scrub counters, the table windows and the
+statistics windows are taken from the window's camera.
 Every other register is global. In camera 1's window a global register reads
 zero, a write to it changes nothing, and both complete without wait state or
 error. We mask the global registers at the read data and the write enables,
@@ -91,6 +93,81 @@ Limits
 the new value acts from the cycle after the edge that ends the write.
 ``BUS_TIMEOUT`` leaves on ``regs_all_timeout`` for the two bus watchers, and
 the other two go to the sequencer, which compares them in every cycle.
+
+Rest scrub
+----------
+
+The reference DMA runs the sweeps. The sequencer gives it, with every
+announcement, its part of the sweep rule for the start's camera c and the
+other camera r, and the register file gives it both active sets, so that the
+reference DMA can take r's ``FRAME_SIZE``, reference bases and
+``REF_STRIDE`` at the announcement.
+
+A start of c sweeps r, as far as the sequencer can tell, when all of these
+hold in the cycle of its accepted start pulse:
+
+* the last accepted frame was of c, and both c and r have had an accepted
+  frame since reset, since ``CTRL.enable`` was last set and since the last
+  abort ended,
+* ``TNR_CTRL.enable`` is set in r's active set,
+* r has no commit pending.
+
+Whether a camera has had an accepted frame in that time is the inverse of its
+no-history flag (see No-history flag), so the sequencer adds only a flop for
+the camera of the last accepted start. Writing ``CTRL.enable`` as 1 while it is already set (as a
+commit in camera 0's window does) is no new setting and keeps the history.
+Because the aligner reports a start one cycle after its beat, r's pending flag
+already holds a commit write that completed in the cycle of the beat, so such
+a commit stops the sweep, and one completing a cycle later does not. This is
+the same timing as the commit take. A B A B therefore sweeps nothing, and
+A A A B sweeps at the second and third A.
+
+The reference DMA adds the last condition of the rule, the write errors of
+r's reference, and may still decline the sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``ctrl_ref_scrub``
+     - out
+     - high with ``ctrl_ref_valid`` when the announced start sweeps the
+       other camera, low in every other cycle
+   * - ``ctrl_ref_scrub_buffer``
+     - out
+     - r's read buffer, the inverse of r's buffer select, which is the
+       buffer that r's last accepted frame wrote and that r's next stamp
+       carries as ``ref_read``; valid with ``ctrl_ref_valid``
+   * - ``regs_ref_active_frame``
+     - out
+     - frame settings of each camera's active set, from its flops
+   * - ``regs_ref_active_tnr``
+     - out
+     - temporal-denoise settings of each camera's active set, from its flops
+   * - ``ref_regs_scrubbing``
+     - in
+     - one bit per camera, set by the reference DMA from the cycle after the
+       announcement of a sweep until the sweep's last response or the end of
+       an abort
+   * - ``ref_regs_events.scrub``
+     - in
+     - corrected words, completed sweeps and scrub read and write errors of
+       the swept camera named in its ``camera`` field
+
+A start accepted in the cycle in which an abort begins is not announced, and
+it sweeps nothing.
+
+``STATUS.scrubbing`` in camera r's window is ``ref_regs_scrubbing[r]`` ORed
+with the announcement of a sweep of r. The beat is taken in cycle t, the start
+pulse follows in t + 1, the announcement in t + 2 and the reference DMA's bit
+in t + 3. The announcement covers cycle t + 2, so a read set up from the
+second cycle after the beat sees the sweep. A commit of r whose write
+completes in t + 1, the latest that does not stop the sweep, is followed by a
+read set up in t + 2 at the earliest, which therefore reads 1. The bit passes
+to the read data without a register stage. When the reference DMA declines
+an announced sweep, ``STATUS.scrubbing`` reads 1 in cycle t + 2 alone.
 
 Commit and busy
 ---------------
@@ -334,6 +411,10 @@ Error log
   pixels and the flagged reference words. A fallback tile sets no cause of
   its own. Its read error, if it had one, sets ``REF_READ``, and its broken
   words are not counted as flagged.
+* ``SCRUB_READ`` and ``SCRUB_WRITE`` come from the ``read_error`` and
+  ``write_error`` fields of the scrub events and are not fatal. Like the
+  other non-fatal causes, they are not enabled in ``IRQ_ENABLE`` after reset.
+  ``ERR_STATUS`` and ``IRQ_ENABLE`` keep bits 0 to 20.
 * ``ERR_FRAME`` is the number of frame starts accepted before the cycle of the
   fault, over both cameras.
 * ``ERR_CAUSE.camera`` is the fault's own camera field for the seven stream
@@ -342,6 +423,36 @@ Error log
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
   left ``ERR_STATUS[11:0]`` empty.
+
+Rest scrub counters
+-------------------
+
+``CNT_SCRUB_CORRECTED``, ``CNT_SCRUB_SWEEPS``, ``CNT_SCRUB_READ_ERROR`` and
+``CNT_SCRUB_WRITE_ERROR`` exist once per camera, in ``da_regs_log``. An event
+counts in the counters of the camera named by ``scrub.camera``, and a window
+shows its own camera's four. They follow the rules of every counter, including
+a clear in the cycle of an increment. We decode the counter window as 32 words
+from 0x0040, so the five address bits that index the global counters also
+reach the four scrub counters at indices 28 to 31. Index 27 (0x00AC) is
+unlisted and reads zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Increment per cycle
+   * - ``CNT_SCRUB_CORRECTED``
+     - ``scrub.corrected``, 0 to 4
+   * - ``CNT_SCRUB_SWEEPS``
+     - ``scrub.sweep_done``
+   * - ``CNT_SCRUB_READ_ERROR``
+     - ``scrub.read_error``
+   * - ``CNT_SCRUB_WRITE_ERROR``
+     - ``scrub.write_error``
+
+The reference DMA does not report corrected words or completed sweeps during
+an abort, and reports the errors, so the register file counts every event it
+receives.
 
 Table defaults
 --------------
@@ -367,8 +478,14 @@ Latencies
      - 1
    * - accepted frame start
      - context filled, next stamp, ``ctrl_align_hold_start``,
-       ``ctrl_lsc_bank_in_use``, ``ctrl_ref_valid``
+       ``ctrl_lsc_bank_in_use``, ``ctrl_ref_valid``, ``ctrl_ref_scrub``
      - 1
+   * - frame-start beat of a sweeping start
+     - ``STATUS.scrubbing`` of the swept camera
+     - 2
+   * - ``ref_regs_scrubbing``
+     - ``STATUS.scrubbing``
+     - 0
    * - ``CTRL`` write ending
      - ``ctrl_align_enable``, ``ctrl_all_abort`` after a stop
      - 1
@@ -448,7 +565,7 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - write and burst-buffer faults in one cycle, burst-buffer fault alone
      - pass
-   * - ``REF_READ`` and ``REF_WRITE``: bits 16 and 17, no abort, no log, W1C of
+   * - ``REF_READ`` and ``REF_WRITE``: bits 17 and 18, no abort, no log, W1C of
        the 32-bit ``ERR_STATUS``, during an abort
      - pass
    * - ``PIXEL_CORRECTED`` and ``PIXEL_LOST`` from the temporal line store
@@ -457,7 +574,8 @@ reference announcements, the abort rules and the bus-hang rules in every run.
    * - ``CNT_BUFFER_CORRECTED`` from each of the nine sources, all at once,
        clear in the cycle of an increment, no count for uncorrectable words
      - pass
-   * - counter mapping of all 27 counters, clear in the cycle of an increment
+   * - counter mapping of all 27 global counters, clear in the cycle of an
+       increment
      - pass
    * - ``irq`` latency for every fatal cause and for ``REF_READ`` and
        ``REF_WRITE``
@@ -518,6 +636,32 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - random frame traffic with the three done pulses, two seeds of 20,000
        cycles with one camera and one seed with both
+     - pass
+   * - header: ``STATUS.scrubbing``, the scrub counter offsets and the two scrub
+       causes against the register map and the package, cause mask of bits 0
+       to 20
+     - pass
+   * - sweep decision: A B A B, A A A B, B B after it, commit of the resting
+       camera pending, written in the cycle of the start beat and a cycle
+       later, ``TNR_CTRL.enable`` off in the resting camera's active set,
+       after reset, after ``CTRL.enable`` is set and after an abort, camera 1
+       first, swept buffer against the frame count
+     - pass
+   * - ``STATUS.scrubbing``: per window, not set by the start pulse cycle, set
+       from the second cycle after the beat, kept by the reference DMA's bit,
+       first read after a commit written a cycle after the beat, no sweep for a
+       start accepted into an abort
+     - pass
+   * - scrub counters of both windows: reset, each event and all in one
+       cycle, clear by any value, clear in the cycle of an increment of each
+       counter, clear of one window at an increment of the other
+     - pass
+   * - ``SCRUB_READ`` and ``SCRUB_WRITE``: bits 19 and 20, no abort, no log,
+       not enabled after reset, ``irq`` one cycle after each once enabled,
+       W1C, during an abort
+     - pass
+   * - active sets for the reference DMA after reset and after a commit of
+       camera 1
      - pass
 
 Counter wrap at 2^32 is not exercised, because it cannot be reached in a

@@ -13,6 +13,7 @@ module ctrl_proof
     input logic [CAMERAS-1:0]               regs_ctrl_commit,
     input logic [CAMERAS-1:0][TABLES-1:0]   regs_ctrl_written,
     input logic [CAMERAS-1:0]               regs_ctrl_history_change,
+    input logic [CAMERAS-1:0]               regs_ctrl_tnr_enable,
     input logic              regs_ctrl_fatal,
     input logic              lsc_regs_init_done,
     input logic              align_ctrl_frame_start,
@@ -60,6 +61,8 @@ module ctrl_proof
   logic [TABLE_BANKS-1:0]         ctrl_lsc_bank_in_use;
   logic              ctrl_ref_valid;
   stamp_t            ctrl_ref_stamp;
+  logic              ctrl_ref_scrub;
+  logic              ctrl_ref_scrub_buffer;
   logic              ctrl_stats_frame_done;
 
   da_ctrl #(
@@ -72,6 +75,7 @@ module ctrl_proof
       .regs_ctrl_commit        (regs_ctrl_commit),
       .regs_ctrl_written       (regs_ctrl_written),
       .regs_ctrl_history_change(regs_ctrl_history_change),
+      .regs_ctrl_tnr_enable    (regs_ctrl_tnr_enable),
       .regs_ctrl_fatal         (regs_ctrl_fatal),
       .regs_ctrl_watchdog      (32'(WATCHDOG)),
       .regs_ctrl_abort_limit   ('0),
@@ -112,6 +116,8 @@ module ctrl_proof
       .ctrl_lsc_bank_in_use    (ctrl_lsc_bank_in_use),
       .ctrl_ref_valid          (ctrl_ref_valid),
       .ctrl_ref_stamp          (ctrl_ref_stamp),
+      .ctrl_ref_scrub          (ctrl_ref_scrub),
+      .ctrl_ref_scrub_buffer   (ctrl_ref_scrub_buffer),
       .ctrl_stats_frame_done   (ctrl_stats_frame_done)
   );
 
@@ -311,6 +317,64 @@ module ctrl_proof
       if (tracking && ctrl_regs_abort_events != '0) assert (32'(ahead) < ctrl_regs_abort_events);
       if (tracking) assert (32'(age) < END_BOUND);
       assert (ctrl_regs_in_flight <= 2'd2);
+    end
+  end
+
+  // REST SCRUB
+  // Frames of each camera since reset, the last setting of CTRL.enable or the
+  // end of the last abort, and the camera of the last accepted frame in that
+  // time. The active TNR enable of a camera can change only at its own start,
+  // so it is free here, and it is held while its camera has no start.
+  logic [CAMERAS-1:0] seen_model;
+  logic               last_model;
+  logic               restart_model;
+  logic               sweep_model;
+  logic               sweep_before;
+  logic               rest_model;
+  logic [CAMERAS-1:0] tnr_before;
+  logic [CAMERAS-1:0] read_select_before;
+
+  assign restart_model = (regs_ctrl_enable_write && regs_ctrl_enable_data && !ctrl_regs_enable) ||
+      abort_fell;
+  assign rest_model = !align_ctrl_frame_camera;
+  assign sweep_model = align_ctrl_frame_accept && seen_model[align_ctrl_frame_camera] &&
+      seen_model[rest_model] && last_model == align_ctrl_frame_camera &&
+      regs_ctrl_tnr_enable[rest_model] && !ctrl_regs_pending[rest_model];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_model         <= '0;
+      last_model         <= 1'b0;
+      sweep_before       <= 1'b0;
+      tnr_before         <= '0;
+      read_select_before <= '0;
+    end else begin
+      if (restart_model) seen_model <= '0;
+      else if (align_ctrl_frame_accept) seen_model[align_ctrl_frame_camera] <= 1'b1;
+      if (align_ctrl_frame_accept) last_model <= align_ctrl_frame_camera;
+      sweep_before <= sweep_model;
+      tnr_before   <= regs_ctrl_tnr_enable;
+      for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+        read_select_before[camera] <= ctrl_align_stamp[camera].ref_read;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      if (started && rst_n && !start_camera_before[camera]) begin
+        assume (regs_ctrl_tnr_enable[camera] == tnr_before[camera]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      if (ctrl_ref_scrub) assert (ctrl_ref_valid);
+      if (ctrl_ref_valid) assert (ctrl_ref_scrub == sweep_before);
+      if (ctrl_ref_valid && ctrl_ref_scrub) begin
+        assert (ctrl_ref_scrub_buffer == read_select_before[!ctrl_ref_stamp.camera]);
+      end
     end
   end
 

@@ -1,4 +1,4 @@
-// Lens-shading grid RAMs with init, register access and scrubbing.
+// Lens-shading grid RAMs with init, register access and a pipelined scrubber.
 module da_lsc_table
   import da_pkg::*;
   import da_fe_pkg::*;
@@ -42,16 +42,42 @@ module da_lsc_table
     TBL_REGS_WAIT,
     TBL_REGS_CHECK,
     TBL_REGS_WRITE,
-    TBL_REGS_DONE,
-    TBL_SCRUB_READ,
-    TBL_SCRUB_WAIT,
-    TBL_SCRUB_CHECK,
-    TBL_SCRUB_WRITE
+    TBL_REGS_DONE
   } table_state_e;
 
   localparam int unsigned ENTRIES = LSC_ENTRIES;
   localparam int unsigned ROW_RECIPROCAL = 241;  // floor(n * 241 / 4096) = n / 17 for n < 289
   localparam int unsigned ROW_RECIPROCAL_SHIFT = 12;
+  localparam int unsigned QUEUE_DEPTH = 4;  // scrub words in flight, read to retired
+
+  typedef logic [$clog2(QUEUE_DEPTH)-1:0] queue_index_t;
+  typedef logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count_t;
+
+  // Sweep position. Both RAMs are read at one address, which is a different node row in each.
+  typedef struct packed {
+    lsc_addr_t  addr;
+    lsc_node_t  node;
+    logic [3:0] even_half_row;
+    logic [2:0] even_block;     // {physical bank, pair}
+    logic [3:0] odd_half_row;
+    logic [2:0] odd_block;
+  } scrub_pos_t;
+
+  // Word pair of one scrub read, [odd, even]
+  typedef struct packed {
+    lsc_addr_t         addr;
+    logic              odd_read;
+    lsc_entry_t [1:0]  entry;     // codeword A
+    table_bank_t [1:0] bank;
+  } scrub_tag_t;
+
+  // Word pair waiting for its write-back or fault, [odd, even]
+  typedef struct packed {
+    lsc_addr_t         addr;
+    table_word_t [1:0] word;
+    lsc_entry_t [1:0]  entry;  // uncorrectable codeword
+    table_bank_t [1:0] bank;
+  } scrub_job_t;
 
   function automatic table_word_t codeword_mask(input logic odd);
     table_word_t mask;
@@ -73,86 +99,152 @@ module da_lsc_table
         lsc_entry_t'(node);
   endfunction
 
-  table_state_e        state;
+  function automatic scrub_pos_t next_pos(input scrub_pos_t pos);
+    scrub_pos_t next;
+    next = pos;
+    next.addr = pos.addr + 1'b1;
+    next.node = pos.node + 1'b1;
+    if (pos.node == lsc_node_t'(LSC_LAST_NODE)) begin
+      next.node = '0;
+      next.even_half_row = pos.even_half_row + 1'b1;
+      next.odd_half_row = pos.odd_half_row + 1'b1;
+      if (pos.even_half_row == 4'(LSC_EVEN_ROWS - 1)) begin
+        next.even_half_row = '0;
+        next.even_block = pos.even_block + 1'b1;
+      end
+      if (pos.odd_half_row == 4'(LSC_ODD_ROWS - 1)) begin
+        next.odd_half_row = '0;
+        next.odd_block = pos.odd_block + 1'b1;
+      end
+    end
+    if (pos.addr == lsc_addr_t'(LSC_EVEN_WORDS - 1)) next = '0;
+    return next;
+  endfunction
+
+  table_state_e state;
 
   // RAM PORTS
-  logic                even_en;
-  logic                even_we;
-  lsc_addr_t           even_addr;
-  logic                odd_en;
-  logic                odd_we;
-  lsc_addr_t           odd_addr;
-  table_word_t         write_word;
-  table_word_t         even_rdata;
-  table_word_t         odd_rdata;
+  logic even_en;
+  logic even_we;
+  lsc_addr_t even_addr;
+  table_word_t even_wdata;
+  logic odd_en;
+  logic odd_we;
+  lsc_addr_t odd_addr;
+  table_word_t odd_wdata;
+  table_word_t even_rdata;
+  table_word_t odd_rdata;
 
-  logic                engine_en;
-  logic                engine_we;
-  logic                engine_odd;
-  lsc_addr_t           engine_addr;
-  table_word_t         engine_wdata;
-  logic                engine_free;
+  logic regs_ram;
+  logic regs_write;
+  logic scrub_free;
+  logic scrub_write;
+  logic scrub_read;
 
   // READ PIPELINE
-  logic                read_fetch_t1;
-  logic                read_even_t1;
-  logic                read_odd_t1;
-  lsc_entry_t          read_even_entry_t1;
-  lsc_entry_t          read_odd_entry_t1;
-  table_bank_t         read_bank_t1;
-  logic                read_fetch_t2;
-  logic                read_even_t2;
-  logic                read_odd_t2;
-  lsc_entry_t          read_even_entry_t2;
-  lsc_entry_t          read_odd_entry_t2;
-  table_bank_t         read_bank_t2;
-  table_word_t         raw_even_t2;
-  table_word_t         raw_odd_t2;
-  lsc_gain_t    [ 1:0] even_gain_t2;
-  lsc_gain_t    [ 1:0] odd_gain_t2;
-  ecc_status_t  [ 1:0] even_status_t2;
-  ecc_status_t  [ 1:0] odd_status_t2;
+  logic read_fetch_t1;
+  logic read_even_t1;
+  logic read_odd_t1;
+  lsc_entry_t read_even_entry_t1;
+  lsc_entry_t read_odd_entry_t1;
+  table_bank_t read_bank_t1;
+  logic read_fetch_t2;
+  logic read_even_t2;
+  logic read_odd_t2;
+  lsc_entry_t read_even_entry_t2;
+  lsc_entry_t read_odd_entry_t2;
+  table_bank_t read_bank_t2;
+  table_word_t raw_even_t2;
+  table_word_t raw_odd_t2;
+  lsc_gain_t [1:0] even_gain_t2;
+  lsc_gain_t [1:0] odd_gain_t2;
+  ecc_status_t [1:0] even_status_t2;
+  ecc_status_t [1:0] odd_status_t2;
 
-  // ENGINE STATE
-  lsc_addr_t           init_addr;
-  logic         [ 1:0] regs_channel;
-  logic         [ 8:0] regs_node;
-  logic                regs_outside;
-  logic         [ 4:0] regs_row;
-  logic         [ 4:0] regs_column;
-  logic                regs_odd;
-  lsc_addr_t           regs_addr;
-  logic         [31:0] regs_rdata;
-  table_word_t         held_word;
-  logic                held_odd;
-  lsc_addr_t           held_addr;
+  // REGISTER PORT
+  lsc_addr_t init_addr;
+  logic [1:0] regs_channel;
+  logic [8:0] regs_node;
+  logic regs_outside;
+  logic [4:0] regs_row;
+  logic [4:0] regs_column;
+  logic regs_odd;
+  lsc_addr_t regs_addr;
+  logic [31:0] regs_rdata;
+  table_word_t held_word;
+  logic held_odd;
+  lsc_addr_t held_addr;
+  table_word_t check_raw;
+  lsc_gain_t [1:0] check_gain;
+  lsc_gain_t regs_encode_data;
+  table_word_t regs_encode_word;
 
-  logic                scrub_odd;
-  lsc_addr_t           scrub_addr;
-  lsc_node_t           scrub_node;
-  logic         [ 3:0] scrub_half_row;
-  logic         [ 2:0] scrub_bank_pair;  // {physical bank, pair}
-  logic                scrub_last;
+  // SCRUB PIPELINE
+  scrub_pos_t scrub_pos;
+  scrub_tag_t scrub_tag;
+  logic scrub_valid_t1;
+  logic scrub_valid_t2;
+  logic scrub_valid_t3;
+  scrub_tag_t scrub_tag_t1;
+  scrub_tag_t scrub_tag_t2;
+  scrub_tag_t scrub_tag_t3;
+  logic [1:0] scrub_live_t1;  // write-back still allowed, [odd, even]
+  logic [1:0] scrub_live_t2;
+  logic [1:0] scrub_live_t3;
+  logic [1:0] cancel_t1;
+  logic [1:0] cancel_t2;
+  logic [1:0] cancel_t3;
+  table_word_t [1:0] scrub_raw_t3;
+  lsc_gain_t [1:0] scrub_even_gain_t3;
+  lsc_gain_t [1:0] scrub_odd_gain_t3;
+  ecc_status_t [1:0] scrub_even_status_t3;
+  ecc_status_t [1:0] scrub_odd_status_t3;
+  table_word_t [1:0] scrub_encode_word_t3;
+  logic [1:0] scrub_corrected_t3;
+  logic [1:0] scrub_bad_t3;
+  logic [1:0] scrub_due_t3;
+  scrub_job_t scrub_job_t3;
+  logic scrub_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by the testbench
+  logic scrub_cancelled;  // a found repair dropped for a register write
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  table_word_t         check_raw;
-  lsc_gain_t    [ 1:0] check_gain;
-  ecc_status_t  [ 1:0] check_status;
-  lsc_gain_t    [ 1:0] encode_data;
-  table_word_t         encode_word;
-  logic                use_encoded_a;
-  logic                use_encoded_b;
+  // RETIRE QUEUE
+  scrub_job_t [QUEUE_DEPTH-1:0] queue;
+  logic [QUEUE_DEPTH-1:0][1:0] queue_write;
+  logic [QUEUE_DEPTH-1:0][1:0] queue_fault;
+  logic [QUEUE_DEPTH-1:0][1:0] cancel_queue;
+  queue_index_t queue_head;
+  queue_index_t queue_tail;
+  queue_count_t queue_count;
+  logic [2:0] scrub_in_flight;
+  scrub_job_t head;
+  logic head_valid;
+  logic [1:0] head_report;
+  logic head_done;
+  logic fetch_even_bad;
+  logic fetch_odd_bad;
 
   // ARBITRATION
-  assign engine_free = !fetch_table_read;
+  // Fetch first, then the register port, then the scrubber, whose write-backs go before its
+  // reads.
+  assign regs_ram = state inside {TBL_REGS_READ, TBL_REGS_WRITE} && !fetch_table_read;
+  assign regs_write = regs_ram && state == TBL_REGS_WRITE;
+  assign scrub_free = state != TBL_INIT && !fetch_table_read && !regs_ram;
+  assign scrub_in_flight = 3'(queue_count) + 3'(scrub_valid_t1) + 3'(scrub_valid_t2) +
+      3'(scrub_valid_t3);
+  assign scrub_write = scrub_free && head_valid && queue_write[queue_head] != '0;
+  assign scrub_read = scrub_free && !scrub_write && scrub_in_flight < 3'(QUEUE_DEPTH);
 
   always_comb begin
     even_en = 1'b0;
     even_we = 1'b0;
-    even_addr = engine_addr;
+    even_addr = scrub_pos.addr;
+    even_wdata = head.word[0];
     odd_en = 1'b0;
     odd_we = 1'b0;
-    odd_addr = engine_addr;
-    write_word = engine_wdata;
+    odd_addr = scrub_pos.addr;
+    odd_wdata = head.word[1];
     if (fetch_table_read) begin
       even_en = 1'b1;
       even_addr = fetch_table_even_addr;
@@ -162,15 +254,30 @@ module da_lsc_table
       even_en = 1'b1;
       even_we = 1'b1;
       even_addr = init_addr;
+      even_wdata = regs_encode_word;
       odd_en = init_addr < lsc_addr_t'(LSC_ODD_WORDS);
       odd_we = 1'b1;
       odd_addr = init_addr;
-      write_word = encode_word;
-    end else if (engine_en) begin
-      even_en = !engine_odd;
-      even_we = engine_we;
-      odd_en  = engine_odd;
-      odd_we  = engine_we;
+      odd_wdata = regs_encode_word;
+    end else if (regs_ram) begin
+      even_en = !held_odd;
+      even_we = regs_write;
+      even_addr = held_addr;
+      even_wdata = held_word;
+      odd_en = held_odd;
+      odd_we = regs_write;
+      odd_addr = held_addr;
+      odd_wdata = held_word;
+    end else if (scrub_write) begin
+      even_en = queue_write[queue_head][0];
+      even_we = 1'b1;
+      even_addr = head.addr;
+      odd_en = queue_write[queue_head][1];
+      odd_we = 1'b1;
+      odd_addr = head.addr;
+    end else if (scrub_read) begin
+      even_en = 1'b1;
+      odd_en  = scrub_tag.odd_read;
     end
   end
 
@@ -185,7 +292,7 @@ module da_lsc_table
       .en   (even_en),
       .we   (even_we),
       .addr (even_addr),
-      .wdata(write_word),
+      .wdata(even_wdata),
       .rdata(even_rdata)
   );
 
@@ -198,7 +305,7 @@ module da_lsc_table
       .en   (odd_en),
       .we   (odd_we),
       .addr (odd_addr),
-      .wdata(write_word),
+      .wdata(odd_wdata),
       .rdata(odd_rdata)
   );
 
@@ -208,26 +315,32 @@ module da_lsc_table
       read_fetch_t1 <= 1'b0;
       read_fetch_t2 <= 1'b0;
       table_fetch_valid <= 1'b0;
+      read_even_t1 <= 1'b0;
+      read_odd_t1 <= 1'b0;
+      read_even_t2 <= 1'b0;
+      read_odd_t2 <= 1'b0;
     end else begin
       read_fetch_t1 <= fetch_table_read && !ctrl_all_abort;
       read_fetch_t2 <= read_fetch_t1 && !ctrl_all_abort;
       table_fetch_valid <= read_fetch_t2 && !ctrl_all_abort;
+      read_even_t1 <= even_en && !even_we;
+      read_odd_t1 <= odd_en && !odd_we;
+      read_even_t2 <= read_even_t1;
+      read_odd_t2 <= read_odd_t1;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_even_t1 <= even_en && !even_we;
-    read_odd_t1  <= odd_en && !odd_we;
     if (fetch_table_read) begin
       read_even_entry_t1 <= fetch_table_even_entry;
       read_odd_entry_t1 <= fetch_table_odd_entry;
       read_bank_t1 <= fetch_table_bank;
     end
-    read_even_t2 <= read_even_t1;
-    read_odd_t2 <= read_odd_t1;
-    read_even_entry_t2 <= read_even_entry_t1;
-    read_odd_entry_t2 <= read_odd_entry_t1;
-    read_bank_t2 <= read_bank_t1;
+    if (read_fetch_t1) begin
+      read_even_entry_t2 <= read_even_entry_t1;
+      read_odd_entry_t2 <= read_odd_entry_t1;
+      read_bank_t2 <= read_bank_t1;
+    end
     if (read_even_t1) raw_even_t2 <= even_rdata;
     if (read_odd_t1) raw_odd_t2 <= odd_rdata;
   end
@@ -259,46 +372,20 @@ module da_lsc_table
     end
   end
 
-  // The engine reads one RAM at a time, so its return is picked by held_odd.
+  // REGISTER WORDS
+  // The register port reads one RAM, so its return is picked by held_odd.
   assign check_raw = held_odd ? raw_odd_t2 : raw_even_t2;
   assign check_gain = held_odd ? odd_gain_t2 : even_gain_t2;
-  assign check_status = held_odd ? odd_status_t2 : even_status_t2;
-
-  // WRITE WORDS
-  always_comb begin
-    encode_data[0] = LSC_GAIN_DEFAULT;
-    encode_data[1] = LSC_GAIN_DEFAULT;
-    use_encoded_a  = 1'b1;
-    use_encoded_b  = 1'b1;
-    if (state == TBL_REGS_CHECK) begin
-      encode_data[0] = regs_lsc_req.wdata[LSC_GAIN_W-1:0];
-      encode_data[1] = regs_lsc_req.wdata[LSC_GAIN_W-1:0];
-      use_encoded_a  = !regs_channel[0];
-      use_encoded_b  = regs_channel[0];
-    end else if (state == TBL_SCRUB_CHECK) begin
-      encode_data   = check_gain;
-      use_encoded_a = check_status[0].corrected;
-      use_encoded_b = check_status[1].corrected;
-    end
-  end
+  assign regs_encode_data = state == TBL_REGS_CHECK ? regs_lsc_req.wdata[LSC_GAIN_W-1:0] :
+      LSC_GAIN_DEFAULT;
 
   da_ecc_pair_enc #(
       .DATA_W(LSC_GAIN_W)
-  ) u_enc (
-      .data_a(encode_data[0]),
-      .data_b(encode_data[1]),
-      .word  (encode_word)
+  ) u_enc_regs (
+      .data_a(regs_encode_data),
+      .data_b(regs_encode_data),
+      .word  (regs_encode_word)
   );
-
-  // ENGINE PORT
-  assign engine_en = state inside {TBL_REGS_READ, TBL_SCRUB_READ, TBL_REGS_WRITE, TBL_SCRUB_WRITE};
-  assign engine_we = state inside {TBL_REGS_WRITE, TBL_SCRUB_WRITE};
-  assign engine_odd = held_odd;
-  assign engine_addr = held_addr;
-  assign engine_wdata = held_word;
-
-  // SCRUB SWEEP ORDER
-  assign scrub_last = scrub_odd && scrub_addr == lsc_addr_t'(LSC_ODD_WORDS - 1);
 
   // SEQUENCER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -306,17 +393,12 @@ module da_lsc_table
       state <= TBL_INIT;
       init_addr <= '0;
       lsc_regs_init_done <= 1'b0;
-      scrub_odd <= 1'b0;
-      scrub_addr <= '0;
-      scrub_node <= '0;
-      scrub_half_row <= '0;
-      scrub_bank_pair <= '0;
       held_odd <= 1'b0;
       held_addr <= '0;
     end else begin
       case (state)
         TBL_INIT: begin
-          if (engine_free) begin
+          if (!fetch_table_read) begin
             init_addr <= init_addr + 1'b1;
             if (init_addr == lsc_addr_t'(LSC_EVEN_WORDS - 1)) begin
               lsc_regs_init_done <= 1'b1;
@@ -325,18 +407,9 @@ module da_lsc_table
           end
         end
 
-        TBL_IDLE: begin
-          if (regs_lsc_req.valid) begin
-            state <= TBL_REGS_SPLIT;
-          end else begin
-            held_odd <= scrub_odd;
-            held_addr <= scrub_addr;
-            state <= TBL_SCRUB_READ;
-          end
-        end
-
+        TBL_IDLE: if (regs_lsc_req.valid) state <= TBL_REGS_SPLIT;
         TBL_REGS_SPLIT: state <= TBL_REGS_ROW;
-        TBL_REGS_ROW:   state <= TBL_REGS_ADDR;
+        TBL_REGS_ROW: state <= TBL_REGS_ADDR;
 
         TBL_REGS_ADDR: begin
           held_odd <= regs_odd;
@@ -344,45 +417,12 @@ module da_lsc_table
           state <= regs_outside ? TBL_REGS_DONE : TBL_REGS_READ;
         end
 
-        TBL_REGS_READ:  if (engine_free) state <= TBL_REGS_WAIT;
+        TBL_REGS_READ:  if (!fetch_table_read) state <= TBL_REGS_WAIT;
         TBL_REGS_WAIT:  state <= TBL_REGS_CHECK;
         TBL_REGS_CHECK: state <= regs_lsc_req.write ? TBL_REGS_WRITE : TBL_REGS_DONE;
-        TBL_REGS_WRITE: if (engine_free) state <= TBL_REGS_DONE;
+        TBL_REGS_WRITE: if (!fetch_table_read) state <= TBL_REGS_DONE;
         TBL_REGS_DONE:  state <= TBL_IDLE;
-
-        TBL_SCRUB_READ: if (engine_free) state <= TBL_SCRUB_WAIT;
-        TBL_SCRUB_WAIT: state <= TBL_SCRUB_CHECK;
-
-        TBL_SCRUB_CHECK, TBL_SCRUB_WRITE: begin
-          if (state == TBL_SCRUB_CHECK && (check_status[0].corrected || check_status[1].corrected)) begin
-            state <= TBL_SCRUB_WRITE;
-          end else if (state == TBL_SCRUB_CHECK || engine_free) begin
-            state <= TBL_IDLE;
-            scrub_addr <= scrub_addr + 1'b1;
-            scrub_node <= scrub_node + 1'b1;
-            if (scrub_node == lsc_node_t'(LSC_LAST_NODE)) begin
-              scrub_node <= '0;
-              scrub_half_row <= scrub_half_row + 1'b1;
-              if (scrub_half_row == 4'((scrub_odd ? LSC_ODD_ROWS : LSC_EVEN_ROWS) - 1)) begin
-                scrub_half_row  <= '0;
-                scrub_bank_pair <= scrub_bank_pair + 1'b1;
-              end
-            end
-            if (!scrub_odd && scrub_addr == lsc_addr_t'(LSC_EVEN_WORDS - 1)) begin
-              scrub_odd  <= 1'b1;
-              scrub_addr <= '0;
-            end
-            if (scrub_last) begin
-              scrub_odd <= 1'b0;
-              scrub_addr <= '0;
-              scrub_node <= '0;
-              scrub_half_row <= '0;
-              scrub_bank_pair <= '0;
-            end
-          end
-        end
-
-        default: state <= TBL_IDLE;
+        default:        state <= TBL_IDLE;
       endcase
     end
   end
@@ -414,6 +454,8 @@ module da_lsc_table
     end
     if (state == TBL_REGS_CHECK) begin
       regs_rdata <= 32'(check_gain[regs_channel[0]]);
+      held_word  <= ((regs_channel[0] ? check_raw : regs_encode_word) & MASK_A) |
+          ((regs_channel[0] ? regs_encode_word : check_raw) & MASK_B);
     end
   end
 
@@ -430,16 +472,164 @@ module da_lsc_table
     regs_addr = lsc_addr_t'((row_base << 4) + row_base + 11'(regs_column));
   end
 
-  // HELD WORDS
-  always_ff @(posedge clk) begin
-    if (state == TBL_REGS_CHECK || state == TBL_SCRUB_CHECK) begin
-      held_word <= ((use_encoded_a ? encode_word : check_raw) & MASK_A) |
-          ((use_encoded_b ? encode_word : check_raw) & MASK_B);
+  assign lsc_regs_rsp.ready = state == TBL_REGS_DONE;
+  assign lsc_regs_rsp.rdata = regs_outside ? '0 : regs_rdata;
+
+  // SCRUB READS
+  // The sweep reads both RAMs at each address of the even RAM, the odd one while it has the word.
+  always_comb begin
+    scrub_tag.addr = scrub_pos.addr;
+    scrub_tag.odd_read = scrub_pos.addr < lsc_addr_t'(LSC_ODD_WORDS);
+    scrub_tag.entry[0] =
+        entry_of(scrub_pos.even_block[0], scrub_pos.even_half_row, 1'b0, scrub_pos.node);
+    scrub_tag.entry[1] =
+        entry_of(scrub_pos.odd_block[0], scrub_pos.odd_half_row, 1'b1, scrub_pos.node);
+    scrub_tag.bank[0] = scrub_pos.even_block[2:1];
+    scrub_tag.bank[1] = scrub_pos.odd_block[2:1];
+  end
+
+  // A register write cancels the write-back of the same word in every stage and in the queue.
+  function automatic logic [1:0] cancel_of(input logic write, input logic odd,
+                                           input lsc_addr_t write_addr, input lsc_addr_t addr);
+    return (write && addr == write_addr) ? (odd ? 2'b10 : 2'b01) : 2'b00;
+  endfunction
+
+  assign cancel_t1 = cancel_of(regs_write, held_odd, held_addr, scrub_tag_t1.addr);
+  assign cancel_t2 = cancel_of(regs_write, held_odd, held_addr, scrub_tag_t2.addr);
+  assign cancel_t3 = cancel_of(regs_write, held_odd, held_addr, scrub_tag_t3.addr);
+
+  always_comb begin
+    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+      cancel_queue[index] = cancel_of(regs_write, held_odd, held_addr, queue[index].addr);
     end
   end
 
-  assign lsc_regs_rsp.ready = state == TBL_REGS_DONE;
-  assign lsc_regs_rsp.rdata = regs_outside ? '0 : regs_rdata;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pos <= '0;
+      scrub_valid_t1 <= 1'b0;
+      scrub_valid_t2 <= 1'b0;
+      scrub_valid_t3 <= 1'b0;
+      scrub_live_t1 <= '0;
+      scrub_live_t2 <= '0;
+      scrub_live_t3 <= '0;
+    end else begin
+      if (scrub_read) scrub_pos <= next_pos(scrub_pos);
+      scrub_valid_t1 <= scrub_read;
+      scrub_valid_t2 <= scrub_valid_t1;
+      scrub_valid_t3 <= scrub_valid_t2;
+      scrub_live_t1  <= {scrub_tag.odd_read, 1'b1};
+      scrub_live_t2  <= scrub_live_t1 & ~cancel_t1;
+      scrub_live_t3  <= scrub_live_t2 & ~cancel_t2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_read) scrub_tag_t1 <= scrub_tag;
+    if (scrub_valid_t1) scrub_tag_t2 <= scrub_tag_t1;
+    if (scrub_valid_t2) begin
+      scrub_tag_t3 <= scrub_tag_t2;
+      scrub_raw_t3[0] <= raw_even_t2;
+      scrub_even_gain_t3 <= even_gain_t2;
+      scrub_even_status_t3 <= even_status_t2;
+    end
+    if (scrub_valid_t2 && scrub_tag_t2.odd_read) begin
+      scrub_raw_t3[1] <= raw_odd_t2;
+      scrub_odd_gain_t3 <= odd_gain_t2;
+      scrub_odd_status_t3 <= odd_status_t2;
+    end
+  end
+
+  // SCRUB CHECK
+  da_ecc_pair_enc #(
+      .DATA_W(LSC_GAIN_W)
+  ) u_enc_even (
+      .data_a(scrub_even_gain_t3[0]),
+      .data_b(scrub_even_gain_t3[1]),
+      .word  (scrub_encode_word_t3[0])
+  );
+
+  da_ecc_pair_enc #(
+      .DATA_W(LSC_GAIN_W)
+  ) u_enc_odd (
+      .data_a(scrub_odd_gain_t3[0]),
+      .data_b(scrub_odd_gain_t3[1]),
+      .word  (scrub_encode_word_t3[1])
+  );
+
+  // A corrected codeword is written back re-encoded, the other one as read.
+  always_comb begin
+    ecc_status_t [1:0][1:0] status;
+    status = {scrub_odd_status_t3, scrub_even_status_t3};
+    for (int unsigned ram = 0; ram < 2; ram++) begin
+      logic read;
+      read = ram == 0 || scrub_tag_t3.odd_read;
+      scrub_corrected_t3[ram] = read && (status[ram][0].corrected || status[ram][1].corrected);
+      scrub_bad_t3[ram] = read && (status[ram][0].uncorrectable || status[ram][1].uncorrectable);
+      scrub_job_t3.word[ram] =
+          ((status[ram][0].corrected ? scrub_encode_word_t3[ram] : scrub_raw_t3[ram]) & MASK_A) |
+          ((status[ram][1].corrected ? scrub_encode_word_t3[ram] : scrub_raw_t3[ram]) & MASK_B);
+      scrub_job_t3.entry[ram] = scrub_tag_t3.entry[ram] +
+          (status[ram][0].uncorrectable ? '0 : lsc_entry_t'(LSC_CHANNEL_ENTRIES));
+    end
+    scrub_job_t3.addr = scrub_tag_t3.addr;
+    scrub_job_t3.bank = scrub_tag_t3.bank;
+    scrub_due_t3 = scrub_corrected_t3 & scrub_live_t3 & ~cancel_t3;
+    scrub_push = scrub_valid_t3 && (scrub_due_t3 != '0 || scrub_bad_t3 != '0);
+  end
+
+  // RETIRE QUEUE
+  // A word pair leaves at the head once written back and once each uncorrectable word has had
+  // its fault pulse. A read is issued only while the queue has room for every word in flight.
+  assign head = queue[queue_head];
+  assign head_valid = queue_count != '0;
+  assign fetch_even_bad = read_fetch_t2 && read_even_t2 &&
+      (even_status_t2[0].uncorrectable || even_status_t2[1].uncorrectable);
+  assign fetch_odd_bad = read_fetch_t2 && read_odd_t2 &&
+      (odd_status_t2[0].uncorrectable || odd_status_t2[1].uncorrectable);
+  assign head_report[0] = head_valid && queue_fault[queue_head][0] &&
+      !(fetch_even_bad || fetch_odd_bad);
+  assign head_report[1] = head_valid && queue_fault[queue_head][1] &&
+      !queue_fault[queue_head][0] && !(fetch_even_bad || fetch_odd_bad);
+  assign head_done = head_valid &&
+      (scrub_write || (queue_write[queue_head] & ~cancel_queue[queue_head]) == '0) &&
+      (queue_fault[queue_head] & ~head_report) == '0;
+
+  always_comb begin
+    scrub_cancelled = scrub_valid_t3 && (scrub_corrected_t3 & ~scrub_due_t3) != '0;
+    for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+      if ((queue_write[index] & cancel_queue[index]) != '0) scrub_cancelled = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+      queue_write <= '0;
+      queue_fault <= '0;
+    end else begin
+      for (int unsigned index = 0; index < QUEUE_DEPTH; index++) begin
+        if (scrub_push && queue_tail == queue_index_t'(index)) begin
+          queue_write[index] <= scrub_due_t3;
+          queue_fault[index] <= scrub_bad_t3;
+        end else if (queue_head == queue_index_t'(index)) begin
+          queue_write[index] <= scrub_write ? '0 : queue_write[index] & ~cancel_queue[index];
+          queue_fault[index] <= queue_fault[index] & ~head_report;
+        end else begin
+          queue_write[index] <= queue_write[index] & ~cancel_queue[index];
+        end
+      end
+      if (scrub_push) queue_tail <= queue_tail + 1'b1;
+      if (head_done) queue_head <= queue_head + 1'b1;
+      queue_count <= queue_count + queue_count_t'(scrub_push) - queue_count_t'(head_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_push) queue[queue_tail] <= scrub_job_t3;
+  end
 
   // FAULTS AND REPAIRS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -447,18 +637,8 @@ module da_lsc_table
       table_fe_fault <= '0;
       lsc_regs_table_corrected <= '0;
     end else begin
-      logic fetch_even_bad;
-      logic fetch_odd_bad;
-      logic scrub_bad;
       table_bank_t fault_bank;
-      lsc_entry_t fault_entry;
-      fetch_even_bad = read_fetch_t2 && read_even_t2 &&
-          (even_status_t2[0].uncorrectable || even_status_t2[1].uncorrectable);
-      fetch_odd_bad = read_fetch_t2 && read_odd_t2 &&
-          (odd_status_t2[0].uncorrectable || odd_status_t2[1].uncorrectable);
-      scrub_bad = state == TBL_SCRUB_CHECK &&
-          (check_status[0].uncorrectable || check_status[1].uncorrectable);
-
+      lsc_entry_t  fault_entry;
       if (fetch_even_bad) begin
         fault_entry = read_even_entry_t2 +
             (even_status_t2[0].uncorrectable ? '0 : lsc_entry_t'(LSC_CHANNEL_ENTRIES));
@@ -466,19 +646,21 @@ module da_lsc_table
         fault_entry = read_odd_entry_t2 +
             (odd_status_t2[0].uncorrectable ? '0 : lsc_entry_t'(LSC_CHANNEL_ENTRIES));
       end else begin
-        fault_entry = entry_of(scrub_bank_pair[0], scrub_half_row, scrub_odd, scrub_node) +
-            (check_status[0].uncorrectable ? '0 : lsc_entry_t'(LSC_CHANNEL_ENTRIES));
+        fault_entry = head_report[0] ? head.entry[0] : head.entry[1];
       end
-      fault_bank = (fetch_even_bad || fetch_odd_bad) ? read_bank_t2 : scrub_bank_pair[2:1];
+      if (fetch_even_bad || fetch_odd_bad) fault_bank = read_bank_t2;
+      else fault_bank = head_report[0] ? head.bank[0] : head.bank[1];
 
-      table_fe_fault.valid <= fetch_even_bad || fetch_odd_bad || scrub_bad;
+      table_fe_fault.valid <= fetch_even_bad || fetch_odd_bad || head_report != '0;
       table_fe_fault.cause <= ctrl_lsc_bank_in_use[fault_bank] ?
           CAUSE_TABLE_FATAL : CAUSE_TABLE_UNUSED_BANK;
       table_fe_fault.camera <= fault_bank[1];
       table_fe_fault.exposure <= '0;
       table_fe_fault.line <= row_t'(fault_entry);
 
-      lsc_regs_table_corrected <= event_count_t'(state == TBL_SCRUB_WRITE && engine_free);
+      lsc_regs_table_corrected <= scrub_write ?
+          event_count_t'(queue_write[queue_head][0]) + event_count_t'(queue_write[queue_head][1]) :
+          '0;
     end
   end
 

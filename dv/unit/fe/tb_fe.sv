@@ -4,9 +4,10 @@ module tb_fe;
   import da_fe_pkg::*;
 
   localparam int MAX_W = 128;
-  localparam int MAX_H = 48;
+  localparam int MAX_H = 96;
   localparam int NODES = 17;
-  localparam int SWEEP_CYCLES = 11000;  // one sweep of 2,312 steps with margin
+  localparam int SWEEP_CYCLES = 3000;  // two idle sweeps of 1,224 reads with margin
+  localparam int HOLD_CYCLES = 4;  // a scrub read is written back 4 cycles later while idle
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -521,6 +522,118 @@ module tb_fe;
     flag[0][height-1][0] = 1'b1;
   endtask
 
+  // SCRUB OBSERVATION
+  // Independent (18,12) encoder and the stored even-RAM word, to check words after a race.
+  function automatic logic [17:0] secded_code(logic [11:0] data);
+    logic [17:0] code;
+    int data_bit;
+    code = '0;
+    data_bit = 0;
+    for (int position = 3; position < 18; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        code[position] = data[data_bit];
+        data_bit++;
+      end
+    end
+    for (int check = 1; check < 18; check *= 2) begin
+      for (int position = 3; position < 18; position++) begin
+        if ((position & (position - 1)) != 0 && (position & check) != 0) begin
+          code[check] ^= code[position];
+        end
+      end
+    end
+    code[0] = ^code[17:1];
+    return code;
+  endfunction
+
+  function automatic logic [35:0] table_word(int entry_a, int entry_b);
+    logic [17:0] code_a;
+    logic [17:0] code_b;
+    logic [35:0] word;
+    code_a = secded_code(12'(entry_a));
+    code_b = secded_code(12'(entry_b));
+    for (int index = 0; index < 18; index++) begin
+      word[2*index]   = code_a[index];
+      word[2*index+1] = code_b[index];
+    end
+    return word;
+  endfunction
+
+  function automatic logic [35:0] stored_even_word(int address);
+    return u_dut.u_lsc.u_table.u_ram_even.gen_macros.gen_row[0].gen_column[0].gen_2048x39.u_macro
+        .cells[address][35:0];
+  endfunction
+
+  // Every sweep must take one free RAM cycle per even-RAM address and one per write-back. Sweeps
+  // with register traffic or an uncorrectable word are not checked.
+  longint cycle_count;
+  longint race_read_cycle;
+  longint race_write_cycle;
+  longint last_fault_cycle;
+  int race_address;
+  int cancel_count;
+  bit sweep_open;
+  bit sweep_skip;
+  int sweep_cycles;
+  int sweep_free;
+  int sweep_fetch;
+  int sweep_writes;
+  int sweeps_checked;
+  int sweep_idle_min = 1 << 30;
+  int sweep_idle_max;
+  int sweep_loaded_cycles;
+  int sweep_loaded_fetch;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle_count++;
+      if (fe_ctrl_fault.valid) last_fault_cycle = cycle_count;
+      if (u_dut.u_lsc.u_table.scrub_read && int'(u_dut.u_lsc.u_table.scrub_pos.addr) == race_address
+          && race_read_cycle < 0) begin
+        race_read_cycle = cycle_count;
+      end
+      if (u_dut.u_lsc.u_table.regs_write) race_write_cycle = cycle_count;
+      if (u_dut.u_lsc.u_table.scrub_cancelled) cancel_count++;
+
+      if (u_dut.u_lsc.u_table.scrub_read && u_dut.u_lsc.u_table.scrub_pos.addr == '0) begin
+        if (sweep_open && !sweep_skip && cycle_count > last_fault_cycle + 8) begin
+          sweeps_checked++;
+          if (sweep_free != LSC_EVEN_WORDS + sweep_writes) begin
+            $error("tb_fe: sweep of %0d cycles had %0d free cycles and %0d write-backs",
+                   sweep_cycles, sweep_free, sweep_writes);
+            errors++;
+          end
+          if (sweep_fetch == 0 && sweep_writes == 0) begin
+            sweep_idle_min = minimum(sweep_idle_min, sweep_cycles);
+            sweep_idle_max = sweep_cycles > sweep_idle_max ? sweep_cycles : sweep_idle_max;
+          end
+          if (sweep_fetch > sweep_loaded_fetch) begin
+            sweep_loaded_fetch  = sweep_fetch;
+            sweep_loaded_cycles = sweep_cycles;
+          end
+        end
+        sweep_open = 1'b1;
+        sweep_skip = 1'b0;
+        sweep_cycles = 0;
+        sweep_free = 0;
+        sweep_fetch = 0;
+        sweep_writes = 0;
+      end
+      sweep_cycles++;
+      if (u_dut.u_lsc.u_table.fetch_table_read) sweep_fetch++;
+      else sweep_free++;
+      if (u_dut.u_lsc.u_table.scrub_write) sweep_writes++;
+      if (regs_lsc_req.valid || fe_ctrl_fault.valid) sweep_skip = 1'b1;
+    end
+  end
+
+  // Returns in the cycle after the scrubber read the word at `address`.
+  task automatic wait_scrub_read(int address);
+    do @(posedge clk);
+    while (!(u_dut.u_lsc.u_table.scrub_read &&
+             int'(u_dut.u_lsc.u_table.scrub_pos.addr) == address));
+  endtask
+
   // TESTS
   initial begin
     int init_cycles;
@@ -532,6 +645,8 @@ module tb_fe;
     void'($urandom(seed));
     errors = 0;
     checked_beats = 0;
+    race_address = -1;
+    last_fault_cycle = -100;
     regs_lsc_req = '0;
     ctrl_lsc_bank_in_use = 4'b0001;
     regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
@@ -578,10 +693,10 @@ module tb_fe;
              access_cycles_min[0], access_cycles_max[0], access_cycles_min[1],
              access_cycles_max[1]);
 
-    // With no frame running a request waits for at most one scrub step.
+    // With no frame running the scrubber never delays a request.
     for (int write = 0; write < 2; write++) begin
-      if (access_cycles_max[write] > access_cycles_min[write] + 4) begin
-        $error("tb_fe: table %s answered in %0d to %0d cycles, at most 4 apart expected",
+      if (access_cycles_max[write] != access_cycles_min[write]) begin
+        $error("tb_fe: table %s answered in %0d to %0d cycles, one latency expected",
                write ? "write" : "read", access_cycles_min[write], access_cycles_max[write]);
         errors++;
       end
@@ -677,8 +792,8 @@ module tb_fe;
       inject_table(40, bit_index);
       wait_repair($sformatf("repair %0d without frame start", round), round + 2);
 
-      // From one repair to the next is one sweep of 4-cycle steps and one write-back.
-      if (round > 0 && repair_cycles != 4 * (LSC_EVEN_WORDS + LSC_ODD_WORDS) + 1) begin
+      // From one repair to the next is one read per even-RAM address and one write-back.
+      if (round > 0 && repair_cycles != LSC_EVEN_WORDS + 1) begin
         $error("tb_fe: sweep with one write-back took %0d cycles", repair_cycles);
         errors++;
       end
@@ -866,6 +981,157 @@ module tb_fe;
     table_check(3, 35);
     faults.delete();
     ctrl_lsc_bank_in_use = 4'b0001;
+
+    // SCRUB RACE
+    // Even word 40 holds entries 74 (A) and 363 (B) of bank 0. Codeword A takes a flip just before
+    // the scrubber reads the word, and a write of entry 74 lands at a different distance from that
+    // read in each round. A write 1 to 4 cycles after the read cancels the write-back, an earlier
+    // one is read by the scrubber, and a later one follows the repair.
+    begin
+      bit offset_seen[int];
+      race_address = 40;
+      for (int delay = 0; delay < 20; delay++) begin
+        longint corrected_before;
+        int cancels_before;
+        int value;
+        int offset;
+        bit in_window;
+        value = 'h200 + 41 * delay;
+        wait_scrub_read(28);
+        inject_table(40, 0);
+        race_read_cycle = -1;
+        corrected_before = count_table_corrected;
+        cancels_before = cancel_count;
+        repeat (delay) @(posedge clk);
+        table_write(1'b0, 74, value);
+        repeat (12) @(posedge clk);
+        offset = int'(race_write_cycle - race_read_cycle);
+        in_window = offset >= 1 && offset <= HOLD_CYCLES;
+        offset_seen[offset] = 1'b1;
+        if (stored_even_word(40) !== table_word(lsc_table[0][74], lsc_table[0][363])) begin
+          $error("tb_fe: race at offset %0d: stored word %09x, expected %09x", offset,
+                 stored_even_word(40), table_word(lsc_table[0][74], lsc_table[0][363]));
+          errors++;
+        end
+        if (count_table_corrected - corrected_before != ((offset > HOLD_CYCLES) ? 1 : 0)) begin
+          $error("tb_fe: race at offset %0d: %0d repairs", offset,
+                 count_table_corrected - corrected_before);
+          errors++;
+        end
+        if (cancel_count - cancels_before != (in_window ? 1 : 0)) begin
+          $error("tb_fe: race at offset %0d: %0d cancelled write-backs", offset,
+                 cancel_count - cancels_before);
+          errors++;
+        end
+        table_check(1'b0, 74);
+        table_check(1'b0, 363);
+      end
+      // A register write comes 3 cycles after its own read, and neither shares a RAM cycle with a
+      // scrub read, so offsets 0 and 3 cannot occur.
+      for (int offset = -2; offset <= HOLD_CYCLES + 3; offset++) begin
+        if (offset != 0 && offset != 3 && !offset_seen.exists(offset)) begin
+          $error("tb_fe: race never wrote at offset %0d from the scrub read", offset);
+          errors++;
+        end
+      end
+      begin
+        string offsets;
+        offsets = "";
+        foreach (offset_seen[offset]) offsets = {offsets, $sformatf(" %0d", offset)};
+        $display("tb_fe: scrub race: writes at offsets%s, %0d cancelled write-backs", offsets,
+                 cancel_count);
+      end
+      race_address = -1;
+    end
+    if (faults.size() != 0) begin
+      $error("tb_fe: scrub race raised %0d faults", faults.size());
+      errors++;
+    end
+
+    // Single and adjacent double flips in many words, adjacent ones among them, and both RAMs at
+    // the same address, are all repaired within one sweep.
+    begin
+      int even_words[$] = '{0, 1, 2, 3, 4, 5, 6, 200, 201, 611, 612, 900, 1087, 1088, 1223};
+      int odd_words[$] = '{0, 2, 3, 4, 500, 901, 1087};
+      longint corrected_before;
+      int limit;
+      corrected_before = count_table_corrected;
+      wait_scrub_read(600);
+      foreach (even_words[index]) begin
+        inject_table(even_words[index], (index * 5) % 35);
+        if (index % 3 == 0) inject_table(even_words[index], (index * 5) % 35 + 1);
+      end
+      foreach (odd_words[index]) inject_odd_table(odd_words[index], (index * 7) % 36);
+      limit = LSC_EVEN_WORDS + even_words.size() + odd_words.size() + 8;
+      repeat (limit) @(posedge clk);
+      if (count_table_corrected - corrected_before != even_words.size() + odd_words.size()) begin
+        $error("tb_fe: %0d words repaired within %0d cycles, expected %0d",
+               count_table_corrected - corrected_before, limit,
+               even_words.size() + odd_words.size());
+        errors++;
+      end
+      repeat (SWEEP_CYCLES) @(posedge clk);
+      if (count_table_corrected - corrected_before != even_words.size() + odd_words.size()) begin
+        $error("tb_fe: repaired words corrected again in the next sweep");
+        errors++;
+      end
+      if (faults.size() != 0) begin
+        $error("tb_fe: many flips raised %0d faults", faults.size());
+        errors++;
+      end
+      $display("tb_fe: many flips: %0d words repaired within one sweep",
+               count_table_corrected - corrected_before);
+    end
+
+    // Uncorrectable words at address 100 of both RAMs: node (15, 10), entry 185, and node (15, 11),
+    // entry 202, both in bank 0. Each raises its own fault in every sweep.
+    inject_table(100, 0);
+    inject_table(100, 2);
+    inject_odd_table(100, 0);
+    inject_odd_table(100, 2);
+    repeat (SWEEP_CYCLES) @(posedge clk);
+    begin
+      int even_pulses;
+      int odd_pulses;
+      even_pulses = 0;
+      odd_pulses  = 0;
+      foreach (faults[index]) begin
+        if (faults[index].cause == CAUSE_TABLE_FATAL && faults[index].line == 185) even_pulses++;
+        else if (faults[index].cause == CAUSE_TABLE_FATAL && faults[index].line == 202) odd_pulses++;
+        else begin
+          $error("tb_fe: both RAMs bad: fault cause %s line %0d", faults[index].cause.name(),
+                 faults[index].line);
+          errors++;
+        end
+      end
+      if (even_pulses < 2 || odd_pulses < 2 || even_pulses != odd_pulses) begin
+        $error("tb_fe: both RAMs bad: %0d and %0d fault pulses over two sweeps", even_pulses,
+               odd_pulses);
+        errors++;
+      end
+    end
+    table_write(1'b0, 185, lsc_table[0][185]);
+    table_write(1'b0, 202, lsc_table[0][202]);
+    faults.delete();
+
+    // A tall frame keeps the fetch busy through whole sweeps.
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd96, cfa: CFA_RGGB};
+    regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
+    fill_frame(64, 96, 1000, 200);
+    run_frame("sweep under fetch load", 64, 96, 1'b0, 1'b0);
+    repeat (SWEEP_CYCLES) @(posedge clk);
+    $display(
+        "tb_fe: %0d sweeps checked, idle %0d to %0d cycles, the busiest %0d cycles with %0d fetch cycles",
+        sweeps_checked, sweep_idle_min, sweep_idle_max, sweep_loaded_cycles, sweep_loaded_fetch);
+    if (sweep_idle_min != LSC_EVEN_WORDS || sweep_idle_max != LSC_EVEN_WORDS) begin
+      $error("tb_fe: idle sweeps took %0d to %0d cycles, expected %0d", sweep_idle_min,
+             sweep_idle_max, LSC_EVEN_WORDS);
+      errors++;
+    end
+    if (sweep_loaded_fetch == 0) begin
+      $error("tb_fe: no sweep was checked under fetch load");
+      errors++;
+    end
 
     // Abort in mid-frame, then a clean frame
     fill_frame(64, 16, 1500, 100);

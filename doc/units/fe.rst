@@ -319,9 +319,9 @@ the entry's codeword with a freshly encoded ``wdata[11:0]`` and writes the
 word back with the other codeword exactly as it was read, so that a write
 never hides an error in its neighbour entry. ``lsc_regs_rsp.ready`` is high
 for one cycle when the request is done, at the earliest 7 cycles after it
-was raised for a read and 8 for a write. A request that meets a scrub step
-waits for that step to end, which adds up to 4 cycles while the fetch is
-quiet. Indices of 1,156 and more read zero and ignore writes.
+was raised for a read and 8 for a write. The scrubber never delays a request,
+so while the fetch is quiet every access takes exactly that long. Indices of
+1,156 and more read zero and ignore writes.
 
 Init and scrub
 ~~~~~~~~~~~~~~
@@ -333,27 +333,108 @@ the 4,096 cycles allowed. The defaults are then in all four banks.
 holds register requests.
 
 The scrubber starts its first sweep when init ends and the next sweep in the
-cycle after a sweep ends, for as long as the unit is out of reset. A sweep
-reads every word of all four banks, even RAM first in address order, in cycles
-that the fetch and the register port leave free. A step takes 4 cycles, one
-more with a write-back, and longer while the fetch holds the RAMs, so a sweep
-of the 2,312 words takes at least 9,248 cycles, and a 3840 x 2160 frame of
-about 4.1 million cycles sees every word more than 400 times. Frame starts
-and aborts neither start nor stop a sweep.
+cycle after a sweep ends, for as long as the unit is out of reset. Frame
+starts and aborts neither start nor stop a sweep.
+
+A sweep walks the addresses 0 to 1,223 of the even RAM in order. Each scrub
+read takes one address from both RAMs at once, the odd RAM while the address
+is below 1,088. The RAMs serve, in this order:
+
+#. the fetch,
+#. the register port,
+#. a scrub write-back,
+#. a scrub read.
+
+The scrubber uses every cycle that the fetch and the register port leave
+free. The word pair of a read at cycle t passes a fixed pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - RAM read
+   * - t + 1
+     - RAM output registered
+   * - t + 2
+     - SEC-DED decode, registered
+   * - t + 3
+     - corrected codewords re-encoded, the word pair enters the retire queue
+       if it needs a write-back or a fault
+   * - t + 4
+     - write-back, at the earliest
+
+The retire queue holds 4 word pairs. A read is only issued while fewer than 4
+pairs are in flight, counting the pipeline and the queue, so the queue never
+overflows. The pair at the head is written back in the next free cycle, both
+RAMs in the same cycle when both words need it.
 
 A word with a corrected codeword is written back with that codeword
 re-encoded and the other one as read, and counts once in
-``lsc_regs_table_corrected``. The count is per word found corrected, and a
-repaired word counts again only after a new flip. Register accesses and scrub
-steps are taken one at a time, so a register write never meets a scrub
-write-back of the same word.
+``lsc_regs_table_corrected`` in the cycle after the write-back (2 when both
+words of the pair are written). The count is per word found corrected, and a
+repaired word counts again only after a new flip. A write-back that a
+register write cancelled (below) is not counted.
+
+Sweep time
+~~~~~~~~~~
+
+A sweep takes 1,224 free cycles plus one for every write-back. An
+uncorrectable word found can add a few cycles while its fault waits to be
+sent. With the fetch quiet and no repair
+a sweep takes exactly 1,224 cycles. Under full fetch load, 64-pixel rows at
+full rate, the fetch holds the RAMs for 17 of a row's 33 cycles, so a sweep
+takes 1,224 x 33 / 16, or about 2,525 cycles. A 3840 x 2160 frame of about
+4.1 million cycles has sweeps of about 1,235 cycles and sees every word more
+than 3,000 times.
+
+Scrub hazards
+~~~~~~~~~~~~~
+
+A word is in flight from the cycle after its scrub read until its
+write-back, which is 4 cycles while the fetch and the register port leave the
+RAMs free and longer while they hold them. A register write to a word in
+flight cancels that word's write-back, so a scrub never restores an old
+value over a new one. The rule compares the RAM and the address of the
+register write with every pair in the pipeline and the queue. The register
+port does not wait for the scrubber.
+
+A register write comes 3 cycles after its own read of the word. With the
+fetch quiet it therefore lands 1, 2 or 4 cycles after a scrub read of the same
+word, never 3, because its read would then have taken the scrub read's cycle.
+
+Every other meeting of the scrubber with a read or write of the same word
+gives the stored or the corrected value:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - fetch or register read of a word in flight
+     - reads the stored word and decodes it, so the corrected value
+   * - fetch or register read after the write-back
+     - the stored, repaired word
+   * - fetch or register access in the cycle the write-back wants
+     - the access goes first and the write-back waits for a free cycle
+   * - register write before the scrub read
+     - the scrubber reads the new word
+   * - scrub write-back between the read and the write of a register write
+     - the register write stores the new codeword and the other one as it
+       read it, which holds the same value, with the flip that the next
+       sweep repairs
+   * - register write while the word is in flight
+     - the new word is stored and the write-back is dropped
 
 Faults
 ~~~~~~
 
 A read that finds an uncorrectable LSC word gives one ``fe_ctrl_fault``
 pulse. A fetch cycle that finds two, one in each RAM, gives one pulse for
-the word of the even RAM. The cause is ``TABLE_FATAL`` when
+the word of the even RAM. A scrub read that finds two gives two pulses, even
+RAM first. Scrub faults are sent from the head of the retire queue and wait
+for a cycle in which the fetch sends none. The cause is ``TABLE_FATAL`` when
 ``ctrl_lsc_bank_in_use`` marks the word's physical bank and
 ``TABLE_UNUSED_BANK`` otherwise. ``camera`` is the camera that owns that
 bank, ``exposure`` is 0 and ``line`` holds the entry index of the
@@ -406,6 +487,10 @@ shading arithmetic, with the model's copy of the four LSC banks. It runs at
 full rate, with gaps and stalls, and with heavy stalls. The bound checker
 asserts that nothing is taken before init or during an abort, and that a
 table response lasts one cycle and comes only while a request is raised.
+The testbench follows the scrubber through signals of ``da_lsc_table``:
+``scrub_read`` and ``scrub_pos.addr`` for the word read, ``scrub_write`` for a
+write-back, ``regs_write`` for a register write and ``scrub_cancelled`` for a
+write-back that a register write cancelled.
 
 .. list-table::
    :header-rows: 1
@@ -428,9 +513,32 @@ table response lasts one cycle and comes only while a request is raised.
      - single, adjacent double and uncorrectable flips in camera 0's banks,
        then a corrected word in bank 2, an uncorrectable word in bank 2 (in
        use) and one in bank 3 (unused)
-     - one repair per corrected word, ``TABLE_FATAL`` for the used bank and
+     - one repair per corrected word, 1,225 cycles from one repair of a word
+       to the next, ``TABLE_FATAL`` for the used bank and
        ``TABLE_UNUSED_BANK`` for the unused one, each with its camera, and
        no fault once the words are rewritten
+   * - scrub race
+     - a flip in codeword A of a word just before the scrubber reads it,
+       and a register write of that entry at 20 distances from the scrub
+       read, from 6 cycles before to 15 after
+     - the stored word equals the testbench's own encoding of the new value
+       and the old codeword B, every entry reads back, a write 1, 2 or 4
+       cycles after the read cancels the write-back and counts no repair, a
+       later one follows the repair
+   * - many flips
+     - single and adjacent double flips in 22 words of both RAMs, adjacent
+       addresses and both RAMs at one address among them
+     - all repaired within 1,224 cycles plus one per word and the
+       pipeline's 8, none again in the next sweep, no fault
+   * - both RAMs uncorrectable
+     - uncorrectable words at address 100 of both RAMs
+     - one ``TABLE_FATAL`` pulse for each, entries 185 and 202, in every
+       sweep
+   * - sweep time
+     - every sweep of the run without register traffic or uncorrectable
+       words, a 64 x 96 frame among them
+     - free cycles equal 1,224 plus the write-backs, idle sweeps take 1,224
+       cycles
    * - fetch faults
      - uncorrectable words read by the fetch in both RAMs of bank 0, and in
        bank 3 for a frame of camera 1

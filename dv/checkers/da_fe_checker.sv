@@ -1,6 +1,7 @@
 // Assertions bound into the RAW front end.
 module da_fe_checker
   import da_pkg::*;
+  import da_fe_pkg::*;
 (
     input logic       clk,
     input logic       rst_n,
@@ -12,8 +13,45 @@ module da_fe_checker
     input logic       align_fe_valid,
     input logic       fe_align_ready,
     input logic       fe_merge_valid,
-    input logic       merge_fe_ready
+    input logic       merge_fe_ready,
+
+    // LSC TABLE SCRUBBER
+    input logic            table_fetch_read,
+    input logic            table_regs_ram,
+    input logic            table_regs_write,
+    input logic            table_regs_odd,
+    input lsc_addr_t       table_regs_addr,
+    input logic            table_scrub_read,
+    input lsc_addr_t       table_scrub_addr,
+    input logic            table_scrub_write,
+    input logic            table_scrub_even,
+    input logic            table_scrub_odd,
+    input lsc_addr_t       table_write_addr,
+    input logic            table_scrub_push,
+    input logic      [2:0] table_queue_count,
+    input logic      [2:0] table_in_flight
 );
+
+  localparam int unsigned SCRUB_QUEUE_DEPTH = 4;
+
+  // Last register write of a table word, until the scrubber reads that address again
+  logic      guard_valid;
+  logic      guard_odd;
+  lsc_addr_t guard_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_valid <= 1'b0;
+      guard_odd   <= 1'b0;
+      guard_addr  <= '0;
+    end else if (table_regs_write) begin
+      guard_valid <= 1'b1;
+      guard_odd   <= table_regs_odd;
+      guard_addr  <= table_regs_addr;
+    end else if (table_scrub_read && table_scrub_addr == guard_addr) begin
+      guard_valid <= 1'b0;
+    end
+  end
 
   // NOTHING TAKEN BEFORE INIT OR DURING ABORT
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -36,6 +74,31 @@ module da_fe_checker
     fe_merge_valid && !merge_fe_ready |=> fe_merge_valid)
   else $error("da_fe: output beat withdrawn");
 
+  // SCRUBBER ON FREE RAM CYCLES ONLY
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_scrub_read || table_scrub_write |-> !table_fetch_read && !table_regs_ram)
+  else $error("da_fe: scrub access in a cycle of the fetch or the register port");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(table_scrub_read && table_scrub_write))
+  else $error("da_fe: scrub read and write-back in one cycle");
+
+  // RETIRE QUEUE NEVER OVERFLOWS
+  assert property (@(posedge clk) disable iff (!rst_n) table_in_flight <= 3'(SCRUB_QUEUE_DEPTH))
+  else $error("da_fe: more scrub words in flight than the retire queue holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_scrub_push |-> table_queue_count < 3'(SCRUB_QUEUE_DEPTH))
+  else $error("da_fe: scrub retire queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) table_scrub_write |-> table_queue_count != '0)
+  else $error("da_fe: scrub write-back from an empty queue");
+
+  // A scrub write-back never lands on a word written by the register port since its scrub read.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    table_scrub_write && guard_valid && table_write_addr == guard_addr |->
+    !(guard_odd ? table_scrub_odd : table_scrub_even))
+  else $error("da_fe: scrub write-back over a newer register write");
+
   wire unused_inputs = ^{align_fe_valid};
 
 endmodule
@@ -51,5 +114,19 @@ bind da_fe da_fe_checker u_fe_checker (
     .align_fe_valid    (align_fe_valid),
     .fe_align_ready    (fe_align_ready),
     .fe_merge_valid    (fe_merge_valid),
-    .merge_fe_ready    (merge_fe_ready)
+    .merge_fe_ready    (merge_fe_ready),
+    .table_fetch_read  (u_lsc.u_table.fetch_table_read),
+    .table_regs_ram    (u_lsc.u_table.regs_ram),
+    .table_regs_write  (u_lsc.u_table.regs_write),
+    .table_regs_odd    (u_lsc.u_table.held_odd),
+    .table_regs_addr   (u_lsc.u_table.held_addr),
+    .table_scrub_read  (u_lsc.u_table.scrub_read),
+    .table_scrub_addr  (u_lsc.u_table.scrub_pos.addr),
+    .table_scrub_write (u_lsc.u_table.scrub_write),
+    .table_scrub_even  (u_lsc.u_table.even_en),
+    .table_scrub_odd   (u_lsc.u_table.odd_en),
+    .table_write_addr  (u_lsc.u_table.head.addr),
+    .table_scrub_push  (u_lsc.u_table.scrub_push),
+    .table_queue_count (u_lsc.u_table.queue_count),
+    .table_in_flight   (u_lsc.u_table.scrub_in_flight)
 );

@@ -486,7 +486,11 @@ against its own frame-level model of the black level, white level, DPC and
 shading arithmetic, with the model's copy of the four LSC banks. It runs at
 full rate, with gaps and stalls, and with heavy stalls. The bound checker
 asserts that nothing is taken before init or during an abort, and that a
-table response lasts one cycle and comes only while a request is raised.
+table response lasts one cycle and comes only while a request is raised. It
+also asserts that the scrubber uses only cycles that the fetch and the
+register port leave free, that its retire queue never overflows, and that no
+scrub write-back lands on a word that the register port wrote after the scrub
+read.
 The testbench follows the scrubber through signals of ``da_lsc_table``:
 ``scrub_read`` and ``scrub_pos.addr`` for the word read, ``scrub_write`` for a
 write-back, ``regs_write`` for a register write and ``scrub_cancelled`` for a

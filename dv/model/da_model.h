@@ -4,6 +4,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <utility>
 #include <vector>
 
 namespace da {
@@ -44,7 +45,9 @@ enum Cause : uint8_t {
   kCauseTableCorrected = 15,
   kCauseTableUnusedBank = 16,
   kCauseRefRead = 17,
-  kCauseRefWrite = 18
+  kCauseRefWrite = 18,
+  kCauseScrubRead = 19,
+  kCauseScrubWrite = 20
 };
 
 constexpr int kCameras = 2;
@@ -77,6 +80,9 @@ constexpr uint32_t kTableNoiseBase = 0xA400;
 constexpr uint32_t kHistBase = 0xB000;
 constexpr uint32_t kZonesBase = 0xC000;
 constexpr uint32_t kStatusResultsValid = 0x80;
+constexpr uint32_t kStatusScrubbing = 0x100;
+constexpr uint32_t kScrubBase = 0x00B0;  // per camera, in every window
+constexpr int kScrubCounters = 4;
 constexpr uint32_t kCameraWindow = 0x10000;
 constexpr uint32_t kAddressMask = 0x1FFFC;  // 17-bit byte address, bits [1:0] ignored
 }  // namespace reg
@@ -321,6 +327,43 @@ struct ReferenceFrame {
   bool write_error = false;
 };
 
+// REST SCRUB
+// Per-camera counters at kScrubBase + 4 * index, in the swept camera's window
+enum ScrubCounter {
+  kScrubCorrected = 0,
+  kScrubSweeps,
+  kScrubReadError,
+  kScrubWriteError
+};
+
+// A scrub burst: up to 64 words of one row from word first, never across a
+// 256-byte boundary. A written burst has the same address and length as its
+// read; strobes holds one bit per word, set on the corrected words.
+struct ScrubBurst {
+  int row = 0;
+  int first = 0;
+  int words = 0;
+  uint64_t address = 0;
+  bool read_error = false;
+  bool written = false;
+  uint64_t strobes = 0;
+  std::vector<uint32_t> data;  // words as written, corrected where the strobe is set
+};
+
+// One sweep of a resting buffer, in issue order
+struct Sweep {
+  int camera = 0;  // the swept camera r
+  int buffer = 0;
+  int width = 0;
+  int height = 0;
+  uint64_t base = 0;
+  uint32_t stride = 0;
+  std::vector<ScrubBurst> bursts;
+  uint32_t corrected = 0;     // words written back
+  uint32_t read_errors = 0;   // bursts with an error beat
+  uint32_t write_bursts = 0;  // bursts written back
+};
+
 struct Events {
   uint32_t count[reg::kCounters] = {};  // indexed by Counter, pixel events only
 };
@@ -515,6 +558,30 @@ class Model {
   // Buffer that the camera's next accepted frame writes
   int ref_select(int camera = 0) const { return camera_[camera].ref_select; }
 
+  // Rest scrub. frame_start(c) decides whether the frame sweeps the other
+  // camera's read buffer and, where it does, sweeps the model's image of
+  // that buffer at once. Flips that land in DRAM while a reference rests
+  // go in with land_reference_flip() between frames, when no sweep runs,
+  // and stay in the image until a sweep or the next write replaces them.
+  // Scrub read errors are armed before the sweeping frame's start, by row
+  // and burst of the row (burst k holds words 64k to 64k + 63). A sweep's
+  // counters and causes count at the sweeping frame's done and are dropped
+  // by an abort. scrub_write_error() marks a scrub write of the camera as
+  // answered with an error, which counts, sets SCRUB_WRITE and leaves the
+  // camera's next frame without the reference; call it before the next
+  // frame start. buffer names the swept buffer where the camera has started
+  // a frame since the sweep began, -1 for the camera's read buffer.
+  void land_reference_flip(int camera, int buffer, int row, int col, uint32_t mask);
+  void arm_scrub_read_error(int camera, int row, int burst);
+  void scrub_write_error(int camera, uint32_t bursts = 1, int buffer = -1);
+  // Sweep that the newest accepted start began, nullptr where it swept nothing
+  const Sweep* newest_sweep() const { return newest_sweep_valid_ ? &newest_sweep_ : nullptr; }
+  uint32_t sweeps_started() const { return sweeps_started_; }
+  bool scrubbing(int camera) const;
+  uint32_t scrub_counter(int camera, ScrubCounter index) const { return camera_[camera].scrub_count[index]; }
+  // Buffer that a sweep of the camera would read now
+  int rest_buffer(int camera) const { return camera_[camera].ref_select ^ 1; }
+
   // Pipeline alone, on a given configuration. reference is the buffer that
   // the frame reads, nullptr where it uses none.
   // grid is the active grid of 256 zone gains, nullptr for unity.
@@ -569,6 +636,8 @@ class Model {
     FrameStats stats;
     uint32_t crc_y = 0;
     uint32_t crc_uv = 0;
+    bool sweeps = false;  // the frame swept the other camera
+    Sweep sweep;
   };
 
   struct Camera {
@@ -590,6 +659,9 @@ class Model {
     uint32_t ltm_frame_size = 0;
     uint32_t ltm_tone_grid = 0;
 
+    uint32_t scrub_count[reg::kScrubCounters] = {};
+    std::vector<std::pair<int, int>> scrub_read_errors;  // (row, burst) for the next sweep
+
     bool results_valid = false;
     bool results_known = true;
     uint32_t result_frame = 0;
@@ -602,6 +674,8 @@ class Model {
   void log_fault(Cause cause, int exposure, int line, int camera);
   void start_abort();
   void lose_history();
+  bool sweep_due(int camera) const;
+  Sweep run_sweep(int camera);
 
   Camera camera_[kCameras];
   Config context_[2];
@@ -615,6 +689,13 @@ class Model {
   std::deque<Flight> in_flight_;
   std::deque<Flight> dropped_;
   Stamp newest_stamp_;
+
+  // Camera order since reset, enable or abort for the sweep rule
+  int previous_camera_ = -1;
+  bool camera_seen_[kCameras] = {};
+  Sweep newest_sweep_;
+  bool newest_sweep_valid_ = false;
+  uint32_t sweeps_started_ = 0;
 
   uint32_t irq_enable_ = kFatalCauses;
   uint32_t watchdog_ = 0x02000000;

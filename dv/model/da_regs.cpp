@@ -41,7 +41,7 @@ constexpr int kHistoryWords[] = {kCwFrameSize, kCwRefBase0Lo, kCwRefBase0Hi, kCw
                                  kCwRefBase1Hi, kCwRefStride};
 
 constexpr uint32_t kIdValue = 0xDA150002;
-constexpr uint32_t kIrqEnableMask = 0x7FFFF;
+constexpr uint32_t kIrqEnableMask = 0x1FFFFF;
 
 struct Window {
   uint32_t base;
@@ -120,6 +120,12 @@ void Model::reset() {
   err_frame_ = 0;
   err_line_ = 0;
   for (auto& value : counter_) value = 0;
+
+  previous_camera_ = -1;
+  for (bool& seen : camera_seen_) seen = false;
+  newest_sweep_ = Sweep{};
+  newest_sweep_valid_ = false;
+  sweeps_started_ = 0;
 }
 
 void Model::finish_init() {
@@ -132,11 +138,14 @@ void Model::finish_init() {
 
 // Reset, enable and abort leave the next frame of every camera without
 // history and with unity zone gains.
+// The camera order of the sweep rule starts again at the same points.
 void Model::lose_history() {
   for (Camera& camera : camera_) {
     camera.no_history_next = true;
     camera.ltm_built = false;
   }
+  previous_camera_ = -1;
+  for (bool& seen : camera_seen_) seen = false;
 }
 
 // APB
@@ -188,6 +197,10 @@ bool Model::apb_write(uint32_t addr, uint32_t data) {
     counter_[(addr - reg::kCounterBase) / 4] = 0;
     return true;
   }
+  if (addr >= reg::kScrubBase && addr < reg::kScrubBase + 4 * reg::kScrubCounters) {
+    camera.scrub_count[(addr - reg::kScrubBase) / 4] = 0;
+    return true;
+  }
 
   if (addr >= reg::kShadowBase && addr < reg::kShadowBase + 4 * kCfgWords) {
     if (busy(window)) return false;
@@ -218,7 +231,8 @@ uint32_t Model::apb_read(uint32_t addr) const {
     case reg::kCtrl:
       return (global && ctrl_enable_bit_ ? 1u : 0u) | (camera.commit_pending ? 2u : 0u);
     case reg::kStatus: {
-      uint32_t value = (busy(window) ? 2u : 0u) | (camera.results_valid ? reg::kStatusResultsValid : 0u);
+      uint32_t value = (busy(window) ? 2u : 0u) | (camera.results_valid ? reg::kStatusResultsValid : 0u) |
+                       (scrubbing(window) ? reg::kStatusScrubbing : 0u);
       if (!global) return value;
       uint32_t flights = in_flight_.size();
       bool idle = flights == 0 && !aborting_;
@@ -228,6 +242,9 @@ uint32_t Model::apb_read(uint32_t addr) const {
     case reg::kCrcY: return camera.result_crc_y;
     case reg::kCrcUv: return camera.result_crc_uv;
     default: break;
+  }
+  if (addr >= reg::kScrubBase && addr < reg::kScrubBase + 4 * reg::kScrubCounters) {
+    return camera.scrub_count[(addr - reg::kScrubBase) / 4];
   }
   if (global) {
     switch (addr) {
@@ -300,6 +317,19 @@ bool Model::frame_start(int camera_index, Stamp* stamp) {
   Camera& camera = camera_[camera_index];
   context_index_ ^= 1;
   Flight flight;
+
+  // The sweep takes the resting camera's state at this start
+  newest_sweep_valid_ = false;
+  if (sweep_due(camera_index)) {
+    flight.sweeps = true;
+    flight.sweep = run_sweep(camera_index ^ 1);
+    newest_sweep_ = flight.sweep;
+    newest_sweep_valid_ = true;
+    ++sweeps_started_;
+  }
+  previous_camera_ = camera_index;
+  camera_seen_[camera_index] = true;
+
   bool history_lost = false;
   if (camera.commit_pending) {
     for (int word : kHistoryWords) history_lost |= camera.shadow.word[word] != camera.active.word[word];
@@ -352,6 +382,13 @@ void Model::frame_done() {
     camera.result_crc_y = flight.crc_y;
     camera.result_crc_uv = flight.crc_uv;
     camera.result_stats = flight.stats;
+  }
+  if (flight.sweeps) {
+    uint32_t* scrub = camera_[flight.sweep.camera].scrub_count;
+    scrub[kScrubCorrected] += flight.sweep.corrected;
+    scrub[kScrubSweeps] += 1;
+    scrub[kScrubReadError] += flight.sweep.read_errors;
+    if (flight.sweep.read_errors) err_status_ |= 1u << kCauseScrubRead;
   }
   in_flight_.pop_front();
   count(kCntFrameDone);

@@ -1116,7 +1116,7 @@ static void test_temporal() {
   check(noise.size() == 32 && noise[0] == 4094 && noise[6] == 3974 && noise[31] == 3,
         "NOISE defaults");
   fresh.apb_write(reg::kIrqEnable, 0xFFFFFFFF);
-  check(fresh.apb_read(reg::kIrqEnable) == 0x7FFFF, "IRQ_ENABLE width");
+  check(fresh.apb_read(reg::kIrqEnable) == 0x1FFFFF, "IRQ_ENABLE width");
   fresh.apb_write(reg::kShadowBase + 4 * 38, 0xFFFFFFFF);
   check(fresh.apb_read(reg::kShadowBase + 4 * 38) == 0x701, "TNR_CTRL reserved bits, HMAX in [10:8]");
   fresh.apb_write(reg::kShadowBase + 4 * 40, 0xFFFFFFFF);
@@ -1849,6 +1849,133 @@ static void test_camera_abort_both() {
         "each camera's gains again from its own frame");
 }
 
+// REST SCRUB
+namespace {
+
+void scrub_cameras(Model& model, int width, int height, uint32_t tnr_b = 0x401) {
+  for (int camera = 0; camera < 2; ++camera) {
+    write_camera(model, camera, kCwFrameSize, width | (uint32_t(height) << 16));
+    write_camera(model, camera, kCwTnrCtrl, camera ? tnr_b : 0x401);
+    write_camera(model, camera, kCwRefBase0Lo, 0x100000 + 0x200000 * camera);
+    write_camera(model, camera, kCwRefBase1Lo, 0x180000 + 0x200000 * camera);
+    write_camera(model, camera, kCwRefStride, 4 * width);
+    commit_camera(model, camera);
+  }
+  model.apb_write(reg::kCtrl, 3);
+}
+
+uint32_t scrub_read(const Model& model, int camera, ScrubCounter index) {
+  return model.apb_read(window(camera, reg::kScrubBase + 4 * index));
+}
+
+}  // namespace
+
+static void test_rest_scrub() {
+  const int width = 128, height = 4;
+  RawFrame frame = flat_frame(width, height, 900);
+
+  // Sweeping frames of A A A B, B A A A and A B A B
+  auto sweeps_of = [&](const std::vector<int>& order) {
+    Model model;
+    model.finish_init();
+    scrub_cameras(model, width, height);
+    std::string pattern;
+    for (int camera : order) {
+      camera_frame(model, camera, frame);
+      pattern += model.newest_sweep() ? '1' : '0';
+    }
+    return pattern;
+  };
+  check(sweeps_of({0, 0, 0, 1}) == "0000", "A A A B sweeps nothing before B's first frame");
+  check(sweeps_of({1, 0, 0, 0}) == "0011", "B A A A sweeps in the second and third A");
+  check(sweeps_of({0, 1, 0, 0, 0, 1}) == "000110", "A B A A A B");
+  check(sweeps_of({0, 1, 0, 1, 0, 1}) == "000000", "A B A B sweeps nothing");
+
+  Model model;
+  model.finish_init();
+  scrub_cameras(model, width, height);
+  camera_frame(model, 0, frame);
+  camera_frame(model, 1, frame);
+  camera_frame(model, 0, frame);
+  int buffer = model.rest_buffer(1);
+  std::vector<uint32_t> clean = model.reference(1, buffer).words;
+
+  // A single flip is corrected, two in one mantissa stay as read
+  model.land_reference_flip(1, buffer, 0, 3, 1u << 2);
+  model.land_reference_flip(1, buffer, 2, 70, 1u << 27);
+  model.land_reference_flip(1, buffer, 3, 5, (1u << 3) | (1u << 7));
+  uint32_t double_flipped = model.reference(1, buffer).words[3 * width + 5];
+  model.arm_scrub_read_error(1, 1, 1);
+  model.land_reference_flip(1, buffer, 1, 100, 1u << 4);
+  Stamp stamp;
+  check(model.frame_start(0, &stamp), "sweeping start accepted");
+  const Sweep* sweep = model.newest_sweep();
+  check(sweep && sweep->camera == 1 && sweep->buffer == buffer && sweep->bursts.size() == size_t(2 * height),
+        "sweep of camera 1's read buffer in bursts of 64 words");
+  check(sweep && sweep->corrected == 2 && sweep->write_bursts == 2 && sweep->read_errors == 1, "sweep counts");
+  check(sweep && sweep->bursts[0].strobes == (1ull << 3) && sweep->bursts[5].strobes == (1ull << 6) &&
+            sweep->bursts[3].read_error && sweep->bursts[0].address == (buffer ? 0x380000u : 0x300000u),
+        "written words and addresses");
+  const std::vector<uint32_t>& swept = model.reference(1, buffer).words;
+  check(swept[3] == clean[3] && swept[2 * width + 70] == clean[2 * width + 70], "corrected words restored");
+  check(swept[3 * width + 5] == double_flipped, "uncorrectable word stays as read");
+  check(swept[width + 100] == (clean[width + 100] ^ (1u << 4)), "burst with an error beat stays as read");
+  check((model.apb_read(window(1, reg::kStatus)) & reg::kStatusScrubbing) && !(model.apb_read(reg::kStatus) & reg::kStatusScrubbing),
+        "STATUS.scrubbing in the swept camera's window");
+  check(scrub_read(model, 1, kScrubSweeps) == 0, "sweep counts at the frame's done");
+  model.process(stamp, frame);
+  model.frame_passed_last_unit();
+  model.frame_done();
+  check(scrub_read(model, 1, kScrubSweeps) == 1 && scrub_read(model, 1, kScrubCorrected) == 2 &&
+            scrub_read(model, 1, kScrubReadError) == 1 && scrub_read(model, 0, kScrubSweeps) == 0,
+        "per-camera counters");
+  check((model.apb_read(reg::kErrStatus) & (1u << kCauseScrubRead)) && !(model.apb_read(reg::kErrCause) >> 31),
+        "SCRUB_READ set, nothing logged");
+  check(!(model.apb_read(window(1, reg::kStatus)) & reg::kStatusScrubbing), "scrubbing clear at the done");
+  model.apb_write(window(1, reg::kScrubBase + 4 * kScrubSweeps), 0);
+  check(scrub_read(model, 1, kScrubSweeps) == 0 && scrub_read(model, 1, kScrubCorrected) == 2, "counter clear");
+
+  // A scrub write error stops the sweeps and the history of r's next frame
+  camera_frame(model, 0, frame);
+  check(model.newest_sweep() != nullptr, "third A sweeps");
+  model.scrub_write_error(1);
+  check(scrub_read(model, 1, kScrubWriteError) == 1 && (model.apb_read(reg::kErrStatus) & (1u << kCauseScrubWrite)),
+        "SCRUB_WRITE counted");
+  camera_frame(model, 0, frame);
+  check(model.newest_sweep() == nullptr, "no sweep after a scrub write error");
+  FrameResult b = camera_frame(model, 1, frame);
+  check(!b.uses_reference && !b.stamp.no_history, "r's next frame without the reference");
+
+  // A pending commit of r stops the sweeps, and so does an abort
+  camera_frame(model, 0, frame);
+  commit_camera(model, 1);
+  camera_frame(model, 0, frame);
+  check(model.newest_sweep() == nullptr, "no sweep while r's commit is pending");
+  camera_frame(model, 1, frame);
+  camera_frame(model, 0, frame);
+  camera_frame(model, 0, frame);
+  check(model.newest_sweep() != nullptr, "sweeps again after the commit");
+  model.frame_start(0, &stamp);
+  check(model.newest_sweep() != nullptr && model.scrubbing(1), "sweep in flight");
+  uint32_t sweeps = scrub_read(model, 1, kScrubSweeps);
+  model.fault(kCauseLineLength, 0, 1);
+  model.abort_complete();
+  check(scrub_read(model, 1, kScrubSweeps) == sweeps && !model.scrubbing(1), "an aborted sweep is not completed");
+  camera_frame(model, 0, frame);
+  camera_frame(model, 0, frame);
+  check(model.newest_sweep() == nullptr, "no sweep before r's first frame after the abort");
+
+  // TNR off in r's active set
+  Model off;
+  off.finish_init();
+  scrub_cameras(off, width, height, 0x400);
+  camera_frame(off, 1, frame);
+  camera_frame(off, 0, frame);
+  camera_frame(off, 0, frame);
+  check(off.newest_sweep() == nullptr, "no sweep of a camera with the temporal denoiser off");
+  check(off.apb_read(reg::kIrqEnable) == 0x1FFF, "IRQ_ENABLE reset");
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -1876,6 +2003,7 @@ int main() {
   run("camera reference buffers and history", test_camera_history);
   run("camera zone gains", test_camera_zone_gains);
   run("camera abort with both in flight", test_camera_abort_both);
+  run("rest scrub", test_rest_scrub);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -1,5 +1,6 @@
 #include "tb_axi.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -45,6 +46,13 @@ void end_hang(Hang& hang, uint64_t cycle) {
 }
 
 }  // namespace
+
+bool in_scrub_range(const AxiSlaveSettings& settings, uint64_t address) {
+  for (const ScrubRange& range : settings.scrub_ranges) {
+    if (address >= range.begin && address < range.end) return true;
+  }
+  return false;
+}
 
 const char* channel_name(Channel channel) {
   switch (channel) {
@@ -131,6 +139,8 @@ void AxiWriteSlave::reset() {
   w_in_burst_ = false;
   w_first_seen_ = false;
   w_beats_in_burst_ = 0;
+  scrub_writes_ = scrub_write_errors_ = scrub_strobed_words_ = 0;
+  scrub_outstanding_ = most_scrub_outstanding_ = most_frame_outstanding_ = 0;
   for (int channel = 0; channel < kChannels; channel++) {
     hangs_[channel] = Hang{};
     holding_[channel] = false;
@@ -143,6 +153,12 @@ void AxiWriteSlave::reset() {
 // HANGS
 void AxiWriteSlave::hang(Channel channel, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
   arm_hang(hangs_[static_cast<int>(channel)], from_burst, from_beat, from_cycle, cycles);
+}
+
+void AxiWriteSlave::hang_scrub(uint64_t from_scrub, uint64_t cycles) {
+  Hang& hang = hangs_[static_cast<int>(Channel::kB)];
+  arm_hang(hang, from_scrub + 1, 0, 0, cycles);
+  hang.scrub = true;
 }
 
 void AxiWriteSlave::release(Channel channel) { end_hang(hangs_[static_cast<int>(channel)], now_); }
@@ -197,9 +213,6 @@ void AxiWriteSlave::accept_beat(uint64_t cycle, const AxiWritePins& pins) {
   burst.data.emplace_back(pins.wdata, pins.wdata + 16);
   burst.strobes.push_back(pins.wstrb);
   w_beats_++;
-  if (pins.wstrb != 0xffff && pins.wstrb != 0) {
-    fail_(name_ + ": W beat with partial strobes " + hex(pins.wstrb));
-  }
   if (pins.wstrb == 0) burst.zero_strobe_beats++;
   if (burst.has_address) {
     bool last_expected = index == burst.beats - 1;
@@ -220,12 +233,35 @@ void AxiWriteSlave::retire_complete(uint64_t cycle) {
       fail_(name_ + " burst at " + hex(burst.address) + ": " + std::to_string(burst.data_beats) +
             " W beats for AWLEN + 1 = " + std::to_string(burst.beats));
     }
+    // Frame writes strobe whole beats or none, scrub writes whole words
+    int strobed_words = 0;
+    uint64_t word_mask = 0;
     for (int beat = 0; beat < burst.data_beats; beat++) {
-      memory_.write_beat(burst.address + 16 * static_cast<uint64_t>(beat), burst.data[beat].data(),
-                         burst.strobes[beat]);
+      uint16_t strobes = burst.strobes[beat];
+      bool whole_words = true;
+      for (int word = 0; word < 4; word++) {
+        uint16_t lanes = (strobes >> (4 * word)) & 0xf;
+        whole_words &= lanes == 0 || lanes == 0xf;
+        if (lanes == 0xf && beat * 4 + word < 64) {
+          strobed_words++;
+          word_mask |= uint64_t{1} << (beat * 4 + word);
+        }
+      }
+      bool partial = strobes != 0xffff && strobes != 0;
+      if (partial && !(burst.scrub && settings_.word_strobes && whole_words)) {
+        fail_(name_ + " burst at " + hex(burst.address) + ": W beat " + std::to_string(beat) +
+              " with partial strobes " + hex(strobes));
+      }
+      memory_.write_beat(burst.address + 16 * static_cast<uint64_t>(beat), burst.data[beat].data(), strobes);
     }
+    if (burst.scrub) scrub_strobed_words_ += static_cast<uint64_t>(strobed_words);
     Response answer;
     answer.number = burst.number;
+    answer.scrub_number = burst.scrub_number;
+    answer.record.scrub = burst.scrub;
+    answer.record.address_cycle = burst.address_cycle;
+    answer.record.strobed_words = strobed_words;
+    answer.record.word_mask = word_mask;
     answer.ready_cycle = cycle + static_cast<uint64_t>(settings_.write_latency);
     answer.record.address = burst.address;
     answer.record.beats = burst.beats;
@@ -280,12 +316,26 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
     PendingBurst& burst = burst_at(address_count_++);
     burst.has_address = true;
     burst.address = pins.awaddr;
+    burst.address_cycle = cycle;
     burst.beats = pins.awlen + 1;
+    burst.scrub = in_scrub_range(settings_, pins.awaddr);
+    if (burst.scrub) {
+      burst.scrub_number = scrub_writes_++;
+      most_scrub_outstanding_ = std::max(most_scrub_outstanding_, ++scrub_outstanding_);
+      if (settings_.scrub_limit && scrub_outstanding_ > settings_.scrub_limit) {
+        fail_(name_ + ": " + std::to_string(scrub_outstanding_) + " scrub write bursts outstanding");
+      }
+    }
     bool data_done = data_burst_count_ > burst.number;
     if (burst.data_beats > burst.beats || (data_done && burst.data_beats != burst.beats)) {
       fail_(name_ + " burst at " + hex(burst.address) + ": WLAST does not match AWLEN");
     }
     aw_accepted_++;
+    int frame_outstanding = static_cast<int>(aw_accepted_ - b_sent_) - scrub_outstanding_;
+    most_frame_outstanding_ = std::max(most_frame_outstanding_, frame_outstanding);
+    if (!burst.scrub && settings_.frame_limit && frame_outstanding > settings_.frame_limit) {
+      fail_(name_ + ": " + std::to_string(frame_outstanding) + " frame write bursts outstanding");
+    }
   }
   if (w_fire) {
     accept_beat(cycle, pins);
@@ -303,6 +353,10 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
       if (error_responses_ == 0) first_error_cycle_ = cycle;
       error_responses_++;
     }
+    if (answer.record.scrub) {
+      scrub_outstanding_--;
+      if (response_.bresp != RESP_OKAY) scrub_write_errors_++;
+    }
     completed_.push_back(answer.record);
     responses_.pop_front();
     b_sent_++;
@@ -310,6 +364,9 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
 
   // Drive the next cycle
   uint64_t next_response = responses_.empty() ? b_sent_ : responses_.front().number;
+  if (hangs_[static_cast<int>(Channel::kB)].scrub) {
+    next_response = !responses_.empty() && responses_.front().record.scrub ? responses_.front().scrub_number + 1 : 0;
+  }
   bool b_held = hang_holds(Channel::kB, cycle, next_response, 0);
   if (!response_.bvalid || b_fire) {
     response_.bvalid = false;
@@ -323,6 +380,16 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
       if (by_address != settings_.write_error_addresses.end()) {
         response_.bresp = by_address->second;
         settings_.write_error_addresses.erase(by_address);
+      }
+      const Response& front = responses_.front();
+      if (front.record.scrub) {
+        auto scrub_error = settings_.scrub_write_errors.find(front.scrub_number);
+        if (scrub_error != settings_.scrub_write_errors.end()) response_.bresp = scrub_error->second;
+        auto scrub_address = settings_.scrub_write_error_addresses.find(front.record.address);
+        if (scrub_address != settings_.scrub_write_error_addresses.end()) {
+          response_.bresp = scrub_address->second;
+          settings_.scrub_write_error_addresses.erase(scrub_address);
+        }
       }
       response_.bid = 0;
     }
@@ -360,6 +427,8 @@ void AxiReadSlave::reset() {
   ar_issued_ = ar_accepted_ = r_bursts_done_ = r_beats_ = 0;
   error_bursts_ = 0;
   first_error_cycle_ = 0;
+  scrub_reads_ = scrub_read_errors_ = 0;
+  scrub_outstanding_ = most_scrub_outstanding_ = most_frame_outstanding_ = 0;
   log_.clear();
   for (int channel = 0; channel < kChannels; channel++) {
     hangs_[channel] = Hang{};
@@ -373,6 +442,12 @@ void AxiReadSlave::reset() {
 // HANGS
 void AxiReadSlave::hang(Channel channel, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
   arm_hang(hangs_[static_cast<int>(channel)], from_burst, from_beat, from_cycle, cycles);
+}
+
+void AxiReadSlave::hang_scrub(uint64_t from_scrub, int from_beat, uint64_t cycles) {
+  Hang& hang = hangs_[static_cast<int>(Channel::kR)];
+  arm_hang(hang, from_scrub + 1, from_beat, 0, cycles);
+  hang.scrub = true;
 }
 
 void AxiReadSlave::release(Channel channel) { end_hang(hangs_[static_cast<int>(channel)], now_); }
@@ -420,9 +495,11 @@ void AxiReadSlave::load_beat(ReadBurst& burst) {
     response_.rresp = error->second;
     settings_.read_error_beats.erase(error);
   }
+  if (burst.sent == 0 && burst.scrub_resp != RESP_OKAY) response_.rresp = burst.scrub_resp;
   if (response_.rresp != RESP_OKAY && !log_[burst.log_index].error) {
     log_[burst.log_index].error = true;
     error_bursts_++;
+    if (burst.scrub) scrub_read_errors_++;
   }
   response_.rlast = burst.sent == burst.beats - 1;
   response_.rid = 0;
@@ -462,9 +539,29 @@ void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
     auto error = settings_.read_errors.find(ar_accepted_);
     burst.resp = error == settings_.read_errors.end() ? RESP_OKAY : error->second;
     burst.log_index = log_.size();
-    log_.push_back({pins.araddr, burst.beats, cycle, false});
+    burst.scrub = burst.beats != 4 && in_scrub_range(settings_, pins.araddr);
+    if (burst.scrub) {
+      burst.scrub_number = scrub_reads_++;
+      auto scrub_error = settings_.scrub_read_errors.find(burst.scrub_number);
+      if (scrub_error != settings_.scrub_read_errors.end()) burst.scrub_resp = scrub_error->second;
+      auto scrub_address = settings_.scrub_read_error_addresses.find(pins.araddr);
+      if (scrub_address != settings_.scrub_read_error_addresses.end()) {
+        burst.scrub_resp = scrub_address->second;
+        settings_.scrub_read_error_addresses.erase(scrub_address);
+      }
+      most_scrub_outstanding_ = std::max(most_scrub_outstanding_, ++scrub_outstanding_);
+      if (settings_.scrub_limit && scrub_outstanding_ > settings_.scrub_limit) {
+        fail_(name_ + ": " + std::to_string(scrub_outstanding_) + " scrub read bursts outstanding");
+      }
+    }
+    log_.push_back({pins.araddr, burst.beats, cycle, false, burst.scrub, 0});
     reads_.push_back(burst);
     ar_accepted_++;
+    int frame_outstanding = static_cast<int>(outstanding()) - scrub_outstanding_;
+    most_frame_outstanding_ = std::max(most_frame_outstanding_, frame_outstanding);
+    if (!burst.scrub && settings_.frame_limit && frame_outstanding > settings_.frame_limit) {
+      fail_(name_ + ": " + std::to_string(frame_outstanding) + " frame read bursts outstanding");
+    }
   }
 
   if (r_fire) {
@@ -473,12 +570,18 @@ void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
     ReadBurst& burst = reads_.front();
     burst.sent++;
     if (burst.sent == burst.beats) {
+      if (burst.scrub) scrub_outstanding_--;
+      log_[burst.log_index].last_cycle = cycle;
       reads_.pop_front();
       r_bursts_done_++;
     }
   }
 
-  bool r_held = hang_holds(Channel::kR, cycle, r_bursts_done_, reads_.empty() ? 0 : reads_.front().sent);
+  uint64_t r_burst = r_bursts_done_;
+  if (hangs_[static_cast<int>(Channel::kR)].scrub) {
+    r_burst = !reads_.empty() && reads_.front().scrub ? reads_.front().scrub_number + 1 : 0;
+  }
+  bool r_held = hang_holds(Channel::kR, cycle, r_burst, reads_.empty() ? 0 : reads_.front().sent);
   if (!response_.rvalid || r_fire) {
     response_.rvalid = false;
     if (!reads_.empty() && reads_.front().ready_cycle <= cycle && !settings_.r_hold && !r_held &&

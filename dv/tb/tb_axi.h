@@ -57,6 +57,7 @@ const char* channel_name(Channel channel);
 // low, B and R raise no new VALID.
 struct Hang {
   bool armed = false;
+  bool scrub = false;        // from_burst counts scrub transactions only (R and B)
   uint64_t from_burst = 0;
   int from_beat = 0;         // W and R only: beats of that burst let through first
   uint64_t from_cycle = 0;
@@ -74,6 +75,16 @@ struct StallWatch {
   uint64_t first_reaching = 0;  // start of the first run that reached the mark
   uint64_t mark = 0;
   void tick(uint64_t cycle, bool counting);
+};
+
+// SCRUB TRANSACTIONS
+// An address range that holds a resting reference buffer. A write burst
+// inside an armed range is a scrub write, and so is a read burst inside it
+// that is not a 4-beat reference tile. The directed tests use rows of a
+// multiple of 256 bytes, where every scrub read has 16 beats.
+struct ScrubRange {
+  uint64_t begin = 0;
+  uint64_t end = 0;
 };
 
 // SLAVE BEHAVIOUR
@@ -98,13 +109,30 @@ struct AxiSlaveSettings {
   // at that address and then dropped
   std::map<uint64_t, uint8_t> write_error_addresses;
   std::map<uint64_t, uint8_t> read_error_beats;
+
+  // Rest scrub on m_ref. Scrub writes may strobe single 4-byte words.
+  // Errors are chosen by scrub transaction number since reset (the first
+  // beat of a read answers with the code) or by the burst's address.
+  bool word_strobes = false;
+  std::vector<ScrubRange> scrub_ranges;
+  std::map<uint64_t, uint8_t> scrub_read_errors;
+  std::map<uint64_t, uint8_t> scrub_write_errors;
+  std::map<uint64_t, uint8_t> scrub_read_error_addresses;
+  std::map<uint64_t, uint8_t> scrub_write_error_addresses;
+  // Outstanding limits of the specification, checked where not zero
+  int frame_limit = 0;
+  int scrub_limit = 0;
 };
+
+bool in_scrub_range(const AxiSlaveSettings& settings, uint64_t address);
 
 struct ReadRecord {
   uint64_t address = 0;
   int beats = 0;
   uint64_t cycle = 0;  // AR handshake
   bool error = false;  // a beat was answered with SLVERR or DECERR
+  bool scrub = false;
+  uint64_t last_cycle = 0;  // last R beat
 };
 
 // PORT SIGNALS
@@ -151,6 +179,10 @@ struct BurstRecord {
   int zero_strobe_beats = 0;
   uint8_t resp = 0;
   uint64_t response_cycle = 0;  // B handshake
+  uint64_t address_cycle = 0;   // AW handshake
+  bool scrub = false;
+  int strobed_words = 0;        // 4-byte words with their strobes set
+  uint64_t word_mask = 0;       // the same, bit i for word i of the burst
 };
 
 // WRITE SLAVE
@@ -181,6 +213,8 @@ class AxiWriteSlave {
 
   // Hangs on AW, W and B
   void hang(Channel channel, uint64_t from_burst, int from_beat = 0, uint64_t from_cycle = 0, uint64_t cycles = 0);
+  // B withheld from the scrub write of that number since reset on
+  void hang_scrub(uint64_t from_scrub, uint64_t cycles = 0);
   void release(Channel channel);
   void release_all();
   const Hang& hang_state(Channel channel) const { return hangs_[static_cast<int>(channel)]; }
@@ -189,12 +223,23 @@ class AxiWriteSlave {
   void set_stall_mark(uint64_t cycles);
   uint64_t completed_waiting() const { return responses_.size(); }  // bursts with address and last W beat, no B yet
 
+  // Scrub writes accepted at AW, answered with an error, and outstanding
+  uint64_t scrub_writes() const { return scrub_writes_; }
+  uint64_t scrub_write_errors() const { return scrub_write_errors_; }
+  uint64_t scrub_strobed_words() const { return scrub_strobed_words_; }
+  int scrub_outstanding() const { return scrub_outstanding_; }
+  int most_scrub_outstanding() const { return most_scrub_outstanding_; }
+  int most_frame_outstanding() const { return most_frame_outstanding_; }
+
  private:
   struct PendingBurst {
     uint64_t number = 0;
     uint64_t address = 0;
+    uint64_t address_cycle = 0;
     int beats = 0;
     bool has_address = false;
+    bool scrub = false;
+    uint64_t scrub_number = 0;
     int data_beats = 0;
     int zero_strobe_beats = 0;
     std::vector<std::vector<uint8_t>> data;
@@ -203,6 +248,7 @@ class AxiWriteSlave {
   struct Response {
     uint64_t number = 0;
     uint64_t ready_cycle = 0;
+    uint64_t scrub_number = 0;
     BurstRecord record;
   };
 
@@ -236,6 +282,12 @@ class AxiWriteSlave {
   uint64_t first_error_cycle_ = 0;
   uint64_t awvalid_wait_cycles_ = 0;
   int w_beats_in_burst_ = 0;         // beats of the current W burst transferred
+  uint64_t scrub_writes_ = 0;
+  uint64_t scrub_write_errors_ = 0;
+  uint64_t scrub_strobed_words_ = 0;
+  int scrub_outstanding_ = 0;
+  int most_scrub_outstanding_ = 0;
+  int most_frame_outstanding_ = 0;
   uint64_t now_ = 0;
   Hang hangs_[kChannels];
   bool holding_[kChannels] = {};
@@ -273,6 +325,15 @@ class AxiReadSlave {
 
   // Hangs on AR and R
   void hang(Channel channel, uint64_t from_burst, int from_beat = 0, uint64_t from_cycle = 0, uint64_t cycles = 0);
+  // R withheld from beat from_beat of the scrub read of that number since reset on
+  void hang_scrub(uint64_t from_scrub, int from_beat = 0, uint64_t cycles = 0);
+
+  // Scrub reads accepted, answered with an error, and outstanding
+  uint64_t scrub_reads() const { return scrub_reads_; }
+  uint64_t scrub_read_errors() const { return scrub_read_errors_; }
+  int scrub_outstanding() const { return scrub_outstanding_; }
+  int most_scrub_outstanding() const { return most_scrub_outstanding_; }
+  int most_frame_outstanding() const { return most_frame_outstanding_; }
   void release(Channel channel);
   void release_all();
   const Hang& hang_state(Channel channel) const { return hangs_[static_cast<int>(channel)]; }
@@ -288,6 +349,9 @@ class AxiReadSlave {
     uint64_t ready_cycle = 0;
     uint8_t resp = 0;
     size_t log_index = 0;
+    bool scrub = false;
+    uint64_t scrub_number = 0;
+    uint8_t scrub_resp = 0;  // first beat only
   };
   struct Flip {
     uint64_t address;
@@ -315,6 +379,11 @@ class AxiReadSlave {
   uint64_t flips_applied_ = 0;
   uint64_t error_bursts_ = 0;
   uint64_t first_error_cycle_ = 0;
+  uint64_t scrub_reads_ = 0;
+  uint64_t scrub_read_errors_ = 0;
+  int scrub_outstanding_ = 0;
+  int most_scrub_outstanding_ = 0;
+  int most_frame_outstanding_ = 0;
   std::vector<ReadRecord> log_;
   uint64_t now_ = 0;
   Hang hangs_[kChannels];

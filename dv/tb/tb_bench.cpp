@@ -42,7 +42,17 @@ Traffic busy_traffic() {
   return traffic;
 }
 
-Bench::Bench(const TestArgs& args) : args_(args), env_(env_options(args)), random_(args.seed) {}
+// m_ref carries up to 16 frame and 8 scrub bursts each way
+Bench::Bench(const TestArgs& args) : args_(args), env_(env_options(args)), random_(args.seed) {
+  AxiSlaveSettings& read = env_.ref_read.settings();
+  read.max_reads = 24;
+  read.frame_limit = 16;
+  read.scrub_limit = 8;
+  AxiSlaveSettings& write = env_.ref_write.settings();
+  write.word_strobes = true;
+  write.frame_limit = 16;
+  write.scrub_limit = 8;
+}
 
 void Bench::report(const std::string& key, const std::string& value) {
   std::printf("INFO %s %s=%s\n", args_.name.c_str(), key.c_str(), value.c_str());

@@ -70,6 +70,8 @@ int main(int argc, char** argv) {
     } catch (const tb::TestStop&) {
     }
     cycles = bench.env().cycle();
+    // Sweeps that the model started, so a run shows which orders sweep
+    bench.report("model_sweeps", static_cast<double>(bench.model().sweeps_started()));
     if (bench.env().failed()) failure = bench.env().failures().front();
   } catch (const std::exception& error) {
     failure = std::string("exception: ") + error.what();

@@ -125,7 +125,6 @@ void Model::reset() {
   for (bool& seen : camera_seen_) seen = false;
   newest_sweep_ = Sweep{};
   newest_sweep_valid_ = false;
-  sweeps_started_ = 0;
 }
 
 void Model::finish_init() {

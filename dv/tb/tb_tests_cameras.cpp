@@ -1581,12 +1581,16 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
     }
     return -1;
   };
+  // Reads that are not one tile, and writes without every strobe, belong to
+  // sweeps of a resting buffer
   for (const ReadRecord& read : env.ref_read.reads()) {
+    if (read.beats != 4) continue;
     long frame = owner(readers, read.address, static_cast<uint64_t>(read.beats));
     if (frame >= 0) result[frame].first_read = std::min(result[frame].first_read, read.cycle);
   }
   seen.clear();
   for (const BurstRecord& burst : env.ref_write.bursts()) {
+    if (burst.strobed_words != 4 * burst.beats) continue;
     long frame = owner(writers, burst.address, static_cast<uint64_t>(burst.beats));
     if (frame >= 0) result[frame].last_response = std::max(result[frame].last_response, burst.response_cycle);
   }
@@ -1595,7 +1599,9 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
 
 // 3840 x 64 strips of both cameras back to back with history, 256-cycle
 // reads and 25 % W backpressure on both masters
-void camera_throughput(Bench& bench, const std::vector<int>& order) {
+// sweeping holds the sweeps of each camera's reference that the order must
+// start, with the temporal denoiser on in both cameras.
+void camera_throughput(Bench& bench, const std::vector<int>& order, const std::vector<int>& sweeping = {0, 0}) {
   Random& random = bench.random();
   Rig rig(bench);
   Traffic traffic = quiet_traffic();
@@ -1642,6 +1648,17 @@ void camera_throughput(Bench& bench, const std::vector<int>& order) {
   }
   bench.report("frames_with_history", with_history);
   rig.expect_state();
+
+  // Sweeps of each camera's reference against the order's count
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    uint32_t sweeps = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS));
+    bench.report(std::string("sweeps_of_") + camera_name(camera), sweeps);
+    bench.check(sweeps == bench.model().scrub_counter(camera, da::kScrubSweeps),
+                std::string("CNT_SCRUB_SWEEPS of camera ") + camera_name(camera) + " reads " + std::to_string(sweeps) +
+                    ", model " + std::to_string(bench.model().scrub_counter(camera, da::kScrubSweeps)));
+    bench.check(sweeps >= static_cast<uint32_t>(sweeping[camera]),
+                std::string("test error: the order sweeps camera ") + camera_name(camera) + " fewer times than planned");
+  }
 }
 
 Registrar throughput_tests([] {
@@ -1649,7 +1666,9 @@ Registrar throughput_tests([] {
     camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraB, kCameraA, kCameraB});
   }, 12'000'000);
   add_test("cameras_throughput_irregular", [](Bench& bench) {
-    camera_throughput(bench, {kCameraA, kCameraA, kCameraB, kCameraA, kCameraB, kCameraB, kCameraA});
+    // A A A B inside the order: the second and third A sweep B's reference
+    camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraA, kCameraA, kCameraB, kCameraB, kCameraA},
+                      {1, 2});
   }, 12'000'000);
 });
 

@@ -259,7 +259,7 @@ class ScrubRig {
     frame.fe_capture = overlap ? next_capture_ : env_.fe_frames().size();
     next_capture_ = frame.capture + 1;
     frame.overlapped = overlap;
-    frame.done_before = bench_.counter(reg::kCounterFrameDone);
+    frame.done_before = bench_.counter(reg::kCounterFrameDone) + (overlap ? 1u : 0u);
     da::Stamp stamp;
     if (!bench_.model().frame_start(camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     const da::Sweep* sweep = bench_.model().newest_sweep();
@@ -279,7 +279,8 @@ class ScrubRig {
   }
 
   // Cycle of the done event, seen by reading the counter every cycle
-  // A frame that overlapped another is compared by its own bytes only.
+  // A frame that overlapped another is compared by its own bytes only, and
+  // with quiet clear the other camera's frame is still in flight.
   uint64_t finish(const Streaming& frame, bool quiet = true) {
     env_.wait_until([&] { return bench_.counter(reg::kCounterFrameDone) > frame.done_before; }, 400000,
                     "the done event of the frame of camera " + std::string(camera_name(frame.camera)));
@@ -291,7 +292,7 @@ class ScrubRig {
     bench_.check(bytes.wrong_bytes == 0 && bytes.missing_bytes == 0,
                  "planes of the frame of camera " + std::string(camera_name(frame.camera)) + " differ from the model");
     bench_.compare_results(frame.camera);
-    bench_.expect_camera_state(frame.camera ^ 1);
+    if (quiet) bench_.expect_camera_state(frame.camera ^ 1);
     return done;
   }
 

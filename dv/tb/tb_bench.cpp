@@ -128,9 +128,17 @@ void Bench::write_refused(uint32_t address, uint32_t data) {
   if (dut_ok) env_.fail("write to " + hex32(address) + " while busy completed without PSLVERR");
 }
 
+// STATUS.scrubbing of a camera may fall at the sweep's last response, any
+// time before the sweeping frame's done event, which the model does not see.
+// While the model holds such a frame in flight the bit is not compared.
 void Bench::expect_register(uint32_t address, const std::string& name) {
   uint32_t got = env_.read(address);
   uint32_t expected = model_.apb_read(address);
+  uint32_t window = (address & reg::kWindowMask) / reg::kCameraWindow;
+  if ((address & (reg::kCameraWindow - 1)) == reg::kStatus && model_.scrubbing(static_cast<int>(window))) {
+    got &= ~reg::kStatusScrubbing;
+    expected &= ~reg::kStatusScrubbing;
+  }
   if (got != expected) {
     env_.fail(name + " (" + hex32(address) + ") reads " + hex32(got) + ", model " + hex32(expected) + "; " +
               env_.flow_report());

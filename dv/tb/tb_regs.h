@@ -35,6 +35,7 @@ constexpr uint32_t kStatusAborting = DA_ISP_STATUS_ABORTING_MASK;
 constexpr uint32_t kStatusInFlightMask = DA_ISP_STATUS_IN_FLIGHT_MASK;
 constexpr uint32_t kStatusInFlightShift = DA_ISP_STATUS_IN_FLIGHT_SHIFT;
 constexpr uint32_t kStatusResultsValid = DA_ISP_STATUS_RESULTS_VALID_MASK;
+constexpr uint32_t kStatusScrubbing = DA_ISP_STATUS_SCRUBBING_MASK;
 constexpr uint32_t kErrCauseValid = DA_ISP_ERR_CAUSE_VALID_MASK;
 
 constexpr int kCounters = DA_ISP_CNT_COUNT;
@@ -109,6 +110,7 @@ constexpr uint32_t kErrCauseCamera = DA_ISP_ERR_CAUSE_CAMERA_MASK;
 // exist in camera 0's window only.
 constexpr int kCameras = DA_ISP_CAMERAS;
 constexpr uint32_t kCameraWindow = DA_ISP_CAMERA_WINDOW;
+constexpr uint32_t kWindowMask = kCameraWindow * kCameras - 1;
 
 inline uint32_t camera(int index, uint32_t address) {
   return DA_ISP_CAMERA(static_cast<uint32_t>(index)) + address;

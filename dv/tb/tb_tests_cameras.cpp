@@ -212,6 +212,8 @@ struct Planned {
   da::Stamp stamp;
   bool overlapped = false;  // another frame was in flight with it
   bool passed = false;      // last-unit event given to the model
+  bool swept = false;       // the frame sweeps the other camera's reference
+  da::Sweep sweep;
 };
 
 // Expected DRAM contents, later writes over earlier ones
@@ -264,12 +266,19 @@ class Rig {
     da::Stamp stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
+    take_sweep(planned);
     planned.expected = bench_.model().process(stamp, frame, injection);
     bench_.model().frame_passed_last_unit();
     bench_.model().frame_done();
     planned.results = model_results(bench_, camera);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     return planned;
+  }
+
+  void take_sweep(Planned& planned) {
+    const da::Sweep* sweep = bench_.model().newest_sweep();
+    planned.swept = sweep != nullptr;
+    if (sweep) planned.sweep = *sweep;
   }
 
   // Captures at the merge and front-end taps in the order of the frames
@@ -306,6 +315,7 @@ class Rig {
     da::Stamp& stamp = planned.stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
+    take_sweep(planned);
     if (compute) planned.expected = bench_.model().process(stamp, frame, injection);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     if (flying_.empty()) env_.out_memory.clear();
@@ -338,7 +348,9 @@ class Rig {
     if (flying_.empty()) bench_.wait_bus_quiet(10000);
 
     bench_.compare_merge(expected, planned.capture, planned.fe_capture);
-    if (!planned.overlapped) check_reference_traffic(expected, planned.first_read, planned.first_burst);
+    if (!planned.overlapped) {
+      check_reference_traffic(expected, planned.first_read, planned.first_burst, planned.swept ? &planned.sweep : nullptr);
+    }
     if (expected.writes_reference) bench_.compare_reference(expected);
     track_reference(expected);
     if (!planned.overlapped) {
@@ -398,10 +410,33 @@ class Rig {
   }
 
   // Reads of the buffer that the camera's previous frame wrote, each tile
-  // once, and writes of the frame's own buffer, each beat once
-  void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst) {
-    const std::vector<ReadRecord>& reads = env_.ref_read.reads();
+  // once, and writes of the frame's own buffer, each beat once. The bursts
+  // of the frame's sweep are taken out first, each read once and each
+  // written burst with the strobes of the model's corrected words.
+  void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst,
+                               const da::Sweep* sweep = nullptr) {
     std::string frame = "frame of camera " + std::string(camera_name(expected.stamp.camera));
+    std::multiset<std::pair<uint64_t, int>> scrub_reads;
+    std::map<std::pair<uint64_t, int>, uint64_t> scrub_writes;
+    if (sweep) {
+      for (const da::ScrubBurst& burst : sweep->bursts) {
+        scrub_reads.insert({burst.address, burst.words / 4});
+        if (burst.written) scrub_writes[{burst.address, burst.words / 4}] = burst.strobes;
+      }
+    }
+    std::vector<ReadRecord> reads;
+    for (size_t index = first_read; index < env_.ref_read.reads().size(); index++) {
+      const ReadRecord& read = env_.ref_read.reads()[index];
+      auto scrub = scrub_reads.find({read.address, read.beats});
+      if (scrub != scrub_reads.end()) {
+        scrub_reads.erase(scrub);
+      } else {
+        reads.push_back(read);
+      }
+    }
+    bench_.check(scrub_reads.empty(), "the " + frame + " left " + std::to_string(scrub_reads.size()) +
+                                          " bursts of its sweep unread");
+    first_read = 0;
     uint64_t read_base = buffer_base(expected.stamp.camera, expected.stamp.ref_read);
     uint64_t write_base = buffer_base(expected.stamp.camera, expected.stamp.ref_write);
     bench_.check(!expected.writes_reference || expected.ref_write_base == write_base,
@@ -426,7 +461,19 @@ class Rig {
       bench_.check(seen.size() == tiles, "the " + frame + " read " + std::to_string(seen.size()) + " tiles of " +
                                              std::to_string(tiles));
     }
-    const std::vector<BurstRecord>& bursts = env_.ref_write.bursts();
+    std::vector<BurstRecord> bursts;
+    for (size_t index = first_burst; index < env_.ref_write.bursts().size(); index++) {
+      const BurstRecord& burst = env_.ref_write.bursts()[index];
+      auto scrub = scrub_writes.find({burst.address, burst.beats});
+      if (scrub != scrub_writes.end() && scrub->second == burst.word_mask) {
+        scrub_writes.erase(scrub);
+      } else {
+        bursts.push_back(burst);
+      }
+    }
+    bench_.check(scrub_writes.empty(), "the " + frame + " did not write back " + std::to_string(scrub_writes.size()) +
+                                           " bursts of its sweep with the model's corrected words");
+    first_burst = 0;
     if (!expected.writes_reference) {
       bench_.check(bursts.size() == first_burst, "a " + frame + " with the temporal denoiser off wrote a reference");
       return;

@@ -11,6 +11,7 @@
 #include "da_resilience_case.h"
 #include "tb_bench.h"
 #include "tb_regs.h"
+#include "tb_store_groups.h"
 
 namespace tb {
 
@@ -997,36 +998,6 @@ void accuracy_sequence(Bench& bench) {
 }
 
 // RESILIENCE
-// Every RAM macro belongs to one of these stores. Data bits per RAM word
-// and bits per stored word, the word that one code protects.
-struct StoreGroup {
-  const char* path;
-  int data_bits;
-  int word_bits;
-};
-
-constexpr StoreGroup kStoreGroups[] = {
-    {"u_align.g_slot[", 36, 36},
-    {"u_fe.g_store[", 72, 36},
-    {"u_lsc.u_table", 36, 36},
-    {"u_tnr.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_sdn.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_demosaic.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_tnr.u_window.u_line_store.u_seen.", 26, 26},
-    {"u_sdn.u_window.u_line_store.u_seen.", 44, 44},
-    {"u_demosaic.u_window.u_line_store.u_seen.", 44, 44},
-    {"u_out.u_chroma", 64, 32},
-    {"u_ref_dma.u_cache", kCacheLanes * da::kCacheWordBits, da::kCacheWordBits},
-    {"u_stats.u_store.u_live_ram.", 308, 44},
-    {".u_zone_ram.", 308, 44},
-    {".u_hist_ram.", 44, 44},
-};
-
-int path_index(const std::string& path, const std::string& key) {
-  size_t at = path.find(key);
-  return at == std::string::npos ? 0 : std::atoi(path.c_str() + at + key.size());
-}
-
 uint32_t pixel_events(Bench& bench) {
   uint32_t total = 0;
   for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
@@ -1050,25 +1021,7 @@ void resilience(Bench& bench, double single, double double_rate) {
   for (int word = 0; word < da::kCfgWords; word++) clean.apb_write(reg::shadow(word), config.word[word]);
   clean.apb_write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlCommit);
 
-  // Macros, their padding and their stored words
-  dv_ram_clear();
-  for (int handle = 0; handle < dv_ram_count(); handle++) {
-    std::string path = dv_ram_path(handle);
-    const StoreGroup* group = nullptr;
-    for (const StoreGroup& candidate : kStoreGroups) {
-      if (path.find(candidate.path) != std::string::npos) group = &candidate;
-    }
-    if (!group) {
-      bench.check(false, "macro of no known store: " + path);
-      continue;
-    }
-    int width = dv_ram_width(handle);
-    int used = std::min(width, std::max(0, group->data_bits - path_index(path, ".gen_column[") * width));
-    if (used < width) dv_ram_limit_bits(path.c_str(), used);
-  }
-  for (const StoreGroup& group : kStoreGroups) dv_ram_stored_words(group.path, group.data_bits, group.word_bits);
-  dv_ram_hold_until_read("u_lsc.u_table");
-  dv_ram_track(1);
+  declare_stores(bench);
 
   std::vector<double> reference[3], measured[3];  // Y, U, V
   long changed_frames = 0, aborted = 0, dram_flip_count = 0;

@@ -1,8 +1,11 @@
 // Protocol checkers on the reference master of the top level.
+// Scrub writes strobe whole reference words, and up to 8 of them join the
+// frame's 16 outstanding bursts.
 bind da_top da_axi_write_checker #(
     .ADDR_W         (AXI_ADDR_W),
     .DATA_W         (AXI_DATA_W),
-    .MAX_OUTSTANDING(16)
+    .MAX_OUTSTANDING(24),
+    .STRB_GROUP     (4)
 ) u_ref_write_checker (
     .clk    (clk),
     .rst_n  (rst_sync_n),

@@ -2,7 +2,8 @@
 module da_axi_write_checker #(
     parameter int unsigned ADDR_W = 40,
     parameter int unsigned DATA_W = 128,
-    parameter int unsigned MAX_OUTSTANDING = 16
+    parameter int unsigned MAX_OUTSTANDING = 16,
+    parameter int unsigned STRB_GROUP = DATA_W / 8  // bytes that share one strobe value
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -124,8 +125,19 @@ module da_axi_write_checker #(
                    wlast == (w_beat == 32'(issued_len[w_burst_index%LEN_SLOTS])))
   else $error("wlast wrong on beat %0d of burst %0d", w_beat, w_burst_index);
 
+  // Strobes come in whole groups, every byte of a group set or every byte clear
+  function automatic logic strobes_grouped(input logic [DATA_W/8-1:0] strobes);
+    for (int unsigned group = 0; group < DATA_W / 8 / STRB_GROUP; group++) begin
+      if (strobes[group*STRB_GROUP+:STRB_GROUP] != '0 &&
+          strobes[group*STRB_GROUP+:STRB_GROUP] != '1) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   a_w_strobes :
-  assert property (wvalid |-> wstrb == '1 || wstrb == '0)
+  assert property (wvalid |-> strobes_grouped(wstrb))
   else $error("partial strobes 0x%0h", wstrb);
 
   // RESPONSES AND OUTSTANDING WRITES

@@ -74,7 +74,13 @@ module tb_cover
     input logic                  ctrl_stats_frame_done,
     input logic                  ref_ctrl_frame_done,
     input fault_t                out_ctrl_timeout_fault,
-    input fault_t                ref_ctrl_timeout_fault
+    input fault_t                ref_ctrl_timeout_fault,
+
+    // REST SCRUB AND TABLE SCRUB
+    input logic                  ctrl_ref_scrub,
+    input logic        [CAMERAS-1:0] ref_regs_scrubbing,
+    input ref_dma_events_t       ref_regs_events,
+    input logic                  lsc_scrub_cancelled
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -916,6 +922,61 @@ module tb_cover
     end
   end
 
+  // REST SCRUB
+  // A commit write to a camera's window is pending until that camera's next
+  // frame start. A start of the other camera that sweeps nothing while it is
+  // pending, after a start of that camera that swept, is a stopped sweep.
+  localparam logic [15:0] CTRL_OFFSET = 16'h0004;
+
+  logic [CAMERAS-1:0] commit_written;
+  logic [CAMERAS-1:0] swept_before;  // per resting camera
+  logic scrub_at_rest_start;
+  logic scrub_stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_written <= '0;
+      swept_before   <= '0;
+    end else begin
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr[15:0] == CTRL_OFFSET &&
+          apb_pwdata[1]) begin
+        commit_written[apb_paddr[16]] <= 1'b1;
+      end
+      if (ctrl_ref_valid) begin
+        commit_written[ctrl_ref_stamp.camera] <= 1'b0;
+        swept_before[!ctrl_ref_stamp.camera]  <= ctrl_ref_scrub;
+        swept_before[ctrl_ref_stamp.camera]   <= 1'b0;
+      end
+      if (ctrl_all_abort) swept_before <= '0;
+    end
+  end
+
+  assign scrub_at_rest_start = ctrl_ref_valid && ref_regs_scrubbing[ctrl_ref_stamp.camera];
+  assign scrub_stopped = ctrl_ref_valid && !ctrl_ref_scrub && swept_before[!ctrl_ref_stamp.camera] &&
+                         commit_written[!ctrl_ref_stamp.camera];
+
+  covergroup cg_rest_scrub;
+    cp_sweep_completed: coverpoint ref_regs_events.scrub.sweep_done {bins seen = {1'b1};}
+    cp_word_corrected: coverpoint (ref_regs_events.scrub.corrected != '0) {bins seen = {1'b1};}
+    cp_read_error: coverpoint ref_regs_events.scrub.read_error {bins seen = {1'b1};}
+    cp_write_error: coverpoint ref_regs_events.scrub.write_error {bins seen = {1'b1};}
+    cp_sweep_at_rest_start: coverpoint scrub_at_rest_start {bins seen = {1'b1};}
+    cp_commit_stops_sweep: coverpoint scrub_stopped {bins seen = {1'b1};}
+  endgroup
+  cg_rest_scrub rest_scrub_points = new();
+
+  covergroup cg_table_scrub;
+    cp_write_cancels_write_back: coverpoint lsc_scrub_cancelled {bins seen = {1'b1};}
+  endgroup
+  cg_table_scrub table_scrub_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      rest_scrub_points.sample();
+      table_scrub_points.sample();
+    end
+  end
+
 endmodule
 
 bind da_top tb_cover u_cover (
@@ -981,5 +1042,9 @@ bind da_top tb_cover u_cover (
     .ctrl_stats_frame_done  (ctrl_stats_frame_done),
     .ref_ctrl_frame_done    (ref_ctrl_frame_done),
     .out_ctrl_timeout_fault (out_ctrl_timeout_fault),
-    .ref_ctrl_timeout_fault (ref_ctrl_timeout_fault)
+    .ref_ctrl_timeout_fault (ref_ctrl_timeout_fault),
+    .ctrl_ref_scrub         (ctrl_ref_scrub),
+    .ref_regs_scrubbing     (ref_regs_scrubbing),
+    .ref_regs_events        (all_regs_events.ref_dma),
+    .lsc_scrub_cancelled    (u_fe.u_lsc.u_table.scrub_cancelled)
 );

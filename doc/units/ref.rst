@@ -635,8 +635,15 @@ first frame of each camera after reset or an abort, columns that end only
 while a frame is read, writes that end only after the frame's reads started,
 and sweeps that end in frame order. The task proves in under 10 s. The tasks
 ``ref_read_limits`` and ``ref_read_tiles`` on ``da_ref_read`` take the
-scrub address as never raised. The ordering of the shared channels (AR
-yield, owner queue, W order) is checked in simulation only.
+scrub address as never raised. The task ``ref_warb`` runs ``da_ref_warb``
+with free frame and scrub requests, bursts of up to four beats and a legal
+slave, and proves to depth 12 (abc bmc3) that addresses are granted one at a
+time with the frame first and none during an abort, that every W beat
+belongs to the oldest burst without its last beat and comes from that
+burst's owner with ``wlast`` in place, that B responses reach the owner of
+the oldest burst without one, and that waiting addresses and beats keep their
+payload. The AR side (scrub address yields, owner queue) is checked in
+simulation only.
 
 The unit testbench (``make test_ref``) runs ``da_ref_dma`` against a memory
 model, a random AXI slave and a denoiser model. It checks every column word

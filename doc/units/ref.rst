@@ -383,7 +383,9 @@ arbitrated whole at AW, and a frame burst wins. The write side queues a
 burst at most once per 16 denoiser beats, so scrub bursts still find free
 cycles. Each granted burst enters two queues of 24 entries in address
 order, one with its owner and length for the W beats, and one with its owner
-for the B responses. The W sequencer takes the beats of the head burst from
+for the B responses. Both are written in the cycle after the grant, which
+keeps ``awready`` off their data pins, and both are read no earlier than
+the first W beat or B response of the burst could need them. The W sequencer takes the beats of the head burst from
 its owner only (the frame's word buffer, or the scrub prefetch queue with the
 strobes of the corrected words), so the beats of one burst are never split by
 another burst. The first beat of a burst is loaded no earlier than the cycle

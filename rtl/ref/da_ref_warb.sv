@@ -56,6 +56,8 @@ module da_ref_warb
 
   logic aw_free;
   job_t job_in;
+  logic job_push;  // the grant, one cycle later
+  job_t job_next;
   logic job_valid;
   job_t job;
   logic response;
@@ -111,7 +113,21 @@ module da_ref_warb
 
   // W ORDER AND B ORDER
   // Both queues take every issued burst and are kept through an abort, because
-  // the issued bursts still complete.
+  // the issued bursts still complete. They are written a cycle after the grant,
+  // which keeps awready off their data pins. The first W beat and the first B
+  // response of a burst come later than that.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_push <= 1'b0;
+    end else begin
+      job_push <= write_aw_grant || scrub_aw_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_aw_grant || scrub_aw_grant) job_next <= job_in;
+  end
+
   da_fifo #(
       .WIDTH($bits(job_t)),
       .DEPTH(WRITE_ORDER_MAX)
@@ -119,9 +135,9 @@ module da_ref_warb
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (write_aw_grant || scrub_aw_grant),
+      .in_valid (job_push),
       .in_ready (job_in_ready),
-      .in_data  (job_in),
+      .in_data  (job_next),
       .out_valid(job_valid),
       .out_ready(beat_load && !burst_open),
       .out_data (job),
@@ -135,9 +151,9 @@ module da_ref_warb
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (write_aw_grant || scrub_aw_grant),
+      .in_valid (job_push),
       .in_ready (order_in_ready),
-      .in_data  (job_in.owner),
+      .in_data  (job_next.owner),
       .out_valid(order_valid),
       .out_ready(response),
       .out_data (response_owner),
@@ -224,6 +240,6 @@ module da_ref_warb
     end
   end
 
-  assign warb_idle = !m_ref_awvalid && !m_ref_wvalid && !job_valid && !burst_open;
+  assign warb_idle = !m_ref_awvalid && !m_ref_wvalid && !job_push && !job_valid && !burst_open;
 
 endmodule

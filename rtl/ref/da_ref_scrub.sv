@@ -90,6 +90,8 @@ module da_ref_scrub
   logic row_end;
   burst_len_t issue_len;
   scrub_slot_t issue_slot;
+  scrub_slot_t issued_slot;
+  logic issued;
   scrub_count_t slots_used;
   scrub_count_t reads_out;
   scrub_count_t writes_out;
@@ -288,10 +290,27 @@ module da_ref_scrub
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      scrub_araddr          <= fetch_addr;
-      scrub_arlen           <= 8'(issue_len);
-      slot_addr[issue_slot] <= fetch_addr;
-      slot_len[issue_slot]  <= issue_len;
+      scrub_araddr <= fetch_addr;
+      scrub_arlen  <= 8'(issue_len);
+      issued_slot  <= issue_slot;
+    end
+  end
+
+  // The slot takes its address a cycle later, from the address register, which
+  // keeps the slot decode off the issue path. It is read only once the slot is
+  // marked, after its last beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued <= 1'b0;
+    end else begin
+      issued <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issued) begin
+      slot_addr[issued_slot] <= scrub_araddr;
+      slot_len[issued_slot]  <= burst_len_t'(scrub_arlen);
     end
   end
 

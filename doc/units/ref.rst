@@ -401,14 +401,14 @@ Sweep end and counting
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A sweep ends when every address is issued, no scrub read is outstanding,
-every slot has left and every scrub write has its B response. The engine then
-pulses ``scrub.sweep_done``, ends the frame's sweep for ``da_ref_frames``
-and clears ``ref_regs_scrubbing`` of the camera in the next cycle, two cycles
-after the last response. ``scrub.corrected`` counts the strobed words of each
-scrub W beat one cycle after its handshake. ``scrub.camera`` is the camera of
-the running or last sweep, and every scrub event belongs to it, because the
-sweeps of a camera follow each other and sweeps of the other camera start only
-after a frame of r.
+every slot has left and every scrub write has its B response. In the cycle
+after these counts reach zero (two cycles after a last B response) the engine
+pulses ``scrub.sweep_done``, ends the frame's sweep for ``da_ref_frames`` and
+clears ``ref_regs_scrubbing`` of the camera. ``scrub.corrected`` counts the
+strobed words of each scrub W beat one cycle after its handshake.
+``scrub.camera`` holds the camera of a sweep from its start until the next
+sweep starts. Sweeps run one after the other and every event of a sweep comes
+before its end, so every event carries the camera of its own sweep.
 
 Events
 ------

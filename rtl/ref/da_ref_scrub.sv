@@ -100,6 +100,7 @@ module da_ref_scrub
 
   // RECEIVE
   logic burst_end;
+  logic burst_ended;  // registered, so the R port meets one flop only
   logic burst_error;
   scrub_slot_t receive_slot;
   burst_len_t receive_beat;
@@ -321,13 +322,15 @@ module da_ref_scrub
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_slot <= '0;
-      slots_used <= '0;
-      reads_out  <= '0;
-      writes_out <= '0;
+      issue_slot  <= '0;
+      slots_used  <= '0;
+      burst_ended <= 1'b0;
+      reads_out   <= '0;
+      writes_out  <= '0;
     end else begin
-      reads_out  <= reads_out + scrub_count_t'(issue) - scrub_count_t'(burst_end);
-      writes_out <= writes_out + scrub_count_t'(scrub_aw_grant) - scrub_count_t'(scrub_response);
+      burst_ended <= burst_end;
+      reads_out   <= reads_out + scrub_count_t'(issue) - scrub_count_t'(burst_ended);
+      writes_out  <= writes_out + scrub_count_t'(scrub_aw_grant) - scrub_count_t'(scrub_response);
       if (ctrl_all_abort) begin
         issue_slot <= '0;
         slots_used <= '0;

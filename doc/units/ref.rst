@@ -741,9 +741,9 @@ abort does not reset and a reset does.
      - A B A B
      - sweep decisions on every start, no sweep
    * - 20
-     - 128 x 16, 12
+     - 208 x 16, 12
      - A A A B
-     - sweeps, planted flips
+     - sweeps, planted flips, rows that end in a 4-beat burst
    * - 21
      - 192 x 16, 12
      - A A A A A B
@@ -764,9 +764,10 @@ abort does not reset and a reset does.
      - camera A without TNR at full column rate and 2,000-cycle reads, so
        the sweeps outlast the frames that start them
    * - 25
-     - 256 x 16, 12
+     - 240 x 18, 12
      - A A A B
-     - 25 % stalls on AR, AW, W, R, columns and beats
+     - 25 % stalls on AR, AW, W, R, columns and beats, rows that end in a
+       12-beat burst
    * - 26
      - 3840 x 8, 8
      - A A A B

@@ -39,12 +39,12 @@ REF_RUNS := +seed=1+width=256+height=16+frames=6+fullreads \
   +seed=17+width=128+height=16+frames=6+sessions=6+reset+order=AB+disable=200 \
   +seed=18+width=192+height=18+frames=16+order=random+writeerr=8 \
   +seed=19+width=128+height=16+frames=8+order=AB+scrub \
-  +seed=20+width=128+height=16+frames=12+order=AAAB+scrub+sweeps+scrubplant=40 \
+  +seed=20+width=208+height=16+frames=12+order=AAAB+scrub+sweeps+scrubplant=40 \
   +seed=21+width=192+height=16+frames=12+order=AAAAAB+scrub+sweeps+scrubplant=30+broken=3 \
   +seed=22+width=128+height=16+frames=16+order=AAAB+scrub+sweeps+readerr=30+scruberr=15+scrubplant=60+wfirst \
   +seed=23+width=128+height=16+frames=8+sessions=24+order=AAABBB+scrub+sweeps+scrubplant=20+readerr=10+scruberr=100 \
   +seed=24+width=512+height=16+frames=8+order=AAAB+scrub+sweeps+disablecamera=0+latency=2000+scrubplant=30+restwait \
-  +seed=25+width=256+height=16+frames=12+order=AAAB+scrub+sweeps+scrubplant=30+arstall=25+awstall=25+wstall=25+rgap=25+colstall=25+beatgap=25 \
+  +seed=25+width=240+height=18+frames=12+order=AAAB+scrub+sweeps+scrubplant=30+arstall=25+awstall=25+wstall=25+rgap=25+colstall=25+beatgap=25 \
   +seed=26+width=3840+height=8+frames=8+order=AAAB+scrub+sweeps+scrubplant=20
 
 REF_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2

@@ -383,7 +383,9 @@ arbitrated whole at AW, and a frame burst wins. The write side queues a
 burst at most once per 16 denoiser beats, so scrub bursts still find free
 cycles. Each granted burst enters two queues of 24 entries in address
 order, one with its owner and length for the W beats, and one with its owner
-for the B responses. The W sequencer takes the beats of the head burst from
+for the B responses. Both are written in the cycle after the grant, which
+keeps ``awready`` off their data pins, and both are read no earlier than
+the first W beat or B response of the burst could need them. The W sequencer takes the beats of the head burst from
 its owner only (the frame's word buffer, or the scrub prefetch queue with the
 strobes of the corrected words), so the beats of one burst are never split by
 another burst. The first beat of a burst is loaded no earlier than the cycle
@@ -399,14 +401,14 @@ Sweep end and counting
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A sweep ends when every address is issued, no scrub read is outstanding,
-every slot has left and every scrub write has its B response. The engine then
-pulses ``scrub.sweep_done``, ends the frame's sweep for ``da_ref_frames``
-and clears ``ref_regs_scrubbing`` of the camera in the next cycle, two cycles
-after the last response. ``scrub.corrected`` counts the strobed words of each
-scrub W beat one cycle after its handshake. ``scrub.camera`` is the camera of
-the running or last sweep, and every scrub event belongs to it, because the
-sweeps of a camera follow each other and sweeps of the other camera start only
-after a frame of r.
+every slot has left and every scrub write has its B response. In the cycle
+after these counts reach zero (two cycles after a last B response) the engine
+pulses ``scrub.sweep_done``, ends the frame's sweep for ``da_ref_frames`` and
+clears ``ref_regs_scrubbing`` of the camera. ``scrub.corrected`` counts the
+strobed words of each scrub W beat one cycle after its handshake.
+``scrub.camera`` holds the camera of a sweep from its start until the next
+sweep starts. Sweeps run one after the other and every event of a sweep comes
+before its end, so every event carries the camera of its own sweep.
 
 Events
 ------
@@ -635,8 +637,15 @@ first frame of each camera after reset or an abort, columns that end only
 while a frame is read, writes that end only after the frame's reads started,
 and sweeps that end in frame order. The task proves in under 10 s. The tasks
 ``ref_read_limits`` and ``ref_read_tiles`` on ``da_ref_read`` take the
-scrub address as never raised. The ordering of the shared channels (AR
-yield, owner queue, W order) is checked in simulation only.
+scrub address as never raised. The task ``ref_warb`` runs ``da_ref_warb``
+with free frame and scrub requests, bursts of up to four beats and a legal
+slave, and proves to depth 12 (abc bmc3) that addresses are granted one at a
+time with the frame first and none during an abort, that every W beat
+belongs to the oldest burst without its last beat and comes from that
+burst's owner with ``wlast`` in place, that B responses reach the owner of
+the oldest burst without one, and that waiting addresses and beats keep their
+payload. The AR side (scrub address yields, owner queue) is checked in
+simulation only.
 
 The unit testbench (``make test_ref``) runs ``da_ref_dma`` against a memory
 model, a random AXI slave and a denoiser model. It checks every column word
@@ -732,9 +741,9 @@ abort does not reset and a reset does.
      - A B A B
      - sweep decisions on every start, no sweep
    * - 20
-     - 128 x 16, 12
+     - 208 x 16, 12
      - A A A B
-     - sweeps, planted flips
+     - sweeps, planted flips, rows that end in a 4-beat burst
    * - 21
      - 192 x 16, 12
      - A A A A A B
@@ -755,9 +764,10 @@ abort does not reset and a reset does.
      - camera A without TNR at full column rate and 2,000-cycle reads, so
        the sweeps outlast the frames that start them
    * - 25
-     - 256 x 16, 12
+     - 240 x 18, 12
      - A A A B
-     - 25 % stalls on AR, AW, W, R, columns and beats
+     - 25 % stalls on AR, AW, W, R, columns and beats, rows that end in a
+       12-beat burst
    * - 26
      - 3840 x 8, 8
      - A A A B

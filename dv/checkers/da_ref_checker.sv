@@ -812,8 +812,9 @@ module da_ref_scrub_checker
                    $stable(m_ref_wstrb) && $stable(m_ref_wlast))
   else $error("W beat changed while it waits for wready");
 
+  // The queues take the burst in its grant cycle, the cycle before awvalid
   a_write_queues_room :
-  assert property (m_ref_awvalid && !aw_waiting |-> jobs_in_ready && order_in_ready)
+  assert property (m_ref_awvalid && !aw_waiting |-> $past(jobs_in_ready && order_in_ready))
   else $error("W or B order queue full at a write address");
 
   a_w_after_aw :

@@ -923,37 +923,26 @@ module tb_cover
   end
 
   // REST SCRUB
-  // A commit write to a camera's window is pending until that camera's next
-  // frame start. A start of the other camera that sweeps nothing while it is
-  // pending, after a start of that camera that swept, is a stopped sweep.
-  localparam logic [15:0] CTRL_OFFSET = 16'h0004;
-
-  logic [CAMERAS-1:0] commit_written;
+  // A start that sweeps nothing, with a commit of the resting camera pending at
+  // its beat, after a start that swept that camera, is a stopped sweep.
   logic [CAMERAS-1:0] swept_before;  // per resting camera
   logic scrub_at_rest_start;
   logic scrub_stopped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_written <= '0;
-      swept_before   <= '0;
-    end else begin
-      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr[15:0] == CTRL_OFFSET &&
-          apb_pwdata[1]) begin
-        commit_written[apb_paddr[16]] <= 1'b1;
-      end
-      if (ctrl_ref_valid) begin
-        commit_written[ctrl_ref_stamp.camera] <= 1'b0;
-        swept_before[!ctrl_ref_stamp.camera]  <= ctrl_ref_scrub;
-        swept_before[ctrl_ref_stamp.camera]   <= 1'b0;
-      end
-      if (ctrl_all_abort) swept_before <= '0;
+      swept_before <= '0;
+    end else if (ctrl_all_abort) begin
+      swept_before <= '0;
+    end else if (ctrl_ref_valid) begin
+      swept_before[!ctrl_ref_stamp.camera] <= ctrl_ref_scrub;
+      swept_before[ctrl_ref_stamp.camera]  <= 1'b0;
     end
   end
 
   assign scrub_at_rest_start = ctrl_ref_valid && ref_regs_scrubbing[ctrl_ref_stamp.camera];
   assign scrub_stopped = ctrl_ref_valid && !ctrl_ref_scrub && swept_before[!ctrl_ref_stamp.camera] &&
-                         commit_written[!ctrl_ref_stamp.camera];
+                         commit_at_beat[!ctrl_ref_stamp.camera];
 
   covergroup cg_rest_scrub;
     cp_sweep_completed: coverpoint ref_regs_events.scrub.sweep_done {bins seen = {1'b1};}

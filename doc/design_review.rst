@@ -10,7 +10,9 @@ store's single decode and seen bits, the shared window block and the tile
 cache code, read from the chapters alone, added six. A review of the
 fallback rework of the temporal denoiser, after the every-unit resilience
 run missed its target, added two, and the same review of the two-camera
-plan added four. The table keeps
+plan added four. A review of the rest scrub and the pipelined table
+scrubber, after two cameras missed their resilience target at two seeds,
+added five. The table keeps
 every case that held, with its fix, or the reason for none, and the test or
 run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
@@ -383,3 +385,81 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        writes; the header's names and values checked against the register
        map);
        ``cameras_reset_first_access``
+   * - In A A A B with two 3840 x 2160 cameras, a sweep with four 64-byte
+       reads in flight reads about 1 byte a cycle at 256 cycles of latency
+       and needs about 34 million cycles against a 12.4-million-cycle frame,
+       so one sweep spans three frames and camera B's words still collect
+       several periods of flips. With sweeps cut short at the next
+       announcement, A B A B stops one sweep and starts none.
+     - high
+     - Sweeps read 256-byte bursts, eight in flight beside the frame's 16
+       reads, about 8 bytes a cycle. A sweep belongs to the frame that
+       starts it, that frame's done and the reads of every later frame wait
+       for it, and it is never cut short except by an abort. The interface
+       specification states the size limit (the resting frame at most 2.5
+       times the streaming frame's pixels).
+     - ``cameras_resilience_aaab_4pct``, ``cameras_resilience_long_rest_4pct``
+       (camera B under 0.5 % per plane); ``cameras_scrub_sweeps_aaab``,
+       ``cameras_scrub_sweeps_a7b``, ``cameras_scrub_sweeps_baaa``
+       (``CNT_SCRUB_SWEEPS`` equal to the number of sweeping frames, and
+       the model's one complete sweep per such frame equal to DRAM);
+       ``cameras_scrub_size_limit`` (a resting frame beyond the limit, bit
+       exact); ``test_ref`` (sweep seeds, rate measured);
+       ``make formal`` (``ref_frames``, a frame done only after its writes
+       and its sweep)
+   * - A scrub AW is issued while the frame's burst is not yet ready, and the
+       frame's W beats then go first. AXI4 has no WID, so the slave writes
+       them at the scrub's address under the scrub's strobes, and both
+       references are corrupted with valid check bits. With an ARID of its
+       own, the slave may reorder R beats across IDs and feed scrub beats
+       into the tile cache.
+     - high
+     - Write bursts of the frame and of the sweep are arbitrated whole at
+       AW, a scrub AW is raised only once its burst is corrected and
+       buffered, and W beats follow AW order. Scrub reads carry the frame's
+       ARID, and an owner queue in issue order steers each R beat.
+     - The reference DRAM model of the testbench writes W beats strictly
+       in AW order and fails on a W beat without its AW;
+       ``cameras_scrub_backpressure`` (scrub and frame bursts interleaved
+       under 25 % backpressure on every channel, both cameras' references
+       against the model every frame); ``test_ref`` (a slave that takes W
+       beats in AW order only); ``make formal`` (``ref_warb``, bounded);
+       the scrub checker's W-order and owner-queue assertions in every
+       top-level test
+   * - A pipelined table scrubber reads a word with one flip, the APB table
+       window writes a new value to that word, and the scrub write-back then
+       restores the corrected old value with valid check bits, so a
+       committed LSC gain is silently lost.
+     - high
+     - A register write to a word that the scrubber holds between its read
+       and its write-back cancels that write-back. The register port never
+       waits.
+     - ``table_scrub_write_race`` (flipped words written over APB while the
+       scrubber sweeps, then the new gains checked at the output against
+       the model, with the cancel cover point hit); ``test_fe`` (the race
+       at every reachable offset of the scrub read); the front-end
+       checker's assertion that no write-back lands over a newer register
+       write
+   * - Camera B is taken out of service with a commit of temporal denoise
+       off that no frame of B ever takes, so every frame of A sweeps B's old
+       buffer for good. If that memory is reused, about 6 % of random words
+       decode as correctable and are rewritten with one bit changed.
+     - medium
+     - A pending commit of the resting camera stops new sweeps of it, the
+       running one completes, and ``STATUS.scrubbing`` of that camera shows
+       when no sweep runs, after which its buffers may be reused.
+     - ``cameras_scrub_commit_stops`` (no scrub transaction after the
+       running sweep ends, the status bit read as 0); ``test_ctrl`` (the
+       sweep decision with a commit pending and one completing in the cycle
+       of the start); ``make formal`` (``ctrl``)
+   * - A B A B with two 3840 x 2160 cameras at 15 frames per second: a
+       sweep in every frame adds 1.0 GB/s of reads and about 0.5 GB/s of
+       writes to the 2.75 GB/s that the requirements state.
+     - medium
+     - Sweeps start only from the second consecutive frame of the streaming
+       camera, so A B A B sweeps nothing. The interface specification states
+       the added traffic of irregular orders.
+     - ``cameras_resilience_abab_4pct``, ``cameras_resilience_abab_1pct``
+       (unchanged, under target without sweeps);
+       ``cameras_scrub_abab_none`` (no scrub transaction and zero
+       counters)

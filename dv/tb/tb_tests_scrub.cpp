@@ -140,7 +140,6 @@ class ScrubRig {
       if ((mask >> bit) & 1) env_.ref_memory.flip(address, bit);
     }
     bench_.model().land_reference_flip(camera, buffer, row, col, mask);
-    landed_++;
   }
 
   // Scrub write bursts answered with an error in the next frame, given to
@@ -306,7 +305,6 @@ class ScrubRig {
   Traffic traffic_;
   cases::Geometry geometry_[reg::kCameras];
   int index_[reg::kCameras] = {};
-  int landed_ = 0;
   std::set<std::array<int, 4>> flipped_;  // a word takes one flip pattern per test
   uint32_t write_errors_[reg::kCameras] = {};
   size_t next_capture_ = 0;

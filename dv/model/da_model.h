@@ -4,6 +4,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <utility>
 #include <vector>
 
@@ -566,7 +567,9 @@ class Model {
   // Scrub read errors are armed before the sweeping frame's start, by row
   // and burst of the row (burst k holds words 64k to 64k + 63). A sweep's
   // counters and causes count at the sweeping frame's done and are dropped
-  // by an abort. scrub_write_error() marks a scrub write of the camera as
+  // by an abort, which also puts back the image as it was before the sweep,
+  // because an aborted sweep leaves a part of its words written that only
+  // timing decides. scrub_write_error() marks a scrub write of the camera as
   // answered with an error, which counts, sets SCRUB_WRITE and leaves the
   // camera's next frame without the reference; call it before the next
   // frame start. buffer names the swept buffer where the camera has started
@@ -581,6 +584,9 @@ class Model {
   uint32_t scrub_counter(int camera, ScrubCounter index) const { return camera_[camera].scrub_count[index]; }
   // Buffer that a sweep of the camera would read now
   int rest_buffer(int camera) const { return camera_[camera].ref_select ^ 1; }
+  // Called with every sweep that a start begins, and with nullptr where an
+  // abort or reset drops the sweeps in flight
+  void set_sweep_listener(std::function<void(const Sweep*)> listener) { sweep_listener_ = std::move(listener); }
 
   // Pipeline alone, on a given configuration. reference is the buffer that
   // the frame reads, nullptr where it uses none.
@@ -638,6 +644,7 @@ class Model {
     uint32_t crc_uv = 0;
     bool sweeps = false;  // the frame swept the other camera
     Sweep sweep;
+    std::vector<uint32_t> unswept;  // the swept image before the sweep
   };
 
   struct Camera {
@@ -696,6 +703,7 @@ class Model {
   Sweep newest_sweep_;
   bool newest_sweep_valid_ = false;
   uint32_t sweeps_started_ = 0;
+  std::function<void(const Sweep*)> sweep_listener_;
 
   uint32_t irq_enable_ = kFatalCauses;
   uint32_t watchdog_ = 0x02000000;

@@ -110,6 +110,7 @@ void Model::reset() {
   in_flight_.clear();
   dropped_.clear();
   newest_stamp_ = Stamp{};
+  if (sweep_listener_) sweep_listener_(nullptr);
 
   irq_enable_ = kFatalCauses;
   watchdog_ = 0x02000000;
@@ -320,11 +321,14 @@ bool Model::frame_start(int camera_index, Stamp* stamp) {
   // The sweep takes the resting camera's state at this start
   newest_sweep_valid_ = false;
   if (sweep_due(camera_index)) {
+    Camera& resting = camera_[camera_index ^ 1];
     flight.sweeps = true;
+    flight.unswept = resting.reference[resting.ref_select ^ 1].words;
     flight.sweep = run_sweep(camera_index ^ 1);
     newest_sweep_ = flight.sweep;
     newest_sweep_valid_ = true;
     ++sweeps_started_;
+    if (sweep_listener_) sweep_listener_(&flight.sweep);
   }
   previous_camera_ = camera_index;
   camera_seen_[camera_index] = true;
@@ -545,6 +549,15 @@ void Model::start_abort() { aborting_ = true; }
 void Model::abort_complete() {
   if (!aborting_) return;
   count(kCntFrameAbort, in_flight_.size() + dropped_.size());
+
+  // Aborted sweeps, newest first, so the oldest image is the one kept
+  bool swept = false;
+  for (auto flight = in_flight_.rbegin(); flight != in_flight_.rend(); ++flight) {
+    if (!flight->sweeps) continue;
+    camera_[flight->sweep.camera].reference[flight->sweep.buffer].words = flight->unswept;
+    swept = true;
+  }
+  if (swept && sweep_listener_) sweep_listener_(nullptr);
   in_flight_.clear();
   dropped_.clear();
   aborting_ = false;

@@ -150,6 +150,10 @@ void AxiWriteSlave::reset() {
   }
 }
 
+void AxiWriteSlave::expect_scrub(const std::vector<ScrubBurstKey>& bursts) {
+  for (const ScrubBurstKey& burst : bursts) expected_scrub_.insert({burst.address, burst.beats});
+}
+
 // HANGS
 void AxiWriteSlave::hang(Channel channel, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
   arm_hang(hangs_[static_cast<int>(channel)], from_burst, from_beat, from_cycle, cycles);
@@ -318,7 +322,9 @@ void AxiWriteSlave::tick(uint64_t cycle, const AxiWritePins& pins) {
     burst.address = pins.awaddr;
     burst.address_cycle = cycle;
     burst.beats = pins.awlen + 1;
-    burst.scrub = in_scrub_range(settings_, pins.awaddr);
+    auto expected = expected_scrub_.find({pins.awaddr, burst.beats});
+    burst.scrub = expected != expected_scrub_.end() || in_scrub_range(settings_, pins.awaddr);
+    if (expected != expected_scrub_.end()) expected_scrub_.erase(expected);
     if (burst.scrub) {
       burst.scrub_number = scrub_writes_++;
       most_scrub_outstanding_ = std::max(most_scrub_outstanding_, ++scrub_outstanding_);
@@ -439,6 +445,10 @@ void AxiReadSlave::reset() {
   }
 }
 
+void AxiReadSlave::expect_scrub(const std::vector<ScrubBurstKey>& bursts) {
+  expected_scrub_.insert(expected_scrub_.end(), bursts.begin(), bursts.end());
+}
+
 // HANGS
 void AxiReadSlave::hang(Channel channel, uint64_t from_burst, int from_beat, uint64_t from_cycle, uint64_t cycles) {
   arm_hang(hangs_[static_cast<int>(channel)], from_burst, from_beat, from_cycle, cycles);
@@ -539,7 +549,10 @@ void AxiReadSlave::tick(uint64_t cycle, const AxiReadPins& pins) {
     auto error = settings_.read_errors.find(ar_accepted_);
     burst.resp = error == settings_.read_errors.end() ? RESP_OKAY : error->second;
     burst.log_index = log_.size();
-    burst.scrub = burst.beats != 4 && in_scrub_range(settings_, pins.araddr);
+    bool expected = !expected_scrub_.empty() && expected_scrub_.front().address == pins.araddr &&
+                    expected_scrub_.front().beats == burst.beats;
+    if (expected) expected_scrub_.pop_front();
+    burst.scrub = expected || (burst.beats != 4 && in_scrub_range(settings_, pins.araddr));
     if (burst.scrub) {
       burst.scrub_number = scrub_reads_++;
       auto scrub_error = settings_.scrub_read_errors.find(burst.scrub_number);

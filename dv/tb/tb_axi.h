@@ -4,8 +4,10 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <string>
 #include <unordered_map>
+#include <utility>
 #include <vector>
 
 #include "tb_random.h"
@@ -78,10 +80,19 @@ struct StallWatch {
 };
 
 // SCRUB TRANSACTIONS
-// An address range that holds a resting reference buffer. A write burst
-// inside an armed range is a scrub write, and so is a read burst inside it
-// that is not a 4-beat reference tile. The directed tests use rows of a
-// multiple of 256 bytes, where every scrub read has 16 beats.
+// The bench hands each slave the bursts of every sweep that the model
+// starts. A read burst is a scrub read when it is the next burst of those
+// sweeps in issue order, and a write burst is a scrub write when it has the
+// address and length of a burst that the model writes back. A frame read is
+// a 4-beat tile and never lands in a buffer that a sweep holds, so the order
+// alone tells them apart. A range arms a resting buffer besides: a write
+// burst inside it, or a read burst inside it that is not a 4-beat tile, is
+// a scrub transaction too, so that one the model does not expect is counted.
+struct ScrubBurstKey {
+  uint64_t address = 0;
+  int beats = 0;
+};
+
 struct ScrubRange {
   uint64_t begin = 0;
   uint64_t end = 0;
@@ -223,6 +234,10 @@ class AxiWriteSlave {
   void set_stall_mark(uint64_t cycles);
   uint64_t completed_waiting() const { return responses_.size(); }  // bursts with address and last W beat, no B yet
 
+  // Written bursts of a sweep that the model started, and none after an abort
+  void expect_scrub(const std::vector<ScrubBurstKey>& bursts);
+  void drop_expected_scrub() { expected_scrub_.clear(); }
+
   // Scrub writes accepted at AW, answered with an error, and outstanding
   uint64_t scrub_writes() const { return scrub_writes_; }
   uint64_t scrub_write_errors() const { return scrub_write_errors_; }
@@ -288,6 +303,7 @@ class AxiWriteSlave {
   int scrub_outstanding_ = 0;
   int most_scrub_outstanding_ = 0;
   int most_frame_outstanding_ = 0;
+  std::multiset<std::pair<uint64_t, int>> expected_scrub_;
   uint64_t now_ = 0;
   Hang hangs_[kChannels];
   bool holding_[kChannels] = {};
@@ -327,6 +343,10 @@ class AxiReadSlave {
   void hang(Channel channel, uint64_t from_burst, int from_beat = 0, uint64_t from_cycle = 0, uint64_t cycles = 0);
   // R withheld from beat from_beat of the scrub read of that number since reset on
   void hang_scrub(uint64_t from_scrub, int from_beat = 0, uint64_t cycles = 0);
+
+  // Read bursts of a sweep that the model started, and none after an abort
+  void expect_scrub(const std::vector<ScrubBurstKey>& bursts);
+  void drop_expected_scrub() { expected_scrub_.clear(); }
 
   // Scrub reads accepted, answered with an error, and outstanding
   uint64_t scrub_reads() const { return scrub_reads_; }
@@ -384,6 +404,7 @@ class AxiReadSlave {
   int scrub_outstanding_ = 0;
   int most_scrub_outstanding_ = 0;
   int most_frame_outstanding_ = 0;
+  std::deque<ScrubBurstKey> expected_scrub_;
   std::vector<ReadRecord> log_;
   uint64_t now_ = 0;
   Hang hangs_[kChannels];

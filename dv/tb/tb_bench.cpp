@@ -52,6 +52,23 @@ Bench::Bench(const TestArgs& args) : args_(args), env_(env_options(args)), rando
   write.word_strobes = true;
   write.frame_limit = 16;
   write.scrub_limit = 8;
+
+  // Scrub traffic told apart by the model's sweeps
+  model_.set_sweep_listener([this](const da::Sweep* sweep) {
+    if (!sweep) {
+      env_.ref_read.drop_expected_scrub();
+      env_.ref_write.drop_expected_scrub();
+      return;
+    }
+    std::vector<ScrubBurstKey> reads, writes;
+    for (const da::ScrubBurst& burst : sweep->bursts) {
+      ScrubBurstKey key{burst.address, (burst.words + 3) / 4};
+      reads.push_back(key);
+      if (burst.written) writes.push_back(key);
+    }
+    env_.ref_read.expect_scrub(reads);
+    env_.ref_write.expect_scrub(writes);
+  });
 }
 
 void Bench::report(const std::string& key, const std::string& value) {

@@ -166,6 +166,7 @@ class ScrubRig {
       if (write_errors_[other]) bench_.model().scrub_write_error(other, write_errors_[other]);
       write_errors_[other] = 0;
     }
+    if (aborted_[camera].buffer == outcome.expected.stamp.ref_write) aborted_[camera] = da::Sweep{};
     check_sweep(camera, outcome);
     return outcome;
   }
@@ -187,12 +188,16 @@ class ScrubRig {
     expect_scrub_counters();
   }
 
-  // The resting buffer in DRAM against the model's image
+  // The resting buffer in DRAM against the model's image. Where an aborted
+  // sweep held the buffer, a word may also hold that sweep's corrected value.
   void compare_rest(int camera) {
     int buffer = rest_buffer(camera);
     const da::ReferenceFrame& image = bench_.model().reference(camera, buffer);
     if (!image.written) return;
-    long wrong = 0, missing = 0;
+    const da::Sweep* partial = nullptr;
+    if (aborted_[camera].bursts.size() && aborted_[camera].buffer == buffer) partial = &aborted_[camera];
+    int row_bursts = (image.width + kBurstWords - 1) / kBurstWords;
+    long wrong = 0, missing = 0, swept = 0;
     std::string first;
     for (int row = 0; row < image.height; row++) {
       for (int col = 0; col < image.width; col++) {
@@ -205,8 +210,17 @@ class ScrubRig {
           got |= static_cast<uint32_t>(value) << (8 * byte);
         }
         uint32_t want = image.words[static_cast<size_t>(row) * image.width + col];
+        bool corrected = false;
+        if (partial && got != want) {
+          size_t index = static_cast<size_t>(row) * row_bursts + col / kBurstWords;
+          const da::ScrubBurst& burst = partial->bursts[index];
+          int word = col - burst.first;
+          corrected = ((burst.strobes >> word) & 1) && got == burst.data[word];
+        }
         if (!present) {
           missing++;
+        } else if (corrected) {
+          swept++;
         } else if (got != want && !wrong++) {
           char text[120];
           std::snprintf(text, sizeof text, "(x %d, y %d) is 0x%08x, model 0x%08x", col, row, got, want);
@@ -214,6 +228,7 @@ class ScrubRig {
         }
       }
     }
+    if (partial) bench_.report("words_written_by_aborted_sweep", static_cast<double>(swept));
     if (wrong || missing) {
       env_.fail(std::string("resting buffer ") + std::to_string(buffer) + " of camera " + camera_name(camera) +
                 " in DRAM: " + std::to_string(wrong) + " wrong and " + std::to_string(missing) +
@@ -221,20 +236,8 @@ class ScrubRig {
     }
   }
 
-  void expect_scrub_counters() {
-    for (int camera = 0; camera < reg::kCameras; camera++) {
-      for (int counter = 0; counter < 4; counter++) {
-        bench_.expect_register(scrub_address(camera, counter),
-                               std::string(kScrubNames[counter]) + " of camera " + camera_name(camera));
-      }
-    }
-  }
-
-  uint32_t scrub_counter(int camera, int counter) { return env_.read(scrub_address(camera, counter)); }
-
-  bool scrubbing(int camera) {
-    return (env_.read(reg::camera(camera, reg::kStatus)) & DA_ISP_STATUS_SCRUBBING_MASK) != 0;
-  }
+  // A sweep cut short by an abort, until its camera writes the buffer again
+  void aborted(const da::Sweep& sweep) { aborted_[sweep.camera] = sweep; }
 
   // A frame streamed with the model's events given at once, for a test that
   // acts while it runs. finish() waits for its done event and compares it.
@@ -295,6 +298,44 @@ class ScrubRig {
     return done;
   }
 
+  // After an abort of a sweeping frame has drained: the swept buffer holds
+  // old or corrected words only, the sweep is not counted, and
+  // CNT_SCRUB_CORRECTED holds the words written back before the abort and
+  // at most those written back in all. Words counts the slave's written
+  // words since the frame start, before the abort and in all.
+  void check_aborted(const Streaming& frame, uint64_t words_before, uint64_t words_all) {
+    int rest = frame.sweep.camera;
+    aborted(frame.sweep);
+    compare_rest(rest);
+    std::string window = std::string(" of camera ") + camera_name(rest);
+    bench_.check(scrub_counter(rest, 1) == bench_.model().scrub_counter(rest, da::kScrubSweeps),
+                 "an aborted sweep was counted in CNT_SCRUB_SWEEPS" + window);
+    for (int counter = 2; counter < 4; counter++) {
+      bench_.expect_register(scrub_address(rest, counter), std::string(kScrubNames[counter]) + window);
+    }
+    uint32_t corrected = scrub_counter(rest, 0) - bench_.model().scrub_counter(rest, da::kScrubCorrected);
+    bench_.report("words_counted_by_aborted_sweep", corrected);
+    bench_.check(corrected >= words_before && corrected <= words_all && corrected <= frame.sweep.corrected,
+                 "CNT_SCRUB_CORRECTED" + window + " counts " + std::to_string(corrected) +
+                     " words of the aborted sweep, outside " + std::to_string(words_before) + " to " +
+                     std::to_string(std::min<uint64_t>(words_all, frame.sweep.corrected)));
+  }
+
+  void expect_scrub_counters() {
+    for (int camera = 0; camera < reg::kCameras; camera++) {
+      for (int counter = 0; counter < 4; counter++) {
+        bench_.expect_register(scrub_address(camera, counter),
+                               std::string(kScrubNames[counter]) + " of camera " + camera_name(camera));
+      }
+    }
+  }
+
+  uint32_t scrub_counter(int camera, int counter) { return env_.read(scrub_address(camera, counter)); }
+
+  bool scrubbing(int camera) {
+    return (env_.read(reg::camera(camera, reg::kStatus)) & DA_ISP_STATUS_SCRUBBING_MASK) != 0;
+  }
+
   void wait_scrub_reads(uint64_t count, const std::string& what) {
     env_.wait_until([&] { return env_.ref_read.scrub_reads() >= count; }, 400000, what);
   }
@@ -307,6 +348,7 @@ class ScrubRig {
   int index_[reg::kCameras] = {};
   std::set<std::array<int, 4>> flipped_;  // a word takes one flip pattern per test
   uint32_t write_errors_[reg::kCameras] = {};
+  da::Sweep aborted_[reg::kCameras];
   size_t next_capture_ = 0;
 };
 
@@ -501,12 +543,15 @@ void abort_mid_sweep(Bench& bench) {
   rig.land_flips(kCameraB, 40, 0);
   Env& env = bench.env();
   uint64_t reads = env.ref_read.scrub_reads();
+  uint64_t words = env.ref_write.scrub_strobed_words();
   ScrubRig::Streaming frame = rig.start(kCameraA, false);
   bench.check(frame.swept && frame.sweep.bursts.size() == 128, "test error: the model's sweep of B is not 128 bursts");
   rig.wait_scrub_reads(reads + 24, "24 scrub reads");
   bench.check(env.ref_read.scrub_reads() < reads + frame.sweep.bursts.size(), "test error: the sweep ended before the abort");
   bench.check(rig.scrubbing(kCameraB), "STATUS.scrubbing of camera B clear during a sweep");
+  uint64_t words_before = env.ref_write.scrub_strobed_words() - words;
   bench.enable(false);
+  uint64_t reads_at_abort = env.ref_read.scrub_reads();
   env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
   bench.wait_idle(100000);
   bench.model().abort_complete();
@@ -514,10 +559,9 @@ void abort_mid_sweep(Bench& bench) {
   uint64_t issued = env.ref_read.scrub_reads() - reads;
   bench.report("scrub_reads_before_idle", static_cast<double>(issued));
   bench.check(issued < frame.sweep.bursts.size(), "the sweep ran to its end through the abort");
+  bench.check(env.ref_read.scrub_reads() == reads_at_abort, "a scrub read was issued after the abort");
   bench.check(!rig.scrubbing(kCameraB), "STATUS.scrubbing of camera B set after the abort");
-  bench.check(rig.scrub_counter(kCameraB, 1) == 0, "an aborted sweep was counted");
-  uint32_t corrected = rig.scrub_counter(kCameraB, 0);
-  bench.check(corrected <= frame.sweep.corrected, "CNT_SCRUB_CORRECTED of camera B is above the sweep's words");
+  rig.check_aborted(frame, words_before, env.ref_write.scrub_strobed_words() - words);
   bench.write(scrub_address(kCameraB, 0), 0);
   bench.expect_state_after_abort();
 
@@ -628,10 +672,21 @@ void hung_scrub(Bench& bench, Channel channel) {
     env.ref_write.hang_scrub(env.ref_write.scrub_writes() + 1);
   }
   env.arm_irq_monitor();
+  uint64_t words = env.ref_write.scrub_strobed_words();
   ScrubRig::Streaming frame = rig.start(kCameraA, false);
   bench.check(frame.swept && frame.sweep.write_bursts > 2, "test error: the model's sweep writes fewer than three bursts");
   const Hang& hang = channel == Channel::kR ? env.ref_read.hang_state(Channel::kR) : env.ref_write.hang_state(Channel::kB);
-  env.wait_until([&] { return env.irq_rose(); }, 400000, std::string("irq from the hung scrub ") + channel_name(channel));
+
+  // Words written back well before the timer can fire count in full
+  uint64_t words_before = 0;
+  env.wait_until(
+      [&] {
+        if (!hang.since || env.cycle() + 400 < hang.since + DA_ISP_BUS_TIMEOUT_RESET) {
+          words_before = env.ref_write.scrub_strobed_words() - words;
+        }
+        return env.irq_rose();
+      },
+      400000, std::string("irq from the hung scrub ") + channel_name(channel));
   bench.check(hang.since != 0, "test error: irq rose before the scrub hang began");
   uint64_t latency = env.irq_rise_cycle() - hang.since;
   bench.report("irq_after_hang_cycles", static_cast<double>(latency));
@@ -652,8 +707,7 @@ void hung_scrub(Bench& bench, Channel channel) {
   bench.wait_idle(100000);
   bench.model().abort_complete();
   bench.wait_bus_quiet(20000);
-  bench.check(rig.scrub_counter(kCameraB, 1) == 0, "an aborted sweep was counted");
-  bench.check(rig.scrub_counter(kCameraB, 0) <= frame.sweep.corrected, "CNT_SCRUB_CORRECTED above the sweep's words");
+  rig.check_aborted(frame, words_before, env.ref_write.scrub_strobed_words() - words);
   bench.write(scrub_address(kCameraB, 0), 0);
   bench.expect_state_after_abort();
   bench.clear_errors();

@@ -1143,15 +1143,23 @@ void commit_at_other_start(Bench& bench) {
       rig.program(committing, next, false);
 
       uint32_t commit_value = committing == kCameraA ? reg::kCtrlEnable | reg::kCtrlCommit : reg::kCtrlCommit;
+      // The sweep rule takes a commit that completes up to the cycle of the
+      // frame-start beat as pending, so the model sees it before the start
       int lead = target - waits;
+      bool commit_first = target <= 0;
+      if (commit_first) bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
       Planned flight = rig.start(starting, next_frame(rig, starting, index[starting]), {}, {}, lead < 0 ? -lead : 0);
       if (lead > 0) env.step(static_cast<uint64_t>(lead));
       ApbResult commit = env.apb(reg::camera(committing, reg::kCtrl), true, commit_value);
-      bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
+      if (!commit_first) bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
       bench.check(!commit.error, "PSLVERR on the commit write");
       env.wait_until([&] { return env.stream.traffic(flight.id).started; }, 1000, "the frame-start beat");
       long offset = static_cast<long>(commit.done_cycle) - static_cast<long>(env.stream.traffic(flight.id).first_cycle);
       offsets.insert(offset);
+      if ((offset <= 0) != commit_first) {
+        env.fail("test error: the commit aimed at offset " + std::to_string(target) + " completed at offset " +
+                 std::to_string(offset));
+      }
       env.step(50);
       std::string name = std::string("commit of camera ") + camera_name(committing) + " at offset " +
                          std::to_string(offset) + " from the start of camera " + camera_name(starting);

@@ -237,6 +237,7 @@ class AxiWriteSlave {
   // Written bursts of a sweep that the model started, and none after an abort
   void expect_scrub(const std::vector<ScrubBurstKey>& bursts);
   void drop_expected_scrub() { expected_scrub_.clear(); }
+  size_t expected_scrub_left() const { return expected_scrub_.size(); }
 
   // Scrub writes accepted at AW, answered with an error, and outstanding
   uint64_t scrub_writes() const { return scrub_writes_; }
@@ -347,6 +348,7 @@ class AxiReadSlave {
   // Read bursts of a sweep that the model started, and none after an abort
   void expect_scrub(const std::vector<ScrubBurstKey>& bursts);
   void drop_expected_scrub() { expected_scrub_.clear(); }
+  size_t expected_scrub_left() const { return expected_scrub_.size(); }
 
   // Scrub reads accepted, answered with an error, and outstanding
   uint64_t scrub_reads() const { return scrub_reads_; }

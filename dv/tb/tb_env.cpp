@@ -229,6 +229,7 @@ void Env::step(uint64_t cycles) {
       fail("an assertion in a bound checker failed (see the log above)");
     }
     if (cycle_ >= watchdog_) fail("watchdog: no progress within " + std::to_string(watchdog_span_) + " cycles");
+    if (cycle_hook) cycle_hook();
   }
 }
 

@@ -61,6 +61,8 @@ class Env {
   void reset(int cycles = 8);
   void set_reset(bool asserted);
   void wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  // Called at the end of every cycle, after the slaves have seen it
+  std::function<void()> cycle_hook;
 
   // REGISTER PORT
   ApbResult apb(uint32_t address, bool write, uint32_t data);

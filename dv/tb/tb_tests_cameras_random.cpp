@@ -185,7 +185,17 @@ struct Flight {
 
 class Soak {
  public:
-  explicit Soak(Bench& bench) : bench_(bench), env_(bench.env()), model_(bench.model()), random_(bench.random()) {}
+  // A start goes to the model two cycles after its beat at the latest, before
+  // the block can issue a scrub read of it, so that the m_ref slaves know the
+  // sweep. A write that completes up to the beat's cycle reaches the model first.
+  explicit Soak(Bench& bench) : bench_(bench), env_(bench.env()), model_(bench.model()), random_(bench.random()) {
+    env_.cycle_hook = [this] {
+      if (env_.cycle() >= 2) sync_starts(env_.cycle() - 1);
+    };
+  }
+  ~Soak() { env_.cycle_hook = nullptr; }
+  Soak(const Soak&) = delete;
+  Soak& operator=(const Soak&) = delete;
 
   void run(int min_frames, int max_frames, double fault_chance) {
     bring_up();
@@ -302,7 +312,8 @@ class Soak {
       if (flight.took_commit) tally_["commits_taken"]++;
       trace("start of frame " + std::to_string(flight.number) + " of camera " + camera_name(flight.camera) + " at " +
             std::to_string(traffic.first_cycle) + (flight.took_commit ? ", takes the commit" : "") + ", context " +
-            std::to_string(flight.stamp.ctx));
+            std::to_string(flight.stamp.ctx) +
+            (model_.newest_sweep() ? std::string(", sweeps camera ") + camera_name(flight.camera ^ 1) : ""));
     }
   }
 
@@ -592,7 +603,18 @@ class Soak {
     for (int camera = 0; camera < reg::kCameras; camera++) {
       bench_.expect_register(reg::camera(camera, reg::kCtrl), std::string("CTRL of camera ") + camera_name(camera) + " after " + name);
       bench_.expect_register(reg::camera(camera, reg::kStatus), std::string("STATUS of camera ") + camera_name(camera) + " after " + name);
+      for (int counter = 0; counter < 4; counter++) {
+        bench_.expect_register(reg::camera(camera, DA_ISP_CNT_SCRUB_CORRECTED + 4u * static_cast<uint32_t>(counter)),
+                               std::string("scrub counter ") + std::to_string(counter) + " of camera " +
+                                   camera_name(camera) + " after " + name);
+      }
     }
+
+    // Every burst of the model's sweeps was read, and written back where it corrects
+    bench_.check(env_.ref_read.expected_scrub_left() == 0 && env_.ref_write.expected_scrub_left() == 0,
+                 std::to_string(env_.ref_read.expected_scrub_left()) + " reads and " +
+                     std::to_string(env_.ref_write.expected_scrub_left()) +
+                     " write-backs of the model's sweeps not seen on m_ref after " + name);
   }
 
   void final_state() {

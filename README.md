@@ -23,18 +23,18 @@ interrupt.
                         │                                  zone gains for the camera's next frame,
                         │                                  result banks per camera
                       ref_dma: tile cache, reference reads and writes ──> m_ref (AXI4 128 bit)
-                               two buffers per camera
+                               two buffers per camera, rest scrub of the other
+                               camera's reference
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
-Release 1.1 has every feature of the customer's first release and meets
-every one of its targets. Over release 1.0 it corrects every single flip in a
-reference word, restarts a lost pixel's history at one, counts a pixel that
-is lost after a correction and a tile-cache word that fails after its centre
-read, and no longer conceals from a stored invalid neighbour. Its known
-issues are listed at the end, and none of them is a silent data corruption
-or a hang. This tree adds two cameras time-multiplexed frame by frame, the
-first item of later work.
+Release 1.2 adds two cameras time-multiplexed frame by frame, the first
+item of later work, to release 1.1, which has every feature of the
+customer's first release and meets every one of its targets. A camera's
+reference that rests while the other camera streams is swept and repaired
+in DRAM, and the lens-shading table is scrubbed by a pipelined scrubber. Its
+known issues are listed at the end, and none of them is a silent data
+corruption or a hang.
 
 ## Features
 
@@ -46,7 +46,10 @@ first item of later work.
   input never stalls at D2 = 16.
 - Black level, white level, 5x5 defective-pixel correction and a bilinear
   lens-shading grid shared by the three exposures, each table word held whole
-  in one RAM macro.
+  in one RAM macro. A pipelined scrubber reads both table RAMs in every cycle
+  that the fetch and the register port leave free and writes back only
+  corrected words, 1,224 free cycles for the four banks. A register write to a
+  word that the scrubber holds cancels that word's write-back.
 - HDR merge with exposure-ratio normalization, cascaded weights that sum to a
   power of two, and ghost fallback against a noise table, into a 17-bit HDR
   sample. Exponent 0 has a linear part from 0 to 1 and 80 segments from 1 to
@@ -120,6 +123,17 @@ first item of later work.
   The reads of a frame wait for the last write response of every earlier
   frame. An abort ends every frame in flight, and both cameras then restart
   without history and with unity grids.
+- Rest scrub. From the second consecutive frame of one camera on, each frame
+  sweeps the resting camera's reference once, in address order, while that
+  camera has the temporal denoiser on, a reference with history and no
+  commit pending. A B A B sweeps nothing. Sweep reads are 256-byte bursts on
+  the frame's ARID, up to eight in flight beside the frame's 16, steered by
+  an owner queue, and only bursts with a corrected word are written back,
+  with strobes on the corrected words alone. Frame and scrub write bursts are
+  ordered whole at AW, and W beats follow AW order. The sweeping frame's
+  done and the reads of every later frame wait for the sweep. Per camera,
+  `STATUS.scrubbing` and counters of corrected words, sweeps, and scrub read
+  and write errors.
 - Clean abort and restart at the next frame start without reset. A frame
   watchdog, a timeout on every channel of both AXI masters (4,096 cycles
   after reset) and a sticky bus-hang status when an abort cannot retire its

@@ -34,9 +34,9 @@ std::string hex(uint32_t value) {
 
 // MACRO MAP
 enum class Store {
-  kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kStats, kSdnSeen, kDmsSeen, kTnrSeen, kOther
+  kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kStats, kSdnSeen, kDmsSeen, kTnrSeen, kScrub, kOther
 };
-constexpr int kStoreCount = 12;
+constexpr int kStoreCount = 13;
 
 // Statistics RAMs, as Macro::ram gives them
 // Result banks 2 * camera + b of each kind
@@ -45,6 +45,10 @@ enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kHistBank0 = kZoneBank0 + kResul
 constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
 constexpr int kZoneRecordBits = 7 * kStatsValueBits;
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
+// Scrub buffer word: two beats of four reference words and four corrected flags, drawn as eight
+// stored words. It holds data only while a sweep runs, and one camera never sweeps.
+constexpr int kScrubBufferBits = 2 * (4 * 32 + 4);
+constexpr int kScrubStoredBits = kScrubBufferBits / 8;
 
 struct Macro {
   Store store = Store::kOther;
@@ -98,6 +102,8 @@ Macro classify(int handle) {
   } else if (path.find("u_ref_dma.u_cache") != std::string::npos) {
     macro.store = Store::kCache;
     macro.ram = index_after(path, "gen_slot[");
+  } else if (path.find("u_ref_dma.u_scrub.u_buffer") != std::string::npos) {
+    macro.store = Store::kScrub;
   } else if (path.find("u_stats.u_store") != std::string::npos) {
     macro.store = Store::kStats;
     int bank = std::max(0, index_after(path, "gen_bank["));
@@ -135,6 +141,8 @@ int data_bits(Store store) {
       return 64;
     case Store::kCache:
       return kCacheLanes * da::kCacheWordBits;
+    case Store::kScrub:
+      return kScrubBufferBits;
     case Store::kStats:
       return kZoneRecordBits;
     default:
@@ -169,6 +177,8 @@ int stored_word_bits(Store store) {
       return 32;
     case Store::kCache:
       return da::kCacheWordBits;
+    case Store::kScrub:
+      return kScrubStoredBits;
     case Store::kStats:
       return kStatsValueBits;
     default:
@@ -200,6 +210,8 @@ const char* store_path(Store store) {
       return "u_tnr.u_window.u_line_store";
     case Store::kCache:
       return "u_ref_dma.u_cache";
+    case Store::kScrub:
+      return "u_ref_dma.u_scrub.u_buffer";
     case Store::kStats:
       return "u_stats.u_store";
     default:
@@ -211,10 +223,12 @@ const char* store_path(Store store) {
 // after them and their widths are declared last.
 constexpr Store kStores[kStoreCount] = {Store::kPool,    Store::kWindow,   Store::kSdn,     Store::kDms,
                                          Store::kChroma,  Store::kLsc,      Store::kTnr,     Store::kCache,
-                                         Store::kStats,   Store::kSdnSeen,  Store::kDmsSeen, Store::kTnrSeen};
+                                         Store::kStats,   Store::kSdnSeen,  Store::kDmsSeen, Store::kTnrSeen,
+                                         Store::kScrub};
 const char* const kStoreNames[kStoreCount] = {"pool",      "window",   "sdn_store", "dms_store",
                                               "chroma",    "lsc",      "tnr_store", "tile_cache",
-                                              "statistics", "sdn_seen", "dms_seen",  "tnr_seen"};
+                                              "statistics", "sdn_seen", "dms_seen",  "tnr_seen",
+                                              "scrub_buffer"};
 
 // The histogram banks hold one value per word, the zone RAMs a record of seven
 void declare_stored_words() {
@@ -723,6 +737,10 @@ bool Resilience::map_flips(const FrameRun& run, da::Injection& injection, long& 
     }
     if (macro.store == Store::kLsc) {
       if (flip.part == 0) table_flips_++;
+      continue;
+    }
+    if (macro.store == Store::kScrub) {
+      problem(name + "a flip landed in the scrub buffer, which one camera never fills");
       continue;
     }
     if (bits.empty()) continue;
@@ -1371,6 +1389,13 @@ void flip_rate(Bench& bench, const Rates& rates) {
                   counts.crowded, trials);
     bench.report(std::string("per_stored_word_") + kStoreNames[store], text);
     std::string name = kStoreNames[store];
+    // One camera never sweeps, so the scrub buffer holds no word here. Its draws are those of every
+    // other store, and the camera resilience tests flip it.
+    if (kStores[store] == Store::kScrub) {
+      bench.check(counts.words == 0 && counts.single == 0 && counts.adjacent == 0,
+                  "the scrub buffer holds words with one camera");
+      continue;
+    }
     bench.check(counts.words > 0, "no stored word of the " + name + " in use");
     bench.check(counts.crowded == 0, name + ": a stored word took two flips in one period");
     bench.check(within(counts.single, trials, rates.single), name + ": single flips off the rate");

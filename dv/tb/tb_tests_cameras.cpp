@@ -1680,6 +1680,22 @@ da::Injection rest_flips(Random& random, int width, int height, int periods, dou
   return injection;
 }
 
+// DRAM flips of one rest period, placed in the buffer that the camera's
+// next frame reads, so that a sweep meets them before that frame does
+void place_rest_flips(Env& env, Random& random, int camera, int buffer, const cases::Geometry& geometry, double single,
+                      double adjacent_double, std::map<std::pair<int, int>, uint64_t>& placed, long& drawn) {
+  da::Injection draw = cases::reference_flips(random, geometry.width, geometry.height, single, adjacent_double);
+  drawn += static_cast<long>(draw.ref_dram.size());
+  for (const da::WordFlip& flip : draw.ref_dram) {
+    uint64_t address = reference_base(camera, buffer) + static_cast<uint64_t>(flip.row) * ref_stride(geometry.width) +
+                       4ull * static_cast<uint64_t>(flip.col);
+    for (int bit = 0; bit < 32; bit++) {
+      if ((flip.mask >> bit) & 1) env.ref_memory.flip(address, bit);
+    }
+    placed[{flip.row, flip.col}] ^= flip.mask;
+  }
+}
+
 // LSC TABLE FLIPS
 // The LSC RAMs, even rows and odd rows, each one macro word per RAM word
 struct LscMacro {
@@ -1777,13 +1793,22 @@ struct ResilienceCamera {
   std::vector<double> modelled[3];  // the model with the same DRAM flips
   std::vector<uint16_t> lsc;
   unsigned long long table_written = 0;  // cycle of the last LSC table write
+  int written_buffer = 0;                // reference buffer of the camera's last frame
+  std::map<std::pair<int, int>, uint64_t> placed;  // DRAM flips in that buffer since then
+};
+
+// Where the DRAM flips of a rest period land
+enum class RestFlips {
+  kAtRead,     // every period's flips at once, as the camera's next frame reads the word
+  kEachPeriod  // after every frame period, in DRAM
 };
 
 // Flips in every RAM macro at F1 and F2 per stored word and frame period,
 // and in every DRAM reference word once per period that it rests, with
 // every unit on in both cameras. The output is measured against a
 // fault-free model of the same sequence.
-void camera_resilience(Bench& bench, double single, double adjacent_double, const std::vector<int>& pattern) {
+void camera_resilience(Bench& bench, double single, double adjacent_double, const std::vector<int>& pattern,
+                       RestFlips rest_flips_at = RestFlips::kAtRead) {
   Random& random = bench.random();
   Env& env = bench.env();
   Rig rig(bench);
@@ -1838,11 +1863,20 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     da::Stamp stamp;
     bench.model().frame_start(camera, &stamp);
     da::Injection injection;
-    if (index >= 1 && bench.model().uses_reference(stamp)) {
+    if (rest_flips_at == RestFlips::kEachPeriod) {
+      if (bench.model().uses_reference(stamp)) {
+        for (const auto& [where, mask] : state.placed) {
+          if (mask) injection.ref_dram.push_back({0, where.first, where.second, mask, 0});
+        }
+      }
+      state.placed.clear();
+    } else if (index >= 1 && bench.model().uses_reference(stamp)) {
       injection = rest_flips(random, geometry.width, geometry.height, state.rest + 1, single, adjacent_double, dram_flips);
     }
     da::FrameResult expected = bench.model().process(stamp, frame, injection);
-    if (expected.uses_reference) bench.arm_reference_faults(stamp, injection);
+    // Flips placed in each period are in DRAM already, so they are given to
+    // the model only
+    if (expected.uses_reference && rest_flips_at == RestFlips::kAtRead) bench.arm_reference_faults(stamp, injection);
     if (index == 1) dv_ram_inject_live(bench.args().seed, single, adjacent_double);
 
     uint32_t events_before = pixel_events(bench);
@@ -1920,7 +1954,18 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     state.tainted = reference_changed != 0 || statistics_changed != 0;
     state.frames++;
     state.rest = 0;
+    state.written_buffer = stamp.ref_write;
     cameras[camera ^ 1].rest++;
+
+    // The period's DRAM flips in every reference that a later frame reads
+    if (rest_flips_at == RestFlips::kEachPeriod && index + 1 < order.size()) {
+      for (int other = 0; other < reg::kCameras; other++) {
+        ResilienceCamera& resting = cameras[other];
+        if (!resting.frames) continue;
+        place_rest_flips(env, random, other, resting.written_buffer, resting.geometry, single, adjacent_double,
+                         resting.placed, dram_flips);
+      }
+    }
   }
   report_lsc_waits(bench);
   dv_ram_inject_live(0, 0.0, 0.0);
@@ -1931,19 +1976,26 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
   bench.report("dram_flips", static_cast<double>(dram_flips));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
+  // Every figure is reported before the first check stops the test
   const char* const names[3] = {"y", "u", "v"};
+  double mred[reg::kCameras][3] = {};
   for (int camera = 0; camera < reg::kCameras; camera++) {
     for (int plane = 0; plane < 3; plane++) {
       std::string key = std::string("camera_") + camera_name(camera) + "_mred_" + names[plane] + "_percent";
-      da::RedStats stats = da::red(cameras[camera].reference[plane], cameras[camera].measured[plane]);
-      bench.report(key, stats.mred);
+      mred[camera][plane] = da::red(cameras[camera].reference[plane], cameras[camera].measured[plane]).mred;
+      bench.report(key, mred[camera][plane]);
       if (cameras[camera].modelled[plane].size() == cameras[camera].reference[plane].size()) {
         bench.report(std::string("camera_") + camera_name(camera) + "_model_dram_mred_" + names[plane] + "_percent",
                      da::red(cameras[camera].reference[plane], cameras[camera].modelled[plane]).mred);
       }
+    }
+  }
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    for (int plane = 0; plane < 3; plane++) {
       bench.check(!cameras[camera].reference[plane].empty(), "no measured frame of camera " + std::string(camera_name(camera)));
-      bench.check(stats.mred <= kMredLimit, "output MRED of camera " + std::string(camera_name(camera)) + " plane " +
-                                                names[plane] + " " + std::to_string(stats.mred) + " % above 0.5 %");
+      bench.check(mred[camera][plane] <= kMredLimit, "output MRED of camera " + std::string(camera_name(camera)) +
+                                                         " plane " + names[plane] + " " +
+                                                         std::to_string(mred[camera][plane]) + " % above 0.5 %");
     }
   }
 }
@@ -1955,6 +2007,13 @@ Registrar resilience_tests([] {
   add_test("cameras_resilience_abab_1pct", [=](Bench& bench) { camera_resilience(bench, 0.01, 0.0002, alternating); });
   add_test("cameras_resilience_aaab_4pct", [=](Bench& bench) { camera_resilience(bench, 0.04, 0.0008, irregular); });
   add_test("cameras_resilience_aaab_1pct", [=](Bench& bench) { camera_resilience(bench, 0.01, 0.0002, irregular); });
+
+  // B rests seven frame periods, six of them with a sweep of its reference
+  std::vector<int> long_rest(7, kCameraA);
+  long_rest.push_back(kCameraB);
+  add_test("cameras_resilience_long_rest_4pct", [=](Bench& bench) {
+    camera_resilience(bench, 0.04, 0.0008, long_rest, RestFlips::kEachPeriod);
+  }, 6'000'000);
 });
 
 }  // namespace

@@ -1976,6 +1976,15 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
   bench.report("dram_flips", static_cast<double>(dram_flips));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
+  if (rest_flips_at == RestFlips::kEachPeriod) {
+    for (int camera = 0; camera < reg::kCameras; camera++) {
+      std::string prefix = std::string("camera_") + camera_name(camera) + "_";
+      bench.report(prefix + "scrub_sweeps", static_cast<double>(bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS))));
+      bench.report(prefix + "scrub_corrected",
+                   static_cast<double>(bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_CORRECTED))));
+    }
+  }
+
   // Every figure is reported before the first check stops the test
   const char* const names[3] = {"y", "u", "v"};
   double mred[reg::kCameras][3] = {};

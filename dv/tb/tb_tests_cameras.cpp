@@ -213,6 +213,8 @@ struct Planned {
   da::Stamp stamp;
   bool overlapped = false;  // another frame was in flight with it
   bool passed = false;      // last-unit event given to the model
+  bool swept = false;       // the frame sweeps the other camera's reference
+  da::Sweep sweep;
 };
 
 // Expected DRAM contents, later writes over earlier ones
@@ -265,12 +267,19 @@ class Rig {
     da::Stamp stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
+    take_sweep(planned);
     planned.expected = bench_.model().process(stamp, frame, injection);
     bench_.model().frame_passed_last_unit();
     bench_.model().frame_done();
     planned.results = model_results(bench_, camera);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     return planned;
+  }
+
+  void take_sweep(Planned& planned) {
+    const da::Sweep* sweep = bench_.model().newest_sweep();
+    planned.swept = sweep != nullptr;
+    if (sweep) planned.sweep = *sweep;
   }
 
   // Captures at the merge and front-end taps in the order of the frames
@@ -307,6 +316,7 @@ class Rig {
     da::Stamp& stamp = planned.stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
+    take_sweep(planned);
     if (compute) planned.expected = bench_.model().process(stamp, frame, injection);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     if (flying_.empty()) env_.out_memory.clear();
@@ -339,7 +349,9 @@ class Rig {
     if (flying_.empty()) bench_.wait_bus_quiet(10000);
 
     bench_.compare_merge(expected, planned.capture, planned.fe_capture);
-    if (!planned.overlapped) check_reference_traffic(expected, planned.first_read, planned.first_burst);
+    if (!planned.overlapped) {
+      check_reference_traffic(expected, planned.first_read, planned.first_burst, planned.swept ? &planned.sweep : nullptr);
+    }
     if (expected.writes_reference) bench_.compare_reference(expected);
     track_reference(expected);
     if (!planned.overlapped) {
@@ -399,10 +411,33 @@ class Rig {
   }
 
   // Reads of the buffer that the camera's previous frame wrote, each tile
-  // once, and writes of the frame's own buffer, each beat once
-  void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst) {
-    const std::vector<ReadRecord>& reads = env_.ref_read.reads();
+  // once, and writes of the frame's own buffer, each beat once. The bursts
+  // of the frame's sweep are taken out first, each read once and each
+  // written burst with the strobes of the model's corrected words.
+  void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst,
+                               const da::Sweep* sweep = nullptr) {
     std::string frame = "frame of camera " + std::string(camera_name(expected.stamp.camera));
+    std::multiset<std::pair<uint64_t, int>> scrub_reads;
+    std::map<std::pair<uint64_t, int>, uint64_t> scrub_writes;
+    if (sweep) {
+      for (const da::ScrubBurst& burst : sweep->bursts) {
+        scrub_reads.insert({burst.address, burst.words / 4});
+        if (burst.written) scrub_writes[{burst.address, burst.words / 4}] = burst.strobes;
+      }
+    }
+    std::vector<ReadRecord> reads;
+    for (size_t index = first_read; index < env_.ref_read.reads().size(); index++) {
+      const ReadRecord& read = env_.ref_read.reads()[index];
+      auto scrub = scrub_reads.find({read.address, read.beats});
+      if (scrub != scrub_reads.end()) {
+        scrub_reads.erase(scrub);
+      } else {
+        reads.push_back(read);
+      }
+    }
+    bench_.check(scrub_reads.empty(), "the " + frame + " left " + std::to_string(scrub_reads.size()) +
+                                          " bursts of its sweep unread");
+    first_read = 0;
     uint64_t read_base = buffer_base(expected.stamp.camera, expected.stamp.ref_read);
     uint64_t write_base = buffer_base(expected.stamp.camera, expected.stamp.ref_write);
     bench_.check(!expected.writes_reference || expected.ref_write_base == write_base,
@@ -427,7 +462,19 @@ class Rig {
       bench_.check(seen.size() == tiles, "the " + frame + " read " + std::to_string(seen.size()) + " tiles of " +
                                              std::to_string(tiles));
     }
-    const std::vector<BurstRecord>& bursts = env_.ref_write.bursts();
+    std::vector<BurstRecord> bursts;
+    for (size_t index = first_burst; index < env_.ref_write.bursts().size(); index++) {
+      const BurstRecord& burst = env_.ref_write.bursts()[index];
+      auto scrub = scrub_writes.find({burst.address, burst.beats});
+      if (scrub != scrub_writes.end() && scrub->second == burst.word_mask) {
+        scrub_writes.erase(scrub);
+      } else {
+        bursts.push_back(burst);
+      }
+    }
+    bench_.check(scrub_writes.empty(), "the " + frame + " did not write back " + std::to_string(scrub_writes.size()) +
+                                           " bursts of its sweep with the model's corrected words");
+    first_burst = 0;
     if (!expected.writes_reference) {
       bench_.check(bursts.size() == first_burst, "a " + frame + " with the temporal denoiser off wrote a reference");
       return;
@@ -1096,15 +1143,23 @@ void commit_at_other_start(Bench& bench) {
       rig.program(committing, next, false);
 
       uint32_t commit_value = committing == kCameraA ? reg::kCtrlEnable | reg::kCtrlCommit : reg::kCtrlCommit;
+      // The sweep rule takes a commit that completes up to the cycle of the
+      // frame-start beat as pending, so the model sees it before the start
       int lead = target - waits;
+      bool commit_first = target <= 0;
+      if (commit_first) bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
       Planned flight = rig.start(starting, next_frame(rig, starting, index[starting]), {}, {}, lead < 0 ? -lead : 0);
       if (lead > 0) env.step(static_cast<uint64_t>(lead));
       ApbResult commit = env.apb(reg::camera(committing, reg::kCtrl), true, commit_value);
-      bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
+      if (!commit_first) bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
       bench.check(!commit.error, "PSLVERR on the commit write");
       env.wait_until([&] { return env.stream.traffic(flight.id).started; }, 1000, "the frame-start beat");
       long offset = static_cast<long>(commit.done_cycle) - static_cast<long>(env.stream.traffic(flight.id).first_cycle);
       offsets.insert(offset);
+      if ((offset <= 0) != commit_first) {
+        env.fail("test error: the commit aimed at offset " + std::to_string(target) + " completed at offset " +
+                 std::to_string(offset));
+      }
       env.step(50);
       std::string name = std::string("commit of camera ") + camera_name(committing) + " at offset " +
                          std::to_string(offset) + " from the start of camera " + camera_name(starting);
@@ -1582,12 +1637,16 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
     }
     return -1;
   };
+  // Reads that are not one tile, and writes without every strobe, belong to
+  // sweeps of a resting buffer
   for (const ReadRecord& read : env.ref_read.reads()) {
+    if (read.beats != 4) continue;
     long frame = owner(readers, read.address, static_cast<uint64_t>(read.beats));
     if (frame >= 0) result[frame].first_read = std::min(result[frame].first_read, read.cycle);
   }
   seen.clear();
   for (const BurstRecord& burst : env.ref_write.bursts()) {
+    if (burst.strobed_words != 4 * burst.beats) continue;
     long frame = owner(writers, burst.address, static_cast<uint64_t>(burst.beats));
     if (frame >= 0) result[frame].last_response = std::max(result[frame].last_response, burst.response_cycle);
   }
@@ -1596,7 +1655,9 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
 
 // 3840 x 64 strips of both cameras back to back with history, 256-cycle
 // reads and 25 % W backpressure on both masters
-void camera_throughput(Bench& bench, const std::vector<int>& order) {
+// sweeping holds the sweeps of each camera's reference that the order must
+// start, with the temporal denoiser on in both cameras.
+void camera_throughput(Bench& bench, const std::vector<int>& order, const std::vector<int>& sweeping = {0, 0}) {
   Random& random = bench.random();
   Rig rig(bench);
   Traffic traffic = quiet_traffic();
@@ -1643,6 +1704,17 @@ void camera_throughput(Bench& bench, const std::vector<int>& order) {
   }
   bench.report("frames_with_history", with_history);
   rig.expect_state();
+
+  // Sweeps of each camera's reference against the order's count
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    uint32_t sweeps = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS));
+    bench.report(std::string("sweeps_of_") + camera_name(camera), sweeps);
+    bench.check(sweeps == bench.model().scrub_counter(camera, da::kScrubSweeps),
+                std::string("CNT_SCRUB_SWEEPS of camera ") + camera_name(camera) + " reads " + std::to_string(sweeps) +
+                    ", model " + std::to_string(bench.model().scrub_counter(camera, da::kScrubSweeps)));
+    bench.check(sweeps >= static_cast<uint32_t>(sweeping[camera]),
+                std::string("test error: the order sweeps camera ") + camera_name(camera) + " fewer times than planned");
+  }
 }
 
 Registrar throughput_tests([] {
@@ -1650,7 +1722,9 @@ Registrar throughput_tests([] {
     camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraB, kCameraA, kCameraB});
   }, 12'000'000);
   add_test("cameras_throughput_irregular", [](Bench& bench) {
-    camera_throughput(bench, {kCameraA, kCameraA, kCameraB, kCameraA, kCameraB, kCameraB, kCameraA});
+    // A A A B inside the order: the second and third A sweep B's reference
+    camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraA, kCameraA, kCameraB, kCameraB, kCameraA},
+                      {1, 2});
   }, 12'000'000);
 });
 

@@ -19,6 +19,13 @@ struct StoreGroup {
 };
 
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
+
+// The scrub buffer holds two R beats per word, each four reference words
+// and their four corrected flags. No even split follows the 32-bit words
+// past the first beat's flags, so it is drawn as eight 33-bit words, about
+// one reference word and one flag each.
+constexpr int kScrubBufferBits = 2 * (4 * 32 + 4);
+constexpr int kScrubStoredBits = kScrubBufferBits / 8;
 constexpr StoreGroup kStoreGroups[] = {
     {"u_align.g_slot[", 36, 36},
     {"u_fe.g_store[", 72, 36},
@@ -31,6 +38,7 @@ constexpr StoreGroup kStoreGroups[] = {
     {"u_demosaic.u_window.u_line_store.u_seen.", 44, 44},
     {"u_out.u_chroma", 64, 32},
     {"u_ref_dma.u_cache", kCacheLanes * da::kCacheWordBits, da::kCacheWordBits},
+    {"u_ref_dma.u_scrub.u_buffer", kScrubBufferBits, kScrubStoredBits},
     {"u_stats.u_store.u_live_ram.", 308, 44},
     {".u_zone_ram.", 308, 44},
     {".u_hist_ram.", 44, 44},

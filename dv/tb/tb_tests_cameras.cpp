@@ -1738,36 +1738,49 @@ uint32_t pixel_events(Bench& bench) {
   return total;
 }
 
-// DRAM flips of several rest periods on one buffer, one word at a time
-da::Injection rest_flips(Random& random, int width, int height, int periods, double single, double adjacent_double,
-                         long& drawn) {
-  std::map<std::pair<int, int>, uint64_t> masks;
-  for (int period = 0; period < periods; period++) {
-    da::Injection draw = cases::reference_flips(random, width, height, single, adjacent_double);
-    drawn += static_cast<long>(draw.ref_dram.size());
-    for (const da::WordFlip& flip : draw.ref_dram) masks[{flip.row, flip.col}] ^= flip.mask;
-  }
-  da::Injection injection;
-  for (const auto& [where, mask] : masks) {
-    if (mask) injection.ref_dram.push_back({0, where.first, where.second, mask, 0});
-  }
-  return injection;
-}
-
-// DRAM flips of one rest period, placed in the buffer that the camera's
-// next frame reads, so that a sweep meets them before that frame does
-void place_rest_flips(Env& env, Random& random, int camera, int buffer, const cases::Geometry& geometry, double single,
-                      double adjacent_double, std::map<std::pair<int, int>, uint64_t>& placed, long& drawn) {
+// DRAM flips of one rest period in a resting reference, landed in the
+// slave's memory and in the model's image between frames, where a sweep
+// can meet them
+void land_rest_flips(Bench& bench, Random& random, int camera, int buffer, const cases::Geometry& geometry,
+                     double single, double adjacent_double, long& drawn) {
   da::Injection draw = cases::reference_flips(random, geometry.width, geometry.height, single, adjacent_double);
   drawn += static_cast<long>(draw.ref_dram.size());
   for (const da::WordFlip& flip : draw.ref_dram) {
     uint64_t address = reference_base(camera, buffer) + static_cast<uint64_t>(flip.row) * ref_stride(geometry.width) +
                        4ull * static_cast<uint64_t>(flip.col);
     for (int bit = 0; bit < 32; bit++) {
-      if ((flip.mask >> bit) & 1) env.ref_memory.flip(address, bit);
+      if ((flip.mask >> bit) & 1) bench.env().ref_memory.flip(address, bit);
     }
-    placed[{flip.row, flip.col}] ^= flip.mask;
+    bench.model().land_reference_flip(camera, buffer, flip.row, flip.col, flip.mask);
   }
+}
+
+// SCRUB BUFFER FLIPS
+// Landed flips of the scrub buffer, in its reference words and in its
+// corrected flags (bits 128 to 131 of each beat)
+struct ScrubBufferFlips {
+  long data = 0;
+  long flags = 0;
+};
+
+ScrubBufferFlips scrub_buffer_flips() {
+  ScrubBufferFlips flips;
+  for (int index = 0; index < dv_ram_landed_count(); index++) {
+    const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+    std::string path = dv_ram_path(flip.handle);
+    if (path.find("u_ref_dma.u_scrub.u_buffer") == std::string::npos) continue;
+    int low = path_index(path, ".gen_column[") * dv_ram_width(flip.handle) + flip.low;
+    for (int bit = 0; bit < 64; bit++) {
+      if (!((flip.mask >> bit) & 1u)) continue;
+      int beat_bit = (low + bit) % 132;
+      if (beat_bit >= 128) {
+        flips.flags++;
+      } else {
+        flips.data++;
+      }
+    }
+  }
+  return flips;
 }
 
 // LSC TABLE FLIPS
@@ -1860,7 +1873,6 @@ struct ResilienceCamera {
   da::Config config;
   da::RawFrame wide;
   int frames = 0;
-  int rest = 0;           // frames of the other camera since this camera's last frame
   bool tainted = false;   // the last frame handed on a reference or statistics that differ
   std::vector<double> reference[3];
   std::vector<double> measured[3];
@@ -1868,21 +1880,13 @@ struct ResilienceCamera {
   std::vector<uint16_t> lsc;
   unsigned long long table_written = 0;  // cycle of the last LSC table write
   int written_buffer = 0;                // reference buffer of the camera's last frame
-  std::map<std::pair<int, int>, uint64_t> placed;  // DRAM flips in that buffer since then
-};
-
-// Where the DRAM flips of a rest period land
-enum class RestFlips {
-  kAtRead,     // every period's flips at once, as the camera's next frame reads the word
-  kEachPeriod  // after every frame period, in DRAM
 };
 
 // Flips in every RAM macro at F1 and F2 per stored word and frame period,
 // and in every DRAM reference word once per period that it rests, with
 // every unit on in both cameras. The output is measured against a
 // fault-free model of the same sequence.
-void camera_resilience(Bench& bench, double single, double adjacent_double, const std::vector<int>& pattern,
-                       RestFlips rest_flips_at = RestFlips::kAtRead) {
+void camera_resilience(Bench& bench, double single, double adjacent_double, const std::vector<int>& pattern) {
   Random& random = bench.random();
   Env& env = bench.env();
   Rig rig(bench);
@@ -1934,23 +1938,20 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     da::RawFrame frame = cases::panned_frame(state.wide, geometry.width, state.frames, random);
     da::FrameResult fault_free = clean.run_frame(camera, frame);
 
+    // The other camera's resting reference as the scrub range, so that a
+    // write-back that a flipped corrected flag adds is still a scrub write
+    std::vector<ScrubRange> ranges;
+    const ResilienceCamera& other = cameras[camera ^ 1];
+    if (other.frames) {
+      uint64_t base = reference_base(camera ^ 1, other.written_buffer);
+      ranges.push_back({base, base + static_cast<uint64_t>(ref_stride(other.geometry.width)) * other.geometry.height});
+    }
+    env.ref_read.settings().scrub_ranges = ranges;
+    env.ref_write.settings().scrub_ranges = ranges;
+
     da::Stamp stamp;
     bench.model().frame_start(camera, &stamp);
-    da::Injection injection;
-    if (rest_flips_at == RestFlips::kEachPeriod) {
-      if (bench.model().uses_reference(stamp)) {
-        for (const auto& [where, mask] : state.placed) {
-          if (mask) injection.ref_dram.push_back({0, where.first, where.second, mask, 0});
-        }
-      }
-      state.placed.clear();
-    } else if (index >= 1 && bench.model().uses_reference(stamp)) {
-      injection = rest_flips(random, geometry.width, geometry.height, state.rest + 1, single, adjacent_double, dram_flips);
-    }
-    da::FrameResult expected = bench.model().process(stamp, frame, injection);
-    // Flips placed in each period are in DRAM already, so they are given to
-    // the model only
-    if (expected.uses_reference && rest_flips_at == RestFlips::kAtRead) bench.arm_reference_faults(stamp, injection);
+    da::FrameResult expected = bench.model().process(stamp, frame);
     if (index == 1) dv_ram_inject_live(bench.args().seed, single, adjacent_double);
 
     uint32_t events_before = pixel_events(bench);
@@ -1985,7 +1986,6 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     bench.model().frame_passed_last_unit();
     bench.model().frame_done();
-    bench.check(env.ref_read.pending_flips() == 0, "armed DRAM flips of " + name + " were never read");
     uint32_t events = pixel_events(bench) - events_before;
 
     // Output against the fault-free model
@@ -2027,17 +2027,14 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     state.tainted = reference_changed != 0 || statistics_changed != 0;
     state.frames++;
-    state.rest = 0;
     state.written_buffer = stamp.ref_write;
-    cameras[camera ^ 1].rest++;
 
     // The period's DRAM flips in every reference that a later frame reads
-    if (rest_flips_at == RestFlips::kEachPeriod && index + 1 < order.size()) {
-      for (int other = 0; other < reg::kCameras; other++) {
-        ResilienceCamera& resting = cameras[other];
-        if (!resting.frames) continue;
-        place_rest_flips(env, random, other, resting.written_buffer, resting.geometry, single, adjacent_double,
-                         resting.placed, dram_flips);
+    if (index + 1 < order.size()) {
+      for (int resting = 0; resting < reg::kCameras; resting++) {
+        if (!cameras[resting].frames) continue;
+        land_rest_flips(bench, random, resting, cameras[resting].written_buffer, cameras[resting].geometry, single,
+                        adjacent_double, dram_flips);
       }
     }
   }
@@ -2050,13 +2047,18 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
   bench.report("dram_flips", static_cast<double>(dram_flips));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
-  if (rest_flips_at == RestFlips::kEachPeriod) {
-    for (int camera = 0; camera < reg::kCameras; camera++) {
-      std::string prefix = std::string("camera_") + camera_name(camera) + "_";
-      bench.report(prefix + "scrub_sweeps", static_cast<double>(bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS))));
-      bench.report(prefix + "scrub_corrected",
-                   static_cast<double>(bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_CORRECTED))));
-    }
+  ScrubBufferFlips buffer_flips = scrub_buffer_flips();
+  bench.report("scrub_buffer_data_flips", static_cast<double>(buffer_flips.data));
+  bench.report("scrub_buffer_flag_flips", static_cast<double>(buffer_flips.flags));
+  uint32_t sweeps[reg::kCameras] = {}, corrected[reg::kCameras] = {};
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    std::string prefix = std::string("camera_") + camera_name(camera) + "_";
+    sweeps[camera] = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS));
+    corrected[camera] = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_CORRECTED));
+    bench.report(prefix + "scrub_sweeps", static_cast<double>(sweeps[camera]));
+    bench.report(prefix + "scrub_corrected", static_cast<double>(corrected[camera]));
+    bench.report(prefix + "model_scrub_corrected",
+                 static_cast<double>(bench.model().scrub_counter(camera, da::kScrubCorrected)));
   }
 
   // Every figure is reported before the first check stops the test
@@ -2072,6 +2074,22 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
                      da::red(cameras[camera].reference[plane], cameras[camera].modelled[plane]).mred);
       }
     }
+  }
+  // A flipped corrected flag adds or drops one write-back, and a flip in a
+  // written word leaves DRAM one flip that a later sweep may correct, so
+  // each landed buffer flip may move CNT_SCRUB_CORRECTED by one against the
+  // model, which never sees them
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    std::string which = std::string(" of camera ") + camera_name(camera);
+    uint32_t model_sweeps = bench.model().scrub_counter(camera, da::kScrubSweeps);
+    uint32_t model_corrected = bench.model().scrub_counter(camera, da::kScrubCorrected);
+    bench.check(sweeps[camera] == model_sweeps, "CNT_SCRUB_SWEEPS" + which + " " + std::to_string(sweeps[camera]) +
+                                                    ", model " + std::to_string(model_sweeps));
+    long apart = std::labs(static_cast<long>(corrected[camera]) - static_cast<long>(model_corrected));
+    bench.check(apart <= buffer_flips.data + buffer_flips.flags,
+                "CNT_SCRUB_CORRECTED" + which + " " + std::to_string(corrected[camera]) + ", model " +
+                    std::to_string(model_corrected) + ", with " +
+                    std::to_string(buffer_flips.data + buffer_flips.flags) + " scrub buffer flips");
   }
   for (int camera = 0; camera < reg::kCameras; camera++) {
     for (int plane = 0; plane < 3; plane++) {
@@ -2094,9 +2112,8 @@ Registrar resilience_tests([] {
   // B rests seven frame periods, six of them with a sweep of its reference
   std::vector<int> long_rest(7, kCameraA);
   long_rest.push_back(kCameraB);
-  add_test("cameras_resilience_long_rest_4pct", [=](Bench& bench) {
-    camera_resilience(bench, 0.04, 0.0008, long_rest, RestFlips::kEachPeriod);
-  }, 6'000'000);
+  add_test("cameras_resilience_long_rest_4pct", [=](Bench& bench) { camera_resilience(bench, 0.04, 0.0008, long_rest); },
+           6'000'000);
 });
 
 }  // namespace

@@ -42,7 +42,34 @@ Traffic busy_traffic() {
   return traffic;
 }
 
-Bench::Bench(const TestArgs& args) : args_(args), env_(env_options(args)), random_(args.seed) {}
+// m_ref carries up to 16 frame and 8 scrub bursts each way
+Bench::Bench(const TestArgs& args) : args_(args), env_(env_options(args)), random_(args.seed) {
+  AxiSlaveSettings& read = env_.ref_read.settings();
+  read.max_reads = 24;
+  read.frame_limit = 16;
+  read.scrub_limit = 8;
+  AxiSlaveSettings& write = env_.ref_write.settings();
+  write.word_strobes = true;
+  write.frame_limit = 16;
+  write.scrub_limit = 8;
+
+  // Scrub traffic told apart by the model's sweeps
+  model_.set_sweep_listener([this](const da::Sweep* sweep) {
+    if (!sweep) {
+      env_.ref_read.drop_expected_scrub();
+      env_.ref_write.drop_expected_scrub();
+      return;
+    }
+    std::vector<ScrubBurstKey> reads, writes;
+    for (const da::ScrubBurst& burst : sweep->bursts) {
+      ScrubBurstKey key{burst.address, (burst.words + 3) / 4};
+      reads.push_back(key);
+      if (burst.written) writes.push_back(key);
+    }
+    env_.ref_read.expect_scrub(reads);
+    env_.ref_write.expect_scrub(writes);
+  });
+}
 
 void Bench::report(const std::string& key, const std::string& value) {
   std::printf("INFO %s %s=%s\n", args_.name.c_str(), key.c_str(), value.c_str());
@@ -118,9 +145,17 @@ void Bench::write_refused(uint32_t address, uint32_t data) {
   if (dut_ok) env_.fail("write to " + hex32(address) + " while busy completed without PSLVERR");
 }
 
+// STATUS.scrubbing of a camera may fall at the sweep's last response, any
+// time before the sweeping frame's done event, which the model does not see.
+// While the model holds such a frame in flight the bit is not compared.
 void Bench::expect_register(uint32_t address, const std::string& name) {
   uint32_t got = env_.read(address);
   uint32_t expected = model_.apb_read(address);
+  uint32_t window = (address & reg::kWindowMask) / reg::kCameraWindow;
+  if ((address & (reg::kCameraWindow - 1)) == reg::kStatus && model_.scrubbing(static_cast<int>(window))) {
+    got &= ~reg::kStatusScrubbing;
+    expected &= ~reg::kStatusScrubbing;
+  }
   if (got != expected) {
     env_.fail(name + " (" + hex32(address) + ") reads " + hex32(got) + ", model " + hex32(expected) + "; " +
               env_.flow_report());

@@ -14,6 +14,7 @@
 #include "tb_bench.h"
 #include "tb_ref_word.h"
 #include "tb_regs.h"
+#include "tb_store_groups.h"
 
 namespace tb {
 
@@ -212,6 +213,8 @@ struct Planned {
   da::Stamp stamp;
   bool overlapped = false;  // another frame was in flight with it
   bool passed = false;      // last-unit event given to the model
+  bool swept = false;       // the frame sweeps the other camera's reference
+  da::Sweep sweep;
 };
 
 // Expected DRAM contents, later writes over earlier ones
@@ -264,12 +267,19 @@ class Rig {
     da::Stamp stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
+    take_sweep(planned);
     planned.expected = bench_.model().process(stamp, frame, injection);
     bench_.model().frame_passed_last_unit();
     bench_.model().frame_done();
     planned.results = model_results(bench_, camera);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     return planned;
+  }
+
+  void take_sweep(Planned& planned) {
+    const da::Sweep* sweep = bench_.model().newest_sweep();
+    planned.swept = sweep != nullptr;
+    if (sweep) planned.sweep = *sweep;
   }
 
   // Captures at the merge and front-end taps in the order of the frames
@@ -306,6 +316,7 @@ class Rig {
     da::Stamp& stamp = planned.stamp;
     if (!model_start(bench_, camera, &stamp)) env_.fail("test error: the model does not accept the frame start");
     if (stamp.camera != camera) env_.fail("test error: the model stamps the frame with the other camera");
+    take_sweep(planned);
     if (compute) planned.expected = bench_.model().process(stamp, frame, injection);
     if (planned.expected.uses_reference) bench_.arm_reference_faults(stamp, injection);
     if (flying_.empty()) env_.out_memory.clear();
@@ -338,7 +349,9 @@ class Rig {
     if (flying_.empty()) bench_.wait_bus_quiet(10000);
 
     bench_.compare_merge(expected, planned.capture, planned.fe_capture);
-    if (!planned.overlapped) check_reference_traffic(expected, planned.first_read, planned.first_burst);
+    if (!planned.overlapped) {
+      check_reference_traffic(expected, planned.first_read, planned.first_burst, planned.swept ? &planned.sweep : nullptr);
+    }
     if (expected.writes_reference) bench_.compare_reference(expected);
     track_reference(expected);
     if (!planned.overlapped) {
@@ -398,10 +411,33 @@ class Rig {
   }
 
   // Reads of the buffer that the camera's previous frame wrote, each tile
-  // once, and writes of the frame's own buffer, each beat once
-  void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst) {
-    const std::vector<ReadRecord>& reads = env_.ref_read.reads();
+  // once, and writes of the frame's own buffer, each beat once. The bursts
+  // of the frame's sweep are taken out first, each read once and each
+  // written burst with the strobes of the model's corrected words.
+  void check_reference_traffic(const da::FrameResult& expected, size_t first_read, size_t first_burst,
+                               const da::Sweep* sweep = nullptr) {
     std::string frame = "frame of camera " + std::string(camera_name(expected.stamp.camera));
+    std::multiset<std::pair<uint64_t, int>> scrub_reads;
+    std::map<std::pair<uint64_t, int>, uint64_t> scrub_writes;
+    if (sweep) {
+      for (const da::ScrubBurst& burst : sweep->bursts) {
+        scrub_reads.insert({burst.address, burst.words / 4});
+        if (burst.written) scrub_writes[{burst.address, burst.words / 4}] = burst.strobes;
+      }
+    }
+    std::vector<ReadRecord> reads;
+    for (size_t index = first_read; index < env_.ref_read.reads().size(); index++) {
+      const ReadRecord& read = env_.ref_read.reads()[index];
+      auto scrub = scrub_reads.find({read.address, read.beats});
+      if (scrub != scrub_reads.end()) {
+        scrub_reads.erase(scrub);
+      } else {
+        reads.push_back(read);
+      }
+    }
+    bench_.check(scrub_reads.empty(), "the " + frame + " left " + std::to_string(scrub_reads.size()) +
+                                          " bursts of its sweep unread");
+    first_read = 0;
     uint64_t read_base = buffer_base(expected.stamp.camera, expected.stamp.ref_read);
     uint64_t write_base = buffer_base(expected.stamp.camera, expected.stamp.ref_write);
     bench_.check(!expected.writes_reference || expected.ref_write_base == write_base,
@@ -426,7 +462,19 @@ class Rig {
       bench_.check(seen.size() == tiles, "the " + frame + " read " + std::to_string(seen.size()) + " tiles of " +
                                              std::to_string(tiles));
     }
-    const std::vector<BurstRecord>& bursts = env_.ref_write.bursts();
+    std::vector<BurstRecord> bursts;
+    for (size_t index = first_burst; index < env_.ref_write.bursts().size(); index++) {
+      const BurstRecord& burst = env_.ref_write.bursts()[index];
+      auto scrub = scrub_writes.find({burst.address, burst.beats});
+      if (scrub != scrub_writes.end() && scrub->second == burst.word_mask) {
+        scrub_writes.erase(scrub);
+      } else {
+        bursts.push_back(burst);
+      }
+    }
+    bench_.check(scrub_writes.empty(), "the " + frame + " did not write back " + std::to_string(scrub_writes.size()) +
+                                           " bursts of its sweep with the model's corrected words");
+    first_burst = 0;
     if (!expected.writes_reference) {
       bench_.check(bursts.size() == first_burst, "a " + frame + " with the temporal denoiser off wrote a reference");
       return;
@@ -1095,15 +1143,23 @@ void commit_at_other_start(Bench& bench) {
       rig.program(committing, next, false);
 
       uint32_t commit_value = committing == kCameraA ? reg::kCtrlEnable | reg::kCtrlCommit : reg::kCtrlCommit;
+      // The sweep rule takes a commit that completes up to the cycle of the
+      // frame-start beat as pending, so the model sees it before the start
       int lead = target - waits;
+      bool commit_first = target <= 0;
+      if (commit_first) bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
       Planned flight = rig.start(starting, next_frame(rig, starting, index[starting]), {}, {}, lead < 0 ? -lead : 0);
       if (lead > 0) env.step(static_cast<uint64_t>(lead));
       ApbResult commit = env.apb(reg::camera(committing, reg::kCtrl), true, commit_value);
-      bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
+      if (!commit_first) bench.model().apb_write(reg::camera(committing, reg::kCtrl), commit_value);
       bench.check(!commit.error, "PSLVERR on the commit write");
       env.wait_until([&] { return env.stream.traffic(flight.id).started; }, 1000, "the frame-start beat");
       long offset = static_cast<long>(commit.done_cycle) - static_cast<long>(env.stream.traffic(flight.id).first_cycle);
       offsets.insert(offset);
+      if ((offset <= 0) != commit_first) {
+        env.fail("test error: the commit aimed at offset " + std::to_string(target) + " completed at offset " +
+                 std::to_string(offset));
+      }
       env.step(50);
       std::string name = std::string("commit of camera ") + camera_name(committing) + " at offset " +
                          std::to_string(offset) + " from the start of camera " + camera_name(starting);
@@ -1581,12 +1637,16 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
     }
     return -1;
   };
+  // Reads that are not one tile, and writes without every strobe, belong to
+  // sweeps of a resting buffer
   for (const ReadRecord& read : env.ref_read.reads()) {
+    if (read.beats != 4) continue;
     long frame = owner(readers, read.address, static_cast<uint64_t>(read.beats));
     if (frame >= 0) result[frame].first_read = std::min(result[frame].first_read, read.cycle);
   }
   seen.clear();
   for (const BurstRecord& burst : env.ref_write.bursts()) {
+    if (burst.strobed_words != 4 * burst.beats) continue;
     long frame = owner(writers, burst.address, static_cast<uint64_t>(burst.beats));
     if (frame >= 0) result[frame].last_response = std::max(result[frame].last_response, burst.response_cycle);
   }
@@ -1595,7 +1655,9 @@ std::vector<FrameBursts> frame_bursts(Env& env, const std::vector<Planned>& fram
 
 // 3840 x 64 strips of both cameras back to back with history, 256-cycle
 // reads and 25 % W backpressure on both masters
-void camera_throughput(Bench& bench, const std::vector<int>& order) {
+// sweeping holds the sweeps of each camera's reference that the order must
+// start, with the temporal denoiser on in both cameras.
+void camera_throughput(Bench& bench, const std::vector<int>& order, const std::vector<int>& sweeping = {0, 0}) {
   Random& random = bench.random();
   Rig rig(bench);
   Traffic traffic = quiet_traffic();
@@ -1642,6 +1704,17 @@ void camera_throughput(Bench& bench, const std::vector<int>& order) {
   }
   bench.report("frames_with_history", with_history);
   rig.expect_state();
+
+  // Sweeps of each camera's reference against the order's count
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    uint32_t sweeps = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS));
+    bench.report(std::string("sweeps_of_") + camera_name(camera), sweeps);
+    bench.check(sweeps == bench.model().scrub_counter(camera, da::kScrubSweeps),
+                std::string("CNT_SCRUB_SWEEPS of camera ") + camera_name(camera) + " reads " + std::to_string(sweeps) +
+                    ", model " + std::to_string(bench.model().scrub_counter(camera, da::kScrubSweeps)));
+    bench.check(sweeps >= static_cast<uint32_t>(sweeping[camera]),
+                std::string("test error: the order sweeps camera ") + camera_name(camera) + " fewer times than planned");
+  }
 }
 
 Registrar throughput_tests([] {
@@ -1649,63 +1722,13 @@ Registrar throughput_tests([] {
     camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraB, kCameraA, kCameraB});
   }, 12'000'000);
   add_test("cameras_throughput_irregular", [](Bench& bench) {
-    camera_throughput(bench, {kCameraA, kCameraA, kCameraB, kCameraA, kCameraB, kCameraB, kCameraA});
+    // A A A B inside the order: the second and third A sweep B's reference
+    camera_throughput(bench, {kCameraA, kCameraB, kCameraA, kCameraA, kCameraA, kCameraB, kCameraB, kCameraA},
+                      {1, 2});
   }, 12'000'000);
 });
 
 // RESILIENCE
-// Every RAM macro belongs to one of these stores. Data bits per RAM word
-// and bits per stored word, the word that one code protects.
-struct StoreGroup {
-  const char* path;
-  int data_bits;
-  int word_bits;
-};
-
-constexpr int kCacheLanes = 4;
-constexpr StoreGroup kStoreGroups[] = {
-    {"u_align.g_slot[", 36, 36},
-    {"u_fe.g_store[", 72, 36},
-    {"u_lsc.u_table", 36, 36},
-    {"u_tnr.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_sdn.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_demosaic.u_window.u_line_store.gen_ram[", 96, 24},
-    {"u_tnr.u_window.u_line_store.u_seen.", 26, 26},
-    {"u_sdn.u_window.u_line_store.u_seen.", 44, 44},
-    {"u_demosaic.u_window.u_line_store.u_seen.", 44, 44},
-    {"u_out.u_chroma", 64, 32},
-    {"u_ref_dma.u_cache", kCacheLanes * da::kCacheWordBits, da::kCacheWordBits},
-    {"u_stats.u_store.u_live_ram.", 308, 44},
-    {".u_zone_ram.", 308, 44},
-    {".u_hist_ram.", 44, 44},
-};
-
-int path_index(const std::string& path, const std::string& key) {
-  size_t at = path.find(key);
-  return at == std::string::npos ? 0 : std::atoi(path.c_str() + at + key.size());
-}
-
-void declare_stores(Bench& bench) {
-  dv_ram_clear();
-  for (int handle = 0; handle < dv_ram_count(); handle++) {
-    std::string path = dv_ram_path(handle);
-    const StoreGroup* group = nullptr;
-    for (const StoreGroup& candidate : kStoreGroups) {
-      if (path.find(candidate.path) != std::string::npos) group = &candidate;
-    }
-    if (!group) {
-      bench.check(false, "macro of no known store: " + path);
-      continue;
-    }
-    int width = dv_ram_width(handle);
-    int used = std::min(width, std::max(0, group->data_bits - path_index(path, ".gen_column[") * width));
-    if (used < width) dv_ram_limit_bits(path.c_str(), used);
-  }
-  for (const StoreGroup& group : kStoreGroups) dv_ram_stored_words(group.path, group.data_bits, group.word_bits);
-  dv_ram_hold_until_read("u_lsc.u_table");
-  dv_ram_track(1);
-}
-
 uint32_t pixel_events(Bench& bench) {
   uint32_t total = 0;
   for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
@@ -1715,20 +1738,49 @@ uint32_t pixel_events(Bench& bench) {
   return total;
 }
 
-// DRAM flips of several rest periods on one buffer, one word at a time
-da::Injection rest_flips(Random& random, int width, int height, int periods, double single, double adjacent_double,
-                         long& drawn) {
-  std::map<std::pair<int, int>, uint64_t> masks;
-  for (int period = 0; period < periods; period++) {
-    da::Injection draw = cases::reference_flips(random, width, height, single, adjacent_double);
-    drawn += static_cast<long>(draw.ref_dram.size());
-    for (const da::WordFlip& flip : draw.ref_dram) masks[{flip.row, flip.col}] ^= flip.mask;
+// DRAM flips of one rest period in a resting reference, landed in the
+// slave's memory and in the model's image between frames, where a sweep
+// can meet them
+void land_rest_flips(Bench& bench, Random& random, int camera, int buffer, const cases::Geometry& geometry,
+                     double single, double adjacent_double, long& drawn) {
+  da::Injection draw = cases::reference_flips(random, geometry.width, geometry.height, single, adjacent_double);
+  drawn += static_cast<long>(draw.ref_dram.size());
+  for (const da::WordFlip& flip : draw.ref_dram) {
+    uint64_t address = reference_base(camera, buffer) + static_cast<uint64_t>(flip.row) * ref_stride(geometry.width) +
+                       4ull * static_cast<uint64_t>(flip.col);
+    for (int bit = 0; bit < 32; bit++) {
+      if ((flip.mask >> bit) & 1) bench.env().ref_memory.flip(address, bit);
+    }
+    bench.model().land_reference_flip(camera, buffer, flip.row, flip.col, flip.mask);
   }
-  da::Injection injection;
-  for (const auto& [where, mask] : masks) {
-    if (mask) injection.ref_dram.push_back({0, where.first, where.second, mask, 0});
+}
+
+// SCRUB BUFFER FLIPS
+// Landed flips of the scrub buffer, in its reference words and in its
+// corrected flags (bits 128 to 131 of each beat)
+struct ScrubBufferFlips {
+  long data = 0;
+  long flags = 0;
+};
+
+ScrubBufferFlips scrub_buffer_flips() {
+  ScrubBufferFlips flips;
+  for (int index = 0; index < dv_ram_landed_count(); index++) {
+    const dv_ram_landed_flip& flip = *dv_ram_landed(index);
+    std::string path = dv_ram_path(flip.handle);
+    if (path.find("u_ref_dma.u_scrub.u_buffer") == std::string::npos) continue;
+    int low = path_index(path, ".gen_column[") * dv_ram_width(flip.handle) + flip.low;
+    for (int bit = 0; bit < 64; bit++) {
+      if (!((flip.mask >> bit) & 1u)) continue;
+      int beat_bit = (low + bit) % 132;
+      if (beat_bit >= 128) {
+        flips.flags++;
+      } else {
+        flips.data++;
+      }
+    }
   }
-  return injection;
+  return flips;
 }
 
 // LSC TABLE FLIPS
@@ -1821,13 +1873,13 @@ struct ResilienceCamera {
   da::Config config;
   da::RawFrame wide;
   int frames = 0;
-  int rest = 0;           // frames of the other camera since this camera's last frame
   bool tainted = false;   // the last frame handed on a reference or statistics that differ
   std::vector<double> reference[3];
   std::vector<double> measured[3];
   std::vector<double> modelled[3];  // the model with the same DRAM flips
   std::vector<uint16_t> lsc;
   unsigned long long table_written = 0;  // cycle of the last LSC table write
+  int written_buffer = 0;                // reference buffer of the camera's last frame
 };
 
 // Flips in every RAM macro at F1 and F2 per stored word and frame period,
@@ -1886,14 +1938,20 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     da::RawFrame frame = cases::panned_frame(state.wide, geometry.width, state.frames, random);
     da::FrameResult fault_free = clean.run_frame(camera, frame);
 
+    // The other camera's resting reference as the scrub range, so that a
+    // write-back that a flipped corrected flag adds is still a scrub write
+    std::vector<ScrubRange> ranges;
+    const ResilienceCamera& other = cameras[camera ^ 1];
+    if (other.frames) {
+      uint64_t base = reference_base(camera ^ 1, other.written_buffer);
+      ranges.push_back({base, base + static_cast<uint64_t>(ref_stride(other.geometry.width)) * other.geometry.height});
+    }
+    env.ref_read.settings().scrub_ranges = ranges;
+    env.ref_write.settings().scrub_ranges = ranges;
+
     da::Stamp stamp;
     bench.model().frame_start(camera, &stamp);
-    da::Injection injection;
-    if (index >= 1 && bench.model().uses_reference(stamp)) {
-      injection = rest_flips(random, geometry.width, geometry.height, state.rest + 1, single, adjacent_double, dram_flips);
-    }
-    da::FrameResult expected = bench.model().process(stamp, frame, injection);
-    if (expected.uses_reference) bench.arm_reference_faults(stamp, injection);
+    da::FrameResult expected = bench.model().process(stamp, frame);
     if (index == 1) dv_ram_inject_live(bench.args().seed, single, adjacent_double);
 
     uint32_t events_before = pixel_events(bench);
@@ -1928,7 +1986,6 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     bench.model().frame_passed_last_unit();
     bench.model().frame_done();
-    bench.check(env.ref_read.pending_flips() == 0, "armed DRAM flips of " + name + " were never read");
     uint32_t events = pixel_events(bench) - events_before;
 
     // Output against the fault-free model
@@ -1970,8 +2027,16 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     state.tainted = reference_changed != 0 || statistics_changed != 0;
     state.frames++;
-    state.rest = 0;
-    cameras[camera ^ 1].rest++;
+    state.written_buffer = stamp.ref_write;
+
+    // The period's DRAM flips in every reference that a later frame reads
+    if (index + 1 < order.size()) {
+      for (int resting = 0; resting < reg::kCameras; resting++) {
+        if (!cameras[resting].frames) continue;
+        land_rest_flips(bench, random, resting, cameras[resting].written_buffer, cameras[resting].geometry, single,
+                        adjacent_double, dram_flips);
+      }
+    }
   }
   report_lsc_waits(bench);
   dv_ram_inject_live(0, 0.0, 0.0);
@@ -1982,19 +2047,56 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
   bench.report("dram_flips", static_cast<double>(dram_flips));
   bench.report("frames_changed", static_cast<double>(changed_frames));
   bench.report("frames_traced_by_history", static_cast<double>(traced_by_history));
+  ScrubBufferFlips buffer_flips = scrub_buffer_flips();
+  bench.report("scrub_buffer_data_flips", static_cast<double>(buffer_flips.data));
+  bench.report("scrub_buffer_flag_flips", static_cast<double>(buffer_flips.flags));
+  uint32_t sweeps[reg::kCameras] = {}, corrected[reg::kCameras] = {};
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    std::string prefix = std::string("camera_") + camera_name(camera) + "_";
+    sweeps[camera] = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_SWEEPS));
+    corrected[camera] = bench.read(reg::camera(camera, DA_ISP_CNT_SCRUB_CORRECTED));
+    bench.report(prefix + "scrub_sweeps", static_cast<double>(sweeps[camera]));
+    bench.report(prefix + "scrub_corrected", static_cast<double>(corrected[camera]));
+    bench.report(prefix + "model_scrub_corrected",
+                 static_cast<double>(bench.model().scrub_counter(camera, da::kScrubCorrected)));
+  }
+
+  // Every figure is reported before the first check stops the test
   const char* const names[3] = {"y", "u", "v"};
+  double mred[reg::kCameras][3] = {};
   for (int camera = 0; camera < reg::kCameras; camera++) {
     for (int plane = 0; plane < 3; plane++) {
       std::string key = std::string("camera_") + camera_name(camera) + "_mred_" + names[plane] + "_percent";
-      da::RedStats stats = da::red(cameras[camera].reference[plane], cameras[camera].measured[plane]);
-      bench.report(key, stats.mred);
+      mred[camera][plane] = da::red(cameras[camera].reference[plane], cameras[camera].measured[plane]).mred;
+      bench.report(key, mred[camera][plane]);
       if (cameras[camera].modelled[plane].size() == cameras[camera].reference[plane].size()) {
         bench.report(std::string("camera_") + camera_name(camera) + "_model_dram_mred_" + names[plane] + "_percent",
                      da::red(cameras[camera].reference[plane], cameras[camera].modelled[plane]).mred);
       }
+    }
+  }
+  // A flipped corrected flag adds or drops one write-back, and a flip in a
+  // written word leaves DRAM one flip that a later sweep may correct, so
+  // each landed buffer flip may move CNT_SCRUB_CORRECTED by one against the
+  // model, which never sees them
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    std::string which = std::string(" of camera ") + camera_name(camera);
+    uint32_t model_sweeps = bench.model().scrub_counter(camera, da::kScrubSweeps);
+    uint32_t model_corrected = bench.model().scrub_counter(camera, da::kScrubCorrected);
+    bench.check(sweeps[camera] == model_sweeps, "CNT_SCRUB_SWEEPS" + which + " " + std::to_string(sweeps[camera]) +
+                                                    ", model " + std::to_string(model_sweeps));
+    long apart = std::labs(static_cast<long>(corrected[camera]) - static_cast<long>(model_corrected));
+    bench.check(apart <= buffer_flips.data + buffer_flips.flags,
+                "CNT_SCRUB_CORRECTED" + which + " " + std::to_string(corrected[camera]) + ", model " +
+                    std::to_string(model_corrected) + ", with " +
+                    std::to_string(buffer_flips.data + buffer_flips.flags) + " scrub buffer flips");
+  }
+  for (int camera = 0; camera < reg::kCameras; camera++) {
+    for (int plane = 0; plane < 3; plane++) {
       bench.check(!cameras[camera].reference[plane].empty(), "no measured frame of camera " + std::string(camera_name(camera)));
-      bench.check(stats.mred <= kMredLimit, "output MRED of camera " + std::string(camera_name(camera)) + " plane " +
-                                                names[plane] + " " + std::to_string(stats.mred) + " % above 0.5 %");
+      bench.check(mred[camera][plane] <= kMredLimit, "output MRED of camera " + std::string(camera_name(camera)) +
+                                                         " plane " + names[plane] + " " +
+                                                         std::to_string(mred[camera][plane]) + " % above 0.5 %");
     }
   }
 }
@@ -2006,6 +2108,12 @@ Registrar resilience_tests([] {
   add_test("cameras_resilience_abab_1pct", [=](Bench& bench) { camera_resilience(bench, 0.01, 0.0002, alternating); });
   add_test("cameras_resilience_aaab_4pct", [=](Bench& bench) { camera_resilience(bench, 0.04, 0.0008, irregular); });
   add_test("cameras_resilience_aaab_1pct", [=](Bench& bench) { camera_resilience(bench, 0.01, 0.0002, irregular); });
+
+  // B rests seven frame periods, six of them with a sweep of its reference
+  std::vector<int> long_rest(7, kCameraA);
+  long_rest.push_back(kCameraB);
+  add_test("cameras_resilience_long_rest_4pct", [=](Bench& bench) { camera_resilience(bench, 0.04, 0.0008, long_rest); },
+           6'000'000);
 });
 
 }  // namespace

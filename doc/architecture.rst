@@ -194,10 +194,15 @@ bits onto ASAP7 fakeram macros and a smaller one onto flops. A line buffer
 packs two beats into a word and alternates reads with writes, so one
 single-port RAM sustains one beat per clock and never sees a read and a write
 in the same cycle. RAM tables are read every frame but never rewritten by the
-pipeline, so flips would pile up. The scrubber sweeps both banks over and
-over, starting each sweep as the last one ends, and writes corrected words
-back. A flip is repaired within one sweep, which is far shorter than a frame,
-so a second flip seldom meets it in the same codeword. An uncorrectable word
+pipeline, so flips would pile up. The scrubber sweeps every bank over and
+over, starting each sweep as the last one ends. It is pipelined: it reads
+both LSC RAMs in every cycle that the fetch and the register port leave
+free, checks the words a few cycles later and writes back only corrected
+ones, so a sweep of the four banks takes 1,224 free cycles. A register write
+to a word that the scrubber holds between read and write-back cancels that
+write-back, so a scrub never restores an old value over a new one. A flip is
+repaired within one sweep, which is far shorter than a frame, so a second
+flip seldom meets it in the same codeword. An uncorrectable word
 is fatal only in a bank that a frame in flight uses, because a bank that no
 frame uses is written whole before its next use.
 
@@ -393,6 +398,24 @@ the visible result bank of each camera, and the tone unit a next grid per
 camera. The register file keeps per camera ``RESULT_FRAME``, the CRCs and
 ``results_valid``, and the sequencer keeps per camera the commit request,
 busy, the buffer select and the no-history flag.
+
+A camera's reference rests in DRAM while the other camera streams, and meets
+the fault model once for every frame period it rests. From the second
+consecutive frame of camera c on, the sequencer marks each accepted start of
+c as sweeping the resting camera r, while r has the temporal denoiser on in
+its active set, a reference with history and no commit pending, and passes
+r's read buffer beside the stamp (``ctrl_ref_scrub``,
+``ctrl_ref_scrub_buffer``). The register file hands the reference DMA both
+cameras' active sets, from which it takes r's size, base and stride. The
+reference DMA's scrub engine reads r's buffer in 256-byte bursts, up to eight
+beside the frame's 16 reads, on the frame's ARID, and an owner queue in issue
+order steers each R beat to the tile cache or to the scrubber. It decodes
+every word and writes back only bursts with a corrected word, with strobes on
+the corrected words. A write arbiter orders frame and scrub bursts whole at
+AW and sends W beats in AW order. The sweep belongs to its frame, whose done,
+and so the reads of every later frame, waits for the last scrub response. In
+A B A B nothing is swept, because one rest period is within the reference
+code's reach.
 
 Faults and abort
 ----------------

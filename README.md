@@ -157,7 +157,9 @@ formatter, SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 step.
 
 On the eight-core machine, on a clean clone of this tree with an empty HOME
-and no other load, `.ci/run` took CI_TIME. The test stage records the seconds of every unit
+and no other load, `.ci/run` took 42 min 23 s: 1,516 s for the first call (lint,
+elaboration, 24 proofs, the unit tests, 289 top-level tests and the coverage
+report) and 1,028 s for the 73 mutant rows. The test stage records the seconds of every unit
 test that passes, and the mutant step takes its unmodified runs from those
 records instead of running each unit test again. Mutant copies are built
 without coverage counters. The coverage build compiles the model at `-O2` and
@@ -215,10 +217,10 @@ Software uses `sw/da_isp_regs.h`.
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
-| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,268 lines, 99.5 % of 1,818 branches, after 9 listed exclusions | `make coverage` |
-| Cover points of the test plan | every point hit | 102 of 102 points hit | `make coverage` |
-| Proofs | complete or with a stated depth | 23 tasks pass, 17 complete and 6 bounded (depths 11 to 24) | `make formal` |
-| Mutants | every row killed, proved or waived | 64 rows: 60 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,645 lines, 99.5 % of 1,991 branches, after 9 listed exclusions | `make coverage` |
+| Cover points of the test plan | every point hit | 109 of 109 points hit, the seven of the rest scrub and the table scrubber among them | `make coverage` |
+| Proofs | complete or with a stated depth | 24 tasks pass, 17 complete and 7 bounded (depths 11 to 24) | `make formal` |
+| Mutants | every row killed, proved or waived | 73 rows: 69 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 92 ps to spare, 657,652 cells, 142,759 registers, worst path in the temporal denoiser's blend | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
@@ -392,6 +394,11 @@ the sweep decision.
   its cover point in `make coverage` only, not by the test itself.
 - `rtl/ctrl/da_regs.sv` holds about 840 lines, past the size at which a file
   is split, and was not split.
+- `.ci/run` took 42 min 23 s on the eight-core machine, above the 30 minutes
+  that it aims at and below the 60 that it must stay under. The new unit
+  runs of the reference DMA and the front end, the 16 new top-level tests and
+  the ten new mutant rows added about 20 minutes to the two-camera tree's
+  21 min 44 s, and no cut within the rules was made.
 
 ## Repository
 

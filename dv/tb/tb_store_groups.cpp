@@ -20,12 +20,6 @@ struct StoreGroup {
 
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
 
-// The scrub buffer holds two R beats per word, each four reference words
-// and their four corrected flags. No even split follows the 32-bit words
-// past the first beat's flags, so it is drawn as eight 33-bit words, about
-// one reference word and one flag each.
-constexpr int kScrubBufferBits = 2 * (4 * 32 + 4);
-constexpr int kScrubStoredBits = kScrubBufferBits / 8;
 constexpr StoreGroup kStoreGroups[] = {
     {"u_align.g_slot[", 36, 36},
     {"u_fe.g_store[", 72, 36},

@@ -14,6 +14,7 @@
 #include "tb_bench.h"
 #include "tb_ref_word.h"
 #include "tb_regs.h"
+#include "tb_store_groups.h"
 
 namespace tb {
 
@@ -45,10 +46,6 @@ enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kHistBank0 = kZoneBank0 + kResul
 constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
 constexpr int kZoneRecordBits = 7 * kStatsValueBits;
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
-// Scrub buffer word: two beats of four reference words and four corrected flags, drawn as eight
-// stored words. It holds data only while a sweep runs, and one camera never sweeps.
-constexpr int kScrubBufferBits = 2 * (4 * 32 + 4);
-constexpr int kScrubStoredBits = kScrubBufferBits / 8;
 
 struct Macro {
   Store store = Store::kOther;

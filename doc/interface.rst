@@ -63,8 +63,8 @@ Ports
    * - ``s_axis_tuser``
      - in
      - 4
-     - [0] frame start, [2:1] exposure index (0 longest, 2 shortest),
-       [3] camera index
+     - [0] frame start, [2:1] exposure index (0 longest, 2 or 3
+       shortest), [3] camera index
    * - ``s_axis_tlast``
      - in
      - 1
@@ -126,16 +126,20 @@ Input stream
 
 A frame is ``FRAME_SIZE.width`` pixels wide (a multiple of 16 from 64 to
 3840) and ``FRAME_SIZE.height`` lines high (even, 16 to 2160). Each line is
-``width / 2`` beats with ``tlast`` on the last one. The stagger registers
-give D1 (exposure 1's lag in lines) and D2 (exposure 2's lag), with
-0 <= D1 <= D2 <= 16.
+``width / 2`` beats with ``tlast`` on the last one. A frame carries three
+or four exposures, as ``EXPOSURES`` of the frame's settings says. The stagger
+registers give D1 (exposure 1's lag in lines), D2 (exposure 2's lag) and, in
+four-exposure frames, D3 (exposure 3's lag), with 0 <= D1 <= D2 <= 16, and
+D2 <= D3 <= 16 where D3 is used. Let L be D3 in four-exposure frames and D2
+in three-exposure frames.
 
-The lines of a frame arrive in line periods t = 0 to height - 1 + D2. Line
+The lines of a frame arrive in line periods t = 0 to height - 1 + L. Line
 period t carries, in this order and each only where the line exists:
 
 #. exposure 0 line t,
 #. exposure 1 line t - D1,
-#. exposure 2 line t - D2.
+#. exposure 2 line t - D2,
+#. in four-exposure frames, exposure 3 line t - D3.
 
 The frame-start flag is set on the first beat of exposure 0 line 0 and on no
 other beat. Every line of the frame precedes the next frame start. Beats may
@@ -144,7 +148,14 @@ have gaps of any length, and ``tvalid`` need not stay high within a line.
 The camera index of the frame-start beat names the frame's camera (0 or 1),
 and every other beat of the frame carries the same index. Frames of the two
 cameras arrive in any order (A B A B, A A B, B first after reset, ...). With
-one camera the index is always 0.
+one camera the index is always 0. Frames of three and of four exposures may
+follow each other in any order, of one camera or of both.
+
+A four-exposure 3840 x 2160 frame is 16.6 million beats. The input carries
+one beat per cycle during a line, so the frames of both cameras together
+must keep within 746 Mpix/s for three-exposure frames and 995 Mpix/s for
+four-exposure frames (for example one 3840 x 2160 camera at 30 frames per
+second in either mode), or ``tready`` will drop.
 
 The aligner holds the settings of the frame being received, which are those
 of the context that its frame start filled (see Configuration). It checks
@@ -162,8 +173,8 @@ every beat and raises a fatal stream fault as soon as a beat breaks a rule:
      - the first beat of a line whose exposure index is not the one the
        sequence above expects next (a missing, repeated or swapped line)
    * - ``EXPOSURE_INDEX``
-     - a beat with exposure index 3, or a beat whose exposure index differs
-       from the first beat of its line
+     - a beat with exposure index 3 in a three-exposure frame, or a beat
+       whose exposure index differs from the first beat of its line
    * - ``CAMERA_INDEX``
      - a beat of a frame whose camera index differs from that of the
        frame's frame-start beat; a beat that also breaks another rule raises
@@ -818,7 +829,9 @@ an abort completes, and when its commit changed c's ``FRAME_SIZE``,
 frame, because no earlier frame of c wrote one that fits it. A frame whose
 camera's previous frame had a reference write error does not use the
 reference either, although its stamp does not say so (see Reference
-frames).
+frames). A commit that changes only ``EXPOSURES``, D3 or any other merge or
+front-end setting keeps the history, because a merged frame is on exposure
+0's scale in either mode.
 
 Frames in flight
 ----------------
@@ -1227,7 +1240,8 @@ reserved, read as zero and must be written as zero.
    * - 1
      - ``STAGGER``
      - [4:0] D1, [12:8] D2, [17:16] CFA order (0 RGGB, 1 GRBG, 2 GBRG,
-       3 BGGR; the colours of the top-left 2x2, row by row)
+       3 BGGR; the colours of the top-left 2x2, row by row), [28:24] D3,
+       used in four-exposure frames only
      - 0
    * - 2
      - ``GAP_LIMIT``
@@ -1346,6 +1360,33 @@ reserved, read as zero and must be written as zero.
      - ``STATS_AWB``
      - [15:0] AWB level S, integer linear units
      - 65535
+   * - 49
+     - ``EXPOSURES``
+     - [2:0] exposures per frame, 3 or 4; any value but 4 runs three
+       exposures, and the field reads back as written
+     - 3
+   * - 50
+     - ``MERGE_RATIO3``
+     - [15:0] exposure 3 ratio, u8.8
+     - 0x0100
+   * - 51, 52
+     - ``BLACK_3_01``, ``BLACK_3_23``
+     - black level of exposure 3, laid out as ``BLACK_e_01`` and
+       ``BLACK_e_23``
+     - 0
+   * - 53
+     - ``WHITE_3``
+     - white level of exposure 3 in [11:0]
+     - 4095
+   * - 54
+     - ``MERGE_KNEE2``
+     - for exposure 2: [11:0] knee level, [31:16] slope, used in
+       four-exposure frames only
+     - 4095, 0
+
+Exposure 3's black and white levels, ratio and D3 and exposure 2's knee
+take effect in four-exposure frames only. Three-exposure frames give the
+same output whatever they hold.
 
 Table windows
 ~~~~~~~~~~~~~
@@ -1446,7 +1487,8 @@ reset, after ``CTRL.enable`` is set and after an abort, for a frame whose
 ``FRAME_SIZE`` or ``TONE_GRID`` differs from c's previous frame, for a frame
 whose camera's previous frame did not reach the end of its statistics, and
 for a frame with ``TONE_CTRL[1]`` clear. The tone chapter gives the exact
-rule.
+rule. A change of ``EXPOSURES`` keeps the grid, because a merged frame is on
+exposure 0's scale in either mode.
 
 Where requests meet
 -------------------

@@ -143,7 +143,7 @@
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u
-#define DA_ISP_CFG_WORDS              49u
+#define DA_ISP_CFG_WORDS              55u
 #define DA_ISP_CFG_ADDR(word)         (DA_ISP_CFG_BASE + 4u * (word))
 
 #define DA_ISP_FRAME_SIZE             0x0100u
@@ -195,10 +195,18 @@
 #define DA_ISP_LTM_TARGET             0x01B8u
 #define DA_ISP_LTM_LIMIT              0x01BCu
 #define DA_ISP_STATS_AWB              0x01C0u
+#define DA_ISP_EXPOSURES              0x01C4u
+#define DA_ISP_MERGE_RATIO3           0x01C8u
+#define DA_ISP_BLACK_3_01             0x01CCu
+#define DA_ISP_BLACK_3_23             0x01D0u
+#define DA_ISP_WHITE_3                0x01D4u
+#define DA_ISP_MERGE_KNEE2            0x01D8u
 
-/* BLACK_e_01 holds phases 0 and 1, BLACK_e_23 phases 2 and 3. */
+/* BLACK_e_01 holds phases 0 and 1, BLACK_e_23 phases 2 and 3. Exposure 3's
+   pair follows the older words. */
 #define DA_ISP_BLACK_ADDR(exposure, phase) \
-  (DA_ISP_BLACK_0_01 + 8u * (exposure) + 4u * ((phase) >> 1))
+  (((exposure) == 3u ? DA_ISP_BLACK_3_01 : DA_ISP_BLACK_0_01 + 8u * (exposure)) + \
+   4u * ((phase) >> 1))
 #define DA_ISP_BLACK_SHIFT(phase)     (16u * ((phase) & 1u))
 
 #define DA_ISP_FRAME_SIZE_WIDTH_SHIFT  0u
@@ -212,6 +220,8 @@
 #define DA_ISP_STAGGER_D2_MASK        0x00001F00u
 #define DA_ISP_STAGGER_CFA_SHIFT      16u
 #define DA_ISP_STAGGER_CFA_MASK       0x00030000u
+#define DA_ISP_STAGGER_D3_SHIFT       24u
+#define DA_ISP_STAGGER_D3_MASK        0x1F000000u
 #define DA_ISP_CFA_RGGB               0u
 #define DA_ISP_CFA_GRBG               1u
 #define DA_ISP_CFA_GBRG               2u
@@ -228,6 +238,12 @@
 #define DA_ISP_WHITE_01_EXP1_MASK     0x0FFF0000u
 #define DA_ISP_WHITE_2_EXP2_SHIFT     0u
 #define DA_ISP_WHITE_2_EXP2_MASK      0x00000FFFu
+#define DA_ISP_WHITE_3_EXP3_SHIFT     0u
+#define DA_ISP_WHITE_3_EXP3_MASK      0x00000FFFu
+
+/* Exposures of a frame: 3 or 4; any value but 4 runs three exposures. */
+#define DA_ISP_EXPOSURES_COUNT_SHIFT  0u
+#define DA_ISP_EXPOSURES_COUNT_MASK   0x00000007u
 
 #define DA_ISP_DPC_THRESHOLD_SHIFT    0u
 #define DA_ISP_DPC_THRESHOLD_MASK     0x00000FFFu
@@ -245,6 +261,8 @@
 #define DA_ISP_MERGE_RATIO_RATIO1_MASK  0x0000FFFFu
 #define DA_ISP_MERGE_RATIO_RATIO2_SHIFT 16u
 #define DA_ISP_MERGE_RATIO_RATIO2_MASK  0xFFFF0000u
+#define DA_ISP_MERGE_RATIO3_RATIO3_SHIFT 0u
+#define DA_ISP_MERGE_RATIO3_RATIO3_MASK  0x0000FFFFu
 
 #define DA_ISP_MERGE_KNEE_LEVEL_SHIFT 0u
 #define DA_ISP_MERGE_KNEE_LEVEL_MASK  0x00000FFFu

@@ -74,7 +74,7 @@ Ports
      - no line held, no read in progress and no beat buffered
    * - ``align_fe_valid``, ``align_fe_beat``, ``fe_align_ready``
      - out, out, in
-     - ``raw3_beat_t``
+     - ``raw_beat_t``
      - merged beats
    * - ``align_regs_corrected``, ``align_regs_uncorrectable``
      - out

@@ -57,7 +57,7 @@ Ports
      - physical LSC banks that a frame in flight uses
    * - ``align_fe_valid``, ``align_fe_beat``, ``fe_align_ready``
      - in, in, out
-     - ``raw3_beat_t``
+     - ``raw_beat_t``
      - input beats
    * - ``fe_merge_valid``, ``fe_merge_beat``, ``merge_fe_ready``
      - out, out, in

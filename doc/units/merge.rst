@@ -1,9 +1,9 @@
 HDR merge
 =========
 
-Merge turns the three exposures of a pixel into one HDR sample. It scales
-exposures 1 and 2 to the scale of exposure 0 by their exposure ratios, blends
-the three with weights that fall off as each exposure nears its clipping
+Merge turns the three or four exposures of a pixel into one HDR sample. It
+scales exposures 1 to 3 to the scale of exposure 0 by their exposure ratios,
+blends them with weights that fall off as each exposure nears its clipping
 level, and falls back to a single exposure where the exposures disagree by
 more than the noise allows, which is where something moved between them.
 The weights sum to a power of two, so the blend needs no divide.
@@ -68,14 +68,17 @@ Arithmetic
 
 Each lane is merged on its own. For exposure e the input gives sat_e,
 level_e and gained_e, as defined in the RAW front end chapter. cfg is
-``regs_merge_cfg`` of the frame's context. All quantities are unsigned
+``regs_merge_cfg`` of the frame's context, and F is ``four_exposures`` of the
+context's frame settings. Exposure 3 takes part only when F is set. Its
+input is ignored otherwise, and every formula below then gives exactly the
+three-exposure result. All quantities are unsigned
 integers and every division by a power of two below is a floor.
 
 Normalization
 ~~~~~~~~~~~~~
 
-The ratios are r_0 = 256, r_1 = ``cfg.ratio1`` and r_2 = ``cfg.ratio2``
-(u8.8). The normalized value n_e is u20.14, 34 bits:
+The ratios are r_0 = 256, r_1 = ``cfg.ratio1``, r_2 = ``cfg.ratio2`` and
+r_3 = ``cfg.ratio3`` (u8.8). The normalized value n_e is u20.14, 34 bits:
 
 .. code-block:: text
 
@@ -93,7 +96,7 @@ Weights
 ~~~~~~~
 
 Weights are in units of 2^-12 and always sum to exactly 4096. For exposures
-0 and 1, the ramp falls from 4096 at the knee at a slope given in units of
+0, 1 and 2, the ramp falls from 4096 at the knee at a slope given in units of
 2^-20 per level code (u8.8 weight units per code):
 
 .. code-block:: text
@@ -102,8 +105,8 @@ Weights are in units of 2^-12 and always sum to exactly 4096. For exposures
    drop_e = (d_e * slope_e) >> 8
    ramp_e = 4096 - min(drop_e, 4096)
 
-with knee_0 = max(``cfg.knee[0]``, 64), knee_1 = ``cfg.knee[1]`` and slope_e =
-``cfg.slope[e]``. The ramp reaches zero d = 2^20 / slope codes above the
+with knee_0 = max(``cfg.knee[0]``, 64), knee_1 = ``cfg.knee[1]``, knee_2 =
+``cfg.knee[2]`` and slope_e = ``cfg.slope[e]``. The ramp reaches zero d = 2^20 / slope codes above the
 knee. A slope of 0 keeps the weight at 4096 up to the clipping level, which
 is the reset setting.
 
@@ -113,18 +116,24 @@ exposure 0 and 0 in the others thus becomes the sample nearest its own gained
 level g.
 
 A saturated exposure gets no weight, and the shortest unsaturated exposure
-takes what the longer ones leave. With u_e = not sat_e:
+takes what the longer ones leave. With u_e = not sat_e for e = 0 to 2, and
+u_3 = F and not sat_3:
 
 .. code-block:: text
 
-   f_0 = !u_0 ? 0 : (!u_1 && !u_2) ? 4096 : ramp_0
-   f_1 = !u_1 ? 0 : !u_2 ? 4096 : ramp_1
+   f_0 = !u_0 ? 0 : (!u_1 && !u_2 && !u_3) ? 4096 : ramp_0
+   f_1 = !u_1 ? 0 : (!u_2 && !u_3) ? 4096 : ramp_1
+   f_2 = !F ? 4096 : !u_2 ? 0 : !u_3 ? 4096 : ramp_2
    w_0 = f_0
    w_1 = ((4096 - w_0) * f_1) >> 12
-   w_2 = 4096 - w_0 - w_1
+   w_2 = ((4096 - w_0 - w_1) * f_2) >> 12
+   w_3 = 4096 - w_0 - w_1 - w_2
 
 An exposure therefore has a weight above zero only when it is unsaturated,
-or when all three are saturated. In that last case w = (0, 0, 4096).
+or when every exposure of the frame is saturated. In that last case the
+shortest exposure takes the whole weight, w = (0, 0, 4096, 0) with three
+exposures and (0, 0, 0, 4096) with four. With F clear, f_2 = 4096 gives
+w_2 = 4096 - w_0 - w_1 and w_3 = 0, the three-exposure weights.
 
 Ghost fallback
 ~~~~~~~~~~~~~~
@@ -159,15 +168,17 @@ With the weights after the ghost check:
 
 .. code-block:: text
 
-   v = (w_0 * f_0 + w_1 * f_1 + w_2 * f_2 + 2^13) >> 14      (u20.14, 34 bits)
+   v = (w_0 * f_0 + w_1 * f_1 + w_2 * f_2 + w_3 * f_3 + 2^13) >> 14      (u20.14, 34 bits)
 
 The blend is rounded once, half up, from u20.16 to u20.14. v never exceeds
 the largest sample value. The output sample is v rounded by
 ``da_sample_enc`` as defined in "HDR sample" of the interface specification,
-with the class below. The class is saturated when all three exposures are
-saturated, or when an exposure with a final weight above zero has clip_e
-set, and valid otherwise. A fully saturated pixel thus carries the value of
-exposure 2, the best estimate of a level beyond its range.
+with the class below. The class is saturated when every exposure of the
+frame is saturated, or when an exposure with a final weight above zero has
+clip_e set, and valid otherwise. A fully saturated pixel thus carries the
+value of the shortest exposure (2 or 3), the best estimate of a level beyond
+its range. Since w_3 is 0 with F clear, f_3 never reaches the blend of a
+three-exposure frame.
 
 A pixel whose long exposure is saturated while the short ones read zero
 blends the short exposures only and leaves as a valid zero. The saturated
@@ -183,8 +194,8 @@ when software keeps these rules:
 * Levels are integers. Black-level subtraction gives integer codes, and DPC
   replaces a pixel with an integer level.
 * Every LSC table entry is at least 1.0 (1024), so g is at least 1.0.
-* Both ratios are at least 1.0 (256), and every ratio times the largest gain
-  is at most 256, so no exposure clips.
+* Every ratio of the frame's exposures is at least 1.0 (256), and every
+  ratio times the largest gain is at most 256, so no exposure clips.
 
 and uses one of these weight settings:
 
@@ -196,7 +207,8 @@ and uses one of these weight settings:
 Under the rules every f_e is 0 or at least 1.0. In the second setting an
 exposure with a weight that reads 0 differs from a reference of 1.0 to 4.0
 by more than T, so the pixel falls back to the reference. From a reference
-of 4.0 up, the reference weight of at least 1366 alone gives 1.33. A
+of 4.0 up, the reference weight of at least 1366 (three exposures) or 1024
+(four exposures) alone gives at least 1.33 or 1.0. A
 reference that reads 0 falls back to 0 against any exposure of 1.0 or more.
 Note that such small entries make the fallback frequent in dark areas above
 the knee.
@@ -232,8 +244,8 @@ The double-precision model of this chapter runs the same algorithm with the
 same integer decisions: the weights w_e, the saturation and clip flags and
 the ghost choice are taken as defined above. Only the values are computed in
 double: the gain g as the exact bilinear interpolation of the grid, the
-product level * g * r_e / 256 and the blend (w_0 n_0 + w_1 n_1 + w_2 n_2) /
-4096, with no floor anywhere. The fixed-point result is the sample value of
+product level * g * r_e / 256 and the blend (w_0 n_0 + w_1 n_1 + w_2 n_2 +
+w_3 n_3) / 4096, with no floor anywhere. The fixed-point result is the sample value of
 the output.
 
 The relative error of a pixel is |a - r| / r, with a the output value and r

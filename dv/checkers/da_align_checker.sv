@@ -12,7 +12,7 @@ module da_align_checker
   input logic                        align_ctrl_frame_accept,
   input fault_t                      align_ctrl_fault,
   input logic                        align_fe_valid,
-  input raw3_beat_t                  align_fe_beat,
+  input raw_beat_t                  align_fe_beat,
   input logic                        fe_align_ready,
   input slot_mask_t                  pool_slot_read,
   input slot_mask_t                  pool_slot_write,
@@ -37,7 +37,7 @@ module da_align_checker
   // OUTPUT HELD UNTIL READY
   // An abort empties the skid buffer, so a beat waiting in that cycle may go.
   logic       out_waiting;
-  raw3_beat_t out_before;
+  raw_beat_t out_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -54,7 +54,7 @@ module tb_cover
     input logic                  align_ctrl_frame_accept,
     input logic                  align_fe_valid,
     input logic                  fe_align_ready,
-    input raw3_beat_t            align_fe_beat,
+    input raw_beat_t            align_fe_beat,
     input logic                  merge_tnr_valid,
     input logic                  tnr_merge_ready,
     input hdr_beat_t             merge_tnr_beat,

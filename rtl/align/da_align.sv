@@ -28,7 +28,7 @@ module da_align
 
     // MERGED BEATS
     output logic       align_fe_valid,
-    output raw3_beat_t align_fe_beat,
+    output raw_beat_t align_fe_beat,
     input  logic       fe_align_ready,
 
     // EVENTS

@@ -23,7 +23,7 @@ module da_align_read
 
     // MERGED BEATS AND EVENTS
     output logic         align_fe_valid,
-    output raw3_beat_t   align_fe_beat,
+    output raw_beat_t   align_fe_beat,
     input  logic         fe_align_ready,
     output event_count_t align_regs_corrected,
     output event_count_t align_regs_uncorrectable,
@@ -31,7 +31,7 @@ module da_align_read
 );
 
   localparam int unsigned PIXELS = EXPOSURES * LANES;
-  localparam int unsigned BEAT_BITS = $bits(raw3_beat_t);
+  localparam int unsigned BEAT_BITS = $bits(raw_beat_t);
   localparam int unsigned FRAME_COUNT_W = $clog2(3);
 
   typedef logic [CREDIT_W-1:0] credit_t;
@@ -168,7 +168,7 @@ module da_align_read
   end
 
   logic                    valid_s3;
-  raw3_beat_t              beat_s3;
+  raw_beat_t              beat_s3;
   logic       [PIXELS-1:0] corrected_s3;
   logic       [PIXELS-1:0] lost_s3;
 

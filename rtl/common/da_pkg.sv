@@ -11,7 +11,7 @@ package da_pkg;
   localparam int unsigned COL_W = 12;
   localparam int unsigned ROW_W = 12;
   localparam int unsigned BEAT_W = 11;  // beat index within a row
-  localparam int unsigned EXPOSURES = 3;
+  localparam int unsigned EXPOSURES = 4;  // exposure lanes; a three-exposure frame leaves lane 3 idle
   localparam int unsigned EXP_IDX_W = 2;
   localparam int unsigned MAX_STAGGER = 16;
   localparam int unsigned STAGGER_W = 5;
@@ -211,7 +211,7 @@ package da_pkg;
     mark_t mark;
     stamp_t stamp;
     raw_px_t [EXPOSURES-1:0][LANES-1:0] px;  // [exposure][lane]
-  } raw3_beat_t;
+  } raw_beat_t;
 
   typedef struct packed {
     mark_t mark;
@@ -492,7 +492,7 @@ package da_pkg;
   // CONFIGURATION WORDS
   // Word i of the shadow set sits at byte address CFG_BASE + 4 * i.
   localparam logic [15:0] CFG_BASE = 16'h0100;
-  localparam int unsigned CFG_WORDS = 49;
+  localparam int unsigned CFG_WORDS = 55;
 
   typedef enum int unsigned {
     CW_FRAME_SIZE    = 0,
@@ -543,7 +543,13 @@ package da_pkg;
     CW_TONE_GRID     = 45,
     CW_LTM_TARGET    = 46,
     CW_LTM_LIMIT     = 47,
-    CW_STATS_AWB     = 48
+    CW_STATS_AWB     = 48,
+    CW_EXPOSURES     = 49,
+    CW_MERGE_RATIO3  = 50,
+    CW_BLACK_3_01    = 51,
+    CW_BLACK_3_23    = 52,
+    CW_WHITE_3       = 53,
+    CW_MERGE_KNEE2   = 54
   } cfg_word_e;
 
   typedef logic [CFG_WORDS-1:0][31:0] cfg_words_t;
@@ -552,11 +558,13 @@ package da_pkg;
     logic [COL_W-1:0] width;
     logic [ROW_W-1:0] height;
     cfa_e cfa;
+    logic four_exposures;  // EXPOSURES reads 4
   } frame_cfg_t;
 
   typedef struct packed {
     logic [STAGGER_W-1:0] d1;
     logic [STAGGER_W-1:0] d2;
+    logic [STAGGER_W-1:0] d3;
     logic [15:0] gap_limit;  // cycles, zero disables
   } align_cfg_t;
 
@@ -573,8 +581,9 @@ package da_pkg;
   typedef struct packed {
     logic [15:0] ratio1;  // u8.8
     logic [15:0] ratio2;  // u8.8
-    raw_t [1:0] knee;     // [exposure 0..1]
-    logic [1:0][15:0] slope;
+    logic [15:0] ratio3;  // u8.8
+    raw_t [2:0] knee;     // [exposure 0..2]
+    logic [2:0][15:0] slope;
     logic ghost_enable;
   } merge_cfg_t;
 
@@ -631,20 +640,26 @@ package da_pkg;
     c.frame.width = w[CW_FRAME_SIZE][11:0];
     c.frame.height = w[CW_FRAME_SIZE][27:16];
     c.frame.cfa = cfa_e'(w[CW_STAGGER][17:16]);
+    c.frame.four_exposures = w[CW_EXPOSURES][2:0] == 3'd4;
 
     c.align.d1 = w[CW_STAGGER][4:0];
     c.align.d2 = w[CW_STAGGER][12:8];
+    c.align.d3 = w[CW_STAGGER][28:24];
     c.align.gap_limit = w[CW_GAP_LIMIT][15:0];
 
+    // Exposure 3's words follow the older set.
     for (int unsigned e = 0; e < EXPOSURES; e++) begin
-      c.fe.black[e][0] = w[CW_BLACK_0_01+2*e][11:0];
-      c.fe.black[e][1] = w[CW_BLACK_0_01+2*e][27:16];
-      c.fe.black[e][2] = w[CW_BLACK_0_23+2*e][11:0];
-      c.fe.black[e][3] = w[CW_BLACK_0_23+2*e][27:16];
+      int unsigned low;
+      low = (e == 3) ? CW_BLACK_3_01 : CW_BLACK_0_01 + 2 * e;
+      c.fe.black[e][0] = w[low][11:0];
+      c.fe.black[e][1] = w[low][27:16];
+      c.fe.black[e][2] = w[low+1][11:0];
+      c.fe.black[e][3] = w[low+1][27:16];
     end
     c.fe.white[0] = w[CW_WHITE_01][11:0];
     c.fe.white[1] = w[CW_WHITE_01][27:16];
     c.fe.white[2] = w[CW_WHITE_2][11:0];
+    c.fe.white[3] = w[CW_WHITE_3][11:0];
     c.fe.dpc_threshold = w[CW_DPC][11:0];
     c.fe.dpc_enable = w[CW_DPC][31];
     c.fe.lsc_cell_log2_x = w[CW_LSC][2:0];
@@ -653,10 +668,13 @@ package da_pkg;
 
     c.merge.ratio1 = w[CW_MERGE_RATIO][15:0];
     c.merge.ratio2 = w[CW_MERGE_RATIO][31:16];
+    c.merge.ratio3 = w[CW_MERGE_RATIO3][15:0];
     c.merge.knee[0] = w[CW_MERGE_KNEE0][11:0];
     c.merge.slope[0] = w[CW_MERGE_KNEE0][31:16];
     c.merge.knee[1] = w[CW_MERGE_KNEE1][11:0];
     c.merge.slope[1] = w[CW_MERGE_KNEE1][31:16];
+    c.merge.knee[2] = w[CW_MERGE_KNEE2][11:0];
+    c.merge.slope[2] = w[CW_MERGE_KNEE2][31:16];
     c.merge.ghost_enable = w[CW_MERGE_CTRL][0];
 
     c.sdn.enable = w[CW_SDN_CTRL][0];

@@ -115,6 +115,12 @@ package da_regs_pkg;
 
   // SHADOW SET
   localparam cfg_words_t CFG_MASK = {
+    32'hFFFF_0FFF,  // MERGE_KNEE2
+    32'h0000_0FFF,  // WHITE_3
+    32'h0FFF_0FFF,  // BLACK_3_23
+    32'h0FFF_0FFF,  // BLACK_3_01
+    32'h0000_FFFF,  // MERGE_RATIO3
+    32'h0000_0007,  // EXPOSURES
     32'h0000_FFFF,  // STATS_AWB
     32'h0FFF_0FFF,  // LTM_LIMIT
     32'h0000_0FFF,  // LTM_TARGET
@@ -162,11 +168,17 @@ package da_regs_pkg;
     32'h0FFF_0FFF,  // BLACK_0_23
     32'h0FFF_0FFF,  // BLACK_0_01
     32'h0000_FFFF,  // GAP_LIMIT
-    32'h0003_1F1F,  // STAGGER
+    32'h1F03_1F1F,  // STAGGER
     32'h0FFF_0FFF  // FRAME_SIZE
   };
 
   localparam cfg_words_t CFG_RESET = {
+    32'h0000_0FFF,  // MERGE_KNEE2
+    32'h0000_0FFF,  // WHITE_3
+    32'h0000_0000,  // BLACK_3_23
+    32'h0000_0000,  // BLACK_3_01
+    32'h0000_0100,  // MERGE_RATIO3
+    32'h0000_0003,  // EXPOSURES
     32'h0000_FFFF,  // STATS_AWB
     32'h0400_0040,  // LTM_LIMIT
     32'h0000_02E1,  // LTM_TARGET

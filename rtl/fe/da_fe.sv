@@ -19,7 +19,7 @@ module da_fe
 
     // BEATS
     input  logic       align_fe_valid,
-    input  raw3_beat_t align_fe_beat,
+    input  raw_beat_t align_fe_beat,
     output logic       fe_align_ready,
     output logic       fe_merge_valid,
     output fe_beat_t   fe_merge_beat,

@@ -160,7 +160,7 @@ module da_top
 
   // BEATS BETWEEN UNITS
   logic align_fe_valid;
-  raw3_beat_t align_fe_beat;
+  raw_beat_t align_fe_beat;
   logic fe_align_ready;
   logic fe_merge_valid;
   da_fe_pkg::fe_beat_t fe_merge_beat;

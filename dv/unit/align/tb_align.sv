@@ -56,7 +56,7 @@ module tb_align;
   fault_t              align_ctrl_fault;
   logic                align_ctrl_idle;
   logic                align_fe_valid;
-  raw3_beat_t          align_fe_beat;
+  raw_beat_t          align_fe_beat;
   logic                fe_align_ready = 1'b0;
   event_count_t        align_regs_corrected;
   event_count_t        align_regs_uncorrectable;

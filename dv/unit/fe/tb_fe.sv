@@ -21,7 +21,7 @@ module tb_fe;
   logic lsc_regs_init_done;
   logic [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use;
   logic align_fe_valid = 1'b0;
-  raw3_beat_t align_fe_beat;
+  raw_beat_t align_fe_beat;
   logic fe_align_ready;
   logic fe_merge_valid;
   fe_beat_t fe_merge_beat;
@@ -228,7 +228,7 @@ module tb_fe;
   endtask
 
   // FRAME SOURCE
-  raw3_beat_t send_queue[$];
+  raw_beat_t send_queue[$];
 
   always @(posedge clk) begin
     if (!align_fe_valid || fe_align_ready) begin
@@ -244,7 +244,7 @@ module tb_fe;
   task automatic send_frame(int width, int height, bit ctx, int bank);
     for (int y = 0; y < height; y++) begin
       for (int beat = 0; beat < width / 2; beat++) begin
-        raw3_beat_t in;
+        raw_beat_t in;
         in.mark.sof = y == 0 && beat == 0;
         in.mark.eol = beat == width / 2 - 1;
         in.mark.eof = in.mark.eol && y == height - 1;

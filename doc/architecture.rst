@@ -2,7 +2,7 @@ Darmstadt-ISP architecture
 ==========================
 
 Darmstadt-ISP sits between a CSI-2 receiver and DRAM in an ADAS domain
-controller. It takes three RAW exposures of a 3840 x 2160 front camera at 30
+controller. It takes three or four RAW exposures of a 3840 x 2160 front camera at 30
 frames per second, merges them into one HDR frame, filters it and writes 10-bit
 YUV 4:2:0 to memory. One 600 MHz clock runs the whole block, and the datapath
 moves two horizontally adjacent pixels per clock.
@@ -17,11 +17,11 @@ Pipeline
 
 .. code-block:: text
 
-   s_axis (3 exposures, line interleaved)
+   s_axis (3 or 4 exposures, line interleaved)
      |
-   align ------ stream checks, 40-slot stagger pool, merged line readout
+   align ------ stream checks, 57-slot stagger pool, merged line readout
      |
-   fe --------- black level, DPC 5x5, lens shading (one gain for all three)
+   fe --------- black level, DPC 5x5, lens shading (one gain for all lanes)
      |
    merge ------ ratio normalization, weights, ghost fallback, HDR sample
      |
@@ -58,14 +58,15 @@ Units
 
 * **align** checks the stream against the exact line sequence that height,
   D1 and D2 imply, so a missing, repeated or swapped line fails at the next
-  line start. It stores every line in one of 40 slots, each its own
-  single-port RAM, and reads merged line n once all three exposures of that
-  line are in. Reads of three slots and the write of a fourth never meet on
-  one RAM. The pool holds 2 * D2 - D1 + 4 lines at peak, 36 at D1 = 0 and
-  D2 = 16, so 32 slots would not do.
-* **fe** runs three exposures in lockstep. DPC replaces outliers and pixels
+  line start. It stores every line in one of 57 slots, each its own
+  single-port RAM, and reads merged line n once every exposure of that
+  line is in. Reads of three slots and the write of a fourth never meet on
+  one RAM. With three exposures the pool holds 2 * D2 - D1 + 4 lines at
+  peak, 36 at D1 = 0 and D2 = 16, so 32 slots would not do. Four exposures
+  need 57 (see Four exposures).
+* **fe** runs three exposures in lockstep, or four (see Four exposures). DPC replaces outliers and pixels
   that the pool could not correct. Lens shading interpolates one gain per
-  pixel from a grid table and applies it to all three exposures. The level
+  pixel from a grid table and applies it to every exposure. The level
   before the gain goes on to merge for weights and saturation.
 * **merge** brings exposures 1 and 2 to exposure 0's scale, blends the three
   with weights that sum to a power of two, falls back to one exposure where
@@ -144,7 +145,7 @@ Storage
      - Organization
      - Protection
    * - stagger pool
-     - 40 single-port RAMs, 1920 x 36
+     - 57 single-port RAMs, 1920 x 36
      - two (18,12) SEC-DED codewords per word, bit interleaved
    * - fe window
      - 3 x 4 rows, single-port RAMs, 960 x 72
@@ -416,6 +417,36 @@ AW and sends W beats in AW order. The sweep belongs to its frame, whose done,
 and so the reads of every later frame, waits for the last scrub response. In
 A B A B nothing is swept, because one rest period is within the reference
 code's reach.
+
+Four exposures
+--------------
+
+A camera may deliver four exposures in place of three. ``EXPOSURES`` in its
+scalar set chooses the mode, and a commit takes it like any other setting,
+so the two cameras may differ and a camera may change mode between frames.
+Exposure 3 is the shortest and lags exposure 0 by D3 lines, with
+D2 <= D3 <= 16. Nothing after merge changes: the HDR sample, the protected
+word, the reference word and the DRAM traffic are those of three exposures.
+
+* **align** knows the four-exposure line sequence and checks exposure 3 like
+  the others. Store and forward holds 3 * D3 - D1 - D2 + 5 lines at peak, 53
+  at D1 = D2 = 0 and D3 = 16, so the pool has 57 slots, the same four spares
+  as before. Readout reads four slots per clock while the writer fills a
+  fifth. A frame of either mode can follow a frame of the other, and the
+  free list is the only state they share.
+* **fe** has a fourth lane in lockstep with its own black and white levels
+  and DPC rows. The lens-shading gain is still computed once. In a
+  three-exposure frame the fourth lane sees no beat.
+* **merge** scales exposure 3 by its own ratio. The weight cascade gains a
+  stage with a knee and slope for exposure 2, and the weights still sum to
+  4096. The ghost check takes every exposure with a weight. In
+  three-exposure frames the fourth lane has no weight and the output is bit
+  exact with the three-exposure result.
+
+A four-exposure 3840 x 2160 frame is 16.6 million input beats, 83 % of the
+input's capacity at 30 frames per second. A commit that changes
+``EXPOSURES`` keeps the reference history and the zone grid, because the
+merged frame is on exposure 0's scale in both modes.
 
 Faults and abort
 ----------------

@@ -257,7 +257,7 @@ module tb_ctrl;
 
   shadow_spec_t shadow_spec[CFG_WORDS] = '{
       '{"DA_ISP_FRAME_SIZE", 32'h0870_0F00, 32'h0FFF_0FFF},
-      '{"DA_ISP_STAGGER", 32'h0, 32'h0003_1F1F},
+      '{"DA_ISP_STAGGER", 32'h0, 32'h1F03_1F1F},
       '{"DA_ISP_GAP_LIMIT", 32'h0, 32'h0000_FFFF},
       '{"DA_ISP_BLACK_0_01", 32'h0, 32'h0FFF_0FFF},
       '{"DA_ISP_BLACK_0_23", 32'h0, 32'h0FFF_0FFF},
@@ -304,7 +304,13 @@ module tb_ctrl;
       '{"DA_ISP_TONE_GRID", 32'h0000_0303, 32'h0000_0303},
       '{"DA_ISP_LTM_TARGET", 32'd737, 32'h0000_0FFF},
       '{"DA_ISP_LTM_LIMIT", 32'h0400_0040, 32'h0FFF_0FFF},
-      '{"DA_ISP_STATS_AWB", 32'h0000_FFFF, 32'h0000_FFFF}
+      '{"DA_ISP_STATS_AWB", 32'h0000_FFFF, 32'h0000_FFFF},
+      '{"DA_ISP_EXPOSURES", 32'h0000_0003, 32'h0000_0007},
+      '{"DA_ISP_MERGE_RATIO3", 32'h0000_0100, 32'h0000_FFFF},
+      '{"DA_ISP_BLACK_3_01", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_BLACK_3_23", 32'h0, 32'h0FFF_0FFF},
+      '{"DA_ISP_WHITE_3", 32'h0000_0FFF, 32'h0000_0FFF},
+      '{"DA_ISP_MERGE_KNEE2", 32'h0000_0FFF, 32'hFFFF_0FFF}
   };
 
   function automatic cfg_words_t spec_reset_words();
@@ -654,7 +660,7 @@ module tb_ctrl;
     expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_1FFF);
     expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h001F_FFFF);
     test_scrub_header();
-    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 49);
+    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 55);
   endtask
 
   // RESET AND FIRST ACCESS
@@ -667,7 +673,7 @@ module tb_ctrl;
         16'h003C,
         16'h00AC,
         16'h00FC,
-        16'h01C4,
+        16'h01DC,
         16'h01FC,
         16'h9210,
         16'hA080,
@@ -1133,7 +1139,7 @@ module tb_ctrl;
     reg_read(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), rdata);
     expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_01FF);
-    reg_write(16'h01C4, 32'h1);
+    reg_write(16'h01DC, 32'h1);
     expect_eq("refused writes left no table written", ctrl_align_stamp[0].bank, 0);
 
     pulse_start(1'b1);
@@ -2010,6 +2016,9 @@ module tb_ctrl;
     history_case(CW_REF_STRIDE, 32'h0000_4000, 1'b1, "REF_STRIDE");
     history_case(CW_STRIDE, 32'h2000_2000, 1'b0, "output STRIDE");
     history_case(CW_STAGGER, 32'h0003_0000, 1'b0, "CFA order");
+    history_case(CW_EXPOSURES, 32'h0000_0004, 1'b0, "EXPOSURES to four");
+    history_case(CW_STAGGER, 32'h1003_0000, 1'b0, "D3");
+    history_case(CW_EXPOSURES, 32'h0000_0003, 1'b0, "EXPOSURES to three");
     history_case(CW_TNR_CTRL, 32'h0000_0700, 1'b1, "TNR_CTRL.enable cleared");
 
     // A word written and restored before the commit changes nothing

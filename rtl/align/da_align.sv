@@ -42,6 +42,7 @@ module da_align
   logic        [EXPOSURES-1:0] pool_check_lines;
   logic                        read_check_room;
   logic                        pool_read_ready;
+  logic                        read_pool_four;
   logic                        read_pool_start;
   logic                        read_pool_issue;
   beat_idx_t                   read_pool_addr;
@@ -104,6 +105,7 @@ module da_align
       .pool_check_settled  (pool_check_settled),
       .pool_check_lines    (pool_check_lines),
       .pool_read_ready     (pool_read_ready),
+      .read_pool_four      (read_pool_four),
       .read_pool_start     (read_pool_start),
       .read_pool_issue     (read_pool_issue),
       .read_pool_addr      (read_pool_addr),
@@ -153,6 +155,7 @@ module da_align
       .ctrl_align_stamp        (frame_stamp),
       .read_check_room         (read_check_room),
       .pool_read_ready         (pool_read_ready),
+      .read_pool_four          (read_pool_four),
       .read_pool_start         (read_pool_start),
       .read_pool_issue         (read_pool_issue),
       .read_pool_addr          (read_pool_addr),

@@ -44,7 +44,7 @@ module da_align_check
   } mode_e;
 
   localparam int unsigned GAP_W = 17;
-  localparam exposure_t EXPOSURE_BAD = 2'd3;
+  localparam exposure_t EXPOSURE_LAST = 2'd3;  // legal in four-exposure frames only
 
   typedef logic [GAP_W-1:0] gap_t;
 
@@ -72,9 +72,11 @@ module da_align_check
   logic        [          3:0] advance_q;
   logic                        later1_q;
   logic                        later2_q;
+  logic                        later3_q;
   logic                        next0_q;
   logic                        next1_q;
   logic                        next2_q;
+  logic                        next3_q;
   exposure_t                   expect_exposure_q;
   row_t                        expect_line_q;
   row_t                        expect_period_q;
@@ -87,8 +89,10 @@ module da_align_check
   logic                        cfg_valid_q;
   beat_idx_t                   last_beat_q;
   row_t                        height_q;
+  logic                        four_q;
   logic        [STAGGER_W-1:0] d1_q;
   logic        [STAGGER_W-1:0] d2_q;
+  logic        [STAGGER_W-1:0] d3_q;
   logic        [         15:0] gap_limit_q;
 
   // BEAT DECODE
@@ -158,7 +162,7 @@ module da_align_check
           fault_d.valid = 1'b0;
         end
       end else begin
-        if (exposure == EXPOSURE_BAD) begin
+        if (exposure == EXPOSURE_LAST && !four_q) begin
           fault_d.cause = CAUSE_EXPOSURE_INDEX;
         end else if (exposure != (mode_q == MODE_FRAME ? expect_exposure_q : exposure_t'(0))) begin
           fault_d.cause = CAUSE_LINE_ORDER;
@@ -313,8 +317,10 @@ module da_align_check
       cfg_valid_q    <= 1'b0;
       last_beat_q    <= '0;
       height_q       <= '0;
+      four_q         <= 1'b0;
       d1_q           <= '0;
       d2_q           <= '0;
+      d3_q           <= '0;
       gap_limit_q    <= '0;
     end else begin
       cfg_load_q <= align_ctrl_frame_accept;
@@ -328,8 +334,10 @@ module da_align_check
       if (cfg_load_q) begin
         last_beat_q <= beat_idx_t'(regs_all_frame[frame_ctx_q].width >> 1) - 1'b1;
         height_q    <= regs_all_frame[frame_ctx_q].height;
+        four_q      <= regs_all_frame[frame_ctx_q].four_exposures;
         d1_q        <= regs_align_cfg[frame_ctx_q].d1;
         d2_q        <= regs_align_cfg[frame_ctx_q].d2;
+        d3_q        <= regs_align_cfg[frame_ctx_q].d3;
         gap_limit_q <= regs_align_cfg[frame_ctx_q].gap_limit;
       end
     end
@@ -347,9 +355,11 @@ module da_align_check
       advance_q         <= '0;
       later1_q          <= 1'b0;
       later2_q          <= 1'b0;
+      later3_q          <= 1'b0;
       next0_q           <= 1'b0;
       next1_q           <= 1'b0;
       next2_q           <= 1'b0;
+      next3_q           <= 1'b0;
       expect_exposure_q <= '0;
       expect_line_q     <= '0;
       expect_period_q   <= '0;
@@ -360,11 +370,14 @@ module da_align_check
       if (advance_q[2]) begin
         later1_q <= (line_exposure_q == exposure_t'(0)) && (period_q >= row_t'(d1_q))
                     && (started_q[1] < height_q);
-        later2_q <= (line_exposure_q != exposure_t'(2)) && (period_q >= row_t'(d2_q))
+        later2_q <= (line_exposure_q < exposure_t'(2)) && (period_q >= row_t'(d2_q))
                     && (started_q[2] < height_q);
+        later3_q <= four_q && (line_exposure_q != exposure_t'(3)) && (period_q >= row_t'(d3_q))
+                    && (started_q[3] < height_q);
         next0_q <= started_q[0] < height_q;
         next1_q <= (period_next >= (ROW_W + 1)'(d1_q)) && (started_q[1] < height_q);
         next2_q <= (period_next >= (ROW_W + 1)'(d2_q)) && (started_q[2] < height_q);
+        next3_q <= four_q && (period_next >= (ROW_W + 1)'(d3_q)) && (started_q[3] < height_q);
       end
 
       if (line_start) begin
@@ -379,6 +392,10 @@ module da_align_check
           expect_exposure_q <= exposure_t'(2);
           expect_line_q     <= started_q[2];
           expect_period_q   <= period_q;
+        end else if (later3_q) begin
+          expect_exposure_q <= exposure_t'(3);
+          expect_line_q     <= started_q[3];
+          expect_period_q   <= period_q;
         end else if (next0_q) begin
           expect_exposure_q <= exposure_t'(0);
           expect_line_q     <= started_q[0];
@@ -390,6 +407,10 @@ module da_align_check
         end else if (next2_q) begin
           expect_exposure_q <= exposure_t'(2);
           expect_line_q     <= started_q[2];
+          expect_period_q   <= row_t'(period_next);
+        end else if (next3_q) begin
+          expect_exposure_q <= exposure_t'(3);
+          expect_line_q     <= started_q[3];
           expect_period_q   <= row_t'(period_next);
         end else begin
           frame_last_q <= 1'b1;

@@ -4,7 +4,7 @@ package da_align_pkg;
   import da_pkg::*;
 
   // POOL GEOMETRY
-  localparam int unsigned SLOTS = 40;
+  localparam int unsigned SLOTS = 57;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned SLOT_DEPTH = MAX_BEATS;
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);

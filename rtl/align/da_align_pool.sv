@@ -15,6 +15,7 @@ module da_align_pool
 
     // READ SIDE
     output logic                       pool_read_ready,
+    input  logic                       read_pool_four,
     input  logic                       read_pool_start,
     input  logic                       read_pool_issue,
     input  beat_idx_t                  read_pool_addr,
@@ -61,6 +62,9 @@ module da_align_pool
   slot_mask_t                  head_mask;
   logic        [EXPOSURES-1:0] line_end_pending;  // last beat of a line not yet complete
   logic        [EXPOSURES-1:0] line_waiting;  // complete line or line end on its way
+  logic        [EXPOSURES-1:0] line_needed;  // exposures of the frame read next
+  logic        [EXPOSURES-1:0] line_done;
+  logic        [EXPOSURES-1:0] queue_pop;
 
   logic                        write_valid_s2;
   logic                        write_done_s2;
@@ -70,7 +74,7 @@ module da_align_pool
   pool_word_t                  write_word_s2;
 
   slot_t       [EXPOSURES-1:0] queue_head;
-  /* verilator lint_off UNUSEDSIGNAL */  // pops wait for complete lines, and no queue exceeds 40
+  /* verilator lint_off UNUSEDSIGNAL */  // pops wait for complete lines, and no queue exceeds the pool
   logic        [EXPOSURES-1:0] queue_valid;
   logic        [EXPOSURES-1:0] queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -114,6 +118,10 @@ module da_align_pool
   end
 
   // EXPOSURE QUEUES
+  // Exposure 3 takes part only in the readouts of four-exposure frames.
+  assign line_needed = {read_pool_four, {(EXPOSURES - 1) {1'b1}}};
+  assign queue_pop   = read_pool_start ? line_needed : '0;
+
   for (genvar e = 0; e < EXPOSURES; e++) begin : g_queue
     da_fifo #(
         .WIDTH(SLOT_W),
@@ -126,7 +134,7 @@ module da_align_pool
         .in_ready (queue_ready[e]),
         .in_data  (reserve_slot_q),
         .out_valid(queue_valid[e]),
-        .out_ready(read_pool_start),
+        .out_ready(queue_pop[e]),
         .out_data (queue_head[e]),
         .count    (pool_queue_count[e])
     );
@@ -141,15 +149,19 @@ module da_align_pool
     end else begin
       for (int unsigned e = 0; e < EXPOSURES; e++) begin
         if (write_valid_s2 && write_done_s2 && write_exposure_s2 == exposure_t'(e)) begin
-          done_q[e] <= done_q[e] + 1'b1 - slot_count_t'(read_pool_start);
+          done_q[e] <= done_q[e] + 1'b1 - slot_count_t'(queue_pop[e]);
         end else begin
-          done_q[e] <= done_q[e] - slot_count_t'(read_pool_start);
+          done_q[e] <= done_q[e] - slot_count_t'(queue_pop[e]);
         end
       end
     end
   end
 
-  assign pool_read_ready = (done_q[0] != '0) && (done_q[1] != '0) && (done_q[2] != '0);
+  for (genvar e = 0; e < EXPOSURES; e++) begin : g_done
+    assign line_done[e] = done_q[e] != '0;
+  end
+
+  assign pool_read_ready = &(line_done | ~line_needed);
 
   // WRITE PIPELINE
   da_ecc_pair_enc #(
@@ -188,7 +200,7 @@ module da_align_pool
   always_comb begin
     head_mask = '0;
     for (int unsigned e = 0; e < EXPOSURES; e++) begin
-      head_mask |= slot_onehot(queue_head[e]);
+      if (line_needed[e]) head_mask |= slot_onehot(queue_head[e]);
     end
   end
 
@@ -205,7 +217,7 @@ module da_align_pool
       read_held_q <= 1'b1;
       read_mask_q <= head_mask;
       for (int unsigned e = 0; e < EXPOSURES; e++) begin
-        read_select_q[e] <= slot_onehot(queue_head[e]);
+        read_select_q[e] <= line_needed[e] ? slot_onehot(queue_head[e]) : '0;
       end
     end else if (read_pool_release) begin
       read_held_q <= 1'b0;
@@ -218,6 +230,8 @@ module da_align_pool
   // READ DATA
   // The select of the previous line stays until the end of the cycle after
   // its last read, because a new line starts at the earliest in that cycle.
+  // Exposure 3 has no select in a three-exposure line and reads as the zero
+  // codeword, which decodes to a clean zero.
   pool_word_t [EXPOSURES-1:0] read_word;
 
   always_comb begin
@@ -236,14 +250,16 @@ module da_align_pool
   // STATUS
   // With no slot left and no readout running, the complete counts only grow
   // by the line ends already in the write pipeline. Where those cannot give
-  // every exposure a line, no readout can ever start and the pool is settled
-  // at once, without waiting for the ends to land.
+  // every exposure of the frame read next a line, no readout can ever start
+  // and the pool is settled at once, without waiting for the ends to land.
+  // The checker adds its own line end to the lines reported here, so an
+  // exposure that the frame does not need is reported as present.
   for (genvar e = 0; e < EXPOSURES; e++) begin : g_waiting
     assign line_end_pending[e] =
         (check_pool_write.valid && check_pool_write.last
          && check_pool_write.exposure == exposure_t'(e))
         || (write_valid_s2 && write_done_s2 && write_exposure_s2 == exposure_t'(e));
-    assign line_waiting[e] = (done_q[e] != '0) || line_end_pending[e];
+    assign line_waiting[e] = line_done[e] || line_end_pending[e] || !line_needed[e];
   end
 
   assign pool_check_reserved = reserve_valid_q;

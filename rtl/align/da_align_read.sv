@@ -15,6 +15,7 @@ module da_align_read
 
     // POOL
     input  logic                       pool_read_ready,
+    output logic                       read_pool_four,
     output logic                       read_pool_start,
     output logic                       read_pool_issue,
     output beat_idx_t                  read_pool_addr,
@@ -61,6 +62,10 @@ module da_align_read
   );
 
   assign read_check_room = frame_room;
+
+  // The exposures of a merged line follow the frame that it belongs to, so a
+  // frame of either mode can follow one of the other with lines still held.
+  assign read_pool_four = frame_valid && regs_all_frame[frame_stamp.ctx].four_exposures;
 
   // LINE SEQUENCER
   logic      active_q;

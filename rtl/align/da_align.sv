@@ -27,9 +27,9 @@ module da_align
     output logic                     align_ctrl_idle,
 
     // MERGED BEATS
-    output logic       align_fe_valid,
+    output logic      align_fe_valid,
     output raw_beat_t align_fe_beat,
-    input  logic       fe_align_ready,
+    input  logic      fe_align_ready,
 
     // EVENTS
     output event_count_t align_regs_corrected,

@@ -24,7 +24,7 @@ module da_align_read
 
     // MERGED BEATS AND EVENTS
     output logic         align_fe_valid,
-    output raw_beat_t   align_fe_beat,
+    output raw_beat_t    align_fe_beat,
     input  logic         fe_align_ready,
     output event_count_t align_regs_corrected,
     output event_count_t align_regs_uncorrectable,
@@ -65,7 +65,7 @@ module da_align_read
 
   // The exposures of a merged line follow the frame that it belongs to, so a
   // frame of either mode can follow one of the other with lines still held.
-  assign read_pool_four = frame_valid && regs_all_frame[frame_stamp.ctx].four_exposures;
+  assign read_pool_four  = frame_valid && regs_all_frame[frame_stamp.ctx].four_exposures;
 
   // LINE SEQUENCER
   logic      active_q;
@@ -172,10 +172,10 @@ module da_align_read
     );
   end
 
-  logic                    valid_s3;
+  logic                   valid_s3;
   raw_beat_t              beat_s3;
-  logic       [PIXELS-1:0] corrected_s3;
-  logic       [PIXELS-1:0] lost_s3;
+  logic      [PIXELS-1:0] corrected_s3;
+  logic      [PIXELS-1:0] lost_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

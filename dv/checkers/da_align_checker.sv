@@ -19,15 +19,19 @@ module da_align_checker
   input slot_mask_t                  pool_free_mask,
   input logic                        pool_reserve_valid,
   input slot_count_t [EXPOSURES-1:0] pool_queue_count,
-  input logic                        pool_read_held
+  input logic                        pool_read_held,
+  input logic                        read_pool_four
 );
 
   int unsigned free_count;
   int unsigned held_count;
 
   assign free_count = $countones(pool_free_mask) + 32'(pool_reserve_valid);
-  assign held_count = 32'(pool_queue_count[0]) + 32'(pool_queue_count[1])
-                      + 32'(pool_queue_count[2]) + (pool_read_held ? 32'(EXPOSURES) : 0);
+  // A readout holds one slot per exposure of its frame, whose mode stays put until the last read.
+  always_comb begin
+    held_count = pool_read_held ? (read_pool_four ? 4 : 3) : 0;
+    for (int unsigned e = 0; e < EXPOSURES; e++) held_count += 32'(pool_queue_count[e]);
+  end
 
   // NO SLOT READ AND WRITTEN IN ONE CYCLE
   assert property (@(posedge clk) disable iff (!rst_n) (pool_slot_read & pool_slot_write) == '0)
@@ -115,6 +119,7 @@ module da_align_pool_checker
   input slot_t       first_free,
   input logic        take_start,
   input pool_write_t check_pool_write,
+  input logic        read_pool_four,
   input logic        read_pool_start,
   input logic        read_pool_release,
   input slot_mask_t  head_mask,
@@ -129,6 +134,7 @@ module da_align_pool_checker
   // OWNERS
   // A slot is free, the reservation, queued behind the earlier lines of its
   // exposure, or being read, and it moves on only by the pool's own events.
+  // A readout of a three-exposure line leaves the exposure 3 queue alone.
   logic        reserved_valid;
   slot_t       reserved;
   slot_t       queued[EXPOSURES][$];
@@ -136,13 +142,17 @@ module da_align_pool_checker
   slot_mask_t  owned;
   slot_mask_t  heads;
 
+  logic [EXPOSURES-1:0] needed;
+
+  assign needed = {read_pool_four, {(EXPOSURES - 1) {1'b1}}};
+
   always_comb begin
     owned = reading;
     heads = '0;
     if (reserved_valid) owned |= slot_onehot(reserved);
     for (int unsigned e = 0; e < EXPOSURES; e++) begin
       foreach (queued[e][index]) owned |= slot_onehot(queued[e][index]);
-      if (queued[e].size() != 0) heads |= slot_onehot(queued[e][0]);
+      if (queued[e].size() != 0 && needed[e]) heads |= slot_onehot(queued[e][0]);
     end
   end
 
@@ -156,7 +166,7 @@ module da_align_pool_checker
       if (read_pool_start) begin
         reading <= heads;
         for (int unsigned e = 0; e < EXPOSURES; e++) begin
-          if (queued[e].size() != 0) void'(queued[e].pop_front());
+          if (queued[e].size() != 0 && needed[e]) void'(queued[e].pop_front());
         end
       end else if (read_pool_release) begin
         reading <= '0;
@@ -187,6 +197,10 @@ module da_align_pool_checker
   assert property (read_pool_start |-> head_mask == heads)
   else $error("da_align: readout of slots %h, oldest lines in %h", head_mask, heads);
 
+  a_read_whole_line :
+  assert property (read_pool_start |-> $countones(heads) == (read_pool_four ? 4 : 3))
+  else $error("da_align: readout started on %0d exposures", $countones(heads));
+
 endmodule
 
 bind da_align_pool da_align_pool_checker u_pool_checker (
@@ -197,6 +211,7 @@ bind da_align_pool da_align_pool_checker u_pool_checker (
   .first_free       (first_free),
   .take_start       (take_start),
   .check_pool_write (check_pool_write),
+  .read_pool_four   (read_pool_four),
   .read_pool_start  (read_pool_start),
   .read_pool_release(read_pool_release),
   .head_mask        (head_mask),

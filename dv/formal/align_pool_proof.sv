@@ -7,6 +7,7 @@ module align_pool_proof
     input logic        rst_n,
     input logic        ctrl_all_abort,
     input pool_write_t check_pool_write,
+    input logic        read_pool_four,
     input logic        read_pool_start,
     input logic        read_pool_issue,
     input beat_idx_t   read_pool_addr,
@@ -48,6 +49,7 @@ module align_pool_proof
       .pool_check_settled  (pool_check_settled),
       .pool_check_lines    (pool_check_lines),
       .pool_read_ready     (pool_read_ready),
+      .read_pool_four      (read_pool_four),
       .read_pool_start     (read_pool_start),
       .read_pool_issue     (read_pool_issue),
       .read_pool_addr      (read_pool_addr),
@@ -79,11 +81,22 @@ module align_pool_proof
   // LINE TRAFFIC
   // One line is written at a time, all of one exposure, and a line starts
   // only on a reserved slot. A readout starts only on a complete line of
-  // every exposure and is released once before the next one starts.
+  // every exposure of its mode and is released once before the next one
+  // starts. The mode is free between readouts and holds during one.
   logic      line_open;
   exposure_t line_exposure;
   logic      take;
-  slot_t tracked;
+  slot_t     tracked;
+  logic      four_before;
+  logic      held_before;
+  logic      [EXPOSURES-1:0] needed;
+
+  assign needed = {read_pool_four, {(EXPOSURES - 1) {1'b1}}};
+
+  always_ff @(posedge clk) begin
+    four_before <= read_pool_four;
+    held_before <= pool_read_held && !read_pool_release;
+  end
 
   assign take = check_pool_write.valid && !ctrl_all_abort;
 
@@ -113,6 +126,7 @@ module align_pool_proof
     if (read_pool_start) assume (pool_read_ready && !pool_read_held && !ctrl_all_abort);
     if (read_pool_release) assume (pool_read_held && !read_pool_start);
     if (read_pool_issue) assume (pool_read_held);
+    if (started && held_before) assume (read_pool_four == four_before);
     assume (32'(track_slot) < SLOTS);
     if (started) assume (track_slot == tracked);
   end
@@ -136,7 +150,7 @@ module align_pool_proof
       end else begin
         queued[e] <= queued[e]
             + slot_count_t'(take && check_pool_write.start && check_pool_write.exposure == exposure_t'(e))
-            - slot_count_t'(read_pool_start);
+            - slot_count_t'(read_pool_start && needed[e]);
       end
     end
   end
@@ -168,11 +182,11 @@ module align_pool_proof
             owner          <= SLOT_QUEUED;
             owner_exposure <= check_pool_write.exposure;
             position       <= POSITION_W'(queued[check_pool_write.exposure])
-                - POSITION_W'(read_pool_start);
+                - POSITION_W'(read_pool_start && needed[check_pool_write.exposure]);
           end
         end
         SLOT_QUEUED: begin
-          if (read_pool_start) begin
+          if (read_pool_start && needed[owner_exposure]) begin
             if (position == '0) owner <= SLOT_READ;
             else position <= position - 1'b1;
           end

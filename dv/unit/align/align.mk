@@ -1,7 +1,8 @@
 ALIGN_BUILD := $(BUILD)/align
 ALIGN_BIN   := $(ALIGN_BUILD)/obj/Vtb_align
 ALIGN_SEED  ?= 1
-ALIGN_RUNS  := stagger stagger_random backpressure stall hold faults deep_stagger flips abort throughput cameras
+ALIGN_RUNS  := stagger stagger_random backpressure stall hold faults deep_stagger flips abort throughput cameras \
+  four_stagger four_peak four_switch four_faults four_stall
 
 ALIGN_FILES := -f rtl/common/common.f -f rtl/align/align.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv \
   dv/checkers/da_fifo_checker.sv dv/checkers/da_skid_checker.sv dv/checkers/da_ram_sp_checker.sv \
@@ -21,7 +22,7 @@ ALIGN_OPT := $(UNIT_OPT) \
 
 $(ALIGN_BIN): $(ALIGN_SOURCES)
 	@mkdir -p $(ALIGN_BUILD)
-	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 4 \
+	cd $(REPO) && $(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -j 2 \
 	  --x-assign unique --x-initial unique \
 	  --top-module tb_align -Mdir $(ALIGN_BUILD)/obj -o Vtb_align \
 	  $(ALIGN_OPT) -CFLAGS -I$(REPO)/dv/ram $(ALIGN_FILES) dv/ram/dv_ram_dpi.cpp \

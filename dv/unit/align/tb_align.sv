@@ -8,7 +8,7 @@ module tb_align;
   localparam int unsigned FAULT_LATENCY_MAX = 4;
   localparam int unsigned ABORT_DELAY = 2;
   localparam int unsigned ABORT_MIN = 16;
-  localparam int unsigned SLOTS = 40;
+  localparam int unsigned SLOTS = da_align_pkg::SLOTS;
   localparam int unsigned DRAIN_TIMEOUT = 200_000;
 
   // RESULTS
@@ -97,6 +97,8 @@ module tb_align;
     int unsigned        height;
     int unsigned        d1;
     int unsigned        d2;
+    int unsigned        d3;
+    bit                 four;
     int unsigned        gap_limit;
     bit                 camera;
     bit                 checked;
@@ -110,6 +112,8 @@ module tb_align;
       this.d1        = d1;
       this.d2        = d2;
       this.gap_limit = gap_limit;
+      this.d3        = 0;
+      this.four      = 1'b0;
       this.camera    = 1'b0;
       this.checked   = 1'b1;
       this.stamp     = '0;
@@ -127,7 +131,23 @@ module tb_align;
     endfunction
 
     function int unsigned lag(input int unsigned exposure);
-      return (exposure == 0) ? 0 : (exposure == 1) ? d1 : d2;
+      return (exposure == 0) ? 0 : (exposure == 1) ? d1 : (exposure == 2) ? d2 : d3;
+    endfunction
+
+    function int unsigned exposures();
+      return four ? 4 : 3;
+    endfunction
+
+    function int unsigned last_lag();
+      int unsigned most;
+      most = 0;
+      for (int unsigned e = 0; e < exposures(); e++) if (lag(e) > most) most = lag(e);
+      return most;
+    endfunction
+
+    function void make_four(input int unsigned d3);
+      this.four = 1'b1;
+      this.d3   = d3;
     endfunction
   endclass
 
@@ -149,9 +169,9 @@ module tb_align;
   function automatic void legal_sequence(input frame_c frame, ref line_ref_t seq[$]);
     int unsigned periods;
     seq.delete();
-    periods = frame.height + ((frame.d1 > frame.d2) ? frame.d1 : frame.d2);
+    periods = frame.height + frame.last_lag();
     for (int unsigned t = 0; t < periods; t++) begin
-      for (int unsigned e = 0; e < EXPOSURES; e++) begin
+      for (int unsigned e = 0; e < frame.exposures(); e++) begin
         if (t >= frame.lag(e) && t - frame.lag(e) < frame.height) begin
           seq.push_back('{exposure: e, line: t - frame.lag(e)});
         end
@@ -225,7 +245,7 @@ module tb_align;
           MUT_INDEX3_START: if (index == 0) beat.user[2:1] = 2'd3;
           MUT_INDEX3_MID: if (index == mutation.beat) beat.user[2:1] = 2'd3;
           MUT_INDEX_CHANGE:
-          if (index == mutation.beat) beat.user[2:1] = 2'((line_ref.exposure + 1) % 3);
+          if (index == mutation.beat) beat.user[2:1] = 2'((line_ref.exposure + 1) % frame.exposures());
           MUT_SOF_START: if (index == 0) beat.user[0] = 1'b1;
           MUT_START_INDEX: if (index == 0) beat.user[2:1] = 2'(mutation.beat);
           MUT_SOF_MID: if (index == mutation.beat) beat.user[0] = 1'b1;
@@ -246,7 +266,7 @@ module tb_align;
           MUT_CAMERA_INDEX: begin
             if (index == mutation.beat) begin
               beat.user[3]   = !frame.camera;
-              beat.user[2:1] = 2'((line_ref.exposure + 1) % 3);
+              beat.user[2:1] = 2'((line_ref.exposure + 1) % frame.exposures());
             end
           end
           MUT_CAMERA_SOF: begin
@@ -355,7 +375,7 @@ module tb_align;
         end
       end
       if (!hit) begin
-        if (beat_in_line == 0 && exposure == 2'd3) begin
+        if (beat_in_line == 0 && exposure == 2'd3 && !frames[frame_index].four) begin
           hit   = 1'b1;
           cause = CAUSE_EXPOSURE_INDEX;
         end else if (beat_in_line == 0 && int'(exposure) != expect_exposure) begin
@@ -436,8 +456,10 @@ module tb_align;
     regs_all_frame[ctx].width     <= 12'(urand(4096));
     regs_all_frame[ctx].height    <= 12'(urand(4096));
     regs_all_frame[ctx].cfa       <= cfa_e'(urand(4));
+    regs_all_frame[ctx].four_exposures <= 1'(urand(2));
     regs_align_cfg[ctx].d1        <= 5'(urand(32));
     regs_align_cfg[ctx].d2        <= 5'(urand(32));
+    regs_align_cfg[ctx].d3        <= 5'(urand(32));
     regs_align_cfg[ctx].gap_limit <= 16'(urand(3));
   endtask
 
@@ -494,6 +516,8 @@ module tb_align;
         regs_all_frame[taken.ctx].height    <= 12'(pending_frame.height);
         regs_align_cfg[taken.ctx].d1        <= 5'(pending_frame.d1);
         regs_align_cfg[taken.ctx].d2        <= 5'(pending_frame.d2);
+        regs_align_cfg[taken.ctx].d3        <= pending_frame.four ? 5'(pending_frame.d3) : 5'(urand(32));
+        regs_all_frame[taken.ctx].four_exposures <= pending_frame.four;
         regs_align_cfg[taken.ctx].gap_limit <= 16'(pending_frame.gap_limit);
         expected.push_back(pending_frame);
         pending_frame = null;
@@ -656,6 +680,7 @@ module tb_align;
   longint unsigned lost_total = 0;
   int              lost_beat = -1;  // beat whose lane 0 may carry an uncorrectable flip
   int unsigned     lost_seen = 0;
+  int unsigned     lost_by_exposure[EXPOSURES];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -688,10 +713,11 @@ module tb_align;
               raw_px_t got;
               logic [11:0] want;
               got  = align_fe_beat.px[e][lane];
-              want = frame.px(e, out_line, 2 * out_beat + lane);
+              want = (e < frame.exposures()) ? frame.px(e, out_line, 2 * out_beat + lane) : '0;
               if (got.flag && lane == 0 && int'(out_beat) == lost_beat
                   && got.value == (want ^ 12'h3)) begin
                 lost_seen++;
+                lost_by_exposure[e]++;
               end else begin
                 expect_true($sformatf(
                             "line %0d beat %0d exposure %0d lane %0d: %b/%h, expected %h",
@@ -890,7 +916,7 @@ module tb_align;
     done_delay = 40;
     expect_no_faults("hold");
     expect_true($sformatf("%0d frames out", frames_out), frames_out == 3);
-    start_cycle = tx_cycle[2*frames[0].beats()*EXPOSURES*frames[0].height];
+    start_cycle = tx_cycle[2*frames[0].beats()*frames[0].exposures()*frames[0].height];
     done_cycle  = done_log[0];
     expect_true(
       $sformatf(
@@ -992,6 +1018,32 @@ module tb_align;
     $display("stall of %0d cycles: tready low %0d cycles", stall, tready_low);
   endtask
 
+  // The same at the four-exposure peak, D1 = D2 = 0 and D3 = 16.
+  task automatic test_four_stall(input int unsigned stall);
+    frame_c frame;
+    max_gap = 0;
+    ready_percent = 100;
+    watch_tready = 1'b1;
+    tready_low = 0;
+    frame = new(3840, 40, 0, 0, 0);
+    frame.make_four(16);
+    fork
+      begin
+        send_frame(frame, NO_MUTATION, 1'b1);
+        wait_sent();
+      end
+      begin
+        while (!(align_fe_valid && fe_align_ready && out_line == 20)) @(posedge clk);
+        ready_hold_low = stall;
+      end
+    join
+    watch_tready = 1'b0;
+    drain("four-exposure stall");
+    expect_no_faults("four-exposure stall");
+    expect_true($sformatf("%0d frames out", frames_out), frames_out == 1);
+    $display("four-exposure stall of %0d cycles: tready low %0d cycles", stall, tready_low);
+  endtask
+
   // The output held off until the pool is full: tready must drop and nothing may be lost.
   task automatic test_backpressure();
     frame_c frame;
@@ -1029,6 +1081,7 @@ module tb_align;
   endtask
 
   bit lead_other_camera = 1'b0;  // leading frame of the other camera than the faulty one
+  bit lead_other_mode = 1'b0;  // leading frame of the other exposure mode
 
   // Runs one stream with a planted error, checks the fault, the abort and a clean restart.
   task automatic fault_case(input string name, input frame_c frame, input mutation_t mutation,
@@ -1058,6 +1111,7 @@ module tb_align;
     if (leading_frame) begin
       lead = new(frame.width, frame.height, frame.d1, frame.d2, frame.gap_limit);
       lead.camera = lead_other_camera ? !frame.camera : frame.camera;
+      if (frame.four != lead_other_mode) lead.make_four(frame.four ? frame.d3 : frame.d2 + 2);
       build_stream(lead, NO_MUTATION, 1'b1, stream, gap_beat);
       frames.push_back(lead);
       accepts_want++;
@@ -1075,7 +1129,7 @@ module tb_align;
     end
     if (gap_fault) begin
       line_ref_t at;
-      at = line_at(frame, gap_beat - (leading_frame ? lead.beats() * 3 * lead.height : 0));
+      at = line_at(frame, gap_beat - (leading_frame ? lead.beats() * lead.exposures() * lead.height : 0));
       ref_fault.valid = 1'b1;
       ref_fault.cause = CAUSE_BEAT_GAP;
       ref_fault.camera = frame.camera;
@@ -1173,7 +1227,7 @@ module tb_align;
                '0, 0, 1'b1);
 
     max_gap = 2;
-    for (int unsigned e = 0; e < EXPOSURES; e++) begin
+    for (int unsigned e = 0; e < 3; e++) begin
       int unsigned target;
       int unsigned swap_target;
       mutation_e kinds[] = '{
@@ -1248,7 +1302,7 @@ module tb_align;
         want.valid = 1'b1;
         want.cause = CAUSE_FRAME_START;
         frame      = new(64, 16, 1, 3, 12);
-        want_beat  = lead * EXPOSURES * frame.height * frame.beats();
+        want_beat  = lead * frame.exposures() * frame.height * frame.beats();
         fault_case($sformatf("misplaced frame start, index %0d, %s", index, where), frame,
                    '{kind: MUT_START_INDEX, target: 0, beat: index}, lead != 0, want, want_beat,
                    1'b0);
@@ -1306,7 +1360,7 @@ module tb_align;
     for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
       frame = new(64, 16, 2, 5, 12);
       legal_sequence(frame, seq);
-      for (int unsigned e = 0; e < EXPOSURES; e++) begin
+      for (int unsigned e = 0; e < 3; e++) begin
         int unsigned target;
         string tail;
         target = 0;
@@ -1351,7 +1405,7 @@ module tb_align;
                                     (lead != 0) ? "after a frame of the other camera" :
                                     "first frame"), camera, 1, 3,
                           '{MUT_START_INDEX, 0, 2}, lead != 0, want,
-                          lead * EXPOSURES * 16 * 32, 0});
+                          lead * 3 * 16 * 32, 0});
       end
     end
 
@@ -1376,9 +1430,9 @@ module tb_align;
   endtask
 
   // The short exposure lags beyond the stagger depth: the pool fills with no
-  // merged line to read, and the 41st line start overflows.
+  // merged line to read, and the line start that needs the 58th slot overflows.
   task automatic test_deep_stagger();
-    int unsigned cases[3][2] = '{'{0, 24}, '{1, 24}, '{2, 20}};
+    int unsigned cases[3][2] = '{'{0, 31}, '{1, 31}, '{2, 30}};
     max_gap = 1;
     ready_percent = 100;
     for (int unsigned i = 0; i < 3; i++) begin
@@ -1411,7 +1465,7 @@ module tb_align;
                   ), tready_low_at_fault == 0);
     end
 
-    // With D1 = 1 and D2 = 19 the 40th line is exposure 2 line 0, whose end makes
+    // With D1 = 0 and D2 = 27 the 57th line is exposure 2 line 0, whose end makes
     // merged line 0 ready. From then on every line start without a slot finds a
     // readout ready or running, so the input waits and nothing overflows.
     begin
@@ -1419,7 +1473,7 @@ module tb_align;
       faults.delete();
       watch_tready = 1'b1;
       tready_low = 0;
-      frame = new(64, 32, 1, 19, 0);
+      frame = new(64, 32, 0, 27, 0);
       send_frame(frame, NO_MUTATION, 1'b1);
       wait_sent();
       watch_tready = 1'b0;
@@ -1427,7 +1481,7 @@ module tb_align;
       expect_no_faults("full pool with a merged line ready");
       expect_true($sformatf("tready low for %0d cycles with the pool full", tready_low),
                   tready_low > 0);
-      $display("full pool, d1 1 d2 19: no fault, tready low %0d cycles", tready_low);
+      $display("full pool, d1 0 d2 27: no fault, tready low %0d cycles", tready_low);
     end
   endtask
 
@@ -1582,6 +1636,358 @@ module tb_align;
     clean_frame("enabled again");
   endtask
 
+  // FOUR EXPOSURES
+  function automatic frame_c four_frame(input int unsigned width, input int unsigned height,
+                                        input int unsigned d1, input int unsigned d2,
+                                        input int unsigned d3, input int unsigned gap_limit);
+    frame_c frame;
+    frame = new(width, height, d1, d2, gap_limit);
+    frame.make_four(d3);
+    return frame;
+  endfunction
+
+  // Stagger patterns up to D3 = 16 at full rate, each frame's peak against 3 * D3 - D1 - D2 + 5.
+  task automatic test_four_stagger();
+    int unsigned frames;
+    int unsigned worst;
+    frames = 0;
+    worst = 0;
+    max_gap = 0;
+    ready_percent = 100;
+    watch_tready = 1'b1;
+    tready_low = 0;
+    for (int unsigned d3 = 0; d3 <= MAX_STAGGER; d3 += 2) begin
+      int unsigned lags[4][2];
+      lags = '{'{0, 0}, '{d3 / 4, d3 / 2}, '{d3 / 2, d3 / 2}, '{d3, d3}};
+      for (int unsigned i = 0; i < 4; i++) begin
+        frame_c frame;
+        int unsigned budget;
+        if (i != 0 && lags[i] == lags[i-1]) continue;
+        frame = four_frame(64 + 16 * urand(3), d3 + 8 + 2 * urand(3), lags[i][0], lags[i][1], d3,
+                           0);
+        frame.camera = 1'(urand(2));
+        held_peak = 0;
+        send_frame(frame, NO_MUTATION, 1'b1);
+        wait_sent();
+        budget = 3 * d3 - lags[i][0] - lags[i][1] + 5;
+        $display("d1 %2d d2 %2d d3 %2d width %0d height %0d: %0d lines held at peak, %0d allowed",
+                 lags[i][0], lags[i][1], d3, frame.width, frame.height, held_peak, budget);
+        expect_true($sformatf("d1 %0d d2 %0d d3 %0d: %0d lines held, %0d allowed", lags[i][0],
+                              lags[i][1], d3, held_peak, budget), held_peak <= budget);
+        if (held_peak > worst) worst = held_peak;
+        frames++;
+      end
+    end
+    wait_sent();
+    watch_tready = 1'b0;
+    drain("four-exposure stagger");
+    expect_no_faults("four-exposure stagger");
+    expect_true($sformatf("%0d of %0d frames out", frames_out, frames), frames_out == frames);
+    expect_true($sformatf("tready low for %0d cycles at full rate", tready_low), tready_low == 0);
+    $display("four-exposure stagger: %0d frames, %0d beats out, peak %0d lines, tready low %0d",
+             frames, beats_out, worst, tready_low);
+  endtask
+
+  // The pool peak, D1 = D2 = 0 and D3 = 16, at full rate and then with the output held off.
+  task automatic test_four_peak();
+    frame_c frame;
+    int unsigned low_before;
+    max_gap = 0;
+    ready_percent = 100;
+    watch_tready = 1'b1;
+    tready_low = 0;
+    held_peak = 0;
+    frame = four_frame(64, 40, 0, 0, 16, 0);
+    send_frame(frame, NO_MUTATION, 1'b1);
+    wait_sent();
+    drain("four-exposure peak");
+    expect_true($sformatf("peak of %0d lines, 53 allowed", held_peak), held_peak <= 53);
+    expect_true($sformatf("tready low for %0d cycles at full rate", tready_low), tready_low == 0);
+    $display("four-exposure peak: %0d lines held, tready low %0d cycles", held_peak, tready_low);
+
+    max_gap = 1;
+    held_peak = 0;
+    frame = four_frame(64, 48, 0, 0, 16, 0);
+    fork
+      begin
+        send_frame(frame, NO_MUTATION, 1'b1);
+        wait_sent();
+      end
+      begin
+        repeat (3000) @(posedge clk);
+        ready_hold_low = 6000;
+      end
+    join
+    drain("four-exposure backpressure hold");
+    low_before = tready_low;
+    expect_true($sformatf("tready low for %0d cycles while the output was held", tready_low),
+                tready_low > 0);
+    ready_percent = 20;
+    frame = four_frame(96, 32, 0, 0, 16, 0);
+    send_frame(frame, NO_MUTATION, 1'b1);
+    frame = four_frame(64, 32, 2, 9, 16, 0);
+    send_frame(frame, NO_MUTATION, 1'b1);
+    wait_sent();
+    drain("four-exposure backpressure random");
+    watch_tready = 1'b0;
+    expect_no_faults("four-exposure peak");
+    expect_true($sformatf("%0d frames out", frames_out), frames_out == 4);
+    expect_true($sformatf("pool peak of %0d lines under backpressure, %0d slots", held_peak, SLOTS),
+                held_peak <= SLOTS);
+    $display("four-exposure backpressure: tready low %0d cycles in the hold, %0d in the random run",
+             low_before, tready_low - low_before);
+  endtask
+
+  // Frames of both modes back to back, each switch with lines of the frame before still held.
+  int unsigned switches_held = 0;
+  int unsigned switches_seen = 0;
+  bit          mode_before = 1'b0;
+  bit          mode_known = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && align_ctrl_frame_start && align_ctrl_frame_accept && pending_frame != null) begin
+      if (mode_known && pending_frame.four != mode_before) begin
+        switches_seen++;
+        if (held_now != 0) switches_held++;
+      end
+      mode_before = pending_frame.four;
+      mode_known  = 1'b1;
+    end
+  end
+
+  task automatic test_four_switch();
+    bit modes[] = '{1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1};
+    int unsigned aborts_before;
+    int unsigned accepts_before;
+    beat_t stream[$];
+    int unsigned gap_beat;
+    int unsigned base;
+    frame_c frame;
+    max_gap = 1;
+    ready_percent = 45;
+    foreach (modes[i]) begin
+      frame = new(64 + 16 * urand(2), 16 + 2 * urand(4), urand(3), 3 + urand(4), 0);
+      if (modes[i]) frame.make_four(frame.d2 + urand(17 - frame.d2));
+      frame.camera = 1'(urand(2));
+      send_frame(frame, NO_MUTATION, 1'b1);
+    end
+    wait_sent();
+    drain("mode switches");
+    expect_no_faults("mode switches");
+    expect_true($sformatf("mode switches: %0d of %0d frames out", frames_out, modes.size()),
+                frames_out == modes.size());
+    expect_true($sformatf("%0d of %0d mode switches with lines held", switches_held,
+                          switches_seen), switches_held == switches_seen && switches_seen == 6);
+    $display("mode switches: %0d frames, %0d switches, %0d with lines held", modes.size(),
+             switches_seen, switches_held);
+
+    // Abort in the middle of a four-exposure frame, then a clean frame of each mode.
+    max_gap = 1;
+    ready_percent = 100;
+    aborts_before = aborts_done;
+    accepts_before = starts_accepted;
+    frame = four_frame(64, 24, 1, 4, 9, 0);
+    frame.checked = 1'b0;
+    build_stream(frame, NO_MUTATION, 1'b1, stream, gap_beat);
+    pending_frame = frame;
+    fork
+      begin
+        send_stream(stream, base);
+        wait_sent();
+      end
+      begin
+        repeat (1500) @(posedge clk);
+        abort_request <= 1'b1;
+        @(posedge clk);
+        while (!abort_q) @(posedge clk);
+        abort_request <= 1'b0;
+      end
+    join
+    wait_abort_done(aborts_before);
+    expect_true("idle after the abort of a four-exposure frame", align_ctrl_idle);
+    expect_true("one frame accepted before the abort", starts_accepted - accepts_before == 1);
+    expect_no_faults("abort of a four-exposure frame");
+    frame = four_frame(64, 16, 0, 2, 7, 0);
+    send_frame(frame, NO_MUTATION, 1'b1);
+    wait_sent();
+    drain("four-exposure frame after the abort");
+    clean_frame("three-exposure frame after the abort");
+    expect_no_faults("after the abort");
+  endtask
+
+  // Every fault kind on exposure 3 lines, index 3 in each mode, and the overflow on exposure 3.
+  task automatic test_four_faults();
+    frame_c frame;
+    line_ref_t seq[$];
+    int unsigned target;
+    mutation_e kinds[] = '{
+      MUT_SHORT,
+      MUT_LONG,
+      MUT_DROP,
+      MUT_REPEAT,
+      MUT_SWAP,
+      MUT_INDEX_CHANGE,
+      MUT_SOF_START,
+      MUT_SOF_MID,
+      MUT_CAMERA,
+      MUT_CAMERA_SHORT,
+      MUT_CAMERA_INDEX
+    };
+    string names[] = '{
+      "short line",
+      "long line",
+      "dropped line",
+      "repeated line",
+      "swapped lines",
+      "index change in line",
+      "frame start at line start",
+      "frame start in line",
+      "camera change in line",
+      "camera change on a short line end",
+      "camera and exposure change in line"
+    };
+    ready_percent = 100;
+    max_gap = 2;
+
+    for (int unsigned e = 0; e < 4; e++) begin
+      frame = four_frame(64, 16, 1, 3, 5, 12);
+      legal_sequence(frame, seq);
+      target = 0;
+      for (int unsigned k = 0; k < seq.size(); k++) begin
+        if (seq[k].exposure == e && seq[k].line == 7) target = k;
+      end
+      if (e == 3) begin
+        foreach (kinds[i]) begin
+          frame = four_frame(64, 16, 1, 3, 5, 12);
+          fault_case($sformatf("four: %s e3", names[i]), frame,
+                     '{kind: kinds[i], target: target, beat: 5 + urand(20)}, 1'b0, '0, -1, 1'b0);
+        end
+        frame = four_frame(64, 16, 1, 3, 5, 12);
+        fault_case("four: one-beat line e3", frame, '{kind: MUT_SHORT, target: target, beat: 0},
+                   1'b0, '0, -1, 1'b0);
+        frame = four_frame(64, 16, 1, 3, 5, 12);
+        fault_case("four: gap in line e3", frame,
+                   '{kind: MUT_GAP_MID, target: target, beat: 3 + urand(20)}, 1'b0, '0, 0, 1'b1);
+        frame = four_frame(64, 16, 1, 3, 5, 12);
+        fault_case("four: gap before line e3", frame,
+                   '{kind: MUT_GAP_START, target: target, beat: 0}, 1'b0, '0, 0, 1'b1);
+      end else begin
+        // Index 3 on the first beat of another exposure's line is a line out of order.
+        frame = four_frame(64, 16, 1, 3, 5, 12);
+        fault_case($sformatf("four: index 3 at line start e%0d", e), frame,
+                   '{kind: MUT_INDEX3_START, target: target, beat: 0}, 1'b0, '0, -1, 1'b0);
+        frame = four_frame(64, 16, 1, 3, 5, 12);
+        fault_case($sformatf("four: index change to 3 in line e%0d", e), frame,
+                   '{kind: MUT_INDEX3_MID, target: target, beat: 5 + urand(20)}, 1'b0, '0, -1,
+                   1'b0);
+        frame = four_frame(64, 16, 1, 3, 5, 12);
+        fault_case($sformatf("four: swapped lines e%0d", e), frame,
+                   '{kind: MUT_SWAP, target: target, beat: 0}, 1'b0, '0, -1, 1'b0);
+      end
+    end
+
+    // The mode is the frame's own: index 3 faults in a three-exposure frame
+    // after a four-exposure one, and a four-exposure frame after a
+    // three-exposure one checks exposure 3 lines.
+    lead_other_mode = 1'b1;
+    frame = new(64, 16, 1, 3, 12);
+    legal_sequence(frame, seq);
+    fault_case("three after four: index 3 at line start", frame,
+               '{kind: MUT_INDEX3_START, target: 9, beat: 0}, 1'b1, '0, -1, 1'b0);
+    frame = four_frame(64, 16, 1, 3, 5, 12);
+    legal_sequence(frame, seq);
+    target = 0;
+    for (int unsigned k = 0; k < seq.size(); k++) begin
+      if (seq[k].exposure == 3 && seq[k].line == 2) target = k;
+    end
+    fault_case("four after three: short line e3", frame,
+               '{kind: MUT_SHORT, target: target, beat: 7}, 1'b1, '0, -1, 1'b0);
+    lead_other_mode = 1'b0;
+
+    // A flagged exposure 3 beat where a frame must start.
+    for (int unsigned lead = 0; lead <= 1; lead++) begin
+      fault_t want;
+      want       = '0;
+      want.valid = 1'b1;
+      want.cause = CAUSE_FRAME_START;
+      frame      = four_frame(64, 16, 1, 3, 5, 12);
+      fault_case($sformatf("four: frame start on exposure 3, %s",
+                           (lead != 0) ? "after a frame" : "first frame"), frame,
+                 '{kind: MUT_START_INDEX, target: 0, beat: 3}, lead != 0, want,
+                 lead * 4 * frame.height * frame.beats(), 1'b0);
+    end
+
+    // D3 of 18 with D1 = D2 = 0: the 58th line is exposure 3 line 0 and finds no slot.
+    begin
+      fault_t want;
+      frame = four_frame(64, 32, 0, 0, 18, 0);
+      legal_sequence(frame, seq);
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        expect_true("no exposure 3 line before the overflow", seq[k].exposure != 3);
+      end
+      want          = '0;
+      want.valid    = 1'b1;
+      want.cause    = CAUSE_POOL_OVERFLOW;
+      want.exposure = 2'(seq[SLOTS].exposure);
+      want.line     = row_t'(seq[SLOTS].line);
+      expect_true("overflow on exposure 3", seq[SLOTS].exposure == 3);
+      max_gap       = 1;
+      watch_tready  = 1'b1;
+      tready_low    = 0;
+      fault_case("four: overflow d3 18", frame, NO_MUTATION, 1'b0, want, SLOTS * frame.beats(),
+                 1'b0);
+      watch_tready = 1'b0;
+      expect_true($sformatf("four: tready low for %0d cycles before the overflow",
+                            tready_low_at_fault), tready_low_at_fault == 0);
+    end
+  endtask
+
+  // Flips in the pool words of four-exposure frames, exposure 3 included.
+  task automatic test_four_flips();
+    frame_c frame;
+    longint unsigned flipped;
+    max_gap = 1;
+    ready_percent = 90;
+    dv_ram_clear();
+    corrected_total = 0;
+    lost_total = 0;
+    void'(dv_ram_inject("u_align.g_slot[", 3 + urand(8), urand(36)));
+    void'(dv_ram_inject("u_align.g_slot[", 14 + urand(8), 2 * 6));
+    void'(dv_ram_inject("u_align.g_slot[", 14 + urand(8), 2 * 6 + 1));
+    frame = four_frame(64, 20, 1, 2, 6, 0);
+    send_frame(frame, NO_MUTATION, 1'b1);
+    wait_sent();
+    drain("four-exposure correctable flips");
+    flipped = dv_ram_flipped_bits();
+    expect_true($sformatf("four: %0d pixels corrected for %0d flipped bits", corrected_total,
+                          flipped), corrected_total == flipped && flipped >= 4);
+    expect_true($sformatf("four: %0d pixels uncorrectable", lost_total), lost_total == 0);
+
+    dv_ram_clear();
+    corrected_total = 0;
+    lost_seen = 0;
+    foreach (lost_by_exposure[e]) lost_by_exposure[e] = 0;
+    lost_beat = 9;
+    void'(dv_ram_inject("u_align.g_slot[", lost_beat, 2 * 3));
+    void'(dv_ram_inject("u_align.g_slot[", lost_beat, 2 * 5));
+    frame = four_frame(64, 20, 0, 3, 4, 0);
+    send_frame(frame, NO_MUTATION, 1'b1);
+    wait_sent();
+    drain("four-exposure uncorrectable flips");
+    flipped = dv_ram_flipped_bits();
+    expect_true($sformatf("four: %0d flagged pixels seen, %0d counted, %0d pairs flipped",
+                          lost_seen, lost_total, flipped / 2),
+                64'(lost_seen) == lost_total && lost_total == flipped / 2);
+    expect_true($sformatf("four: %0d flagged pixels of exposure 3", lost_by_exposure[3]),
+                lost_by_exposure[3] != 0);
+    expect_true($sformatf("four: %0d pixels corrected", corrected_total), corrected_total == 0);
+    $display("four-exposure flips: %0d flagged pixels, %0d of exposure 3", lost_seen,
+             lost_by_exposure[3]);
+    lost_beat = -1;
+    dv_ram_clear();
+    expect_no_faults("four-exposure flips");
+  endtask
+
   // MAIN
   initial begin
     string test;
@@ -1599,7 +2005,20 @@ module tb_align;
       "backpressure": test_backpressure();
       "faults": test_faults();
       "deep_stagger": test_deep_stagger();
-      "flips": test_flips();
+      "flips": begin
+        test_flips();
+        test_four_flips();
+      end
+      "four_stagger": test_four_stagger();
+      "four_peak": test_four_peak();
+      "four_switch": test_four_switch();
+      "four_faults": test_four_faults();
+      "four_stall": begin
+        int unsigned stall;
+        if (!$value$plusargs("stall=%d", stall)) stall = 2000;
+        test_four_stall(stall);
+        expect_true("no tready drop for the stall", tready_low == 0);
+      end
       "abort": test_abort();
       "cameras": begin
         test_camera_stamps();

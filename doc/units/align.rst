@@ -1,17 +1,26 @@
 Exposure aligner
 ================
 
-The aligner is the first unit. It takes the three line-interleaved exposures
-from the input stream, checks every beat against the line sequence that the
-frame's height, D1 and D2 imply, stores every line in a pool of 40 line
-slots, and reads merged line n once all three exposures of line n are
-complete. A merged beat carries the same two pixel positions of all three
-exposures, and every unit after the aligner sees one frame in raster order.
+The aligner is the first unit. It takes the three or four line-interleaved
+exposures from the input stream, checks every beat against the line sequence
+that the frame's height and stagger imply, stores every line in a pool of 57
+line slots, and reads merged line n once every exposure of the frame has
+completed its line n. A merged beat carries the same two pixel positions of
+every exposure, and every unit after the aligner sees one frame in raster
+order.
 
 The stream checker works on the input port itself and raises a fault in the
-cycle after the offending beat. The pool is store and forward. Three slots
-are read per clock while the writer fills a fourth, and no slot RAM is ever
-read and written in the same cycle.
+cycle after the offending beat. The pool is store and forward. Four slots are
+read per clock in four-exposure frames, and three in three-exposure frames,
+while the writer fills another. No slot RAM is ever read and written in the
+same cycle.
+
+Each frame carries its own mode, taken from ``EXPOSURES`` of the context
+that its frame start filled. Frames of the two modes may follow each other
+in any order, also while lines of the earlier frame are still in the pool.
+Three-exposure frames give the same beats, faults, counts and ``tready`` as
+before four-exposure frames were added, except that the pool overflows at
+its 58th line instead of its 41st.
 
 Ports
 -----
@@ -38,7 +47,7 @@ Ports
    * - ``regs_all_frame``, ``regs_align_cfg``
      - in
      - ``frame_cfg_t [1:0]``, ``align_cfg_t [1:0]``
-     - width, height, D1, D2 and ``GAP_LIMIT`` per context
+     - width, height, mode, D1, D2, D3 and ``GAP_LIMIT`` per context
    * - ``ctrl_align_stamp``
      - in
      - ``stamp_t [CAMERAS-1:0]``
@@ -79,7 +88,7 @@ Ports
    * - ``align_regs_corrected``, ``align_regs_uncorrectable``
      - out
      - ``event_count_t``
-     - pool pixels corrected or passed on flagged, per cycle
+     - pool pixels corrected or passed on flagged, per cycle (0 to 8)
 
 Line sequence
 -------------
@@ -87,12 +96,13 @@ Line sequence
 We track the stream with a line period t and a count of lines begun per
 exposure. The line of exposure e that may come next is the count of that
 exposure, and it exists in period t when t is at least the exposure's lag
-(0, D1 or D2) and the count is below the height. At every line start the
-aligner looks for the next line, first among the later exposures of the same
-period and then among the exposures of period t + 1. It needs the fourth and
-fifth cycle after the line start for this, which is well inside the 32 beats
-of the shortest line. When no line is left, the line in progress is the
-frame's last, and its last beat ends the frame.
+(0, D1, D2 or D3) and the count is below the height. Exposure 3 exists only
+in four-exposure frames. At every line start the aligner looks for the next
+line, first among the later exposures of the same period and then among the
+exposures of period t + 1. The candidates are evaluated in the fourth cycle
+after the line start and the first one is picked in the fifth, which is well
+inside the 32 beats of the shortest line. When no line is left, the line in
+progress is the frame's last, and its last beat ends the frame.
 
 The stream carries exposure indices but no line numbers. A dropped or repeated
 line is therefore seen at the first line start whose exposure differs from
@@ -103,36 +113,45 @@ lines later than the error itself.
 Stagger pool
 ------------
 
-The pool has 40 slots. Each slot is its own single-port RAM of 1920 words of
+The pool has 57 slots. Each slot is its own single-port RAM of 1920 words of
 36 bits. Word b of a slot holds beat b of its line as two (18,12) SEC-DED
 codewords, pixel 0 in codeword A and pixel 1 in codeword B, in the layout of
 the interface specification, section RAW pool and window word.
 
 Slots are handed out as follows.
 
-* A 40-bit free mask holds the free slots. One slot is reserved ahead for
+* A 57-bit free mask holds the free slots. One slot is reserved ahead for
   the next line start, and a line start never searches the mask. After reset
-  and after an abort, slot 0 is reserved and the other 39 are free.
+  and after an abort, slot 0 is reserved and the other 56 are free.
   Once the reserved slot is taken, the lowest-numbered free slot is reserved
   in the following cycle.
 * A line start takes the reserved slot and pushes it onto the queue of its
-  exposure. Each exposure has a queue of up to 40 slot numbers in line order.
-  The heads of the three queues are always lines of the same number.
+  exposure. Each of the four exposures has a queue of up to 57 slot numbers
+  in line order.
 * A line counts as complete from the third cycle after its last beat is
   taken. Each exposure counts its complete lines that have not been read.
 
-A merged line is ready when all three counts are above zero. The reader then
-pops the three queue heads, reads the three slots at one word per clock from
-word 0 to word width / 2 - 1, and returns the three slots to the free mask in
-the cycle of the last read. It starts the next merged line at the earliest
-one cycle later. Every slot is written in full before it is read again, and a
-flipped bit never outlives its line.
+The reader tells the pool the mode of the frame it reads next, from that
+frame's context. A merged line is ready when the counts of every exposure of
+that mode are above zero. The reader then pops those queue heads, reads the
+three or four slots at one word per clock from word 0 to word width / 2 - 1,
+and returns them to the free mask in the cycle of the last read. It starts
+the next merged line at the earliest one cycle later. Every slot is written
+in full before it is read again, and a flipped bit never outlives its line.
+
+The queue heads of the exposures of the frame being read are always lines of
+the same number. The exposure 3 queue is left alone by three-exposure
+readouts, so it holds lines of a four-exposure frame only. Lines of a frame
+of either mode that follows a frame of the other queue up behind the earlier
+frame's lines and are read once that frame is done.
 
 Merged beats
 ------------
 
-Beat b of merged line n carries, for every exposure e and lane l,
-``px[e][l]`` with the decoded pixel 2b + l of line n of exposure e. A single
+Beat b of merged line n carries, for every exposure e of the frame and lane
+l, ``px[e][l]`` with the decoded pixel 2b + l of line n of exposure e. In
+three-exposure frames ``px[3]`` is zero with ``flag`` clear. The exposure 3
+read select is then empty, and the zero word decodes to a clean zero. A single
 error in a codeword is corrected. An uncorrectable codeword gives its data
 bits as read, with ``flag`` set. The marks are ``sof`` on beat 0 of merged
 line 0, ``eol`` on the last beat of every merged line, and ``eof`` on the last
@@ -140,7 +159,8 @@ beat of merged line height - 1. Every beat of a frame carries the frame's
 stamp.
 
 ``align_regs_corrected`` and ``align_regs_uncorrectable`` count the pixels of
-one beat, 0 to 6, four cycles after its words are read. This is a cycle
+one beat over every exposure of the frame, 0 to 6 in three-exposure frames
+and 0 to 8 in four-exposure frames, four cycles after its words are read. This is a cycle
 before the beat can first reach the output. Note that the few beats an abort
 drops from the output buffer have been counted.
 
@@ -170,12 +190,13 @@ the camera of the frame-start beat, in the cycle of the accept pulse. The
 camera is held in a register from the cycle before, so the pick adds a 2:1
 multiplexer to the stamp path and nothing to the checker. The stamp's
 ``ctx`` bit selects the context, which is read from the following
-cycle on. The checker uses its own copy of width, height, D1, D2 and
-``GAP_LIMIT`` from the second cycle after the pulse. Until then it treats
+cycle on. The checker uses its own copy of width, height, mode, D1, D2, D3
+and ``GAP_LIMIT`` from the second cycle after the pulse. Until then it treats
 beats 0 to 2 of the first line as not last, which holds for every legal
 width. Idle cycles are counted from the frame-start beat on, and a run that
 begins before the copy is still caught. The reader reads width and height
-from the frame's context at the start of every merged line. The context must
+from the frame's context at the start of every merged line, and the mode
+whenever the frame is the oldest one held. The context must
 therefore stay as it is until the frame's last merged beat has left, which
 the interface specification guarantees in its section Configuration.
 
@@ -225,12 +246,13 @@ While the aligner waits for its first frame after reset, enable or an abort,
 it is discarded.
 
 A readout is running from the cycle that pops the queue heads to the cycle of
-its last read. A readout is ready when all three exposures have a complete
-line at the head of their queue. A line end is on its way into the pool from
-the handshake of the last beat of a line until the line is complete. The pool
-is settled when no slot is free or reserved, no readout is running, and the
-complete lines together with the line ends on their way leave at least one
-exposure without a line. No readout can then ever start.
+its last read. A readout is ready when every exposure of the frame read next
+has a complete line at the head of its queue. A line end is on its way into
+the pool from the handshake of the last beat of a line until the line is
+complete. The pool is settled when no slot is free or reserved, no readout is
+running, and the complete lines together with the line ends on their way
+leave at least one exposure of the frame read next without a line. No
+readout can then ever start.
 
 A line start that waits for a slot keeps waiting while a readout is running
 or ready, or will be ready once the line ends on their way are complete. When
@@ -256,8 +278,8 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
        exposure 0 line 0 of a new frame, inside a frame or between frames,
        or a beat without the flag after the last beat of a frame
    * - ``EXPOSURE_INDEX``
-     - the first beat of a line with exposure index 3, or a later beat whose
-       index differs from that of its line
+     - the first beat of a line with exposure index 3 in a three-exposure
+       frame, or a later beat whose index differs from that of its line
    * - ``LINE_ORDER``
      - the first beat of a line whose exposure is not the expected one
    * - ``LINE_LENGTH``
@@ -273,9 +295,11 @@ for the first beat of a line, and exposure 0 line 0 where a frame must start.
      - more than ``GAP_LIMIT`` consecutive idle cycles inside a frame
 
 A beat that breaks several rules raises the first cause in the order of the
-table. A flagged beat of exposure 1 or 2 where a frame must start therefore
-raises ``FRAME_START`` and not ``LINE_ORDER``, and one of exposure 3 raises
-``FRAME_START`` and not ``EXPOSURE_INDEX``. A beat with a wrong camera index
+table. A flagged beat of exposure 1, 2 or 3 where a frame must start therefore
+raises ``FRAME_START`` and not ``LINE_ORDER``, and in a three-exposure frame a
+flagged exposure 3 beat raises ``FRAME_START`` and not ``EXPOSURE_INDEX``. In
+a four-exposure frame, a line of exposure 3 where another exposure is
+expected raises ``LINE_ORDER``. A beat with a wrong camera index
 raises ``CAMERA_INDEX`` only when it breaks no other rule, and a frame-start
 flag inside a frame raises ``FRAME_START`` whatever its camera index.
 
@@ -336,63 +360,101 @@ Latencies
 Slot budget
 -----------
 
-At full rate a line takes B = width / 2 cycles and a period 3B. Merged line
-m is ready when exposure 2 line m ends, at the end of period m + D2. Its read
-starts four cycles later and lasts B cycles, so it overlaps the exposure 0
-line of the next period.
+At full rate a line takes B = width / 2 cycles. Let L be the lag of the
+frame's last exposure (D2 in three-exposure frames, D3 in four-exposure
+frames) and E the number of exposures, so a period takes E * B cycles.
+Merged line m is ready when the last exposure's line m ends, at the end of
+period m + L. Its read starts four cycles later and lasts B cycles, so it
+overlaps the exposure 0 line of the next period.
 
 We count the lines held at the line starts of period t, with merged line
-t - 1 - D2 being read and every earlier one freed.
+t - 1 - L being read and every earlier one freed. Exposure e then holds the
+lines from t - 1 - L up to the last one begun.
 
-* At the exposure 0 line start there are D2 + 2 lines of exposure 0 (t - 1 - D2
-  to t), D2 - D1 + 1 of exposure 1 and one of exposure 2, which gives
-  2 * D2 - D1 + 4. This is the figure for a read that ends within the
-  exposure 0 line.
+* At the exposure 0 line start there are L + 2 lines of exposure 0, L - D1 + 1
+  of exposure 1 and, in four-exposure frames, D3 - D2 + 1 of exposure 2,
+  with one of the last exposure. This gives 2 * D2 - D1 + 4 in
+  three-exposure frames and 3 * D3 - D1 - D2 + 5 in four-exposure frames,
+  which is the figure for a read that ends within the exposure 0 line.
 * The read ends a few cycles after the exposure 1 line has started. That line
-  needs one slot more, 2 * D2 - D1 + 5.
+  needs one slot more, 2 * D2 - D1 + 5 or 3 * D3 - D1 - D2 + 6.
 * One more slot is reserved for the next line start.
-
-At D1 = 0 and D2 = 16 that is 38 of the 40 slots. The measured peaks match.
 
 .. list-table::
    :header-rows: 1
 
-   * - D1
+   * - Mode
+     - D1
      - D2
-     - Lines held at peak (2 * D2 - D1 + 5)
+     - D3
+     - Lines held at peak
      - With the reserved slot
-   * - 0
+   * - three
+     - 0
      - 16
+     - 
      - 37
      - 38
-   * - 8
+   * - three
+     - 8
      - 16
+     - 
      - 29
      - 30
-   * - 16
+   * - three
      - 16
+     - 16
+     - 
      - 21
      - 22
+   * - four
+     - 0
+     - 0
+     - 16
+     - 54
+     - 55
+   * - four
+     - 8
+     - 8
+     - 16
+     - 38
+     - 39
+   * - four
+     - 16
+     - 16
+     - 16
+     - 22
+     - 23
 
-The slots left over absorb a downstream stall. At D1 = 0, D2 = 16 and 3840
-pixels wide, a stall of ``fe_align_ready`` that starts with the first beat of
-a merged line, the worst point, may last 7,600 cycles (about four line times)
-without a cycle of ``tready`` low. A stall of 7,700 cycles costs 22 cycles.
+The measured peaks match the second figure in both modes. The four-exposure
+peak at D1 = D2 = 0 and D3 = 16 is one line above 3 * D3 - D1 - D2 + 5 = 53,
+the figure that the pool was sized for, and the ``four_stagger`` and
+``four_peak`` runs report that line as an error. The 57 slots still leave
+two spare slots at that peak, as the 40 slots do at the three-exposure peak.
 
-With D2 above 16 the pool can fill with lines that wait for exposure 2, and
-no merged line can be read. The line start that needs the 41st slot then
-raises ``POOL_OVERFLOW``.
+The slots left over absorb a downstream stall. At 3840 pixels wide, a stall
+of ``fe_align_ready`` that starts with the first beat of a merged line, the
+worst point, may last 7,600 cycles without a cycle of ``tready`` low, both at
+D1 = 0, D2 = 16 in three-exposure frames and at D1 = D2 = 0, D3 = 16 in
+four-exposure frames. A stall of 7,700 cycles costs 22 cycles in either mode.
+
+Where the last exposure lags more than 16 lines, the pool can fill with lines
+that wait for it, and no merged line can be read. The line start that needs
+the 58th slot then raises ``POOL_OVERFLOW``.
 
 Verification
 ------------
 
 The unit testbench drives the aligner alone. Its expected merged beats are the
-three exposure images it generated, put together per merged line, and its
-expected faults come from its own walk of the fault table over the stream it
-sent. The bound checkers assert that no slot RAM is read and written in one
-cycle, that the output beat holds until taken, that every slot is free,
-reserved, queued or being read exactly once, and that the input source holds
-each beat until ``tready``.
+three or four exposure images it generated, put together per merged line,
+with zero in exposure 3 of three-exposure frames. Its expected faults come
+from its own walk of the fault table over the stream it sent. The bound
+checkers assert that no slot RAM is read and written in one cycle, that the
+output beat holds until taken, that every slot is free, reserved, queued or
+being read exactly once, that a readout takes three or four queue heads as
+its mode says, and that the input source holds each beat until ``tready``.
+The pool proof follows one slot through its owners with four exposure queues
+and a free mode between readouts, bounded at depth 14 over the full 57 slots.
 
 .. list-table::
    :header-rows: 1
@@ -429,14 +491,15 @@ each beat until ``tready``.
      - cause, exposure and line as expected, latency 1, or 2 for
        ``BEAT_GAP``
    * - ``deep_stagger``
-     - D2 of 20 and 24, the overflow on each exposure, and a full pool whose
-       last line completes a merged line
-     - overflow at the 41st line, latency 1, ``tready`` never low before it,
+     - D2 of 30 and 31, the overflow on exposures 0 and 1, and a full pool
+       whose last line completes a merged line (D2 = 27)
+     - overflow at the 58th line, latency 1, ``tready`` never low before it,
        no overflow in the last case
    * - ``flips``
      - single and adjacent double flips in pool words, and two flips in one
-       codeword
-     - corrected and counted, or flagged with the data as read
+       codeword, in frames of both modes
+     - corrected and counted, or flagged with the data as read, flagged
+       pixels of exposure 3 seen
    * - ``abort``
      - abort in mid-frame, frame starts during an abort, a disabled stream
      - idle after the abort, starts reported and never accepted, clean
@@ -454,3 +517,29 @@ each beat until ``tready``.
        equals the start beat's index at every ``align_ctrl_frame_start`` and
        is low otherwise, ``CAMERA_INDEX`` only where no other rule is
        broken, fault camera as above, latency 1, or 2 for ``BEAT_GAP``
+   * - ``four_stagger``
+     - four-exposure frames, every even D3 from 0 to 16 with D1 and D2 at 0,
+       D3 / 4 and D3 / 2, D3 / 2, and D3, full rate, 33 frames
+     - all beats match, ``tready`` never low, peak against
+       3 * D3 - D1 - D2 + 5 (one line above it, reported)
+   * - ``four_peak``
+     - D1 = D2 = 0, D3 = 16 at full rate, then with the output held low for
+       6,000 cycles and at 20 % ready
+     - ``tready`` never low at full rate, low while the pool is full, no
+       overflow, all beats match, peak against 53 (54 measured, reported)
+   * - ``four_switch``
+     - nine frames of both modes and both cameras back to back at 45 %
+       ready, then an abort inside a four-exposure frame and a clean frame
+       of each mode
+     - six mode switches, each with lines of the earlier frame held, all
+       beats match, idle after the abort
+   * - ``four_faults``
+     - every cause on an exposure 3 line, index 3 at the start and inside a
+       line of the other exposures, index 3 in a three-exposure frame after
+       a four-exposure one, a frame-start flag on exposure 3, and D3 = 18
+       with D1 = D2 = 0
+     - cause, exposure and line as expected, latency 1, or 2 for
+       ``BEAT_GAP``, overflow at exposure 3 line 0, the 58th line
+   * - ``four_stall``
+     - a 7,600-cycle output stall at the four-exposure peak, 3840 wide
+     - ``tready`` never low

@@ -55,6 +55,8 @@ module tb_cover
     input logic                  align_fe_valid,
     input logic                  fe_align_ready,
     input raw_beat_t            align_fe_beat,
+    input logic [da_align_pkg::SLOTS-1:0] align_pool_free,
+    input logic                  align_pool_reserved,
     input logic                  merge_tnr_valid,
     input logic                  tnr_merge_ready,
     input hdr_beat_t             merge_tnr_beat,
@@ -243,7 +245,7 @@ module tb_cover
       bins pool_overflow = {CAUSE_POOL_OVERFLOW};
     }
     cp_exposure: coverpoint align_ctrl_fault.exposure {
-      bins exposure[] = {[0 : 2]};
+      bins exposure[] = {[0 : 3]};
     }
     cause_exposure: cross cp_cause, cp_exposure;
     cp_short_beyond_stagger: coverpoint late_short {
@@ -581,6 +583,53 @@ module tb_cover
         previous_align    <= regs_align_cfg[start_stamp.ctx];
         previous_tnr      <= regs_tnr_cfg[start_stamp.ctx].enable;
         previous_bank     <= start_stamp.bank;
+      end
+    end
+  end
+
+  // EXPOSURE MODES
+  // A mode switch compares the accepted start with the one before it, also across an abort.
+  localparam int unsigned POOL_PEAK_FOUR = 53;  // 3 * D3 - D1 - D2 + 5 at D1 = D2 = 0, D3 = 16
+
+  logic        mode_four;
+  logic        mode_seen;
+  logic        mode_before;
+  logic        switch_to_four;
+  logic        switch_to_three;
+  int unsigned pool_held;
+  logic        pool_peak;
+  logic        pool_peak_before;
+
+  covergroup cg_exposure_mode;
+    cp_mode: coverpoint mode_four {bins three = {1'b0}; bins four = {1'b1};}
+    cp_switch_to_four: coverpoint switch_to_four {bins seen = {1'b1};}
+    cp_switch_to_three: coverpoint switch_to_three {bins seen = {1'b1};}
+  endgroup
+  cg_exposure_mode exposure_mode_points = new();
+
+  covergroup cg_pool_peak;
+    cp_four_exposure_peak: coverpoint pool_peak {bins seen = {1'b1};}
+  endgroup
+  cg_pool_peak pool_peak_points = new();
+
+  assign pool_held = da_align_pkg::SLOTS - $countones(align_pool_free) - 32'(align_pool_reserved);
+  assign pool_peak = pool_held >= POOL_PEAK_FOUR;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_seen        <= 1'b0;
+      mode_before      <= 1'b0;
+      pool_peak_before <= 1'b0;
+    end else begin
+      pool_peak_before <= pool_peak;
+      if (pool_peak && !pool_peak_before) pool_peak_points.sample();
+      if (start_delay[SETTLE_CYCLES-1]) begin
+        mode_four       = regs_all_frame[start_stamp.ctx].four_exposures;
+        switch_to_four  = mode_seen && mode_four && !mode_before;
+        switch_to_three = mode_seen && !mode_four && mode_before;
+        exposure_mode_points.sample();
+        mode_seen   <= 1'b1;
+        mode_before <= mode_four;
       end
     end
   end
@@ -1012,6 +1061,8 @@ bind da_top tb_cover u_cover (
     .align_fe_valid         (align_fe_valid),
     .fe_align_ready         (fe_align_ready),
     .align_fe_beat          (align_fe_beat),
+    .align_pool_free        (u_align.pool_free_mask),
+    .align_pool_reserved    (u_align.pool_reserve_valid),
     .merge_tnr_valid        (merge_tnr_valid),
     .tnr_merge_ready        (tnr_merge_ready),
     .merge_tnr_beat         (merge_tnr_beat),

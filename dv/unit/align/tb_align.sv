@@ -2015,7 +2015,7 @@ module tb_align;
       "four_faults": test_four_faults();
       "four_stall": begin
         int unsigned stall;
-        if (!$value$plusargs("stall=%d", stall)) stall = 2000;
+        if (!$value$plusargs("stall=%d", stall)) stall = 7600;
         test_four_stall(stall);
         expect_true("no tready drop for the stall", tready_low == 0);
       end

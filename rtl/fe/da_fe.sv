@@ -18,12 +18,12 @@ module da_fe
     input  logic       [TABLE_BANKS-1:0] ctrl_lsc_bank_in_use,
 
     // BEATS
-    input  logic       align_fe_valid,
+    input  logic      align_fe_valid,
     input  raw_beat_t align_fe_beat,
-    output logic       fe_align_ready,
-    output logic       fe_merge_valid,
-    output fe_beat_t   fe_merge_beat,
-    input  logic       merge_fe_ready,
+    output logic      fe_align_ready,
+    output logic      fe_merge_valid,
+    output fe_beat_t  fe_merge_beat,
+    input  logic      merge_fe_ready,
 
     // EVENTS AND FAULTS
     output event_count_t fe_regs_corrected,
@@ -37,6 +37,9 @@ module da_fe
   localparam int unsigned BUFFER_DEPTH = 12;  // covers the beats in flight at full rate
   localparam int unsigned GAIN_HALF_W = SHADING_GAIN_W / 2;
   localparam int unsigned PART_W = LEVEL_W + GAIN_HALF_W;
+  localparam int unsigned SHORTEST = EXPOSURES - 1;  // idle in three-exposure frames
+
+  typedef logic [EXPOSURES-1:0] exposure_mask_t;
 
   typedef enum logic [1:0] {
     STEP_INPUT,  // beats of the frame
@@ -64,6 +67,7 @@ module da_fe
     mark_t        mark;
     stamp_t       stamp;
     logic         ctx;
+    logic         four;         // four-exposure frame
     logic         odd_row;      // centre row parity
     beat_idx_t    beat;         // emitted beat
     up_source_e   up_source;
@@ -85,6 +89,7 @@ module da_fe
     mark_t  mark;
     stamp_t stamp;
     logic   ctx;
+    logic   four;
     logic   odd_row;
   } beat_info_t;
 
@@ -98,6 +103,7 @@ module da_fe
   logic flushing;
   logic flush_second;
   logic frame_ctx;
+  logic frame_four;
   stamp_t frame_stamp;
   row_t step_row;  // input row of the step, H and H + 1 when flushing
   beat_idx_t step_beat;
@@ -118,6 +124,8 @@ module da_fe
   beat_idx_t step_beat_now;
   logic step_beat_odd;
   row_t step_centre_row;
+  logic step_four_now;
+  exposure_mask_t step_used;
   step_t step_s0;
   raw_px_t [EXPOSURES-1:0][LANES-1:0] even_beat;
 
@@ -201,6 +209,15 @@ module da_fe
   assign step_window = step_input || step_flush;
   assign step_reserve = step_output_row && (step_tail || (step_window && step_beat_now != '0));
 
+  // The mode of a new frame is needed in its own start cycle to keep its first beat.
+  assign step_four_now =
+      step_new_frame ? regs_all_frame[align_fe_beat.stamp.ctx].four_exposures : frame_four;
+
+  always_comb begin
+    step_used = '1;
+    step_used[SHORTEST] = step_four_now;
+  end
+
   always_comb begin
     step_s0.emit = step_reserve;
     step_s0.tail = step_tail;
@@ -210,6 +227,7 @@ module da_fe
     step_s0.mark.eof = step_tail && flush_second;
     step_s0.stamp = frame_stamp;
     step_s0.ctx = frame_ctx;
+    step_s0.four = frame_four;
     step_s0.odd_row = step_centre_row[0];
     step_s0.beat = step_beat_now - 1'b1;
     if (step_centre_row == row_t'(0)) begin
@@ -237,6 +255,7 @@ module da_fe
       flushing <= 1'b0;
       flush_second <= 1'b0;
       frame_ctx <= 1'b0;
+      frame_four <= 1'b0;
       frame_stamp <= '0;
       step_row <= '0;
       step_beat <= '0;
@@ -255,6 +274,7 @@ module da_fe
           frame_open <= 1'b1;
           frame_end_seen <= 1'b0;
           frame_ctx <= align_fe_beat.stamp.ctx;
+          frame_four <= step_four_now;
           frame_stamp <= align_fe_beat.stamp;
           step_row <= '0;
         end
@@ -295,7 +315,11 @@ module da_fe
 
   // Beat 2k waits here until beat 2k + 1 completes the RAM word.
   always_ff @(posedge clk) begin
-    if (step_input && !step_beat_odd) even_beat <= align_fe_beat.px;
+    for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
+      if (step_input && !step_beat_odd && step_used[exposure]) begin
+        even_beat[exposure] <= align_fe_beat.px[exposure];
+      end
+    end
   end
 
   // ROW STORES
@@ -309,7 +333,7 @@ module da_fe
         .rst_n                 (rst_n),
         .step_read_s0          (step_window && step_output_row && !step_beat_odd),
         .step_write_s0         (step_input && step_beat_odd),
-        .step_valid_s0         (step_window),
+        .step_valid_s0         (step_window && step_used[exposure]),
         .step_odd_s0           (step_beat_odd),
         .step_up_ram_s0        (step_row_now[1:0]),
         .step_centre_ram_s0    (step_centre_row[1:0]),
@@ -341,9 +365,9 @@ module da_fe
   end
 
   always_ff @(posedge clk) begin
-    if (step_any) begin
-      step_s1 <= step_s0;
-      for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
+    if (step_any) step_s1 <= step_s0;
+    for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
+      if (step_any && step_used[exposure]) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           input_s1[exposure][lane] <= align_fe_beat.px[exposure][lane].value;
         end
@@ -396,6 +420,7 @@ module da_fe
       info_s4.mark <= step_s3.mark;
       info_s4.stamp <= step_s3.stamp;
       info_s4.ctx <= step_s3.ctx;
+      info_s4.four <= step_s3.four;
       info_s4.odd_row <= step_s3.odd_row;
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -439,9 +464,13 @@ module da_fe
       replaced = '0;
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          corrected += event_count_t'(centre_column.status[exposure][lane].corrected);
-          uncorrectable += event_count_t'(centre_column.status[exposure][lane].uncorrectable);
-          replaced += event_count_t'(replaced_s6[exposure][lane]);
+          if (exposure != SHORTEST || step_s3.four) begin
+            corrected += event_count_t'(centre_column.status[exposure][lane].corrected);
+            uncorrectable += event_count_t'(centre_column.status[exposure][lane].uncorrectable);
+          end
+          if (exposure != SHORTEST || info_s6.four) begin
+            replaced += event_count_t'(replaced_s6[exposure][lane]);
+          end
         end
       end
       fe_regs_corrected <= (emit_s3 && !ctrl_all_abort) ? corrected : '0;
@@ -456,7 +485,7 @@ module da_fe
       da_fe_dpc u_dpc (
           .clk(clk),
           .rst_n(rst_n),
-          .pixel_valid_s4(valid_s4),
+          .pixel_valid_s4(valid_s4 && (exposure != SHORTEST || info_s4.four)),
           .pixel_centre_s4(centre_s4[exposure][lane]),
           .pixel_up_s4(up_s4[exposure][lane]),
           .pixel_down_s4(down_s4[exposure][lane]),
@@ -544,8 +573,8 @@ module da_fe
   // S7 AND S8: GAIN
   // The gain is 18 bits, so each product is split into halves of 9.
   always_ff @(posedge clk) begin
-    if (valid_s7) begin
-      for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
+    for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
+      if (valid_s7 && (exposure != SHORTEST || info_s7.four)) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
           gained_high_s8[exposure][lane] <= PART_W'(level_s7[exposure][lane]) *
               PART_W'(gain_s7[lane][exposure][SHADING_GAIN_W-1:GAIN_HALF_W]);
@@ -564,11 +593,15 @@ module da_fe
       beat_s9.stamp <= info_s8.stamp;
       for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
         for (int unsigned lane = 0; lane < LANES; lane++) begin
-          beat_s9.px[exposure][lane].sat <= sat_s8[exposure][lane];
-          beat_s9.px[exposure][lane].level <= level_s8[exposure][lane];
-          beat_s9.px[exposure][lane].gained <=
-              (gained_t'(gained_high_s8[exposure][lane]) << GAIN_HALF_W) +
-              gained_t'(gained_low_s8[exposure][lane]);
+          if (exposure != SHORTEST || info_s8.four) begin
+            beat_s9.px[exposure][lane].sat <= sat_s8[exposure][lane];
+            beat_s9.px[exposure][lane].level <= level_s8[exposure][lane];
+            beat_s9.px[exposure][lane].gained <=
+                (gained_t'(gained_high_s8[exposure][lane]) << GAIN_HALF_W) +
+                gained_t'(gained_low_s8[exposure][lane]);
+          end else begin
+            beat_s9.px[exposure][lane] <= '0;
+          end
         end
       end
     end

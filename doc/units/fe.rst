@@ -1,13 +1,14 @@
 RAW front end
 =============
 
-The front end cleans the three exposures of the merged RAW line and applies
-the lens-shading gain. One datapath handles all three exposures in lockstep,
-two pixels per beat. For every pixel it replaces a defective or lost code from
-its same-colour neighbours, subtracts the black level, notes whether the raw
-code was clipped, and multiplies by a gain interpolated from a grid. The grid
-describes the optics, which all exposures share, so one gain is computed per
-pixel position and applied to all three.
+The front end cleans the three or four exposures of the merged RAW line and
+applies the lens-shading gain. One datapath with four exposure lanes handles
+the exposures in lockstep, two pixels per beat. For every pixel it replaces
+a defective or lost code from its same-colour neighbours, subtracts the
+black level, notes whether the raw code was clipped, and multiplies by a
+gain interpolated from a grid. The grid describes the optics, which all
+exposures share, so one gain is computed per pixel position and applied to
+every exposure.
 
 The unit hands merge both the level before the gain and the value after it.
 Merge weighs and saturates on the first, so a clipped pixel does not move with
@@ -38,7 +39,7 @@ Ports
    * - ``regs_all_frame``
      - in
      - ``frame_cfg_t [1:0]``
-     - frame settings per context (height and CFA order)
+     - frame settings per context (height, CFA order and exposure mode)
    * - ``regs_fe_cfg``
      - in
      - ``fe_cfg_t [1:0]``
@@ -66,11 +67,11 @@ Ports
    * - ``fe_regs_corrected``, ``fe_regs_uncorrectable``
      - out
      - ``event_count_t``
-     - window pixels corrected or uncorrectable, per cycle
+     - window pixels corrected or uncorrectable, per cycle (0 to 8)
    * - ``fe_regs_dpc_replaced``
      - out
      - ``event_count_t``
-     - pixels replaced by defective-pixel correction, per cycle
+     - pixels replaced by defective-pixel correction, per cycle (0 to 8)
    * - ``lsc_regs_table_corrected``
      - out
      - ``event_count_t``
@@ -113,7 +114,33 @@ the stamp as they arrived, and one ``fe_px_t`` per exposure and lane
      - 30
      - level times the shading gain, u14.16, exact
 
-The beat is 13 + 6 x 43 = 271 bits wide.
+The beat is 13 + 8 x 43 = 357 bits wide. In a three-exposure frame every
+field of ``px[3]`` is zero.
+
+Exposure mode
+-------------
+
+A frame carries four exposures when ``four_exposures`` is set in
+``regs_all_frame`` of its context, and three otherwise. The unit reads the
+mode with the frame's sof beat and keeps it in every beat of the frame, so
+frames of either mode can follow each other back to back, in one context or
+in both.
+
+In a four-exposure frame lane 3 works exactly as lanes 0 to 2, on exposure 3's
+own codes with its own black and white levels, window rows and DPC.
+
+In a three-exposure frame lane 3 sees no beat:
+
+* it ignores ``align_fe_beat.px[3]``, its codes and its flags,
+* its window RAMs are neither read nor written,
+* it adds nothing to ``fe_regs_corrected``, ``fe_regs_uncorrectable`` and
+  ``fe_regs_dpc_replaced``,
+* ``px[3]`` of every output beat is zero (sat 0, level 0, gained 0).
+
+Exposures 0 to 2, the counts and the flow of a three-exposure frame are those
+of a front end with three lanes, beat for beat and cycle for cycle. The
+counts of one beat therefore range from 0 to 6 in three-exposure frames and
+from 0 to 8 in four-exposure frames.
 
 Pixel arithmetic
 ----------------
@@ -121,8 +148,8 @@ Pixel arithmetic
 A frame is W pixels wide and H rows high. The context is ``stamp.ctx`` of
 the frame's sof beat, and cfg below is ``regs_fe_cfg`` of that context. The
 CFA phase of pixel (x, y) is p = 2 (y mod 2) + (x mod 2). Every step below
-runs once per exposure e on that exposure's own codes, except the gain, which
-depends on the position alone.
+runs once per exposure e of the frame on that exposure's own codes, except the
+gain, which depends on the position alone.
 
 Window and frame edges
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -217,19 +244,20 @@ The output value is the exact product
 
 The 18-bit gain is split into two 9-bit halves, and each exposure's two
 partial products are summed one stage later. The lens-shading block hands
-out one register copy of g per exposure, which synthesis keeps apart, so
-that no register drives all six multiplies of a lane.
+out one register copy of g per exposure lane, which synthesis keeps apart, so
+that no register drives all eight multiplies of a lane. Lane 3 holds its
+products in three-exposure frames.
 
 Window storage
 --------------
 
-Each exposure keeps the last four rows in four single-port RAMs of
-960 x 72 bits, one row each, row y in RAM y mod 4. A word holds two beats,
-beat 2k in bits [35:0] and beat 2k + 1 in bits [71:36], each in the RAW pool
-word layout of the interface specification (two interleaved (18,12)
-codewords, pixel 0 in A). The unit reads a word at the even beat and writes it
-after the odd beat, so reads and writes alternate and never meet on a RAM in
-one cycle.
+Each exposure lane keeps the last four rows in four single-port RAMs of 960
+x 72 bits, one row each, row y in RAM y mod 4, so the unit holds 16 such
+RAMs. A word holds two beats, beat 2k in bits [35:0] and beat 2k + 1 in bits
+[71:36], each in the RAW pool word layout of the interface specification
+(two interleaved (18,12) codewords, pixel 0 in A). The unit reads a word at
+the even beat and writes it after the odd beat, so reads and writes
+alternate and never meet on a RAM in one cycle.
 
 A pixel that arrives flagged is written with its five check bits (codeword
 positions 1, 2, 4, 8 and 16) inverted. That gives syndrome 31 with odd
@@ -245,7 +273,8 @@ Every stored pixel is decoded once as a centre, and only that decode counts:
   poisoned.
 
 Neighbour decodes are used with their correction but are not counted. The
-input row (dy = +2) is taken from the beat as it arrived.
+input row (dy = +2) is taken from the beat as it arrived. Only the lanes of
+the frame's exposures count.
 
 Lens-shading table
 ------------------
@@ -472,6 +501,8 @@ not stall, and beats leave for merge through the buffer's registered skid.
    * - FIFO and skid, with merge ready
      - 2
 
+Both paths are the same for three- and four-exposure frames.
+
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its
 pipeline, FIFO and skid buffer and the row-fetch state, and takes nothing.
 The LSC table, the init engine and the scrubber are not affected.
@@ -483,14 +514,16 @@ Verification
 
 The unit testbench drives the front end alone and checks every output beat
 against its own frame-level model of the black level, white level, DPC and
-shading arithmetic, with the model's copy of the four LSC banks. It runs at
-full rate, with gaps and stalls, and with heavy stalls. The bound checker
-asserts that nothing is taken before init or during an abort, and that a
-table response lasts one cycle and comes only while a request is raised. It
-also asserts that the scrubber uses only cycles that the fetch and the
-register port leave free, that its retire queue never overflows, and that no
-scrub write-back lands on a word that the register port wrote after the scrub
-read.
+shading arithmetic, with the model's copy of the four LSC banks. It drives
+codes and flags on exposure 3 in three-exposure frames as well, and expects
+them to leave no trace. It runs at full rate, with gaps and stalls, and with
+heavy stalls. The bound checker asserts that nothing is taken before init or
+during an abort, that a table response lasts one cycle and comes only while
+a request is raised, and that in three-exposure frames lane 3 enables no
+window RAM and emits zero pixels. It also asserts that the scrubber uses
+only cycles that the fetch and the register port leave free, that its retire
+queue never overflows, and that no scrub write-back lands on a word that the
+register port wrote after the scrub read.
 The testbench follows the scrubber through signals of ``da_lsc_table``:
 ``scrub_read`` and ``scrub_pos.addr`` for the word read, ``scrub_write`` for a
 write-back, ``regs_write`` for a register write and ``scrub_cancelled`` for a
@@ -513,6 +546,25 @@ write-back that a register write cancelled.
      - frames on each of the four physical banks with different tables, the
        largest gain at the corner node
      - every beat matches the model
+   * - four exposures
+     - a four-exposure frame with exposure 3's own black levels per phase, a
+       white level inside the code range, defects and flagged pixels in
+       exposure 3, DPC and shading on
+     - every beat of all four exposures matches the model, counts cover
+       exposure 3
+   * - three-exposure frames
+     - every three-exposure frame of the run, with codes, defects and flags
+       on exposure 3
+     - ``px[3]`` zero, no exposure 3 count, no exposure 3 window RAM enabled
+   * - exposure 3 window flips
+     - a single flip, a check-bit flip and a double flip in exposure 3's
+       window words, a single flip in exposure 0
+     - three corrected and one lost pixel, as the model says
+   * - mode switches
+     - five back-to-back frames of 3, 4, 4, 3 and 3 exposures over both
+       contexts, each context changing its mode once, and random modes in
+       the frames with gaps and stalls
+     - every beat and count matches the model
    * - scrubber
      - single, adjacent double and uncorrectable flips in camera 0's banks,
        then a corrected word in bank 2, an uncorrectable word in bank 2 (in

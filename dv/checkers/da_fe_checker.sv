@@ -15,6 +15,13 @@ module da_fe_checker
     input logic       fe_merge_valid,
     input logic       merge_fe_ready,
 
+    // EXPOSURE 3 LANE
+    input logic                    frame_four,
+    input logic   [STORE_ROWS-1:0] shortest_ram_en,
+    input logic                    output_valid_s8,
+    input logic                    output_four_s8,
+    input fe_px_t [     LANES-1:0] output_shortest_s9,
+
     // LSC TABLE SCRUBBER
     input logic            table_fetch_read,
     input logic            table_regs_ram,
@@ -99,6 +106,15 @@ module da_fe_checker
     !(guard_odd ? table_scrub_odd : table_scrub_even))
   else $error("da_fe: scrub write-back over a newer register write");
 
+  // EXPOSURE 3 IDLE IN THREE-EXPOSURE FRAMES
+  // A frame start never enables a window RAM, so the mode of the open frame covers every enable.
+  assert property (@(posedge clk) disable iff (!rst_n) shortest_ram_en != '0 |-> frame_four)
+  else $error("da_fe: exposure 3 window RAM enabled in a three-exposure frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_abort)
+    output_valid_s8 && !output_four_s8 |=> output_shortest_s9 == '0)
+  else $error("da_fe: exposure 3 pixel of a three-exposure frame not zero");
+
   wire unused_inputs = ^{align_fe_valid};
 
 endmodule
@@ -115,6 +131,11 @@ bind da_fe da_fe_checker u_fe_checker (
     .fe_align_ready    (fe_align_ready),
     .fe_merge_valid    (fe_merge_valid),
     .merge_fe_ready    (merge_fe_ready),
+    .frame_four        (frame_four),
+    .shortest_ram_en   (g_store[EXPOSURES-1].u_store.ram_en),
+    .output_valid_s8   (valid_s8),
+    .output_four_s8    (info_s8.four),
+    .output_shortest_s9(beat_s9.px[EXPOSURES-1]),
     .table_fetch_read  (u_lsc.u_table.fetch_table_read),
     .table_regs_ram    (u_lsc.u_table.regs_ram),
     .table_regs_write  (u_lsc.u_table.regs_write),

@@ -44,9 +44,9 @@ module tb_fe;
   int errors;
   int checked_beats;
 
-  logic [11:0] raw[3][MAX_H][MAX_W];
-  bit flag[3][MAX_H][MAX_W];
-  bit lost_extra[3][MAX_H][MAX_W];  // uncorrectable in the window by injection
+  logic [11:0] raw[EXPOSURES][MAX_H][MAX_W];
+  bit flag[EXPOSURES][MAX_H][MAX_W];
+  bit lost_extra[EXPOSURES][MAX_H][MAX_W];  // uncorrectable in the window by injection
   int lsc_table[TABLE_BANKS][LSC_ENTRIES];  // physical bank 2 * camera + bank
 
   fe_beat_t expected[$];
@@ -59,6 +59,7 @@ module tb_fe;
   longint expect_uncorrectable;
   fault_t faults[$];
   longint refused_cycles;  // a beat waiting while the unit is not ready
+  longint shortest_ram_cycles;  // exposure 3 row store enabled
 
   function automatic int rand_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -122,16 +123,18 @@ module tb_fe;
     return (h * (1 << (8 - kx)) + 512) >> 10;
   endfunction
 
-  task automatic build_expected(int width, int height, fe_cfg_t cfg, cfa_e cfa, int bank,
-                                stamp_t stamp);
+  // Exposure 3 of a three-exposure frame stays zero.
+  task automatic build_expected(int width, int height, fe_cfg_t cfg, cfa_e cfa, bit four,
+                                int bank, stamp_t stamp);
     for (int y = 0; y < height; y++) begin
       for (int beat = 0; beat < width / 2; beat++) begin
         fe_beat_t out;
+        out = '0;
         out.mark.sof = y == 0 && beat == 0;
         out.mark.eol = beat == width / 2 - 1;
         out.mark.eof = out.mark.eol && y == height - 1;
         out.stamp = stamp;
-        for (int exposure = 0; exposure < 3; exposure++) begin
+        for (int exposure = 0; exposure < (four ? 4 : 3); exposure++) begin
           for (int lane = 0; lane < 2; lane++) begin
             int x;
             int centre;
@@ -253,7 +256,8 @@ module tb_fe;
         in.stamp.ctx = ctx;
         in.stamp.camera = bank[1];
         in.stamp.bank[TBL_LSC] = bank[0];
-        for (int exposure = 0; exposure < 3; exposure++) begin
+        // Exposure 3 carries codes and flags in three-exposure frames too, which must be ignored.
+        for (int exposure = 0; exposure < EXPOSURES; exposure++) begin
           for (int lane = 0; lane < 2; lane++) begin
             in.px[exposure][lane].value = raw[exposure][y][2*beat+lane];
             in.px[exposure][lane].flag  = flag[exposure][y][2*beat+lane];
@@ -380,7 +384,7 @@ module tb_fe;
             if (errors < 20) begin
               $display("tb_fe: ERROR beat %0d differs: marks %b/%b", checked_beats,
                        fe_merge_beat.mark, want.mark);
-              for (int exposure = 0; exposure < 3; exposure++) begin
+              for (int exposure = 0; exposure < EXPOSURES; exposure++) begin
                 for (int lane = 0; lane < 2; lane++) begin
                   if (fe_merge_beat.px[exposure][lane] !== want.px[exposure][lane]) begin
                     $display(
@@ -408,12 +412,13 @@ module tb_fe;
         errors++;
       end
       if (align_fe_valid && !fe_align_ready) refused_cycles++;
+      if (u_dut.g_store[3].u_store.ram_en != '0) shortest_ram_cycles++;
     end
   end
 
   // FRAME CONTENTS
   task automatic fill_frame(int width, int height, int base_level, int spread);
-    for (int exposure = 0; exposure < 3; exposure++) begin
+    for (int exposure = 0; exposure < EXPOSURES; exposure++) begin
       for (int y = 0; y < MAX_H; y++) begin
         for (int x = 0; x < MAX_W; x++) begin
           int value;
@@ -440,7 +445,8 @@ module tb_fe;
     repeat (4) @(posedge clk);
   endtask
 
-  task automatic run_frame(string name, int width, int height, bit ctx, int bank);
+  // Model and send one frame, and return once its last beat is taken.
+  task automatic queue_frame(int width, int height, bit ctx, int bank);
     stamp_t stamp;
     regs_all_frame[ctx].width = 12'(width);
     regs_all_frame[ctx].height = 12'(height);
@@ -449,9 +455,15 @@ module tb_fe;
     stamp.ctx = ctx;
     stamp.camera = bank[1];
     stamp.bank[TBL_LSC] = bank[0];
-    build_expected(width, height, regs_fe_cfg[ctx], regs_all_frame[ctx].cfa, bank, stamp);
-    refused_cycles = 0;
+    build_expected(width, height, regs_fe_cfg[ctx], regs_all_frame[ctx].cfa,
+                   regs_all_frame[ctx].four_exposures, bank, stamp);
     send_frame(width, height, ctx, bank);
+  endtask
+
+  task automatic run_frame(string name, int width, int height, bit ctx, int bank);
+    refused_cycles = 0;
+    shortest_ram_cycles = 0;
+    queue_frame(width, height, ctx, bank);
     // At full rate the unit refuses a beat only in the cycle after each end of line.
     if (stall_percent == 0 && gap_percent == 0 && window_flips.size() == 0 &&
         refused_cycles > height) begin
@@ -459,6 +471,11 @@ module tb_fe;
       errors++;
     end
     wait_idle(200000);
+    if (!regs_all_frame[ctx].four_exposures && shortest_ram_cycles != 0) begin
+      $error("tb_fe: %s: exposure 3 row store enabled in %0d cycles of a three-exposure frame",
+             name, shortest_ram_cycles);
+      errors++;
+    end
     check_counts(name);
   endtask
 
@@ -482,7 +499,7 @@ module tb_fe;
 
   function automatic fe_cfg_t random_cfg(bit dpc_enable, bit lsc_enable);
     fe_cfg_t cfg;
-    for (int exposure = 0; exposure < 3; exposure++) begin
+    for (int exposure = 0; exposure < EXPOSURES; exposure++) begin
       for (int phase = 0; phase < 4; phase++) begin
         cfg.black[exposure][phase] = raw_t'(rand_range(0, 300));
       end
@@ -520,6 +537,11 @@ module tb_fe;
     flag[2][height-1][width-2] = 1'b1;
     flag[2][height/2][7] = 1'b1;
     flag[0][height-1][0] = 1'b1;
+    raw[3][2][3] = 12'd4095;
+    raw[3][height-1][width-3] = 12'd0;
+    raw[3][0][0] = 12'd4095;
+    flag[3][0][2] = 1'b1;
+    flag[3][height-2][width-1] = 1'b1;
   endtask
 
   // SCRUB OBSERVATION
@@ -649,8 +671,8 @@ module tb_fe;
     last_fault_cycle = -100;
     regs_lsc_req = '0;
     ctrl_lsc_bank_in_use = 4'b0001;
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
-    regs_all_frame[1] = '{width: 12'd64, height: 12'd16, cfa: CFA_GBRG};
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB, four_exposures: 1'b0};
+    regs_all_frame[1] = '{width: 12'd64, height: 12'd16, cfa: CFA_GBRG, four_exposures: 1'b0};
     regs_fe_cfg[0] = random_cfg(1'b1, 1'b0);
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
     for (int bank = 0; bank < TABLE_BANKS; bank++) begin
@@ -722,7 +744,12 @@ module tb_fe;
     // Largest gain on the corner pixel: past node 16 in both directions
     width = 64;
     height = 40;
-    regs_all_frame[1] = '{width: 12'(width), height: 12'(height), cfa: CFA_BGGR};
+    regs_all_frame[1] = '{
+        width: 12'(width),
+        height: 12'(height),
+        cfa: CFA_BGGR,
+        four_exposures: 1'b0
+    };
     regs_fe_cfg[1] = random_cfg(1'b0, 1'b1);
     regs_fe_cfg[1].lsc_cell_log2_x = 3'd1;
     regs_fe_cfg[1].lsc_cell_log2_y = 3'd1;
@@ -752,6 +779,56 @@ module tb_fe;
     run_frame("window flips", width, height, 1'b0, 1'b0);
     window_flips.delete();
 
+    // Four exposures: exposure 3's own levels, defects, flags and lens shading
+    width = 64;
+    height = 16;
+    regs_all_frame[1] = '{
+        width: 12'(width),
+        height: 12'(height),
+        cfa: CFA_GRBG,
+        four_exposures: 1'b1
+    };
+    regs_fe_cfg[1] = random_cfg(1'b1, 1'b1);
+    regs_fe_cfg[1].black[3] = '{12'd400, 12'd300, 12'd200, 12'd100};
+    regs_fe_cfg[1].white[3] = 12'd1250;
+    fill_frame(width, height, 1200, 40);
+    plant_defects(width, height);
+    run_frame("four exposures", width, height, 1'b1, 1'b1);
+
+    // Exposure 3 window flips: a single flip is corrected, a double flip is lost
+    regs_fe_cfg[1] = random_cfg(1'b0, 1'b0);
+    fill_frame(width, height, 900, 50);
+    window_flips.push_back('{row: 4, exposure: 3, x: 20, code_bits: '{7}});
+    window_flips.push_back('{row: 9, exposure: 3, x: 41, code_bits: '{3, 4}});
+    window_flips.push_back('{row: 15, exposure: 3, x: 0, code_bits: '{16}});
+    window_flips.push_back('{row: 7, exposure: 0, x: 5, code_bits: '{2}});
+    lost_extra[3][9][41] = 1'b1;
+    expect_corrected += 3;
+    run_frame("exposure 3 window flips", width, height, 1'b1, 1'b0);
+    window_flips.delete();
+
+    // Mode switches between back-to-back frames, with a context changing its mode too
+    for (int frame = 0; frame < 5; frame++) begin
+      bit ctx;
+      ctx = frame[0];
+      regs_all_frame[ctx] = '{
+          width: 12'(width),
+          height: 12'(height),
+          cfa: cfa_e'(frame % 4),
+          four_exposures: 1'(frame / 2 + ctx)
+      };
+      regs_fe_cfg[ctx] = random_cfg(1'b1, frame[1]);
+      fill_frame(width, height, rand_range(300, 3000), rand_range(0, 200));
+      plant_defects(width, height);
+
+      // A four-exposure frame ends on a lost exposure 3 pixel, whose status and replacement stay
+      // in lane 3 while the next frame has three exposures.
+      flag[3][height-1][width-1] = 1'b1;
+      queue_frame(width, height, ctx, frame[1]);
+    end
+    wait_idle(200000);
+    check_counts("mode switches");
+
     // Back-to-back frames in both contexts with gaps and stalls
     for (int frame = 0; frame < 4; frame++) begin
       bit ctx;
@@ -761,7 +838,8 @@ module tb_fe;
       regs_all_frame[ctx] = '{
           width: 12'(width),
           height: 12'(height),
-          cfa: cfa_e'(rand_range(0, 3))
+          cfa: cfa_e'(rand_range(0, 3)),
+          four_exposures: 1'($urandom)
       };
       regs_fe_cfg[ctx] = random_cfg(1'($urandom), 1'($urandom));
       fill_frame(width, height, rand_range(100, 3800), rand_range(0, 300));
@@ -773,7 +851,7 @@ module tb_fe;
     // word 40 is node (6, 4) of pair 0, so codeword A is entry 74.
     inject_table(40, 14);
     fill_frame(64, 16, 700, 20);
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB, four_exposures: 1'b0};
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b0);
     scrub_frame("scrub single flip", 1'b0);
     if (count_table_corrected != 1) begin
@@ -924,7 +1002,12 @@ module tb_fe;
     for (int bank = 0; bank < TABLE_BANKS; bank++) begin
       bit ctx;
       ctx = bank[0];
-      regs_all_frame[ctx] = '{width: 12'd64, height: 12'd34, cfa: cfa_e'(bank)};
+      regs_all_frame[ctx] = '{
+          width: 12'd64,
+          height: 12'd34,
+          cfa: cfa_e'(bank),
+          four_exposures: 1'b0
+      };
       regs_fe_cfg[ctx] = random_cfg(1'b0, 1'b1);
       regs_fe_cfg[ctx].lsc_cell_log2_x = 3'd2;
       regs_fe_cfg[ctx].lsc_cell_log2_y = 3'd1;
@@ -966,7 +1049,7 @@ module tb_fe;
     ctrl_lsc_bank_in_use = 4'b1001;
     inject_table(936, 0);
     inject_table(936, 4);
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB};
+    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB, four_exposures: 1'b0};
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
     regs_fe_cfg[0].lsc_cell_log2_y = 3'd2;
     fill_frame(64, 16, 300, 0);
@@ -1115,7 +1198,12 @@ module tb_fe;
     faults.delete();
 
     // A tall frame keeps the fetch busy through whole sweeps.
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd96, cfa: CFA_RGGB};
+    regs_all_frame[0] = '{
+        width: 12'd64,
+        height: 12'd96,
+        cfa: CFA_RGGB,
+        four_exposures: 1'b0
+    };
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
     fill_frame(64, 96, 1000, 200);
     run_frame("sweep under fetch load", 64, 96, 1'b0, 1'b0);
@@ -1137,7 +1225,8 @@ module tb_fe;
     fill_frame(64, 16, 1500, 100);
     regs_all_frame[0].width  = 12'd64;
     regs_all_frame[0].height = 12'd16;
-    build_expected(64, 16, regs_fe_cfg[0], regs_all_frame[0].cfa, 0, '0);
+    build_expected(64, 16, regs_fe_cfg[0], regs_all_frame[0].cfa, regs_all_frame[0].four_exposures,
+                   0, '0);
     fork
       send_frame(64, 16, 1'b0, 1'b0);
       begin

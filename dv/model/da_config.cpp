@@ -12,17 +12,23 @@ Cfg decode_config(const Config& config) {
   c.cfa = (w[kCwStagger] >> 16) & 3;
   c.d1 = w[kCwStagger] & 0x1F;
   c.d2 = (w[kCwStagger] >> 8) & 0x1F;
+  c.d3 = (w[kCwStagger] >> 24) & 0x1F;
+  c.four = (w[kCwExposures] & 7) == 4;
+  c.exposures = c.four ? 4 : 3;
   c.gap_limit = w[kCwGapLimit] & 0xFFFF;
 
+  // Exposure 3's pair sits after the older words
   for (int e = 0; e < kExposures; ++e) {
-    c.black[e][0] = w[kCwBlack0_01 + 2 * e] & 0xFFF;
-    c.black[e][1] = (w[kCwBlack0_01 + 2 * e] >> 16) & 0xFFF;
-    c.black[e][2] = w[kCwBlack0_01 + 2 * e + 1] & 0xFFF;
-    c.black[e][3] = (w[kCwBlack0_01 + 2 * e + 1] >> 16) & 0xFFF;
+    int low = e == 3 ? kCwBlack3_01 : kCwBlack0_01 + 2 * e;
+    c.black[e][0] = w[low] & 0xFFF;
+    c.black[e][1] = (w[low] >> 16) & 0xFFF;
+    c.black[e][2] = w[low + 1] & 0xFFF;
+    c.black[e][3] = (w[low + 1] >> 16) & 0xFFF;
   }
   c.white[0] = w[kCwWhite01] & 0xFFF;
   c.white[1] = (w[kCwWhite01] >> 16) & 0xFFF;
   c.white[2] = w[kCwWhite2] & 0xFFF;
+  c.white[3] = w[kCwWhite3] & 0xFFF;
   c.dpc_threshold = w[kCwDpc] & 0xFFF;
   c.dpc_enable = (w[kCwDpc] >> 31) & 1;
   c.lsc_cell_log2_x = w[kCwLsc] & 7;
@@ -32,10 +38,13 @@ Cfg decode_config(const Config& config) {
   c.ratio[0] = 0x100;
   c.ratio[1] = w[kCwMergeRatio] & 0xFFFF;
   c.ratio[2] = (w[kCwMergeRatio] >> 16) & 0xFFFF;
+  c.ratio[3] = w[kCwMergeRatio3] & 0xFFFF;
   c.knee[0] = w[kCwMergeKnee0] & 0xFFF;
   c.slope[0] = (w[kCwMergeKnee0] >> 16) & 0xFFFF;
   c.knee[1] = w[kCwMergeKnee1] & 0xFFF;
   c.slope[1] = (w[kCwMergeKnee1] >> 16) & 0xFFFF;
+  c.knee[2] = w[kCwMergeKnee2] & 0xFFF;
+  c.slope[2] = (w[kCwMergeKnee2] >> 16) & 0xFFFF;
   c.ghost_enable = w[kCwMergeCtrl] & 1;
   c.sdn_enable = w[kCwSdnCtrl] & 1;
 

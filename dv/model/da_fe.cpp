@@ -94,7 +94,15 @@ void front_end(const Cfg& cfg, const std::vector<uint16_t>& lsc_table,
   const int height = code[0].height;
   result.lsc_gain = lsc_gain(cfg, lsc_table, width, height);
 
+  // Lane 3 of a three-exposure frame stores nothing, counts nothing and
+  // hands on zero.
   for (int e = 0; e < kExposures; ++e) {
+    if (e >= cfg.exposures) {
+      result.fe_level[e].assign(size_t(width) * height, 0);
+      result.fe_value[e].assign(size_t(width) * height, 0);
+      result.fe_saturated[e].assign(size_t(width) * height, 0);
+      continue;
+    }
     std::map<std::pair<int, int>, uint64_t> flips;
     for (const WordFlip& flip : window_flips) {
       if (flip.exposure == e) flips[{flip.row, flip.col & ~1}] ^= flip.mask;

@@ -23,20 +23,25 @@ MergeDecision merge_decide(const Cfg& cfg, const std::vector<uint16_t>& ghost_ta
     out.normalized[e] = out.fine[e] >> 2;
   }
 
-  uint32_t ramp[2];
-  for (int e = 0; e < 2; ++e) {
-    uint32_t knee = e == 0 ? std::max(uint32_t(cfg.knee[0]), kKneeMin) : uint32_t(cfg.knee[1]);
+  uint32_t ramp[3];
+  for (int e = 0; e < 3; ++e) {
+    uint32_t knee = e == 0 ? std::max(uint32_t(cfg.knee[0]), kKneeMin) : uint32_t(cfg.knee[e]);
     uint64_t over = in.level[e] > knee ? in.level[e] - knee : 0;
     uint64_t drop = (over * uint64_t(cfg.slope[e])) >> 8;
     ramp[e] = 4096 - uint32_t(std::min<uint64_t>(drop, 4096));
   }
 
+  // Cascade. With three exposures f2 is 4096, which leaves exposure 3 no weight.
+  bool four = cfg.four;
   bool unsat0 = !in.sat[0], unsat1 = !in.sat[1], unsat2 = !in.sat[2];
-  uint32_t f0 = !unsat0 ? 0 : (!unsat1 && !unsat2) ? 4096 : ramp[0];
-  uint32_t f1 = !unsat1 ? 0 : !unsat2 ? 4096 : ramp[1];
+  bool unsat3 = four && !in.sat[3];
+  uint32_t f0 = !unsat0 ? 0 : (!unsat1 && !unsat2 && !unsat3) ? 4096 : ramp[0];
+  uint32_t f1 = !unsat1 ? 0 : (!unsat2 && !unsat3) ? 4096 : ramp[1];
+  uint32_t f2 = !four ? 4096 : !unsat2 ? 0 : !unsat3 ? 4096 : ramp[2];
   out.weight[0] = f0;
-  out.weight[1] = ((4096 - f0) * f1) >> 12;
-  out.weight[2] = 4096 - out.weight[0] - out.weight[1];
+  out.weight[1] = ((4096 - out.weight[0]) * f1) >> 12;
+  out.weight[2] = ((4096 - out.weight[0] - out.weight[1]) * f2) >> 12;
+  out.weight[3] = 4096 - out.weight[0] - out.weight[1] - out.weight[2];
 
   if (cfg.ghost_enable) {
     int reference = 0;
@@ -58,7 +63,7 @@ MergeDecision merge_decide(const Cfg& cfg, const std::vector<uint16_t>& ghost_ta
     }
   }
 
-  bool all_saturated = in.sat[0] && in.sat[1] && in.sat[2];
+  bool all_saturated = in.sat[0] && in.sat[1] && in.sat[2] && (!four || in.sat[3]);
   bool clipped = false;
   for (int e = 0; e < kExposures; ++e) {
     if (out.weight[e] > 0 && out.clip[e]) clipped = true;

@@ -11,9 +11,9 @@
 namespace da {
 
 // GEOMETRY AND FORMATS
-constexpr int kExposures = 3;
+constexpr int kExposures = 4;  // exposure lanes; a three-exposure frame leaves exposure 3 empty
 constexpr int kTables = 5;
-constexpr int kCfgWords = 49;
+constexpr int kCfgWords = 55;
 constexpr int kRawMax = 4095;
 constexpr uint32_t kLinMax = 4095u << 14;             // largest sample, u20.6
 constexpr uint64_t kWideMax = uint64_t(4095) << 22;  // largest sample, u20.14
@@ -213,10 +213,12 @@ struct Rules {
 };
 
 // INPUT FRAME
-// The three exposures as the sensor saw them, 12-bit codes in raster order.
+// The exposures as the sensor saw them, 12-bit codes in raster order. raw[3]
+// stays empty in a three-exposure frame.
 struct RawFrame {
   int width = 0;
   int height = 0;
+  int exposures = 3;
   std::vector<uint16_t> raw[kExposures];
 };
 
@@ -377,6 +379,7 @@ struct ByteRow {
 struct FrameResult {
   int width = 0;
   int height = 0;
+  int exposures = 3;  // of the frame's context
   Stamp stamp;
 
   // Planes in raster order, width * height unless noted

@@ -43,7 +43,12 @@ enum CfgWord {
   kCwToneGrid = 45,
   kCwLtmTarget = 46,
   kCwLtmLimit = 47,
-  kCwStatsAwb = 48
+  kCwStatsAwb = 48,
+  kCwExposures = 49,
+  kCwMergeRatio3 = 50,
+  kCwBlack3_01 = 51,
+  kCwWhite3 = 53,
+  kCwMergeKnee2 = 54
 };
 
 constexpr int kLscNodes = 17;
@@ -61,16 +66,18 @@ uint32_t shadow_field_mask(int word);
 // Decoded fields of one context
 struct Cfg {
   int width, height, cfa;
-  int d1, d2, gap_limit;
+  bool four;     // EXPOSURES reads 4
+  int exposures; // 3 or 4
+  int d1, d2, d3, gap_limit;
   int black[kExposures][4];  // [exposure][phase], phase = 2 * (y & 1) + (x & 1)
   int white[kExposures];
   bool dpc_enable;
   int dpc_threshold;
   bool lsc_enable;
   int lsc_cell_log2_x, lsc_cell_log2_y;
-  int ratio[3];  // u8.8, ratio[0] unused
-  int knee[2];
-  int slope[2];
+  int ratio[kExposures];  // u8.8, ratio[0] unused
+  int knee[3];
+  int slope[3];
   bool ghost_enable;
   bool sdn_enable;
   int ccm[3][3];  // s3.12

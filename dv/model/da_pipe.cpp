@@ -20,13 +20,15 @@ Tables Model::default_tables() {
 
 // ALIGNER
 // The pool hands every pixel on as read, flagged where it is uncorrectable.
-void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
+// Exposure 3 is zero and unflagged in a three-exposure frame, and the pool
+// holds none of it.
+void align_pool(const RawFrame& frame, int exposures, const std::vector<WordFlip>& flips,
                 Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],
                 FrameResult& result) {
   const int width = frame.width;
   const int height = frame.height;
   for (int e = 0; e < kExposures; ++e) {
-    code[e] = Plane<uint16_t>(width, height, frame.raw[e]);
+    code[e] = e < exposures ? Plane<uint16_t>(width, height, frame.raw[e]) : Plane<uint16_t>(width, height);
     for (uint16_t& value : code[e].data) value &= 0xFFF;
     flag[e] = Plane<uint8_t>(width, height);
   }
@@ -37,7 +39,7 @@ void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
   }
   for (const auto& [where, mask] : merged_flips) {
     auto [e, row, col] = where;
-    if (e < 0 || e >= kExposures || row < 0 || row >= height || col < 0 || col >= width) continue;
+    if (e < 0 || e >= exposures || row < 0 || row >= height || col < 0 || col >= width) continue;
     uint64_t word = pair_encode(code[e].at(row, col), code[e].at(row, col + 1)) ^ mask;
     auto decoded = pair_decode(word);
     for (int lane = 0; lane < 2; ++lane) {
@@ -63,7 +65,7 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   if (frame.width != cfg.width || frame.height != cfg.height) {
     throw std::invalid_argument("frame size differs from FRAME_SIZE of the context");
   }
-  for (int e = 0; e < kExposures; ++e) {
+  for (int e = 0; e < cfg.exposures; ++e) {
     if (frame.raw[e].size() != size_t(frame.width) * frame.height) {
       throw std::invalid_argument("exposure plane size differs from width * height");
     }
@@ -72,6 +74,7 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   FrameResult result;
   result.width = frame.width;
   result.height = frame.height;
+  result.exposures = cfg.exposures;
   result.stamp = stamp;
   result.y_base = cfg.y_base;
   result.uv_base = cfg.uv_base;
@@ -80,7 +83,7 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
 
   Plane<uint16_t> code[kExposures];
   Plane<uint8_t> flag[kExposures];
-  align_pool(frame, injection.pool, code, flag, result);
+  align_pool(frame, cfg.exposures, injection.pool, code, flag, result);
   front_end(cfg, tables.lsc, code, flag, injection.fe_window, result);
   result.merged = merge(cfg, tables.ghost, result);
 

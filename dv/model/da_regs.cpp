@@ -8,7 +8,7 @@ namespace {
 
 constexpr uint32_t kFieldMask[kCfgWords] = {
     0x0FFF0FFF,  // FRAME_SIZE
-    0x00031F1F,  // STAGGER
+    0x1F031F1F,  // STAGGER
     0x0000FFFF,  // GAP_LIMIT
     0x0FFF0FFF, 0x0FFF0FFF, 0x0FFF0FFF, 0x0FFF0FFF, 0x0FFF0FFF, 0x0FFF0FFF,
     0x0FFF0FFF,  // WHITE_01
@@ -34,6 +34,11 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0x00000FFF,  // LTM_TARGET
     0x0FFF0FFF,  // LTM_LIMIT
     0x0000FFFF,  // STATS_AWB
+    0x00000007,  // EXPOSURES
+    0x0000FFFF,  // MERGE_RATIO3
+    0x0FFF0FFF, 0x0FFF0FFF,
+    0x00000FFF,  // WHITE_3
+    0xFFFF0FFF,  // MERGE_KNEE2
 };
 
 // A commit that changes one of these leaves the frame without history
@@ -588,6 +593,10 @@ Config Model::reset_config() {
   config.word[kCwLtmTarget] = 737;
   config.word[kCwLtmLimit] = 64 | (1024u << 16);
   config.word[kCwStatsAwb] = 65535;
+  config.word[kCwExposures] = 3;
+  config.word[kCwMergeRatio3] = 0x0100;
+  config.word[kCwWhite3] = 4095;
+  config.word[kCwMergeKnee2] = 4095;
   return config;
 }
 

@@ -158,7 +158,7 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
                      Events& events, int first_counter, int rows = 4,
                      bool invalid_serves = false);
 
-void align_pool(const RawFrame& frame, const std::vector<WordFlip>& flips,
+void align_pool(const RawFrame& frame, int exposures, const std::vector<WordFlip>& flips,
                 Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],
                 FrameResult& result);
 

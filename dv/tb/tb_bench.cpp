@@ -318,8 +318,8 @@ void Bench::wait_bus_quiet(uint64_t limit) {
 }
 
 // FRAMES
-da::FrameResult Bench::run_frame(int camera, const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
-                                 bool compare, const da::Injection& injection) {
+da::FrameResult Bench::run_frame(int camera, const da::RawFrame& frame, const Stagger& stagger,
+                                 const GapSettings& gaps, bool compare, const da::Injection& injection) {
   uint32_t done_before = model_.counter(da::kCntFrameDone);
   size_t capture = env_.merge_frames().size();
   size_t fe_capture = env_.fe_frames().size();
@@ -331,8 +331,9 @@ da::FrameResult Bench::run_frame(int camera, const da::RawFrame& frame, int d1, 
   if (expected.uses_reference) arm_reference_faults(stamp, injection);
   env_.out_memory.clear();
   int frame_id = env_.stream.last_frame_id() + 1;
-  env_.stream.push_frame(frame, d1, d2, gaps, {}, frame_id, camera);
-  uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(frame.width) * (frame.height + d2) * 2;
+  env_.stream.push_frame(frame, stagger, gaps, {}, frame_id, camera);
+  int lag = frame.exposures == 4 ? stagger.d3 : stagger.d2;
+  uint64_t budget = 200000 + 8ull * static_cast<uint64_t>(frame.width) * (frame.height + lag) * 2;
   wait_counter(reg::kCounterFrameDone, done_before + 1, budget);
 
   // A frame is done only when its Y, UV and reference writes have their B
@@ -511,7 +512,7 @@ void Bench::compare_fe(const da::FrameResult& expected, size_t capture) {
   if (capture >= frames.size()) return;
   const FeCapture& got = frames[capture];
   size_t pixels = static_cast<size_t>(expected.width) * expected.height;
-  for (int exposure = 0; exposure < 3; exposure++) {
+  for (int exposure = 0; exposure < da::kExposures; exposure++) {
     if (got.level[exposure].size() < pixels || expected.fe_level[exposure].size() < pixels) return;
     for (size_t index = 0; index < pixels; index++) {
       bool sat = expected.fe_saturated[exposure][index] != 0;
@@ -532,7 +533,7 @@ std::string Bench::fe_gained_note(const da::FrameResult& expected, size_t captur
   std::vector<FeCapture>& frames = env_.fe_frames();
   if (capture >= frames.size()) return "";
   std::string note = "; front-end gained (block/model)";
-  for (int exposure = 0; exposure < 3; exposure++) {
+  for (int exposure = 0; exposure < expected.exposures; exposure++) {
     if (index >= frames[capture].gained[exposure].size() || index >= expected.fe_value[exposure].size()) return "";
     note += " " + std::to_string(frames[capture].gained[exposure][index]) + "/" +
             std::to_string(expected.fe_value[exposure][index]);

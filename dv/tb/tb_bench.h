@@ -104,7 +104,16 @@ class Bench {
   // The same for a frame of the camera. The results of that camera are
   // compared afterwards, and the other camera's window against the model.
   da::FrameResult run_frame(int camera, const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
-                            bool compare = true, const da::Injection& injection = {});
+                            bool compare = true, const da::Injection& injection = {}) {
+    return run_frame(camera, frame, Stagger{d1, d2, 0}, gaps, compare, injection);
+  }
+  // The same with D3, for frames of either mode
+  da::FrameResult run_frame(const da::RawFrame& frame, const Stagger& stagger, const GapSettings& gaps,
+                            bool compare = true, const da::Injection& injection = {}) {
+    return run_frame(0, frame, stagger, gaps, compare, injection);
+  }
+  da::FrameResult run_frame(int camera, const da::RawFrame& frame, const Stagger& stagger,
+                            const GapSettings& gaps, bool compare = true, const da::Injection& injection = {});
   FrameCompare compare_memory(const da::FrameResult& expected, bool must_match = true);
   // Reference frame in DRAM against the model, and the words of the pixels
   // whose reference word was unusable, which must carry the current pixel

@@ -32,9 +32,9 @@ struct EnvOptions {
 // One frame as it left the front end: level, gained value and saturation
 // per exposure, raster order.
 struct FeCapture {
-  std::vector<uint32_t> level[3];
-  std::vector<uint32_t> gained[3];
-  std::vector<uint8_t> sat[3];
+  std::vector<uint32_t> level[da::kExposures];
+  std::vector<uint32_t> gained[da::kExposures];
+  std::vector<uint8_t> sat[da::kExposures];
 };
 
 // One merged frame as it left the merge unit.

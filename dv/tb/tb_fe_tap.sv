@@ -23,7 +23,7 @@ module tb_fe_tap (
 
   always_ff @(posedge clk) begin
     if (rst_n && fe_merge_valid && merge_fe_ready) begin
-      for (int exposure = 0; exposure < 3; exposure++) begin
+      for (int exposure = 0; exposure < da_pkg::EXPOSURES; exposure++) begin
         tb_fe_beat(
             int'({fe_merge_beat.mark.sof, fe_merge_beat.mark.eol, fe_merge_beat.mark.eof}),
             exposure, int'(fe_merge_beat.px[exposure][0].sat),

@@ -22,11 +22,18 @@ const char* fault_name(StreamFault kind) {
 }
 
 std::vector<LineEntry> line_sequence(int height, int d1, int d2) {
+  return line_sequence(height, Stagger{d1, d2, 0}, 3);
+}
+
+std::vector<LineEntry> line_sequence(int height, const Stagger& stagger, int exposures) {
+  int lag[da::kExposures] = {0, stagger.d1, stagger.d2, stagger.d3};
+  int count = exposures == 4 ? 4 : 3;
   std::vector<LineEntry> sequence;
-  for (int period = 0; period < height + d2; period++) {
-    if (period < height) sequence.push_back({0, period});
-    if (period - d1 >= 0 && period - d1 < height) sequence.push_back({1, period - d1});
-    if (period - d2 >= 0 && period - d2 < height) sequence.push_back({2, period - d2});
+  for (int period = 0; period < height + lag[count - 1]; period++) {
+    for (int exposure = 0; exposure < count; exposure++) {
+      int line = period - lag[exposure];
+      if (line >= 0 && line < height) sequence.push_back({exposure, line});
+    }
   }
   return sequence;
 }
@@ -41,7 +48,7 @@ void StreamSource::reset() {
   fault_seen_ = false;
 }
 
-ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2,
+ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, const Stagger& stagger,
                                        const GapSettings& gaps, const FaultPlan& fault,
                                        int frame_id, int camera) {
   int id = frame_id >= 0 ? frame_id : next_frame_id_;
@@ -52,10 +59,18 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
   int width = frame.width;
   int beats_per_line = width / 2;
 
-  // Line order, with the sequence faults applied
-  std::vector<LineEntry> programmed = line_sequence(frame.height, d1, d2);
+  // Line order, with the sequence faults applied. A stagger beyond the
+  // depth delays the shortest exposure of the frame.
+  bool four = frame.exposures == 4;
+  std::vector<LineEntry> programmed = line_sequence(frame.height, stagger, frame.exposures);
+  Stagger late = stagger;
+  if (four) {
+    late.d3 += fault.amount;
+  } else {
+    late.d2 += fault.amount;
+  }
   std::vector<LineEntry> sent = fault.kind == StreamFault::kStaggerBeyond
-                                    ? line_sequence(frame.height, d1, d2 + fault.amount)
+                                    ? line_sequence(frame.height, late, frame.exposures)
                                     : programmed;
   int target = -1;
   for (size_t index = 0; index < sent.size(); index++) {
@@ -157,7 +172,11 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, int d1, int d2
             break;
           case StreamFault::kExposureIndex:
             if (beat_index == middle) {
-              int wrong = fault.amount == 1 ? 3 : (entry.exposure + 1) % 3;
+              // Index 3 is legal with four exposures, so such a frame gets another
+              // exposure's index instead.
+              int wrong = four ? (entry.exposure + std::max(fault.amount, 1)) % 4
+                               : fault.amount == 1 ? 3 : (entry.exposure + 1) % 3;
+              if (four && wrong == entry.exposure) wrong = (wrong + 1) % 4;
               beat.user = static_cast<uint8_t>((beat.user & (kUserStart | kUserCamera)) |
                                                (wrong << kUserExposureShift));
               beat.flags |= kBeatFault;

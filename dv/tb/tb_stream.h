@@ -36,7 +36,7 @@ const char* fault_name(StreamFault kind);
 
 struct FaultPlan {
   StreamFault kind = StreamFault::kNone;
-  int exposure = 0;   // line of this exposure carries the fault
+  int exposure = 0;   // line of this exposure carries the fault, 3 in four-exposure frames
   int line = 0;
   int amount = 1;     // beats cut or added, extra lag in lines
   int gap_limit = 0;  // programmed GAP_LIMIT for a beat-gap fault
@@ -89,13 +89,22 @@ struct FrameTraffic {
   int camera = 0;
 };
 
+// Lags of exposures 1 to 3 in lines. d3 counts in four-exposure frames only.
+struct Stagger {
+  int d1 = 0;
+  int d2 = 0;
+  int d3 = 0;
+};
+
 // Line order of the specification: period t carries exposure 0 line t,
-// exposure 1 line t - d1 and exposure 2 line t - d2 where they exist.
+// exposure 1 line t - d1, exposure 2 line t - d2 and, with four exposures,
+// exposure 3 line t - d3, each where it exists.
 struct LineEntry {
   int exposure;
   int line;
 };
 std::vector<LineEntry> line_sequence(int height, int d1, int d2);
+std::vector<LineEntry> line_sequence(int height, const Stagger& stagger, int exposures);
 
 class StreamSource {
  public:
@@ -105,8 +114,13 @@ class StreamSource {
   // Queues a frame of a camera and returns the fault the aligner should log.
   // Every beat of the frame carries the camera index, except the beat of a
   // planned camera-index fault, which carries the other one.
-  ExpectedFault push_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
+  // The frame's exposures field decides the line order; d3 counts with four.
+  ExpectedFault push_frame(const da::RawFrame& frame, const Stagger& stagger, const GapSettings& gaps,
                            const FaultPlan& fault = {}, int frame_id = -1, int camera = 0);
+  ExpectedFault push_frame(const da::RawFrame& frame, int d1, int d2, const GapSettings& gaps,
+                           const FaultPlan& fault = {}, int frame_id = -1, int camera = 0) {
+    return push_frame(frame, Stagger{d1, d2, 0}, gaps, fault, frame_id, camera);
+  }
   // Queues single beats, for stray traffic.
   void push_beat(const StreamBeat& beat) { queue_.push_back(beat); }
   // Number for a frame queued beat by beat, so that its traffic is recorded.

@@ -46,7 +46,9 @@ void set_bases(da::Config& config, uint64_t y_base, uint64_t uv_base, uint32_t y
 da::Config basic_config(const Geometry& geometry, uint64_t y_base, uint64_t uv_base) {
   da::Config config = da::Model::reset_config();
   config.word[kFrameSize] = pack16(geometry.width, geometry.height);
-  config.word[kStagger] = static_cast<uint32_t>(geometry.d1 | (geometry.d2 << 8) | (geometry.cfa << 16));
+  config.word[kStagger] = static_cast<uint32_t>(geometry.d1 | (geometry.d2 << 8) | (geometry.cfa << 16) |
+                                                (geometry.d3 << 24));
+  config.word[kExposureCount] = static_cast<uint32_t>(geometry.exposures);
   uint32_t row_bytes = 2 * static_cast<uint32_t>(geometry.width);
   set_bases(config, y_base, uv_base, row_bytes, row_bytes);
   return config;
@@ -98,6 +100,16 @@ da::Config random_config(const Geometry& geometry, tb::Random& random) {
   uint64_t y_size = uint64_t{y_stride} * static_cast<uint64_t>(geometry.height);
   uint64_t uv_base = y_base + y_size + 16 * random.below(300);
   set_bases(config, y_base, uv_base, y_stride, uv_stride);
+
+  // Exposure 3 and exposure 2's knee
+  if (geometry.exposures == 4) {
+    for (int word = 0; word < 2; word++) {
+      config.word[kBlack3 + word] = pack16(random.range(0, 200), random.range(0, 200));
+    }
+    config.word[kWhite3] = static_cast<uint32_t>(random.range(3400, 4095));
+    config.word[kMergeRatio3] = static_cast<uint32_t>(random.range(ratio2, 32768));
+    config.word[kMergeKnee2] = pack16(random.range(1500, 4000), random.range(0, 3000));
+  }
   return config;
 }
 
@@ -143,13 +155,14 @@ std::vector<uint16_t> random_tone_table(tb::Random& random) {
 }
 
 // IMAGES
-da::RawFrame random_frame(int width, int height, tb::Random& random) {
+da::RawFrame random_frame(int width, int height, tb::Random& random, int exposures) {
   da::RawFrame frame;
   frame.width = width;
   frame.height = height;
-  for (int exposure = 0; exposure < da::kExposures; exposure++) {
+  frame.exposures = exposures == 4 ? 4 : 3;
+  for (int exposure = 0; exposure < frame.exposures; exposure++) {
     frame.raw[exposure].resize(static_cast<size_t>(width) * height);
-    int scale = exposure == 0 ? 4096 : exposure == 1 ? 1024 : 256;
+    int scale = 4096 >> (2 * exposure);
     for (int y = 0; y < height; y++) {
       for (int x = 0; x < width; x++) {
         int smooth = (x * 37 + y * 91 + exposure * 500) % scale;
@@ -164,7 +177,9 @@ da::RawFrame random_frame(int width, int height, tb::Random& random) {
 }
 
 da::RawFrame hdr_scene(int width, int height, const SceneSettings& settings, tb::Random& random) {
-  double ratio[3] = {1.0, std::round(settings.ratio1 * 256) / 256, std::round(settings.ratio2 * 256) / 256};
+  double ratio[da::kExposures] = {1.0, std::round(settings.ratio1 * 256) / 256,
+                                 std::round(settings.ratio2 * 256) / 256,
+                                 std::round(settings.ratio3 * 256) / 256};
   std::vector<double> radiance(static_cast<size_t>(width) * height);
 
   // Background
@@ -205,11 +220,12 @@ da::RawFrame hdr_scene(int width, int height, const SceneSettings& settings, tb:
   da::RawFrame frame;
   frame.width = width;
   frame.height = height;
+  frame.exposures = settings.exposures == 4 ? 4 : 3;
   int object_x = width / 3;
   int object_y = height / 2;
   int object_width = std::max(6, width / 16);
   int object_height = std::max(4, height / 4);
-  for (int exposure = 0; exposure < da::kExposures; exposure++) {
+  for (int exposure = 0; exposure < frame.exposures; exposure++) {
     frame.raw[exposure].resize(radiance.size());
     int shift = settings.motion * exposure;
     for (int y = 0; y < height; y++) {
@@ -238,6 +254,12 @@ da::Config scene_config(const Geometry& geometry, const SceneSettings& settings)
   config.word[kMergeKnee0] = pack16(1000, 0x200);
   config.word[kMergeKnee1] = pack16(1000, 0x200);
   config.word[kMergeCtrl] = settings.motion > 0 ? 1 : 0;
+  if (settings.exposures == 4) {
+    config.word[kExposureCount] = 4;
+    config.word[kMergeRatio3] = static_cast<uint32_t>(std::lround(settings.ratio3 * 256));
+    for (int word = 0; word < 2; word++) config.word[kBlack3 + word] = pack16(settings.black, settings.black);
+    config.word[kMergeKnee2] = pack16(1000, 0x200);
+  }
   return config;
 }
 
@@ -248,7 +270,7 @@ da::RawFrame camera_scene(int width, int height, int camera, int index, tb::Rand
   const int block_width = 24, block_height = std::min(12, height / 2);
   int block_x = (8 + (5 + 2 * camera) * index) % std::max(1, width - block_width);
   int block_y = (2 + index) % std::max(1, height - block_height);
-  for (int exposure = 0; exposure < da::kExposures; exposure++) {
+  for (int exposure = 0; exposure < 3; exposure++) {
     frame.raw[exposure].resize(static_cast<size_t>(width) * height);
   }
   int scale[3] = {1, 4, 16};
@@ -258,7 +280,7 @@ da::RawFrame camera_scene(int width, int height, int camera, int index, tb::Rand
       if (x >= block_x && x < block_x + block_width && y >= block_y && y < block_y + block_height) {
         level = 2600 + 90 * ((x - block_x) % 4);
       }
-      for (int exposure = 0; exposure < da::kExposures; exposure++) {
+      for (int exposure = 0; exposure < 3; exposure++) {
         int code = level * 4 / scale[exposure] + static_cast<int>(random.below(9)) - 4;
         frame.raw[exposure][static_cast<size_t>(y) * width + x] = static_cast<uint16_t>(std::clamp(code, 0, 4095));
       }

@@ -132,4 +132,15 @@ constexpr int kLtmTarget = (DA_ISP_LTM_TARGET - DA_ISP_CFG_BASE) / 4;
 constexpr int kLtmLimit = (DA_ISP_LTM_LIMIT - DA_ISP_CFG_BASE) / 4;
 constexpr int kStatsAwb = (DA_ISP_STATS_AWB - DA_ISP_CFG_BASE) / 4;
 
+// Shadow words of four-exposure frames
+constexpr int kExposures = (DA_ISP_EXPOSURES - DA_ISP_CFG_BASE) / 4;
+constexpr int kMergeRatio3 = (DA_ISP_MERGE_RATIO3 - DA_ISP_CFG_BASE) / 4;
+constexpr int kBlack3Low = (DA_ISP_BLACK_3_01 - DA_ISP_CFG_BASE) / 4;
+constexpr int kBlack3High = (DA_ISP_BLACK_3_23 - DA_ISP_CFG_BASE) / 4;
+constexpr int kWhite3 = (DA_ISP_WHITE_3 - DA_ISP_CFG_BASE) / 4;
+constexpr int kMergeKnee2 = (DA_ISP_MERGE_KNEE2 - DA_ISP_CFG_BASE) / 4;
+constexpr uint32_t kStaggerD3Shift = DA_ISP_STAGGER_D3_SHIFT;
+constexpr uint32_t kStaggerD3Mask = DA_ISP_STAGGER_D3_MASK;
+constexpr int kCfgWords = DA_ISP_CFG_WORDS;
+
 }  // namespace tb::reg

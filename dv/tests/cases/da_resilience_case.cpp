@@ -71,7 +71,8 @@ da::RawFrame panned_frame(const da::RawFrame& wide, int width, int index, tb::Ra
   da::RawFrame frame;
   frame.width = width;
   frame.height = wide.height;
-  for (int exposure = 0; exposure < 3; exposure++) {
+  frame.exposures = wide.exposures;
+  for (int exposure = 0; exposure < wide.exposures; exposure++) {
     frame.raw[exposure].resize(static_cast<size_t>(width) * wide.height);
     for (int y = 0; y < wide.height; y++) {
       int shift = y >= wide.height / 2 ? std::min(kPanMargin, 3 * index) : 0;

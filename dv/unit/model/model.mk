@@ -20,8 +20,12 @@ $(DA_MODEL_LIB): $(MODEL_OBJECTS)
 	rm -f $@
 	ar rcs $@ $^
 
-$(MODEL_BUILD)/model_selftest: $(MODEL_TEST_DIR)/model_selftest.cpp $(DA_MODEL_LIB) $(MODEL_HEADERS)
-	$(CXX) $(MODEL_CXXFLAGS) $< $(DA_MODEL_LIB) -o $@
+# The line order of the stream source is checked here too.
+MODEL_STREAM := $(REPO)/dv/tb/tb_stream.cpp
+
+$(MODEL_BUILD)/model_selftest: $(MODEL_TEST_DIR)/model_selftest.cpp $(MODEL_STREAM) $(DA_MODEL_LIB) $(MODEL_HEADERS) \
+  $(REPO)/dv/tb/tb_stream.h
+	$(CXX) $(MODEL_CXXFLAGS) -I$(REPO)/dv/tb $< $(MODEL_STREAM) $(DA_MODEL_LIB) -o $@
 
 $(MODEL_BUILD)/pkg_round_check: $(MODEL_TEST_DIR)/pkg_round_check.cpp $(DA_MODEL_LIB) $(MODEL_HEADERS)
 	$(CXX) $(MODEL_CXXFLAGS) $< $(DA_MODEL_LIB) -o $@

@@ -9,6 +9,7 @@
 
 #include "da_model.h"
 #include "da_stages.h"
+#include "tb_stream.h"
 
 using namespace da;
 
@@ -1976,6 +1977,278 @@ static void test_rest_scrub() {
   check(off.apb_read(reg::kIrqEnable) == 0x1FFF, "IRQ_ENABLE reset");
 }
 
+// FOUR EXPOSURES
+namespace {
+
+RawFrame random_raw(int width, int height, int exposures, std::mt19937& rng) {
+  RawFrame frame;
+  frame.width = width;
+  frame.height = height;
+  frame.exposures = exposures;
+  std::uniform_int_distribution<int> code(0, 4095);
+  for (int e = 0; e < exposures; ++e) {
+    frame.raw[e].resize(size_t(width) * height);
+    for (uint16_t& value : frame.raw[e]) value = uint16_t(code(rng) >> (e % 3));
+  }
+  return frame;
+}
+
+}  // namespace
+
+static void test_four_exposure_config() {
+  Config config = Model::reset_config();
+  Cfg reset = decode_config(config);
+  check(!reset.four && reset.exposures == 3 && reset.ratio[3] == 256 && reset.white[3] == 4095 &&
+            reset.knee[2] == 4095 && reset.slope[2] == 0 && reset.black[3][0] == 0,
+        "reset settings of exposure 3 and exposure 2's knee");
+
+  config.word[kCwStagger] = 3 | (5u << 8) | (2u << 16) | (9u << 24);
+  config.word[kCwMergeRatio3] = 0x1234;
+  config.word[kCwBlack3_01] = 11 | (12u << 16);
+  config.word[kCwBlack3_01 + 1] = 13 | (14u << 16);
+  config.word[kCwWhite3] = 3000;
+  config.word[kCwMergeKnee2] = 2222 | (0x345u << 16);
+  for (uint32_t count : {0u, 1u, 3u, 5u, 7u}) {
+    config.word[kCwExposures] = count;
+    check(!decode_config(config).four, "EXPOSURES " + std::to_string(count) + " runs three exposures");
+  }
+  config.word[kCwExposures] = 4;
+  Cfg c = decode_config(config);
+  check(c.four && c.exposures == 4, "EXPOSURES 4");
+  check(c.d1 == 3 && c.d2 == 5 && c.d3 == 9 && c.cfa == 2, "D3 beside D1, D2 and the CFA order");
+  check(c.ratio[3] == 0x1234 && c.white[3] == 3000 && c.knee[2] == 2222 && c.slope[2] == 0x345,
+        "ratio 3, white 3 and knee 2");
+  check(c.black[3][0] == 11 && c.black[3][1] == 12 && c.black[3][2] == 13 && c.black[3][3] == 14,
+        "black levels of exposure 3");
+
+  // Masks and read-back
+  Model model;
+  model.finish_init();
+  model.apb_write(reg::kShadowBase + 4 * kCwExposures, 0xFFFFFFFF);
+  check(model.apb_read(reg::kShadowBase + 4 * kCwExposures) == 7, "EXPOSURES reads back [2:0]");
+  model.apb_write(reg::kShadowBase + 4 * kCwStagger, 0xFFFFFFFF);
+  check(model.apb_read(reg::kShadowBase + 4 * kCwStagger) == 0x1F031F1F, "STAGGER keeps D3");
+  model.apb_write(reg::kShadowBase + 4 * kCwMergeKnee2, 0xFFFFFFFF);
+  check(model.apb_read(reg::kShadowBase + 4 * kCwMergeKnee2) == 0xFFFF0FFF, "MERGE_KNEE2 mask");
+}
+
+static void test_four_exposure_weights() {
+  std::mt19937 rng(77);
+  std::uniform_int_distribution<int> level(0, 4095);
+  std::uniform_int_distribution<int> slope(0, 0x3000);
+  std::uniform_int_distribution<int> coin(0, 3);
+  Config config = Model::reset_config();
+  long checked = 0, wrong_sum = 0, wrong_owner = 0, wrong_three = 0, wrong_cascade = 0;
+  for (int trial = 0; trial < 200000; ++trial) {
+    bool four = trial & 1;
+    config.word[kCwExposures] = four ? 4 : 3;
+    config.word[kCwMergeRatio] = 0x0400 | (0x1000u << 16);
+    config.word[kCwMergeRatio3] = 0x4000;
+    config.word[kCwMergeKnee0] = uint32_t(level(rng)) | (uint32_t(slope(rng)) << 16);
+    config.word[kCwMergeKnee1] = uint32_t(level(rng)) | (uint32_t(slope(rng)) << 16);
+    config.word[kCwMergeKnee2] = uint32_t(level(rng)) | (uint32_t(slope(rng)) << 16);
+    config.word[kCwMergeCtrl] = trial % 3 == 0;
+    Cfg cfg = decode_config(config);
+    MergeInput in{};
+    for (int e = 0; e < kExposures; ++e) {
+      in.sat[e] = coin(rng) == 0;
+      in.level[e] = uint32_t(level(rng));
+      in.gained[e] = in.level[e] << 16;
+    }
+    MergeDecision decision = merge_decide(cfg, Model::default_tables().ghost, in);
+    uint32_t sum = 0;
+    for (int e = 0; e < kExposures; ++e) sum += decision.weight[e];
+    wrong_sum += sum != 4096;
+    int count = four ? 4 : 3;
+    bool all = true;
+    for (int e = 0; e < count; ++e) all = all && in.sat[e];
+    for (int e = 0; e < kExposures; ++e) {
+      bool allowed = e < count && (!in.sat[e] || (all && e == count - 1));
+      wrong_owner += decision.weight[e] > 0 && !allowed;
+    }
+    if (!four) {
+      // The cascade of release 1.2
+      bool u0 = !in.sat[0], u1 = !in.sat[1], u2 = !in.sat[2];
+      uint32_t knee0 = std::max(cfg.knee[0], 64);
+      auto ramp = [&](int e, uint32_t knee) {
+        uint64_t over = in.level[e] > knee ? in.level[e] - knee : 0;
+        return 4096 - uint32_t(std::min<uint64_t>((over * cfg.slope[e]) >> 8, 4096));
+      };
+      uint32_t f0 = !u0 ? 0 : (!u1 && !u2) ? 4096 : ramp(0, knee0);
+      uint32_t f1 = !u1 ? 0 : !u2 ? 4096 : ramp(1, cfg.knee[1]);
+      uint32_t w0 = f0, w1 = ((4096 - f0) * f1) >> 12;
+      if (!cfg.ghost_enable) {
+        wrong_three += decision.weight[0] != w0 || decision.weight[1] != w1 ||
+                       decision.weight[2] != 4096 - w0 - w1 || decision.weight[3] != 0;
+      }
+    } else if (!cfg.ghost_enable && !in.sat[0] && !in.sat[1] && !in.sat[2] && !in.sat[3]) {
+      uint32_t knee2 = cfg.knee[2];
+      uint64_t over = in.level[2] > knee2 ? in.level[2] - knee2 : 0;
+      uint32_t ramp2 = 4096 - uint32_t(std::min<uint64_t>((over * cfg.slope[2]) >> 8, 4096));
+      uint32_t rest = 4096 - decision.weight[0] - decision.weight[1];
+      wrong_cascade += decision.weight[2] != ((rest * ramp2) >> 12);
+    }
+    ++checked;
+  }
+  check(wrong_sum == 0, std::to_string(wrong_sum) + " weight sets not summing to 4096");
+  check(wrong_owner == 0, std::to_string(wrong_owner) + " weights on a saturated or absent exposure");
+  check(wrong_three == 0, std::to_string(wrong_three) + " three-exposure weights off the cascade of three");
+  check(wrong_cascade == 0, std::to_string(wrong_cascade) + " exposure 2 weights off its ramp");
+  check(checked == 200000, "every trial ran");
+}
+
+static void test_four_exposure_frames() {
+  const int width = 64, height = 16;
+  std::mt19937 rng(1234);
+  Config three = Model::reset_config();
+  three.word[kCwFrameSize] = width | (uint32_t(height) << 16);
+  three.word[kCwStagger] = 1 | (3u << 8);
+  three.word[kCwBlack0_01] = 10 | (20u << 16);
+  three.word[kCwWhite01] = 3900 | (3800u << 16);
+  three.word[kCwWhite2] = 3700;
+  three.word[kCwMergeRatio] = 0x0400 | (0x1000u << 16);
+  three.word[kCwMergeKnee0] = 1500 | (0x200u << 16);
+  three.word[kCwMergeKnee1] = 1200 | (0x300u << 16);
+  three.word[kCwDpc] = (1u << 31) | 600;
+  Tables tables = Model::default_tables();
+  RawFrame frame = random_raw(width, height, 3, rng);
+  for (int x = 8; x < 24; ++x) {
+    for (int e = 0; e < 3; ++e) frame.raw[e][2 * width + x] = 4095;
+  }
+  FrameResult base = Model::compute(three, tables, Stamp{}, frame);
+  check(base.exposures == 3, "three-exposure result");
+
+  // Exposure 3's settings do not reach a three-exposure frame
+  Config loaded = three;
+  loaded.word[kCwStagger] |= 16u << 24;
+  loaded.word[kCwMergeRatio3] = 0x8000;
+  loaded.word[kCwBlack3_01] = 0x00C800C8;
+  loaded.word[kCwBlack3_01 + 1] = 0x00C800C8;
+  loaded.word[kCwWhite3] = 1;
+  loaded.word[kCwMergeKnee2] = 7 | (0xFFFFu << 16);
+  loaded.word[kCwExposures] = 5;
+  RawFrame with_plane = frame;
+  with_plane.raw[3].assign(size_t(width) * height, 4095);
+  FrameResult same = Model::compute(loaded, tables, Stamp{}, with_plane);
+  check(same.merged == base.merged && same.y == base.y && same.u == base.u && same.v == base.v,
+        "three-exposure frame independent of exposure 3's settings");
+  bool lane3_zero = true;
+  for (size_t i = 0; i < same.fe_level[3].size(); ++i) {
+    lane3_zero &= same.fe_level[3][i] == 0 && same.fe_value[3][i] == 0 && same.fe_saturated[3][i] == 0 &&
+                  same.align[3][i] == 0 && same.align_flag[3][i] == 0;
+  }
+  check(lane3_zero, "exposure 3 zero and unflagged in a three-exposure frame");
+
+  // The same frame with a saturated exposure 3 takes the three-exposure
+  // weights, except where exposures 0 to 2 all saturate.
+  Config four = three;
+  four.word[kCwExposures] = 4;
+  four.word[kCwStagger] |= 5u << 24;
+  four.word[kCwMergeRatio3] = 0x4000;
+  four.word[kCwMergeKnee2] = 900 | (0x400u << 16);
+  RawFrame four_frame = frame;
+  four_frame.exposures = 4;
+  four_frame.raw[3].assign(size_t(width) * height, 4095);
+  FrameResult result = Model::compute(four, tables, Stamp{}, four_frame);
+  check(result.exposures == 4, "four-exposure result");
+  long differ = 0, full = 0, full_wrong = 0;
+  for (size_t i = 0; i < result.merged.size(); ++i) {
+    bool all = base.fe_saturated[0][i] && base.fe_saturated[1][i] && base.fe_saturated[2][i];
+    if (!all) {
+      differ += result.merged[i] != base.merged[i];
+    } else {
+      ++full;
+      uint64_t q = (uint64_t(result.fe_value[3][i]) * 0x4000) >> 8;
+      uint64_t fine = std::min(q, 4 * (uint64_t(4095) << 22));
+      full_wrong += result.merged[i] != round_wide((4096 * fine + (1u << 13)) >> 14, kClassSaturated);
+    }
+  }
+  check(differ == 0, std::to_string(differ) + " pixels differ from the three-exposure frame");
+  check(full > 0 && full_wrong == 0, "fully saturated pixels take exposure 3 (" + std::to_string(full) + " pixels)");
+  check(result.events.count[kCntDpcReplaced] >= base.events.count[kCntDpcReplaced],
+        "DPC counts cover exposure 3");
+
+  // Flips on exposure 3 count in four-exposure frames only
+  Injection injection;
+  injection.pool.push_back({3, 4, 10, 1, 0, -1});
+  injection.fe_window.push_back({3, 6, 20, 1, 0, -1});
+  FrameResult flipped = Model::compute(four, tables, Stamp{}, four_frame, injection);
+  check(flipped.events.count[kCntAlignCorrected] == 1 && flipped.events.count[kCntFeCorrected] == 1,
+        "exposure 3 flips corrected and counted");
+  FrameResult ignored = Model::compute(three, tables, Stamp{}, frame, injection);
+  check(ignored.events.count[kCntAlignCorrected] == 0 && ignored.events.count[kCntFeCorrected] == 0,
+        "no exposure 3 store in a three-exposure frame");
+
+  // Double precision takes the same weights
+  DoubleResult precise = Model::compute_double(four, tables, four_frame, &result);
+  RedStats stats = merge_accuracy(precise, result);
+  check(stats.count > 0 && stats.max_red <= 0.1, "four-exposure merge within 0.1 %");
+}
+
+static void test_four_exposure_history() {
+  const int width = 64, height = 16;
+  Model model;
+  model.finish_init();
+  write_camera(model, 0, kCwFrameSize, width | (uint32_t(height) << 16));
+  write_camera(model, 0, kCwTnrCtrl, 0x401);
+  write_camera(model, 0, kCwToneCtrl, 3);
+  write_camera(model, 0, kCwRefBase0Lo, 0x100000);
+  write_camera(model, 0, kCwRefBase1Lo, 0x180000);
+  write_camera(model, 0, kCwRefStride, 4 * width);
+  commit_camera(model, 0);
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame frame = flat_frame(width, height, 700);
+  frame.raw[3].clear();
+  Stamp first, second;
+  camera_frame(model, 0, frame, &first);
+  check(model.ltm_built(0), "zone gains built by the three-exposure frame");
+
+  write_camera(model, 0, kCwExposures, 4);
+  write_camera(model, 0, kCwStagger, 2u << 24);
+  commit_camera(model, 0);
+  frame.exposures = 4;
+  frame.raw[3].assign(size_t(width) * height, 40);
+  FrameResult result = camera_frame(model, 0, frame, &second);
+  check(!second.no_history && result.uses_reference, "a commit of EXPOSURES keeps the history");
+  check(result.ltm_active, "a commit of EXPOSURES keeps the zone grid");
+  check(result.exposures == 4, "the committed frame has four exposures");
+}
+
+static void test_line_order() {
+  // Count, order and lags of the line sequence in both modes
+  for (int exposures : {3, 4}) {
+    for (tb::Stagger stagger : {tb::Stagger{0, 0, 0}, tb::Stagger{2, 6, 9}, tb::Stagger{0, 0, 16},
+                                tb::Stagger{16, 16, 16}, tb::Stagger{1, 3, 3}}) {
+      const int height = 20;
+      std::vector<tb::LineEntry> lines = tb::line_sequence(height, stagger, exposures);
+      std::string name = std::to_string(exposures) + " exposures, D " + std::to_string(stagger.d1) + " " +
+                         std::to_string(stagger.d2) + " " + std::to_string(stagger.d3);
+      check(lines.size() == size_t(exposures * height), name + ": every line once");
+      int lag[4] = {0, stagger.d1, stagger.d2, stagger.d3};
+      int next[4] = {0, 0, 0, 0};
+      int last_period = -1, last_exposure = -1;
+      bool in_order = true;
+      for (const tb::LineEntry& entry : lines) {
+        in_order &= entry.exposure >= 0 && entry.exposure < exposures && entry.line == next[entry.exposure]++;
+        int period = entry.line + lag[entry.exposure];
+        in_order &= period > last_period || (period == last_period && entry.exposure > last_exposure);
+        last_period = period;
+        last_exposure = entry.exposure;
+      }
+      check(in_order, name + ": period order, exposures in index order within a period");
+      int longest = exposures == 4 ? stagger.d3 : stagger.d2;
+      check(last_period == height - 1 + longest, name + ": last period");
+    }
+  }
+  std::vector<tb::LineEntry> old_form = tb::line_sequence(16, 2, 5);
+  std::vector<tb::LineEntry> new_form = tb::line_sequence(16, tb::Stagger{2, 5, 11}, 3);
+  bool same = old_form.size() == new_form.size();
+  for (size_t i = 0; same && i < old_form.size(); ++i) {
+    same = old_form[i].exposure == new_form[i].exposure && old_form[i].line == new_form[i].line;
+  }
+  check(same, "three-exposure order ignores D3");
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -2004,6 +2277,11 @@ int main() {
   run("camera zone gains", test_camera_zone_gains);
   run("camera abort with both in flight", test_camera_abort_both);
   run("rest scrub", test_rest_scrub);
+  run("four-exposure settings", test_four_exposure_config);
+  run("four-exposure weights", test_four_exposure_weights);
+  run("four-exposure frames", test_four_exposure_frames);
+  run("four-exposure history and zone grid", test_four_exposure_history);
+  run("four-exposure line order", test_line_order);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -210,8 +210,13 @@ void Bench::expect_camera_state(int camera) {
   }
 }
 
+// The words of four-exposure frames are written only where they change, so
+// that a three-exposure test keeps the bus traffic of release 1.2.
 void Bench::load_config(const da::Config& config, int camera) {
-  for (int word = 0; word < da::kCfgWords; word++) write(reg::camera(camera, reg::shadow(word)), config.word[word]);
+  for (int word = 0; word < da::kCfgWords; word++) {
+    if (word >= reg::kExposures && model_.shadow(camera).word[word] == config.word[word]) continue;
+    write(reg::camera(camera, reg::shadow(word)), config.word[word]);
+  }
 }
 
 void Bench::load_table(int table, const std::vector<uint16_t>& values, int camera) {

@@ -1,6 +1,8 @@
 #include "tb_stream.h"
 
 #include <algorithm>
+#include <stdexcept>
+#include <string>
 
 namespace tb {
 
@@ -58,6 +60,12 @@ ExpectedFault StreamSource::push_frame(const da::RawFrame& frame, const Stagger&
   uint8_t camera_bit = camera ? kUserCamera : 0;
   int width = frame.width;
   int beats_per_line = width / 2;
+  for (int exposure = 0; exposure < (frame.exposures == 4 ? 4 : 3); exposure++) {
+    if (frame.raw[exposure].size() != static_cast<size_t>(width) * frame.height) {
+      throw std::invalid_argument("test error: exposure " + std::to_string(exposure) +
+                                  " of the frame has no plane of width * height");
+    }
+  }
 
   // Line order, with the sequence faults applied. A stagger beyond the
   // depth delays the shortest exposure of the frame.

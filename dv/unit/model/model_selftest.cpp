@@ -2247,6 +2247,40 @@ static void test_line_order() {
     same = old_form[i].exposure == new_form[i].exposure && old_form[i].line == new_form[i].line;
   }
   check(same, "three-exposure order ignores D3");
+
+  // Beats of a four-exposure frame, and an exposure-index fault on exposure 3
+  RawFrame frame = flat_frame(64, 16, 5);
+  frame.exposures = 4;
+  for (int e = 0; e < 4; ++e) frame.raw[e].assign(64 * 16, uint16_t(100 * (e + 1)));
+  tb::StreamSource source;
+  tb::FaultPlan plan;
+  plan.kind = tb::StreamFault::kExposureIndex;
+  plan.exposure = 3;
+  plan.line = 7;
+  tb::ExpectedFault expected = source.push_frame(frame, tb::Stagger{1, 2, 4}, tb::GapSettings{}, plan);
+  check(expected.valid && expected.cause == kCauseExposureIndex && expected.exposure == 3 && expected.line == 7,
+        "exposure-index fault on exposure 3 expected");
+  int beats[4] = {0, 0, 0, 0};
+  int wrong_data = 0, wrong_index = 0;
+  std::vector<int> line_exposure;
+  int line_index = -1;
+  for (uint64_t cycle = 0; cycle < 20000 && !source.idle(); ++cycle) {
+    source.tick(cycle, true);
+    const tb::StreamPins& pins = source.pins();
+    if (!pins.tvalid) continue;
+    int exposure = (pins.tuser >> tb::kUserExposureShift) & 3;
+    if (line_index < 0) line_exposure.push_back(exposure);
+    line_index = pins.tlast ? -1 : line_index + 1;
+    if (line_exposure.back() != exposure) {
+      ++wrong_index;
+      continue;
+    }
+    ++beats[exposure];
+    wrong_data += (pins.tdata & 0xFFF) != uint32_t(100 * (exposure + 1));
+  }
+  check(beats[0] == 512 && beats[1] == 512 && beats[2] == 512 && beats[3] == 511,
+        "every line of four exposures sent");
+  check(wrong_index == 1 && wrong_data == 0, "one beat with another exposure's index");
 }
 
 int main() {

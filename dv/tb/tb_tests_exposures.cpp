@@ -116,11 +116,13 @@ da::Config every_unit_config(const cases::Geometry& geometry) {
   return config;
 }
 
-void every_unit_bring_up(Bench& bench, const da::Config& config, const Traffic& traffic) {
+void every_unit_bring_up(Bench& bench, const da::Config& config, const Traffic& traffic,
+                         const std::vector<uint16_t>& ghost = {}) {
   bench.power_up();
   bench.apply_traffic(traffic);
   bench.load_config(config);
   bench.load_table(da::kTableLsc, cases::smooth_lsc_table());
+  if (!ghost.empty()) bench.load_table(da::kTableGhost, ghost);
   bench.commit();
   bench.enable(true);
 }
@@ -904,8 +906,13 @@ void long_saturated_short_zero(Bench& bench) {
 void ghost_across_d3(Bench& bench) {
   cases::Geometry geometry = four(256, 64, 4, 8, 16, bench.random().range(0, 3));
   da::Config config = every_unit_config(geometry);
+  // Ramps that leave exposure 3 about an eighth of the weight in the
+  // background, and a flat threshold of 500 above the noise of exposure 3
+  config.word[cases::kMergeKnee0] = pair16(200, 655);
+  config.word[cases::kMergeKnee1] = pair16(50, 2621);
+  config.word[cases::kMergeKnee2] = pair16(10, 10082);
   Traffic traffic = busy_traffic();
-  every_unit_bring_up(bench, config, traffic);
+  every_unit_bring_up(bench, config, traffic, std::vector<uint16_t>(32, 2000));
 
   const int tops[5] = {-8, 2, 12, 26, 40};
   const int block_height = 10, dy = 5;
@@ -917,6 +924,7 @@ void ghost_across_d3(Bench& bench) {
     block.y = tops[index];
     block.width = 32;
     block.height = block_height;
+    block.radiance = 3600.0;
     block.dx = 2;
     block.dy = dy;
     da::RawFrame frame = render(geometry.width, geometry.height, {block}, bench.random());

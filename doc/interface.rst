@@ -130,8 +130,9 @@ A frame is ``FRAME_SIZE.width`` pixels wide (a multiple of 16 from 64 to
 or four exposures, as ``EXPOSURES`` of the frame's settings says. The stagger
 registers give D1 (exposure 1's lag in lines), D2 (exposure 2's lag) and, in
 four-exposure frames, D3 (exposure 3's lag), with 0 <= D1 <= D2 <= 16, and
-D2 <= D3 <= 16 where D3 is used. Let L be D3 in four-exposure frames and D2
-in three-exposure frames.
+D2 <= D3 <= 16 where D3 is used. Software keeps the stagger within these
+bounds, and other values are outside this specification. Let L be D3 in
+four-exposure frames and D2 in three-exposure frames.
 
 The lines of a frame arrive in line periods t = 0 to height - 1 + L. Line
 period t carries, in this order and each only where the line exists:
@@ -173,8 +174,10 @@ every beat and raises a fatal stream fault as soon as a beat breaks a rule:
      - the first beat of a line whose exposure index is not the one the
        sequence above expects next (a missing, repeated or swapped line)
    * - ``EXPOSURE_INDEX``
-     - a beat with exposure index 3 in a three-exposure frame, or a beat
-       whose exposure index differs from the first beat of its line
+     - a beat with exposure index 3 in a three-exposure frame, also at the
+       first beat of a line, where it raises this cause and not
+       ``LINE_ORDER``, or a beat whose exposure index differs from the first
+       beat of its line
    * - ``CAMERA_INDEX``
      - a beat of a frame whose camera index differs from that of the
        frame's frame-start beat; a beat that also breaks another rule raises

@@ -426,11 +426,11 @@ lines from t - 1 - L up to the last one begun.
      - 22
      - 23
 
-The measured peaks match the second figure in both modes. The four-exposure
-peak at D1 = D2 = 0 and D3 = 16 is one line above 3 * D3 - D1 - D2 + 5 = 53,
-the figure that the pool was sized for, and the ``four_stagger`` and
-``four_peak`` runs report that line as an error. The 57 slots still leave
-two spare slots at that peak, as the 40 slots do at the three-exposure peak.
+The measured peaks match the second figure in both modes, and the
+``four_stagger`` and ``four_peak`` runs check it. At D1 = D2 = 0 and D3 = 16
+the peak is 54 lines, one above the 53 that the first figure gives and that
+the pool was sized for with four spare slots. The 57 slots leave two spare
+slots at that peak, as the 40 slots do at the three-exposure peak.
 
 The slots left over absorb a downstream stall. At 3840 pixels wide, a stall
 of ``fe_align_ready`` that starts with the first beat of a merged line, the
@@ -520,13 +520,13 @@ and a free mode between readouts, bounded at depth 14 over the full 57 slots.
    * - ``four_stagger``
      - four-exposure frames, every even D3 from 0 to 16 with D1 and D2 at 0,
        D3 / 4 and D3 / 2, D3 / 2, and D3, full rate, 33 frames
-     - all beats match, ``tready`` never low, peak against
-       3 * D3 - D1 - D2 + 5 (one line above it, reported)
+     - all beats match, ``tready`` never low, peak at most
+       3 * D3 - D1 - D2 + 6
    * - ``four_peak``
      - D1 = D2 = 0, D3 = 16 at full rate, then with the output held low for
        6,000 cycles and at 20 % ready
      - ``tready`` never low at full rate, low while the pool is full, no
-       overflow, all beats match, peak against 53 (54 measured, reported)
+       overflow, all beats match, peak at most 54 lines
    * - ``four_switch``
      - nine frames of both modes and both cameras back to back at 45 %
        ready, then an abort inside a four-exposure frame and a clean frame

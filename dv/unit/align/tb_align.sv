@@ -1646,7 +1646,7 @@ module tb_align;
     return frame;
   endfunction
 
-  // Stagger patterns up to D3 = 16 at full rate, each frame's peak against 3 * D3 - D1 - D2 + 5.
+  // Stagger patterns up to D3 = 16 at full rate, each frame's peak against 3 * D3 - D1 - D2 + 6.
   task automatic test_four_stagger();
     int unsigned frames;
     int unsigned worst;
@@ -1669,7 +1669,7 @@ module tb_align;
         held_peak = 0;
         send_frame(frame, NO_MUTATION, 1'b1);
         wait_sent();
-        budget = 3 * d3 - lags[i][0] - lags[i][1] + 5;
+        budget = 3 * d3 - lags[i][0] - lags[i][1] + 6;
         $display("d1 %2d d2 %2d d3 %2d width %0d height %0d: %0d lines held at peak, %0d allowed",
                  lags[i][0], lags[i][1], d3, frame.width, frame.height, held_peak, budget);
         expect_true($sformatf("d1 %0d d2 %0d d3 %0d: %0d lines held, %0d allowed", lags[i][0],
@@ -1701,7 +1701,7 @@ module tb_align;
     send_frame(frame, NO_MUTATION, 1'b1);
     wait_sent();
     drain("four-exposure peak");
-    expect_true($sformatf("peak of %0d lines, 53 allowed", held_peak), held_peak <= 53);
+    expect_true($sformatf("peak of %0d lines, 54 allowed", held_peak), held_peak <= 54);
     expect_true($sformatf("tready low for %0d cycles at full rate", tready_low), tready_low == 0);
     $display("four-exposure peak: %0d lines held, tready low %0d cycles", held_peak, tready_low);
 

@@ -8,6 +8,7 @@ module da_merge
     input  logic ctrl_all_abort,
     output logic merge_ctrl_idle,
 
+    input frame_cfg_t [1:0] regs_all_frame,
     input merge_cfg_t [1:0] regs_merge_cfg,
     input ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
 
@@ -23,9 +24,9 @@ module da_merge
     output ecc_status_t  merge_regs_buffer
 );
 
-  localparam int unsigned OUT_STAGE = 15 + SAMPLE_ENC_LAT;  // stage of the lane's sample register
-  localparam int unsigned GHOST_STAGE = 10;
-  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 22 stages in flight at full rate
+  localparam int unsigned OUT_STAGE = 17 + SAMPLE_ENC_LAT;  // stage of the lane's sample register
+  localparam int unsigned GHOST_STAGE = 12;
+  localparam int unsigned BUFFER_DEPTH = 32;  // covers the 24 stages in flight at full rate
 
   typedef struct packed {
     mark_t  mark;
@@ -34,8 +35,10 @@ module da_merge
 
   logic take_beat;
   logic frame_ctx;
+  logic frame_four;
   table_bank_t frame_bank;
   logic beat_ctx;
+  logic beat_four;
   table_bank_t sof_bank;
   table_bank_t beat_bank;
   logic buffer_room;
@@ -44,6 +47,7 @@ module da_merge
   logic valid_m1;
   fe_beat_t beat_m1;
   logic ctx_m1;
+  logic four_m1;
   table_bank_t bank_m1;
   merge_cfg_t [LANES-1:0] cfg_m1;  // settings of the beat's context, one copy per lane
   logic [OUT_STAGE:2] info_valid;
@@ -56,14 +60,17 @@ module da_merge
   assign merge_fe_ready = !ctrl_all_abort && buffer_room;
   assign take_beat = fe_merge_valid && merge_fe_ready;
 
-  // The frame's context and ghost bank come from its sof beat.
+  // The frame's context, exposure count and ghost bank come from its sof beat.
   assign beat_ctx = fe_merge_beat.mark.sof ? fe_merge_beat.stamp.ctx : frame_ctx;
+  assign beat_four = fe_merge_beat.mark.sof ? regs_all_frame[fe_merge_beat.stamp.ctx].four_exposures :
+      frame_four;
   assign sof_bank = table_bank(fe_merge_beat.stamp, TBL_GHOST);
   assign beat_bank = fe_merge_beat.mark.sof ? sof_bank : frame_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_ctx  <= 1'b0;
+      frame_four <= 1'b0;
       frame_bank <= '0;
       valid_m1   <= 1'b0;
     end else if (ctrl_all_abort) begin
@@ -71,6 +78,7 @@ module da_merge
     end else begin
       if (take_beat) begin
         frame_ctx  <= beat_ctx;
+        frame_four <= beat_four;
         frame_bank <= beat_bank;
       end
       valid_m1 <= take_beat;
@@ -81,6 +89,7 @@ module da_merge
     if (take_beat) begin
       beat_m1 <= fe_merge_beat;
       ctx_m1  <= beat_ctx;
+      four_m1 <= beat_four;
       bank_m1 <= beat_bank;
       // One copy per lane halves the fanout of the ratio bits into the multipliers.
       for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -106,10 +115,11 @@ module da_merge
         .lane_valid_m1   (valid_m1),
         .lane_px_m1      (lane_px),
         .lane_ctx_m1     (ctx_m1),
+        .lane_four_m1    (four_m1),
         .lane_cfg_m1     (cfg_m1[lane]),
         .lane_bank_m1    (bank_m1),
-        .lane_ghost_m10  (lane_ghost[lane]),
-        .lane_sample_m21 (lane_sample[lane])
+        .lane_ghost_m12  (lane_ghost[lane]),
+        .lane_sample_m23 (lane_sample[lane])
     );
   end
 

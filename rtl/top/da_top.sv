@@ -345,6 +345,7 @@ module da_top
       .rst_n            (rst_sync_n),
       .ctrl_all_abort   (ctrl_all_abort),
       .merge_ctrl_idle  (all_ctrl_idle[2]),
+      .regs_all_frame   (regs_all_frame),
       .regs_merge_cfg   (regs_merge_cfg),
       .regs_merge_ghost (regs_merge_ghost),
       .fe_merge_valid   (fe_merge_valid),

@@ -10,6 +10,7 @@ module tb_merge;
   logic rst_n = 1'b0;
   logic ctrl_all_abort = 1'b0;
   logic merge_ctrl_idle;
+  frame_cfg_t [1:0] regs_all_frame = '0;
   merge_cfg_t [1:0] regs_merge_cfg;
   ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost;  // physical bank 2 * camera + bank
   logic fe_merge_valid = 1'b0;

@@ -131,30 +131,34 @@ module tb_merge;
   endfunction
 
   // REFERENCE MODEL OF ONE PIXEL
-  function automatic hdr_t merge_pixel(fe_px_t px[3], merge_cfg_t cfg, ghost_lut_t lut,
+  function automatic hdr_t merge_pixel(fe_px_t px[4], merge_cfg_t cfg, ghost_lut_t lut, bit four,
                                        output bit ghost);
-    longint ratio[3];
-    longint norm[3];
-    longint fine[3];
-    bit clip[3];
-    longint weight[3];
-    longint factor[2];
-    longint ramp[2];
+    longint ratio[4];
+    longint norm[4];
+    longint fine[4];
+    bit clip[4];
+    bit unsat[4];
+    longint weight[4];
+    longint factor[3];
+    longint ramp[3];
     longint value;
+    int exposures;
     bit all_sat;
     bit clipped;
     hdr_t sample;
+    exposures = four ? 4 : 3;
     ratio[0] = 256;
     ratio[1] = longint'(cfg.ratio1);
     ratio[2] = longint'(cfg.ratio2);
-    for (int e = 0; e < 3; e++) begin
+    ratio[3] = longint'(cfg.ratio3);
+    for (int e = 0; e < 4; e++) begin
       longint product;
       product = (longint'(px[e].gained) * ratio[e]) >> 8;
       clip[e] = (product >> 2) > NMAX;
       fine[e] = (product > 4 * NMAX) ? 4 * NMAX : product;
       norm[e] = fine[e] >> 2;
     end
-    for (int e = 0; e < 2; e++) begin
+    for (int e = 0; e < 3; e++) begin
       longint excess;
       longint drop;
       longint knee;
@@ -164,12 +168,22 @@ module tb_merge;
       drop = (excess * longint'(cfg.slope[e])) >> 8;
       ramp[e] = 4096 - ((drop < 4096) ? drop : 4096);
     end
-    factor[0] = px[0].sat ? 0 : (px[1].sat && px[2].sat) ? 4096 : ramp[0];
-    factor[1] = px[1].sat ? 0 : px[2].sat ? 4096 : ramp[1];
+    for (int e = 0; e < 4; e++) unsat[e] = !px[e].sat;
+    unsat[3] = four && !px[3].sat;
+    factor[0] = !unsat[0] ? 0 : (!unsat[1] && !unsat[2] && !unsat[3]) ? 4096 : ramp[0];
+    factor[1] = !unsat[1] ? 0 : (!unsat[2] && !unsat[3]) ? 4096 : ramp[1];
+    factor[2] = !four ? 4096 : !unsat[2] ? 0 : !unsat[3] ? 4096 : ramp[2];
     weight[0] = factor[0];
     weight[1] = ((4096 - weight[0]) * factor[1]) >> 12;
-    weight[2] = 4096 - weight[0] - weight[1];
-    all_sat = px[0].sat && px[1].sat && px[2].sat;
+    weight[2] = ((4096 - weight[0] - weight[1]) * factor[2]) >> 12;
+    weight[3] = 4096 - weight[0] - weight[1] - weight[2];
+    if (!four && weight[3] != 0) begin
+      $display("tb_merge: ERROR model gives exposure 3 weight %0d in a three-exposure frame",
+               weight[3]);
+      errors++;
+    end
+    all_sat = 1'b1;
+    for (int e = 0; e < exposures; e++) if (unsat[e]) all_sat = 1'b0;
 
     ghost = 1'b0;
     if (cfg.ghost_enable) begin
@@ -177,23 +191,25 @@ module tb_merge;
       int index;
       longint threshold;
       reference = 0;
-      for (int e = 1; e < 3; e++) if (weight[e] > weight[reference]) reference = e;
+      for (int e = 1; e < exposures; e++) if (weight[e] > weight[reference]) reference = e;
       index = 0;
       for (int position = 0; position < 32; position++) begin
         if (((norm[reference] >> 2) >> position) & 1) index = position;
       end
       threshold = longint'(lut[index]) << 12;
-      for (int e = 0; e < 3; e++) begin
+      for (int e = 0; e < exposures; e++) begin
         longint difference;
         difference = (norm[e] > norm[reference]) ? norm[e] - norm[reference] : norm[reference] - norm[e];
         if (e != reference && weight[e] > 0 && difference > threshold) ghost = 1'b1;
       end
-      if (ghost) for (int e = 0; e < 3; e++) weight[e] = (e == reference) ? 4096 : 0;
+      if (ghost) for (int e = 0; e < 4; e++) weight[e] = (e == reference) ? 4096 : 0;
     end
 
     clipped = 1'b0;
-    for (int e = 0; e < 3; e++) if (weight[e] > 0 && clip[e]) clipped = 1'b1;
-    value  = (weight[0] * fine[0] + weight[1] * fine[1] + weight[2] * fine[2] + 8192) >> 14;
+    for (int e = 0; e < exposures; e++) if (weight[e] > 0 && clip[e]) clipped = 1'b1;
+    value = 8192;
+    for (int e = 0; e < exposures; e++) value += weight[e] * fine[e];
+    value >>= 14;
     sample = round_sample(value, (all_sat || clipped) ? CLS_SATURATED : CLS_VALID);
 
     // The gained value is exact, so the double blend starts from it too.
@@ -202,7 +218,7 @@ module tb_merge;
       real got;
       real error;
       exact = 0.0;
-      for (int e = 0; e < 3; e++) begin
+      for (int e = 0; e < exposures; e++) begin
         exact += real'(weight[e]) / 4096.0 * real'(px[e].gained) / 65536.0 * real'(ratio[e]) / 256.0;
       end
       got = real'(code_value[{sample.exponent, sample.mantissa}]) / 16384.0;
@@ -281,24 +297,40 @@ module tb_merge;
     end
   end
 
-  // Frame state of the model: context and bank from the last sof.
+  // Frame state of the model: context, exposure count and bank from the last sof.
   bit model_ctx;
+  bit model_four;
   table_bank_t model_bank;
+  longint four_beats;
 
+  // Exposure 3 of a three-exposure frame carries whatever the idle lane last
+  // held, so the model fills it with noise that must not show in the output.
   task automatic push_beat(fe_beat_t beat);
     hdr_beat_t out;
     if (beat.mark.sof) begin
       model_ctx  = beat.stamp.ctx;
+      model_four = regs_all_frame[model_ctx].four_exposures;
       model_bank = table_bank(beat.stamp, TBL_GHOST);
+    end
+    if (!model_four) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        beat.px[3][lane] = '{
+            sat: 1'($urandom),
+            level: level_t'($urandom),
+            gained: gained_t'($urandom)
+        };
+      end
+    end else begin
+      four_beats++;
     end
     out.mark  = beat.mark;
     out.stamp = beat.stamp;
     for (int lane = 0; lane < 2; lane++) begin
-      fe_px_t px[3];
+      fe_px_t px[4];
       bit ghost;
-      for (int e = 0; e < 3; e++) px[e] = beat.px[e][lane];
-      out.px[lane] =
-          merge_pixel(px, regs_merge_cfg[model_ctx], regs_merge_ghost[model_bank], ghost);
+      for (int e = 0; e < 4; e++) px[e] = beat.px[e][lane];
+      out.px[lane] = merge_pixel(px, regs_merge_cfg[model_ctx], regs_merge_ghost[model_bank],
+                                 model_four, ghost);
       ghost_expected += longint'(ghost);
     end
     expected.push_back(out);
@@ -306,13 +338,14 @@ module tb_merge;
   endtask
 
   // A pixel whose exposures see the same scene level, with noise and clipping.
-  function automatic fe_px_t [2:0] scene_pixel(merge_cfg_t cfg, int level0);
-    fe_px_t [2:0] px;
-    longint ratio[3];
+  function automatic fe_px_t [3:0] scene_pixel(merge_cfg_t cfg, int level0);
+    fe_px_t [3:0] px;
+    longint ratio[4];
     ratio[0] = 256;
     ratio[1] = longint'(cfg.ratio1);
     ratio[2] = longint'(cfg.ratio2);
-    for (int e = 0; e < 3; e++) begin
+    ratio[3] = longint'(cfg.ratio3);
+    for (int e = 0; e < 4; e++) begin
       longint level;
       longint gain;
       level = (longint'(level0) * 256) / ((ratio[e] == 0) ? 1 : ratio[e]) + rand_range(-3, 3);
@@ -363,10 +396,9 @@ module tb_merge;
     merge_cfg_t cfg;
     cfg.ratio1 = 16'h0100;
     cfg.ratio2 = 16'h0100;
-    cfg.knee[0] = 12'd4095;
-    cfg.knee[1] = 12'd4095;
-    cfg.slope[0] = '0;
-    cfg.slope[1] = '0;
+    cfg.ratio3 = 16'h0100;
+    cfg.knee = {3{12'd4095}};
+    cfg.slope = '0;
     cfg.ghost_enable = 1'b0;
     return cfg;
   endfunction
@@ -381,6 +413,7 @@ module tb_merge;
     checked = 0;
     ghost_seen = 0;
     ghost_expected = 0;
+    four_beats = 0;
     refused_cycles = 0;
     error_sum = 0.0;
     error_max = 0.0;
@@ -429,6 +462,60 @@ module tb_merge;
     push_beat(beat);
     wait_drained("all saturated and clipped");
 
+    // Four exposures: the longer ones saturated while the rest read zero, then
+    // every exposure saturated, with exposure 3 carrying the value
+    regs_all_frame[0].four_exposures = 1'b1;
+    regs_merge_cfg[0] = reset_cfg();
+    regs_merge_cfg[0].ratio1 = 16'h0400;
+    regs_merge_cfg[0].ratio2 = 16'h1000;
+    regs_merge_cfg[0].ratio3 = 16'h4000;
+    regs_merge_cfg[0].knee = {12'd1000, 12'd1500, 12'd2000};
+    regs_merge_cfg[0].slope = {16'd700, 16'd400, 16'd200};
+    regs_merge_cfg[0].ghost_enable = 1'b1;
+    for (int index = 0; index < 16; index++) begin
+      int saturated;
+      saturated = index % 4 + 1;
+      beat = blank_beat(index == 0, index % 4 == 3, index == 15, 1'b0, 1'b0);
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int e = 0; e < saturated; e++) begin
+          longint gain;
+          gain = 65536 + rand_range(0, 60000);
+          beat.px[e][lane] = '{
+              sat: 1'b1,
+              level: level_t'(rand_range(4000, 4095)),
+              gained: gained_t'(64'd4095 * gain)
+          };
+        end
+        if (saturated == 4) begin
+          longint fine;
+          fine = (longint'(beat.px[3][lane].gained) * 16'h4000) >> 8;
+          dark_expected.push_back(round_sample((fine + 2) >> 2, CLS_SATURATED));
+        end else begin
+          dark_expected.push_back(round_sample(0, CLS_VALID));
+        end
+      end
+      push_beat(beat);
+    end
+    dark_checking = 1'b1;
+    wait_drained("four exposures, long saturated and short zero");
+    dark_checking = 1'b0;
+
+    // Every saturation pattern of four exposures, at scene levels around the knees
+    for (int index = 0; index < 256; index++) begin
+      beat = blank_beat(index == 0, index % 16 == 15, index == 255, 1'b0, 1'b0);
+      for (int lane = 0; lane < 2; lane++) begin
+        fe_px_t [3:0] px;
+        px = scene_pixel(regs_merge_cfg[0], rand_range(0, 4095 * 64));
+        for (int e = 0; e < 4; e++) begin
+          px[e].sat = ((index + 5 * lane) >> e) & 1;
+          beat.px[e][lane] = px[e];
+        end
+      end
+      push_beat(beat);
+    end
+    wait_drained("four exposures, saturation patterns");
+    regs_all_frame[0].four_exposures = 1'b0;
+
     // Rounding: midpoints of random codes of every exponent and every
     // exponent-0 segment, and the values on either side. Below 2^28 exposure 0
     // carries the value exactly; above, exposure 1 at a ratio of 64 in steps of 16.
@@ -476,20 +563,25 @@ module tb_merge;
     regs_merge_cfg[0].knee[0] = 12'd0;
     regs_merge_cfg[0].slope[0] = 16'hffff;
     regs_merge_cfg[0].ghost_enable = 1'b1;
-    for (int index = 0; index < 16; index++) begin
-      beat = blank_beat(index == 0, index % 8 == 7, index == 15, 1'b0, 1'b0);
+    for (int index = 0; index < 32; index++) begin
+      if (index == 16) begin
+        dark_checking = 1'b1;
+        wait_drained("dark pixels, three exposures");
+        regs_all_frame[0].four_exposures = 1'b1;
+      end
+      beat = blank_beat(index % 16 == 0, index % 8 == 7, index % 16 == 15, 1'b0, 1'b0);
       for (int lane = 0; lane < 2; lane++) begin
         longint gain;
         int level;
-        level = (index < 8) ? 1 : rand_range(1, 64);
+        level = (index % 16 < 8) ? 1 : rand_range(1, 64);
         gain = 65536 + rand_range(0, 196544);
         beat.px[0][lane] = '{sat: 1'b0, level: level_t'(level), gained: gained_t'(level * gain)};
         dark_expected.push_back(round_sample((level * gain + 2) >> 2, CLS_VALID));  // blend rounds u20.16 half up
       end
       push_beat(beat);
     end
-    dark_checking = 1'b1;
-    wait_drained("dark pixels");
+    wait_drained("dark pixels, four exposures");
+    regs_all_frame[0].four_exposures = 1'b0;
     dark_checking = 1'b0;
     if (dark_expected.size() != 0) begin
       $display("tb_merge: ERROR %0d dark pixels not seen", dark_expected.size());
@@ -508,13 +600,13 @@ module tb_merge;
     for (int index = 0; index < 64; index++) begin
       beat = blank_beat(index == 0, index % 8 == 7, index == 63, 1'b0, 1'b0);
       for (int lane = 0; lane < 2; lane++) begin
-        fe_px_t [2:0] px;
+        fe_px_t [3:0] px;
         px = scene_pixel(regs_merge_cfg[0], rand_range(2000, 3900));
         if (index % 3 == 0) begin
           px[1].gained =
               gained_t'(longint'(px[1].gained) * rand_range(2, 3));  // moved between exposures
         end
-        for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+        for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
       end
       push_beat(beat);
     end
@@ -524,22 +616,57 @@ module tb_merge;
       errors++;
     end
 
+    // Ghosts against exposure 3: exposures 2 and 3 share the weight, either may
+    // be the reference, and exposure 3 moved in every third pixel
+    begin
+      longint ghosts_before;
+      ghosts_before = ghost_seen;
+      regs_all_frame[0].four_exposures = 1'b1;
+      regs_merge_cfg[0] = reset_cfg();
+      regs_merge_cfg[0].ratio1 = 16'h0400;
+      regs_merge_cfg[0].ratio2 = 16'h1000;
+      regs_merge_cfg[0].ratio3 = 16'h4000;
+      regs_merge_cfg[0].knee = {12'd1500, 12'd2500, 12'd2000};
+      regs_merge_cfg[0].slope = {16'd300, 16'd300, 16'd512};
+      regs_merge_cfg[0].ghost_enable = 1'b1;
+      for (int index = 0; index < 64; index++) begin
+        beat = blank_beat(index == 0, index % 8 == 7, index == 63, 1'b0, 1'b0);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [3:0] px;
+          px = scene_pixel(regs_merge_cfg[0], rand_range(16 * 1500, 16 * 3900));
+          if (index % 3 == 0) begin
+            px[3].gained = gained_t'(longint'(px[3].gained) * rand_range(2, 3));
+          end
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
+        end
+        push_beat(beat);
+      end
+      wait_drained("ghosts against exposure 3");
+      regs_all_frame[0].four_exposures = 1'b0;
+      if (ghost_seen == ghosts_before) begin
+        $display("tb_merge: ERROR no ghost pixel against exposure 3");
+        errors++;
+      end
+    end
+
     // Dark scenes under the settings of the specification that keep every
     // nonzero valid value at 1.0 or above: ghost entries 0, 12 and 13 small,
     // then every slope 0 with ghost detection off.
     floor_check = 1'b1;
-    for (int frame = 0; frame < 4; frame++) begin
+    for (int frame = 0; frame < 6; frame++) begin
       merge_cfg_t cfg;
       cfg = reset_cfg();
       cfg.ratio1 = 16'(rand_range(256, 1024));
       cfg.ratio2 = 16'(rand_range(int'(cfg.ratio1), 4096));
-      if (frame < 3) begin
-        cfg.knee[0] = 12'(rand_range(0, 200));
-        cfg.knee[1] = 12'(rand_range(0, 200));
-        cfg.slope[0] = 16'($urandom);
-        cfg.slope[1] = 16'($urandom);
+      cfg.ratio3 = 16'(rand_range(int'(cfg.ratio2), 4096));
+      if (frame != 3 && frame != 5) begin
+        for (int e = 0; e < 3; e++) begin
+          cfg.knee[e]  = 12'(rand_range(0, 200));
+          cfg.slope[e] = 16'($urandom);
+        end
         cfg.ghost_enable = 1'b1;
       end
+      regs_all_frame[frame[0]].four_exposures = frame >= 4;
       regs_merge_cfg[frame[0]] = cfg;
       regs_merge_ghost[frame[0]][0] = 16'd3;
       regs_merge_ghost[frame[0]][12] = 16'd3;
@@ -547,46 +674,89 @@ module tb_merge;
       for (int index = 0; index < 200; index++) begin
         beat = blank_beat(index == 0, index % 20 == 19, index == 199, frame[0], frame[0]);
         for (int lane = 0; lane < 2; lane++) begin
-          fe_px_t [2:0] px;
+          fe_px_t [3:0] px;
           px = scene_pixel(cfg, rand_range(0, 1 << rand_range(0, 10)));
-          for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
         end
         push_beat(beat);
       end
       wait_drained($sformatf("dark scene %0d", frame));
     end
     floor_check = 1'b0;
+    regs_all_frame = '0;
     for (int index = 0; index < 32; index++) begin
       regs_merge_ghost[0][index] = 16'(GHOST_DEFAULT[index]);
       regs_merge_ghost[1][index] = 16'(rand_range(0, 4000));
     end
 
-    // Random frames in both contexts with random settings, with the error
-    // against double precision measured on valid pixels of value 1 and above
+    // Random frames in both contexts and on both cameras with random settings,
+    // each context switching between three and four exposures every other
+    // frame, with the error against double precision measured on valid pixels
+    // of value 1 and above
     measure = 1'b1;
-    for (int frame = 0; frame < 6; frame++) begin
+    for (int frame = 0; frame < 12; frame++) begin
       bit ctx;
       ctx = frame[0];
+      regs_all_frame[ctx].four_exposures = frame[1];
       regs_merge_cfg[ctx].ratio1 = 16'(rand_range(256, 4096));
       regs_merge_cfg[ctx].ratio2 = 16'(rand_range(int'(regs_merge_cfg[ctx].ratio1), 65535));
-      regs_merge_cfg[ctx].knee[0] = 12'(rand_range(0, 4095));
-      regs_merge_cfg[ctx].knee[1] = 12'(rand_range(0, 4095));
+      regs_merge_cfg[ctx].ratio3 = 16'(rand_range(int'(regs_merge_cfg[ctx].ratio2), 65535));
+      for (int e = 0; e < 3; e++) regs_merge_cfg[ctx].knee[e] = 12'(rand_range(0, 4095));
       regs_merge_cfg[ctx].slope[0] = 16'($urandom);
       regs_merge_cfg[ctx].slope[1] = 16'(rand_range(0, 2000));
+      regs_merge_cfg[ctx].slope[2] = (frame % 3 == 0) ? 16'($urandom) : 16'(rand_range(0, 2000));
       regs_merge_cfg[ctx].ghost_enable = 1'($urandom);
+      if (frame >= 10) begin
+        regs_merge_cfg[ctx].ratio1 = 16'($urandom);
+        regs_merge_cfg[ctx].ratio2 = 16'($urandom);
+        regs_merge_cfg[ctx].ratio3 = 16'($urandom);
+      end
       for (int index = 0; index < 400; index++) begin
-        beat = blank_beat(index == 0, index % 20 == 19, index == 399, ctx, frame[1]);
+        beat = blank_beat(index == 0, index % 20 == 19, index == 399, ctx, frame % TABLE_BANKS);
         for (int lane = 0; lane < 2; lane++) begin
-          fe_px_t [2:0] px;
+          fe_px_t [3:0] px;
           px = scene_pixel(regs_merge_cfg[ctx], (index % 2 == 0) ? rand_range(0, 4095 * 64) :
                                                 rand_range(0, 1 << rand_range(0, 12)));
-          if (rand_range(1, 10) == 1) px[rand_range(0, 2)].gained = gained_t'($urandom);
-          for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+          if (rand_range(1, 10) == 1) px[rand_range(0, 3)].gained = gained_t'($urandom);
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
         end
         push_beat(beat);
       end
       wait_drained($sformatf("random frame %0d", frame));
     end
+
+    // Frames of either mode back to back with beats of the last one in flight,
+    // and the exposure count of a context flipped after its frame's sof was
+    // taken, which must not reach that frame
+    for (int frame = 0; frame < 6; frame++) begin
+      bit ctx;
+      ctx = frame[0];
+      regs_all_frame[ctx].four_exposures = !ctx;
+      for (int index = 0; index < 100; index++) begin
+        beat = blank_beat(index == 0, index % 20 == 19, index == 99, ctx, frame % TABLE_BANKS);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [3:0] px;
+          px = scene_pixel(regs_merge_cfg[ctx], rand_range(0, 4095 * 64));
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
+        end
+        push_beat(beat);
+      end
+    end
+    for (int frame = 0; frame < 2; frame++) begin
+      for (int index = 0; index < 100; index++) begin
+        beat = blank_beat(index == 0, index % 20 == 19, index == 99, 1'b0, 1'b0);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [3:0] px;
+          px = scene_pixel(regs_merge_cfg[0], rand_range(0, 4095 * 64));
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
+        end
+        push_beat(beat);
+      end
+      while (send_queue.size() > 97) @(posedge clk);
+      regs_all_frame[0].four_exposures = !regs_all_frame[0].four_exposures;
+      wait_drained($sformatf("exposure count flipped in frame %0d", frame));
+    end
+    regs_all_frame = '0;
 
     measure = 1'b0;
     $display("tb_merge: MRED %.5f %%, MaxRED %.5f %% over %0d valid pixels of 1 and above",
@@ -604,6 +774,7 @@ module tb_merge;
       longint ghosts_before;
       bank = frame % TABLE_BANKS;
       ctx = frame[2];
+      regs_all_frame[ctx].four_exposures = frame[0];
       regs_merge_cfg[ctx] = reset_cfg();
       regs_merge_cfg[ctx].ratio1 = 16'h0400;
       regs_merge_cfg[ctx].ratio2 = 16'h1000;
@@ -621,14 +792,15 @@ module tb_merge;
       for (int index = 0; index < 64; index++) begin
         beat = blank_beat(index == 0, index % 8 == 7, index == 63, ctx, bank);
         for (int lane = 0; lane < 2; lane++) begin
-          fe_px_t [2:0] px;
+          fe_px_t [3:0] px;
           px = scene_pixel(regs_merge_cfg[ctx], rand_range(2000, 3900));
           if (index % 3 == 0) px[1].gained = gained_t'(longint'(px[1].gained) * 3);
-          for (int e = 0; e < 3; e++) beat.px[e][lane] = px[e];
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
         end
         push_beat(beat);
       end
-      wait_drained($sformatf("ghost table of camera %0d bank %0d", bank / 2, bank % 2));
+      wait_drained($sformatf("ghost table of camera %0d bank %0d, %0d exposures", bank / 2, bank % 2,
+                             3 + frame[0]));
       if (ghost_seen == ghosts_before) begin
         $display("tb_merge: ERROR no ghost pixel with the table of physical bank %0d", bank);
         errors++;
@@ -663,8 +835,12 @@ module tb_merge;
       errors++;
     end
     $display("tb_merge: %0d cycles with a beat refused", refused_cycles);
+    if (four_beats == 0) begin
+      $display("tb_merge: ERROR no four-exposure beat sent");
+      errors++;
+    end
     if (errors == 0) begin
-      $display("tb_merge: PASS, %0d beats", checked);
+      $display("tb_merge: PASS, %0d beats, %0d of four exposures", checked, four_beats);
     end else begin
       $display("tb_merge: FAIL, %0d errors", errors);
     end

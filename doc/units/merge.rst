@@ -12,9 +12,15 @@ The unit takes ``fe_beat_t`` beats from the front end and gives
 ``hdr_beat_t`` beats with the same marks, and the stamp on the sof beat. The
 frame's context is ``stamp.ctx`` and the ghost table bank is the physical
 bank ``table_bank(stamp, TBL_GHOST)`` of the sof beat, that is
-2 * camera + bank. Both hold for the whole frame. The bank is carried down
-the lane in registers, and the entry it selects is registered at M9 as
-with one camera.
+2 * camera + bank. F is read from the context's frame settings when the sof
+beat is taken. All three hold for the whole frame. A commit that changes
+``EXPOSURES`` while a frame of that context is still in the unit takes effect
+with the next sof. The bank is carried down the lane in registers, and the
+entry it selects is registered at M11.
+
+In a three-exposure frame the unit treats exposure 3 as saturated with a
+value of zero, whatever the idle lane carries. Exposure 3 then never takes
+weight, and the cascade gives the three-exposure result bit for bit.
 
 Ports
 -----
@@ -38,6 +44,10 @@ Ports
      - out
      - logic
      - no beat held
+   * - ``regs_all_frame``
+     - in
+     - ``frame_cfg_t [1:0]``
+     - frame settings per context, of which the unit reads ``four_exposures``
    * - ``regs_merge_cfg``
      - in
      - ``merge_cfg_t [1:0]``
@@ -294,9 +304,47 @@ in every cycle.
    * - Path
      - Cycles
    * - input beat to the output FIFO
-     - 22
+     - 24
    * - FIFO and skid, with the next unit ready
      - 2
+
+Every multiply has a stage of its own, and products wider than 16 by 16 bits
+are split into pieces that are summed in the next stage. Stage M1 works on
+the registered input beat, and the lane stages are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - M1
+     - ratio products in three 10-bit pieces, knee excess
+   * - M2
+     - sum of the ratio pieces, slope products
+   * - M3
+     - clip and clamp, ramps, f_0, f_1 and f_2
+   * - M4
+     - (4096 - w_0) * f_1
+   * - M5
+     - w_1 and the remainder 4096 - w_0 - w_1
+   * - M6
+     - remainder * f_2
+   * - M7
+     - w_2 and w_3
+   * - M8
+     - ghost reference
+   * - M9
+     - differences and leading one of n_ref
+   * - M10
+     - ghost table read
+   * - M11
+     - ghost decision, final weights and class
+   * - M12
+     - blend products, each f_e in four 9-bit pieces
+   * - M13 to M16
+     - sum of the pieces and terms, rounding
+   * - M17 to M23
+     - ``da_sample_enc``
 
 While ``ctrl_all_abort`` is high the unit drops every beat, clears its
 pipeline, FIFO and skid buffer, and takes nothing. ``merge_ctrl_idle`` is
@@ -311,5 +359,27 @@ with gaps and stalls, and with heavy stalls. For the ghost table by camera,
 each of the four physical banks in turn holds thresholds of 0 to 8, which
 flag every disagreement, while the other three hold 0xFFFF, which flags
 none. Frames of both cameras and both banks then run on scenes where one
-pixel in three moved, so a frame that reads a wrong bank differs in its
+pixel in three moved, and a frame that reads a wrong bank differs in its
 samples and in its ghost count.
+
+The model takes F from the frame settings of the sof beat's context. In
+three-exposure frames the testbench fills exposure 3 with random values,
+which must not show in any output. Four-exposure frames cover:
+
+* exposures 0, then 0 and 1, then 0 to 2 saturated while the others read
+  zero, which must give a valid zero, and every exposure saturated, which
+  must give exposure 3's own value with the saturated class (both are also
+  checked by a direct rule apart from the model),
+* every one of the 16 saturation patterns of four exposures,
+* ghosts against exposure 3, with exposures 2 and 3 sharing the weight, and
+  a tie of exposures 2 and 3 at 2048 each, where exposure 2 must be the
+  reference,
+* dark scenes under the rules of "Values below 1.0", with the floor checked,
+* random frames with ratios, knees and slopes over their whole range,
+  including ``ratio3``, ``knee[2]`` and ``slope[2]``, where each context
+  switches between three and four exposures every other frame,
+* frames of either mode back to back with beats of the last frame in
+  flight, and ``four_exposures`` of a context flipped after its frame's sof
+  was taken.
+
+The accuracy measurement runs over the random frames of both modes.

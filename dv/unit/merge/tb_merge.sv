@@ -43,8 +43,8 @@ module tb_merge;
   bit floor_check = 1'b0;
 
   fe_beat_t send_queue[$];
-  hdr_t dark_expected[$];
-  bit dark_checking = 1'b0;
+  hdr_t direct_expected[$];
+  bit direct_checking = 1'b0;
   hdr_beat_t expected[$];
 
   // Default ghost table of the merge chapter.
@@ -275,13 +275,13 @@ module tb_merge;
           hdr_beat_t want;
           want = expected.pop_front();
           if (!want.mark.sof) want.stamp = merge_tnr_beat.stamp;
-          for (int lane = 0; lane < 2 && dark_checking; lane++) begin
-            if (merge_tnr_beat.px[lane] !== dark_expected[0]) begin
-              $display("tb_merge: ERROR dark pixel %h, its own gained level is %h",
-                       merge_tnr_beat.px[lane], dark_expected[0]);
+          for (int lane = 0; lane < 2 && direct_checking; lane++) begin
+            if (merge_tnr_beat.px[lane] !== direct_expected[0]) begin
+              $display("tb_merge: ERROR pixel %h, the direct rule gives %h", merge_tnr_beat.px[lane],
+                       direct_expected[0]);
               errors++;
             end
-            void'(dark_expected.pop_front());
+            void'(direct_expected.pop_front());
           end
           if (merge_tnr_beat !== want) begin
             if (errors < 20) begin
@@ -489,16 +489,16 @@ module tb_merge;
         if (saturated == 4) begin
           longint fine;
           fine = (longint'(beat.px[3][lane].gained) * 16'h4000) >> 8;
-          dark_expected.push_back(round_sample((fine + 2) >> 2, CLS_SATURATED));
+          direct_expected.push_back(round_sample((fine + 2) >> 2, CLS_SATURATED));
         end else begin
-          dark_expected.push_back(round_sample(0, CLS_VALID));
+          direct_expected.push_back(round_sample(0, CLS_VALID));
         end
       end
       push_beat(beat);
     end
-    dark_checking = 1'b1;
+    direct_checking = 1'b1;
     wait_drained("four exposures, long saturated and short zero");
-    dark_checking = 1'b0;
+    direct_checking = 1'b0;
 
     // Every saturation pattern of four exposures, at scene levels around the knees
     for (int index = 0; index < 256; index++) begin
@@ -565,7 +565,7 @@ module tb_merge;
     regs_merge_cfg[0].ghost_enable = 1'b1;
     for (int index = 0; index < 32; index++) begin
       if (index == 16) begin
-        dark_checking = 1'b1;
+        direct_checking = 1'b1;
         wait_drained("dark pixels, three exposures");
         regs_all_frame[0].four_exposures = 1'b1;
       end
@@ -576,15 +576,15 @@ module tb_merge;
         level = (index % 16 < 8) ? 1 : rand_range(1, 64);
         gain = 65536 + rand_range(0, 196544);
         beat.px[0][lane] = '{sat: 1'b0, level: level_t'(level), gained: gained_t'(level * gain)};
-        dark_expected.push_back(round_sample((level * gain + 2) >> 2, CLS_VALID));  // blend rounds u20.16 half up
+        direct_expected.push_back(round_sample((level * gain + 2) >> 2, CLS_VALID));  // blend rounds u20.16 half up
       end
       push_beat(beat);
     end
     wait_drained("dark pixels, four exposures");
     regs_all_frame[0].four_exposures = 1'b0;
-    dark_checking = 1'b0;
-    if (dark_expected.size() != 0) begin
-      $display("tb_merge: ERROR %0d dark pixels not seen", dark_expected.size());
+    direct_checking = 1'b0;
+    if (direct_expected.size() != 0) begin
+      $display("tb_merge: ERROR %0d pixels of the direct rule not seen", direct_expected.size());
       errors++;
     end
 
@@ -642,6 +642,28 @@ module tb_merge;
         push_beat(beat);
       end
       wait_drained("ghosts against exposure 3");
+
+      // Exposures 2 and 3 tie at 2048 with exposures 0 and 1 saturated, and
+      // exposure 2 must be the reference.
+      regs_merge_cfg[0].knee[2]  = 12'd1000;
+      regs_merge_cfg[0].slope[2] = 16'd256;
+      for (int index = 0; index < 8; index++) begin
+        beat = blank_beat(index == 0, index == 7, index == 7, 1'b0, 1'b0);
+        for (int lane = 0; lane < 2; lane++) begin
+          fe_px_t [3:0] px;
+          px = scene_pixel(regs_merge_cfg[0], 16 * 3048);
+          px[0].sat = 1'b1;
+          px[1].sat = 1'b1;
+          px[2] = '{sat: 1'b0, level: 12'd3048, gained: gained_t'(64'd3048 * 65536)};
+          px[3].gained = gained_t'(longint'(px[3].gained) * (2 + lane));
+          for (int e = 0; e < 4; e++) beat.px[e][lane] = px[e];
+          direct_expected.push_back(round_sample(((64'd3048 << 16) * 16 + 2) >> 2, CLS_VALID));
+        end
+        push_beat(beat);
+      end
+      direct_checking = 1'b1;
+      wait_drained("exposures 2 and 3 tied");
+      direct_checking = 1'b0;
       regs_all_frame[0].four_exposures = 1'b0;
       if (ghost_seen == ghosts_before) begin
         $display("tb_merge: ERROR no ghost pixel against exposure 3");
@@ -742,6 +764,13 @@ module tb_merge;
         push_beat(beat);
       end
     end
+    wait_drained("three and four exposures back to back");
+    regs_merge_cfg[0] = reset_cfg();
+    regs_merge_cfg[0].ratio1 = 16'h0400;
+    regs_merge_cfg[0].ratio2 = 16'h1000;
+    regs_merge_cfg[0].ratio3 = 16'h4000;
+    regs_merge_cfg[0].knee[2] = 12'd200;
+    regs_merge_cfg[0].slope[2] = 16'd400;
     for (int frame = 0; frame < 2; frame++) begin
       for (int index = 0; index < 100; index++) begin
         beat = blank_beat(index == 0, index % 20 == 19, index == 99, 1'b0, 1'b0);
@@ -835,6 +864,10 @@ module tb_merge;
       errors++;
     end
     $display("tb_merge: %0d cycles with a beat refused", refused_cycles);
+    if (direct_expected.size() != 0) begin
+      $display("tb_merge: ERROR %0d pixels of the direct rule not seen", direct_expected.size());
+      errors++;
+    end
     if (four_beats == 0) begin
       $display("tb_merge: ERROR no four-exposure beat sent");
       errors++;

@@ -14,7 +14,7 @@ module da_merge_lane
     input fe_px_t      [EXPOSURES-1:0] lane_px_m1,
     input logic                        lane_ctx_m1,
     input logic                        lane_four_m1,
-    /* verilator lint_off UNUSEDSIGNAL */  // ghost enable is taken at M9 by context
+    /* verilator lint_off UNUSEDSIGNAL */  // ghost enable is taken at M11 by context
     input merge_cfg_t                  lane_cfg_m1,
     /* verilator lint_on UNUSEDSIGNAL */
     input table_bank_t                 lane_bank_m1,

@@ -278,14 +278,14 @@ and a two-entry skid buffer:
      - Stored bits per beat
      - Depth
    * - fe
-     - 272
-     - 3 of (53,46)
-     - 318
+     - 361
+     - 4 of (53,46)
+     - 424
      - 12
    * - merge, sdn
-     - 48
-     - 1 of (30,24)
-     - 60
+     - 51
+     - 1 of (32,26)
+     - 64
      - 32, 40
    * - tnr pixels
      - 48

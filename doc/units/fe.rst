@@ -114,8 +114,8 @@ the stamp as they arrived, and one ``fe_px_t`` per exposure and lane
      - 30
      - level times the shading gain, u14.16, exact
 
-The beat is 13 + 8 x 43 = 357 bits wide. In a three-exposure frame every
-field of ``px[3]`` is zero.
+The beat is 17 + 8 x 43 = 361 bits wide (marks 3, stamp 14). In a
+three-exposure frame every field of ``px[3]`` is zero.
 
 Exposure mode
 -------------

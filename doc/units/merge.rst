@@ -131,18 +131,18 @@ u_3 = F and not sat_3:
 
 .. code-block:: text
 
-   f_0 = !u_0 ? 0 : (!u_1 && !u_2 && !u_3) ? 4096 : ramp_0
-   f_1 = !u_1 ? 0 : (!u_2 && !u_3) ? 4096 : ramp_1
-   f_2 = !F ? 4096 : !u_2 ? 0 : !u_3 ? 4096 : ramp_2
-   w_0 = f_0
-   w_1 = ((4096 - w_0) * f_1) >> 12
-   w_2 = ((4096 - w_0 - w_1) * f_2) >> 12
+   c_0 = !u_0 ? 0 : (!u_1 && !u_2 && !u_3) ? 4096 : ramp_0
+   c_1 = !u_1 ? 0 : (!u_2 && !u_3) ? 4096 : ramp_1
+   c_2 = !F ? 4096 : !u_2 ? 0 : !u_3 ? 4096 : ramp_2
+   w_0 = c_0
+   w_1 = ((4096 - w_0) * c_1) >> 12
+   w_2 = ((4096 - w_0 - w_1) * c_2) >> 12
    w_3 = 4096 - w_0 - w_1 - w_2
 
 An exposure therefore has a weight above zero only when it is unsaturated,
 or when every exposure of the frame is saturated. In that last case the
 shortest exposure takes the whole weight, w = (0, 0, 4096, 0) with three
-exposures and (0, 0, 0, 4096) with four. With F clear, f_2 = 4096 gives
+exposures and (0, 0, 0, 4096) with four. With F clear, c_2 = 4096 gives
 w_2 = 4096 - w_0 - w_1 and w_3 = 0, the three-exposure weights.
 
 Ghost fallback
@@ -322,13 +322,13 @@ the registered input beat, and the lane stages are these:
    * - M2
      - sum of the ratio pieces, slope products
    * - M3
-     - clip and clamp, ramps, f_0, f_1 and f_2
+     - clip and clamp, ramps, c_0, c_1 and c_2
    * - M4
-     - (4096 - w_0) * f_1
+     - (4096 - w_0) * c_1
    * - M5
      - w_1 and the remainder 4096 - w_0 - w_1
    * - M6
-     - remainder * f_2
+     - remainder * c_2
    * - M7
      - w_2 and w_3
    * - M8

@@ -131,8 +131,10 @@ or four exposures, as ``EXPOSURES`` of the frame's settings says. The stagger
 registers give D1 (exposure 1's lag in lines), D2 (exposure 2's lag) and, in
 four-exposure frames, D3 (exposure 3's lag), with 0 <= D1 <= D2 <= 16, and
 D2 <= D3 <= 16 where D3 is used. Software keeps the stagger within these
-bounds, and other values are outside this specification. Let L be D3 in
-four-exposure frames and D2 in three-exposure frames.
+bounds. A deeper stagger can fill the line pool before any merged line can be
+read, and the line start that then finds no free slot raises
+``POOL_OVERFLOW``. Let L be D3 in four-exposure frames and D2 in
+three-exposure frames.
 
 The lines of a frame arrive in line periods t = 0 to height - 1 + L. Line
 period t carries, in this order and each only where the line exists:

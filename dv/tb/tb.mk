@@ -56,3 +56,28 @@ TB_ORDER  := $(shell printf '%s\n' $(TB_TESTS) | awk 'NR == FNR { if ($$1 !~ /^\
 
 tb-test: $(addprefix $(TB_DIR)/results/,$(addsuffix .log,$(TB_ORDER)))
 	@sh $(REPO)/dv/tb/tb_summary.sh $(TB_DIR) $(TB_KNOWN) $(TB_TESTS)
+
+# SEED SWEEPS
+# make seeds SEED_TESTS="exposures_resilience_4pct exposures_resilience_1pct" SEEDS="1 2 3"
+# runs each test once per seed and prints its result and report lines, test by test. A run
+# without a PASS line fails the target. The figures that the README gives for seeds name this
+# target with its tests and seed range.
+SEED_TESTS ?=
+SEEDS ?= 1 2 3 4 5 6 7 8 9 10
+SEED_DIR := $(TB_DIR)/seeds
+SEED_RUNS := $(foreach test,$(SEED_TESTS),$(foreach seed,$(SEEDS),$(SEED_DIR)/$(test).$(seed).log))
+
+$(SEED_DIR)/%.log: $(TB_BIN) tb-force
+	@mkdir -p $(SEED_DIR)
+	@cd $(TB_DIR) && { timeout 900 $(TB_BIN) $(basename $*) --seed $(subst .,,$(suffix $*)) \
+	  || true; } > $@.part 2>&1; mv $@.part $@
+
+.PHONY: seeds
+seeds: $(SEED_RUNS)
+	@test -n "$(SEED_TESTS)" || { echo "seeds: SEED_TESTS names no test"; exit 1; }
+	@failed=0; for test in $(SEED_TESTS); do for seed in $(SEEDS); do \
+	  log=$(SEED_DIR)/$$test.$$seed.log; \
+	  grep -h -E '^(PASS|FAIL|INFO) ' $$log || echo "FAIL $$test (seed $$seed): no result line"; \
+	  grep -q "^PASS $$test " $$log || failed=$$((failed + 1)); \
+	done; done; \
+	echo "seeds: $$failed of $(words $(SEED_RUNS)) runs failed"; test $$failed -eq 0

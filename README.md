@@ -199,7 +199,7 @@ Software uses `sw/da_isp_regs.h`.
 | 10-bit YUV output PSNR per plane | at least 48 dB | 70.25 dB or more | `make test` (`accuracy_*`) |
 | The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 77.5, V 77.9 dB | `make test` (`temporal_accuracy`) |
 | The same with local tone mapping on, gains at both limits | at least 48 dB | 69.0 dB or more | `make test` (`tone_ltm_psnr`) |
-| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.13 %, U 0.016 %, V 0.012 %; seeds 1 to 10 by hand: Y 0.051 % to 0.11 %, U 0.0064 % to 0.015 %, V 0.0058 % to 0.011 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
+| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.13 %, U 0.016 %, V 0.012 %; seeds 1 to 10, each run alone: Y 0.051 % to 0.11 %, U 0.0064 % to 0.015 %, V 0.0058 % to 0.011 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.020 %, U 0.0019 %, V 0.0027 %; seeds 1 to 10: Y 0.0085 % to 0.035 % | `make test` (`resilience_all_units_1pct`) |
 | The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.051 / 0.017 %, U 0.0095 / 0.0031 %, V 0.0085 / 0.0039 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
 | The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.00088 %, V 0.0022 / 0.0015 %; ten seeds: Y 0.073 % to 0.13 % / 0.015 % to 0.042 % | `make test` (`resilience_4pct`, `resilience_1pct`) |

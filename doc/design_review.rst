@@ -12,7 +12,9 @@ fallback rework of the temporal denoiser, after the every-unit resilience
 run missed its target, added two, and the same review of the two-camera
 plan added four. A review of the rest scrub and the pipelined table
 scrubber, after two cameras missed their resilience target at two seeds,
-added five. The table keeps
+added five. The same review recomputed the budgets of the four-exposure plan
+and found them sound (see Four exposures below). Building the aligner's
+four-exposure pool added one case. The table keeps
 every case that held, with its fix, or the reason for none, and the test or
 run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
@@ -463,3 +465,37 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        (unchanged, under target without sweeps);
        ``cameras_scrub_abab_none`` (no scrub transaction and zero
        counters)
+   * - The four-exposure pool was sized for 3 * D3 - D1 - D2 + 5 = 53 lines
+       at D1 = D2 = 0, D3 = 16. That count ends with the exposure 0 line,
+       but the read of the merged line ends a few cycles after the exposure
+       1 line of the next period has started, so the peak is 54 lines and 55
+       slots with the reserved one. The three-exposure count had the same
+       gap (2 * D2 - D1 + 5 against the plan's + 4).
+     - low
+     - 57 slots stay, which leaves two spare slots at the four-exposure
+       peak, as 40 slots do at the three-exposure peak. The aligner chapter
+       gives both counts, and the unit runs check the larger.
+     - ``test_align`` (``four_stagger``, ``four_peak``, ``four_stall``:
+       peak at most 3 * D3 - D1 - D2 + 6, a 7,600-cycle output stall at
+       the peak without ``tready`` low); ``exposures_corner_pool_peak``
+
+Four exposures
+--------------
+
+The review of the rest scrub also recomputed the budgets of the
+four-exposure plan and agreed with them:
+
+* Pool: 3 * D3 - D1 - D2 + 5 lines at D1 = D2 = 0, D3 = 16, 53 lines, so 57
+  slots. The aligner's own count is one line higher (last row of the table).
+* Input: a four-exposure 3840 x 2160 frame is 16.6 million beats, 83 % of
+  the input's capacity at 30 frames per second.
+* Merge: the cascade stage for exposure 2 and the fourth blend term make the
+  unit two stages longer. The 32-beat output buffer still covers every beat
+  in flight.
+
+They are covered by ``exposures_throughput_*`` (3840 x 64 strips at D3 = 16
+and (D1, D2) of (0, 0), (0, 8), (8, 16) and (16, 16), the temporal
+denoiser off and on with history, three- and four-exposure strips back to
+back, two cameras in both modes, ``tready`` never low),
+``exposures_corner_pool_peak`` and ``test_merge`` (no refused cycle at full
+rate).

@@ -1,7 +1,7 @@
 # Darmstadt-ISP
 
 Darmstadt-ISP is a camera pipeline for automotive front cameras. It takes
-three line-interleaved RAW exposures over AXI4-Stream, merges them into one
+three or four line-interleaved RAW exposures over AXI4-Stream, merges them into one
 HDR frame, filters it and writes 10-bit YUV 4:2:0 to DRAM. Two cameras can
 share it one whole frame at a time, in any order, and every frame runs on
 its own camera's settings, tables, reference frames and zone gains. It is sized for
@@ -11,7 +11,7 @@ bit flip, and every frame either completes or aborts cleanly with an
 interrupt.
 
 ```
- s_axis (32 bit, 3 exposures,                     apb ──> regs + ctrl (watchdog) ──> irq
+ s_axis (32 bit, 3 or 4 exposures,                apb ──> regs + ctrl (watchdog) ──> irq
    │     camera index per frame)                          settings, tables, commit, busy,
    │                                                      buffer selects per camera
  align ─ fe ─ merge ─ tnr ─ sdn ─ demosaic ─ ccm ─ tone ─── out ──> m_out (AXI4 128 bit)
@@ -28,31 +28,39 @@ interrupt.
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
-Release 1.2 adds two cameras time-multiplexed frame by frame, the first
-item of later work, to release 1.1, which has every feature of the
-customer's first release and meets every one of its targets. A camera's
-reference that rests while the other camera streams is swept and repaired
-in DRAM, and the lens-shading table is scrubbed by a pipelined scrubber. Its
-known issues are listed at the end, and none of them is a silent data
-corruption or a hang.
+Release 1.3 adds four-exposure frames, the second item of later work, to
+release 1.2, which brought two cameras time-multiplexed frame by frame to
+release 1.1, the release with every feature of the customer's first release
+and all of its targets met. Each camera chooses three or four exposures with
+a commit, and frames of both modes follow each other in any order. A
+camera's reference that rests while the other camera streams is swept and
+repaired in DRAM, and the lens-shading table is scrubbed by a pipelined
+scrubber. The known issues are listed at the end, and none of them is a
+silent data corruption or a hang.
 
 ## Features
 
-- AXI4-Stream input of two 12-bit pixels per beat, three exposures staggered
-  by up to 16 lines, with every stream rule checked at the beat that breaks it
-  (line length, line order, exposure index, frame start, beat gap, pool
-  overflow).
-- Stagger pool of 40 line slots under interleaved SEC-DED, sized so that the
-  input never stalls at D2 = 16.
+- AXI4-Stream input of two 12-bit pixels per beat, three or four exposures
+  staggered by up to 16 lines, with every stream rule checked at the beat
+  that breaks it (line length, line order, exposure index, frame start, beat
+  gap, pool overflow). `EXPOSURES` in a camera's settings chooses the mode,
+  and exposure index 3 is legal in four-exposure frames only.
+- Stagger pool of 57 line slots under interleaved SEC-DED, sized so that the
+  input never stalls at D2 = 16 with three exposures or D3 = 16 with four.
+  Four slots are read per clock in four-exposure frames and three in
+  three-exposure frames, and a frame of either mode can follow a frame of
+  the other with lines of the first still in the pool.
 - Black level, white level, 5x5 defective-pixel correction and a bilinear
-  lens-shading grid shared by the three exposures, each table word held whole
+  lens-shading grid shared by the exposures, four front-end lanes in
+  lockstep of which the fourth is idle in three-exposure frames, each table word held whole
   in one RAM macro. A pipelined scrubber reads both table RAMs in every cycle
   that the fetch and the register port leave free and writes back only
   corrected words, 1,224 free cycles for the four banks. A register write to a
   word that the scrubber holds cancels that word's write-back.
-- HDR merge with exposure-ratio normalization, cascaded weights that sum to a
-  power of two, and ghost fallback against a noise table, into a 17-bit HDR
-  sample. Exponent 0 has a linear part from 0 to 1 and 80 segments from 1 to
+- HDR merge of three or four exposures with exposure-ratio normalization,
+  cascaded weights that sum to a power of two, and ghost fallback against a
+  noise table, into a 17-bit HDR sample. Three-exposure frames give the
+  same samples as before the fourth exposure was added. Exponent 0 has a linear part from 0 to 1 and 80 segments from 1 to
   32, so rounding costs at most 0.093 % of a value from 1 up. One encoder and
   one decoder block serve every unit.
 - Protected line stores: exponent and class under SEC-DED, mantissa under two
@@ -212,6 +220,16 @@ Software uses `sw/da_isp_regs.h`.
 | The same with seven frames of A before each B at F1 = 4 %, six sweeps of B's reference per rest | at most 0.5 % | A: Y 0.19 %, U 0.020 %, V 0.020 %; B: Y 0.19 %, U 0.0096 %, V 0.014 %; seeds 1 to 20: A Y 0.067 % to 0.16 %, B Y 0.066 % to 0.27 %, U and V at most 0.047 %, no abort | `make test` (`cameras_resilience_long_rest_4pct`) |
 | Rest scrub: flips landed in a resting reference corrected and counted, one complete sweep per sweeping frame (A A A B, seven A then B, B A A A), none in A B A B, scrub and frame bursts interleaved under 25 % backpressure on every `m_ref` channel | DRAM and counters as the model, W beats in AW order | as the model, both cameras' references compared after every frame; no W beat before its AW | `make test` (`cameras_scrub_*`) |
 | Rest scrub: read and write errors, an abort mid-sweep, a commit to the resting camera, a resting frame of six times the streaming frame's pixels | outcome as specified, first frame after the next clean start bit exact | as specified; bit exact | `make test` (`cameras_scrub_read_error`, `_write_error`, `_abort`, `_commit_stops`, `_size_limit`) |
+| Throughput, four exposures, 3840 x 64 strips, D3 = 16 and (D1, D2) = (0, 0), (0, 8), (8, 16), (16, 16), one strip with the temporal denoiser off, then two with it on (the second with history), 256-cycle reads on `m_ref`, 25 % W backpressure on both masters | TREADY never low | 0 low cycles in every strip | `make test` (`exposures_throughput_d0_0`, `_d0_8`, `_d8_16`, `_d16_16`) |
+| The same with three- and four-exposure strips back to back (3 4 3 4, each commit written while the strip before streams), and with two cameras in A B A A B, A in four exposures and B in three, temporal denoiser on | TREADY never low | 0 low cycles in every strip | `make test` (`exposures_throughput_mode_switch`, `exposures_throughput_two_cameras`) |
+| Four exposures, merged values on unsaturated pixels against the double-precision model, settings drawn over the legal range (ratios, knees and slopes of exposures 0 to 2, ghost on and off, D1 <= D2 <= D3 <= 16), dark, bright, mixed and ghost scenes | MRED at most 0.05 %, MaxRED at most 0.1 % | MRED 0.0088 % to 0.038 %, MaxRED 0.025 % to 0.095 %, no valid value between 0 and 1 | `make test` (`exposures_accuracy_*`) |
+| Four exposures, 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`exposures_accuracy_*`) |
+| Four exposures, output MRED against the fault-free output, every unit on, eight frames with motion, flips in every RAM (the 57 pool slots and the fourth front-end lane included) and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.12 %, U 0.012 %, V 0.012 %, no frame aborted; seeds 1 to 10: Y 0.063 % to 0.19 %, U 0.0071 % to 0.019 %, V 0.0087 % to 0.019 %, no frame aborted | `make test` (`exposures_resilience_4pct`); `make seeds SEED_TESTS=exposures_resilience_4pct` |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.017 %, U 0.0022 %, V 0.0033 %, no frame aborted; seeds 1 to 10: Y 0.0075 % to 0.037 %, U 0.0013 % to 0.0056 %, V 0.0012 % to 0.0052 %, no frame aborted | `make test` (`exposures_resilience_1pct`); `make seeds SEED_TESTS=exposures_resilience_1pct` |
+| Four exposures, corner cases: exposure 0 saturated while exposure 3 reads zero, a ghost across row D3, exposure 3 beyond the stagger depth, the pool at its peak (D1 = D2 = 0, D3 = 16) with the output held | as the model; a fault within 5,760 cycles where one is due | bit exact; 5,214 pixels merged to a valid zero; ghost pixels on both sides of row D3; no fault at the pool peak; `LINE_ORDER` on exposure 3 line 0 after 1 cycle, then bit exact | `make test` (`exposures_corner_*`) |
+| Interrupt after every stream fault on an exposure-3 line and after exposure index 3 in a three-exposure frame, then the first frame after the next clean start | within 5,760 cycles, then bit exact | 1 cycle, 2 for a beat gap; bit exact | `make test` (`exposures_recovery_*`) |
+| A commit that switches `EXPOSURES` with the temporal denoiser on, three to four and back | history kept | every pixel of the next frame blended with its reference, bit exact | `make test` (`exposures_history_across_switch`) |
+| Pool peak, four exposures, D1 = D2 = 0, D3 = 16 | 57 slots hold it | 54 lines, 55 slots with the reserved one; a 7,600-cycle output stall there without TREADY low | `make test` (`test_align`) |
 | Interrupt after a hung slave on a scrub read or a scrub write | within 5,760 cycles | 4,096 cycles from the first cycle of the stall, then bit exact | `make test` (`cameras_scrub_hang_read`, `cameras_scrub_hang_write`) |
 | LSC table word written over APB while the scrubber holds it, then committed | the new gain at the output | as the model; the cancel cover point hit 21 times at the default seed | `make test` (`table_scrub_write_race`), `make coverage` |
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |

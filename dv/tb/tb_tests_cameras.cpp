@@ -14,6 +14,7 @@
 #include "tb_bench.h"
 #include "tb_ref_word.h"
 #include "tb_regs.h"
+#include "tb_resilience_run.h"
 #include "tb_store_groups.h"
 
 namespace tb {
@@ -1729,15 +1730,6 @@ Registrar throughput_tests([] {
 });
 
 // RESILIENCE
-uint32_t pixel_events(Bench& bench) {
-  uint32_t total = 0;
-  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
-    if (index == reg::kCounterDpcReplaced || index == reg::kCounterGhost || index == reg::kCounterRefWriteError) continue;
-    total += bench.counter(index);
-  }
-  return total;
-}
-
 // DRAM flips of one rest period in a resting reference, landed in the
 // slave's memory and in the model's image between frames, where a sweep
 // can meet them
@@ -1954,27 +1946,13 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     da::FrameResult expected = bench.model().process(stamp, frame);
     if (index == 1) dv_ram_inject_live(bench.args().seed, single, adjacent_double);
 
-    uint32_t events_before = pixel_events(bench);
-    uint32_t done_before = bench.counter(reg::kCounterFrameDone);
-    uint32_t aborts_before = bench.counter(reg::kCounterFrameAbort);
-    env.out_memory.clear();
-    uint64_t start = env.cycle();
-    dv_ram_set_cycle(start);
-    if (index >= 1) dv_ram_live_period(period);
-    queue_frame(env, random, frame, geometry.d1, geometry.d2, traffic.gaps, camera);
-    uint64_t end = start + 1'000'000;
-    while (bench.counter(reg::kCounterFrameDone) == done_before && bench.counter(reg::kCounterFrameAbort) == aborts_before) {
-      if (env.cycle() >= end) env.fail(name + " neither done nor aborted; " + bench.progress());
-      for (int step = 0; step < 4; step++) {
-        env.step(16);
-        dv_ram_set_cycle(env.cycle());
-      }
-    }
-    bench.wait_bus_quiet(20000);
-    if (index == 0) period = env.cycle() - start;
+    LiveFrame run = run_live_frame(bench, static_cast<int>(index), name, 1'000'000, period, [&] {
+      queue_frame(env, random, frame, geometry.d1, geometry.d2, traffic.gaps, camera);
+    });
+
     // Every abort fails the run. An LSC word with two flips in one codeword
     // before the scrubber reaches it is reported with its flip count.
-    if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
+    if (run.aborted) {
       uint32_t status = bench.read(reg::kErrStatus);
       uint32_t cause = bench.read(reg::kErrCause);
       int entry = static_cast<int>(bench.read(reg::kErrLine) & 0xfff);
@@ -1986,7 +1964,7 @@ void camera_resilience(Bench& bench, double single, double adjacent_double, cons
     }
     bench.model().frame_passed_last_unit();
     bench.model().frame_done();
-    uint32_t events = pixel_events(bench) - events_before;
+    uint32_t events = pixel_events(bench) - run.events_before;
 
     // Output against the fault-free model
     long differing = 0;

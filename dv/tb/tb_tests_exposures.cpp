@@ -9,6 +9,7 @@
 #include "dv_ram_dpi.h"
 #include "tb_bench.h"
 #include "tb_regs.h"
+#include "tb_resilience_run.h"
 #include "tb_store_groups.h"
 
 namespace tb {
@@ -21,14 +22,7 @@ constexpr uint32_t kTnrOn = 0x401;  // enable, HMAX 4
 constexpr double kMergeMredLimit = 0.05;   // percent
 constexpr double kMergeMaxRedLimit = 0.1;  // percent
 constexpr double kPsnrLimit = 48.0;        // dB
-constexpr double kOutputMredLimit = 0.5;   // percent
 constexpr int kBlackLevel = 64;
-
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%08x", value);
-  return text;
-}
 
 // SETTINGS
 cases::Geometry four(int width, int height, int d1, int d2, int d3, int cfa = 0) {
@@ -509,15 +503,6 @@ void accuracy(Bench& bench, const cases::SceneSettings& scene, bool force_ghost)
 }
 
 // RESILIENCE
-uint32_t pixel_events(Bench& bench) {
-  uint32_t total = 0;
-  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
-    if (index == reg::kCounterDpcReplaced || index == reg::kCounterGhost || index == reg::kCounterRefWriteError) continue;
-    total += bench.counter(index);
-  }
-  return total;
-}
-
 // Flips in every RAM macro and every DRAM reference word, drawn per stored
 // word and frame, with every unit on and four exposures. The output is
 // measured against a fault-free model that saw the same frames.
@@ -537,7 +522,6 @@ void resilience(Bench& bench, double single, double adjacent_double) {
   bench.load_table(da::kTableSdn, sdn);
   bench.commit();
   bench.enable(true);
-  Env& env = bench.env();
 
   da::Model clean;
   clean.finish_init();
@@ -551,118 +535,37 @@ void resilience(Bench& bench, double single, double adjacent_double) {
   cases::SceneSettings still = scene;
   still.noise = 0.0;
   da::RawFrame scene_frame = cases::hdr_scene(geometry.width, geometry.height, still, random);
-  std::vector<double> reference[3], measured[3];
-  long aborted = 0, dram_flip_count = 0, changed_frames = 0;
-  uint64_t period = 0;
-  const int frames = 8;
-  for (int index = 0; index < frames; index++) {
-    da::RawFrame frame = with_noise(scene_frame, random);
-    da::FrameResult fault_free = clean.run_frame(frame);
-
-    da::Stamp stamp;
-    bench.model().frame_start(&stamp);
-    da::Injection injection;
-    if (index >= 1 && bench.model().uses_reference(stamp)) {
-      injection = cases::reference_flips(random, geometry.width, geometry.height, single, adjacent_double);
-      dram_flip_count += static_cast<long>(injection.ref_dram.size());
-    }
-    da::FrameResult expected = bench.model().process(stamp, frame, injection);
-    if (expected.uses_reference) bench.arm_reference_faults(stamp, injection);
-    if (index == 1) dv_ram_inject_live(bench.args().seed, single, adjacent_double);
-
-    uint32_t events_before = pixel_events(bench);
-    uint32_t done_before = bench.counter(reg::kCounterFrameDone);
-    uint32_t aborts_before = bench.counter(reg::kCounterFrameAbort);
-    env.out_memory.clear();
-    uint64_t start = env.cycle();
-    dv_ram_set_cycle(start);
-    if (index >= 1) dv_ram_live_period(period);
-    env.stream.push_frame(frame, geometry.stagger(), traffic.gaps);
-    uint64_t end = start + 1'000'000;
-    while (bench.counter(reg::kCounterFrameDone) == done_before &&
-           bench.counter(reg::kCounterFrameAbort) == aborts_before) {
-      if (env.cycle() >= end) env.fail("frame " + std::to_string(index) + " neither done nor aborted; " + bench.progress());
-      for (int step = 0; step < 4; step++) {
-        env.step(16);
-        dv_ram_set_cycle(env.cycle());
-      }
-    }
-    bench.wait_bus_quiet(20000);
-    if (index == 0) period = env.cycle() - start;
-
-    if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
-      // Two flips can meet in a table word before the scrubber repairs it
-      aborted++;
-      bench.report("frame" + std::to_string(index) + "_aborted_err_status", hex(bench.read(reg::kErrStatus)));
-      env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
-      bench.wait_idle(100000);
-      bench.model().fault(da::kCauseTableFatal);
-      bench.model().abort_complete();
-      clean.apb_write(reg::kCtrl, 0);
-      clean.abort_complete();
-      clean.apb_write(reg::kCtrl, reg::kCtrlEnable);
-      dv_ram_live_drop();
-      bench.clear_errors();
-      continue;
-    }
-    bench.model().frame_passed_last_unit();
-    bench.model().frame_done();
-    bench.check(env.ref_read.pending_flips() == 0, "armed DRAM flips were never read");
-    uint32_t events = pixel_events(bench) - events_before;
-
-    long differing = 0;
-    const std::vector<uint16_t>* planes[3] = {&fault_free.y, &fault_free.u, &fault_free.v};
-    for (int plane = 0; plane < 3; plane++) {
-      std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
-      for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
-        if (index >= 1) {
-          reference[plane].push_back((*planes[plane])[i]);
-          measured[plane].push_back(got[i]);
-        }
-        differing += got[i] != (*planes[plane])[i];
-      }
-    }
-    changed_frames += differing > 0;
-    if (differing && !events) {
-      bench.check(false, "frame " + std::to_string(index) + ": " + std::to_string(differing) +
-                             " output samples changed with no pixel event counted");
-    }
-  }
-  dv_ram_inject_live(0, 0.0, 0.0);
-  dv_ram_live_drop();
 
   // Landed flips in the pool and in the fourth front-end lane
   std::set<int> pool_slots;
   long lane3_flips = 0;
-  for (int index = 0; index < dv_ram_landed_count(); index++) {
-    std::string path = dv_ram_path(dv_ram_landed(index)->handle);
-    if (path.find("u_align.g_slot[") != std::string::npos) pool_slots.insert(path_index(path, "g_slot["));
-    if (path.find("u_fe.g_store[") != std::string::npos && path_index(path, "u_fe.g_store[") == 3) lane3_flips++;
-  }
-  bench.report("frame_period_cycles", static_cast<double>(period));
-  bench.report("flips_single", static_cast<double>(dv_ram_single_flips()));
-  bench.report("flips_adjacent_double", static_cast<double>(dv_ram_double_flips()));
-  bench.report("dram_flips", static_cast<double>(dram_flip_count));
-  bench.report("pool_slots_flipped", static_cast<double>(pool_slots.size()));
-  bench.report("highest_pool_slot_flipped", pool_slots.empty() ? -1.0 : static_cast<double>(*pool_slots.rbegin()));
-  bench.report("fe_lane3_flips", static_cast<double>(lane3_flips));
-  bench.report("frames_aborted", static_cast<double>(aborted));
-  bench.report("frames_changed", static_cast<double>(changed_frames));
-  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
-    bench.report(reg::counter_name(index), bench.counter(index));
-  }
-  bench.check(dram_flip_count > 0, "test error: no DRAM reference word was flipped");
-  bench.check(!pool_slots.empty(), "no flip landed in a pool slot");
-  bench.check(lane3_flips > 0, "no flip landed in the front end's exposure 3 store (u_fe.g_store[3])");
-  bench.check(!reference[0].empty(), "no measured frame completed");
-  const char* const names[3] = {"y", "u", "v"};
-  for (int plane = 0; plane < 3; plane++) {
-    da::RedStats stats = da::red(reference[plane], measured[plane]);
-    bench.report(std::string("mred_") + names[plane] + "_percent", stats.mred);
-    bench.report(std::string("max_red_") + names[plane] + "_percent", stats.max_red);
-    bench.check(stats.mred <= kOutputMredLimit, std::string("output MRED of ") + names[plane] + " " +
-                                                    std::to_string(stats.mred) + " % above 0.5 %");
-  }
+  ResiliencePlan plan;
+  plan.geometry = geometry;
+  plan.gaps = traffic.gaps;
+  plan.single = single;
+  plan.adjacent_double = adjacent_double;
+  plan.frames = 8;
+  plan.frame_cycles = 1'000'000;
+  plan.next_frame = [&](int) { return with_noise(scene_frame, random); };
+  plan.flip_reports = [&] {
+    for (int index = 0; index < dv_ram_landed_count(); index++) {
+      std::string path = dv_ram_path(dv_ram_landed(index)->handle);
+      if (path.find("u_align.g_slot[") != std::string::npos) pool_slots.insert(path_index(path, "g_slot["));
+      if (path.find("u_fe.g_store[") != std::string::npos && path_index(path, "u_fe.g_store[") == 3) lane3_flips++;
+    }
+    bench.report("pool_slots_flipped", static_cast<double>(pool_slots.size()));
+    bench.report("highest_pool_slot_flipped", pool_slots.empty() ? -1.0 : static_cast<double>(*pool_slots.rbegin()));
+    bench.report("fe_lane3_flips", static_cast<double>(lane3_flips));
+  };
+  plan.frame_reports = [&](const ResilienceCounts& counts) {
+    for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
+      bench.report(reg::counter_name(index), bench.counter(index));
+    }
+    bench.check(counts.dram_flips > 0, "test error: no DRAM reference word was flipped");
+    bench.check(!pool_slots.empty(), "no flip landed in a pool slot");
+    bench.check(lane3_flips > 0, "no flip landed in the front end's exposure 3 store (u_fe.g_store[3])");
+  };
+  run_resilience(bench, clean, plan);
 }
 
 // FAULTS

@@ -11,6 +11,7 @@
 #include "da_resilience_case.h"
 #include "tb_bench.h"
 #include "tb_regs.h"
+#include "tb_resilience_run.h"
 #include "tb_store_groups.h"
 
 namespace tb {
@@ -22,7 +23,6 @@ constexpr uint64_t kRefBase0 = 0x0010000000ull;
 constexpr uint64_t kRefBase1 = 0x0018000000ull;
 constexpr uint32_t kTnrOn = 0x401;    // enable, HMAX 4
 constexpr double kPsnrLimit = 48.0;
-constexpr double kMredLimit = 0.5;   // percent
 
 // SETTINGS
 uint32_t ref_stride(int width) { return (4u * static_cast<uint32_t>(width) + 255u) & ~255u; }
@@ -998,15 +998,6 @@ void accuracy_sequence(Bench& bench) {
 }
 
 // RESILIENCE
-uint32_t pixel_events(Bench& bench) {
-  uint32_t total = 0;
-  for (int index = reg::kCounterAlignCorrected; index < reg::kCounters; index++) {
-    if (index == reg::kCounterDpcReplaced || index == reg::kCounterGhost || index == reg::kCounterRefWriteError) continue;
-    total += bench.counter(index);
-  }
-  return total;
-}
-
 // Flips in every RAM macro and in every DRAM reference word, drawn per
 // stored word and frame, against the output of a fault-free model
 void resilience(Bench& bench, double single, double double_rate) {
@@ -1014,7 +1005,6 @@ void resilience(Bench& bench, double single, double double_rate) {
   da::Config config = temporal_config(geometry);
   Traffic traffic = busy_traffic();
   bring_up(bench, config, traffic);
-  Env& env = bench.env();
 
   da::Model clean;
   clean.finish_init();
@@ -1023,98 +1013,15 @@ void resilience(Bench& bench, double single, double double_rate) {
 
   declare_stores(bench);
 
-  std::vector<double> reference[3], measured[3];  // Y, U, V
-  long changed_frames = 0, aborted = 0, dram_flip_count = 0;
-  uint64_t period = 0;
-  for (int index = 0; index < 7; index++) {
-    da::RawFrame frame = moving_frame(geometry.width, geometry.height, index, bench.random());
-    da::FrameResult fault_free = clean.run_frame(frame);
-
-    da::Stamp stamp;
-    bench.model().frame_start(&stamp);
-    da::Injection injection;
-    if (index >= 1 && bench.model().uses_reference(stamp)) {
-      injection = cases::reference_flips(bench.random(), geometry.width, geometry.height, single, double_rate);
-      dram_flip_count += static_cast<long>(injection.ref_dram.size());
-    }
-    da::FrameResult expected = bench.model().process(stamp, frame, injection);
-    if (expected.uses_reference) bench.arm_reference_faults(stamp, injection);
-    if (index == 1) dv_ram_inject_live(bench.args().seed, single, double_rate);
-
-    uint32_t events_before = pixel_events(bench);
-    uint32_t done_before = bench.counter(reg::kCounterFrameDone);
-    uint32_t aborts_before = bench.counter(reg::kCounterFrameAbort);
-    env.out_memory.clear();
-    uint64_t start = env.cycle();
-    dv_ram_set_cycle(start);
-    if (index >= 1) dv_ram_live_period(period);
-    env.stream.push_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
-    uint64_t end = start + 800000;
-    while (bench.counter(reg::kCounterFrameDone) == done_before && bench.counter(reg::kCounterFrameAbort) == aborts_before) {
-      if (env.cycle() >= end) env.fail("frame " + std::to_string(index) + " neither done nor aborted; " + bench.progress());
-      for (int step = 0; step < 4; step++) {
-        env.step(16);
-        dv_ram_set_cycle(env.cycle());
-      }
-    }
-    bench.wait_bus_quiet(20000);
-    if (index == 0) period = env.cycle() - start;
-
-    if (bench.counter(reg::kCounterFrameAbort) != aborts_before) {
-      // A table word can take two flips before the scrubber repairs it
-      aborted++;
-      bench.report("frame" + std::to_string(index) + "_aborted_err_status", std::to_string(bench.read(reg::kErrStatus)));
-      env.wait_until([&] { return env.stream.idle(); }, 400000, "the stream to drain");
-      bench.wait_idle(100000);
-      bench.model().fault(da::kCauseTableFatal);
-      bench.model().abort_complete();
-      clean.apb_write(reg::kCtrl, 0);
-      clean.abort_complete();
-      clean.apb_write(reg::kCtrl, reg::kCtrlEnable);
-      dv_ram_live_drop();
-      bench.clear_errors();
-      continue;
-    }
-    bench.model().frame_passed_last_unit();
-    bench.model().frame_done();
-    bench.check(env.ref_read.pending_flips() == 0, "armed DRAM flips were never read");
-    uint32_t events = pixel_events(bench) - events_before;
-
-    long differing = 0;
-    const std::vector<uint16_t>* planes[3] = {&fault_free.y, &fault_free.u, &fault_free.v};
-    for (int plane = 0; plane < 3; plane++) {
-      std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
-      for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
-        if (index >= 1) {
-          reference[plane].push_back((*planes[plane])[i]);
-          measured[plane].push_back(got[i]);
-        }
-        differing += got[i] != (*planes[plane])[i];
-      }
-    }
-    changed_frames += differing > 0;
-    if (differing && !events) {
-      bench.check(false, "frame " + std::to_string(index) + ": " + std::to_string(differing) +
-                             " output samples changed with no pixel event counted");
-    }
-  }
-  dv_ram_inject_live(0, 0.0, 0.0);
-  dv_ram_live_drop();
-  bench.report("frame_period_cycles", static_cast<double>(period));
-  bench.report("flips_single", static_cast<double>(dv_ram_single_flips()));
-  bench.report("flips_adjacent_double", static_cast<double>(dv_ram_double_flips()));
-  bench.report("dram_flips", static_cast<double>(dram_flip_count));
-  bench.report("frames_aborted", static_cast<double>(aborted));
-  bench.report("frames_changed", static_cast<double>(changed_frames));
-  bench.check(!reference[0].empty(), "no measured frame completed");
-  const char* const names[3] = {"y", "u", "v"};
-  for (int plane = 0; plane < 3; plane++) {
-    da::RedStats stats = da::red(reference[plane], measured[plane]);
-    bench.report(std::string("mred_") + names[plane] + "_percent", stats.mred);
-    bench.report(std::string("max_red_") + names[plane] + "_percent", stats.max_red);
-    bench.check(stats.mred <= kMredLimit, std::string("output MRED of ") + names[plane] + " " +
-                                              std::to_string(stats.mred) + " % above 0.5 %");
-  }
+  ResiliencePlan plan;
+  plan.geometry = geometry;
+  plan.gaps = traffic.gaps;
+  plan.single = single;
+  plan.adjacent_double = double_rate;
+  plan.frames = 7;
+  plan.frame_cycles = 800000;
+  plan.next_frame = [&](int index) { return moving_frame(geometry.width, geometry.height, index, bench.random()); };
+  run_resilience(bench, clean, plan);
 }
 
 Registrar temporal_tests([] {

@@ -11,6 +11,7 @@
 #include "tb_regs.h"
 #include "tb_resilience_run.h"
 #include "tb_store_groups.h"
+#include "tb_valid_zero.h"
 
 namespace tb {
 
@@ -773,31 +774,13 @@ void long_saturated_short_zero(Bench& bench) {
     bench.expect_state();
     bench.check(expected.uses_reference == (index > 0), "test error: history in the model is not as planned");
 
-    // Interior pixels only, because DPC may replace a saturated pixel on the border
     if (capture >= bench.env().merge_frames().size()) {
       bench.check(false, "no merged frame was captured");
       return;
     }
     const MergeCapture& merged = bench.env().merge_frames()[capture];
     for (const Patch& patch : patches) {
-      int left = patch.left == 0 ? 0 : patch.left + 2;
-      int top = patch.top == 0 ? 0 : patch.top + 2;
-      for (int row = top; row < patch.bottom - 2; row++) {
-        for (int col = left; col < patch.right - 2; col++) {
-          size_t pixel = static_cast<size_t>(row) * geometry.width + col;
-          checked++;
-          if (expected.merged[pixel].bits() != 0) {
-            bench.check(false, "test error: the model merges (x " + std::to_string(col) + ", y " + std::to_string(row) +
-                                   ") to other than a valid zero");
-          }
-          if (pixel < merged.samples.size() && merged.samples[pixel] != 0) {
-            char text[128];
-            std::snprintf(text, sizeof text, "frame %d: merged sample (x %d, y %d) is 0x%05x, not a valid zero", index,
-                          col, row, merged.samples[pixel]);
-            bench.check(false, text);
-          }
-        }
-      }
+      checked += check_valid_zero(bench, expected, merged, index, patch.left, patch.top, patch.right, patch.bottom);
     }
   }
   bench.report("valid_zero_samples_checked", static_cast<double>(checked));

@@ -239,7 +239,7 @@ Software uses `sw/da_isp_regs.h`.
 | Cover points of the test plan | every point hit | 109 of 109 points hit, the seven of the rest scrub and the table scrubber among them | `make coverage` |
 | Proofs | complete or with a stated depth | 24 tasks pass, 17 complete and 7 bounded (depths 11 to 24) | `make formal` |
 | Mutants | every row killed, proved or waived | 73 rows: 69 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 92 ps to spare, 657,652 cells, 142,759 registers, worst path in the temporal denoiser's blend | `make synth` |
+| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 114 ps to spare, 693,897 cells, 149,808 registers, worst path in the temporal denoiser's blend | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
 | Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,384 cycles, on the netlist of the two-camera tree before the rest scrub; not run on this tree | `make gls` (`gls_frame_64x16_rggb`) |
@@ -248,11 +248,14 @@ Software uses `sw/da_isp_regs.h`.
 Against release 1.1 (589,287 cells, 126,531 registers, met with 88 ps), the
 second camera brought the design to 642,462 cells and 139,208 registers, met
 with 101 ps. The rest scrub and the pipelined table scrubber bring it to
-657,652 cells and 142,759 registers, met with 92 ps (`make synth`). Most of the
-growth is in the register file, which holds the settings of both cameras, in
-the tone unit, which keeps the next zone-gain grid of each camera, and in the
-reference DMA with its scrub engine, write arbiter and scrub buffer (layout
-table below).
+657,652 cells and 142,759 registers, met with 92 ps. Four exposures bring it
+to 693,897 cells and 149,808 registers, met with 114 ps (`make synth`). The
+two-camera growth is mostly in the register file, which holds the settings
+of both cameras, in the tone unit, which keeps the next zone-gain grid of
+each camera, and in the reference DMA with its scrub engine, write arbiter
+and scrub buffer. The four-exposure growth is in the aligner's 17 more pool
+RAMs and their selects, the front end's fourth lane and the merge's fourth
+lane and cascade stage (layout table below).
 
 Synthesis aims at 95 % of the period, so the slack above leaves room for
 layout. The per-instance lines that `make synth` also prints come from a
@@ -275,35 +278,37 @@ and end cells, slacks are in ps, and DRC is the router's count.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|
-| regs with the controller | 112,117 | 0 | 15,398 | 71.8 | 36.0 | 345.1 | 7.6 | 0 | yes | yes |
-| align | 21,617 | 40 | 138,233 | 237.0 | 40.8 | 581.0 | 9.3 | 0 | yes | yes |
-| fe | 77,651 | 146 | 67,178 | 53.7 | 37.4 | 401.4 | 14.1 | 0 | yes | yes |
-| merge | 59,673 | 0 | 7,589 | 92.2 | 35.1 | 433.9 | 6.4 | 0 | yes | yes |
-| tnr | 131,388 | 28 | 26,188 | 57.6 | 47.5 | 588.7 | 11.0 | 0 | yes | yes |
-| ref_dma | 74,763 | 93 | 38,096 | 52.7 | 18.8 | 402.7 | 7.5 | 0 | yes | yes |
-| sdn | 66,938 | 56 | 28,207 | 127.6 | 37.9 | 647.2 | 6.3 | 0 | yes | yes |
-| demosaic | 81,766 | 56 | 30,211 | 111.5 | 50.4 | 719.1 | 3.6 | 0 | yes | yes |
+| regs with the controller | 108,823 | 0 | 15,289 | 44.7 | 17.9 | 319.9 | 9.3 | 0 | yes | yes |
+| align | 32,480 | 57 | 197,176 | 193.0 | 30.1 | 568.0 | 7.7 | 0 | yes | yes |
+| fe | 98,207 | 194 | 86,530 | 45.2 | 30.5 | 364.6 | 2.7 | 0 | yes | yes |
+| merge | 77,318 | 0 | 9,835 | 80.8 | 31.7 | 459.0 | 7.1 | 0 | yes | yes |
+| tnr | 132,646 | 28 | 26,257 | 69.9 | 41.4 | 590.6 | 8.9 | 0 | yes | yes |
+| ref_dma | 69,542 | 93 | 37,617 | 70.0 | 19.9 | 353.1 | 7.3 | 0 | yes | yes |
+| sdn | 66,994 | 56 | 28,217 | 82.5 | 58.7 | 652.1 | 4.4 | 0 | yes | yes |
+| demosaic | 82,845 | 56 | 30,280 | 123.4 | 55.1 | 656.8 | 5.6 | 0 | yes | yes |
 | ccm | 48,395 | 0 | 6,341 | 61.4 | 43.1 | 710.7 | 7.1 | 0 | yes | yes |
-| tone | 108,857 | 0 | 14,037 | 59.6 | 44.3 | 363.1 | 8.5 | 0 | yes | yes |
-| stats | 74,479 | 58 | 30,444 | 144.4 | 35.0 | 370.4 | 6.5 | 0 | yes | yes |
-| out | 67,998 | 8 | 11,715 | 55.6 | 28.4 | 567.2 | 5.5 | 0 | yes | yes |
+| tone | 108,471 | 0 | 13,998 | 74.1 | 50.5 | 396.4 | 8.5 | 0 | yes | yes |
+| stats | 73,803 | 58 | 30,393 | 84.1 | 31.3 | 367.8 | 4.3 | 0 | yes | yes |
+| out | 67,955 | 8 | 11,753 | 67.1 | 27.6 | 577.6 | 7.8 | 0 | yes | yes |
 | bus watcher, `m_out` | 444 | 0 | 62 | 263.9 | 41.6 | 735.2 | 9.5 | 0 | yes | yes |
 | bus watcher, `m_ref` | 725 | 0 | 99 | 362.7 | 28.0 | 716.0 | 10.1 | 0 | yes | yes |
 
 The equivalence check is strict. Every x of the RTL is a free value that the
 netlist must match, and a read past the end of an array, an undriven net, a z
-or a case without a match fails the unit before the proof. The register file,
-the front end, the reference DMA, the temporal denoiser, the spatial denoiser
-and the demosaic were laid out again on this tree, because their RTL changed:
-the rest scrub and its registers, the table scrubber, and the line store's
-serving count, which the last three share. They ran three at a time in two
-jobs of three cores each at once, in 1,362 s and 1,314 s of wall time
-(`make pnr UNITS="regs ref_dma fe"`, `make pnr UNITS="tnr sdn demosaic"`).
-The other eight rows are those of the two-camera tree. The own files of
-those units changed since then in formatting only. The
-reference DMA now holds the scrub buffer on 13 more macros, and the
-register file grew from 105,265 to 112,117 cells with the scrub counters and
-the sweep decision.
+or a case without a match fails the unit before the proof. Every unit was
+laid out again on this tree, four or five at a time in two jobs of three cores
+each: the aligner, the front end, the merge and the register file, whose RTL
+changed for four exposures, in 367 s and 318 s of wall time
+(`make pnr UNITS="align fe"`, `make pnr UNITS="merge regs"`), and the other
+ten, whose own files did not change but whose frame-settings port is one bit
+wider where they take it, in 546 s and 677 s (`make pnr UNITS="tnr sdn
+demosaic out_timeout ref_timeout"`, `make pnr UNITS="ref_dma tone stats out
+ccm"`). Each passed on its first run with the settings of release 1.2. The
+aligner holds 17 more pool macros, and the front end 48 more window macros
+for its fourth lane. The register file holds six more words per camera and
+yet has fewer cells after layout than in release 1.2 (112,117), because
+timing repair added fewer buffers. The front end's hold slack at BC is
+2.7 ps, the smallest of any unit.
 
 ## Known issues
 

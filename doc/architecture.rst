@@ -60,15 +60,15 @@ Units
   D1 and D2 imply, so a missing, repeated or swapped line fails at the next
   line start. It stores every line in one of 57 slots, each its own
   single-port RAM, and reads merged line n once every exposure of that
-  line is in. Reads of three slots and the write of a fourth never meet on
-  one RAM. With three exposures the pool holds 2 * D2 - D1 + 4 lines at
+  line is in. Reads of three or four slots and the write of another never
+  meet on one RAM. With three exposures the pool holds 2 * D2 - D1 + 4 lines at
   peak, 36 at D1 = 0 and D2 = 16, so 32 slots would not do. Four exposures
   need 57 (see Four exposures).
-* **fe** runs three exposures in lockstep, or four (see Four exposures). DPC replaces outliers and pixels
-  that the pool could not correct. Lens shading interpolates one gain per
+* **fe** runs three exposures in lockstep, or four (see Four exposures).
+  DPC replaces outliers and pixels that the pool could not correct. Lens shading interpolates one gain per
   pixel from a grid table and applies it to every exposure. The level
   before the gain goes on to merge for weights and saturation.
-* **merge** brings exposures 1 and 2 to exposure 0's scale, blends the three
+* **merge** brings the shorter exposures to exposure 0's scale, blends them
   with weights that sum to a power of two, falls back to one exposure where
   they disagree beyond the noise model, and rounds to the HDR sample.
 * **tnr** blends each pixel with the reference frame that the previous frame

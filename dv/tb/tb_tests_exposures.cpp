@@ -419,13 +419,20 @@ Drawn draw_settings(Bench& bench, cases::SceneSettings scene, bool force_ghost) 
   };
   int knees[3] = {random.chance(0.3) ? random.range(0, 63) : random.range(0, 4095), random.range(0, 4095),
                   random.range(0, 4095)};
-  // A ghost run needs exposure 0 to share its weight, or no pixel meets the check
-  int slopes[3] = {force_ghost ? std::max(16, draw_slope()) : draw_slope(), draw_slope(), draw_slope()};
+  int slopes[3] = {draw_slope(), draw_slope(), draw_slope()};
+  // A ghost run needs exposure 0 to keep some weight on the moving object (level 2,500 and the
+  // black level), or no pixel meets the check: its ramp starts low and falls slowly enough.
+  if (force_ghost) {
+    knees[0] = random.range(64, 512);
+    slopes[0] = random.range(16, 300);
+  }
   const int words[3] = {cases::kMergeKnee0, cases::kMergeKnee1, cases::kMergeKnee2};
   for (int exposure = 0; exposure < 3; exposure++) config.word[words[exposure]] = pair16(knees[exposure], slopes[exposure]);
   config.word[cases::kMergeCtrl] = drawn.ghost_enable ? 1 : 0;
   if (drawn.ghost_enable) {
-    drawn.ghost = cases::random_ghost_table(random, scene.ratio3);
+    // A ghost run models the noise of exposure 1, so that the fallback fires at the object's
+    // edges; the table for exposure 3's ratio is too coarse for any pixel of these scenes.
+    drawn.ghost = cases::random_ghost_table(random, force_ghost ? scene.ratio1 : scene.ratio3);
     drawn.ghost[0] = static_cast<uint16_t>(random.range(0, 3));
     drawn.ghost[12] = static_cast<uint16_t>(random.range(0, 3));
     drawn.ghost[13] = static_cast<uint16_t>(random.range(0, 7));
@@ -490,7 +497,9 @@ void accuracy(Bench& bench, const cases::SceneSettings& scene, bool force_ghost)
   bench.report("maxred_percent", stats.max_red);
   bench.report("unsaturated_pixels", static_cast<double>(stats.count));
   bench.report("valid_values_below_1", static_cast<double>(below_one));
-  bench.report("ghost_pixels", bench.counter(reg::kCounterGhost));
+  uint32_t ghosts = bench.counter(reg::kCounterGhost);
+  bench.report("ghost_pixels", ghosts);
+  bench.check(!force_ghost || ghosts > 0, "no pixel took the ghost fallback");
   const char* const names[3] = {"y", "u", "v"};
   std::string misses;
   for (int plane = 0; plane < 3; plane++) {

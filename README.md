@@ -242,8 +242,8 @@ Software uses `sw/da_isp_regs.h`.
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 114 ps to spare, 693,897 cells, 149,808 registers, worst path in the temporal denoiser's blend | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
-| Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,384 cycles, on the netlist of the two-camera tree before the rest scrub; not run on this tree | `make gls` (`gls_frame_64x16_rggb`) |
-| Synthesized netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset, on the netlist of the two-camera tree before the rest scrub; not run on this tree | `make gls` (`gls-reset`) |
+| Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,996 cycles, on the netlist of this tree | `make gls` (`gls_frame_64x16_rggb`) |
+| Synthesized netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset, on the netlist of this tree | `make gls` (`gls-reset`) |
 
 Against release 1.1 (589,287 cells, 126,531 registers, met with 88 ps), the
 second camera brought the design to 642,462 cells and 139,208 registers, met
@@ -398,9 +398,8 @@ timing repair added fewer buffers. The front end's hold slack at BC is
   was merged or checked with KLayout's DRC and LVS.
 - The gate-level frame test is a variant of `frame_64x16_rggb` checked at
   the ports only, because the bench's taps and bound checkers need RTL nets
-  that the flat netlist lacks. It ran at one seed. Neither gate-level test
-  was run on the netlist of this tree, whose rest scrub, table scrubber and
-  registers are therefore not checked at gate level.
+  that the flat netlist lacks. It ran at one seed, on a three-exposure
+  frame, so no four-exposure frame and no rest scrub ran at gate level.
 - The rest scrub swept 6.35 bytes a cycle in the unit test on a 3840 x 8
   buffer at 256 cycles of read latency (`test_ref`), below the 8 bytes a cycle
   on which the specification's size limit of 2.5 rests. At that rate a

@@ -222,7 +222,7 @@ Software uses `sw/da_isp_regs.h`.
 | Rest scrub: read and write errors, an abort mid-sweep, a commit to the resting camera, a resting frame of six times the streaming frame's pixels | outcome as specified, first frame after the next clean start bit exact | as specified; bit exact | `make test` (`cameras_scrub_read_error`, `_write_error`, `_abort`, `_commit_stops`, `_size_limit`) |
 | Throughput, four exposures, 3840 x 64 strips, D3 = 16 and (D1, D2) = (0, 0), (0, 8), (8, 16), (16, 16), one strip with the temporal denoiser off, then two with it on (the second with history), 256-cycle reads on `m_ref`, 25 % W backpressure on both masters | TREADY never low | 0 low cycles in every strip | `make test` (`exposures_throughput_d0_0`, `_d0_8`, `_d8_16`, `_d16_16`) |
 | The same with three- and four-exposure strips back to back (3 4 3 4, each commit written while the strip before streams), and with two cameras in A B A A B, A in four exposures and B in three, temporal denoiser on | TREADY never low | 0 low cycles in every strip | `make test` (`exposures_throughput_mode_switch`, `exposures_throughput_two_cameras`) |
-| Four exposures, merged values on unsaturated pixels against the double-precision model, settings drawn over the legal range (ratios, knees and slopes of exposures 0 to 2, ghost on and off, D1 <= D2 <= D3 <= 16), dark, bright, mixed and ghost scenes | MRED at most 0.05 %, MaxRED at most 0.1 % | MRED 0.0088 % to 0.038 %, MaxRED 0.025 % to 0.095 %, no valid value between 0 and 1 | `make test` (`exposures_accuracy_*`) |
+| Four exposures, merged values on unsaturated pixels against the double-precision model, settings drawn over the legal range (ratios, knees and slopes of exposures 0 to 2, ghost on and off, D1 <= D2 <= D3 <= 16), dark, bright, mixed and ghost scenes | MRED at most 0.05 %, MaxRED at most 0.1 % | MRED 0.0088 % to 0.038 %, MaxRED 0.025 % to 0.094 %, no valid value between 0 and 1; 96 ghost fallbacks in the ghost scene | `make test` (`exposures_accuracy_*`) |
 | Four exposures, 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`exposures_accuracy_*`) |
 | Four exposures, output MRED against the fault-free output, every unit on, eight frames with motion, flips in every RAM (the 57 pool slots and the fourth front-end lane included) and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.12 %, U 0.012 %, V 0.012 %, no frame aborted; seeds 1 to 10: Y 0.063 % to 0.19 %, U 0.0071 % to 0.019 %, V 0.0087 % to 0.019 %, no frame aborted | `make test` (`exposures_resilience_4pct`); `make seeds SEED_TESTS=exposures_resilience_4pct` |
 | The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.017 %, U 0.0022 %, V 0.0033 %, no frame aborted; seeds 1 to 10: Y 0.0075 % to 0.037 %, U 0.0013 % to 0.0056 %, V 0.0012 % to 0.0052 %, no frame aborted | `make test` (`exposures_resilience_1pct`); `make seeds SEED_TESTS=exposures_resilience_1pct` |

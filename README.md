@@ -356,6 +356,19 @@ timing repair added fewer buffers. The front end's hold slack at BC is
   elastic-buffer proof takes one codeword pair and no flips, the reference
   read proof frames of at most 64 x 8 pixels, the bus-watcher proof limits of
   5 and up, and the sequencer proof frame starts at least three cycles apart.
+  `align_pool` runs on the full 57-slot pool with four exposure queues, and
+  its 14 cycles from reset reach far fewer line starts than a full pool.
+- The four-exposure pool peak is 54 lines, 55 slots with the reserved one,
+  one line above the 53 that the pool was sized for with four spare slots
+  (`test_align`). Two slots are spare at that peak, as at the three-exposure
+  peak, and a 7,600-cycle stall of the front end there costs no cycle of
+  `tready`, but the margin is half the planned one.
+- `accuracy_ghost` (three exposures) takes no ghost fallback at its default
+  seed: its moving object sits where one exposure holds the whole weight, and
+  `CNT_GHOST` reads 0. The merged accuracy of ghost pixels is measured in
+  four-exposure frames only (`exposures_accuracy_ghost`, 96 fallbacks), and
+  the three-exposure fallback is checked bit exact against the model in
+  `corner_ghost_across_stagger` and `temporal_ghost_stagger`.
 - The cover points for a ghost across the stagger boundary and for the short
   exposure beyond the stagger depth are loose: the first is hit by any frame
   with ghost fallbacks on both sides of row D2, the second by any line-order

@@ -199,7 +199,8 @@ request, ORed with the sequencer's own flag of that camera for its first frame a
 reset, after ``CTRL.enable`` is set and after an abort. A word that is written and
 then restored before the commit therefore changes nothing, and a commit that
 changes only ``TNR_CTRL.hist_max``, ``TNR_RAMP`` or a field outside the list
-keeps the history.
+keeps the history. ``EXPOSURES`` and D3 are outside it, so a change of the
+exposure mode keeps the history.
 
 Stamps of each camera
 ---------------------
@@ -523,7 +524,7 @@ reference announcements, the abort rules and the bus-hang rules in every run.
 
    * - Case
      - Result
-   * - access in the first cycle after reset, reset values and masks of all 49
+   * - access in the first cycle after reset, reset values and masks of all 55
        shadow words, reserved bits
      - pass
    * - table access during init (tone, ghost, noise, LSC)
@@ -535,8 +536,8 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - no-history for each of ``FRAME_SIZE``, ``TNR_CTRL.enable`` (set and
        cleared), the four reference base words and ``REF_STRIDE``, and none for
-       ``TNR_CTRL.hist_max``, ``TNR_RAMP``, ``STRIDE``, the CFA order or a
-       restored word
+       ``TNR_CTRL.hist_max``, ``TNR_RAMP``, ``STRIDE``, the CFA order,
+       ``EXPOSURES`` (to four and back), D3 or a restored word
      - pass
    * - reference announcements: stamp, tag, context, banks, no-history,
        dropped starts and a start accepted into an abort

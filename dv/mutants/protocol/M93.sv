@@ -93,7 +93,7 @@ module harness (
   );
 
   // All outputs go into one assertion. With one assertion per output, PDR had not
-  // finished after 25 minutes, and with one it converges in about six.
+  // finished after 20 minutes, and with one it converges in three to six.
   always_comb begin
     if (started) begin
       assert ({gold_tready, gold_start, gold_camera, gold_accept, gold_fault, gold_read_camera,

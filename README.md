@@ -235,8 +235,8 @@ Software uses `sw/da_isp_regs.h`.
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
-| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,645 lines, 99.5 % of 1,991 branches, after 9 listed exclusions | `make coverage` |
-| Cover points of the test plan | every point hit | 109 of 109 points hit, the seven of the rest scrub and the table scrubber among them | `make coverage` |
+| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,717 lines, 99.6 % of 2,022 branches, after 9 listed exclusions | `make coverage` |
+| Cover points of the test plan | every point hit | 121 of 121 points hit, those of the two exposure modes, the mode switches, the four-exposure pool peak and the exposure-3 stream faults among them | `make coverage` |
 | Proofs | complete or with a stated depth | 24 tasks pass, 17 complete and 7 bounded (depths 11 to 24) | `make formal` |
 | Mutants | every row killed, proved or waived | 73 rows: 69 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 114 ps to spare, 693,897 cells, 149,808 registers, worst path in the temporal denoiser's blend | `make synth` |

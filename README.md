@@ -181,6 +181,7 @@ its start-up code at `-O0`, split into up to 64 files.
 | `make test` | unit tests and the top-level C++ testbench against the reference model |
 | `make coverage` | `make test` with coverage counters, then line, branch and cover-point figures (`dv/coverage.rst`) |
 | `make test-sim` | the same tests in the second simulator |
+| `make seeds` | top-level tests `SEED_TESTS` once per seed of `SEEDS` (1 to 10 unless set), outside CI |
 | `make mutants` | planted RTL faults run against their tests (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing estimate of the whole design at the slow ASAP7 corner |
 | `make pnr` | synthesis, layout and equivalence check of each unit, outside CI |

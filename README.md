@@ -165,9 +165,9 @@ formatter, SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 step.
 
 On the eight-core machine, on a clean clone of this tree with an empty HOME
-and no other load, `.ci/run` took 42 min 23 s: 1,516 s for the first call (lint,
-elaboration, 24 proofs, the unit tests, 289 top-level tests and the coverage
-report) and 1,028 s for the 73 mutant rows. The test stage records the seconds of every unit
+and no other load, `.ci/run` took 39 min 40 s: 1,485 s for the first call (lint,
+elaboration, 24 proofs, the unit tests, 317 top-level tests and the coverage
+report) and 895 s for the 82 mutant rows. The test stage records the seconds of every unit
 test that passes, and the mutant step takes its unmodified runs from those
 records instead of running each unit test again. Mutant copies are built
 without coverage counters. The coverage build compiles the model at `-O2` and
@@ -239,7 +239,7 @@ Software uses `sw/da_isp_regs.h`.
 | Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,717 lines, 99.6 % of 2,022 branches, after 9 listed exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 121 of 121 points hit, those of the two exposure modes, the mode switches, the four-exposure pool peak and the exposure-3 stream faults among them | `make coverage` |
 | Proofs | complete or with a stated depth | 24 tasks pass, 17 complete and 7 bounded (depths 11 to 24) | `make formal` |
-| Mutants | every row killed, proved or waived | 73 rows: 69 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Mutants | every row killed, proved or waived | 82 rows: 76 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 114 ps to spare, 693,897 cells, 149,808 registers, worst path in the temporal denoiser's blend | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
@@ -430,11 +430,12 @@ timing repair added fewer buffers. The front end's hold slack at BC is
   its cover point in `make coverage` only, not by the test itself.
 - `rtl/ctrl/da_regs.sv` holds about 840 lines, past the size at which a file
   is split, and was not split.
-- `.ci/run` took 42 min 23 s on the eight-core machine, above the 30 minutes
-  that it aims at and below the 60 that it must stay under. The new unit
-  runs of the reference DMA and the front end, the 16 new top-level tests and
-  the ten new mutant rows added about 20 minutes to the two-camera tree's
-  21 min 44 s, and no cut within the rules was made.
+- `.ci/run` took 39 min 40 s on the eight-core machine, above the 30 minutes
+  that it aims at and below the 60 that it must stay under. The release
+  before took 42 min 23 s. Four exposures added 28 top-level tests, five
+  aligner runs and nine mutant rows, yet both steps ran faster on this run
+  (1,485 s against 1,516 s, 895 s against 1,028 s). No cut within the rules
+  was made.
 
 ## Repository
 

@@ -992,14 +992,18 @@ module tb_align;
     clean_frame("after the stray line");
   endtask
 
-  // A downstream stall at full rate, 3840 wide, D2 = 16, D1 = 0: how long the spare slots last.
-  task automatic test_stall(input int unsigned stall);
+  // A downstream stall at full rate, 3840 wide, at the pool's peak: D1 = 0 and D2 = 16 with three
+  // exposures, D1 = D2 = 0 and D3 = 16 with four. It shows how long the spare slots last.
+  task automatic test_stall(input int unsigned stall, input bit four);
     frame_c frame;
+    string name;
+    name = four ? "four-exposure stall" : "stall";
     max_gap = 0;
     ready_percent = 100;
     watch_tready = 1'b1;
     tready_low = 0;
-    frame = new(3840, 40, 0, 16, 0);
+    if (four) frame = four_frame(3840, 40, 0, 0, 16, 0);
+    else frame = new(3840, 40, 0, 16, 0);
     fork
       begin
         send_frame(frame, NO_MUTATION, 1'b1);
@@ -1012,36 +1016,10 @@ module tb_align;
       end
     join
     watch_tready = 1'b0;
-    drain("stall");
-    expect_no_faults("stall");
+    drain(name);
+    expect_no_faults(name);
     expect_true($sformatf("%0d frames out", frames_out), frames_out == 1);
-    $display("stall of %0d cycles: tready low %0d cycles", stall, tready_low);
-  endtask
-
-  // The same at the four-exposure peak, D1 = D2 = 0 and D3 = 16.
-  task automatic test_four_stall(input int unsigned stall);
-    frame_c frame;
-    max_gap = 0;
-    ready_percent = 100;
-    watch_tready = 1'b1;
-    tready_low = 0;
-    frame = new(3840, 40, 0, 0, 0);
-    frame.make_four(16);
-    fork
-      begin
-        send_frame(frame, NO_MUTATION, 1'b1);
-        wait_sent();
-      end
-      begin
-        while (!(align_fe_valid && fe_align_ready && out_line == 20)) @(posedge clk);
-        ready_hold_low = stall;
-      end
-    join
-    watch_tready = 1'b0;
-    drain("four-exposure stall");
-    expect_no_faults("four-exposure stall");
-    expect_true($sformatf("%0d frames out", frames_out), frames_out == 1);
-    $display("four-exposure stall of %0d cycles: tready low %0d cycles", stall, tready_low);
+    $display("%s of %0d cycles: tready low %0d cycles", name, stall, tready_low);
   endtask
 
   // The output held off until the pool is full: tready must drop and nothing may be lost.
@@ -2016,7 +1994,7 @@ module tb_align;
       "four_stall": begin
         int unsigned stall;
         if (!$value$plusargs("stall=%d", stall)) stall = 7600;
-        test_four_stall(stall);
+        test_stall(stall, 1'b1);
         expect_true("no tready drop for the stall", tready_low == 0);
       end
       "abort": test_abort();
@@ -2031,7 +2009,7 @@ module tb_align;
       "stall": begin
         int unsigned stall;
         if (!$value$plusargs("stall=%d", stall)) stall = 7600;
-        test_stall(stall);
+        test_stall(stall, 1'b0);
         expect_true("no tready drop for the stall", tready_low == 0);
       end
       default: expect_true({"unknown test ", test}, 1'b0);

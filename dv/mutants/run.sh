@@ -10,7 +10,9 @@ waivers=$here/waivers.tsv
 
 # Slack on top of four times the unmodified run, for a loaded machine.
 TIMEOUT_SLACK=900
-EQUIV_TIMEOUT=900
+# The sequential proofs of protocol/ run PDR beside the other copies, and M93's took from
+# under two minutes to more than fifteen on the loaded machine.
+EQUIV_TIMEOUT=1800
 MAX_WAIVERS=2
 BUILD_JOBS=1
 

@@ -430,6 +430,13 @@ timing repair added fewer buffers. The front end's hold slack at BC is
   its cover point in `make coverage` only, not by the test itself.
 - `rtl/ctrl/da_regs.sv` holds about 840 lines, past the size at which a file
   is split, and was not split.
+- The sequential proof of mutant M93 (`dv/mutants/protocol/M93.sv`) runs PDR
+  beside seven mutant copies, and its time varies widely with the load: it
+  finished in under two minutes in one `.ci/run` and had not finished after
+  15 minutes, the limit then, in the next, which failed that run with M93
+  counted as survived and took 56 min. The limit is now 30 minutes, so a slow
+  proof can take `.ci/run` past 60 minutes, and a proof that runs out of time
+  still fails the run.
 - `.ci/run` took 39 min 40 s on the eight-core machine, above the 30 minutes
   that it aims at and below the 60 that it must stay under. The release
   before took 42 min 23 s. Four exposures added 28 top-level tests, five

@@ -164,8 +164,9 @@ formatter, SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step.
 
-On the eight-core machine, on a clean clone of this tree with an empty HOME
-and no other load, `.ci/run` took 39 min 40 s: 1,485 s for the first call (lint,
+On the eight-core machine, on a clean clone of this tree before its last
+README, aligner-testbench and mutant-limit commits, with an empty HOME and no
+other load, `.ci/run` took 39 min 40 s: 1,485 s for the first call (lint,
 elaboration, 24 proofs, the unit tests, 317 top-level tests and the coverage
 report) and 895 s for the 82 mutant rows. The test stage records the seconds of every unit
 test that passes, and the mutant step takes its unmodified runs from those

@@ -212,6 +212,54 @@ Frames in flight). While ``CTRL.enable`` is clear, and while an abort runs,
 After reset, after ``CTRL.enable`` is set and after an abort, the aligner
 discards beats until the next frame-start beat.
 
+Colour filter patterns
+----------------------
+
+Each camera has a Bayer sensor or an RGB-IR sensor, as ``PATTERN`` of the
+frame's settings says. The pattern gives the channel (R, G, B or IR) of
+pixel (x, y) from x mod 4 and y mod 4, and the block works on the mosaic as
+it came from merge to the demosaic. A Bayer frame's channels follow
+``STAGGER.cfa`` as before. For RGB-IR frames ``STAGGER.cfa`` plays no part
+in the channels, but it still selects the lens-shading grids of a 2x2 frame
+(see the front-end chapter).
+
+The 2x2 pattern has one R, G, B and IR pixel per 2x2 cell, with G and IR on
+one diagonal. With cs = ``PATTERN.phase[0]``, rs = ``PATTERN.phase[1]`` and
+the cell
+
+.. code-block:: text
+
+   G  R
+   B  IR
+
+the channel of (x, y) is the cell's entry in row (y + rs) mod 2 and column
+(x + cs) mod 2, with R and B exchanged when ``PATTERN.phase[2]`` is set. The
+eight settings give the eight arrangements. ``PATTERN.phase[3]`` is ignored.
+
+The 4x4 pattern keeps Bayer's green checkerboard and splits the other sites
+into IR on every second row and column and R and B on the rest. With
+cs = ``PATTERN.phase[1:0]``, rs = ``PATTERN.phase[3:2]`` and the tile
+
+.. code-block:: text
+
+   B  G  R  G
+   G  IR G  IR
+   R  G  B  G
+   G  IR G  IR
+
+the channel of (x, y) is the tile's entry in row (y + rs) mod 4 and column
+(x + cs) mod 4. The 16 settings give the 16 phases, R and B exchanged
+included.
+
+In both RGB-IR patterns the IR sites have a period of two in each direction,
+so the IR pixels form a W/2 x H/2 image. The front end, the spatial
+denoiser, the line stores and the demosaic take same-channel taps from the
+pattern, and their chapters give the taps and the frame-edge rules. Merge and
+the temporal denoiser work pixel by pixel and do not depend on the pattern.
+``da_pkg::site_channel`` gives the channel of a site. The channel codes
+(0 R, 1 G, 2 IR, 3 B) also number the black-level slots and LSC grids of a
+4x4 frame.
+
 Output frames
 -------------
 
@@ -237,8 +285,23 @@ the burst as outstanding, from the cycle its ``awvalid`` rises. A ``bresp``
 of SLVERR or DECERR is a fatal ``OUT_WRITE`` fault, and a word that the
 output writer's burst buffer cannot correct is a fatal ``BUFFER_UNCORRECTABLE`` fault.
 
-A frame is done when every write of its Y and UV planes and of its
-reference frame has its B response, its statistics are stored (see
+A frame of an RGB-IR pattern whose ``IR_PLANE.enable`` is set also writes
+an IR plane. The frame's stamp carries the decision (``ir_plane``), which is
+made at the frame start from the frame's context, so a Bayer frame never
+writes one whatever ``IR_PLANE.enable`` holds. The IR plane has
+``height / 2`` rows of ``width / 2`` samples in the same containers. Row r
+starts at ``IR_BASE + r * IR_PLANE.stride`` and holds, at sample x', the
+IR pixel of input row 2r or 2r + 1 and column 2x' or 2x' + 1, whichever is
+the IR site. The IR samples are the tone unit's IR output (see the tone
+chapter). The base and stride rules above hold, bursts are 256 bytes at
+most with none across 4 KB, and the three planes share the outstanding
+limit and interleave freely. The IR plane's bursts follow the Y and UV rules
+for valid, strobes, aborts and error responses, with the same causes
+(``OUT_WRITE``, ``BUFFER_UNCORRECTABLE``, ``BUS_TIMEOUT`` with master
+``m_out``).
+
+A frame is done when every write of its Y and UV planes, of its IR plane if
+it has one, and of its reference frame has its B response, its statistics are stored (see
 Statistics) and the sweep that it started, if any, has completed (see Rest
 scrub).
 
@@ -246,8 +309,10 @@ The output writer computes a CRC-32 over the bytes of each plane in address
 order, that is the bytes of rows 0, 1, ... of the plane with the bytes of a
 row in address order and the bytes between rows left out. The CRC is the one
 of IEEE 802.3 (polynomial 0x04C11DB7, reflected input and output, initial
-value 0xFFFFFFFF, final XOR 0xFFFFFFFF). At a frame-done event ``CRC_Y`` and
-``CRC_UV`` of the frame's camera take the two CRCs of that frame. They are computed from the samples
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF). At a frame-done event ``CRC_Y``,
+``CRC_UV`` and ``CRC_IR`` of the frame's camera take the three CRCs of that
+frame. ``CRC_IR`` of a frame without an IR plane is the CRC of no bytes,
+0x00000000. They are computed from the samples
 the writers pack, so a beat sent with ``wstrb`` zero after an uncorrectable
 burst-buffer word does not change them, and such a frame is aborted anyway.
 
@@ -814,7 +879,9 @@ whatever it held before. Physically a table has four banks, bank
 The frame-start beat carries a stamp: the frame's camera, the low 4 bits of
 the frame number, the context index, the camera's active bank of every
 table, the camera's reference read and write buffer selects (see Reference
-frames) and the no-history flag. Units take their settings, tables and
+frames), the no-history flag and the IR-plane flag, which is set when
+``IR_PLANE.enable`` of the filled context is set and its ``PATTERN`` is not
+Bayer. Units take their settings, tables and
 buffers from the stamp alone.
 
 ``STATUS.busy`` of camera c is set by c's commit request and stays set until
@@ -829,8 +896,12 @@ camera while the other streams.
 The no-history flag is set in the stamp of a frame of camera c when it is
 c's first accepted frame after reset, after ``CTRL.enable`` is set or after
 an abort completes, and when its commit changed c's ``FRAME_SIZE``,
-``TNR_CTRL.enable``, ``REF_BASE_0``, ``REF_BASE_1`` or ``REF_STRIDE``
-(compared with c's active set). Such a frame does not use the reference
+``TNR_CTRL.enable``, ``REF_BASE_0``, ``REF_BASE_1``, ``REF_STRIDE``,
+``PATTERN`` (pattern or phase) or ``STAGGER.cfa`` (compared with c's active
+set). A change of pattern, phase or CFA order moves the channels, so the
+reference no longer lines up with the frame. The no-history rule for a
+change of ``STAGGER.cfa`` alone is new in this release; before it, such a
+commit kept the history. Such a frame does not use the reference
 frame, because no earlier frame of c wrote one that fits it. A frame whose
 camera's previous frame had a reference write error does not use the
 reference either, although its stamp does not say so (see Reference
@@ -1094,6 +1165,12 @@ Control and status
      - RO
      - 0
      - per camera: UV plane CRC-32 of the camera's last completed frame
+   * - 0x0038
+     - ``CRC_IR``
+     - RO
+     - 0
+     - per camera: IR plane CRC-32 of the camera's last completed frame,
+       0 when that frame wrote no IR plane
 
 Clearing the last set bit of ``ERR_STATUS[12:0]`` clears ``ERR_CAUSE.valid``
 and rearms the first-fault log. ``WATCHDOG``, ``ABORT_LIMIT`` and
@@ -1102,7 +1179,7 @@ the write and are never refused. The reset value of ``WATCHDOG`` is
 33,554,432 cycles (56 ms), above the 20 million cycles of a 3840 x 2160 frame
 at 30 frames per second.
 
-``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV``, ``STATUS.results_valid`` and the
+``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV``, ``CRC_IR``, ``STATUS.results_valid`` and the
 statistics windows of the frame's camera change together, at the edge that
 ends the cycle of a frame-done event. Those of the other camera do not
 change. ``RESULT_FRAME`` is the number of frame starts accepted before that
@@ -1388,10 +1465,35 @@ reserved, read as zero and must be written as zero.
      - for exposure 2: [11:0] knee level, [31:16] slope, used in
        four-exposure frames only
      - 4095, 0
+   * - 55
+     - ``PATTERN``
+     - [1:0] pattern (0 Bayer, 1 2x2 RGB-IR, 2 4x4 RGB-IR; 3 runs as Bayer
+       and reads back as written), [11:8] phase (see Colour filter
+       patterns)
+     - 0
+   * - 56, 57
+     - ``CCM_IR_0``, ``CCM_IR_1``
+     - IR column of the colour matrix, c[0][3] in ``CCM_IR_0[15:0]``,
+       c[1][3] in ``CCM_IR_0[31:16]`` and c[2][3] in ``CCM_IR_1[15:0]``,
+       signed s3.12, applied in RGB-IR frames only
+     - 0
+   * - 58, 59
+     - ``IR_BASE_LO``, ``IR_BASE_HI``
+     - IR plane base [31:0] and [39:32]
+     - 0
+   * - 60
+     - ``IR_PLANE``
+     - [15:0] IR plane stride, bytes; [31] IR plane enable, used in RGB-IR
+       frames only
+     - 3840, 0
 
 Exposure 3's black and white levels, ratio and D3 and exposure 2's knee
 take effect in four-exposure frames only. Three-exposure frames give the
-same output whatever they hold.
+same output whatever they hold. Likewise ``CCM_IR_0``, ``CCM_IR_1``, the IR
+plane's words and the IR table take effect in RGB-IR frames only, and Bayer
+frames give the same output whatever they hold. In 4x4 frames the
+black-level slots of ``BLACK_e_01`` and ``BLACK_e_23`` are the channels
+(slot 0 R, 1 G, 2 IR, 3 B) in place of the CFA phases.
 
 Table windows
 ~~~~~~~~~~~~~
@@ -1412,7 +1514,7 @@ waits with ``pready`` low.
    * - 0x8000
      - ``LSC``
      - 1156: entry 289c + 17j + i is node (i, j) of CFA channel c (0 R,
-       1 Gr, 2 Gb, 3 B)
+       1 Gr, 2 Gb, 3 B); in 4x4 frames of channel c (0 R, 1 G, 2 IR, 3 B)
      - [11:0] gain u2.10
      - 0x400 (unity)
    * - 0xA000
@@ -1435,6 +1537,11 @@ waits with ``pready`` low.
      - 32
      - [15:0] reciprocal noise sigma
      - see the temporal denoiser chapter
+   * - 0xA600
+     - ``IR``
+     - 128
+     - [11:0] IR curve node
+     - the ``TONE`` default (see the tone chapter)
 
 Statistics windows
 ~~~~~~~~~~~~~~~~~~
@@ -1593,6 +1700,13 @@ Where requests meet
      - the frame sweeps nothing; a sweep of r already running completes
    * - frame start of the resting camera r while a sweep of r runs
      - accepted; its reads wait for the sweep (see Rest scrub)
+   * - commit of camera c from an RGB-IR pattern to Bayer with
+       ``IR_PLANE.enable`` left set
+     - the Bayer frame writes no IR plane and completes; ``CRC_IR`` reads 0
+       after it
+   * - IR, Y and UV bursts ready in one cycle
+     - whole bursts, in an order that is free; no burst's W beats interleave
+       with another's
 
 Unit chapters
 -------------
@@ -1609,4 +1723,4 @@ The pixel arithmetic that decides every output bit is given in:
 * ``doc/units/demosaic.rst``: demosaic and colour matrix
 * ``doc/units/tone.rst``: local tone mapping and global tone curve
 * ``doc/units/stats.rst``: statistics and zone gains
-* ``doc/units/out.rst``: YUV conversion, 4:2:0, the output writer and its CRC
+* ``doc/units/out.rst``: YUV conversion, 4:2:0, the output writers and their CRCs

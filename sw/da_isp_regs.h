@@ -16,6 +16,7 @@
 #define DA_ISP_RESULT_FRAME           0x002Cu
 #define DA_ISP_CRC_Y                  0x0030u
 #define DA_ISP_CRC_UV                 0x0034u
+#define DA_ISP_CRC_IR                 0x0038u
 
 #define DA_ISP_ID_VALUE               0xDA150002u
 
@@ -143,7 +144,7 @@
 
 /* SHADOW SET */
 #define DA_ISP_CFG_BASE               0x0100u
-#define DA_ISP_CFG_WORDS              55u
+#define DA_ISP_CFG_WORDS              61u
 #define DA_ISP_CFG_ADDR(word)         (DA_ISP_CFG_BASE + 4u * (word))
 
 #define DA_ISP_FRAME_SIZE             0x0100u
@@ -201,6 +202,12 @@
 #define DA_ISP_BLACK_3_23             0x01D0u
 #define DA_ISP_WHITE_3                0x01D4u
 #define DA_ISP_MERGE_KNEE2            0x01D8u
+#define DA_ISP_PATTERN                0x01DCu
+#define DA_ISP_CCM_IR_0               0x01E0u
+#define DA_ISP_CCM_IR_1               0x01E4u
+#define DA_ISP_IR_BASE_LO             0x01E8u
+#define DA_ISP_IR_BASE_HI             0x01ECu
+#define DA_ISP_IR_PLANE               0x01F0u
 
 /* BLACK_e_01 holds phases 0 and 1, BLACK_e_23 phases 2 and 3. Exposure 3's
    pair follows the older words. */
@@ -226,6 +233,28 @@
 #define DA_ISP_CFA_GRBG               1u
 #define DA_ISP_CFA_GBRG               2u
 #define DA_ISP_CFA_BGGR               3u
+
+#define DA_ISP_PATTERN_KIND_SHIFT     0u
+#define DA_ISP_PATTERN_KIND_MASK      0x00000003u
+#define DA_ISP_PATTERN_PHASE_SHIFT    8u
+#define DA_ISP_PATTERN_PHASE_MASK     0x00000F00u
+#define DA_ISP_PATTERN_BAYER          0u
+#define DA_ISP_PATTERN_RGBIR_2X2      1u
+#define DA_ISP_PATTERN_RGBIR_4X4      2u
+/* 2x2: phase [0] column shift, [1] row shift, [2] R and B swapped.
+   4x4: phase [1:0] column shift, [3:2] row shift. */
+#define DA_ISP_PATTERN_PHASE_2X2(swap, row, col) \
+  ((((swap) & 1u) << 2) | (((row) & 1u) << 1) | ((col) & 1u))
+#define DA_ISP_PATTERN_PHASE_4X4(row, col) ((((row) & 3u) << 2) | ((col) & 3u))
+
+#define DA_ISP_CCM_IR_0_R_SHIFT       0u
+#define DA_ISP_CCM_IR_0_G_SHIFT       16u
+#define DA_ISP_CCM_IR_1_B_SHIFT       0u
+
+#define DA_ISP_IR_PLANE_STRIDE_SHIFT  0u
+#define DA_ISP_IR_PLANE_STRIDE_MASK   0x0000FFFFu
+#define DA_ISP_IR_PLANE_ENABLE_SHIFT  31u
+#define DA_ISP_IR_PLANE_ENABLE_MASK   0x80000000u
 
 #define DA_ISP_GAP_LIMIT_CYCLES_SHIFT 0u
 #define DA_ISP_GAP_LIMIT_CYCLES_MASK  0x0000FFFFu
@@ -358,6 +387,10 @@
 #define DA_ISP_TBL_NOISE_BASE         0xA400u
 #define DA_ISP_TBL_NOISE_ENTRIES      32u
 #define DA_ISP_TBL_NOISE_ENTRY_MASK   0x0000FFFFu
+
+#define DA_ISP_TBL_IR_BASE            0xA600u
+#define DA_ISP_TBL_IR_ENTRIES         128u
+#define DA_ISP_TBL_IR_ENTRY_MASK      0x00000FFFu
 
 #define DA_ISP_TBL_ADDR(base, index)  ((base) + 4u * (index))
 

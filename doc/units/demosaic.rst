@@ -169,6 +169,69 @@ with floor toward minus infinity, so a tie rounds up. LIN_MAX is 4095 * 2^14,
 the largest sample value. The centre's own channel is c, which never exceeds
 LIN_MAX.
 
+RGB-IR demosaic
+---------------
+
+Frames of an RGB-IR pattern (``PATTERN`` 1 or 2) take this rule in place of
+the Bayer filters, and Bayer frames never take it. The channel of every site
+is ``site_channel`` of the frame's ``PATTERN`` (see "Colour filter patterns"
+in the interface specification). The result at every pixel is R, G, B and an
+IR estimate, each a u20.6 value.
+
+The pixel keeps its own channel at c = lin(P(0, 0)), whatever its class.
+Every other channel k is interpolated from candidate taps of channel k in the
+5 x 5 window:
+
+#. The rings of the window are the offsets at squared distances 1, 2, 4, 5
+   and 8 from the centre. The candidates of k are the sites of k in the
+   nearest ring that holds one, then the next ring that holds one, and so on.
+#. Position. In 2x2 frames every tap is taken after the edge mirror of the
+   window (see "Window and frame edges" of the spatial denoise chapter),
+   which keeps the channel. In 4x4 frames a candidate outside the frame
+   takes the tap of its partner through the centre, P(-dy, -dx), when that
+   partner is a candidate of the same ring, and is left out otherwise.
+#. Class. A candidate whose tap has class invalid is left out. Valid,
+   saturated and concealed taps hold a value.
+#. If no candidate of the ring is left, the next ring that holds sites of k
+   is taken, with the same rules. If no ring is left, the channel is 0.
+#. If the ring's candidates are two pairs symmetric through the centre and
+   none was left out, the pair with the smaller absolute difference of its
+   two taps is taken, and the estimate is the mean of the pair. On equal
+   differences the pair whose tap with the smaller (dy, dx), compared first
+   by dy and then by dx, comes first in that order is taken.
+#. Otherwise the estimate is the mean of the n candidates that are left
+   (n from 1 to 4).
+
+The mean of n taps with the sum S of their lin values is
+
+.. code-block:: text
+
+   mean = (S * Q[n] + 2^26) >> 27
+   Q[1] = 2^27, Q[2] = 2^26, Q[3] = 44739243, Q[4] = 2^25
+
+so n = 1, 2 and 4 round half up, and n = 3 gives exactly v for three taps
+of the value v. The result never exceeds LIN_MAX.
+
+The IR estimate is saturated when the centre is an IR site of class
+saturated, or when a tap that went into the estimate has class saturated.
+The flag rides with the estimate to the colour matrix. Bayer frames give IR
+estimates of 0, not saturated.
+
+In 2x2 frames the candidates of every channel lie in ring 1 or ring 2 and
+form one pair (the row or column through the centre) or two pairs (the
+diagonals). In 4x4 frames a G site between R and B has one candidate of each
+in ring 1, and if that one lies outside the frame or is invalid, the two
+sites of ring 5 take its place.
+
+IR plane sample
+~~~~~~~~~~~~~~~
+
+On every row that holds IR sites, each beat holds exactly one IR site. The
+beat carries that site's own value c in ``ir`` (valid set) beside the pixels,
+and on other rows and in Bayer frames ``ir.valid`` is clear. The sample goes
+unchanged through the colour matrix and is mapped by the tone unit's IR
+curve.
+
 Colour matrix
 -------------
 
@@ -185,6 +248,18 @@ signed integer in linear units, both from ``CCM_0`` to ``CCM_4``,
 T is exact in units of 2^-18. Rounding is to the nearest u20.6 value, ties up,
 in one step. With the reset values (identity, zero offsets) the output equals
 the input.
+
+In RGB-IR frames the matrix has a fourth column: x3 is the IR estimate and
+c[i][3] comes from ``CCM_IR_0`` and ``CCM_IR_1``, so
+
+.. code-block:: text
+
+   T = c[i][0] * x0 + c[i][1] * x1 + c[i][2] * x2 + c[i][3] * x3 + o[i] * 2^18
+
+rounded and clamped as above. If the IR estimate is saturated and c[i][3] is
+not zero, y[i] = LIN_MAX. In Bayer frames the fourth column is not applied,
+and the result is that of the 3 x 3 matrix above in every bit. The IR sample
+of the beat passes through unchanged.
 
 Each product of a 26-bit value and a 16-bit coefficient is built from two
 partial products of the value's upper and lower 13 bits, which are added one

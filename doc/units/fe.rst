@@ -160,7 +160,13 @@ repeating it: column -1 reads column 1, column -2 reads column 2, column W
 reads column W - 2 and column W + 1 reads column W - 3, and rows follow the
 same rule with H. An offset of two keeps the parity, so a same-colour
 neighbour mirrors to a pixel of the same colour, which may be the centre
-itself.
+itself. This holds for Bayer and 2x2 RGB-IR frames.
+
+In 4x4 RGB-IR frames the edge mirror would move a tap to the other of R and B,
+so every tap outside the frame takes the code of its partner through the
+centre, R(-dy, -dx), which holds the same channel as R(dy, dx) for every tap
+that the rules below use. The partner of a tap outside the frame always lies
+inside it, because frames are at least 64 x 16.
 
 A pixel is lost when the aligner passed it on flagged (``raw_px_t.flag``) or
 when its window word is uncorrectable when it is read as the centre (see
@@ -170,7 +176,17 @@ Defective pixels
 ~~~~~~~~~~~~~~~~
 
 Let C = R(0, 0). The eight neighbours are R(dy, dx) with dy and dx in
-{-2, 0, 2}, not both zero. Let max8 and min8 be their largest and smallest
+{-2, 0, 2}, not both zero. They hold C's channel for every site of Bayer and
+2x2 frames and for G and IR sites of 4x4 frames. An R or B site of a 4x4
+frame has only the four diagonal neighbours R(+-2, +-2) of its channel, and
+its rules below use those four in place of the eight (max4 and min4) and the
+four diagonals in place of the four axial neighbours for the replacement:
+
+.. code-block:: text
+
+   D = (R(-2, -2) + R(-2, 2) + R(2, -2) + R(2, 2) + 2) >> 2
+
+For the other sites, let max8 and min8 be their largest and smallest
 codes, and t = ``cfg.dpc_threshold``. The pixel is an outlier when
 
 .. code-block:: text
@@ -192,7 +208,9 @@ and otherwise D = C. Each replaced pixel counts once in
 Black and white level
 ~~~~~~~~~~~~~~~~~~~~~
 
-With b = ``cfg.black[e][p]`` and w = ``cfg.white[e]``:
+With b = ``cfg.black[e][k]`` and w = ``cfg.white[e]``, where the slot k is
+the CFA phase p in Bayer and 2x2 frames and the channel code (0 R, 1 G, 2 IR,
+3 B) of the pixel in 4x4 frames:
 
 .. code-block:: text
 
@@ -206,7 +224,10 @@ Shading gain
 ~~~~~~~~~~~~
 
 The gain channel of a pixel is c = p XOR ``frame.cfa`` (0 R, 1 Gr, 2 Gb,
-3 B), which follows from the CFA order codes of ``STAGGER``. G(c, i, j) is
+3 B) in Bayer and 2x2 frames, which follows from the CFA order codes of
+``STAGGER``, and the channel code of the pixel (0 R, 1 G, 2 IR, 3 B) in 4x4
+frames. In a 4x4 row of R and B sites the channel of a lane alternates
+between R and B from beat to beat. G(c, i, j) is
 the u2.10 entry 289c + 17j + i of the frame's physical LSC bank
 (``table_bank(stamp, TBL_LSC)``, that is 2 * camera + bank).
 

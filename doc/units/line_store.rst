@@ -217,7 +217,15 @@ stored class is valid, saturated or concealed. A stored invalid pixel holds
 no value (W = 0) and never serves. A saturated neighbour serves with its
 clipped value and a concealed one with the value it was given, because both
 are the best estimate the row holds. In the first beat of a row, x - 2 is replaced
-by x + 2, and in the last beat, x + 2 by x - 2. The concealed value is
+by x + 2, and in the last beat, x + 2 by x - 2.
+
+In 4x4 RGB-IR frames the neighbours of an R or B pixel are at x - 4 and
+x + 4 (the same lane two beats before and after), because x +- 2 holds the
+other of R and B. A neighbour outside the row is replaced by the one on the
+other side: in the first two beats of a row x - 4 by x + 4, and in the last
+two beats x + 4 by x - 4. G and IR pixels keep x +- 2. The channel comes
+from the row number, the column and the frame's ``PATTERN`` through
+``site_channel``, and the pattern from the frame's context (``stamp.ctx``). The concealed value is
 formed in W and is not rounded to a sample:
 
 .. list-table::

@@ -209,6 +209,22 @@ The first W beat of a burst is presented no earlier than the cycle after its
 ``awvalid`` rises, and W beats never wait for ``awready``. ``bready`` is high
 from the first cycle after reset.
 
+IR writer
+~~~~~~~~~
+
+Frames whose stamp has ``ir_plane`` set also have an IR writer. It takes the
+beat's IR sample on every beat with ``ir.valid`` set, in raster order, so the
+k-th sample of a row with IR sites is IR plane sample x' = k of IR row r,
+where r counts the rows with IR sites from 0. It packs eight samples into a
+16-byte word, holds up to 32 words like the other writers and splits row r,
+which starts at ``IR_BASE + r * IR_PLANE.stride``, into bursts by the same
+rules. IR samples of a frame without ``ir_plane`` are dropped, and such a
+frame has no IR burst.
+
+The three writers share the address channel by whole bursts in round-robin
+order among those with a burst ready, and the W beats follow the order of the
+addresses. The 16 outstanding bursts are shared by the three planes.
+
 Burst buffers
 -------------
 
@@ -241,9 +257,10 @@ Each writer runs a CRC-32 (IEEE 802.3, reflected, initial value 0xFFFFFFFF,
 final XOR 0xFFFFFFFF) over the bytes of its plane in address order, as they
 enter its burst buffer: the Y writer four bytes per beat (Y(2k) low byte,
 high byte, then Y(2k + 1)), the UV writer four bytes per odd-row beat (U low,
-U high, V low, V high). A sample s is the little-endian container s << 6.
+U high, V low, V high), the IR writer two bytes per IR sample. A frame
+without an IR plane has an IR CRC of 0x00000000, the CRC of no bytes. A sample s is the little-endian container s << 6.
 The CRC restarts at the start-of-frame beat. When the frame's last beat has
-entered, both CRCs are queued for the frame and leave with that frame's
+entered, the three CRCs are queued for the frame and leave with that frame's
 ``out_ctrl_frame_done`` pulse on ``out_ctrl_crc``. An abort clears the
 queue.
 
@@ -268,11 +285,12 @@ Responses return in address order, because every burst uses ID 0.
 
 * A response of SLVERR or DECERR raises one ``OUT_WRITE`` fault in the next
   cycle, with exposure 0 and line y for a burst of Y row y, or line 2r + 1
-  for a burst of UV row r. It is raised during an abort too. It comes on
+  for a burst of UV row r or IR row r. It is raised during an abort too. It comes on
   ``out_ctrl_fault``, apart from ``BUFFER_UNCORRECTABLE``, so the two can meet in one
   cycle.
-* ``out_ctrl_frame_done`` pulses once the last Y burst and the last UV burst
-  of a frame both have their responses, whatever the response codes. Frames
+* ``out_ctrl_frame_done`` pulses once the last Y burst, the last UV burst
+  and, in a frame with an IR plane, the last IR burst of the frame have
+  their responses, whatever the response codes. Frames
   complete in order.
 * ``out_ctrl_sof_passed`` pulses in the cycle after a start-of-frame beat is
   taken from the tone unit outside an abort.

@@ -85,7 +85,13 @@ repeating it:
 Row -1 therefore reads row 1, row -2 reads row 2, row H reads row H - 2 and
 row H + 1 reads row H - 3. An offset of two keeps the parity of the
 coordinate. A same-colour tap therefore always mirrors to a pixel of the same
-colour.
+colour in Bayer and 2x2 RGB-IR frames.
+
+In 4x4 RGB-IR frames the edge mirror can move a tap to the other of R and B.
+There every tap outside the frame takes the tap of its partner through the
+centre, P(-dy, -dx), which always lies inside the frame. Every tap pair that
+the filter uses is symmetric through the centre and holds one channel, so the
+filter sees only taps of the centre's channel.
 
 Every tap reaches the window decoded, as the class, W and L that the line
 store hands out (see the line store chapter). Rows taken from the line store
@@ -185,6 +191,10 @@ The four directions and their tap pairs (a, b) are:
      - diagonal up-right
      - t(-2, 2)
      - t(2, -2)
+
+In 4x4 RGB-IR frames an R or B centre has no same-channel tap in the
+horizontal and vertical directions, so only directions 2 and 3 take part in
+the choice for it. Every other centre takes all four.
 
 The gradient of a direction is ``g = |a - c| + |b - c|``, an exact integer.
 The chosen direction has the smallest g. Among equal gradients the one with

@@ -239,6 +239,24 @@ used and each channel gives ``y = min(v >> 6, 4095)``, the integer part of
 the linear value clipped to 12 bits. With the reset settings of the other
 units this passes the long exposure's 12-bit range straight to the display.
 
+IR curve
+--------
+
+In RGB-IR frames the beat's IR sample passes beside the pixels without a
+local gain and goes through the IR curve, which has the global curve's form
+with the frame's bank of the ``IR`` table (bank 2 * camera +
+``stamp.bank[TBL_IR]``) in place of ``TONE``. When ``TONE_CTRL.enable`` is
+clear it takes the bypass above. The 12-bit result y becomes the 10-bit IR
+output
+
+.. code-block:: text
+
+   ir = min((y + 2) >> 2, 1023)
+
+which leaves in the output beat beside the pixels, with its valid flag. The
+``IR`` table resets to the ``TONE`` default below and is written, committed
+and switched like ``TONE``.
+
 Default table
 -------------
 

@@ -150,7 +150,9 @@ module da_ccm
     always_ff @(posedge clk) begin
       if (stage_valid[0]) begin
         pixel_s1 <= unpack_rgb(skid_beat.px[lane]);
-        coef_s1  <= regs_ccm_cfg[beat_ctx].coef;
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          coef_s1[row] <= regs_ccm_cfg[beat_ctx].coef[row][CHANNELS-1:0];
+        end
       end
     end
 
@@ -225,6 +227,7 @@ module da_ccm
   assign buffer_in_beat.mark  = stage_info[STAGES].mark;
   assign buffer_in_beat.stamp = stage_info[STAGES].stamp;
   assign buffer_in_beat.px    = lane_out;
+  assign buffer_in_beat.ir    = '0;
 
   da_elastic #(
       .WIDTH($bits(rgb_beat_t)),

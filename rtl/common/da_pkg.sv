@@ -29,6 +29,22 @@ package da_pkg;
     CFA_BGGR = 2'd3
   } cfa_e;
 
+  // Colour filter pattern of a camera, PATTERN[1:0]; code 3 runs as Bayer
+  typedef enum logic [1:0] {
+    PATTERN_BAYER    = 2'd0,
+    PATTERN_RGBIR_2  = 2'd1,
+    PATTERN_RGBIR_4  = 2'd2,
+    PATTERN_RESERVED = 2'd3
+  } pattern_e;
+
+  // Channel of a mosaic site; also the black-level slot and LSC grid of a 4x4 RGB-IR site
+  typedef enum logic [1:0] {
+    CH_R  = 2'd0,
+    CH_G  = 2'd1,
+    CH_IR = 2'd2,
+    CH_B  = 2'd3
+  } colour_e;
+
   // SEC-DED GEOMETRY
   // Hamming code with check bits at power-of-two positions and the overall
   // parity in bit 0 of the codeword.
@@ -172,10 +188,11 @@ package da_pkg;
     TBL_GHOST = 1,
     TBL_SDN   = 2,
     TBL_TONE  = 3,
-    TBL_NOISE = 4
+    TBL_NOISE = 4,
+    TBL_IR    = 5
   } table_e;
 
-  localparam int unsigned TABLES = 5;
+  localparam int unsigned TABLES = 6;
   localparam int unsigned FRAME_TAG_W = 4;
 
   // Every table has two banks per camera; physical bank 2 * camera + bank.
@@ -191,6 +208,7 @@ package da_pkg;
     logic                   ref_read;    // reference buffer the frame reads
     logic                   ref_write;   // reference buffer the frame writes
     logic                   no_history;  // temporal history unusable
+    logic                   ir_plane;    // IR plane written: IR enable and an RGB-IR pattern
   } stamp_t;
 
   // A caller passes the whole stamp, of which only the camera and one bank bit are read.
@@ -225,11 +243,34 @@ package da_pkg;
     lin_t b;
   } rgb_lin_t;
 
+  // IR sample of the beat's IR site, on rows that hold IR sites of an RGB-IR frame
+  typedef struct packed {
+    logic valid;
+    lin_t value;
+  } ir_lin_t;
+
   typedef struct packed {
     mark_t mark;
     stamp_t stamp;
     rgb_lin_t [LANES-1:0] px;
+    ir_lin_t ir;
   } rgb_beat_t;
+
+  // Demosaic output: R, G, B and the IR estimate at every pixel
+  typedef struct packed {
+    lin_t r;
+    lin_t g;
+    lin_t b;
+    lin_t ir;
+    logic ir_saturated;  // the IR estimate took a saturated tap
+  } rgbi_lin_t;
+
+  typedef struct packed {
+    mark_t mark;
+    stamp_t stamp;
+    rgbi_lin_t [LANES-1:0] px;
+    ir_lin_t ir;
+  } rgbi_beat_t;
 
   // REFERENCE BEATS
   // Rows of a column: 0 is the row above the output row, 1 the output row, 2 the row below.
@@ -259,10 +300,18 @@ package da_pkg;
     logic [DISP_W-1:0] b;
   } rgb_disp_t;
 
+  localparam int unsigned OUT_SAMPLE_W = 10;
+
+  typedef struct packed {
+    logic valid;
+    logic [OUT_SAMPLE_W-1:0] value;
+  } ir_out_t;
+
   typedef struct packed {
     mark_t mark;
     stamp_t stamp;
     rgb_disp_t [LANES-1:0] px;
+    ir_out_t ir;
   } disp_beat_t;
 
   // FAULTS
@@ -466,6 +515,7 @@ package da_pkg;
   typedef struct packed {
     logic [31:0] y;
     logic [31:0] uv;
+    logic [31:0] ir;  // zero for a frame that writes no IR plane
   } plane_crc_t;
 
   // Lens-shading grid: per CFA channel, LSC_NODES x LSC_NODES nodes of u2.10.
@@ -478,6 +528,7 @@ package da_pkg;
   localparam int unsigned SDN_W = 8;
   localparam int unsigned TONE_ENTRIES = 128;
   localparam int unsigned TONE_W = 12;
+  localparam int unsigned IR_CURVE_ENTRIES = TONE_ENTRIES;  // the IR curve has the tone curve's form
 
   typedef logic [GHOST_ENTRIES-1:0][GHOST_W-1:0] ghost_lut_t;
   typedef logic [SDN_ENTRIES-1:0][SDN_W-1:0] sdn_lut_t;
@@ -492,7 +543,7 @@ package da_pkg;
   // CONFIGURATION WORDS
   // Word i of the shadow set sits at byte address CFG_BASE + 4 * i.
   localparam logic [15:0] CFG_BASE = 16'h0100;
-  localparam int unsigned CFG_WORDS = 55;
+  localparam int unsigned CFG_WORDS = 61;
 
   typedef enum int unsigned {
     CW_FRAME_SIZE    = 0,
@@ -549,7 +600,13 @@ package da_pkg;
     CW_BLACK_3_01    = 51,
     CW_BLACK_3_23    = 52,
     CW_WHITE_3       = 53,
-    CW_MERGE_KNEE2   = 54
+    CW_MERGE_KNEE2   = 54,
+    CW_PATTERN       = 55,
+    CW_CCM_IR_0      = 56,
+    CW_CCM_IR_1      = 57,
+    CW_IR_BASE_LO    = 58,
+    CW_IR_BASE_HI    = 59,
+    CW_IR_PLANE      = 60
   } cfg_word_e;
 
   typedef logic [CFG_WORDS-1:0][31:0] cfg_words_t;
@@ -559,6 +616,8 @@ package da_pkg;
     logic [ROW_W-1:0] height;
     cfa_e cfa;
     logic four_exposures;  // EXPOSURES reads 4
+    pattern_e pattern;  // PATTERN_RESERVED never leaves cfg_from_words
+    logic [3:0] phase;     // 2x2: {0, R and B swapped, row shift, column shift}; 4x4: {row, column shift}
   } frame_cfg_t;
 
   typedef struct packed {
@@ -569,7 +628,7 @@ package da_pkg;
   } align_cfg_t;
 
   typedef struct packed {
-    raw_t [EXPOSURES-1:0][3:0] black;  // [exposure][phase], phase = 2 * row[0] + col[0]
+    raw_t [EXPOSURES-1:0][3:0] black;  // [exposure][slot]: Bayer and 2x2 CFA phase, 4x4 colour_e
     raw_t [EXPOSURES-1:0] white;
     logic dpc_enable;
     raw_t dpc_threshold;
@@ -590,8 +649,9 @@ package da_pkg;
   typedef struct packed {logic enable;} sdn_cfg_t;
 
   typedef struct packed {
-    logic [2:0][2:0][15:0] coef;  // [row][col], s3.12
-    logic [2:0][15:0] offset;     // signed, integer linear units
+    logic [2:0][3:0][15:0] coef;       // [row][col], s3.12; column 3 multiplies IR
+    logic [2:0][15:0]      offset;     // signed, integer linear units
+    logic                  ir_column;  // RGB-IR pattern: column 3 applies
   } ccm_cfg_t;
 
   typedef struct packed {
@@ -621,6 +681,9 @@ package da_pkg;
     logic [39:0]           uv_base;
     logic [15:0]           y_stride;
     logic [15:0]           uv_stride;
+    logic [39:0]           ir_base;
+    logic [15:0]           ir_stride;
+    logic                  ir_enable;  // IR_PLANE.enable; the stamp's ir_plane decides
   } out_cfg_t;
 
   typedef struct packed {
@@ -641,6 +704,10 @@ package da_pkg;
     c.frame.height = w[CW_FRAME_SIZE][27:16];
     c.frame.cfa = cfa_e'(w[CW_STAGGER][17:16]);
     c.frame.four_exposures = w[CW_EXPOSURES][2:0] == 3'd4;
+    c.frame.pattern = pattern_e'(w[CW_PATTERN][1:0]);
+    if (c.frame.pattern == PATTERN_RESERVED) c.frame.pattern = PATTERN_BAYER;
+    c.frame.phase = w[CW_PATTERN][11:8];
+    if (c.frame.pattern == PATTERN_RGBIR_2) c.frame.phase[3] = 1'b0;
 
     c.align.d1 = w[CW_STAGGER][4:0];
     c.align.d2 = w[CW_STAGGER][12:8];
@@ -683,6 +750,10 @@ package da_pkg;
       c.ccm.coef[k/3][k%3] = k[0] ? w[CW_CCM_0+k/2][31:16] : w[CW_CCM_0+k/2][15:0];
       c.out.coef[k/3][k%3] = k[0] ? w[CW_YUV_0+k/2][31:16] : w[CW_YUV_0+k/2][15:0];
     end
+    for (int unsigned row = 0; row < 3; row++) begin
+      c.ccm.coef[row][3] = row[0] ? w[CW_CCM_IR_0][31:16] : w[CW_CCM_IR_0+row/2][15:0];
+    end
+    c.ccm.ir_column = c.frame.pattern != PATTERN_BAYER;
     c.ccm.offset[0] = w[CW_CCM_OFF_0][15:0];
     c.ccm.offset[1] = w[CW_CCM_OFF_0][31:16];
     c.ccm.offset[2] = w[CW_CCM_OFF_1][15:0];
@@ -703,6 +774,9 @@ package da_pkg;
     c.out.uv_base = {w[CW_UV_BASE_HI][7:0], w[CW_UV_BASE_LO]};
     c.out.y_stride = w[CW_STRIDE][15:0];
     c.out.uv_stride = w[CW_STRIDE][31:16];
+    c.out.ir_base = {w[CW_IR_BASE_HI][7:0], w[CW_IR_BASE_LO]};
+    c.out.ir_stride = w[CW_IR_PLANE][15:0];
+    c.out.ir_enable = w[CW_IR_PLANE][31];
 
     c.tnr.enable = w[CW_TNR_CTRL][0];
     c.tnr.hist_max = w[CW_TNR_CTRL][10:8];
@@ -713,5 +787,48 @@ package da_pkg;
     c.tnr.ref_stride = w[CW_REF_STRIDE][15:0];
     return c;
   endfunction
+
+  // CHANNEL OF A SITE
+  // 2x2 cell G R / B IR and 4x4 tile B G R G / G IR G IR / R G B G / G IR G IR, shifted by the
+  // phase; Bayer maps the CFA order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic colour_e site_channel(input frame_cfg_t frame, input logic [1:0] row,
+                                           input logic [1:0] col);
+    logic [1:0] r;
+    logic [1:0] c;
+    colour_e channel;
+    unique case (frame.pattern)
+      PATTERN_RGBIR_2: begin
+        r = {1'b0, row[0] ^ frame.phase[1]};
+        c = {1'b0, col[0] ^ frame.phase[0]};
+        unique case ({
+          r[0], c[0]
+        })
+          2'b00:   channel = CH_G;
+          2'b01:   channel = frame.phase[2] ? CH_B : CH_R;
+          2'b10:   channel = frame.phase[2] ? CH_R : CH_B;
+          default: channel = CH_IR;
+        endcase
+      end
+      PATTERN_RGBIR_4: begin
+        r = row + frame.phase[3:2];
+        c = col + frame.phase[1:0];
+        if (r[0] && c[0]) channel = CH_IR;
+        else if (r[0] != c[0]) channel = CH_G;
+        else channel = (r[1] ^ c[1]) ? CH_R : CH_B;
+      end
+      default: begin
+        r = {1'b0, row[0]};
+        c = {1'b0, col[0]};
+        unique case (2'(frame.cfa) ^ {r[0], c[0]})
+          2'd0:    channel = CH_R;
+          2'd3:    channel = CH_B;
+          default: channel = CH_G;
+        endcase
+      end
+    endcase
+    return channel;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

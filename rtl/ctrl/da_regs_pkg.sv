@@ -115,6 +115,12 @@ package da_regs_pkg;
 
   // SHADOW SET
   localparam cfg_words_t CFG_MASK = {
+    32'h8000_FFFF,  // IR_PLANE
+    32'h0000_00FF,  // IR_BASE_HI
+    32'hFFFF_FFFF,  // IR_BASE_LO
+    32'h0000_FFFF,  // CCM_IR_1
+    32'hFFFF_FFFF,  // CCM_IR_0
+    32'h0000_0F03,  // PATTERN
     32'hFFFF_0FFF,  // MERGE_KNEE2
     32'h0000_0FFF,  // WHITE_3
     32'h0FFF_0FFF,  // BLACK_3_23
@@ -173,6 +179,12 @@ package da_regs_pkg;
   };
 
   localparam cfg_words_t CFG_RESET = {
+    32'h0000_0F00,  // IR_PLANE
+    32'h0000_0000,  // IR_BASE_HI
+    32'h0000_0000,  // IR_BASE_LO
+    32'h0000_0000,  // CCM_IR_1
+    32'h0000_0000,  // CCM_IR_0
+    32'h0000_0000,  // PATTERN
     32'h0000_0FFF,  // MERGE_KNEE2
     32'h0000_0FFF,  // WHITE_3
     32'h0000_0000,  // BLACK_3_23

@@ -373,6 +373,7 @@ module da_demosaic
   assign buffer_in_beat.mark  = stage_info[STAGES].mark;
   assign buffer_in_beat.stamp = stage_info[STAGES].stamp;
   assign buffer_in_beat.px    = lane_out;
+  assign buffer_in_beat.ir    = '0;
 
   da_elastic #(
       .WIDTH($bits(rgb_beat_t)),

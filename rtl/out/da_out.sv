@@ -312,7 +312,7 @@ module da_out
       .crc_pop  (out_ctrl_frame_done)
   );
 
-  assign out_ctrl_crc = '{y: crc[PLANE_Y], uv: crc[PLANE_UV]};
+  assign out_ctrl_crc = '{y: crc[PLANE_Y], uv: crc[PLANE_UV], ir: '0};
 
   // WRITE MASTER
   da_out_axi u_axi (

@@ -305,6 +305,7 @@ module da_tone
 
   assign out_beat.mark  = side_q[STAGES-1].mark;
   assign out_beat.stamp = side_q[STAGES-1].stamp;
+  assign out_beat.ir    = '0;
 
   // OUTPUT BUFFER
   da_elastic #(

@@ -448,6 +448,51 @@ input's capacity at 30 frames per second. A commit that changes
 ``EXPOSURES`` keeps the reference history and the zone grid, because the
 merged frame is on exposure 0's scale in both modes.
 
+RGB-IR patterns
+---------------
+
+A camera may carry an RGB-IR sensor in place of a Bayer sensor. ``PATTERN``
+in its scalar set chooses Bayer, a 2x2 pattern (one R, G, B and IR pixel per
+cell, G and IR on one diagonal, eight arrangements) or a 4x4 pattern (Bayer's
+green checkerboard with IR on every second row and column and R and B
+alternating on the rest, 16 phases). In both RGB-IR patterns the IR sites
+repeat every two pixels in each direction, so the IR image is W/2 x H/2.
+
+The mosaic stays as it is from merge to the demosaic. No unit, line store or
+stage is added, and a Bayer frame passes the same stores as before.
+
+* **fe** indexes black level and the lens-shading grid by channel, which in
+  4x4 frames is R, G, B or IR. DPC keeps its eight neighbours at a distance
+  of two, which hold the centre's channel everywhere but at R and B sites of
+  4x4 frames. Those test and replace from the four diagonals.
+* **merge** and **tnr** work pixel by pixel and do not see the pattern.
+* **line stores** conceal R and B of 4x4 frames from x - 4 and x + 4, and
+  every other pixel from x - 2 and x + 2.
+* **sdn** drops the horizontal and vertical directions at R and B sites of
+  4x4 frames.
+* **demosaic** keeps the Bayer filters for Bayer frames. An RGB-IR pixel
+  keeps its own channel, and each other channel comes from the nearest ring
+  of its sites in the 5 x 5 window, the pair along the smaller difference
+  where there are two. The result is R, G, B and an IR estimate at every
+  pixel, and the IR site's own value rides in the beat as the IR plane's
+  sample.
+* **ccm** gains a fourth column that removes the IR leak, applied in
+  RGB-IR frames only.
+* **tone** maps the IR sample through an IR curve of the global curve's
+  form, with its own table.
+* **out** has a third writer for the IR plane beside Y and UV, with its
+  own burst buffer and CRC-32, and the three share ``m_out`` by whole
+  bursts.
+
+The 4x4 tile repeats every four pixels, so the edge mirror of a 5 x 5
+window would land on the other of R and B. In 4x4 frames a tap outside the
+frame therefore takes its partner through the centre, and the demosaic
+leaves out a candidate whose partner is not one. A commit that changes the
+pattern, its phase or the CFA order gives the next frame no history, because
+the reference's channels no longer line up. The controller stamps a frame
+with an IR plane only when the pattern is RGB-IR and the plane is enabled,
+so a Bayer frame never waits for IR writes.
+
 Faults and abort
 ----------------
 

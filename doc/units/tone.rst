@@ -8,7 +8,9 @@ goes through one global curve. The curve is a piecewise-linear table of 128 node
 indexed by a logarithmic segment number, so every octave of the HDR range
 above 64 linear units gets eight nodes. Each of the six channel values of a
 beat (R, G and B of both pixels) goes through its own lookup in the same
-cycle, and the table is held in flops by the register file.
+cycle, and the table is held in flops by the register file. The beat's IR
+sample, which RGB-IR frames carry on rows with IR sites, takes a seventh
+lookup in the IR table and leaves as a 10-bit sample.
 
 The unit takes ``rgb_beat_t`` beats (u20.6 linear values) and gives
 ``disp_beat_t`` beats of the same frame, two pixels per beat. Marks pass
@@ -47,6 +49,10 @@ Ports
      - in
      - ``tone_lut_t [TABLE_BANKS-1:0]``
      - curve nodes, bank 2 * camera + b
+   * - ``regs_tone_ir_lut``
+     - in
+     - ``tone_lut_t [TABLE_BANKS-1:0]``
+     - IR curve nodes, bank 2 * camera + b
    * - ``ccm_tone_valid``, ``ccm_tone_beat``, ``tone_ccm_ready``
      - in, in, out
      - ``rgb_beat_t``
@@ -257,6 +263,13 @@ which leaves in the output beat beside the pixels, with its valid flag. The
 ``IR`` table resets to the ``TONE`` default below and is written, committed
 and switched like ``TONE``.
 
+The output ``ir.valid`` is the input beat's ``ir.valid``, so a Bayer frame
+and the rows of an RGB-IR frame without IR sites give it clear. The unit does
+not look at the pattern itself. A beat whose ``ir.valid`` is clear leaves
+with ``ir.value`` zero, whatever value it came in with, so Bayer beats keep
+the output bits of earlier releases. The IR bank, like the TONE bank, is
+taken from the start-of-frame beat and holds for the frame.
+
 Default table
 -------------
 
@@ -453,6 +466,14 @@ registers, one for each channel's multiply, and synthesis must keep them
 apart, because one register driving all six partial products of a lane was
 the slowest path of the unit.
 
+The IR sample needs no local gain, so we register it at the take and start
+its curve, a seventh instance of the same module on the IR table, in stage 1.
+Its 12-bit result is rounded, clipped and masked with the valid flag in
+stage 7, and the 10-bit sample then waits in stages 8 to 14 for the pixels
+of its beat. The rounding has a stage of its own, and the IR sample reaches
+the buffer from a register, as the pixels do. The IR table is a separate
+table, so the IR lookup adds no load to the ``TONE`` table flops.
+
 .. list-table::
    :header-rows: 1
 
@@ -480,6 +501,8 @@ the slowest path of the unit.
      - sum, rounding and clip of v'
    * - 9 to 14
      - curve or bypass
+   * - 1 to 7, IR sample
+     - IR curve or bypass in 1 to 6, rounding, clip and valid mask in 7
    * - 15
      - encoder of the elastic buffer
 
@@ -541,3 +564,11 @@ holds (``test_tone``, five runs).
    * - curve banks by camera
      - banks 0 and 1 of both cameras, camera 1's banks holding other curves
      - each frame through the bank 2 * camera + b
+   * - IR curve
+     - IR banks 0 and 1 of both cameras with the curve on and in bypass, the
+       TONE bank the other way round, a Bayer frame after each
+     - every IR sample as the model, one per beat of every second row, top
+       of the IR range reached, ir.valid clear in Bayer frames
+   * - IR curve beside local gains
+     - camera 0, a built grid taken with IR samples on
+     - IR samples without gain, pixels with it

@@ -1,6 +1,7 @@
 // Assertions bound into the tone unit.
 module da_tone_checker #(
     parameter int unsigned GAIN_STAGES = 7,
+    parameter int unsigned IR_STAGES = 7,
     parameter int unsigned STAGES = 15,
     parameter int unsigned LANES = 2,
     parameter int unsigned CHANNELS = 3,
@@ -17,7 +18,10 @@ module da_tone_checker #(
     input logic [        GRID_W-1:0] active_gain,
     input logic                      gain_valid,
     input logic [        STAGES-1:0] valid_q,
-    input logic [LANES*CHANNELS-1:0] curve_valid
+    input logic [LANES*CHANNELS-1:0] curve_valid,
+    input logic                      ir_curve_valid,
+    input logic                      out_ir_valid,
+    input logic                      out_ir_zero
 );
 
   default clocking @(posedge clk);
@@ -43,10 +47,18 @@ module da_tone_checker #(
   assert property (curve_valid == {(LANES * CHANNELS) {valid_q[STAGES-1]}})
   else $error("da_tone %m: curve outputs out of step with their beat");
 
+  assert property (ir_curve_valid == valid_q[IR_STAGES-1])
+  else $error("da_tone %m: IR curve out of step with its beat");
+
+  // IR SAMPLE
+  assert property (valid_q[STAGES-1] && !out_ir_valid |-> out_ir_zero)
+  else $error("da_tone %m: beat without an IR sample leaves with an IR value");
+
 endmodule
 
 bind da_tone da_tone_checker #(
     .GAIN_STAGES(GAIN_STAGES),
+    .IR_STAGES  (IR_STAGES),
     .STAGES     (STAGES),
     .LANES      (LANES),
     .CHANNELS   (CHANNELS),
@@ -63,5 +75,8 @@ bind da_tone da_tone_checker #(
     .active_gain     (active_gain),
     .gain_valid      (gain_valid),
     .valid_q         (valid_q),
-    .curve_valid     (curve_valid)
+    .curve_valid     (curve_valid),
+    .ir_curve_valid  (ir_curve_valid),
+    .out_ir_valid    (out_beat.ir.valid),
+    .out_ir_zero     (out_beat.ir.value == '0)
 );

@@ -1,4 +1,4 @@
-// Local zone gain and global tone curve from linear RGB to 12-bit display RGB.
+// Local zone gain and global tone curve from linear RGB to 12-bit display RGB, and the IR curve.
 module da_tone
   import da_pkg::*;
 (
@@ -10,6 +10,7 @@ module da_tone
     // SETTINGS
     input tone_cfg_t [1:0] regs_tone_cfg,
     input tone_lut_t [TABLE_BANKS-1:0] regs_tone_lut,
+    input tone_lut_t [TABLE_BANKS-1:0] regs_tone_ir_lut,
     input frame_cfg_t [1:0] regs_all_frame,
 
     // BEATS
@@ -40,12 +41,17 @@ module da_tone
   localparam int unsigned STAGES = LOCAL_STAGES + CURVE_STAGES;
   localparam int unsigned CHANNELS = 3;
   localparam int unsigned BUFFER_DEPTH = 32;
+  localparam int unsigned IR_STAGES = CURVE_STAGES + 1;  // take to the 10-bit IR sample
+  localparam int unsigned IR_ROUND_SHIFT = DISP_W - OUT_SAMPLE_W;
+  localparam int unsigned IR_ROUND_HALF = 1 << (IR_ROUND_SHIFT - 1);
 
   typedef struct packed {
     mark_t       mark;
     stamp_t      stamp;
     logic        enable;
     table_bank_t bank;
+    table_bank_t ir_bank;
+    logic        ir_valid;
   } side_t;
 
   typedef struct packed {
@@ -65,8 +71,10 @@ module da_tone
 
   logic frame_enable;
   table_bank_t frame_bank;
+  table_bank_t frame_ir_bank;
   logic beat_enable;
   table_bank_t beat_bank;
+  table_bank_t beat_ir_bank;
   /* verilator lint_off UNUSEDSIGNAL */
   tone_cfg_t beat_tone;  // target, limits and AWB level belong to the statistics unit
   frame_cfg_t beat_frame;  // the CFA order plays no part here
@@ -89,6 +97,7 @@ module da_tone
   /* verilator lint_off UNUSEDSIGNAL */
   logic gain_valid;  // in step with valid_q
   logic [LANES-1:0][CHANNELS-1:0] curve_valid;  // in step with valid_q
+  logic ir_curve_valid;  // in step with valid_q
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [STAGES-1:0] valid_q;
@@ -97,6 +106,16 @@ module da_tone
 
   logic [LANES-1:0][CHANNELS-1:0][DISP_W-1:0] curve_value;
   disp_beat_t out_beat;
+
+  lin_t ir_value_q;
+  logic [DISP_W-1:0] ir_curve_value;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DISP_W:0] ir_sum;  // the bits below the rounding point drop
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [OUT_SAMPLE_W:0] ir_rounded;
+  logic [OUT_SAMPLE_W-1:0] ir_display;
+  ir_out_t ir_sample;
+  ir_out_t [STAGES-1:IR_STAGES] ir_q;
 
   // INPUT SKID
   da_skid #(
@@ -126,6 +145,7 @@ module da_tone
   // FRAME SETTINGS
   assign beat_enable = skid_beat.mark.sof ? regs_tone_cfg[skid_beat.stamp.ctx].enable : frame_enable;
   assign beat_bank = skid_beat.mark.sof ? table_bank(skid_beat.stamp, TBL_TONE) : frame_bank;
+  assign beat_ir_bank = skid_beat.mark.sof ? table_bank(skid_beat.stamp, TBL_IR) : frame_ir_bank;
 
   assign beat_tone = regs_tone_cfg[skid_beat.stamp.ctx];
   assign beat_frame = regs_all_frame[skid_beat.stamp.ctx];
@@ -143,13 +163,15 @@ module da_tone
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_enable <= 1'b0;
-      frame_bank   <= '0;
-      frame_grid   <= '0;
+      frame_enable  <= 1'b0;
+      frame_bank    <= '0;
+      frame_ir_bank <= '0;
+      frame_grid    <= '0;
     end else if (take_sof) begin
-      frame_enable <= beat_enable;
-      frame_bank   <= beat_bank;
-      frame_grid   <= beat_grid;
+      frame_enable  <= beat_enable;
+      frame_bank    <= beat_bank;
+      frame_ir_bank <= beat_ir_bank;
+      frame_grid    <= beat_grid;
     end
   end
 
@@ -251,7 +273,9 @@ module da_tone
           mark: skid_beat.mark,
           stamp: skid_beat.stamp,
           enable: beat_enable,
-          bank: beat_bank
+          bank: beat_bank,
+          ir_bank: beat_ir_bank,
+          ir_valid: skid_beat.ir.valid
       };
     end
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
@@ -303,9 +327,44 @@ module da_tone
     assign out_beat.px[lane] = {curve_value[lane][2], curve_value[lane][1], curve_value[lane][0]};
   end
 
+  // IR CURVE
+  // The IR sample takes no local gain, so its curve starts in the stage after the take and
+  // the 10-bit sample waits for the pixels.
+  always_ff @(posedge clk) begin
+    if (accept) ir_value_q <= skid_beat.ir.value;
+  end
+
+  da_tone_curve u_ir_curve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (ctrl_all_abort),
+      .in_valid     (valid_q[0]),
+      .in_value     (ir_value_q),
+      .in_enable    (side_q[0].enable),
+      .in_bank      (side_q[0].ir_bank),
+      .regs_tone_lut(regs_tone_ir_lut),
+      .out_valid    (ir_curve_valid),
+      .out_value    (ir_curve_value)
+  );
+
+  assign ir_sum = {1'b0, ir_curve_value} + (DISP_W + 1)'(IR_ROUND_HALF);
+  assign ir_rounded = ir_sum[DISP_W:IR_ROUND_SHIFT];
+  assign ir_display = ir_rounded[OUT_SAMPLE_W] ? '1 : ir_rounded[OUT_SAMPLE_W-1:0];
+
+  // A beat without an IR sample leaves with a zero value, so Bayer beats keep their bits.
+  assign ir_sample.valid = side_q[IR_STAGES-1].ir_valid;
+  assign ir_sample.value = ir_sample.valid ? ir_display : '0;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[IR_STAGES-1]) ir_q[IR_STAGES] <= ir_sample;
+    for (int unsigned stage = IR_STAGES + 1; stage < STAGES; stage++) begin
+      if (valid_q[stage-1]) ir_q[stage] <= ir_q[stage-1];
+    end
+  end
+
   assign out_beat.mark  = side_q[STAGES-1].mark;
   assign out_beat.stamp = side_q[STAGES-1].stamp;
-  assign out_beat.ir    = '0;
+  assign out_beat.ir    = ir_q[STAGES-1];
 
   // OUTPUT BUFFER
   da_elastic #(

@@ -507,6 +507,7 @@ module da_top
       .regs_all_frame       (regs_all_frame),
       .regs_tone_cfg        (regs_tone_cfg),
       .regs_tone_lut        (regs_tone_lut),
+      .regs_tone_ir_lut     (regs_tone_lut),
       .ccm_tone_valid       (ccm_tone_valid),
       .ccm_tone_beat        (ccm_tone_beat),
       .tone_ccm_ready       (tone_ccm_ready),

@@ -1,4 +1,4 @@
-// Tone unit against a reference of the local gain and the curve written from the tone chapter.
+// Tone unit against a reference of the local gain and the curves written from the tone chapter.
 module tb_tone;
 
   timeunit 1ns; timeprecision 1ps;
@@ -24,6 +24,7 @@ module tb_tone;
   // DEVICE UNDER TEST
   tone_cfg_t   [            1:0] regs_tone_cfg;
   tone_lut_t   [TABLE_BANKS-1:0] regs_tone_lut;
+  tone_lut_t   [TABLE_BANKS-1:0] regs_tone_ir_lut;
   frame_cfg_t  [            1:0] regs_all_frame;
   logic                          ccm_tone_valid = 1'b0;
   rgb_beat_t                     ccm_tone_beat;
@@ -49,6 +50,7 @@ module tb_tone;
       .tone_ctrl_idle       (tone_ctrl_idle),
       .regs_tone_cfg        (regs_tone_cfg),
       .regs_tone_lut        (regs_tone_lut),
+      .regs_tone_ir_lut     (regs_tone_ir_lut),
       .regs_all_frame       (regs_all_frame),
       .ccm_tone_valid       (ccm_tone_valid),
       .ccm_tone_beat        (ccm_tone_beat),
@@ -92,6 +94,19 @@ module tb_tone;
     node0 = int'(nodes[segment]);
     node1 = (segment == 127) ? node0 : int'(nodes[segment+1]);
     return 12'(node0 + (((node1 - node0) * fraction + 128) >>> 8));
+  endfunction
+
+  function automatic ir_out_t ir_curve(input ir_lin_t sample, input tone_lut_t nodes,
+                                       input logic enable);
+    ir_out_t result;
+    int y;
+    result.valid = sample.valid;
+    result.value = '0;
+    if (sample.valid) begin
+      y = int'(curve(sample.value, nodes, enable));
+      result.value = OUT_SAMPLE_W'((y + 2) / 4 > 1023 ? 1023 : (y + 2) / 4);
+    end
+    return result;
   endfunction
 
   function automatic tone_lut_t default_table();
@@ -213,6 +228,7 @@ module tb_tone;
   logic        model_unity;
   logic        model_enable;
   table_bank_t model_bank;
+  table_bank_t model_ir_bank;
   int          model_column;
   int          model_row;
 
@@ -224,6 +240,14 @@ module tb_tone;
   logic        rate_check = 1'b1;  // count input stalls as failures
   int unsigned ready_run = 0;  // cycles since stats_tone_ready was last low
   int unsigned takes = 0;
+  int unsigned ir_samples = 0;  // IR samples that left the unit
+  int unsigned ir_top = 0;  // IR samples clipped to 1023
+
+  // IR SAMPLES OF THE STIMULUS
+  // With ir_rows set, every beat of every second row carries an IR sample, starting at row
+  // ir_phase. The value of a beat without one is random, as it must not reach the output.
+  logic        ir_rows = 1'b0;
+  int unsigned ir_phase = 0;
 
   // Latency of the flow table, input handshake to output valid with an empty pipeline.
   // Cycles in which stats_tone_ready holds the first beat in the skid are left out.
@@ -349,6 +373,7 @@ module tb_tone;
       model_layout = make_layout(tone, frame);
       model_enable = tone.enable;
       model_bank = table_bank(beat.stamp, TBL_TONE);
+      model_ir_bank = table_bank(beat.stamp, TBL_IR);
       model_last_tone[camera] = tone;
       model_last_frame[camera] = frame;
       model_have_last[camera] = 1'b1;
@@ -359,6 +384,7 @@ module tb_tone;
 
     want.mark  = beat.mark;
     want.stamp = beat.stamp;
+    want.ir    = ir_curve(beat.ir, regs_tone_ir_lut[model_ir_bank], model_enable);
     for (int lane = 0; lane < LANES; lane++) begin
       int gain;
       rgb_lin_t value;
@@ -428,6 +454,8 @@ module tb_tone;
         end else begin
           disp_beat_t want;
           want = expected.pop_front();
+          if (want.ir.valid) ir_samples++;
+          if (want.ir.valid && want.ir.value == 10'd1023) ir_top++;
           if (tone_out_beat !== want) begin
             errors++;
             if (errors < 20) begin
@@ -518,6 +546,8 @@ module tb_tone;
           beat.px[lane].g = pick_value();
           beat.px[lane].b = pick_value();
         end
+        beat.ir.valid = ir_rows && (row % 2 == ir_phase % 2);
+        beat.ir.value = pick_value();
         ccm_tone_valid = 1'b1;
         ccm_tone_beat  = beat;
         @(negedge clk);
@@ -618,6 +648,13 @@ module tb_tone;
     // Camera 1's banks hold curves of their own, so a bank of the wrong camera shows.
     for (int s = 0; s < TONE_ENTRIES; s++) regs_tone_lut[2][s] = 12'($urandom);
     regs_tone_lut[3] = ~default_table();
+    // The IR banks differ from the TONE banks and from each other, so a wrong table shows.
+    regs_tone_ir_lut[0] = default_table();
+    for (int s = 0; s < TONE_ENTRIES; s++) begin
+      regs_tone_ir_lut[1][s] = 12'($urandom);
+      regs_tone_ir_lut[2][s] = 12'(4095 - 32 * s);
+      regs_tone_ir_lut[3][s] = 12'($urandom_range(3900, 4095));
+    end
     regs_tone_cfg = '0;
     regs_all_frame = '0;
     set_context(1'b0, 64, 16, 0, 0, 1'b0);
@@ -866,12 +903,56 @@ module tb_tone;
     drain();
     expect_choice(0, 4, "curve banks by camera");
 
+    // IR CURVE
+    // Both IR banks of both cameras with the curve on, then the bypass, each with the TONE bank
+    // the other way round. Bayer frames in between carry no IR sample.
+    regs_tone_cfg[0].enable = 1'b1;
+    regs_tone_cfg[1].enable = 1'b0;
+    regs_all_frame[0].width = 96;
+    regs_all_frame[0].height = 20;
+    regs_all_frame[1].width = 64;
+    regs_all_frame[1].height = 17;
+    for (int run = 0; run < 8; run++) begin
+      stamp_t stamp;
+      int unsigned samples_before;
+      stamp = make_stamp(1'(run / 4), 1'(~run), 1'(run / 2));
+      stamp.bank[TBL_IR] = 1'(run);
+      ir_rows = 1'b1;
+      ir_phase = $urandom_range(1);
+      samples_before = ir_samples;
+      send_frame(stamp, -1, 1'b0, 1'b0);
+      drain();
+      if (ir_samples - samples_before != int'(regs_all_frame[stamp.ctx].width) / 2 *
+          ((int'(regs_all_frame[stamp.ctx].height) + 1 - ir_phase) / 2)) begin
+        errors++;
+        $error("tb_tone: IR frame %0d gave %0d IR samples", run, ir_samples - samples_before);
+      end
+      ir_rows = 1'b0;
+      send_frame(make_stamp(1'(run % 2), 1'($urandom), 1'(run / 2)), -1, 1'b0, 1'b0);
+    end
+    drain();
+    expect_choice(0, 16, "IR curve");
+    if (ir_top == 0) begin
+      errors++;
+      $error("tb_tone: no IR sample reached the top of the IR range");
+    end
+
+    // IR samples beside local gains, which must not reach them
+    set_context(1'b0, 128, 64, 0, 0, 1'b1);
+    regs_tone_cfg[0].enable = 1'b1;
+    ir_rows = 1'b1;
+    send_frame(make_stamp(1'b0, 1'b0, 1'b0), -1, 1'b1, 1'b0);
+    send_frame(make_stamp(1'b0, 1'b1, 1'b0), -1, 1'b0, 1'b0);
+    drain();
+    ir_rows = 1'b0;
+    expect_choice(1, 1, "IR curve beside local gains");
+
     if (stalls != 0) begin
       errors++;
       $error("tb_tone: input stalled %0d cycles at full rate", stalls);
     end
-    $display("tb_tone: seed %0d gap %0d stall %0d hold %0d beats %0d errors %0d", seed,
-             gap_percent, stall_percent, hold_percent, beats_out, errors);
+    $display("tb_tone: seed %0d gap %0d stall %0d hold %0d beats %0d IR samples %0d errors %0d",
+             seed, gap_percent, stall_percent, hold_percent, beats_out, ir_samples, errors);
     if (errors != 0) $fatal(1, "tb_tone: FAILED");
     $display("tb_tone: PASSED");
     $finish;

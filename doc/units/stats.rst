@@ -7,7 +7,8 @@ histogram for auto exposure and, on a grid of zones, R, G and B sums over the
 pixels below the AWB level for auto white balance, a luminance sum, a pixel
 count and the zone gain that the tone unit uses for the next frame. At the
 frame's end of frame the sets are stored in result RAM, which software reads
-for the last completed frame of each camera.
+for the last completed frame of each camera. The beat's IR sample of an
+RGB-IR frame plays no part, so the statistics see the corrected colours only.
 
 The unit takes its settings (``TONE_GRID``, ``LTM_TARGET``, ``LTM_LIMIT``,
 ``STATS_AWB`` and ``FRAME_SIZE``) from the context in ``stamp.ctx`` of the
@@ -357,7 +358,8 @@ Verification
 
 The unit testbench drives beats with a reference of this chapter's
 arithmetic, plays the controller's frame-done events at random delays, and
-reads the windows at random throughout. A read is checked against the frame
+reads the windows at random throughout. Every beat carries a random IR
+sample, which the reference ignores. A read is checked against the frame
 that was visible for its camera in its setup cycle, or zero before the
 camera's first frame. In every cycle it also checks each camera's visible
 bank and results flag against the number of frame-done events of that

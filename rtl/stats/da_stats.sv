@@ -399,6 +399,12 @@ module da_stats
 
   assign stats_ctrl_idle = state_q == ST_RUN && !in_frame_q && !pipe_busy;
 
+  // Statistics see the corrected colours only, and the IR sample goes to the IR curve alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ir_lin_t ir_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ir_in = tone_stats_beat.ir;
+
   // Seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                   check_building;

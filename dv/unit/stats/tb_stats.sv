@@ -254,6 +254,7 @@ module tb_stats;
         beat = rgb_beat_t'({
           $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
         });
+        // The IR sample stays random, as the statistics must not depend on it.
         beat.mark.sof = row == 0 && column == 0;
         beat.mark.eol = column == beats - 1;
         beat.mark.eof = beat.mark.eol && row == frame.height - 1;
@@ -393,10 +394,10 @@ module tb_stats;
   endtask
 
   // FRAME CHOICE
-  function automatic stats_frame new_frame(int id, pattern_e pattern, bit compact = 1'b0);
+  function automatic stats_frame new_frame(int id, scene_e scene, bit compact = 1'b0);
     stats_frame frame;
     frame = new(id);
-    frame.pattern = pattern;
+    frame.scene = scene;
     frame.ctx = 1'($urandom());
     case (camera_order)
       "abab":  frame.camera = 1'(id % 2);
@@ -407,7 +408,7 @@ module tb_stats;
     frame.height_code = $urandom_range(3);
     frame.width = 2 * $urandom_range(320, 32);
     frame.height = $urandom_range(200, 16);
-    frame.awb_level = (pattern == PATTERN_LARGEST) ? 65535 : $urandom_range(65535, 2);
+    frame.awb_level = (scene == SCENE_LARGEST) ? 65535 : $urandom_range(65535, 2);
     if ($urandom_range(3) == 0) frame.awb_level = $urandom_range(4096, 2);
     frame.target   = $urandom_range(4095);
     frame.gain_min = $urandom_range(4095);
@@ -432,14 +433,14 @@ module tb_stats;
       frame.width_code = 0;
       frame.height_code = 3;
     end
-    case (pattern)
-      PATTERN_LARGEST: begin
+    case (scene)
+      SCENE_LARGEST: begin
         frame.width_code = 3;
         frame.height_code = 3;
         frame.width = 512;
         frame.height = 256;
       end
-      PATTERN_DARK_ZONES: begin
+      SCENE_DARK_ZONES: begin
         frame.width_code  = $urandom_range(1);
         frame.height_code = $urandom_range(1);
       end
@@ -450,16 +451,16 @@ module tb_stats;
     return frame;
   endfunction
 
-  function automatic pattern_e pick_pattern(int id);
+  function automatic scene_e pick_scene(int id);
     case (id % 8)
-      0: return PATTERN_RANDOM;
-      1: return PATTERN_LINES;
-      2: return PATTERN_AWB_EDGE;
-      3: return PATTERN_DARK_ZONES;
-      4: return PATTERN_DIM;
-      5: return PATTERN_FLAT;
-      6: return (id % 16 == 6) ? PATTERN_LARGEST : PATTERN_RANDOM;
-      default: return PATTERN_AWB_EDGE;
+      0: return SCENE_RANDOM;
+      1: return SCENE_LINES;
+      2: return SCENE_AWB_EDGE;
+      3: return SCENE_DARK_ZONES;
+      4: return SCENE_DIM;
+      5: return SCENE_FLAT;
+      6: return (id % 16 == 6) ? SCENE_LARGEST : SCENE_RANDOM;
+      default: return SCENE_AWB_EDGE;
     endcase
   endfunction
 
@@ -781,14 +782,14 @@ module tb_stats;
     for (int id = 0; id < frames; id++) begin
       stats_frame frame;
       abort_e abort;
-      frame = new_frame(id, pick_pattern(id));
+      frame = new_frame(id, pick_scene(id));
       abort = ABORT_NONE;
       if (aborts && id % 3 == 2) abort = abort_e'(1 + (id / 3) % 5);
       if (abort == ABORT_WAIT) begin
         // An earlier frame whose frame-done comes late keeps this one waiting
         force_late = 1'b1;
-        run_frame(new_frame(3000 + id, PATTERN_RANDOM, 1'b1), ABORT_NONE);
-        frame = new_frame(id, pick_pattern(id), 1'b1);
+        run_frame(new_frame(3000 + id, SCENE_RANDOM, 1'b1), ABORT_NONE);
+        frame = new_frame(id, pick_scene(id), 1'b1);
       end
       if (flips && id % 2 == 1) begin
         longint unsigned count_before;
@@ -800,12 +801,12 @@ module tb_stats;
         settle();
         check_live_flips(frame, count_before);
         // Both banks are rewritten count_before a poisoned word could be read at random
-        run_frame(new_frame(1000 + id, PATTERN_RANDOM), ABORT_NONE);
-        run_frame(new_frame(2000 + id, PATTERN_RANDOM), ABORT_NONE);
+        run_frame(new_frame(1000 + id, SCENE_RANDOM), ABORT_NONE);
+        run_frame(new_frame(2000 + id, SCENE_RANDOM), ABORT_NONE);
         // With cameras in turn, the banks of the other camera too
         if (camera_order == "abab") begin
-          run_frame(new_frame(1001 + id, PATTERN_RANDOM), ABORT_NONE);
-          run_frame(new_frame(2001 + id, PATTERN_RANDOM), ABORT_NONE);
+          run_frame(new_frame(1001 + id, SCENE_RANDOM), ABORT_NONE);
+          run_frame(new_frame(2001 + id, SCENE_RANDOM), ABORT_NONE);
         end
         settle();
       end else begin

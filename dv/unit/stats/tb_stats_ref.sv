@@ -7,16 +7,16 @@ package tb_stats_ref_pkg;
   localparam int ZONE_GRID = 16;
   localparam int WORDS_PER_ZONE = 8;
 
-  // Pixel patterns
+  // Scenes
   typedef enum int {
-    PATTERN_RANDOM,      // each channel log-uniform
-    PATTERN_LINES,       // one colour per row, so one bin per row
-    PATTERN_AWB_EDGE,    // channels around the AWB level
-    PATTERN_LARGEST,     // channels just below the AWB level of 65535
-    PATTERN_DARK_ZONES,  // some zones black
-    PATTERN_FLAT,        // one colour for the frame
-    PATTERN_DIM          // low light, gains above the upper limit
-  } pattern_e;
+    SCENE_RANDOM,      // each channel log-uniform
+    SCENE_LINES,       // one colour per row, so one bin per row
+    SCENE_AWB_EDGE,    // channels around the AWB level
+    SCENE_LARGEST,     // channels just below the AWB level of 65535
+    SCENE_DARK_ZONES,  // some zones black
+    SCENE_FLAT,        // one colour for the frame
+    SCENE_DIM          // low light, gains above the upper limit
+  } scene_e;
 
   function automatic int unsigned leading_one(u64_t value);
     int unsigned position;
@@ -43,7 +43,7 @@ package tb_stats_ref_pkg;
     int target;
     int gain_min;
     int gain_max;
-    pattern_e pattern;
+    scene_e scene;
 
     int unsigned red[];
     int unsigned green[];
@@ -85,36 +85,36 @@ package tb_stats_ref_pkg;
       foreach (dark[z]) dark[z] = $urandom_range(2, 0) == 0;
       line_colour = '{random_channel(), random_channel(), random_channel()};
       for (int y = 0; y < height; y++) begin
-        if (pattern == PATTERN_LINES) begin
+        if (scene == SCENE_LINES) begin
           line_colour = '{random_channel(), random_channel(), random_channel()};
         end
         for (int x = 0; x < width; x++) begin
           int index;
           index = y * width + x;
-          case (pattern)
-            PATTERN_LINES, PATTERN_FLAT: begin
+          case (scene)
+            SCENE_LINES, SCENE_FLAT: begin
               red[index]   = line_colour[0];
               green[index] = line_colour[1];
               blue[index]  = line_colour[2];
             end
-            PATTERN_AWB_EDGE: begin
+            SCENE_AWB_EDGE: begin
               red[index]   = near_level(awb_level);
               green[index] = near_level(awb_level);
               blue[index]  = near_level(awb_level);
             end
-            PATTERN_LARGEST: begin
+            SCENE_LARGEST: begin
               red[index]   = (65534 << 6) | $urandom_range(63, 0);
               green[index] = (65534 << 6) | $urandom_range(63, 0);
               blue[index]  = (65534 << 6) | $urandom_range(63, 0);
             end
-            PATTERN_DARK_ZONES: begin
+            SCENE_DARK_ZONES: begin
               int zone;
               zone = 16 * min_int(y >> (5 + height_code), 15) + min_int(x >> (5 + width_code), 15);
               red[index] = dark[zone] ? 0 : random_channel();
               green[index] = dark[zone] ? 0 : random_channel();
               blue[index] = dark[zone] ? 0 : random_channel();
             end
-            PATTERN_DIM: begin
+            SCENE_DIM: begin
               red[index]   = random_channel() & 'h3fff;
               green[index] = random_channel() & 'h3fff;
               blue[index]  = random_channel() & 'h3fff;

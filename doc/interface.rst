@@ -255,7 +255,10 @@ In both RGB-IR patterns the IR sites have a period of two in each direction,
 so the IR pixels form a W/2 x H/2 image. The front end, the spatial
 denoiser, the line stores and the demosaic take same-channel taps from the
 pattern, and their chapters give the taps and the frame-edge rules. Merge and
-the temporal denoiser work pixel by pixel and do not depend on the pattern.
+the temporal denoiser's filter work pixel by pixel and do not depend on the
+pattern. The temporal denoiser's line store conceals like the others.
+The IR plane meets the YUV output's accuracy target, a PSNR of at least
+48 dB against the double-precision model.
 ``da_pkg::site_channel`` gives the channel of a site. The channel codes
 (0 R, 1 G, 2 IR, 3 B) also number the black-level slots and LSC grids of a
 4x4 frame.
@@ -897,8 +900,9 @@ The no-history flag is set in the stamp of a frame of camera c when it is
 c's first accepted frame after reset, after ``CTRL.enable`` is set or after
 an abort completes, and when its commit changed c's ``FRAME_SIZE``,
 ``TNR_CTRL.enable``, ``REF_BASE_0``, ``REF_BASE_1``, ``REF_STRIDE``,
-``PATTERN`` (pattern or phase) or ``STAGGER.cfa`` (compared with c's active
-set). A change of pattern, phase or CFA order moves the channels, so the
+``PATTERN`` (pattern or phase, compared after code 3 is taken as Bayer and
+phase bit 3 of a 2x2 setting as 0) or
+``STAGGER.cfa`` (compared with c's active set). A change of pattern, phase or CFA order moves the channels, so the
 reference no longer lines up with the frame. The no-history rule for a
 change of ``STAGGER.cfa`` alone is new in this release; before it, such a
 commit kept the history. Such a frame does not use the reference

@@ -189,7 +189,10 @@ Every other channel k is interpolated from candidate taps of channel k in the
    window (see "Window and frame edges" of the spatial denoise chapter),
    which keeps the channel. In 4x4 frames a candidate outside the frame
    takes the tap of its partner through the centre, P(-dy, -dx), when that
-   partner is a candidate of the same ring, and is left out otherwise.
+   partner is a candidate of the same ring and lies inside the frame, and is
+   left out otherwise. A candidate that takes its partner's tap is not left
+   out, so the pair rule below still applies, with a difference of 0 for
+   that pair.
 #. Class. A candidate whose tap has class invalid is left out. Valid,
    saturated and concealed taps hold a value.
 #. If no candidate of the ring is left, the next ring that holds sites of k

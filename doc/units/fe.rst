@@ -165,8 +165,12 @@ itself. This holds for Bayer and 2x2 RGB-IR frames.
 In 4x4 RGB-IR frames the edge mirror would move a tap to the other of R and B,
 so every tap outside the frame takes the code of its partner through the
 centre, R(-dy, -dx), which holds the same channel as R(dy, dx) for every tap
-that the rules below use. The partner of a tap outside the frame always lies
-inside it, because frames are at least 64 x 16.
+that the rules below use. Within two rows and two columns of a corner the
+partner of a diagonal tap can lie outside the frame too. Such a tap takes
+the code mirrored about the centre in each coordinate that lies outside the
+frame, R(-dy, dx) for a row outside and R(dy, -dx) for a column outside,
+which moves it by four positions and so keeps its channel. Frames are at
+least 64 x 16, so that position always lies inside.
 
 A pixel is lost when the aligner passed it on flagged (``raw_px_t.flag``) or
 when its window word is uncorrectable when it is read as the centre (see

@@ -89,7 +89,10 @@ colour in Bayer and 2x2 RGB-IR frames.
 
 In 4x4 RGB-IR frames the edge mirror can move a tap to the other of R and B.
 There every tap outside the frame takes the tap of its partner through the
-centre, P(-dy, -dx), which always lies inside the frame. Every tap pair that
+centre, P(-dy, -dx). Near a corner, where that partner lies outside the
+frame too, the tap takes the one mirrored about the centre in each
+coordinate that lies outside, P(-dy, dx) for a row outside and P(dy, -dx)
+for a column outside, as in the front end. Every tap pair that
 the filter uses is symmetric through the centre and holds one channel, so the
 filter sees only taps of the centre's channel.
 

@@ -310,7 +310,13 @@ module tb_ctrl;
       '{"DA_ISP_BLACK_3_01", 32'h0, 32'h0FFF_0FFF},
       '{"DA_ISP_BLACK_3_23", 32'h0, 32'h0FFF_0FFF},
       '{"DA_ISP_WHITE_3", 32'h0000_0FFF, 32'h0000_0FFF},
-      '{"DA_ISP_MERGE_KNEE2", 32'h0000_0FFF, 32'hFFFF_0FFF}
+      '{"DA_ISP_MERGE_KNEE2", 32'h0000_0FFF, 32'hFFFF_0FFF},
+      '{"DA_ISP_PATTERN", 32'h0, 32'h0000_0F03},
+      '{"DA_ISP_CCM_IR_0", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_CCM_IR_1", 32'h0, 32'h0000_FFFF},
+      '{"DA_ISP_IR_BASE_LO", 32'h0, 32'hFFFF_FFFF},
+      '{"DA_ISP_IR_BASE_HI", 32'h0, 32'h0000_00FF},
+      '{"DA_ISP_IR_PLANE", 32'd3840, 32'h8000_FFFF}
   };
 
   function automatic cfg_words_t spec_reset_words();
@@ -660,7 +666,7 @@ module tb_ctrl;
     expect_eq("header fatal mask value", hdr("DA_ISP_CAUSE_FATAL_MASK"), 32'h0000_1FFF);
     expect_eq("header cause mask value", hdr("DA_ISP_CAUSE_ALL_MASK"), 32'h001F_FFFF);
     test_scrub_header();
-    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 55);
+    expect_eq("header CFG_WORDS value", hdr("DA_ISP_CFG_WORDS"), 61);
   endtask
 
   // RESET AND FIRST ACCESS
@@ -673,7 +679,7 @@ module tb_ctrl;
         16'h003C,
         16'h00AC,
         16'h00FC,
-        16'h01DC,
+        16'h01F4,
         16'h01FC,
         16'h9210,
         16'hA080,
@@ -1139,7 +1145,7 @@ module tb_ctrl;
     reg_read(16'(tb_table_addr(hdr("DA_ISP_TBL_LSC_BASE"), 0)), rdata);
     expect_eq("LSC read while busy", lsc_count, lsc_before + 1);
     reg_write(hdr("DA_ISP_IRQ_ENABLE"), 32'h0000_01FF);
-    reg_write(16'h01DC, 32'h1);
+    reg_write(16'h01F4, 32'h1);
     expect_eq("refused writes left no table written", ctrl_align_stamp[0].bank, 0);
 
     pulse_start(1'b1);

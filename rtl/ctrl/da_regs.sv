@@ -76,10 +76,6 @@ module da_regs
   localparam int unsigned CONTROL_WORDS = 16;
   localparam int unsigned CFG_INDEX_W = $clog2(CFG_WORDS);
   localparam int unsigned COUNTER_INDEX_W = $clog2(COUNTERS);
-  localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
-  localparam int unsigned SDN_INDEX_W = $clog2(SDN_ENTRIES);
-  localparam int unsigned TONE_INDEX_W = $clog2(TONE_ENTRIES);
-  localparam int unsigned NOISE_INDEX_W = $clog2(NOISE_ENTRIES);
   localparam int unsigned ZONE_ENTRIES = ZONES * ZONE_WORDS;
   localparam int unsigned SCRUB_INDEX = (32'(ADDR_SCRUB_COUNTER_BASE) - 32'(ADDR_COUNTER_BASE)) / 4;
 
@@ -130,16 +126,13 @@ module da_regs
   logic [CAMERAS-1:0] regs_ctrl_tnr_enable;
   logic regs_ctrl_fatal;
   logic [CAMERAS-1:0][TABLES-1:0] shadow_bank;
+  logic [CAMERAS-1:0] take_camera;
 
   // ADDRESS DECODE
   target_e target;
   logic [COUNTER_INDEX_W-1:0] counter_index;
   logic [CFG_INDEX_W-1:0] cfg_index;
   logic [TABLE_ADDR_W-1:0] lsc_index;
-  logic [GHOST_INDEX_W-1:0] ghost_index;
-  logic [SDN_INDEX_W-1:0] sdn_index;
-  logic [TONE_INDEX_W-1:0] tone_index;
-  logic [NOISE_INDEX_W-1:0] noise_index;
   logic [TABLE_ADDR_W-1:0] result_index;
   window_addr_t word_addr;
   logic window_camera;
@@ -171,10 +164,6 @@ module da_regs
   assign counter_index = apb_paddr[2+:COUNTER_INDEX_W] - ADDR_COUNTER_BASE[2+:COUNTER_INDEX_W];
   assign cfg_index = apb_paddr[2+:CFG_INDEX_W];
   assign lsc_index = apb_paddr[2+:TABLE_ADDR_W];
-  assign ghost_index = apb_paddr[2+:GHOST_INDEX_W];
-  assign sdn_index = apb_paddr[2+:SDN_INDEX_W];
-  assign tone_index = apb_paddr[2+:TONE_INDEX_W];
-  assign noise_index = apb_paddr[2+:NOISE_INDEX_W];
 
   // Histogram bins take indices 0 to 255 and zone words follow from 256. The
   // zone window starts at a multiple of its own size, so its offset is the
@@ -404,226 +393,77 @@ module da_regs
 
   assign regs_all_timeout = bus_timeout_q;
 
-  // SHADOW AND ACTIVE SETS
-  // Each camera has a shadow set that software writes and an active set that
-  // its frames run on. A start that takes the camera's commit makes the
-  // shadow set the active one.
-  cfg_words_t [CAMERAS-1:0] shadow_q;
+  // SHADOW AND ACTIVE SETS, CONTEXTS
+  cfg_words_t [CAMERAS-1:0] sets_regs_shadow;
   logic [CAMERAS-1:0][CFG_WORDS-1:0] shadow_write;
-  cfg_t [CAMERAS-1:0] active_q;
-  logic [CAMERAS-1:0] take_camera;
 
   assign take_camera = CAMERAS'(ctrl_regs_take) << ctrl_regs_camera;
 
-  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_set
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_shadow_write
     assign shadow_write[camera] = apb_write ? shadow_select_q[camera] : '0;
-
-    for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow_q[camera][word] <= CFG_RESET[word];
-        end else if (shadow_write[camera][word]) begin
-          shadow_q[camera][word] <= apb_pwdata & CFG_MASK[word];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        active_q[camera] <= cfg_from_words(CFG_RESET);
-      end else if (take_camera[camera]) begin
-        active_q[camera] <= cfg_from_words(shadow_q[camera]);
-      end
-    end
   end
 
-  // CONTEXTS
-  // The next context takes the starting camera's shadow set with a commit,
-  // or its active set without one.
-  cfg_t [1:0] context_q;
-  cfg_t context_fill;
+  da_regs_sets u_sets (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_sets_write         (shadow_write),
+      .regs_sets_data          (apb_pwdata),
+      .sets_regs_shadow        (sets_regs_shadow),
+      .regs_sets_take          (take_camera),
+      .ctrl_regs_fill          (ctrl_regs_fill),
+      .ctrl_regs_take          (ctrl_regs_take),
+      .ctrl_regs_camera        (ctrl_regs_camera),
+      .ctrl_regs_ctx           (ctrl_regs_ctx),
+      .regs_ctrl_history_change(regs_ctrl_history_change),
+      .regs_ctrl_tnr_enable    (regs_ctrl_tnr_enable),
+      .regs_all_cfg            (regs_all_cfg),
+      .regs_ref_active_frame   (regs_ref_active_frame),
+      .regs_ref_active_tnr     (regs_ref_active_tnr)
+  );
 
-  assign context_fill = ctrl_regs_take ? cfg_from_words(
-      shadow_q[ctrl_regs_camera]
-  ) : active_q[ctrl_regs_camera];
-
-  for (genvar ctx = 0; ctx < 2; ctx++) begin : g_context
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        context_q[ctx] <= cfg_from_words(CFG_RESET);
-      end else if (ctrl_regs_fill && ctrl_regs_ctx != ctx[0]) begin
-        context_q[ctx] <= context_fill;
-      end
-    end
-  end
-
-  assign regs_all_cfg = context_q;
-
-  // ACTIVE SETS FOR THE REST SCRUB
-  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_active
-    assign regs_ref_active_frame[camera] = active_q[camera].frame;
-    assign regs_ref_active_tnr[camera]   = active_q[camera].tnr;
-    assign regs_ctrl_tnr_enable[camera]  = active_q[camera].tnr.enable;
-  end
-
-  // HISTORY CHANGE
-  // Kept per camera as a flag from the next shadow set and the next active
-  // set, so that the stamp is only a few gates from flops.
-  typedef struct packed {
-    logic [COL_W-1:0] width;
-    logic [ROW_W-1:0] height;
-    logic tnr_enable;
-    logic [1:0][39:0] ref_base;
-    logic [15:0] ref_stride;
-  } history_key_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the other settings keep the history
-  function automatic history_key_t history_key(input cfg_t cfg);
-    history_key_t key;
-    key.width = cfg.frame.width;
-    key.height = cfg.frame.height;
-    key.tnr_enable = cfg.tnr.enable;
-    key.ref_base = cfg.tnr.ref_base;
-    key.ref_stride = cfg.tnr.ref_stride;
-    return key;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  cfg_words_t [CAMERAS-1:0] shadow_next;
-  history_key_t [CAMERAS-1:0] shadow_key_next;
-  history_key_t [CAMERAS-1:0] active_key_next;
-  logic [CAMERAS-1:0] history_change_q;
-
-  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_history
-    for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow_next
-      assign shadow_next[camera][word] = shadow_write[camera][word] ?
-          apb_pwdata & CFG_MASK[word] : shadow_q[camera][word];
-    end
-
-    assign shadow_key_next[camera] = history_key(cfg_from_words(shadow_next[camera]));
-    assign active_key_next[camera] = take_camera[camera] ? history_key(
-        cfg_from_words(shadow_q[camera])
-    ) : history_key(
-        active_q[camera]
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        history_change_q[camera] <= 1'b0;
-      end else begin
-        history_change_q[camera] <= shadow_key_next[camera] != active_key_next[camera];
-      end
-    end
-  end
-
-  assign regs_ctrl_history_change = history_change_q;
-
-  // TABLES
-  // Each camera has its own two banks of every table, physical banks
-  // 2 * camera and 2 * camera + 1.
+  // FLOP TABLES
   logic [CAMERAS-1:0][TABLES-1:0] table_write;
-  logic [CAMERAS-1:0][TABLES-1:0] written_q;
+  table_e read_table;
 
-  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_table
+  for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_table_write
     logic write_here;
-    logic [GHOST_W-1:0] ghost_read;
-    logic [SDN_W-1:0] sdn_read;
-    logic [TONE_W-1:0] tone_read;
-    logic [NOISE_W-1:0] noise_read;
 
     assign shadow_bank[camera] = ~ctrl_regs_bank[camera];
     assign write_here = apb_write && window_camera == camera[0];
-    assign table_write[camera][TBL_LSC] = write_here && target == TARGET_LSC;
-    assign table_write[camera][TBL_GHOST] = write_here && target == TARGET_GHOST;
-    assign table_write[camera][TBL_SDN] = write_here && target == TARGET_SDN;
-    assign table_write[camera][TBL_TONE] = write_here && target == TARGET_TONE;
-    assign table_write[camera][TBL_NOISE] = write_here && target == TARGET_NOISE;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        written_q[camera] <= '0;
-      end else if (take_camera[camera] || table_write[camera] != '0) begin
-        written_q[camera] <= (take_camera[camera] ? '0 : written_q[camera]) | table_write[camera];
-      end
-    end
-
-    da_regs_table #(
-        .ENTRIES (GHOST_ENTRIES),
-        .WIDTH   (GHOST_W),
-        .DEFAULTS(GHOST_DEFAULT)
-    ) u_ghost (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write_enable(table_write[camera][TBL_GHOST]),
-        .write_bank  (shadow_bank[camera][TBL_GHOST]),
-        .write_index (ghost_index),
-        .write_data  (apb_pwdata[GHOST_W-1:0]),
-        .read_bank   (shadow_bank[camera][TBL_GHOST]),
-        .read_index  (ghost_index),
-        .read_data   (ghost_read),
-        .table_banks (regs_merge_ghost[2*camera+:2])
-    );
-
-    da_regs_table #(
-        .ENTRIES (SDN_ENTRIES),
-        .WIDTH   (SDN_W),
-        .DEFAULTS(SDN_DEFAULT)
-    ) u_sdn (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write_enable(table_write[camera][TBL_SDN]),
-        .write_bank  (shadow_bank[camera][TBL_SDN]),
-        .write_index (sdn_index),
-        .write_data  (apb_pwdata[SDN_W-1:0]),
-        .read_bank   (shadow_bank[camera][TBL_SDN]),
-        .read_index  (sdn_index),
-        .read_data   (sdn_read),
-        .table_banks (regs_sdn_lut[2*camera+:2])
-    );
-
-    da_regs_table #(
-        .ENTRIES (TONE_ENTRIES),
-        .WIDTH   (TONE_W),
-        .DEFAULTS(TONE_DEFAULT)
-    ) u_tone (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write_enable(table_write[camera][TBL_TONE]),
-        .write_bank  (shadow_bank[camera][TBL_TONE]),
-        .write_index (tone_index),
-        .write_data  (apb_pwdata[TONE_W-1:0]),
-        .read_bank   (shadow_bank[camera][TBL_TONE]),
-        .read_index  (tone_index),
-        .read_data   (tone_read),
-        .table_banks (regs_tone_lut[2*camera+:2])
-    );
-
-    da_regs_table #(
-        .ENTRIES (NOISE_ENTRIES),
-        .WIDTH   (NOISE_W),
-        .DEFAULTS(NOISE_DEFAULT)
-    ) u_noise (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write_enable(table_write[camera][TBL_NOISE]),
-        .write_bank  (shadow_bank[camera][TBL_NOISE]),
-        .write_index (noise_index),
-        .write_data  (apb_pwdata[NOISE_W-1:0]),
-        .read_bank   (shadow_bank[camera][TBL_NOISE]),
-        .read_index  (noise_index),
-        .read_data   (noise_read),
-        .table_banks (regs_tnr_noise[2*camera+:2])
-    );
 
     always_comb begin
-      table_data[camera] = GHOST_W'(tone_read);
-      if (target == TARGET_GHOST) table_data[camera] = ghost_read;
-      if (target == TARGET_SDN) table_data[camera] = GHOST_W'(sdn_read);
-      if (target == TARGET_NOISE) table_data[camera] = noise_read;
+      table_write[camera] = '0;
+      table_write[camera][TBL_LSC] = write_here && target == TARGET_LSC;
+      table_write[camera][TBL_GHOST] = write_here && target == TARGET_GHOST;
+      table_write[camera][TBL_SDN] = write_here && target == TARGET_SDN;
+      table_write[camera][TBL_TONE] = write_here && target == TARGET_TONE;
+      table_write[camera][TBL_NOISE] = write_here && target == TARGET_NOISE;
     end
   end
 
-  assign regs_ctrl_written = written_q;
+  always_comb begin
+    read_table = TBL_TONE;
+    if (target == TARGET_GHOST) read_table = TBL_GHOST;
+    if (target == TARGET_SDN) read_table = TBL_SDN;
+    if (target == TARGET_NOISE) read_table = TBL_NOISE;
+  end
+
+  da_regs_tables u_tables (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_tables_write      (table_write),
+      .regs_tables_shadow_bank(shadow_bank),
+      .regs_tables_take       (take_camera),
+      .regs_tables_index      (apb_paddr[2+:$clog2(TONE_ENTRIES)]),
+      .regs_tables_data       (apb_pwdata[GHOST_W-1:0]),
+      .regs_tables_read_table (read_table),
+      .tables_regs_read_data  (table_data),
+      .regs_ctrl_written      (regs_ctrl_written),
+      .regs_merge_ghost       (regs_merge_ghost),
+      .regs_sdn_lut           (regs_sdn_lut),
+      .regs_tone_lut          (regs_tone_lut),
+      .regs_tnr_noise         (regs_tnr_noise)
+  );
 
   // ERROR LOG AND COUNTERS
   fault_t [LOG_SOURCES-1:0] regs_log_fault;
@@ -737,7 +577,7 @@ module da_regs
   assign bus_timeout_view = global_window ? bus_timeout_q : '0;
   assign counter_view = global_window ? log_regs_counter : '0;
   assign scrub_view = log_regs_scrub_counter[window_camera];
-  assign shadow_view = shadow_q[window_camera];
+  assign shadow_view = sets_regs_shadow[window_camera];
   assign table_view = table_data_q[window_camera];
 
   always_comb begin
@@ -767,9 +607,7 @@ module da_regs
         for (int unsigned index = 0; index < COUNTERS; index++) begin
           if (counter_index == COUNTER_INDEX_W'(index)) read_data = counter_view[index];
         end
-        for (int unsigned index = 0; index < SCRUB_COUNTERS; index++) begin
-          if (counter_index == COUNTER_INDEX_W'(SCRUB_INDEX + index)) read_data = scrub_view[index];
-        end
+        if (scrub_target) read_data = scrub_view[scrub_index];
       end
       TARGET_SHADOW: begin
         for (int unsigned word = 0; word < CFG_WORDS; word++) begin

@@ -196,7 +196,6 @@ module da_regs_log
   assign irq = irq_q;
 
   // EVENT COUNTERS
-  counter_t [COUNTERS-1:0] counter_q;
   counter_t [COUNTERS-1:0] increment;
 
   always_comb begin
@@ -231,26 +230,20 @@ module da_regs_log
     increment[CNT_REF_WRITE_ERROR] = counter_t'(all_regs_events.ref_dma.write_error);
   end
 
-  // A clear in the cycle of an increment keeps the increment. The clear comes
-  // late from the APB write, so it selects after the adder.
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter_q[index] <= '0;
-      end else if (regs_log_counter_clear[index] || increment[index] != '0) begin
-        counter_q[index] <= regs_log_counter_clear[index] ? increment[index] :
-            counter_q[index] + increment[index];
-      end
-    end
-  end
-
-  assign log_regs_counter = counter_q;
+  da_regs_counters #(
+      .COUNT(COUNTERS)
+  ) u_counters (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .increment(increment),
+      .clear    (regs_log_counter_clear),
+      .count    (log_regs_counter)
+  );
 
   // REST SCRUB COUNTERS
   // Every event names the swept camera, whose window holds the counts.
   scrub_events_t scrub;
   counter_t [SCRUB_COUNTERS-1:0] scrub_increment;
-  counter_t [CAMERAS-1:0][SCRUB_COUNTERS-1:0] scrub_counter_q;
 
   assign scrub = all_regs_events.ref_dma.scrub;
 
@@ -263,22 +256,19 @@ module da_regs_log
   end
 
   for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_scrub_camera
-    for (genvar index = 0; index < SCRUB_COUNTERS; index++) begin : g_scrub_counter
-      counter_t increment_here;
+    counter_t [SCRUB_COUNTERS-1:0] increment_here;
 
-      assign increment_here = scrub.camera == camera[0] ? scrub_increment[index] : '0;
+    assign increment_here = scrub.camera == camera[0] ? scrub_increment : '0;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          scrub_counter_q[camera][index] <= '0;
-        end else if (regs_log_scrub_clear[camera][index] || increment_here != '0) begin
-          scrub_counter_q[camera][index] <= regs_log_scrub_clear[camera][index] ? increment_here :
-              scrub_counter_q[camera][index] + increment_here;
-        end
-      end
-    end
+    da_regs_counters #(
+        .COUNT(SCRUB_COUNTERS)
+    ) u_scrub_counters (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .increment(increment_here),
+        .clear    (regs_log_scrub_clear[camera]),
+        .count    (log_regs_scrub_counter[camera])
+    );
   end
-
-  assign log_regs_scrub_counter = scrub_counter_q;
 
 endmodule

@@ -13,7 +13,9 @@ module da_ctrl
     input  logic       [CAMERAS-1:0]             regs_ctrl_commit,
     input  logic       [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written,
     input  logic       [CAMERAS-1:0]             regs_ctrl_history_change,
-    input  logic       [CAMERAS-1:0]             regs_ctrl_tnr_enable,      // of the active sets
+    input  logic       [CAMERAS-1:0]             regs_ctrl_tnr_enable,       // of the active sets
+    input  logic       [CAMERAS-1:0]             regs_ctrl_shadow_ir_plane,
+    input  logic       [CAMERAS-1:0]             regs_ctrl_active_ir_plane,
     input  logic                                 regs_ctrl_fatal,
     input  logic       [       31:0]             regs_ctrl_watchdog,
     input  logic       [       31:0]             regs_ctrl_abort_limit,
@@ -479,6 +481,8 @@ module da_ctrl
       stamps[camera].ref_write = select_q[camera];
       stamps[camera].no_history = no_history_q[camera] ||
           (pending_q[camera] && regs_ctrl_history_change[camera]);
+      stamps[camera].ir_plane = pending_q[camera] ? regs_ctrl_shadow_ir_plane[camera] :
+          regs_ctrl_active_ir_plane[camera];
     end
   end
 

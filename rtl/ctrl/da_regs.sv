@@ -29,6 +29,7 @@ module da_regs
     output sdn_lut_t    [TABLE_BANKS-1:0] regs_sdn_lut,
     output tone_lut_t   [TABLE_BANKS-1:0] regs_tone_lut,
     output noise_lut_t  [TABLE_BANKS-1:0] regs_tnr_noise,
+    output tone_lut_t   [TABLE_BANKS-1:0] regs_tone_ir_lut,
     output timeout_t                      regs_all_timeout,
     output table_req_t                    regs_lsc_req,
     input  table_rsp_t                    lsc_regs_rsp,
@@ -89,6 +90,7 @@ module da_regs
     TARGET_SDN,
     TARGET_TONE,
     TARGET_NOISE,
+    TARGET_IR,
     TARGET_HIST,
     TARGET_ZONES
   } target_e;
@@ -124,6 +126,8 @@ module da_regs
   logic [CAMERAS-1:0][TABLES-1:0] regs_ctrl_written;
   logic [CAMERAS-1:0] regs_ctrl_history_change;
   logic [CAMERAS-1:0] regs_ctrl_tnr_enable;
+  logic [CAMERAS-1:0] regs_ctrl_shadow_ir_plane;
+  logic [CAMERAS-1:0] regs_ctrl_active_ir_plane;
   logic regs_ctrl_fatal;
   logic [CAMERAS-1:0][TABLES-1:0] shadow_bank;
   logic [CAMERAS-1:0] take_camera;
@@ -155,6 +159,7 @@ module da_regs
     if (in_window(word_addr, ADDR_SDN_BASE, SDN_ENTRIES)) target = TARGET_SDN;
     if (in_window(word_addr, ADDR_TONE_BASE, TONE_ENTRIES)) target = TARGET_TONE;
     if (in_window(word_addr, ADDR_NOISE_BASE, NOISE_ENTRIES)) target = TARGET_NOISE;
+    if (in_window(word_addr, ADDR_IR_BASE, IR_CURVE_ENTRIES)) target = TARGET_IR;
     if (in_window(word_addr, ADDR_HIST_BASE, HIST_BINS)) target = TARGET_HIST;
     if (in_window(word_addr, ADDR_ZONES_BASE, ZONE_ENTRIES)) target = TARGET_ZONES;
   end
@@ -204,11 +209,11 @@ module da_regs
   table_req_t stats_req_q;
 
   assign table_target = target inside {TARGET_LSC, TARGET_GHOST, TARGET_SDN, TARGET_TONE,
-                                       TARGET_NOISE};
+                                       TARGET_NOISE, TARGET_IR};
   assign window_busy = ctrl_regs_busy[window_camera];
   assign refuse = apb_pwrite && window_busy && (table_target || target == TARGET_SHADOW);
   assign flop_table_read = !apb_pwrite &&
-      target inside {TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE};
+      target inside {TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE, TARGET_IR};
   assign stats_target = target inside {TARGET_HIST, TARGET_ZONES};
   assign held = table_target && !lsc_regs_init_done;
   assign apb_open = apb_psel && !apb_pready_q && !lsc_req_q.valid && !stats_req_q.valid && !held;
@@ -404,21 +409,23 @@ module da_regs
   end
 
   da_regs_sets u_sets (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .regs_sets_write         (shadow_write),
-      .regs_sets_data          (apb_pwdata),
-      .sets_regs_shadow        (sets_regs_shadow),
-      .regs_sets_take          (take_camera),
-      .ctrl_regs_fill          (ctrl_regs_fill),
-      .ctrl_regs_take          (ctrl_regs_take),
-      .ctrl_regs_camera        (ctrl_regs_camera),
-      .ctrl_regs_ctx           (ctrl_regs_ctx),
-      .regs_ctrl_history_change(regs_ctrl_history_change),
-      .regs_ctrl_tnr_enable    (regs_ctrl_tnr_enable),
-      .regs_all_cfg            (regs_all_cfg),
-      .regs_ref_active_frame   (regs_ref_active_frame),
-      .regs_ref_active_tnr     (regs_ref_active_tnr)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_sets_write          (shadow_write),
+      .regs_sets_data           (apb_pwdata),
+      .sets_regs_shadow         (sets_regs_shadow),
+      .regs_sets_take           (take_camera),
+      .ctrl_regs_fill           (ctrl_regs_fill),
+      .ctrl_regs_take           (ctrl_regs_take),
+      .ctrl_regs_camera         (ctrl_regs_camera),
+      .ctrl_regs_ctx            (ctrl_regs_ctx),
+      .regs_ctrl_history_change (regs_ctrl_history_change),
+      .regs_ctrl_tnr_enable     (regs_ctrl_tnr_enable),
+      .regs_ctrl_shadow_ir_plane(regs_ctrl_shadow_ir_plane),
+      .regs_ctrl_active_ir_plane(regs_ctrl_active_ir_plane),
+      .regs_all_cfg             (regs_all_cfg),
+      .regs_ref_active_frame    (regs_ref_active_frame),
+      .regs_ref_active_tnr      (regs_ref_active_tnr)
   );
 
   // FLOP TABLES
@@ -438,6 +445,7 @@ module da_regs
       table_write[camera][TBL_SDN] = write_here && target == TARGET_SDN;
       table_write[camera][TBL_TONE] = write_here && target == TARGET_TONE;
       table_write[camera][TBL_NOISE] = write_here && target == TARGET_NOISE;
+      table_write[camera][TBL_IR] = write_here && target == TARGET_IR;
     end
   end
 
@@ -446,6 +454,7 @@ module da_regs
     if (target == TARGET_GHOST) read_table = TBL_GHOST;
     if (target == TARGET_SDN) read_table = TBL_SDN;
     if (target == TARGET_NOISE) read_table = TBL_NOISE;
+    if (target == TARGET_IR) read_table = TBL_IR;
   end
 
   da_regs_tables u_tables (
@@ -462,7 +471,8 @@ module da_regs
       .regs_merge_ghost       (regs_merge_ghost),
       .regs_sdn_lut           (regs_sdn_lut),
       .regs_tone_lut          (regs_tone_lut),
-      .regs_tnr_noise         (regs_tnr_noise)
+      .regs_tnr_noise         (regs_tnr_noise),
+      .regs_tone_ir_lut       (regs_tone_ir_lut)
   );
 
   // ERROR LOG AND COUNTERS
@@ -600,6 +610,7 @@ module da_regs
           ADDR_RESULT_FRAME: read_data = result_frame_view;
           ADDR_CRC_Y: read_data = crc_view.y;
           ADDR_CRC_UV: read_data = crc_view.uv;
+          ADDR_CRC_IR: read_data = crc_view.ir;
           default: read_data = '0;
         endcase
       end
@@ -614,7 +625,7 @@ module da_regs
           if (cfg_index == CFG_INDEX_W'(word)) read_data = shadow_view[word];
         end
       end
-      TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE: read_data = 32'(table_view);
+      TARGET_GHOST, TARGET_SDN, TARGET_TONE, TARGET_NOISE, TARGET_IR: read_data = 32'(table_view);
       default: read_data = '0;
     endcase
   end
@@ -623,57 +634,59 @@ module da_regs
   da_ctrl #(
       .UNITS(UNITS)
   ) u_ctrl (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .regs_ctrl_enable_write  (regs_ctrl_enable_write),
-      .regs_ctrl_enable_data   (apb_pwdata[CTRL_ENABLE_BIT]),
-      .regs_ctrl_commit        (regs_ctrl_commit),
-      .regs_ctrl_written       (regs_ctrl_written),
-      .regs_ctrl_history_change(regs_ctrl_history_change),
-      .regs_ctrl_tnr_enable    (regs_ctrl_tnr_enable),
-      .regs_ctrl_fatal         (regs_ctrl_fatal),
-      .regs_ctrl_watchdog      (watchdog_q),
-      .regs_ctrl_abort_limit   (abort_limit_q),
-      .ctrl_regs_enable        (ctrl_regs_enable),
-      .ctrl_regs_pending       (ctrl_regs_pending),
-      .ctrl_regs_busy          (ctrl_regs_busy),
-      .ctrl_regs_in_flight     (ctrl_regs_in_flight),
-      .ctrl_regs_fill          (ctrl_regs_fill),
-      .ctrl_regs_take          (ctrl_regs_take),
-      .ctrl_regs_camera        (ctrl_regs_camera),
-      .ctrl_regs_ctx           (ctrl_regs_ctx),
-      .ctrl_regs_bank          (ctrl_regs_bank),
-      .ctrl_regs_accepted      (ctrl_regs_accepted),
-      .ctrl_regs_start_event   (ctrl_regs_start_event),
-      .ctrl_regs_done_event    (ctrl_regs_done_event),
-      .ctrl_regs_oldest_camera (ctrl_regs_oldest_camera),
-      .ctrl_regs_abort_events  (ctrl_regs_abort_events),
-      .ctrl_regs_bus_hang      (ctrl_regs_bus_hang),
-      .ctrl_regs_watchdog_fault(ctrl_regs_watchdog_fault),
-      .ctrl_regs_hang_fault    (ctrl_regs_hang_fault),
-      .ctrl_regs_results_valid (ctrl_regs_results_valid),
-      .ctrl_regs_result_frame  (ctrl_regs_result_frame),
-      .ctrl_regs_crc           (ctrl_regs_crc),
-      .lsc_regs_init_done      (lsc_regs_init_done),
-      .align_ctrl_frame_start  (align_ctrl_frame_start),
-      .align_ctrl_frame_accept (align_ctrl_frame_accept),
-      .align_ctrl_frame_camera (align_ctrl_frame_camera),
-      .out_ctrl_sof_passed     (out_ctrl_sof_passed),
-      .out_ctrl_frame_done     (out_ctrl_frame_done),
-      .ref_ctrl_frame_done     (ref_ctrl_frame_done),
-      .stats_ctrl_frame_done   (stats_ctrl_frame_done),
-      .out_ctrl_crc            (out_ctrl_crc),
-      .all_ctrl_idle           (all_ctrl_idle),
-      .ctrl_all_abort          (ctrl_all_abort),
-      .ctrl_align_enable       (ctrl_align_enable),
-      .ctrl_align_hold_start   (ctrl_align_hold_start),
-      .ctrl_align_stamp        (ctrl_align_stamp),
-      .ctrl_lsc_bank_in_use    (ctrl_lsc_bank_in_use),
-      .ctrl_ref_valid          (ctrl_ref_valid),
-      .ctrl_ref_stamp          (ctrl_ref_stamp),
-      .ctrl_ref_scrub          (ctrl_ref_scrub),
-      .ctrl_ref_scrub_buffer   (ctrl_ref_scrub_buffer),
-      .ctrl_stats_frame_done   (ctrl_stats_frame_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_ctrl_enable_write   (regs_ctrl_enable_write),
+      .regs_ctrl_enable_data    (apb_pwdata[CTRL_ENABLE_BIT]),
+      .regs_ctrl_commit         (regs_ctrl_commit),
+      .regs_ctrl_written        (regs_ctrl_written),
+      .regs_ctrl_history_change (regs_ctrl_history_change),
+      .regs_ctrl_tnr_enable     (regs_ctrl_tnr_enable),
+      .regs_ctrl_shadow_ir_plane(regs_ctrl_shadow_ir_plane),
+      .regs_ctrl_active_ir_plane(regs_ctrl_active_ir_plane),
+      .regs_ctrl_fatal          (regs_ctrl_fatal),
+      .regs_ctrl_watchdog       (watchdog_q),
+      .regs_ctrl_abort_limit    (abort_limit_q),
+      .ctrl_regs_enable         (ctrl_regs_enable),
+      .ctrl_regs_pending        (ctrl_regs_pending),
+      .ctrl_regs_busy           (ctrl_regs_busy),
+      .ctrl_regs_in_flight      (ctrl_regs_in_flight),
+      .ctrl_regs_fill           (ctrl_regs_fill),
+      .ctrl_regs_take           (ctrl_regs_take),
+      .ctrl_regs_camera         (ctrl_regs_camera),
+      .ctrl_regs_ctx            (ctrl_regs_ctx),
+      .ctrl_regs_bank           (ctrl_regs_bank),
+      .ctrl_regs_accepted       (ctrl_regs_accepted),
+      .ctrl_regs_start_event    (ctrl_regs_start_event),
+      .ctrl_regs_done_event     (ctrl_regs_done_event),
+      .ctrl_regs_oldest_camera  (ctrl_regs_oldest_camera),
+      .ctrl_regs_abort_events   (ctrl_regs_abort_events),
+      .ctrl_regs_bus_hang       (ctrl_regs_bus_hang),
+      .ctrl_regs_watchdog_fault (ctrl_regs_watchdog_fault),
+      .ctrl_regs_hang_fault     (ctrl_regs_hang_fault),
+      .ctrl_regs_results_valid  (ctrl_regs_results_valid),
+      .ctrl_regs_result_frame   (ctrl_regs_result_frame),
+      .ctrl_regs_crc            (ctrl_regs_crc),
+      .lsc_regs_init_done       (lsc_regs_init_done),
+      .align_ctrl_frame_start   (align_ctrl_frame_start),
+      .align_ctrl_frame_accept  (align_ctrl_frame_accept),
+      .align_ctrl_frame_camera  (align_ctrl_frame_camera),
+      .out_ctrl_sof_passed      (out_ctrl_sof_passed),
+      .out_ctrl_frame_done      (out_ctrl_frame_done),
+      .ref_ctrl_frame_done      (ref_ctrl_frame_done),
+      .stats_ctrl_frame_done    (stats_ctrl_frame_done),
+      .out_ctrl_crc             (out_ctrl_crc),
+      .all_ctrl_idle            (all_ctrl_idle),
+      .ctrl_all_abort           (ctrl_all_abort),
+      .ctrl_align_enable        (ctrl_align_enable),
+      .ctrl_align_hold_start    (ctrl_align_hold_start),
+      .ctrl_align_stamp         (ctrl_align_stamp),
+      .ctrl_lsc_bank_in_use     (ctrl_lsc_bank_in_use),
+      .ctrl_ref_valid           (ctrl_ref_valid),
+      .ctrl_ref_stamp           (ctrl_ref_stamp),
+      .ctrl_ref_scrub           (ctrl_ref_scrub),
+      .ctrl_ref_scrub_buffer    (ctrl_ref_scrub_buffer),
+      .ctrl_stats_frame_done    (ctrl_stats_frame_done)
   );
 
 endmodule

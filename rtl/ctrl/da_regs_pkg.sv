@@ -25,6 +25,7 @@ package da_regs_pkg;
   localparam window_addr_t ADDR_RESULT_FRAME = 16'h002C;
   localparam window_addr_t ADDR_CRC_Y = 16'h0030;
   localparam window_addr_t ADDR_CRC_UV = 16'h0034;
+  localparam window_addr_t ADDR_CRC_IR = 16'h0038;
   localparam window_addr_t ADDR_COUNTER_BASE = 16'h0040;
   localparam window_addr_t ADDR_SCRUB_COUNTER_BASE = 16'h00B0;
   localparam window_addr_t ADDR_LSC_BASE = 16'h8000;
@@ -32,6 +33,7 @@ package da_regs_pkg;
   localparam window_addr_t ADDR_SDN_BASE = 16'hA100;
   localparam window_addr_t ADDR_TONE_BASE = 16'hA200;
   localparam window_addr_t ADDR_NOISE_BASE = 16'hA400;
+  localparam window_addr_t ADDR_IR_BASE = 16'hA600;
   localparam window_addr_t ADDR_HIST_BASE = 16'hB000;
   localparam window_addr_t ADDR_ZONES_BASE = 16'hC000;
 

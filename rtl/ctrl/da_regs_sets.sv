@@ -1,4 +1,4 @@
-// Shadow and active sets of each camera, the two contexts and the history flag.
+// Shadow and active sets of each camera, the two contexts and the commit flags taken from them.
 module da_regs_sets
   import da_pkg::*;
   import da_regs_pkg::*;
@@ -12,13 +12,15 @@ module da_regs_sets
     output cfg_words_t [CAMERAS-1:0]                sets_regs_shadow,
 
     // SEQUENCER
-    input  logic [CAMERAS-1:0] regs_sets_take,            // start of the camera takes its commit
+    input  logic [CAMERAS-1:0] regs_sets_take,             // start of the camera takes its commit
     input  logic               ctrl_regs_fill,
     input  logic               ctrl_regs_take,
     input  logic               ctrl_regs_camera,
     input  logic               ctrl_regs_ctx,
     output logic [CAMERAS-1:0] regs_ctrl_history_change,
     output logic [CAMERAS-1:0] regs_ctrl_tnr_enable,
+    output logic [CAMERAS-1:0] regs_ctrl_shadow_ir_plane,
+    output logic [CAMERAS-1:0] regs_ctrl_active_ir_plane,
 
     // UNITS
     output cfg_t       [        1:0] regs_all_cfg,
@@ -83,12 +85,16 @@ module da_regs_sets
     assign regs_ctrl_tnr_enable[camera]  = active_q[camera].tnr.enable;
   end
 
-  // HISTORY CHANGE
-  // Kept per camera as a flag from the next shadow set and the next active
-  // set, so that the stamp is only a few gates from flops.
+  // COMMIT FLAGS
+  // The history key and the IR-plane flag are kept per camera from the next
+  // shadow set and the next active set, so that the stamp is only a few gates
+  // from flops.
   typedef struct packed {
     logic [COL_W-1:0] width;
     logic [ROW_W-1:0] height;
+    cfa_e cfa;
+    pattern_e pattern;
+    logic [3:0] phase;
     logic tnr_enable;
     logic [1:0][39:0] ref_base;
     logic [15:0] ref_stride;
@@ -99,10 +105,17 @@ module da_regs_sets
     history_key_t key;
     key.width = cfg.frame.width;
     key.height = cfg.frame.height;
+    key.cfa = cfg.frame.cfa;
+    key.pattern = cfg.frame.pattern;
+    key.phase = cfg.frame.phase;
     key.tnr_enable = cfg.tnr.enable;
     key.ref_base = cfg.tnr.ref_base;
     key.ref_stride = cfg.tnr.ref_stride;
     return key;
+  endfunction
+
+  function automatic logic ir_plane(input cfg_t cfg);
+    return cfg.out.ir_enable && cfg.frame.pattern != PATTERN_BAYER;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -110,6 +123,8 @@ module da_regs_sets
   cfg_t [CAMERAS-1:0] shadow_cfg_next;
   cfg_t [CAMERAS-1:0] active_next;
   logic [CAMERAS-1:0] history_change_q;
+  logic [CAMERAS-1:0] shadow_ir_plane_q;
+  logic [CAMERAS-1:0] active_ir_plane_q;
 
   for (genvar camera = 0; camera < CAMERAS; camera++) begin : g_flags
     for (genvar word = 0; word < CFG_WORDS; word++) begin : g_shadow_next
@@ -124,14 +139,23 @@ module da_regs_sets
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        history_change_q[camera] <= 1'b0;
+        history_change_q[camera]  <= 1'b0;
+        shadow_ir_plane_q[camera] <= 1'b0;
+        active_ir_plane_q[camera] <= 1'b0;
       end else begin
-        history_change_q[camera] <= history_key(shadow_cfg_next[camera]) !=
-            history_key(active_next[camera]);
+        history_change_q[camera] <= history_key(
+            shadow_cfg_next[camera]
+        ) != history_key(
+            active_next[camera]
+        );
+        shadow_ir_plane_q[camera] <= ir_plane(shadow_cfg_next[camera]);
+        active_ir_plane_q[camera] <= ir_plane(active_next[camera]);
       end
     end
   end
 
-  assign regs_ctrl_history_change = history_change_q;
+  assign regs_ctrl_history_change  = history_change_q;
+  assign regs_ctrl_shadow_ir_plane = shadow_ir_plane_q;
+  assign regs_ctrl_active_ir_plane = active_ir_plane_q;
 
 endmodule

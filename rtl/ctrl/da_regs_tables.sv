@@ -20,23 +20,27 @@ module da_regs_tables
     output ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost,
     output sdn_lut_t   [TABLE_BANKS-1:0] regs_sdn_lut,
     output tone_lut_t  [TABLE_BANKS-1:0] regs_tone_lut,
-    output noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise
+    output noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise,
+    output tone_lut_t  [TABLE_BANKS-1:0] regs_tone_ir_lut
 );
 
   localparam int unsigned GHOST_INDEX_W = $clog2(GHOST_ENTRIES);
   localparam int unsigned SDN_INDEX_W = $clog2(SDN_ENTRIES);
   localparam int unsigned TONE_INDEX_W = $clog2(TONE_ENTRIES);
   localparam int unsigned NOISE_INDEX_W = $clog2(NOISE_ENTRIES);
+  localparam int unsigned IR_INDEX_W = $clog2(IR_CURVE_ENTRIES);
 
   logic [GHOST_INDEX_W-1:0] ghost_index;
-  logic [  SDN_INDEX_W-1:0] sdn_index;
-  logic [ TONE_INDEX_W-1:0] tone_index;
+  logic [SDN_INDEX_W-1:0] sdn_index;
+  logic [TONE_INDEX_W-1:0] tone_index;
   logic [NOISE_INDEX_W-1:0] noise_index;
+  logic [IR_INDEX_W-1:0] ir_index;
 
   assign ghost_index = regs_tables_index[0+:GHOST_INDEX_W];
-  assign sdn_index   = regs_tables_index[0+:SDN_INDEX_W];
-  assign tone_index  = regs_tables_index[0+:TONE_INDEX_W];
+  assign sdn_index = regs_tables_index[0+:SDN_INDEX_W];
+  assign tone_index = regs_tables_index[0+:TONE_INDEX_W];
   assign noise_index = regs_tables_index[0+:NOISE_INDEX_W];
+  assign ir_index = regs_tables_index[0+:IR_INDEX_W];
 
   // WRITTEN BITS
   logic [CAMERAS-1:0][TABLES-1:0] written_q;
@@ -61,6 +65,7 @@ module da_regs_tables
     logic [  SDN_W-1:0] sdn_read;
     logic [ TONE_W-1:0] tone_read;
     logic [NOISE_W-1:0] noise_read;
+    logic [ TONE_W-1:0] ir_read;
 
     da_regs_table #(
         .ENTRIES (GHOST_ENTRIES),
@@ -130,12 +135,31 @@ module da_regs_tables
         .table_banks (regs_tnr_noise[2*camera+:2])
     );
 
+    // The IR curve resets to the tone default.
+    da_regs_table #(
+        .ENTRIES (IR_CURVE_ENTRIES),
+        .WIDTH   (TONE_W),
+        .DEFAULTS(TONE_DEFAULT)
+    ) u_ir (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .write_enable(regs_tables_write[camera][TBL_IR]),
+        .write_bank  (regs_tables_shadow_bank[camera][TBL_IR]),
+        .write_index (ir_index),
+        .write_data  (regs_tables_data[TONE_W-1:0]),
+        .read_bank   (regs_tables_shadow_bank[camera][TBL_IR]),
+        .read_index  (ir_index),
+        .read_data   (ir_read),
+        .table_banks (regs_tone_ir_lut[2*camera+:2])
+    );
+
     // READ SELECT
     always_comb begin
       tables_regs_read_data[camera] = GHOST_W'(tone_read);
       if (regs_tables_read_table == TBL_GHOST) tables_regs_read_data[camera] = ghost_read;
       if (regs_tables_read_table == TBL_SDN) tables_regs_read_data[camera] = GHOST_W'(sdn_read);
       if (regs_tables_read_table == TBL_NOISE) tables_regs_read_data[camera] = noise_read;
+      if (regs_tables_read_table == TBL_IR) tables_regs_read_data[camera] = GHOST_W'(ir_read);
     end
   end
 

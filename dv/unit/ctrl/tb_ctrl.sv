@@ -98,6 +98,7 @@ module tb_ctrl;
   sdn_lut_t [TABLE_BANKS-1:0] regs_sdn_lut;
   tone_lut_t [TABLE_BANKS-1:0] regs_tone_lut;
   noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise;
+  tone_lut_t [TABLE_BANKS-1:0] regs_tone_ir_lut;
   timeout_t regs_all_timeout;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
@@ -157,6 +158,7 @@ module tb_ctrl;
       .regs_sdn_lut           (regs_sdn_lut),
       .regs_tone_lut          (regs_tone_lut),
       .regs_tnr_noise         (regs_tnr_noise),
+      .regs_tone_ir_lut       (regs_tone_ir_lut),
       .regs_all_timeout       (regs_all_timeout),
       .regs_lsc_req           (regs_lsc_req),
       .lsc_regs_rsp           (lsc_regs_rsp),
@@ -922,10 +924,13 @@ module tb_ctrl;
   endtask
 
   // The spec's no-history rule: a commit that changes the frame size, the
-  // temporal enable, a reference base or the reference stride.
+  // CFA order, the pattern or its phase, the temporal enable, a reference
+  // base or the reference stride.
   function automatic bit voids_history(input cfg_t shadow, input cfg_t newest);
     return shadow.frame.width != newest.frame.width || shadow.frame.height != newest.frame.height
-        || shadow.tnr.enable != newest.tnr.enable || shadow.tnr.ref_base != newest.tnr.ref_base
+        || shadow.frame.cfa != newest.frame.cfa || shadow.frame.pattern != newest.frame.pattern
+        || shadow.frame.phase != newest.frame.phase || shadow.tnr.enable != newest.tnr.enable
+        || shadow.tnr.ref_base != newest.tnr.ref_base
         || shadow.tnr.ref_stride != newest.tnr.ref_stride;
   endfunction
 
@@ -2021,11 +2026,25 @@ module tb_ctrl;
     history_case(CW_REF_BASE_1_HI, 32'h0000_00FF, 1'b1, "REF_BASE_1_HI");
     history_case(CW_REF_STRIDE, 32'h0000_4000, 1'b1, "REF_STRIDE");
     history_case(CW_STRIDE, 32'h2000_2000, 1'b0, "output STRIDE");
-    history_case(CW_STAGGER, 32'h0003_0000, 1'b0, "CFA order");
+    history_case(CW_STAGGER, 32'h0003_0000, 1'b1, "CFA order");
     history_case(CW_EXPOSURES, 32'h0000_0004, 1'b0, "EXPOSURES to four");
     history_case(CW_STAGGER, 32'h1003_0000, 1'b0, "D3");
     history_case(CW_EXPOSURES, 32'h0000_0003, 1'b0, "EXPOSURES to three");
     history_case(CW_TNR_CTRL, 32'h0000_0700, 1'b1, "TNR_CTRL.enable cleared");
+
+    // Pattern, phase and CFA order move the channels
+    history_case(CW_PATTERN, 32'h0000_0001, 1'b1, "PATTERN to 2x2 RGB-IR");
+    history_case(CW_PATTERN, 32'h0000_0001, 1'b0, "PATTERN unchanged");
+    history_case(CW_PATTERN, 32'h0000_0301, 1'b1, "2x2 phase");
+    history_case(CW_PATTERN, 32'h0000_0B01, 1'b0, "2x2 phase bit 3, ignored");
+    history_case(CW_PATTERN, 32'h0000_0B02, 1'b1, "PATTERN to 4x4 RGB-IR");
+    history_case(CW_PATTERN, 32'h0000_0702, 1'b1, "4x4 phase");
+    history_case(CW_STAGGER, 32'h0002_0000, 1'b1, "CFA order in an RGB-IR frame");
+    history_case(CW_STAGGER, 32'h0002_0101, 1'b0, "D1 and D2");
+    history_case(CW_PATTERN, 32'h0000_0700, 1'b1, "PATTERN to Bayer");
+    history_case(CW_PATTERN, 32'h0000_0703, 1'b0, "PATTERN code 3 after Bayer");
+    history_case(CW_IR_PLANE, 32'h8000_1000, 1'b0, "IR_PLANE");
+    history_case(CW_CCM_IR_0, 32'h1234_5678, 1'b0, "CCM_IR_0");
 
     // A word written and restored before the commit changes nothing
     reg_write(hdr("DA_ISP_REF_STRIDE"), 32'h0000_8000);
@@ -2481,6 +2500,8 @@ module tb_ctrl;
     expect_eq("header RESULT_FRAME", hdr("DA_ISP_RESULT_FRAME"), da_regs_pkg::ADDR_RESULT_FRAME);
     expect_eq("header CRC_Y", hdr("DA_ISP_CRC_Y"), da_regs_pkg::ADDR_CRC_Y);
     expect_eq("header CRC_UV", hdr("DA_ISP_CRC_UV"), da_regs_pkg::ADDR_CRC_UV);
+    expect_eq("header CRC_IR", hdr("DA_ISP_CRC_IR"), da_regs_pkg::ADDR_CRC_IR);
+    expect_eq("header CRC_IR value", hdr("DA_ISP_CRC_IR"), 32'h38);
     expect_eq("header HIST_BASE", hdr("DA_ISP_HIST_BASE"), da_regs_pkg::ADDR_HIST_BASE);
     expect_eq("header ZONES_BASE", hdr("DA_ISP_ZONES_BASE"), da_regs_pkg::ADDR_ZONES_BASE);
     expect_eq("header WATCHDOG reset", hdr("DA_ISP_WATCHDOG_RESET"), 32'h0200_0000);
@@ -2505,6 +2526,7 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_RESULT_FRAME"), 0, "RESULT_FRAME reset");
     reg_expect(hdr("DA_ISP_CRC_Y"), 0, "CRC_Y reset");
     reg_expect(hdr("DA_ISP_CRC_UV"), 0, "CRC_UV reset");
+    reg_expect(hdr("DA_ISP_CRC_IR"), 0, "CRC_IR reset");
     expect_eq("bus timeout limit out of reset", regs_all_timeout, 4096);
 
     // Read-write, whole words except BUS_TIMEOUT
@@ -2520,9 +2542,11 @@ module tb_ctrl;
     reg_write(hdr("DA_ISP_RESULT_FRAME"), '1);
     reg_write(hdr("DA_ISP_CRC_Y"), '1);
     reg_write(hdr("DA_ISP_CRC_UV"), '1);
+    reg_write(hdr("DA_ISP_CRC_IR"), '1);
     reg_expect(hdr("DA_ISP_RESULT_FRAME"), 0, "RESULT_FRAME after a write");
     reg_expect(hdr("DA_ISP_CRC_Y"), 0, "CRC_Y after a write");
     reg_expect(hdr("DA_ISP_CRC_UV"), 0, "CRC_UV after a write");
+    reg_expect(hdr("DA_ISP_CRC_IR"), 0, "CRC_IR after a write");
 
     // Not shadowed, so never refused while busy
     lsc_regs_init_done = 1'b1;
@@ -2566,6 +2590,7 @@ module tb_ctrl;
     plane_crc_t crc;
     crc.y = 32'h1000_0000 + frame * 32'h0101_0101;
     crc.uv = ~crc.y ^ 32'h5A5A_0000;
+    crc.ir = frame[0] ? 32'h0 : crc.y ^ 32'h00C3_3C00;
     return crc;
   endfunction
 
@@ -2574,6 +2599,7 @@ module tb_ctrl;
     reg_expect(hdr("DA_ISP_RESULT_FRAME"), frame, {what, ": RESULT_FRAME"});
     reg_expect(hdr("DA_ISP_CRC_Y"), crc.y, {what, ": CRC_Y"});
     reg_expect(hdr("DA_ISP_CRC_UV"), crc.uv, {what, ": CRC_UV"});
+    reg_expect(hdr("DA_ISP_CRC_IR"), crc.ir, {what, ": CRC_IR"});
     reg_read(hdr("DA_ISP_STATUS"), status);
     expect_eq({what, ": STATUS.results_valid"}, status[7], 1);
   endtask
@@ -2673,11 +2699,11 @@ module tb_ctrl;
     frame++;
 
     // A read in the cycle of the frame-done event returns the value before
-    for (int unsigned which = 0; which < 3; which++) begin
+    for (int unsigned which = 0; which < 4; which++) begin
       logic [15:0] address;
       logic [31:0] previous;
       address = which == 0 ? hdr("DA_ISP_RESULT_FRAME") : which == 1 ? hdr("DA_ISP_CRC_Y") :
-          hdr("DA_ISP_CRC_UV");
+          which == 2 ? hdr("DA_ISP_CRC_UV") : hdr("DA_ISP_CRC_IR");
       reg_read(address, previous);
       pulse_start(1'b1);
       pulse_sides(1, 1, 0, crc_of(frame));
@@ -3536,6 +3562,7 @@ module tb_ctrl;
     reg_expect(cam(camera, hdr("DA_ISP_RESULT_FRAME")), frame, {what, ": RESULT_FRAME"});
     reg_expect(cam(camera, hdr("DA_ISP_CRC_Y")), crc.y, {what, ": CRC_Y"});
     reg_expect(cam(camera, hdr("DA_ISP_CRC_UV")), crc.uv, {what, ": CRC_UV"});
+    reg_expect(cam(camera, hdr("DA_ISP_CRC_IR")), crc.ir, {what, ": CRC_IR"});
     reg_read(cam(camera, hdr("DA_ISP_STATUS")), status);
     expect_eq({what, ": results_valid"}, (status & hdr("DA_ISP_STATUS_RESULTS_VALID_MASK")) != 0,
               valid);
@@ -4201,6 +4228,257 @@ module tb_ctrl;
     pulse_done();
   endtask
 
+  // RGB-IR SHADOW WORDS
+  function automatic logic [16:0] word_addr_of(input int unsigned camera, input int unsigned word);
+    return cam(camera, hdr(shadow_spec[word].name));
+  endfunction
+
+  // Accepts a start of camera 0 with a commit and returns the context it filled.
+  task automatic commit_and_fill(output cfg_t filled);
+    bit ctx;
+    commit();
+    start_camera(0, ctx);
+    filled = regs_all_cfg[ctx];
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
+  task automatic test_ir_words();
+    cfg_t filled;
+
+    $display("test: RGB-IR shadow words");
+    expect_eq("header PATTERN", hdr("DA_ISP_PATTERN"), 32'h01DC);
+    expect_eq("header IR_PLANE", hdr("DA_ISP_IR_PLANE"), 32'h01F0);
+    expect_eq("header PATTERN word", hdr("DA_ISP_PATTERN"), tb_cfg_addr(CW_PATTERN));
+    expect_eq("header IR_PLANE word", hdr("DA_ISP_IR_PLANE"), tb_cfg_addr(CW_IR_PLANE));
+    expect_eq("header PATTERN kind mask", hdr("DA_ISP_PATTERN_KIND_MASK"), 32'h0000_0003);
+    expect_eq("header PATTERN phase mask", hdr("DA_ISP_PATTERN_PHASE_MASK"), 32'h0000_0F00);
+    expect_eq("header PATTERN phase shift", hdr("DA_ISP_PATTERN_PHASE_SHIFT"), 8);
+    expect_eq("header Bayer code", hdr("DA_ISP_PATTERN_BAYER"), PATTERN_BAYER);
+    expect_eq("header 2x2 code", hdr("DA_ISP_PATTERN_RGBIR_2X2"), PATTERN_RGBIR_2);
+    expect_eq("header 4x4 code", hdr("DA_ISP_PATTERN_RGBIR_4X4"), PATTERN_RGBIR_4);
+    expect_eq("header IR_PLANE enable", hdr("DA_ISP_IR_PLANE_ENABLE_MASK"), 32'h8000_0000);
+    expect_eq("header IR_PLANE stride", hdr("DA_ISP_IR_PLANE_STRIDE_MASK"), 32'h0000_FFFF);
+
+    // Reset values and implemented bits in both windows
+    do_reset(1'b1);
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      for (int unsigned word = CW_PATTERN; word <= CW_IR_PLANE; word++) begin
+        reg_expect(word_addr_of(camera, word), shadow_spec[word].reset,
+                   $sformatf("camera %0d %s reset", camera, shadow_spec[word].name));
+      end
+    end
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      for (int unsigned word = CW_PATTERN; word <= CW_IR_PLANE; word++) begin
+        reg_write(word_addr_of(camera, word), '1);
+        reg_expect(word_addr_of(camera, word), shadow_spec[word].mask,
+                   $sformatf("camera %0d %s implemented bits", camera, shadow_spec[word].name));
+        reg_write(word_addr_of(camera, word), shadow_spec[word].reset);
+      end
+    end
+
+    // Values read back and reach the context
+    enable_block();
+    reg_write(hdr("DA_ISP_PATTERN"), 32'hFFFF_FA02);
+    reg_write(hdr("DA_ISP_CCM_IR_0"), 32'hF800_0400);
+    reg_write(hdr("DA_ISP_CCM_IR_1"), 32'hABCD_1234);
+    reg_write(hdr("DA_ISP_IR_BASE_LO"), 32'h1234_5678);
+    reg_write(hdr("DA_ISP_IR_BASE_HI"), 32'h0000_01A5);
+    reg_write(hdr("DA_ISP_IR_PLANE"), 32'hFFFF_0780);
+    reg_expect(hdr("DA_ISP_PATTERN"), 32'h0000_0A02, "PATTERN read back");
+    reg_expect(hdr("DA_ISP_CCM_IR_0"), 32'hF800_0400, "CCM_IR_0 read back");
+    reg_expect(hdr("DA_ISP_CCM_IR_1"), 32'h0000_1234, "CCM_IR_1 read back");
+    reg_expect(hdr("DA_ISP_IR_BASE_LO"), 32'h1234_5678, "IR_BASE_LO read back");
+    reg_expect(hdr("DA_ISP_IR_BASE_HI"), 32'h0000_00A5, "IR_BASE_HI read back");
+    reg_expect(hdr("DA_ISP_IR_PLANE"), 32'h8000_0780, "IR_PLANE read back");
+    reg_expect(cam(1, hdr("DA_ISP_PATTERN")), 0, "camera 1 PATTERN kept");
+    commit_and_fill(filled);
+    expect_eq("context pattern", filled.frame.pattern, PATTERN_RGBIR_4);
+    expect_eq("context phase", filled.frame.phase, 4'hA);
+    expect_eq("context c[0][3]", filled.ccm.coef[0][3], 16'h0400);
+    expect_eq("context c[1][3]", filled.ccm.coef[1][3], 16'hF800);
+    expect_eq("context c[2][3]", filled.ccm.coef[2][3], 16'h1234);
+    expect_eq("context IR column", filled.ccm.ir_column, 1);
+    expect_eq("context IR base", filled.out.ir_base, 40'hA5_1234_5678);
+    expect_eq("context IR stride", filled.out.ir_stride, 16'h0780);
+    expect_eq("context IR enable", filled.out.ir_enable, 1);
+    expect_eq("active pattern for the reference DMA", regs_ref_active_frame[0].pattern,
+              PATTERN_RGBIR_4);
+    expect_eq("active phase for the reference DMA", regs_ref_active_frame[0].phase, 4'hA);
+
+    // Code 3 reads back as written and runs as Bayer
+    reg_write(hdr("DA_ISP_PATTERN"), 32'h0000_0503);
+    reg_expect(hdr("DA_ISP_PATTERN"), 32'h0000_0503, "PATTERN code 3 read back");
+    commit_and_fill(filled);
+    expect_eq("code 3 context pattern", filled.frame.pattern, PATTERN_BAYER);
+    expect_eq("code 3 context phase", filled.frame.phase, 4'h5);
+    expect_eq("code 3 context IR column", filled.ccm.ir_column, 0);
+
+    // The 2x2 pattern ignores phase bit 3
+    reg_write(hdr("DA_ISP_PATTERN"), 32'h0000_0F01);
+    reg_expect(hdr("DA_ISP_PATTERN"), 32'h0000_0F01, "2x2 PATTERN read back");
+    commit_and_fill(filled);
+    expect_eq("2x2 context pattern", filled.frame.pattern, PATTERN_RGBIR_2);
+    expect_eq("2x2 context phase", filled.frame.phase, 4'h7);
+  endtask
+
+  // IR CURVE TABLE
+  function automatic logic [TONE_W-1:0] ir_value(input int unsigned entry);
+    return TONE_W'(entry * 29 + 3);
+  endfunction
+
+  function automatic logic [16:0] ir_addr(input int unsigned camera, input int unsigned entry);
+    return cam(camera, tb_table_addr(hdr("DA_ISP_TBL_IR_BASE"), entry));
+  endfunction
+
+  task automatic test_ir_table();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+    logic [TABLES-1:0] banks;
+
+    $display("test: IR curve table window");
+    expect_eq("header IR table base", hdr("DA_ISP_TBL_IR_BASE"), da_regs_pkg::ADDR_IR_BASE);
+    expect_eq("header IR table base value", hdr("DA_ISP_TBL_IR_BASE"), 32'hA600);
+    expect_eq("header IR table entries", hdr("DA_ISP_TBL_IR_ENTRIES"), IR_CURVE_ENTRIES);
+    expect_eq("header IR entry mask", hdr("DA_ISP_TBL_IR_ENTRY_MASK"), (1 << TONE_W) - 1);
+
+    // Held during init, then the tone default in every bank
+    do_reset(1'b0);
+    fork
+      apb_xfer(1'b0, ir_addr(0, 77), '0, rdata, slverr, waits);
+      begin
+        cycles(25);
+        lsc_regs_init_done = 1'b1;
+      end
+    join
+    expect_true($sformatf("IR read held during init (%0d wait states)", waits), waits >= 24);
+    expect_eq("IR entry 77 default", rdata, 32'(tone_node(77)));
+    for (int bank = 0; bank < TABLE_BANKS; bank++) begin
+      for (int unsigned s = 0; s < IR_CURVE_ENTRIES; s++) begin
+        expect_eq($sformatf("IR bank %0d node %0d default", bank, s), regs_tone_ir_lut[bank][s],
+                  tone_node(s));
+      end
+    end
+    for (int unsigned camera = 0; camera < CAMERAS; camera++) begin
+      for (int unsigned s = 0; s < IR_CURVE_ENTRIES; s++) begin
+        apb_xfer(1'b0, ir_addr(camera, s), '0, rdata, slverr, waits);
+        expect_eq($sformatf("camera %0d IR entry %0d read", camera, s), rdata, 32'(tone_node(s)));
+        expect_eq("wait states of an IR read", waits, 1);
+        expect_eq("PSLVERR of an IR read", slverr, 0);
+      end
+    end
+
+    // Writes reach camera 0's shadow bank, masked to 12 bits
+    enable_block();
+    for (int unsigned s = 0; s < IR_CURVE_ENTRIES; s++) begin
+      apb_xfer(1'b1, ir_addr(0, s), 32'hABCD_F000 | 32'(ir_value(s)), rdata, slverr, waits);
+      expect_eq("wait states of an IR write", waits, 0);
+      expect_eq("PSLVERR of an IR write", slverr, 0);
+    end
+    for (int unsigned s = 0; s < IR_CURVE_ENTRIES; s++) begin
+      expect_eq($sformatf("IR shadow bank entry %0d", s), regs_tone_ir_lut[1][s], ir_value(s));
+      expect_eq($sformatf("IR active bank entry %0d", s), regs_tone_ir_lut[0][s], tone_node(s));
+      expect_eq($sformatf("camera 1 IR entry %0d", s), regs_tone_ir_lut[3][s], tone_node(s));
+      expect_eq($sformatf("TONE entry %0d kept", s), regs_tone_lut[1][s], tone_node(s));
+    end
+    reg_expect(ir_addr(0, 127), 32'(ir_value(127)), "IR entry 127 reads the shadow bank");
+    reg_expect(ir_addr(1, 127), 32'(tone_node(127)), "camera 1 IR entry 127");
+
+    // The commit switches the IR bank alone
+    commit();
+    banks = '0;
+    banks[TBL_IR] = 1'b1;
+    expect_eq("stamp banks with an IR commit pending", ctrl_align_stamp[0].bank, banks);
+    reg_write_refused(ir_addr(0, 0), 32'h1);
+    pulse_start(1'b1);
+    expect_eq("stamp banks after the IR commit", ctrl_align_stamp[0].bank, banks);
+    expect_eq("announced banks of the IR commit", ctrl_ref_stamp.bank, banks);
+    reg_write_refused(ir_addr(0, 0), 32'h1);
+    pulse_sof_passed();
+    pulse_done();
+    expect_eq("refused write left bank 1", regs_tone_ir_lut[1][0], ir_value(0));
+    expect_eq("refused write left bank 0", regs_tone_ir_lut[0][0], tone_node(0));
+    reg_expect(ir_addr(0, 5), 32'(tone_node(5)), "IR reads the new shadow bank");
+
+    // A frame without a commit keeps the bank
+    pulse_start(1'b1);
+    expect_eq("IR bank kept without a commit", ctrl_align_stamp[0].bank, banks);
+    pulse_sof_passed();
+    pulse_done();
+
+    // Camera 1 has its own banks
+    reg_write(ir_addr(1, 3), 32'h0000_0123);
+    expect_eq("camera 1 IR write", regs_tone_ir_lut[3][3], 12'h123);
+    expect_eq("camera 0 IR banks kept", regs_tone_ir_lut[1][3], ir_value(3));
+    commit_camera(1);
+    expect_eq("camera 1 stamp banks with its IR commit", ctrl_align_stamp[1].bank, banks);
+    reg_write_refused(ir_addr(1, 3), 32'h1);
+    reg_write(ir_addr(0, 3), 32'h0000_0456);
+    expect_eq("camera 0 window open while camera 1 is busy", regs_tone_ir_lut[0][3], 12'h456);
+    pulse_start(1'b1, 1'b1);
+    expect_eq("camera 1 bank after its commit", ctrl_align_stamp[1].bank, banks);
+    expect_eq("camera 0 bank unchanged", ctrl_align_stamp[0].bank, banks);
+    pulse_sof_passed();
+    pulse_done();
+    reg_expect(ir_addr(1, 3), 32'(tone_node(3)), "camera 1 reads its new shadow bank");
+  endtask
+
+  // IR-PLANE FLAG
+  bit ir_plane_active[CAMERAS];
+
+  task automatic ir_stamp_case(input int unsigned camera, input logic [31:0] pattern,
+                               input bit enable, input bit want, input string what);
+    reg_write(cam(camera, hdr("DA_ISP_PATTERN")), pattern);
+    reg_write(cam(camera, hdr("DA_ISP_IR_PLANE")), enable ? 32'h8000_0F00 : 32'h0000_0F00);
+    expect_eq({what, ": ir_plane before the commit"}, ctrl_align_stamp[camera].ir_plane,
+              ir_plane_active[camera]);
+    commit_camera(camera);
+    expect_eq({what, ": ir_plane with the commit pending"}, ctrl_align_stamp[camera].ir_plane,
+              want);
+    expect_eq({what, ": other camera's ir_plane"}, ctrl_align_stamp[1-camera].ir_plane,
+              ir_plane_active[1-camera]);
+    pulse_start(1'b1, 1'(camera));
+    cycles(1);
+    expect_eq({what, ": ir_plane announced"}, ctrl_ref_stamp.ir_plane, want);
+    expect_eq({what, ": ir_plane without a commit"}, ctrl_align_stamp[camera].ir_plane, want);
+    pulse_sof_passed();
+    pulse_done();
+    pulse_start(1'b1, 1'(camera));
+    cycles(1);
+    expect_eq({what, ": ir_plane of a frame without a commit"}, ctrl_ref_stamp.ir_plane, want);
+    pulse_sof_passed();
+    pulse_done();
+    ir_plane_active[camera] = want;
+  endtask
+
+  task automatic test_ir_stamp();
+    $display("test: IR-plane flag of the stamp");
+    do_reset(1'b1);
+    ir_plane_active = '{default: 1'b0};
+    expect_eq("camera 0 ir_plane out of reset", ctrl_align_stamp[0].ir_plane, 0);
+    expect_eq("camera 1 ir_plane out of reset", ctrl_align_stamp[1].ir_plane, 0);
+    enable_block();
+    ir_stamp_case(0, 32'h0000_0001, 1'b1, 1'b1, "2x2 RGB-IR with enable");
+    ir_stamp_case(0, 32'h0000_0000, 1'b1, 1'b0, "Bayer with enable");
+    ir_stamp_case(0, 32'h0000_0002, 1'b0, 1'b0, "4x4 RGB-IR without enable");
+    ir_stamp_case(0, 32'h0000_0302, 1'b1, 1'b1, "4x4 RGB-IR with enable");
+    ir_stamp_case(0, 32'h0000_0003, 1'b1, 1'b0, "code 3 with enable");
+    ir_stamp_case(1, 32'h0000_0001, 1'b1, 1'b1, "camera 1 2x2 RGB-IR with enable");
+    ir_stamp_case(0, 32'h0000_0001, 1'b0, 1'b0, "2x2 RGB-IR without enable");
+    ir_stamp_case(1, 32'h0000_0000, 1'b1, 1'b0, "camera 1 Bayer with enable");
+
+    // A word written and restored before the commit changes nothing
+    reg_write(hdr("DA_ISP_IR_PLANE"), 32'h8000_0F00);
+    expect_eq("ir_plane without a commit", ctrl_align_stamp[0].ir_plane, 0);
+    reg_write(hdr("DA_ISP_IR_PLANE"), 32'h0000_0F00);
+    commit();
+    expect_eq("restored IR_PLANE", ctrl_align_stamp[0].ir_plane, 0);
+    pulse_start(1'b1);
+    pulse_sof_passed();
+    pulse_done();
+  endtask
+
   // SEQUENCE
   initial begin
     idle_inputs();
@@ -4249,6 +4527,9 @@ module tb_ctrl;
     test_scrub_counters();
     test_scrub_causes();
     test_scrub_active();
+    test_ir_words();
+    test_ir_table();
+    test_ir_stamp();
     test_random(1, 20000);
     test_random(7, 20000);
     test_random(11, 20000, 1'b1);

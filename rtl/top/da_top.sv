@@ -111,6 +111,7 @@ module da_top
   ghost_lut_t [TABLE_BANKS-1:0] regs_merge_ghost;
   sdn_lut_t [TABLE_BANKS-1:0] regs_sdn_lut;
   tone_lut_t [TABLE_BANKS-1:0] regs_tone_lut;
+  tone_lut_t [TABLE_BANKS-1:0] regs_tone_ir_lut;
   noise_lut_t [TABLE_BANKS-1:0] regs_tnr_noise;
   table_req_t regs_lsc_req;
   table_rsp_t lsc_regs_rsp;
@@ -248,6 +249,7 @@ module da_top
       .regs_sdn_lut           (regs_sdn_lut),
       .regs_tone_lut          (regs_tone_lut),
       .regs_tnr_noise         (regs_tnr_noise),
+      .regs_tone_ir_lut       (regs_tone_ir_lut),
       .regs_all_timeout       (regs_all_timeout),
       .regs_lsc_req           (regs_lsc_req),
       .lsc_regs_rsp           (lsc_regs_rsp),
@@ -507,6 +509,7 @@ module da_top
       .regs_all_frame       (regs_all_frame),
       .regs_tone_cfg        (regs_tone_cfg),
       .regs_tone_lut        (regs_tone_lut),
+      .regs_tone_ir_lut     (regs_tone_ir_lut),
       .ccm_tone_valid       (ccm_tone_valid),
       .ccm_tone_beat        (ccm_tone_beat),
       .tone_ccm_ready       (tone_ccm_ready),

@@ -1,10 +1,20 @@
 Register file and control
 =========================
 
-The register file (``da_regs``) holds the APB slave, a shadow set and an
-active set for each camera, the two contexts, the ghost, SDN, tone and noise
-tables, the limit registers and the window logic of the LSC and statistics
-tables. The error log, ``irq`` and the event counters sit in ``da_regs_log``.
+The register file (``da_regs``) holds the APB slave with its address decode
+and read data, the limit registers and the window logic of the LSC and
+statistics tables. It is split into modules along its functions:
+
+* ``da_regs_sets`` holds the shadow set and the active set of each camera,
+  the two contexts and the per-camera flags that the stamp takes from them
+  (history change and IR plane),
+* ``da_regs_tables`` holds the ghost, SDN, tone, noise and IR tables of both
+  cameras in flops (``da_regs_table``), their written bits and the read
+  select of the table windows,
+* ``da_regs_log`` holds the error log, ``irq`` and the event counters, whose
+  flops sit in ``da_regs_counters``, once for the global counters and once
+  per camera for the scrub counters.
+
 The frame sequencer (``da_ctrl``) keeps the frames in flight with their
 cameras and ages, and per camera the commit request, busy, the table banks,
 the reference buffer select, the no-history flag and the results of the last
@@ -36,9 +46,9 @@ event.
    * - control, status, limits, results, counters, shadow set, unlisted
        addresses
      - 0
-   * - ghost, SDN, tone and noise windows, write
+   * - ghost, SDN, tone, noise and IR windows, write
      - 0 once ``STATUS.init_done`` is set
-   * - ghost, SDN, tone and noise windows, read
+   * - ghost, SDN, tone, noise and IR windows, read
      - 1 once ``STATUS.init_done`` is set
    * - LSC window
      - until init is done, then one more than the cycles the lens-shading
@@ -84,6 +94,18 @@ returns, and the field serves the checks. ``prdata`` is ``stats_regs_rsp.rdata``
 ``pslverr`` is ``stats_regs_rsp.error``. The windows wait neither for init nor
 for busy, because they are not tables. A write to them completes in the next
 cycle without error and raises no request.
+
+Flop tables
+~~~~~~~~~~~
+
+The ghost, SDN, tone, noise and IR windows write into the shadow bank of the
+window camera's table, which is the inverse of the bank in that camera's
+stamp, and read from it. The IR window (0xA600, 128 entries of 12 bits)
+behaves as the tone window does. A write is refused while the camera is busy,
+it sets the table's written bit, and the camera's next start that takes its
+commit switches ``stamp.bank[TBL_IR]``. ``regs_tone_ir_lut`` carries the
+four physical banks of the IR table to the tone unit, in the order of
+``regs_tone_lut``.
 
 Limits
 ------
@@ -193,8 +215,13 @@ No-history flag
 
 For each camera the register file compares the next shadow set with the next
 active set in every cycle and keeps the result in a flop. The fields compared are the
-frame width and height, ``TNR_CTRL.enable``, both reference bases and
-``REF_STRIDE``. The stamp's no-history bit is that flop ANDed with the pending
+frame width and height, ``STAGGER.cfa``, the pattern and phase of ``PATTERN``,
+``TNR_CTRL.enable``, both reference bases and ``REF_STRIDE``. Pattern and
+phase are compared as ``cfg_from_words`` gives them, so code 3 counts as
+Bayer and ``PATTERN.phase[3]`` of a 2x2 pattern is left out. A change of
+``STAGGER.cfa`` alone is a new rule in this release, because the CFA order
+moves the channels as a pattern does. Before it such a commit kept the
+history. The stamp's no-history bit is that flop ANDed with the pending
 request, ORed with the sequencer's own flag of that camera for its first frame after
 reset, after ``CTRL.enable`` is set and after an abort. A word that is written and
 then restored before the commit therefore changes nothing, and a commit that
@@ -202,13 +229,24 @@ changes only ``TNR_CTRL.hist_max``, ``TNR_RAMP`` or a field outside the list
 keeps the history. ``EXPOSURES`` and D3 are outside it, so a change of the
 exposure mode keeps the history.
 
+IR-plane flag
+-------------
+
+The stamp's ``ir_plane`` bit is set when ``IR_PLANE.enable`` of the context
+that the start fills is set and its pattern is not Bayer. The register file
+keeps the bit per camera for the next shadow set and for the next active set,
+each in a flop, and the stamp takes the shadow one with a commit pending and
+the active one without. A Bayer frame (code 0 or 3) therefore never writes an
+IR plane, whatever ``IR_PLANE.enable`` holds.
+
 Stamps of each camera
 ---------------------
 
 ``ctrl_align_stamp`` carries one stamp per camera, and the aligner keeps the
 one of its start beat's camera. The tag and the context index count the
 accepted starts of both cameras, so they are the same in both stamps. The
-banks, the buffer selects and the no-history flag are the camera's own:
+banks, the buffer selects, the no-history flag and the IR-plane flag are the
+camera's own:
 
 * a camera's table banks switch only at an accepted start of that camera that
   takes its commit,
@@ -255,8 +293,8 @@ finished, one each for the output writer, the reference DMA and the
 statistics unit. The oldest frame ends, with one frame-done event, in the
 cycle in which all three counts are above zero, and all three then drop by
 one. In the same cycle ``ctrl_stats_frame_done`` pulses, and ``CRC_Y``,
-``CRC_UV``, ``RESULT_FRAME`` and ``STATUS.results_valid`` of the frame's
-camera take that frame's values at the edge that ends it. The sequencer tells
+``CRC_UV``, ``CRC_IR``, ``RESULT_FRAME`` and ``STATUS.results_valid`` of the
+frame's camera take that frame's values at the edge that ends it. The sequencer tells
 the register file the camera on ``ctrl_regs_oldest_camera``, which is 0 with
 no frame in flight. The other camera's results do not change.
 
@@ -264,9 +302,10 @@ The CRCs come on ``out_ctrl_crc`` with ``out_ctrl_frame_done`` and wait in a
 queue of two, whose entries are the frames that the output writer has finished
 and that have not ended yet. When the output writer's pulse for the oldest frame
 comes in the cycle of its frame-done event, the CRCs pass straight to
-``CRC_Y`` and ``CRC_UV``. ``RESULT_FRAME`` takes the frame number that the
-sequencer stored with the frame at its accepted start, which is the count of
-accepted starts before it.
+``CRC_Y``, ``CRC_UV`` and ``CRC_IR``. ``CRC_IR`` takes ``out_ctrl_crc.ir`` as
+the output writer gives it, which is 0 for a frame without an IR plane.
+``RESULT_FRAME`` takes the frame number that the sequencer stored with the
+frame at its accepted start, which is the count of accepted starts before it.
 
 A pulse that would take its count above the frames in flight is ignored, and
 so is a pulse while the abort is high, because every frame in flight at an
@@ -429,13 +468,14 @@ Rest scrub counters
 -------------------
 
 ``CNT_SCRUB_CORRECTED``, ``CNT_SCRUB_SWEEPS``, ``CNT_SCRUB_READ_ERROR`` and
-``CNT_SCRUB_WRITE_ERROR`` exist once per camera, in ``da_regs_log``. An event
-counts in the counters of the camera named by ``scrub.camera``, and a window
+``CNT_SCRUB_WRITE_ERROR`` exist once per camera, in ``da_regs_log``, and use
+the same counter module as the global counters. An event counts in the
+counters of the camera named by ``scrub.camera``, and a window
 shows its own camera's four. They follow the rules of every counter, including
 a clear in the cycle of an increment. We decode the counter window as 32 words
 from 0x0040, so the five address bits that index the global counters also
-reach the four scrub counters at indices 28 to 31. Index 27 (0x00AC) is
-unlisted and reads zero.
+reach the four scrub counters at indices 28 to 31, whose low two bits select
+the word. Index 27 (0x00AC) is unlisted and reads zero.
 
 .. list-table::
    :header-rows: 1
@@ -458,11 +498,11 @@ receives.
 Table defaults
 --------------
 
-The ghost, SDN, tone and noise tables reset straight to their defaults in both
-banks and take no part in the init engine. The ghost table holds the merge
+The ghost, SDN, tone, noise and IR tables reset straight to their defaults in
+both banks and take no part in the init engine. The ghost table holds the merge
 chapter's noise thresholds, the SDN table holds 0 in every entry as the
 spatial-denoise chapter sets it, the tone table holds the tone chapter's
-default curve, and the noise table holds the temporal denoiser chapter's
+default curve, as does the IR table, and the noise table holds the temporal denoiser chapter's
 reciprocal noise sigma. The YUV matrix resets to the output chapter's BT.709 values.
 
 Latencies
@@ -495,7 +535,7 @@ Latencies
      - 1
    * - last of the three done pulses
      - ``ctrl_stats_frame_done``; ``RESULT_FRAME``, ``CRC_Y``, ``CRC_UV``,
-       ``STATUS.results_valid``
+       ``CRC_IR``, ``STATUS.results_valid``
      - 0; 1
    * - age reaching ``WATCHDOG``
      - ``WATCHDOG`` fault pulse; ``ERR_STATUS[9]``, ``ctrl_all_abort``
@@ -524,7 +564,7 @@ reference announcements, the abort rules and the bus-hang rules in every run.
 
    * - Case
      - Result
-   * - access in the first cycle after reset, reset values and masks of all 55
+   * - access in the first cycle after reset, reset values and masks of all 61
        shadow words, reserved bits
      - pass
    * - table access during init (tone, ghost, noise, LSC)
@@ -535,9 +575,12 @@ reference announcements, the abort rules and the bus-hang rules in every run.
    * - frames in flight, hold, LSC bank in use, tags, no-history
      - pass
    * - no-history for each of ``FRAME_SIZE``, ``TNR_CTRL.enable`` (set and
-       cleared), the four reference base words and ``REF_STRIDE``, and none for
-       ``TNR_CTRL.hist_max``, ``TNR_RAMP``, ``STRIDE``, the CFA order,
-       ``EXPOSURES`` (to four and back), D3 or a restored word
+       cleared), the four reference base words, ``REF_STRIDE``, the CFA order
+       (Bayer and RGB-IR), the pattern (Bayer, 2x2, 4x4 and back) and the
+       phase of each RGB-IR pattern, and none for ``TNR_CTRL.hist_max``,
+       ``TNR_RAMP``, ``STRIDE``, ``EXPOSURES`` (to four and back), D3, D1
+       and D2, phase bit 3 of a 2x2 pattern, code 3 after Bayer,
+       ``IR_PLANE``, ``CCM_IR_0``, an unchanged ``PATTERN`` or a restored word
      - pass
    * - reference announcements: stamp, tag, context, banks, no-history,
        dropped starts and a start accepted into an abort
@@ -663,6 +706,23 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - active sets for the reference DMA after reset and after a commit of
        camera 1
+     - pass
+   * - RGB-IR shadow words: header names, reset values and implemented bits in
+       both windows, read back, fields of the filled context (pattern, phase,
+       IR column, IR base, stride and enable), code 3 running as Bayer, phase
+       bit 3 of a 2x2 pattern
+     - pass
+   * - IR window: held during init, tone default in all four banks, reads with
+       one wait state in both windows, 12-bit writes to the shadow bank,
+       refusal while busy, bank switch on commit and none without, camera 1's
+       own banks and busy
+     - pass
+   * - ``CRC_IR``: header, reset, read-only, per camera, through the CRC queue
+       in every order of the three sides, read in the frame-done cycle
+     - pass
+   * - IR-plane flag: out of reset, 2x2 and 4x4 RGB-IR with and without
+       ``IR_PLANE.enable``, Bayer and code 3 with it, per camera, announced,
+       kept by frames without a commit, a word written and restored
      - pass
 
 Counter wrap at 2^32 is not exercised, because it cannot be reached in a

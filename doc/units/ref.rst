@@ -342,8 +342,9 @@ Owner queue
 Both engines share ARID 0, so R beats return in issue order. The owner
 queue (24 entries, ``da_fifo``) takes one bit per address handshake, set for
 a scrub read, and drops it at the burst's ``rlast``. The head bit steers each
-beat to the read engine or the scrub engine. The two read limits keep the
-queue from filling.
+beat to the read engine or the scrub engine. Both engines see a beat only at
+its handshake, with ``rvalid`` and ``rready`` high, as the queue does. The two
+read limits keep the queue from filling.
 
 Decode and buffer
 ~~~~~~~~~~~~~~~~~

@@ -295,7 +295,7 @@ module da_ref_dma
       .count    (owner_count)
   );
 
-  assign read_rvalid  = m_ref_rvalid && owner_valid && (owner == OWNER_FRAME);
+  assign read_rvalid  = m_ref_rvalid && m_ref_rready && owner_valid && (owner == OWNER_FRAME);
   assign scrub_rvalid = m_ref_rvalid && m_ref_rready && owner_valid && (owner == OWNER_SCRUB);
 
   // WRITE SIDE

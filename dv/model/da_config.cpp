@@ -10,6 +10,10 @@ Cfg decode_config(const Config& config) {
   c.width = w[kCwFrameSize] & 0xFFF;
   c.height = (w[kCwFrameSize] >> 16) & 0xFFF;
   c.cfa = (w[kCwStagger] >> 16) & 3;
+  c.pattern = w[kCwPattern] & 3;
+  if (c.pattern == kPatternReserved) c.pattern = kPatternBayer;
+  c.phase = (w[kCwPattern] >> 8) & 0xF;
+  if (c.pattern == kPatternRgbIr2) c.phase &= 7;
   c.d1 = w[kCwStagger] & 0x1F;
   c.d2 = (w[kCwStagger] >> 8) & 0x1F;
   c.d3 = (w[kCwStagger] >> 24) & 0x1F;
@@ -54,6 +58,9 @@ Cfg decode_config(const Config& config) {
     c.ccm[k / 3][k % 3] = s16((k & 1) ? ccm_word >> 16 : ccm_word);
     c.yuv[k / 3][k % 3] = s16((k & 1) ? yuv_word >> 16 : yuv_word);
   }
+  c.ccm_ir[0] = s16(w[kCwCcmIr0]);
+  c.ccm_ir[1] = s16(w[kCwCcmIr0] >> 16);
+  c.ccm_ir[2] = s16(w[kCwCcmIr1]);
   c.ccm_offset[0] = s16(w[kCwCcmOff0]);
   c.ccm_offset[1] = s16(w[kCwCcmOff0] >> 16);
   c.ccm_offset[2] = s16(w[kCwCcmOff1]);
@@ -76,6 +83,9 @@ Cfg decode_config(const Config& config) {
   c.uv_base = (uint64_t(w[kCwUvBaseHi] & 0xFF) << 32) | w[kCwUvBaseLo];
   c.y_stride = w[kCwStride] & 0xFFFF;
   c.uv_stride = w[kCwStride] >> 16;
+  c.ir_base = (uint64_t(w[kCwIrBaseHi] & 0xFF) << 32) | w[kCwIrBaseLo];
+  c.ir_stride = w[kCwIrPlane] & 0xFFFF;
+  c.ir_enable = (w[kCwIrPlane] >> 31) & 1;
   c.tnr_enable = w[kCwTnrCtrl] & 1;
   c.hist_max = (w[kCwTnrCtrl] >> 8) & 7;
   c.still = w[kCwTnrRamp] & 0xFFFF;
@@ -84,6 +94,31 @@ Cfg decode_config(const Config& config) {
   c.ref_base[1] = (uint64_t(w[kCwRefBase1Hi] & 0xFF) << 32) | w[kCwRefBase1Lo];
   c.ref_stride = w[kCwRefStride] & 0xFFFF;
   return c;
+}
+
+bool ir_plane_of(const Config& config) {
+  Cfg c = decode_config(config);
+  return c.ir_enable && rgb_ir(c);
+}
+
+// CHANNEL OF A SITE
+int site_channel(int pattern, int phase, int cfa, int x, int y) {
+  if (pattern == kPatternRgbIr2) {
+    static const uint8_t kCell[2][2] = {{kChannelG, kChannelR}, {kChannelB, kChannelIr}};
+    int channel = kCell[(y ^ (phase >> 1)) & 1][(x ^ phase) & 1];
+    if ((phase & 4) && channel == kChannelR) return kChannelB;
+    if ((phase & 4) && channel == kChannelB) return kChannelR;
+    return channel;
+  }
+  if (pattern == kPatternRgbIr4) {
+    static const uint8_t kTile[4][4] = {{kChannelB, kChannelG, kChannelR, kChannelG},
+                                        {kChannelG, kChannelIr, kChannelG, kChannelIr},
+                                        {kChannelR, kChannelG, kChannelB, kChannelG},
+                                        {kChannelG, kChannelIr, kChannelG, kChannelIr}};
+    return kTile[(y + (phase >> 2)) & 3][(x + phase) & 3];
+  }
+  int bayer_phase = (2 * (y & 1) + (x & 1)) ^ (cfa & 3);
+  return bayer_phase == 0 ? kChannelR : bayer_phase == 3 ? kChannelB : kChannelG;
 }
 
 // OUTPUT ROWS
@@ -117,6 +152,19 @@ std::vector<ByteRow> FrameResult::uv_rows() const {
       put_sample(rows[r].bytes, u[size_t(r) * pairs + x]);
       put_sample(rows[r].bytes, v[size_t(r) * pairs + x]);
     }
+  }
+  return rows;
+}
+
+std::vector<ByteRow> FrameResult::ir_rows() const {
+  std::vector<ByteRow> rows;
+  if (!stamp.ir_plane || ir.empty()) return rows;
+  int samples = width / 2;
+  rows.resize(height / 2);
+  for (int r = 0; r < height / 2; ++r) {
+    rows[r].addr = ir_base + uint64_t(r) * ir_stride;
+    rows[r].bytes.reserve(2 * samples);
+    for (int x = 0; x < samples; ++x) put_sample(rows[r].bytes, ir[size_t(r) * samples + x]);
   }
   return rows;
 }

@@ -12,13 +12,36 @@ namespace da {
 
 // GEOMETRY AND FORMATS
 constexpr int kExposures = 4;  // exposure lanes; a three-exposure frame leaves exposure 3 empty
-constexpr int kTables = 5;
-constexpr int kCfgWords = 55;
+constexpr int kTables = 6;
+constexpr int kCfgWords = 61;
 constexpr int kRawMax = 4095;
 constexpr uint32_t kLinMax = 4095u << 14;             // largest sample, u20.6
 constexpr uint64_t kWideMax = uint64_t(4095) << 22;  // largest sample, u20.14
 
-enum Table { kTableLsc = 0, kTableGhost = 1, kTableSdn = 2, kTableTone = 3, kTableNoise = 4 };
+enum Table {
+  kTableLsc = 0,
+  kTableGhost = 1,
+  kTableSdn = 2,
+  kTableTone = 3,
+  kTableNoise = 4,
+  kTableIr = 5
+};
+
+// COLOUR FILTER PATTERNS
+// PATTERN[1:0]; code 3 runs as Bayer
+enum Pattern : uint8_t {
+  kPatternBayer = 0,
+  kPatternRgbIr2 = 1,
+  kPatternRgbIr4 = 2,
+  kPatternReserved = 3
+};
+
+// Channel of a site, also the black-level slot and LSC grid of a 4x4 site
+enum Channel : uint8_t { kChannelR = 0, kChannelG = 1, kChannelIr = 2, kChannelB = 3 };
+
+// Channel of pixel (x, y) for PATTERN[1:0], PATTERN[11:8] and STAGGER.cfa,
+// as da_pkg::site_channel gives it
+int site_channel(int pattern, int phase, int cfa, int x, int y);
 
 enum SampleClass : uint8_t {
   kClassValid = 0,
@@ -70,6 +93,7 @@ constexpr uint32_t kBusTimeout = 0x0028;
 constexpr uint32_t kResultFrame = 0x002C;
 constexpr uint32_t kCrcY = 0x0030;
 constexpr uint32_t kCrcUv = 0x0034;
+constexpr uint32_t kCrcIr = 0x0038;
 constexpr uint32_t kCounterBase = 0x0040;
 constexpr int kCounters = 27;
 constexpr uint32_t kShadowBase = 0x0100;
@@ -78,6 +102,7 @@ constexpr uint32_t kTableGhostBase = 0xA000;
 constexpr uint32_t kTableSdnBase = 0xA100;
 constexpr uint32_t kTableToneBase = 0xA200;
 constexpr uint32_t kTableNoiseBase = 0xA400;
+constexpr uint32_t kTableIrBase = 0xA600;
 constexpr uint32_t kHistBase = 0xB000;
 constexpr uint32_t kZonesBase = 0xC000;
 constexpr uint32_t kStatusResultsValid = 0x80;
@@ -312,10 +337,11 @@ struct Stamp {
   uint8_t camera = 0;
   uint8_t tag = 0;
   uint8_t ctx = 0;
-  uint8_t bank[kTables] = {0, 0, 0, 0, 0};  // the camera's active bank per table
-  uint8_t ref_read = 1;                     // reference buffers of the camera
+  uint8_t bank[kTables] = {0, 0, 0, 0, 0, 0};  // the camera's active bank per table
+  uint8_t ref_read = 1;                        // reference buffers of the camera
   uint8_t ref_write = 0;
   bool no_history = false;
+  bool ir_plane = false;  // IR_PLANE.enable and an RGB-IR pattern in the filled context
 };
 
 // REFERENCE FRAME
@@ -396,6 +422,8 @@ struct FrameResult {
   std::vector<uint8_t> ref_unusable;            // centre word unusable, flagged, broken or invalid
   std::vector<Sample> sdn;
   std::vector<Rgb> demosaic;
+  std::vector<uint32_t> demosaic_ir;            // IR estimate, u20.6, 0 in Bayer frames
+  std::vector<uint8_t> demosaic_ir_saturated;   // the IR estimate took a saturated tap
   std::vector<Rgb> ccm;
   std::vector<Rgb> ltm;                          // after the local gain
   std::vector<Rgb> display;                      // 12-bit codes
@@ -404,6 +432,17 @@ struct FrameResult {
   std::vector<uint16_t> v_full;
   std::vector<uint16_t> u;                       // (width / 2) * (height / 2)
   std::vector<uint16_t> v;
+
+  // IR plane of an RGB-IR frame, (width / 2) * (height / 2) in plane order,
+  // empty in Bayer frames. Sample x' of IR row r is the IR site of input rows
+  // 2r and 2r + 1 and columns 2x' and 2x' + 1, and is also the IR sample of
+  // beat x' of its row. The plane is computed whatever the stamp says, and
+  // written (ir_rows, crc_ir) only where stamp.ir_plane is set.
+  int pattern = kPatternBayer;  // of the frame's context, 3 read as Bayer
+  int phase = 0;                // PATTERN[11:8], bit 3 cleared in 2x2 frames
+  std::vector<uint32_t> ir_sample;               // lin value of the IR site, u20.6
+  std::vector<uint16_t> ir_display;              // IR curve, 12-bit
+  std::vector<uint16_t> ir;                      // 10-bit IR output
 
   Events events;
 
@@ -417,6 +456,7 @@ struct FrameResult {
   // Plane signatures
   uint32_t crc_y = 0;
   uint32_t crc_uv = 0;
+  uint32_t crc_ir = 0;  // 0, the CRC of no bytes, where the frame writes no IR plane
 
   // Reference frame read and written
   bool uses_reference = false;
@@ -429,6 +469,8 @@ struct FrameResult {
   uint64_t uv_base = 0;
   uint32_t y_stride = 0;
   uint32_t uv_stride = 0;
+  uint64_t ir_base = 0;
+  uint32_t ir_stride = 0;
   uint64_t ref_read_base = 0;
   uint64_t ref_write_base = 0;
   uint32_t ref_stride = 0;
@@ -436,6 +478,8 @@ struct FrameResult {
   // Rows exactly as written to memory: sample << 6, little endian
   std::vector<ByteRow> y_rows() const;
   std::vector<ByteRow> uv_rows() const;
+  // IR rows, empty where stamp.ir_plane is clear
+  std::vector<ByteRow> ir_rows() const;
   // Reference rows, 4-byte little-endian words, empty when nothing is written
   std::vector<ByteRow> ref_rows() const;
 };
@@ -451,6 +495,7 @@ struct DoubleResult {
   std::vector<double> y;            // 10-bit scale
   std::vector<double> u;            // (width / 2) * (height / 2)
   std::vector<double> v;
+  std::vector<double> ir;           // IR plane, 10-bit scale, empty in Bayer frames
 };
 
 // METRICS
@@ -476,11 +521,25 @@ struct Tables {
   std::vector<uint16_t> sdn;    // 16
   std::vector<uint16_t> tone;   // 128
   std::vector<uint16_t> noise;  // 32
+  std::vector<uint16_t> ir;     // 128
 };
 
 struct Config {
   uint32_t word[kCfgWords] = {};
 };
+
+// Shadow words of the RGB-IR settings
+namespace cfg {
+constexpr int kPattern = 55;
+constexpr int kCcmIr0 = 56;
+constexpr int kCcmIr1 = 57;
+constexpr int kIrBaseLo = 58;
+constexpr int kIrBaseHi = 59;
+constexpr int kIrPlane = 60;
+}  // namespace cfg
+
+// The stamp's IR-plane flag of a frame filled from this context
+bool ir_plane_of(const Config& config);
 
 // MODEL
 // Each camera has its own shadow set, active set, two banks of every table,
@@ -615,13 +674,14 @@ class Model {
   const Stamp& newest_stamp() const { return newest_stamp_; }
 
   // Results of the camera's last completed frame: RESULT_FRAME, CRC_Y,
-  // CRC_UV and the statistics windows. results_known() is false where that
+  // CRC_UV, CRC_IR and the statistics windows. results_known() is false where that
   // frame was never given to process().
   bool results_valid(int camera = 0) const { return camera_[camera].results_valid; }
   bool results_known(int camera = 0) const { return camera_[camera].results_known; }
   uint32_t result_frame(int camera = 0) const { return camera_[camera].result_frame; }
   uint32_t result_crc_y(int camera = 0) const { return camera_[camera].result_crc_y; }
   uint32_t result_crc_uv(int camera = 0) const { return camera_[camera].result_crc_uv; }
+  uint32_t result_crc_ir(int camera = 0) const { return camera_[camera].result_crc_ir; }
   const FrameStats& result_stats(int camera = 0) const { return camera_[camera].result_stats; }
   // Whether the camera's next processed frame may use the gains built so far
   bool ltm_built(int camera = 0) const { return camera_[camera].ltm_built; }
@@ -645,6 +705,7 @@ class Model {
     FrameStats stats;
     uint32_t crc_y = 0;
     uint32_t crc_uv = 0;
+    uint32_t crc_ir = 0;
     bool sweeps = false;  // the frame swept the other camera
     Sweep sweep;
     std::vector<uint32_t> unswept;  // the swept image before the sweep
@@ -677,6 +738,7 @@ class Model {
     uint32_t result_frame = 0;
     uint32_t result_crc_y = 0;
     uint32_t result_crc_uv = 0;
+    uint32_t result_crc_ir = 0;
     FrameStats result_stats;
   };
 

@@ -48,7 +48,13 @@ enum CfgWord {
   kCwMergeRatio3 = 50,
   kCwBlack3_01 = 51,
   kCwWhite3 = 53,
-  kCwMergeKnee2 = 54
+  kCwMergeKnee2 = 54,
+  kCwPattern = 55,
+  kCwCcmIr0 = 56,
+  kCwCcmIr1 = 57,
+  kCwIrBaseLo = 58,
+  kCwIrBaseHi = 59,
+  kCwIrPlane = 60
 };
 
 constexpr int kLscNodes = 17;
@@ -66,6 +72,8 @@ uint32_t shadow_field_mask(int word);
 // Decoded fields of one context
 struct Cfg {
   int width, height, cfa;
+  int pattern;  // kPatternReserved decodes as kPatternBayer
+  int phase;    // bit 3 cleared in 2x2 frames
   bool four;     // EXPOSURES reads 4
   int exposures; // 3 or 4
   int d1, d2, d3, gap_limit;
@@ -81,6 +89,7 @@ struct Cfg {
   bool ghost_enable;
   bool sdn_enable;
   int ccm[3][3];  // s3.12
+  int ccm_ir[3];  // column 3, s3.12, RGB-IR frames only
   int ccm_offset[3];
   bool tone_enable;
   bool ltm_enable;
@@ -92,6 +101,9 @@ struct Cfg {
   int yuv_offset[3];
   uint64_t y_base, uv_base;
   uint32_t y_stride, uv_stride;
+  uint64_t ir_base;
+  uint32_t ir_stride;
+  bool ir_enable;
   bool tnr_enable;
   int hist_max;
   int still, tnr_slope;
@@ -100,6 +112,11 @@ struct Cfg {
 };
 
 Cfg decode_config(const Config& config);
+
+inline bool rgb_ir(const Cfg& cfg) { return cfg.pattern != kPatternBayer; }
+inline int channel_at(const Cfg& cfg, int x, int y) {
+  return site_channel(cfg.pattern, cfg.phase, cfg.cfa, x, y);
+}
 
 inline int16_t s16(uint32_t value) { return static_cast<int16_t>(value & 0xFFFF); }
 

@@ -15,6 +15,7 @@ Tables Model::default_tables() {
   tables.tone.assign(kToneDefault, kToneDefault + kToneEntries);
   tables.noise.resize(kNoiseEntries);
   for (int k = 0; k < kNoiseEntries; ++k) tables.noise[k] = noise_default(k);
+  tables.ir.assign(kToneDefault, kToneDefault + kToneEntries);
   return tables;
 }
 
@@ -80,6 +81,10 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   result.uv_base = cfg.uv_base;
   result.y_stride = cfg.y_stride;
   result.uv_stride = cfg.uv_stride;
+  result.ir_base = cfg.ir_base;
+  result.ir_stride = cfg.ir_stride;
+  result.pattern = cfg.pattern;
+  result.phase = cfg.phase;
 
   Plane<uint16_t> code[kExposures];
   Plane<uint8_t> flag[kExposures];
@@ -115,6 +120,9 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   }
   for (const ByteRow& row : result.uv_rows()) {
     result.crc_uv = crc32_ieee(row.bytes.data(), row.bytes.size(), result.crc_uv);
+  }
+  for (const ByteRow& row : result.ir_rows()) {
+    result.crc_ir = crc32_ieee(row.bytes.data(), row.bytes.size(), result.crc_ir);
   }
   return result;
 }

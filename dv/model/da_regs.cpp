@@ -39,11 +39,17 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
     0x0FFF0FFF, 0x0FFF0FFF,
     0x00000FFF,  // WHITE_3
     0xFFFF0FFF,  // MERGE_KNEE2
+    0x00000F03,  // PATTERN
+    0xFFFFFFFF, 0x0000FFFF,
+    0xFFFFFFFF, 0x000000FF,
+    0x8000FFFF,  // IR_PLANE
 };
 
 // A commit that changes one of these leaves the frame without history
 constexpr int kHistoryWords[] = {kCwFrameSize, kCwRefBase0Lo, kCwRefBase0Hi, kCwRefBase1Lo,
-                                 kCwRefBase1Hi, kCwRefStride};
+                                 kCwRefBase1Hi, kCwRefStride, kCwPattern};
+
+constexpr uint32_t kStaggerCfaMask = 0x00030000;
 
 constexpr uint32_t kIdValue = 0xDA150002;
 constexpr uint32_t kIrqEnableMask = 0x1FFFFF;
@@ -60,6 +66,7 @@ constexpr Window kWindow[kTables] = {
     {reg::kTableSdnBase, kSdnEntries, 0xFF},
     {reg::kTableToneBase, kToneEntries, 0xFFF},
     {reg::kTableNoiseBase, kNoiseEntries, 0xFFFF},
+    {reg::kTableIrBase, kToneEntries, 0xFFF},
 };
 
 std::vector<uint16_t>& table_of(Tables& tables, int table) {
@@ -68,7 +75,8 @@ std::vector<uint16_t>& table_of(Tables& tables, int table) {
     case kTableGhost: return tables.ghost;
     case kTableSdn: return tables.sdn;
     case kTableTone: return tables.tone;
-    default: return tables.noise;
+    case kTableNoise: return tables.noise;
+    default: return tables.ir;
   }
 }
 
@@ -246,6 +254,7 @@ uint32_t Model::apb_read(uint32_t addr) const {
     case reg::kResultFrame: return camera.result_frame;
     case reg::kCrcY: return camera.result_crc_y;
     case reg::kCrcUv: return camera.result_crc_uv;
+    case reg::kCrcIr: return camera.result_crc_ir;
     default: break;
   }
   if (addr >= reg::kScrubBase && addr < reg::kScrubBase + 4 * reg::kScrubCounters) {
@@ -342,6 +351,7 @@ bool Model::frame_start(int camera_index, Stamp* stamp) {
   if (camera.commit_pending) {
     for (int word : kHistoryWords) history_lost |= camera.shadow.word[word] != camera.active.word[word];
     history_lost |= (camera.shadow.word[kCwTnrCtrl] ^ camera.active.word[kCwTnrCtrl]) & 1;
+    history_lost |= (camera.shadow.word[kCwStagger] ^ camera.active.word[kCwStagger]) & kStaggerCfaMask;
     camera.active = camera.shadow;
     for (int t = 0; t < kTables; ++t) {
       if (camera.table_written[t]) camera.active_bank[t] ^= 1;
@@ -360,6 +370,7 @@ bool Model::frame_start(int camera_index, Stamp* stamp) {
   flight.stamp.ref_read = camera.ref_select ^ 1;
   camera.ref_select ^= 1;
   flight.stamp.no_history = camera.no_history_next || history_lost;
+  flight.stamp.ir_plane = ir_plane_of(camera.active);
   camera.no_history_next = false;
   flight.number = frames_accepted_;
   ++frames_accepted_;
@@ -389,6 +400,7 @@ void Model::frame_done() {
   if (flight.processed) {
     camera.result_crc_y = flight.crc_y;
     camera.result_crc_uv = flight.crc_uv;
+    camera.result_crc_ir = flight.crc_ir;
     camera.result_stats = flight.stats;
   }
   if (flight.sweeps) {
@@ -438,6 +450,7 @@ FrameResult Model::process(const Stamp& stamp, const RawFrame& frame,
     flight.stats = result.stats;
     flight.crc_y = result.crc_y;
     flight.crc_uv = result.crc_uv;
+    flight.crc_ir = result.crc_ir;
     break;
   }
 
@@ -495,6 +508,7 @@ Tables Model::tables_for(const Stamp& stamp) const {
   tables.sdn = camera.bank[stamp.bank[kTableSdn]].sdn;
   tables.tone = camera.bank[stamp.bank[kTableTone]].tone;
   tables.noise = camera.bank[stamp.bank[kTableNoise]].noise;
+  tables.ir = camera.bank[stamp.bank[kTableIr]].ir;
   return tables;
 }
 
@@ -597,6 +611,7 @@ Config Model::reset_config() {
   config.word[kCwMergeRatio3] = 0x0100;
   config.word[kCwWhite3] = 4095;
   config.word[kCwMergeKnee2] = 4095;
+  config.word[kCwIrPlane] = 3840;
   return config;
 }
 

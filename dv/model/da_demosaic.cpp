@@ -34,10 +34,96 @@ uint32_t clamp_lin(int64_t value) {
 
 int bayer_colour(int cfa, int x, int y) { return colour_at(cfa, x, y); }
 
-std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored) {
+const Offset kRingOffsets[24] = {
+    {-1, 0},  {0, -1},  {0, 1},   {1, 0},                                          // 1
+    {-1, -1}, {-1, 1},  {1, -1},  {1, 1},                                          // 2
+    {-2, 0},  {0, -2},  {0, 2},   {2, 0},                                          // 4
+    {-2, -1}, {-2, 1},  {-1, -2}, {-1, 2}, {1, -2}, {1, 2}, {2, -1}, {2, 1},      // 5
+    {-2, -2}, {-2, 2},  {2, -2},  {2, 2}};                                         // 8
+const int kRingStart[6] = {0, 4, 8, 12, 20, 24};
+
+namespace {
+
+// Mean of n taps, Q[n] = 2^27 / n with 1/3 rounded up
+uint32_t tap_mean(uint64_t sum, int n) {
+  static const uint64_t kQ[5] = {0, uint64_t(1) << 27, uint64_t(1) << 26, 44739243, uint64_t(1) << 25};
+  return uint32_t((sum * kQ[n] + (uint64_t(1) << 26)) >> 27);
+}
+
+void rgbir_demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored,
+                    std::vector<Rgb>& output, IrPlanes* ir) {
+  const int width = input.width;
+  const int height = input.height;
+  if (ir) {
+    ir->estimate.assign(input.data.size(), 0);
+    ir->saturated.assign(input.data.size(), 0);
+    ir->sample.assign(size_t(width / 2) * (height / 2), 0);
+  }
+
+  for (int y = 0; y < height; ++y) {
+    // Row y + 2 as it arrived, the others from the line store; the edge
+    // mirror keeps the channel in 2x2 frames and leaves 4x4 taps inside
+    auto tap = [&](int row, int col) -> Tap {
+      row = mirror(row, height);
+      col = mirror(col, width);
+      return row == y + 2 ? tap_of(input.at(row, col)) : stored.at(y + 2, row, col);
+    };
+
+    for (int x = 0; x < width; ++x) {
+      Tap window[5][5];
+      for (int dy = -2; dy <= 2; ++dy) {
+        for (int dx = -2; dx <= 2; ++dx) window[dy + 2][dx + 2] = tap(y + dy, x + dx);
+      }
+      auto invalid = [&](int dy, int dx) { return window[dy + 2][dx + 2].cls == kClassInvalid; };
+      auto value = [&](int dy, int dx) { return int64_t(window[dy + 2][dx + 2].lin()); };
+
+      const Tap& centre = window[2][2];
+      const int own = channel_at(cfg, x, y);
+      uint32_t estimate[4] = {};
+      bool ir_saturated = false;
+      for (int k = 0; k < 4; ++k) {
+        if (k == own) {
+          estimate[k] = centre.lin();
+          if (k == kChannelIr) ir_saturated = centre.cls == kClassSaturated;
+          continue;
+        }
+        Offset taps[4];
+        int n = rgbir_taps(cfg, x, y, width, height, k, invalid, value, taps);
+        uint64_t sum = 0;
+        for (int i = 0; i < n; ++i) {
+          const Tap& read = window[taps[i].dy + 2][taps[i].dx + 2];
+          sum += read.lin();
+          if (k == kChannelIr && read.cls == kClassSaturated) ir_saturated = true;
+        }
+        estimate[k] = n ? tap_mean(sum, n) : 0;
+      }
+
+      size_t index = size_t(y) * width + x;
+      output[index] = {estimate[kChannelR], estimate[kChannelG], estimate[kChannelB]};
+      if (!ir) continue;
+      ir->estimate[index] = estimate[kChannelIr];
+      ir->saturated[index] = ir_saturated;
+      if (own == kChannelIr) ir->sample[size_t(y / 2) * (width / 2) + x / 2] = centre.lin();
+    }
+  }
+}
+
+}  // namespace
+
+std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored,
+                          IrPlanes* ir) {
   const int width = input.width;
   const int height = input.height;
   std::vector<Rgb> output(input.data.size());
+  if (rgb_ir(cfg)) {
+    rgbir_demosaic(cfg, input, stored, output, ir);
+    return output;
+  }
+  if (ir) {
+    ir->estimate.assign(input.data.size(), 0);
+    ir->saturated.assign(input.data.size(), 0);
+    ir->sample.clear();
+  }
 
   for (int y = 0; y < height; ++y) {
     // Rows of the window after mirroring, row y + 2 as it arrived
@@ -76,7 +162,9 @@ std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const Stor
   return output;
 }
 
-std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input) {
+std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input,
+                               const IrPlanes* ir) {
+  const bool ir_column = rgb_ir(cfg) && ir && !ir->estimate.empty();
   std::vector<Rgb> output(input.size());
   for (size_t i = 0; i < input.size(); ++i) {
     const int64_t x[3] = {input[i].r, input[i].g, input[i].b};
@@ -84,6 +172,13 @@ std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input) {
     for (int row = 0; row < 3; ++row) {
       int64_t total = int64_t(cfg.ccm_offset[row]) * (int64_t(1) << 18);
       for (int col = 0; col < 3; ++col) total += int64_t(cfg.ccm[row][col]) * x[col];
+      if (ir_column) {
+        total += int64_t(cfg.ccm_ir[row]) * ir->estimate[i];
+        if (ir->saturated[i] && cfg.ccm_ir[row]) {
+          y[row] = kLinMax;
+          continue;
+        }
+      }
       y[row] = clamp_lin(floor_shift(total + (1 << 11), 12));
     }
     output[i] = {y[0], y[1], y[2]};

@@ -69,7 +69,7 @@ std::vector<uint32_t> lsc_gain(const Cfg& cfg, const std::vector<uint16_t>& tabl
     int j0 = std::min(j, 16), j1 = std::min(j + 1, 16);
     for (int x = 0; x < width; ++x) {
       int phase = 2 * (y & 1) + (x & 1);
-      int channel = phase ^ cfg.cfa;
+      int channel = cfg.pattern == kPatternRgbIr4 ? channel_at(cfg, x, y) : phase ^ cfg.cfa;
       int i = x >> kx;
       int fx = x - (i << kx);
       int i0 = std::min(i, 16), i1 = std::min(i + 1, 16);
@@ -116,16 +116,25 @@ void front_end(const Cfg& cfg, const std::vector<uint16_t>& lsc_table,
     gained_out.assign(size_t(width) * height, 0);
     sat_out.assign(size_t(width) * height, 0);
 
+    const bool four_by_four = cfg.pattern == kPatternRgbIr4;
     for (int y = 0; y < height; ++y) {
-      const uint16_t* row_code[5];
-      for (int dy = -2; dy <= 2; dy += 2) {
-        int r = mirror(y + dy, height);
-        row_code[dy + 2] = r == y + 2 ? &code[e].at(r, 0) : &stored.code.at(r, 0);
-      }
-      auto tap = [&](int dy, int col) -> int { return row_code[dy + 2][mirror(col, width)]; };
-
+      auto row_of = [&](int r) -> const uint16_t* {
+        return r == y + 2 ? &code[e].at(r, 0) : &stored.code.at(r, 0);
+      };
       for (int x = 0; x < width; ++x) {
+        // A 4x4 tap outside the frame reads its partner through the centre.
+        // Near a corner the partner can lie outside too and is then mirrored.
+        auto tap = [&](int dy, int col) -> int {
+          int row = y + dy;
+          if (four_by_four && (row < 0 || row >= height || col < 0 || col >= width)) {
+            row = y - dy;
+            col = 2 * x - col;
+          }
+          return row_of(mirror(row, height))[mirror(col, width)];
+        };
         int centre = tap(0, x);
+        int channel = channel_at(cfg, x, y);
+        bool diagonal_only = four_by_four && (channel == kChannelR || channel == kChannelB);
         bool lost = flag[e].at(y, x) || stored.uncorrectable.at(y, x);
         if (stored.corrected.at(y, x)) ++result.events.count[kCntFeCorrected];
         if (stored.uncorrectable.at(y, x)) ++result.events.count[kCntFeUncorrectable];
@@ -136,7 +145,7 @@ void front_end(const Cfg& cfg, const std::vector<uint16_t>& lsc_table,
           int max8 = -1, min8 = 1 << 30;
           for (int dy = -2; dy <= 2; dy += 2) {
             for (int dx = -2; dx <= 2; dx += 2) {
-              if (!dy && !dx) continue;
+              if ((!dy || !dx) && (diagonal_only || (!dy && !dx))) continue;
               int value = tap(dy, x + dx);
               max8 = std::max(max8, value);
               min8 = std::min(min8, value);
@@ -145,12 +154,14 @@ void front_end(const Cfg& cfg, const std::vector<uint16_t>& lsc_table,
           replace = centre > max8 + cfg.dpc_threshold || centre + cfg.dpc_threshold < min8;
         }
         if (replace) {
-          replaced = (tap(-2, x) + tap(2, x) + tap(0, x - 2) + tap(0, x + 2) + 2) >> 2;
+          replaced = diagonal_only
+                         ? (tap(-2, x - 2) + tap(-2, x + 2) + tap(2, x - 2) + tap(2, x + 2) + 2) >> 2
+                         : (tap(-2, x) + tap(2, x) + tap(0, x - 2) + tap(0, x + 2) + 2) >> 2;
           ++result.events.count[kCntDpcReplaced];
         }
 
-        int phase = 2 * (y & 1) + (x & 1);
-        int black = cfg.black[e][phase];
+        int slot = four_by_four ? channel : 2 * (y & 1) + (x & 1);
+        int black = cfg.black[e][slot];
         size_t index = size_t(y) * width + x;
         sat_out[index] = replaced >= cfg.white[e];
         level_out[index] = replaced > black ? replaced - black : 0;

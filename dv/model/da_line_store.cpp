@@ -33,7 +33,8 @@ Tap StoreView::at(int reading_row, int row, int col) const {
 }
 
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
-                     Events& events, int first_counter, int rows, bool invalid_serves) {
+                     Events& events, int first_counter, int rows, bool invalid_serves,
+                     const Cfg* cfg) {
   StoreView view;
   view.base = &input;
   if (flips.empty()) return view;
@@ -86,7 +87,13 @@ StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& fl
         output = tap_of(own.sample);
         if (own.corrected) kind = kCorrected;
       } else {
-        int left_col = col - 2, right_col = col + 2;
+        // R and B of a 4x4 frame sit four columns apart
+        int reach = 2;
+        if (cfg && cfg->pattern == kPatternRgbIr4) {
+          int channel = channel_at(*cfg, col, row);
+          if (channel == kChannelR || channel == kChannelB) reach = 4;
+        }
+        int left_col = col - reach, right_col = col + reach;
         if (left_col < 0) left_col = right_col;
         if (right_col >= width) right_col = left_col;
         ProtDecode left = decode(reader, row, left_col);

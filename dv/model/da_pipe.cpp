@@ -1,6 +1,7 @@
 #include <map>
 #include <stdexcept>
 #include <tuple>
+#include <utility>
 
 #include "da_model_internal.h"
 #include "da_stages.h"
@@ -98,20 +99,25 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   Plane<Sample> temporal(frame.width, frame.height, result.tnr);
   StoreView sdn_stored =
       line_store(temporal, injection.sdn_store, result.events, kCntSdnCorrected, 4,
-                 rules.release_1_0);
+                 rules.release_1_0, &cfg);
   result.sdn = sdn_filter(cfg, tables.sdn, temporal, sdn_stored);
 
   Plane<Sample> filtered(frame.width, frame.height, result.sdn);
   StoreView dms_stored =
       line_store(filtered, injection.dms_store, result.events, kCntDmsCorrected, 4,
-                 rules.release_1_0);
-  result.demosaic = demosaic(cfg, filtered, dms_stored);
-  result.ccm = colour_matrix(cfg, result.demosaic);
+                 rules.release_1_0, &cfg);
+  IrPlanes ir;
+  result.demosaic = demosaic(cfg, filtered, dms_stored, &ir);
+  result.ccm = colour_matrix(cfg, result.demosaic, &ir);
+  result.demosaic_ir = std::move(ir.estimate);
+  result.demosaic_ir_saturated = std::move(ir.saturated);
+  result.ir_sample = std::move(ir.sample);
   collect_statistics(cfg, result.ccm, result);
   result.ltm_active = grid != nullptr;
   result.ltm_grid = grid ? *grid : std::vector<uint16_t>(kZones, kUnityGain);
   result.ltm = local_gain(cfg, result.ltm_grid, result.ccm);
   result.display = tone_map(cfg, tables.tone, result.ltm);
+  ir_curve(cfg, tables.ir, result);
   yuv_convert(cfg, result.display, result);
   chroma_subsample(injection.chroma, result);
 

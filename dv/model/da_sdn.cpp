@@ -21,10 +21,17 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
   std::vector<Sample> output(input.data.size());
   if (choices) choices->assign(input.data.size(), SdnChoice{});
 
-  // Row y + 2 is the incoming row, the rest come from the line store
-  auto tap = [&](int y, int row, int col) -> Tap {
-    int r = mirror(row, height);
-    int c = mirror(col, width);
+  // Row y + 2 is the incoming row, the rest come from the line store. A 4x4
+  // tap outside the frame reads its partner through the centre.
+  const bool four_by_four = cfg.pattern == kPatternRgbIr4;
+  auto tap = [&](int y, int x, int dy, int dx) -> Tap {
+    int r = y + dy, c = x + dx;
+    if (four_by_four && (r < 0 || r >= height || c < 0 || c >= width)) {
+      r = y - dy;
+      c = x - dx;
+    }
+    r = mirror(r, height);
+    c = mirror(c, width);
     return (r == y + 2) ? tap_of(input.at(r, c)) : stored.at(y + 2, r, c);
   };
 
@@ -45,10 +52,12 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
       int64_t best_gradient = -1;
       int64_t best_sum = 0;
       int best_direction = 0;
-      for (int direction = 0; direction < 4; ++direction) {
+      int channel = channel_at(cfg, x, y);
+      bool diagonal_only = four_by_four && (channel == kChannelR || channel == kChannelB);
+      for (int direction = diagonal_only ? 2 : 0; direction < 4; ++direction) {
         const int* pair = kSdnPair[direction];
-        const Tap pa = tap(y, y + pair[0], x + pair[1]);
-        const Tap pb = tap(y, y + pair[2], x + pair[3]);
+        const Tap pa = tap(y, x, pair[0], pair[1]);
+        const Tap pb = tap(y, x, pair[2], pair[3]);
         int64_t a = pa.cls == kClassInvalid ? c : int64_t(pa.lin());
         int64_t b = pb.cls == kClassInvalid ? c : int64_t(pb.lin());
         int64_t gradient = std::llabs(a - c) + std::llabs(b - c);

@@ -61,8 +61,91 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
 namespace da {
 
 int bayer_colour(int cfa, int x, int y);  // 0 R, 1 Gr, 2 Gb, 3 B
-std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored);
-std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input);
+
+// RGB-IR demosaic result of one pixel, and the IR sample of each beat of
+// the rows that hold IR sites, in IR plane order
+struct IrPlanes {
+  std::vector<uint32_t> estimate;
+  std::vector<uint8_t> saturated;
+  std::vector<uint32_t> sample;
+};
+
+std::vector<Rgb> demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView& stored,
+                          IrPlanes* ir = nullptr);
+std::vector<Rgb> colour_matrix(const Cfg& cfg, const std::vector<Rgb>& input,
+                               const IrPlanes* ir = nullptr);
+
+// RGB-IR CANDIDATES
+// Offsets of the 5 x 5 window by ring (squared distance 1, 2, 4, 5, 8), each
+// ring in (dy, dx) order
+struct Offset {
+  int dy, dx;
+};
+extern const Offset kRingOffsets[24];
+extern const int kRingStart[6];
+
+// Taps that form the estimate of channel k at (x, y) of an RGB-IR frame:
+// up to four window offsets after the position rule, so each names the tap
+// that is read. invalid(dy, dx) and value(dy, dx) read the tap at such an
+// offset, after the edge mirror in 2x2 frames. Returns the count, 0 where no
+// ring is left.
+template <typename Invalid, typename Value>
+int rgbir_taps(const Cfg& cfg, int x, int y, int width, int height, int k,
+               const Invalid& invalid, const Value& value, Offset taps[4]) {
+  const bool four_by_four = cfg.pattern == kPatternRgbIr4;
+  for (int ring = 0; ring < 5; ++ring) {
+    Offset site[8];
+    int sites = 0;
+    for (int i = kRingStart[ring]; i < kRingStart[ring + 1]; ++i) {
+      const Offset& offset = kRingOffsets[i];
+      if (channel_at(cfg, x + offset.dx, y + offset.dy) == k) site[sites++] = offset;
+    }
+    if (!sites) continue;
+
+    int left = 0;
+    for (int i = 0; i < sites; ++i) {
+      Offset read = site[i];
+      int row = y + read.dy, col = x + read.dx;
+      bool outside = row < 0 || row >= height || col < 0 || col >= width;
+      if (four_by_four && outside) {
+        if (channel_at(cfg, x - read.dx, y - read.dy) != k) continue;
+        read = {-read.dy, -read.dx};
+      }
+      if (invalid(read.dy, read.dx)) continue;
+      taps[left++] = read;
+    }
+    if (!left) continue;
+
+    // Two whole pairs through the centre: the flatter pair, the first on a tie
+    bool two_pairs = sites == 4 && left == 4;
+    for (int i = 0; two_pairs && i < 4; ++i) {
+      bool paired = false;
+      for (int j = 0; j < 4; ++j) {
+        paired |= site[j].dy == -site[i].dy && site[j].dx == -site[i].dx;
+      }
+      two_pairs = paired;
+    }
+    if (two_pairs) {
+      int partner = 1;
+      while (site[partner].dy != -site[0].dy || site[partner].dx != -site[0].dx) ++partner;
+      Offset first[2] = {taps[0], taps[partner]};
+      Offset second[2];
+      for (int i = 1, n = 0; i < 4; ++i) {
+        if (i != partner) second[n++] = taps[i];
+      }
+      auto spread = [&](const Offset* pair) {
+        auto a = value(pair[0].dy, pair[0].dx), b = value(pair[1].dy, pair[1].dx);
+        return a > b ? a - b : b - a;
+      };
+      const Offset* chosen = spread(second) < spread(first) ? second : first;
+      taps[0] = chosen[0];
+      taps[1] = chosen[1];
+      return 2;
+    }
+    return left;
+  }
+  return 0;
+}
 
 }  // namespace da
 
@@ -84,6 +167,8 @@ void tone_segment(uint32_t value, int* segment, int* fraction);
 uint16_t tone_curve(const std::vector<uint16_t>& table, uint32_t value);
 std::vector<Rgb> tone_map(const Cfg& cfg, const std::vector<uint16_t>& table,
                           const std::vector<Rgb>& input);
+// ir_display and ir from ir_sample through the IR curve
+void ir_curve(const Cfg& cfg, const std::vector<uint16_t>& table, FrameResult& result);
 
 // Gain of pixel (x, y) interpolated from a grid of 256 zone gains, u4.8
 uint32_t ltm_pixel_gain(const Cfg& cfg, const std::vector<uint16_t>& grid, int x, int y);
@@ -153,10 +238,11 @@ struct StoreView {
 // Counts go to first_counter (corrected), + 1 (concealed) and + 2 (invalid).
 // A stored row is read by each of the next rows rows, of which the last
 // rows / 2 of a frame are generated after it. invalid_serves keeps the rule
-// of release 1.0, in which every good neighbour served.
+// of release 1.0, in which every good neighbour served. cfg gives the
+// pattern, nullptr for Bayer.
 StoreView line_store(const Plane<Sample>& input, const std::vector<WordFlip>& flips,
                      Events& events, int first_counter, int rows = 4,
-                     bool invalid_serves = false);
+                     bool invalid_serves = false, const Cfg* cfg = nullptr);
 
 void align_pool(const RawFrame& frame, int exposures, const std::vector<WordFlip>& flips,
                 Plane<uint16_t> (&code)[kExposures], Plane<uint8_t> (&flag)[kExposures],

@@ -195,7 +195,7 @@ void temporal_denoise(const Cfg& cfg, const std::vector<uint16_t>& noise_table,
 
   // Two stored rows, read by the row below and the flushed row H
   StoreView stored = line_store(input, injection.tnr_store, result.events, kCntTnrCorrected, 2,
-                                rules.release_1_0);
+                                rules.release_1_0, &cfg);
   auto current = [&](int y, int row, int col) -> Tap {
     int r = mirror(row, height);
     int c = mirror(col, width);

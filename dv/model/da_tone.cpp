@@ -44,6 +44,20 @@ static uint32_t tone_channel(const Cfg& cfg, const std::vector<uint16_t>& table,
   return tone_curve(table, value);
 }
 
+// IR CURVE
+// The IR sample takes no local gain and leaves as a 10-bit value
+void ir_curve(const Cfg& cfg, const std::vector<uint16_t>& table, FrameResult& result) {
+  const std::vector<uint16_t> fallback(kToneDefault, kToneDefault + kToneEntries);
+  const std::vector<uint16_t>& curve = table.size() == size_t(kToneEntries) ? table : fallback;
+  result.ir_display.resize(result.ir_sample.size());
+  result.ir.resize(result.ir_sample.size());
+  for (size_t i = 0; i < result.ir_sample.size(); ++i) {
+    uint32_t y = tone_channel(cfg, curve, result.ir_sample[i]);
+    result.ir_display[i] = uint16_t(y);
+    result.ir[i] = uint16_t(std::min<uint32_t>((y + 2) >> 2, 1023));
+  }
+}
+
 std::vector<Rgb> tone_map(const Cfg& cfg, const std::vector<uint16_t>& table,
                           const std::vector<Rgb>& input) {
   std::vector<Rgb> output(input.size());

@@ -49,12 +49,20 @@ test_model: $(MODEL_BUILD)/model_selftest
 	$(MODEL_BUILD)/model_selftest
 	@$(call unit_pass,$@)
 
-test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round
+# Channel of every site and PATTERN setting from the package's function
+$(MODEL_BUILD)/channel/Vtb_pkg_channel: $(REPO)/rtl/common/da_pkg.sv $(MODEL_TEST_DIR)/tb_pkg_channel.sv
+	@mkdir -p $(MODEL_BUILD)/channel
+	$(MODEL_VERILATOR) --binary -Wall -Wno-UNUSEDPARAM --top-module tb_pkg_channel \
+	  --Mdir $(MODEL_BUILD)/channel $^ -o Vtb_pkg_channel
+
+test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round $(MODEL_BUILD)/channel/Vtb_pkg_channel
 	@$(call unit_start,$@)
 	$(MODEL_BUILD)/pkg_round_check vectors > $(MODEL_BUILD)/pkg/vectors.txt
 	$(MODEL_BUILD)/pkg/Vtb_pkg_round +vectors=$(MODEL_BUILD)/pkg/vectors.txt \
 	  > $(MODEL_BUILD)/pkg/package.txt
 	$(MODEL_BUILD)/pkg_round_check check < $(MODEL_BUILD)/pkg/package.txt
+	$(MODEL_BUILD)/channel/Vtb_pkg_channel > $(MODEL_BUILD)/channel/package.txt
+	$(MODEL_BUILD)/pkg_round_check channels < $(MODEL_BUILD)/channel/package.txt
 	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_model test_model_pkg

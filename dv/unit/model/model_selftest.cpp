@@ -2283,6 +2283,445 @@ static void test_line_order() {
   check(wrong_index == 1 && wrong_data == 0, "one beat with another exposure's index");
 }
 
+// RGB-IR
+namespace {
+
+uint32_t pattern_word(int pattern, int phase) { return uint32_t(pattern) | (uint32_t(phase) << 8); }
+
+Cfg rgbir_cfg(int pattern, int phase, int width = 64, int height = 16) {
+  Config config = Model::reset_config();
+  config.word[kCwFrameSize] = uint32_t(width) | (uint32_t(height) << 16);
+  config.word[kCwPattern] = pattern_word(pattern, phase);
+  return decode_config(config);
+}
+
+Sample code_sample(int value, uint8_t cls = kClassValid) { return round_wide(uint64_t(value) << 14, cls); }
+
+// Mosaic of one level per channel on every exposure
+RawFrame channel_frame(int width, int height, int pattern, int phase, int cfa, const uint16_t level[4]) {
+  RawFrame frame = flat_frame(width, height, 0);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      uint16_t code = level[site_channel(pattern, phase, cfa, x, y)];
+      for (auto& plane : frame.raw) plane[size_t(y) * width + x] = code;
+    }
+  }
+  return frame;
+}
+
+uint32_t mean_q(uint64_t sum, int n) {
+  const uint64_t q[5] = {0, 1ull << 27, 1ull << 26, 44739243ull, 1ull << 25};
+  return uint32_t((sum * q[n] + (1ull << 26)) >> 27);
+}
+
+}  // namespace
+
+static void test_rgbir_channels() {
+  // 2x2 cell and its R and B exchange, phase[3] ignored
+  check(site_channel(kPatternRgbIr2, 0, 0, 0, 0) == kChannelG && site_channel(kPatternRgbIr2, 0, 0, 1, 0) == kChannelR &&
+            site_channel(kPatternRgbIr2, 0, 0, 0, 1) == kChannelB && site_channel(kPatternRgbIr2, 0, 0, 1, 1) == kChannelIr,
+        "2x2 cell");
+  check(site_channel(kPatternRgbIr2, 4, 0, 1, 0) == kChannelB && site_channel(kPatternRgbIr2, 1, 0, 0, 0) == kChannelR &&
+            site_channel(kPatternRgbIr2, 2, 0, 0, 0) == kChannelB,
+        "2x2 phases");
+  for (int phase = 0; phase < 8; ++phase) {
+    bool same = true;
+    for (int y = 0; y < 4; ++y) {
+      for (int x = 0; x < 4; ++x) {
+        same &= site_channel(kPatternRgbIr2, phase, 0, x, y) == site_channel(kPatternRgbIr2, phase | 8, 3, x, y);
+      }
+    }
+    check(same, "2x2 ignores phase[3] and the CFA order, phase " + std::to_string(phase));
+  }
+
+  // 4x4 tile, IR on odd rows and columns of the tile, every phase has 4 R, 8 G, 2 B, 2 IR... per tile
+  for (int phase = 0; phase < 16; ++phase) {
+    int count[4] = {};
+    for (int y = 0; y < 4; ++y) {
+      for (int x = 0; x < 4; ++x) ++count[site_channel(kPatternRgbIr4, phase, 0, x, y)];
+    }
+    check(count[kChannelR] == 2 && count[kChannelG] == 8 && count[kChannelIr] == 4 && count[kChannelB] == 2,
+          "4x4 tile counts, phase " + std::to_string(phase));
+  }
+  check(site_channel(kPatternRgbIr4, 0, 0, 0, 0) == kChannelB && site_channel(kPatternRgbIr4, 0, 0, 2, 0) == kChannelR &&
+            site_channel(kPatternRgbIr4, 0, 0, 1, 1) == kChannelIr && site_channel(kPatternRgbIr4, 0, 0, 0, 2) == kChannelR,
+        "4x4 tile");
+  check(site_channel(kPatternRgbIr4, 2, 0, 0, 0) == kChannelR && site_channel(kPatternRgbIr4, 8, 0, 0, 0) == kChannelR,
+        "4x4 column and row shifts");
+
+  // Bayer and code 3 follow the CFA order
+  for (int cfa = 0; cfa < 4; ++cfa) {
+    for (int y = 0; y < 2; ++y) {
+      for (int x = 0; x < 2; ++x) {
+        int colour = bayer_colour(cfa, x, y);
+        int want = colour == 0 ? kChannelR : colour == 3 ? kChannelB : kChannelG;
+        check(site_channel(kPatternBayer, 0, cfa, x, y) == want && site_channel(kPatternReserved, 5, cfa, x, y) == want,
+              "Bayer channel, cfa " + std::to_string(cfa));
+      }
+    }
+  }
+  check(site_channel(kPatternRgbIr4, 0, 0, -1, -1) == site_channel(kPatternRgbIr4, 0, 0, 3, 3), "sites outside the frame");
+}
+
+static void test_rgbir_flat() {
+  const uint16_t level[4] = {400, 1200, 800, 2500};  // R, G, IR, B
+  const struct {
+    int pattern, phase, cfa;
+  } cases[] = {{kPatternRgbIr2, 0, 0}, {kPatternRgbIr2, 5, 2}, {kPatternRgbIr2, 11, 1},
+               {kPatternRgbIr4, 0, 0}, {kPatternRgbIr4, 6, 3}, {kPatternRgbIr4, 15, 1}};
+  for (const auto& entry : cases) {
+    Model model;
+    model.finish_init();
+    write_frame_size(model, 64, 16);
+    model.apb_write(reg::kShadowBase + 4 * kCwStagger, uint32_t(entry.cfa) << 16);
+    model.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern_word(entry.pattern, entry.phase));
+    model.apb_write(reg::kCtrl, 3);
+    FrameResult result =
+        model.run_frame(channel_frame(64, 16, entry.pattern, entry.phase, entry.cfa, level));
+    std::string name = std::to_string(entry.pattern) + " phase " + std::to_string(entry.phase);
+    // In a 4x4 frame a tap within two rows and two columns of a corner can
+    // have its partner outside the frame too, and the mirrored partner may
+    // hold another channel, so the corners are left out of the 4x4 check.
+    bool rgb = true, ir = true;
+    for (size_t i = 0; i < result.demosaic.size(); ++i) {
+      int row = int(i) / 64, col = int(i) % 64;
+      bool corner = (row < 2 || row >= 14) && (col < 2 || col >= 62);
+      if (entry.pattern == kPatternRgbIr4 && corner) continue;
+      rgb &= result.demosaic[i].r == uint32_t(level[kChannelR]) << 6 &&
+             result.demosaic[i].g == uint32_t(level[kChannelG]) << 6 &&
+             result.demosaic[i].b == uint32_t(level[kChannelB]) << 6;
+      ir &= result.demosaic_ir[i] == uint32_t(level[kChannelIr]) << 6 && !result.demosaic_ir_saturated[i];
+    }
+    check(rgb, "channel-flat RGB-IR demosaics exactly, pattern " + name);
+    check(ir, "flat IR estimate, pattern " + name);
+    bool plane = result.ir.size() == 32 * 8 && result.ir_sample.size() == 32 * 8;
+    for (size_t i = 0; plane && i < result.ir.size(); ++i) {
+      plane &= result.ir_sample[i] == uint32_t(level[kChannelIr]) << 6 && result.ir[i] == (level[kChannelIr] + 2) / 4;
+    }
+    check(plane, "IR plane of the bypassed curve, pattern " + name);
+    check(!result.stamp.ir_plane && result.crc_ir == 0 && result.ir_rows().empty(),
+          "no IR plane written without IR_PLANE.enable");
+  }
+}
+
+// Hand-built windows through the demosaic alone
+static void test_rgbir_rules() {
+  const int width = 64, height = 16;
+  auto run_demosaic = [&](const Cfg& cfg, const Plane<Sample>& plane, IrPlanes* ir) {
+    StoreView view;
+    view.base = &plane;
+    return demosaic(cfg, plane, view, ir);
+  };
+  auto fill = [&](const Cfg& cfg, const int value[4]) {
+    Plane<Sample> plane(width, height);
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) plane.at(y, x) = code_sample(value[channel_at(cfg, x, y)]);
+    }
+    return plane;
+  };
+  const int base[4] = {40, 60, 30, 90};
+
+  // 2x2: the flatter diagonal pair, the pair of the first tap on a tie
+  {
+    Cfg cfg = rgbir_cfg(kPatternRgbIr2, 0);
+    Plane<Sample> plane = fill(cfg, base);
+    const int y = 5, x = 5;  // IR site
+    check(channel_at(cfg, x, y) == kChannelIr, "2x2 centre is IR");
+    plane.at(y - 1, x - 1) = code_sample(10);
+    plane.at(y + 1, x + 1) = code_sample(30);
+    plane.at(y - 1, x + 1) = code_sample(40);
+    plane.at(y + 1, x - 1) = code_sample(60);
+    auto lin = [&](int dy, int dx) -> uint64_t { return plane.at(y + dy, x + dx).lin(); };
+    check(lin(1, 1) - lin(-1, -1) == lin(1, -1) - lin(-1, 1), "equal differences");
+    std::vector<Rgb> rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[y * width + x].g == mean_q(lin(-1, -1) + lin(1, 1), 2), "tie takes the pair of P(-1, -1)");
+    plane.at(y + 1, x - 1) = code_sample(45);
+    rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[y * width + x].g == mean_q(lin(-1, 1) + lin(1, -1), 2), "the pair with the smaller difference");
+    plane.at(y - 1, x + 1) = code_sample(40, kClassInvalid);
+    rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[y * width + x].g == mean_q(lin(-1, -1) + lin(1, 1) + lin(1, -1), 3), "an invalid tap leaves a mean of three");
+  }
+
+  // 4x4: n = 3 and the exact mean of three equal taps
+  {
+    Cfg cfg = rgbir_cfg(kPatternRgbIr4, 0);
+    const int y = 4, x = 6;  // R site, G in ring 1
+    check(channel_at(cfg, x, y) == kChannelR, "4x4 centre is R");
+    for (int v : {1, 77, 1000, 4095}) {
+      Plane<Sample> plane = fill(cfg, base);
+      plane.at(y - 1, x) = code_sample(3, kClassInvalid);
+      for (const auto& [dy, dx] : {std::pair{1, 0}, std::pair{0, -1}, std::pair{0, 1}}) plane.at(y + dy, x + dx) = code_sample(v);
+      std::vector<Rgb> rgb = run_demosaic(cfg, plane, nullptr);
+      check(rgb[y * width + x].g == plane.at(y + 1, x).lin(), "three equal taps give their value, v " + std::to_string(v));
+      check(mean_q(3 * (uint64_t(v) << 6), 3) == uint32_t(v) << 6, "Q[3] is exact for three equal values");
+    }
+    Plane<Sample> plane = fill(cfg, base);
+    plane.at(y - 1, x) = code_sample(3, kClassInvalid);
+    plane.at(y + 1, x) = code_sample(1);
+    plane.at(y, x - 1) = code_sample(1);
+    plane.at(y, x + 1) = code_sample(2);
+    std::vector<Rgb> rgb = run_demosaic(cfg, plane, nullptr);
+    uint64_t sum = plane.at(y + 1, x).lin() + plane.at(y, x - 1).lin() + plane.at(y, x + 1).lin();
+    check(rgb[y * width + x].g == mean_q(sum, 3) && mean_q(sum, 3) == uint32_t((sum + 1) / 3),
+          "mean of three with Q[3]");
+
+    // IR of an R site: the saturated tap counts only in the chosen pair
+    plane = fill(cfg, base);
+    plane.at(y - 1, x - 1) = code_sample(30, kClassSaturated);
+    plane.at(y + 1, x + 1) = code_sample(50);
+    IrPlanes ir;
+    rgb = run_demosaic(cfg, plane, &ir);
+    check(ir.estimate[y * width + x] == uint32_t(30) << 6 && !ir.saturated[y * width + x],
+          "the flat pair wins, no saturated flag");
+    plane.at(y + 1, x + 1) = code_sample(30);
+    rgb = run_demosaic(cfg, plane, &ir);
+    check(ir.saturated[y * width + x], "a saturated tap in the chosen pair");
+
+    Config config = Model::reset_config();
+    config.word[kCwPattern] = pattern_word(kPatternRgbIr4, 0);
+    config.word[kCwCcmIr0] = uint32_t(0xFC00) << 16;  // c[1][3] = -0.25
+    Cfg matrix = decode_config(config);
+    std::vector<Rgb> out = colour_matrix(matrix, rgb, &ir);
+    size_t i = y * width + x;
+    check(out[i].r == rgb[i].r && out[i].g == kLinMax && out[i].b == rgb[i].b,
+          "a saturated IR estimate saturates the rows that use it");
+    ir.saturated[i] = 0;
+    out = colour_matrix(matrix, rgb, &ir);
+    uint32_t want = uint32_t(std::max<int64_t>(0, (int64_t(4096) * rgb[i].g - 1024 * int64_t(ir.estimate[i]) + 2048) >> 12));
+    check(out[i].g == want, "IR column subtracts");
+    config.word[kCwPattern] = 0;
+    out = colour_matrix(decode_config(config), rgb, &ir);
+    check(out[i].g == rgb[i].g, "no IR column in Bayer frames");
+  }
+
+  // 4x4: a G site at the right edge, its B outside, falls back to ring 5
+  {
+    Cfg cfg = rgbir_cfg(kPatternRgbIr4, 0);
+    const int y = 4, x = width - 1;
+    check(channel_at(cfg, x, y) == kChannelG && channel_at(cfg, x - 1, y) == kChannelR &&
+              channel_at(cfg, x - 1, y - 2) == kChannelB && channel_at(cfg, x - 1, y + 2) == kChannelB,
+          "4x4 right edge sites");
+    Plane<Sample> plane = fill(cfg, base);
+    plane.at(y - 2, x - 1) = code_sample(70);
+    plane.at(y + 2, x - 1) = code_sample(91);
+    plane.at(y, x - 1) = code_sample(45);
+    std::vector<Rgb> rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[y * width + x].b == mean_q(plane.at(y - 2, x - 1).lin() + plane.at(y + 2, x - 1).lin(), 2),
+          "B from the two sites of ring 5");
+    check(rgb[y * width + x].r == plane.at(y, x - 1).lin(), "R from its one site of ring 1");
+    plane.at(y + 2, x - 1) = code_sample(91, kClassInvalid);
+    rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[y * width + x].b == plane.at(y - 2, x - 1).lin(), "one site of ring 5 left");
+    plane.at(y - 2, x - 1) = code_sample(70, kClassInvalid);
+    rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[y * width + x].b == 0, "no ring left gives 0");
+
+    // G of an IR row, R below and B above in ring 1
+    const int gy = 1, gx = 4;
+    check(channel_at(cfg, gx, gy) == kChannelG && channel_at(cfg, gx, gy + 1) == kChannelR &&
+              channel_at(cfg, gx, gy - 1) == kChannelB,
+          "4x4 G of an IR row");
+    plane = fill(cfg, base);
+    rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[gy * width + gx].b == plane.at(gy - 1, gx).lin() && rgb[gy * width + gx].r == plane.at(gy + 1, gx).lin(),
+          "R and B of ring 1 inside the frame");
+  }
+
+  // 4x4 corner: a partner through the centre stands in for a tap outside
+  {
+    Cfg cfg = rgbir_cfg(kPatternRgbIr4, 0);
+    Plane<Sample> plane = fill(cfg, base);  // B site at (0, 0), R in ring 4
+    plane.at(0, 2) = code_sample(81);
+    plane.at(2, 0) = code_sample(99);
+    std::vector<Rgb> rgb = run_demosaic(cfg, plane, nullptr);
+    check(rgb[0].r == plane.at(2, 0).lin(), "each pair doubles its inside tap, the pair of P(-2, 0) wins the tie");
+  }
+}
+
+static void test_rgbir_front_end() {
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern_word(kPatternRgbIr4, 0));
+  model.apb_write(reg::kShadowBase + 4 * 3, 10 | (20u << 16));   // slots R, G
+  model.apb_write(reg::kShadowBase + 4 * 4, 30 | (40u << 16));   // slots IR, B
+  model.apb_write(reg::kShadowBase + 4 * 11, 0x80000000u | 100);  // DPC
+  model.apb_write(reg::kCtrl, 3);
+  const uint16_t level[4] = {500, 600, 700, 900};
+  RawFrame frame = channel_frame(64, 16, kPatternRgbIr4, 0, 0, level);
+  const int y = 6, x = 8;  // R site with B on its axes
+  check(site_channel(kPatternRgbIr4, 0, 0, x, y) == kChannelR, "4x4 R site");
+  frame.raw[0][y * 64 + x] = 4000;
+  FrameResult result = model.run_frame(frame);
+  bool slots = true;
+  for (int row = 0; row < 16; ++row) {
+    for (int col = 0; col < 64; ++col) {
+      int channel = site_channel(kPatternRgbIr4, 0, 0, col, row);
+      const int black[4] = {10, 20, 30, 40};
+      if (row != y || col != x) slots &= result.fe_level[0][row * 64 + col] == uint32_t(level[channel] - black[channel]);
+    }
+  }
+  check(slots, "black slot by channel");
+  check(result.fe_level[0][y * 64 + x] == 500 - 10, "hot R replaced by its diagonals");
+  check(result.events.count[kCntDpcReplaced] == 1, "one replacement");
+  check(result.fe_level[0][0] == 900 - 40 && result.fe_level[0][2] == 500 - 10, "edge sites keep their channel");
+}
+
+static void test_rgbir_sdn_and_store() {
+  const int width = 64, height = 16;
+  Config config = Model::reset_config();
+  config.word[kCwFrameSize] = width | (height << 16);
+  config.word[kCwPattern] = pattern_word(kPatternRgbIr4, 0);
+  config.word[kCwSdnCtrl] = 1;
+  Cfg cfg = decode_config(config);
+  Plane<Sample> plane(width, height);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      int channel = channel_at(cfg, x, y);
+      plane.at(y, x) = code_sample(channel == kChannelR ? 40 + (x + y) % 8 : 40);
+    }
+  }
+  std::vector<uint16_t> table(16, 64);
+  StoreView view;
+  view.base = &plane;
+  std::vector<SdnChoice> choices;
+  sdn_filter(cfg, table, plane, view, &choices);
+  bool diagonal = true, all = false;
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      int channel = channel_at(cfg, x, y);
+      int direction = choices[size_t(y) * width + x].direction;
+      if (channel == kChannelR || channel == kChannelB) diagonal &= direction >= 2;
+      else all |= direction < 2;
+    }
+  }
+  check(diagonal, "R and B of 4x4 take directions 2 and 3 only");
+  check(all, "other sites take the axial directions");
+
+  // An R pixel lost in the store is concealed from x - 4 and x + 4
+  Plane<Sample> stored(width, height);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) stored.at(y, x) = code_sample(channel_at(cfg, x, y) == kChannelR ? 20 + x : 90);
+  }
+  uint32_t lose = 0;
+  for (int bit = 0; bit < 23 && !lose; ++bit) {
+    ProtDecode decoded = prot_decode(prot_encode(stored.at(4, 10)) ^ (3u << bit));
+    if (decoded.head_fail || decoded.mantissa_fail) lose = 3u << bit;
+  }
+  const int rx = 10, ry = 4;
+  check(channel_at(cfg, rx, ry) == kChannelR && lose, "lost R pixel");
+  Events events;
+  StoreView concealed = line_store(stored, {{0, ry, rx, lose, ry + 1}}, events, kCntDmsCorrected, 4, false, &cfg);
+  Tap tap = concealed.at(ry + 1, ry, rx);
+  check(tap.cls == kClassConcealed && tap.wide == (stored.at(ry, rx - 4).wide() + stored.at(ry, rx + 4).wide()) >> 1,
+        "concealed from the R sites four columns away");
+  StoreView edge = line_store(stored, {{0, ry, 2, lose, ry + 1}}, events, kCntDmsCorrected, 4, false, &cfg);
+  check(edge.at(ry + 2, ry, 2).wide == stored.at(ry, 6).wide(), "first beats take x + 4 alone");
+  StoreView bayer = line_store(stored, {{0, ry, rx, lose, ry + 1}}, events, kCntDmsCorrected, 4, false, nullptr);
+  check(bayer.at(ry + 1, ry, rx).wide == stored.at(ry, rx - 2).wide(), "Bayer conceals from x - 2 and x + 2");
+}
+
+static void test_rgbir_plane() {
+  Model model;
+  model.finish_init();
+  write_frame_size(model, 64, 16);
+  model.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern_word(kPatternRgbIr4, 5));
+  model.apb_write(reg::kShadowBase + 4 * kCwToneCtrl, 1);
+  model.apb_write(reg::kShadowBase + 4 * kCwIrBaseLo, 0x40000000u);
+  model.apb_write(reg::kShadowBase + 4 * kCwIrBaseHi, 0x12);
+  model.apb_write(reg::kShadowBase + 4 * kCwIrPlane, 0x80000000u | 128);
+  check(model.apb_read(reg::kShadowBase + 4 * kCwIrPlane) == (0x80000000u | 128), "IR_PLANE reads back");
+  check(Model::reset_config().word[kCwIrPlane] == 3840, "IR_PLANE stride resets to 3840");
+  for (int entry = 0; entry < 128; ++entry) model.apb_write(reg::kTableIrBase + 4 * entry, uint32_t(32 * entry));
+  check(model.apb_read(reg::kTableIrBase + 4 * 127) == 32 * 127, "IR table window");
+  model.apb_write(reg::kCtrl, 3);
+  RawFrame frame = flat_frame(64, 16, 0);
+  for (size_t i = 0; i < frame.raw[0].size(); ++i) {
+    for (auto& plane : frame.raw) plane[i] = uint16_t((i * 37) % 4096);
+  }
+  FrameResult result = model.run_frame(frame);
+  check(result.stamp.ir_plane && result.stamp.bank[kTableIr] == 1, "stamp of an RGB-IR frame with its IR plane");
+
+  // Samples in plane order through the IR table, not TONE
+  const Tables& tables = model.table_bank(1);
+  bool samples = true;
+  for (int y = 0; y < 16; ++y) {
+    for (int x = 0; x < 64; ++x) {
+      if (site_channel(kPatternRgbIr4, 5, 0, x, y) != kChannelIr) continue;
+      size_t k = size_t(y / 2) * 32 + x / 2;
+      samples &= result.ir_sample[k] == result.sdn[y * 64 + x].lin();
+      uint32_t curve = tone_curve(tables.ir, result.ir_sample[k]);
+      samples &= result.ir_display[k] == curve && result.ir[k] == std::min<uint32_t>((curve + 2) >> 2, 1023);
+    }
+  }
+  check(samples, "IR samples of the IR sites through the IR curve");
+
+  std::vector<ByteRow> rows = result.ir_rows();
+  check(rows.size() == 8 && rows[3].addr == 0x1240000000ull + 3 * 128 && rows[3].bytes.size() == 64,
+        "IR rows at IR_BASE + r * stride");
+  std::vector<uint8_t> bytes;
+  for (uint16_t sample : result.ir) {
+    bytes.push_back(uint8_t(sample << 6));
+    bytes.push_back(uint8_t(sample >> 2));
+  }
+  check(result.crc_ir == crc32_ieee(bytes.data(), bytes.size()) && result.crc_ir != 0, "IR plane CRC");
+  check(model.apb_read(reg::kCrcIr) == result.crc_ir, "CRC_IR after frame done");
+
+  // A commit to Bayer with the IR plane left enabled
+  model.apb_write(reg::kShadowBase + 4 * kCwPattern, 0);
+  model.apb_write(reg::kCtrl, 3);
+  FrameResult bayer = model.run_frame(frame);
+  check(!bayer.stamp.ir_plane && bayer.crc_ir == 0 && bayer.ir.empty() && model.apb_read(reg::kCrcIr) == 0,
+        "a Bayer frame writes no IR plane and CRC_IR reads 0");
+  check(bayer.stamp.no_history, "a change of pattern leaves the frame without history");
+}
+
+// Bayer frames give the results of the 3 x 3 design whatever the RGB-IR words hold
+static void test_rgbir_bayer_unchanged() {
+  auto setup = [](Model& model, bool rgbir_words, uint32_t pattern) {
+    model.finish_init();
+    write_frame_size(model, 64, 16);
+    model.apb_write(reg::kShadowBase + 4 * kCwToneCtrl, 1);
+    model.apb_write(reg::kShadowBase + 4 * kCwSdnCtrl, 1);
+    model.apb_write(reg::kShadowBase + 4 * kCwDpc, 0x80000000u | 200);
+    model.apb_write(reg::kShadowBase + 4 * kCwStagger, 2u << 16);
+    if (rgbir_words) {
+      model.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern);
+      model.apb_write(reg::kShadowBase + 4 * kCwCcmIr0, 0xF000F000u);
+      model.apb_write(reg::kShadowBase + 4 * kCwCcmIr1, 0x0000F000u);
+      model.apb_write(reg::kShadowBase + 4 * kCwIrPlane, 0x80000100u);
+      for (int entry = 0; entry < 128; ++entry) model.apb_write(reg::kTableIrBase + 4 * entry, 4095);
+    }
+    model.apb_write(reg::kCtrl, 3);
+  };
+  RawFrame frame = flat_frame(64, 16, 0);
+  for (size_t i = 0; i < frame.raw[0].size(); ++i) {
+    frame.raw[0][i] = uint16_t((i * 997) % 4096);
+    frame.raw[1][i] = uint16_t(frame.raw[0][i] / 8);
+    frame.raw[2][i] = uint16_t(frame.raw[0][i] / 64);
+  }
+  Model plain, loaded, reserved;
+  setup(plain, false, 0);
+  setup(loaded, true, 0x0F00);
+  setup(reserved, true, 0x0F03);
+  FrameResult a = plain.run_frame(frame);
+  for (Model* model : {&loaded, &reserved}) {
+    FrameResult b = model->run_frame(frame);
+    check(a.y == b.y && a.u == b.u && a.v == b.v && a.crc_y == b.crc_y && a.crc_uv == b.crc_uv, "Bayer output unchanged");
+    check(a.demosaic_ir == b.demosaic_ir && b.ir.empty() && b.crc_ir == 0 && !b.stamp.ir_plane,
+          "no IR estimate or plane in Bayer frames");
+  }
+  check(reserved.apb_read(reg::kShadowBase + 4 * kCwPattern) == 0x0F03, "PATTERN code 3 reads back as written");
+
+  // STAGGER.cfa alone now leaves the next frame without history
+  plain.apb_write(reg::kShadowBase + 4 * kCwStagger, 1u << 16);
+  plain.apb_write(reg::kCtrl, 3);
+  Stamp stamp;
+  plain.frame_start(&stamp);
+  check(stamp.no_history, "a change of STAGGER.cfa leaves the frame without history");
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -2316,6 +2755,13 @@ int main() {
   run("four-exposure frames", test_four_exposure_frames);
   run("four-exposure history and zone grid", test_four_exposure_history);
   run("four-exposure line order", test_line_order);
+  run("RGB-IR site channels", test_rgbir_channels);
+  run("RGB-IR channel-flat frames", test_rgbir_flat);
+  run("RGB-IR demosaic rules", test_rgbir_rules);
+  run("RGB-IR front end", test_rgbir_front_end);
+  run("RGB-IR spatial denoiser and line store", test_rgbir_sdn_and_store);
+  run("RGB-IR IR plane and CRC_IR", test_rgbir_plane);
+  run("RGB-IR words in Bayer frames", test_rgbir_bayer_unchanged);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -5,7 +5,8 @@
 
 #include "da_model.h"
 
-// "vectors" prints the values, "check" compares the encoder's and decoder's answers
+// "vectors" prints the values, "check" compares the encoder's and decoder's answers,
+// "channels" compares site_channel with the package's function
 int main(int argc, char** argv) {
   const unsigned long long kLimit = 1ull << 34;
 
@@ -69,6 +70,30 @@ int main(int argc, char** argv) {
     return ok ? 0 : 1;
   }
 
-  std::fprintf(stderr, "usage: pkg_round_check vectors|check\n");
+  // Lines of pattern, phase, CFA order, row, column and the package's channel
+  if (argc == 2 && !std::strcmp(argv[1], "channels")) {
+    int pattern, phase, cfa, row, col, channel;
+    long compared = 0, mismatches = 0;
+    while (std::scanf("%d %d %d %d %d %d", &pattern, &phase, &cfa, &row, &col, &channel) == 6) {
+      // Sites 4 apart share the channel, so the model is also asked one tile away
+      for (int shift : {0, 4, -4}) {
+        int model = da::site_channel(pattern, phase, cfa, col + shift, row - shift);
+        ++compared;
+        if (model != channel) {
+          if (mismatches < 10) {
+            std::printf("channel mismatch: pattern %d phase %d cfa %d row %d col %d, package %d, model %d\n",
+                        pattern, phase, cfa, row - shift, col + shift, channel, model);
+          }
+          ++mismatches;
+        }
+      }
+    }
+    bool ok = compared == 3 * 4 * 16 * 4 * 16 && mismatches == 0;
+    std::printf("%ld site channels compared with the package\n", compared);
+    std::printf("%d passed, %d failed\n", ok ? 1 : 0, ok ? 0 : 1);
+    return ok ? 0 : 1;
+  }
+
+  std::fprintf(stderr, "usage: pkg_round_check vectors|check|channels\n");
   return 2;
 }

@@ -25,7 +25,7 @@ std::vector<double> gain_double(const Cfg& cfg, const std::vector<uint16_t>& tab
     double fy = (y - (j << ky)) / cell_y;
     int j0 = std::min(j, 16), j1 = std::min(j + 1, 16);
     for (int x = 0; x < width; ++x) {
-      int channel = (2 * (y & 1) + (x & 1)) ^ cfg.cfa;
+      int channel = cfg.pattern == kPatternRgbIr4 ? channel_at(cfg, x, y) : (2 * (y & 1) + (x & 1)) ^ cfg.cfa;
       int i = x >> kx;
       double fx = (x - (i << kx)) / cell_x;
       int i0 = std::min(i, 16), i1 = std::min(i + 1, 16);
@@ -55,6 +55,45 @@ double tone_double(const std::vector<uint16_t>& table, double value) {
   double n0 = table[segment];
   double n1 = table[std::min(segment + 1, kToneEntries - 1)];
   return n0 + (n1 - n0) * fraction / 256.0;
+}
+
+// RGB-IR demosaic on the fixed model's tap choices, the means in double.
+// ir_sample holds the linear IR samples in plane order.
+void rgbir_double(const Cfg& cfg, const FrameResult& fixed, const std::vector<double>& filtered,
+                  std::vector<double> (&rgb)[3], std::vector<double>& ir_estimate,
+                  std::vector<double>& ir_sample) {
+  const int width = fixed.width;
+  const int height = fixed.height;
+  ir_estimate.assign(filtered.size(), 0.0);
+  ir_sample.assign(size_t(width / 2) * (height / 2), 0.0);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      auto index = [&](int dy, int dx) {
+        return size_t(mirror(y + dy, height)) * width + mirror(x + dx, width);
+      };
+      auto invalid = [&](int dy, int dx) { return fixed.sdn[index(dy, dx)].cls == kClassInvalid; };
+      auto value = [&](int dy, int dx) { return int64_t(fixed.sdn[index(dy, dx)].lin()); };
+      const int own = channel_at(cfg, x, y);
+      const size_t i = size_t(y) * width + x;
+      double estimate[4];
+      for (int k = 0; k < 4; ++k) {
+        if (k == own) {
+          estimate[k] = filtered[i];
+          continue;
+        }
+        Offset taps[4];
+        int n = rgbir_taps(cfg, x, y, width, height, k, invalid, value, taps);
+        double sum = 0;
+        for (int t = 0; t < n; ++t) sum += filtered[index(taps[t].dy, taps[t].dx)];
+        estimate[k] = n ? sum / n : 0.0;
+      }
+      rgb[0][i] = estimate[kChannelR];
+      rgb[1][i] = estimate[kChannelG];
+      rgb[2][i] = estimate[kChannelB];
+      ir_estimate[i] = estimate[kChannelIr];
+      if (own == kChannelIr) ir_sample[size_t(y / 2) * (width / 2) + x / 2] = filtered[i];
+    }
+  }
 }
 
 }  // namespace
@@ -129,7 +168,13 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
       const int* pair = kSdnPair[choices[i].direction];
       double tap[2];
       for (int k = 0; k < 2; ++k) {
-        int r = mirror(y + pair[2 * k], height), col = mirror(x + pair[2 * k + 1], width);
+        int r = y + pair[2 * k], col = x + pair[2 * k + 1];
+        if (cfg.pattern == kPatternRgbIr4 && (r < 0 || r >= height || col < 0 || col >= width)) {
+          r = y - pair[2 * k];
+          col = x - pair[2 * k + 1];
+        }
+        r = mirror(r, height);
+        col = mirror(col, width);
         size_t j = size_t(r) * width + col;
         tap[k] = fixed.tnr[j].cls == kClassInvalid ? c : result.tnr[j];
       }
@@ -140,7 +185,9 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
   // Demosaic and colour matrix
   std::vector<double> rgb[3];
   for (auto& plane : rgb) plane.resize(count);
-  for (int y = 0; y < height; ++y) {
+  std::vector<double> ir_estimate;
+  if (rgb_ir(cfg)) rgbir_double(cfg, fixed, filtered, rgb, ir_estimate, result.ir);
+  for (int y = 0; y < height && !rgb_ir(cfg); ++y) {
     auto tap = [&](int dy, int dx) {
       return filtered[size_t(mirror(y + dy, height)) * width + mirror(dx, width)];
     };
@@ -173,6 +220,10 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
     for (int row = 0; row < 3; ++row) {
       double value = cfg.ccm_offset[row];
       for (int col = 0; col < 3; ++col) value += cfg.ccm[row][col] / 4096.0 * rgb[col][i];
+      if (!ir_estimate.empty() && cfg.ccm_ir[row]) {
+        value += cfg.ccm_ir[row] / 4096.0 * ir_estimate[i];
+        if (fixed.demosaic_ir_saturated[i]) value = kLinMaxValue;
+      }
       linear[row][i] = clamp_value(value);
     }
   }
@@ -232,6 +283,16 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
         size_t i = size_t(y) * width + x;
         for (auto& plane : linear) plane[i] = std::min(plane[i] * gain, kTop);
       }
+    }
+  }
+
+  // IR curve on the IR plane samples, 10-bit scale
+  if (!result.ir.empty()) {
+    const std::vector<uint16_t> fallback(kToneDefault, kToneDefault + kToneEntries);
+    const std::vector<uint16_t>& curve = tables.ir.size() == size_t(kToneEntries) ? tables.ir : fallback;
+    for (double& value : result.ir) {
+      double y = cfg.tone_enable ? tone_double(curve, value) : std::min(value, 4095.0);
+      value = std::clamp(y / 4.0, 0.0, 1023.0);
     }
   }
 

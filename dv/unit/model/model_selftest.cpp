@@ -2722,6 +2722,57 @@ static void test_rgbir_bayer_unchanged() {
   check(stamp.no_history, "a change of STAGGER.cfa leaves the frame without history");
 }
 
+static void test_rgbir_accuracy() {
+  const int width = 1024, height = 64;
+  for (int pattern : {int(kPatternRgbIr2), int(kPatternRgbIr4)}) {
+    Model model;
+    model.finish_init();
+    write_frame_size(model, width, height);
+    model.apb_write(reg::kShadowBase + 4 * 13, 0x0400 | (0x1000u << 16));  // 4x and 16x
+    model.apb_write(reg::kShadowBase + 4 * 14, 3000 | (0x0040u << 16));
+    model.apb_write(reg::kShadowBase + 4 * 15, 3000 | (0x0040u << 16));
+    model.apb_write(reg::kShadowBase + 4 * 12, 0x80000606);                // cells of 64
+    model.apb_write(reg::kShadowBase + 4 * 17, 1);
+    model.apb_write(reg::kShadowBase + 4 * 25, 1);
+    model.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern_word(pattern, 3));
+    model.apb_write(reg::kShadowBase + 4 * kCwCcmIr0, 0xFC00FC00u);         // -0.25
+    model.apb_write(reg::kShadowBase + 4 * kCwCcmIr1, 0x0000FC00u);
+    model.apb_write(reg::kShadowBase + 4 * kCwIrPlane, 0x80000000u | 1024);
+    for (int i = 0; i < 1156; ++i) model.apb_write(reg::kTableLscBase + 4 * i, 0x400 + (i * 37) % 200);
+    for (int i = 0; i < 16; ++i) model.apb_write(reg::kTableSdnBase + 4 * i, 64);
+    model.apb_write(reg::kCtrl, 3);
+
+    // IR sites see 0.6 of the scene
+    RawFrame frame;
+    frame.width = width;
+    frame.height = height;
+    std::mt19937 random(7);
+    for (auto& plane : frame.raw) plane.resize(size_t(width) * height);
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) {
+        double scene = 2.0 + 60000.0 * std::pow((x + 1.0) / width, 3.0) * (1 + 0.3 * std::sin(0.3 * y));
+        if (site_channel(pattern, 3, 0, x, y) == kChannelIr) scene *= 0.6;
+        const double ratio[3] = {1, 4, 16};
+        for (int e = 0; e < 3; ++e) {
+          double code = scene / ratio[e] + (random() % 5) - 2.0;
+          frame.raw[e][y * width + x] = uint16_t(std::clamp(code, 0.0, 4095.0));
+        }
+      }
+    }
+
+    FrameResult result = model.run_frame(frame);
+    DoubleResult reference = model.run_double(frame);
+    double psnr_y = psnr10(reference.y, result.y);
+    double psnr_u = psnr10(reference.u, result.u);
+    double psnr_v = psnr10(reference.v, result.v);
+    double psnr_ir = psnr10(reference.ir, result.ir);
+    std::printf("     %s: PSNR Y %.2f dB, U %.2f dB, V %.2f dB, IR %.2f dB\n",
+                pattern == kPatternRgbIr2 ? "2x2" : "4x4", psnr_y, psnr_u, psnr_v, psnr_ir);
+    check(reference.ir.size() == result.ir.size() && !result.ir.empty(), "double IR plane");
+    check(psnr_y >= 48 && psnr_u >= 48 && psnr_v >= 48 && psnr_ir >= 48, "PSNR target, IR plane included");
+  }
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -2762,6 +2813,7 @@ int main() {
   run("RGB-IR spatial denoiser and line store", test_rgbir_sdn_and_store);
   run("RGB-IR IR plane and CRC_IR", test_rgbir_plane);
   run("RGB-IR words in Bayer frames", test_rgbir_bayer_unchanged);
+  run("RGB-IR accuracy against the double model", test_rgbir_accuracy);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

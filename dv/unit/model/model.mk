@@ -77,6 +77,10 @@ $(MODEL_BUILD)/model_resilience: $(MODEL_TEST_DIR)/model_resilience.cpp $(MODEL_
   $(MODEL_HEADERS) $(REPO)/dv/tests/cases/da_cases.h $(REPO)/dv/tests/cases/da_resilience_case.h
 	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_CASES_INC) $< $(MODEL_CASES_SRC) $(DA_MODEL_LIB) -o $@
 
-.PHONY: model-resilience
+.PHONY: model-resilience model-resilience-rgbir
 model-resilience: $(MODEL_BUILD)/model_resilience
 	$(MODEL_BUILD)/model_resilience $(MODEL_RESILIENCE_ARGS)
+
+# The same scene in both RGB-IR patterns with the IR plane written, seeds 1 to 10
+model-resilience-rgbir: $(MODEL_BUILD)/model_resilience
+	$(MODEL_BUILD)/model_resilience --rgbir-report --jobs 2

@@ -42,8 +42,13 @@ struct Settings {
   double single = 0.04;
   double adjacent_double = 0.0008;
   da::Rules rules;
-  int off = 0;  // sources left out
+  int off = 0;      // sources left out
+  int pattern = 0;  // PATTERN[1:0] of the scene
 };
+
+constexpr int kPlanes = 4;  // Y, U, V and IR
+constexpr uint64_t kIrBase = 0x0030000000ull;
+constexpr double kIrResponse = 0.6;  // IR sites see this part of the scene above black
 
 constexpr int kDarkCode = 64;
 
@@ -69,7 +74,7 @@ double mred_percent(const PlaneError& error) {
 }
 
 struct Outcome {
-  double mred[3] = {};
+  double mred[kPlanes] = {};
   double dark_y = 0.0;  // part of the Y MRED from fault-free codes below 64
   long flips[5] = {};  // tnr, sdn, dms stores, tile cache, DRAM
   long lost[5] = {};   // of those, flips of a source other than corrected
@@ -175,6 +180,31 @@ int cache_source(uint64_t mask) {
   return da::secded_decode_wide(mask, 32).uncorrectable ? kFlaggedCache : kCorrected;
 }
 
+// RGB-IR SCENE
+// The pattern's phase follows the drawn CFA order, the IR plane is written
+// and the matrix takes a quarter of the IR estimate off every channel.
+void rgbir_config(da::Config& config, const cases::Geometry& geometry, int pattern) {
+  config.word[da::cfg::kPattern] = static_cast<uint32_t>(pattern) | (static_cast<uint32_t>(geometry.cfa) << 8);
+  config.word[da::cfg::kCcmIr0] = 0xFC00FC00u;
+  config.word[da::cfg::kCcmIr1] = 0x0000FC00u;
+  config.word[da::cfg::kIrBaseLo] = static_cast<uint32_t>(kIrBase);
+  config.word[da::cfg::kIrBaseHi] = static_cast<uint32_t>(kIrBase >> 32);
+  config.word[da::cfg::kIrPlane] = 0x80000000u | ((static_cast<uint32_t>(geometry.width) + 255u) & ~255u);
+}
+
+void dim_ir_sites(da::RawFrame& frame, const cases::Geometry& geometry, const da::Config& config, int black) {
+  uint32_t word = config.word[da::cfg::kPattern];
+  for (int exposure = 0; exposure < frame.exposures; exposure++) {
+    for (int y = 0; y < frame.height; y++) {
+      for (int x = 0; x < frame.width; x++) {
+        if (da::site_channel(word & 3, (word >> 8) & 15, geometry.cfa, x, y) != da::kChannelIr) continue;
+        uint16_t& code = frame.raw[exposure][static_cast<size_t>(y) * frame.width + x];
+        code = static_cast<uint16_t>(std::lround(black + kIrResponse * std::max(0, code - black)));
+      }
+    }
+  }
+}
+
 // RUN
 void load(da::Model& model, const da::Config& config, const std::vector<uint16_t>& sdn_table) {
   model.finish_init();
@@ -196,20 +226,27 @@ Outcome run(uint64_t seed, const Settings& settings) {
   cases::Geometry geometry = cases::resilience_geometry(random);
   cases::SceneSettings scene = cases::resilience_scene(true);
   da::Config config = cases::resilience_config(geometry, scene, true);
+  da::RawFrame wide;
+  if (settings.pattern) rgbir_config(config, geometry, settings.pattern);
+  auto next_frame = [&](int index) {
+    da::RawFrame frame = cases::panned_frame(wide, geometry.width, index, random);
+    if (settings.pattern) dim_ir_sites(frame, geometry, config, scene.black);
+    return frame;
+  };
   std::vector<uint16_t> sdn_table = cases::random_sdn_table(random);
 
   da::Model model;
   model.set_rules(settings.rules);
   load(model, config, sdn_table);
-  da::RawFrame wide = cases::still_scene(geometry, scene, random);
-  model.run_frame(cases::panned_frame(wide, geometry.width, 0, random));
+  wide = cases::still_scene(geometry, scene, random);
+  model.run_frame(next_frame(0));
   da::Model clean = model;
 
   std::vector<Landed> store_flips = draw_store_flips(seed, geometry, settings);
   Outcome outcome;
-  PlaneError plane[3];
+  PlaneError plane[kPlanes];
   for (int index = 0; index < kFrames; index++) {
-    da::RawFrame raw = cases::panned_frame(wide, geometry.width, index + 1, random);
+    da::RawFrame raw = next_frame(index + 1);
     da::Stamp stamp, clean_stamp;
     model.frame_start(&stamp);
     clean.frame_start(&clean_stamp);
@@ -254,8 +291,9 @@ Outcome run(uint64_t seed, const Settings& settings) {
     add_samples(plane[0], reference.y, faulty.y);
     add_samples(plane[1], reference.u, faulty.u);
     add_samples(plane[2], reference.v, faulty.v);
+    add_samples(plane[3], reference.ir, faulty.ir);
   }
-  for (int p = 0; p < 3; p++) outcome.mred[p] = mred_percent(plane[p]);
+  for (int p = 0; p < kPlanes; p++) outcome.mred[p] = mred_percent(plane[p]);
   outcome.dark_y = plane[0].samples ? 100.0 * plane[0].dark_sum / static_cast<double>(plane[0].samples) : 0.0;
   return outcome;
 }
@@ -268,9 +306,9 @@ uint64_t name_seed(const std::string& name) {
 }
 
 struct Summary {
-  double low[3] = {1e9, 1e9, 1e9};
-  double high[3] = {};
-  double sum[3] = {};
+  double low[kPlanes] = {1e9, 1e9, 1e9, 1e9};
+  double high[kPlanes] = {};
+  double sum[kPlanes] = {};
   double dark_y = 0.0;
   int runs = 0;
   long flips[5] = {};
@@ -279,7 +317,7 @@ struct Summary {
   long ref_flagged = 0;
 
   void add(const Outcome& outcome) {
-    for (int p = 0; p < 3; p++) {
+    for (int p = 0; p < kPlanes; p++) {
       low[p] = std::min(low[p], outcome.mred[p]);
       high[p] = std::max(high[p], outcome.mred[p]);
       sum[p] += outcome.mred[p];
@@ -314,10 +352,10 @@ Summary run_seeds(const std::vector<uint64_t>& seeds, const Settings& settings) 
   return summary;
 }
 
-void print(const char* label, const Summary& summary) {
-  const char* const names[3] = {"Y", "U", "V"};
+void print(const char* label, const Summary& summary, int planes = 3) {
+  const char* const names[kPlanes] = {"Y", "U", "V", "IR"};
   std::printf("%-44s", label);
-  for (int p = 0; p < 3; p++) {
+  for (int p = 0; p < planes; p++) {
     if (summary.runs == 1) {
       std::printf("  %s %.3f %%", names[p], summary.sum[p]);
     } else {
@@ -344,6 +382,7 @@ void usage() {
   std::printf(
       "usage: model_resilience [--rate 4|1] [--seed N | --seeds FIRST-LAST] [--release] [--error-tiles]\n"
       "                        [--off SOURCE,...] [--split] [--report] [--jobs N]\n"
+      "                        [--pattern 2x2|4x4] [--rgbir-report]\n"
       "sources: flagged (dram_flagged, cache_flagged), fallback, conceal (temporal_conceal,\n"
       "         spatial_conceal, demosaic_conceal)\n");
 }
@@ -451,6 +490,22 @@ void report() {
   }
 }
 
+// IR plane and YUV of both RGB-IR patterns, seeds 1 to 10
+void rgbir_report() {
+  for (int pattern : {1, 2}) {
+    for (int rate : {4, 1}) {
+      Settings settings;
+      rate_settings(settings, rate);
+      settings.pattern = pattern;
+      std::printf("\n%s RGB-IR, F1 = %d %%, F2 = %.2f %%, rules of the specification\n", pattern == 1 ? "2x2" : "4x4",
+                  rate, rate / 50.0);
+      Summary many = run_seeds(seed_range(1, 10), settings);
+      print("  seeds 1 to 10", many, kPlanes);
+      print_flips(many);
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -484,6 +539,16 @@ int main(int argc, char** argv) {
     } else if (arg == "--report") {
       report();
       return 0;
+    } else if (arg == "--rgbir-report") {
+      rgbir_report();
+      return 0;
+    } else if (arg == "--pattern" && index + 1 < argc) {
+      std::string name = argv[++index];
+      settings.pattern = name == "2x2" ? 1 : name == "4x4" ? 2 : -1;
+      if (settings.pattern < 0) {
+        usage();
+        return 2;
+      }
     } else {
       usage();
       return 2;
@@ -500,7 +565,8 @@ int main(int argc, char** argv) {
     return 0;
   }
   Summary summary = run_seeds(seeds, settings);
-  print(seeds.size() == 1 ? ("seed " + std::to_string(seeds[0])).c_str() : "seeds", summary);
+  print(seeds.size() == 1 ? ("seed " + std::to_string(seeds[0])).c_str() : "seeds", summary,
+        settings.pattern ? kPlanes : 3);
   print_flips(summary);
   return 0;
 }

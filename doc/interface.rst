@@ -260,6 +260,52 @@ the temporal denoiser work pixel by pixel and do not depend on the pattern.
 (0 R, 1 G, 2 IR, 3 B) also number the black-level slots and LSC grids of a
 4x4 frame.
 
+The IR plane has no resilience figure of its own in the top-level tests, so
+we measured it in the reference model alone with ``make
+model-resilience-rgbir``. The run takes the scene and settings of the
+every-unit resilience tests (eight frames with motion, every unit on) in
+each RGB-IR pattern, with the IR sites at 0.6 of the scene, ``IR_PLANE``
+enabled and an IR column of -0.25, and draws flips into the three line
+stores, the tile cache and the DRAM reference words. The pool, window and
+chroma words are left out because their codes correct every single and
+adjacent double flip. The table gives the output MRED against the
+fault-free output over seeds 1 to 10, as the mean and the largest run. Every
+plane stays below the 0.5 % target, the IR plane included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - F1, F2
+     - Y
+     - U
+     - V
+     - IR
+   * - 2x2
+     - 4 %, 0.08 %
+     - 0.063 %, 0.083 %
+     - 0.009 %, 0.013 %
+     - 0.009 %, 0.011 %
+     - 0.054 %, 0.095 %
+   * - 2x2
+     - 1 %, 0.02 %
+     - 0.013 %, 0.023 %
+     - 0.002 %, 0.003 %
+     - 0.003 %, 0.006 %
+     - 0.010 %, 0.020 %
+   * - 4x4
+     - 4 %, 0.08 %
+     - 0.079 %, 0.113 %
+     - 0.011 %, 0.025 %
+     - 0.009 %, 0.013 %
+     - 0.056 %, 0.095 %
+   * - 4x4
+     - 1 %, 0.02 %
+     - 0.021 %, 0.059 %
+     - 0.003 %, 0.008 %
+     - 0.003 %, 0.005 %
+     - 0.009 %, 0.021 %
+
 Output frames
 -------------
 

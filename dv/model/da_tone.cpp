@@ -45,7 +45,9 @@ static uint32_t tone_channel(const Cfg& cfg, const std::vector<uint16_t>& table,
 }
 
 // IR CURVE
-// The IR sample takes no local gain and leaves as a 10-bit value
+// The IR sample takes no local gain and leaves as a 10-bit value. A Tables
+// filled without an IR table takes the reset curve, as the register model's
+// banks hold it.
 void ir_curve(const Cfg& cfg, const std::vector<uint16_t>& table, FrameResult& result) {
   const std::vector<uint16_t> fallback(kToneDefault, kToneDefault + kToneEntries);
   const std::vector<uint16_t>& curve = table.size() == size_t(kToneEntries) ? table : fallback;

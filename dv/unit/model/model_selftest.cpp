@@ -2334,7 +2334,7 @@ static void test_rgbir_channels() {
     check(same, "2x2 ignores phase[3] and the CFA order, phase " + std::to_string(phase));
   }
 
-  // 4x4 tile, IR on odd rows and columns of the tile, every phase has 4 R, 8 G, 2 B, 2 IR... per tile
+  // 4x4 tile in every phase
   for (int phase = 0; phase < 16; ++phase) {
     int count[4] = {};
     for (int y = 0; y < 4; ++y) {

@@ -266,11 +266,13 @@ model-resilience-rgbir``. The run takes the scene and settings of the
 every-unit resilience tests (eight frames with motion, every unit on) in
 each RGB-IR pattern, with the IR sites at 0.6 of the scene, ``IR_PLANE``
 enabled and an IR column of -0.25, and draws flips into the three line
-stores, the tile cache and the DRAM reference words. The pool, window and
-chroma words are left out because their codes correct every single and
-adjacent double flip. The table gives the output MRED against the
-fault-free output over seeds 1 to 10, as the mean and the largest run. Every
-plane stays below the 0.5 % target, the IR plane included.
+stores, the tile cache and the DRAM reference words, as the temporal
+denoiser chapter describes. The other RAM words, the output writers' burst
+buffers included, are left out because their interleaved pair codes correct
+every single and adjacent double flip. The table gives the output MRED
+against the fault-free output over seeds 1 to 10, as the mean and the
+largest run. Every plane stays below the 0.5 % target, the IR plane
+included.
 
 .. list-table::
    :header-rows: 1

@@ -2773,6 +2773,63 @@ static void test_rgbir_accuracy() {
   }
 }
 
+// Random RGB-IR settings with flips in the line stores stay in range
+static void test_rgbir_random() {
+  std::mt19937 random(13);
+  auto pick = [&](uint32_t limit) { return uint32_t(random() % limit); };
+  for (int trial = 0; trial < 24; ++trial) {
+    int width = 64 + 16 * pick(5), height = 16 + 2 * pick(9);
+    int pattern = 1 + trial % 2, phase = int(pick(16));
+    Model model;
+    model.finish_init();
+    write_frame_size(model, width, height);
+    model.apb_write(reg::kShadowBase + 4 * kCwStagger, pick(4) << 16);
+    model.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern_word(pattern, phase));
+    model.apb_write(reg::kShadowBase + 4 * kCwDpc, 0x80000000u | pick(400));
+    model.apb_write(reg::kShadowBase + 4 * kCwSdnCtrl, 1);
+    model.apb_write(reg::kShadowBase + 4 * kCwToneCtrl, pick(2));
+    model.apb_write(reg::kShadowBase + 4 * kCwCcmIr0, random());
+    model.apb_write(reg::kShadowBase + 4 * kCwCcmIr1, random());
+    model.apb_write(reg::kShadowBase + 4 * kCwIrPlane, 0x80000000u | 256);
+    for (int i = 0; i < 4; ++i) model.apb_write(reg::kShadowBase + 4 * (3 + i), pick(100) | (pick(100) << 16));
+    for (int i = 0; i < 16; ++i) model.apb_write(reg::kTableSdnBase + 4 * i, pick(200));
+    for (int i = 0; i < 128; ++i) model.apb_write(reg::kTableIrBase + 4 * i, pick(4096));
+    model.apb_write(reg::kCtrl, 3);
+
+    RawFrame frame = flat_frame(width, height, 0);
+    for (auto& plane : frame.raw) {
+      for (auto& code : plane) code = uint16_t(pick(4096));
+    }
+    Injection injection;
+    for (int k = 0; k < 60; ++k) {
+      WordFlip flip;
+      flip.row = int(pick(height));
+      flip.col = int(pick(width));
+      flip.mask = 3u << pick(23);
+      flip.from_row = flip.row + 1 + int(pick(3));
+      (k % 3 == 0 ? injection.tnr_store : k % 3 == 1 ? injection.sdn_store : injection.dms_store).push_back(flip);
+    }
+    Stamp stamp;
+    model.frame_start(&stamp);
+    FrameResult result = model.process(stamp, frame, injection);
+    model.frame_passed_last_unit();
+    model.frame_done();
+
+    bool ok = true;
+    for (size_t i = 0; i < result.demosaic.size(); ++i) {
+      ok &= result.demosaic[i].r <= kLinMax && result.demosaic[i].g <= kLinMax && result.demosaic[i].b <= kLinMax;
+      ok &= result.demosaic_ir[i] <= kLinMax && result.ccm[i].g <= kLinMax && result.y[i] <= 1023;
+    }
+    ok &= result.ir.size() == size_t(width / 2) * (height / 2);
+    for (uint16_t sample : result.ir) ok &= sample <= 1023;
+    std::vector<uint8_t> bytes;
+    for (const ByteRow& row : result.ir_rows()) bytes.insert(bytes.end(), row.bytes.begin(), row.bytes.end());
+    ok &= bytes.size() == 2 * result.ir.size() && result.crc_ir == crc32_ieee(bytes.data(), bytes.size());
+    ok &= model.apb_read(reg::kCrcIr) == result.crc_ir;
+    check(ok, "ranges and IR plane in trial " + std::to_string(trial));
+  }
+}
+
 int main() {
   run("hdr sample format", test_sample_format);
   run("hdr rounding", test_rounding);
@@ -2813,6 +2870,7 @@ int main() {
   run("RGB-IR spatial denoiser and line store", test_rgbir_sdn_and_store);
   run("RGB-IR IR plane and CRC_IR", test_rgbir_plane);
   run("RGB-IR words in Bayer frames", test_rgbir_bayer_unchanged);
+  run("RGB-IR random settings and store flips", test_rgbir_random);
   run("RGB-IR accuracy against the double model", test_rgbir_accuracy);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -169,10 +169,7 @@ DoubleResult Model::compute_double(const Config& config, const Tables& tables,
       double tap[2];
       for (int k = 0; k < 2; ++k) {
         int r = y + pair[2 * k], col = x + pair[2 * k + 1];
-        if (cfg.pattern == kPatternRgbIr4 && (r < 0 || r >= height || col < 0 || col >= width)) {
-          r = y - pair[2 * k];
-          col = x - pair[2 * k + 1];
-        }
+        if (cfg.pattern == kPatternRgbIr4) four_by_four_tap(x, y, width, height, r, col);
         r = mirror(r, height);
         col = mirror(col, width);
         size_t j = size_t(r) * width + col;

@@ -122,14 +122,9 @@ void front_end(const Cfg& cfg, const std::vector<uint16_t>& lsc_table,
         return r == y + 2 ? &code[e].at(r, 0) : &stored.code.at(r, 0);
       };
       for (int x = 0; x < width; ++x) {
-        // A 4x4 tap outside the frame reads its partner through the centre.
-        // Near a corner the partner can lie outside too and is then mirrored.
         auto tap = [&](int dy, int col) -> int {
           int row = y + dy;
-          if (four_by_four && (row < 0 || row >= height || col < 0 || col >= width)) {
-            row = y - dy;
-            col = 2 * x - col;
-          }
+          if (four_by_four) four_by_four_tap(x, y, width, height, row, col);
           return row_of(mirror(row, height))[mirror(col, width)];
         };
         int centre = tap(0, x);

@@ -21,15 +21,11 @@ std::vector<Sample> sdn_filter(const Cfg& cfg, const std::vector<uint16_t>& tabl
   std::vector<Sample> output(input.data.size());
   if (choices) choices->assign(input.data.size(), SdnChoice{});
 
-  // Row y + 2 is the incoming row, the rest come from the line store. A 4x4
-  // tap outside the frame reads its partner through the centre.
+  // Row y + 2 is the incoming row, the rest come from the line store
   const bool four_by_four = cfg.pattern == kPatternRgbIr4;
   auto tap = [&](int y, int x, int dy, int dx) -> Tap {
     int r = y + dy, c = x + dx;
-    if (four_by_four && (r < 0 || r >= height || c < 0 || c >= width)) {
-      r = y - dy;
-      c = x - dx;
-    }
+    if (four_by_four) four_by_four_tap(x, y, width, height, r, c);
     r = mirror(r, height);
     c = mirror(c, width);
     return (r == y + 2) ? tap_of(input.at(r, c)) : stored.at(y + 2, r, c);

@@ -30,6 +30,26 @@ inline int mirror(int index, int size) {
   return index;
 }
 
+inline bool in_frame(int row, int col, int width, int height) {
+  return row >= 0 && row < height && col >= 0 && col < width;
+}
+
+// Read position of a 4x4 tap at (row, col) of centre (x, y). A tap outside
+// the frame takes its partner through the centre, and near a corner, where
+// that lies outside too, the tap mirrored about the centre in its outside
+// coordinate. Both keep the channel, which the edge mirror would not.
+inline void four_by_four_tap(int x, int y, int width, int height, int& row, int& col) {
+  if (in_frame(row, col, width, height)) return;
+  const int partner_row = 2 * y - row, partner_col = 2 * x - col;
+  if (in_frame(partner_row, partner_col, width, height)) {
+    row = partner_row;
+    col = partner_col;
+    return;
+  }
+  if (row < 0 || row >= height) row = partner_row;
+  if (col < 0 || col >= width) col = partner_col;
+}
+
 // Decoded pixel as the line store hands it on: class and W. A concealed
 // pixel carries the mean of its neighbours, which need not be a sample.
 struct Tap {
@@ -106,9 +126,10 @@ int rgbir_taps(const Cfg& cfg, int x, int y, int width, int height, int k,
     for (int i = 0; i < sites; ++i) {
       Offset read = site[i];
       int row = y + read.dy, col = x + read.dx;
-      bool outside = row < 0 || row >= height || col < 0 || col >= width;
-      if (four_by_four && outside) {
-        if (channel_at(cfg, x - read.dx, y - read.dy) != k) continue;
+      if (four_by_four && !in_frame(row, col, width, height)) {
+        int partner_row = y - read.dy, partner_col = x - read.dx;
+        if (!in_frame(partner_row, partner_col, width, height)) continue;
+        if (channel_at(cfg, partner_col, partner_row) != k) continue;
         read = {-read.dy, -read.dx};
       }
       if (invalid(read.dy, read.dx)) continue;

@@ -47,9 +47,15 @@ constexpr uint32_t kFieldMask[kCfgWords] = {
 
 // A commit that changes one of these leaves the frame without history
 constexpr int kHistoryWords[] = {kCwFrameSize, kCwRefBase0Lo, kCwRefBase0Hi, kCwRefBase1Lo,
-                                 kCwRefBase1Hi, kCwRefStride, kCwPattern};
+                                 kCwRefBase1Hi, kCwRefStride};
 
 constexpr uint32_t kStaggerCfaMask = 0x00030000;
+
+// PATTERN compares as decoded, code 3 as Bayer and a 2x2 phase without bit 3
+bool pattern_changed(const Config& shadow, const Config& active) {
+  const Cfg next = decode_config(shadow), current = decode_config(active);
+  return next.pattern != current.pattern || next.phase != current.phase;
+}
 
 constexpr uint32_t kIdValue = 0xDA150002;
 constexpr uint32_t kIrqEnableMask = 0x1FFFFF;
@@ -352,6 +358,7 @@ bool Model::frame_start(int camera_index, Stamp* stamp) {
     for (int word : kHistoryWords) history_lost |= camera.shadow.word[word] != camera.active.word[word];
     history_lost |= (camera.shadow.word[kCwTnrCtrl] ^ camera.active.word[kCwTnrCtrl]) & 1;
     history_lost |= (camera.shadow.word[kCwStagger] ^ camera.active.word[kCwStagger]) & kStaggerCfaMask;
+    history_lost |= pattern_changed(camera.shadow, camera.active);
     camera.active = camera.shadow;
     for (int t = 0; t < kTables; ++t) {
       if (camera.table_written[t]) camera.active_bank[t] ^= 1;

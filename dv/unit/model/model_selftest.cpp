@@ -2379,18 +2379,20 @@ static void test_rgbir_flat() {
     FrameResult result =
         model.run_frame(channel_frame(64, 16, entry.pattern, entry.phase, entry.cfa, level));
     std::string name = std::to_string(entry.pattern) + " phase " + std::to_string(entry.phase);
-    // In a 4x4 frame a tap within two rows and two columns of a corner can
-    // have its partner outside the frame too, and the mirrored partner may
-    // hold another channel, so the corners are left out of the 4x4 check.
+    // An IR site in a 4x4 corner can have both candidates of R or B outside
+    // the frame with their partners, and then that estimate is 0.
     bool rgb = true, ir = true;
     for (size_t i = 0; i < result.demosaic.size(); ++i) {
       int row = int(i) / 64, col = int(i) % 64;
       bool corner = (row < 2 || row >= 14) && (col < 2 || col >= 62);
-      if (entry.pattern == kPatternRgbIr4 && corner) continue;
-      rgb &= result.demosaic[i].r == uint32_t(level[kChannelR]) << 6 &&
-             result.demosaic[i].g == uint32_t(level[kChannelG]) << 6 &&
-             result.demosaic[i].b == uint32_t(level[kChannelB]) << 6;
-      ir &= result.demosaic_ir[i] == uint32_t(level[kChannelIr]) << 6 && !result.demosaic_ir_saturated[i];
+      bool may_be_empty = entry.pattern == kPatternRgbIr4 && corner &&
+                          site_channel(entry.pattern, entry.phase, entry.cfa, col, row) == kChannelIr;
+      auto exact = [&](uint32_t estimate, int channel) {
+        return estimate == uint32_t(level[channel]) << 6 || (may_be_empty && estimate == 0);
+      };
+      rgb &= exact(result.demosaic[i].r, kChannelR) && exact(result.demosaic[i].g, kChannelG) &&
+             exact(result.demosaic[i].b, kChannelB);
+      ir &= exact(result.demosaic_ir[i], kChannelIr) && !result.demosaic_ir_saturated[i];
     }
     check(rgb, "channel-flat RGB-IR demosaics exactly, pattern " + name);
     check(ir, "flat IR estimate, pattern " + name);
@@ -2537,6 +2539,22 @@ static void test_rgbir_rules() {
     std::vector<Rgb> rgb = run_demosaic(cfg, plane, nullptr);
     check(rgb[0].r == plane.at(2, 0).lin(), "each pair doubles its inside tap, the pair of P(-2, 0) wins the tie");
   }
+
+  // 4x4 corner: a candidate whose partner lies outside too is left out
+  {
+    Cfg cfg = rgbir_cfg(kPatternRgbIr4, 5);
+    check(channel_at(cfg, 0, 0) == kChannelIr && channel_at(cfg, 1, -1) == kChannelR &&
+              channel_at(cfg, -1, 1) == kChannelR && channel_at(cfg, 1, 1) == kChannelB &&
+              channel_at(cfg, -1, -1) == kChannelB,
+          "4x4 IR corner with R on the outside diagonals");
+    Plane<Sample> plane = fill(cfg, base);
+    plane.at(1, 1) = code_sample(77);
+    IrPlanes ir;
+    std::vector<Rgb> rgb = run_demosaic(cfg, plane, &ir);
+    check(rgb[0].r == 0, "no R candidate left, and no B read through the edge mirror");
+    check(rgb[0].b == plane.at(1, 1).lin(), "B of P(-1, -1) from its partner");
+    check(rgb[0].g == plane.at(0, 1).lin() && ir.estimate[0] == plane.at(0, 0).lin(), "G and IR of the corner");
+  }
 }
 
 static void test_rgbir_front_end() {
@@ -2566,6 +2584,24 @@ static void test_rgbir_front_end() {
   check(result.fe_level[0][y * 64 + x] == 500 - 10, "hot R replaced by its diagonals");
   check(result.events.count[kCntDpcReplaced] == 1, "one replacement");
   check(result.fe_level[0][0] == 900 - 40 && result.fe_level[0][2] == 500 - 10, "edge sites keep their channel");
+
+  // Corner: three diagonals of R at (1, 0) lie outside, two with their partners
+  Model corner;
+  corner.finish_init();
+  write_frame_size(corner, 64, 16);
+  corner.apb_write(reg::kShadowBase + 4 * kCwPattern, pattern_word(kPatternRgbIr4, 1));
+  corner.apb_write(reg::kShadowBase + 4 * 3, 10 | (20u << 16));
+  corner.apb_write(reg::kShadowBase + 4 * 4, 30 | (40u << 16));
+  corner.apb_write(reg::kShadowBase + 4 * 11, 0x80000000u | 100);
+  corner.apb_write(reg::kCtrl, 3);
+  check(site_channel(kPatternRgbIr4, 1, 0, 1, 0) == kChannelR && site_channel(kPatternRgbIr4, 1, 0, 3, 2) == kChannelR &&
+            site_channel(kPatternRgbIr4, 1, 0, 1, 2) == kChannelB,
+        "4x4 corner sites");
+  frame = channel_frame(64, 16, kPatternRgbIr4, 1, 0, level);
+  frame.raw[0][1] = 4000;
+  result = corner.run_frame(frame);
+  check(result.fe_level[0][1] == 500 - 10, "hot R in the corner replaced from R taps alone");
+  check(result.events.count[kCntDpcReplaced] == 1, "one replacement in the corner");
 }
 
 static void test_rgbir_sdn_and_store() {
@@ -2598,6 +2634,26 @@ static void test_rgbir_sdn_and_store() {
   }
   check(diagonal, "R and B of 4x4 take directions 2 and 3 only");
   check(all, "other sites take the axial directions");
+
+  // Corner: every diagonal tap of R at (1, 0) reads R at (3, 2), the edge mirror would give B at (1, 2)
+  {
+    config.word[kCwPattern] = pattern_word(kPatternRgbIr4, 1);
+    Cfg corner = decode_config(config);
+    check(channel_at(corner, 1, 0) == kChannelR && channel_at(corner, 3, 2) == kChannelR &&
+              channel_at(corner, 1, 2) == kChannelB,
+          "4x4 corner sites");
+    Plane<Sample> corner_plane(width, height);
+    for (int y = 0; y < height; ++y) {
+      for (int x = 0; x < width; ++x) corner_plane.at(y, x) = code_sample(40);
+    }
+    corner_plane.at(2, 3) = code_sample(60);
+    StoreView corner_view;
+    corner_view.base = &corner_plane;
+    std::vector<Sample> out = sdn_filter(corner, table, corner_plane, corner_view, &choices);
+    int64_t c = corner_plane.at(0, 1).lin(), r = corner_plane.at(2, 3).lin();
+    check(choices[1].direction == 2 && out[1] == round_wide(uint64_t(256 * c + 64 * (2 * r - 2 * c)), kClassValid),
+          "corner R filtered from R taps alone");
+  }
 
   // An R pixel lost in the store is concealed from x - 4 and x + 4
   Plane<Sample> stored(width, height);
@@ -2720,6 +2776,42 @@ static void test_rgbir_bayer_unchanged() {
   Stamp stamp;
   plain.frame_start(&stamp);
   check(stamp.no_history, "a change of STAGGER.cfa leaves the frame without history");
+}
+
+// PATTERN for the no-history rule: code 3 as Bayer, phase bit 3 of a 2x2 setting as 0
+static void test_rgbir_pattern_history() {
+  const struct {
+    uint32_t from, to;
+    bool lost;
+    const char* what;
+  } cases[] = {
+      {pattern_word(0, 0), pattern_word(0, 0), false, "no change"},
+      {pattern_word(0, 0), pattern_word(3, 0), false, "code 0 to 3"},
+      {pattern_word(3, 4), pattern_word(0, 4), false, "code 3 to 0"},
+      {pattern_word(1, 2), pattern_word(1, 10), false, "2x2 phase bit 3 set"},
+      {pattern_word(1, 13), pattern_word(1, 5), false, "2x2 phase bit 3 cleared"},
+      {pattern_word(1, 2), pattern_word(1, 3), true, "2x2 phase bit 0"},
+      {pattern_word(2, 2), pattern_word(2, 10), true, "4x4 phase bit 3"},
+      {pattern_word(0, 0), pattern_word(1, 0), true, "Bayer to 2x2"},
+      {pattern_word(3, 0), pattern_word(2, 0), true, "code 3 to 4x4"},
+      {pattern_word(1, 8), pattern_word(2, 8), true, "2x2 to 4x4"},
+      {pattern_word(0, 0), pattern_word(0, 5), true, "Bayer phase"},
+  };
+  for (const auto& entry : cases) {
+    Model model;
+    model.finish_init();
+    write_frame_size(model, 64, 16);
+    model.apb_write(reg::kShadowBase + 4 * kCwPattern, entry.from);
+    model.apb_write(reg::kCtrl, 3);
+    RawFrame frame = flat_frame(64, 16, 600);
+    check(model.run_frame(frame).stamp.no_history, std::string(entry.what) + ": first frame");
+    model.apb_write(reg::kShadowBase + 4 * kCwPattern, entry.to);
+    model.apb_write(reg::kCtrl, 3);
+    FrameResult result = model.run_frame(frame);
+    check(model.active().word[kCwPattern] == entry.to, std::string(entry.what) + ": commit taken");
+    check(result.stamp.no_history == entry.lost,
+          std::string(entry.what) + (entry.lost ? ": history lost" : ": history kept"));
+  }
 }
 
 static void test_rgbir_accuracy() {
@@ -2870,6 +2962,7 @@ int main() {
   run("RGB-IR spatial denoiser and line store", test_rgbir_sdn_and_store);
   run("RGB-IR IR plane and CRC_IR", test_rgbir_plane);
   run("RGB-IR words in Bayer frames", test_rgbir_bayer_unchanged);
+  run("RGB-IR PATTERN and the no-history rule", test_rgbir_pattern_history);
   run("RGB-IR random settings and store flips", test_rgbir_random);
   run("RGB-IR accuracy against the double model", test_rgbir_accuracy);
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -1,6 +1,7 @@
 #include <map>
 #include <stdexcept>
 #include <tuple>
+#include <utility>
 
 #include "da_model_internal.h"
 #include "da_stages.h"
@@ -15,6 +16,7 @@ Tables Model::default_tables() {
   tables.tone.assign(kToneDefault, kToneDefault + kToneEntries);
   tables.noise.resize(kNoiseEntries);
   for (int k = 0; k < kNoiseEntries; ++k) tables.noise[k] = noise_default(k);
+  tables.ir.assign(kToneDefault, kToneDefault + kToneEntries);
   return tables;
 }
 
@@ -80,6 +82,10 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   result.uv_base = cfg.uv_base;
   result.y_stride = cfg.y_stride;
   result.uv_stride = cfg.uv_stride;
+  result.ir_base = cfg.ir_base;
+  result.ir_stride = cfg.ir_stride;
+  result.pattern = cfg.pattern;
+  result.phase = cfg.phase;
 
   Plane<uint16_t> code[kExposures];
   Plane<uint8_t> flag[kExposures];
@@ -93,20 +99,25 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   Plane<Sample> temporal(frame.width, frame.height, result.tnr);
   StoreView sdn_stored =
       line_store(temporal, injection.sdn_store, result.events, kCntSdnCorrected, 4,
-                 rules.release_1_0);
+                 rules.release_1_0, &cfg);
   result.sdn = sdn_filter(cfg, tables.sdn, temporal, sdn_stored);
 
   Plane<Sample> filtered(frame.width, frame.height, result.sdn);
   StoreView dms_stored =
       line_store(filtered, injection.dms_store, result.events, kCntDmsCorrected, 4,
-                 rules.release_1_0);
-  result.demosaic = demosaic(cfg, filtered, dms_stored);
-  result.ccm = colour_matrix(cfg, result.demosaic);
+                 rules.release_1_0, &cfg);
+  IrPlanes ir;
+  result.demosaic = demosaic(cfg, filtered, dms_stored, &ir);
+  result.ccm = colour_matrix(cfg, result.demosaic, &ir);
+  result.demosaic_ir = std::move(ir.estimate);
+  result.demosaic_ir_saturated = std::move(ir.saturated);
+  result.ir_sample = std::move(ir.sample);
   collect_statistics(cfg, result.ccm, result);
   result.ltm_active = grid != nullptr;
   result.ltm_grid = grid ? *grid : std::vector<uint16_t>(kZones, kUnityGain);
   result.ltm = local_gain(cfg, result.ltm_grid, result.ccm);
   result.display = tone_map(cfg, tables.tone, result.ltm);
+  ir_curve(cfg, tables.ir, result);
   yuv_convert(cfg, result.display, result);
   chroma_subsample(injection.chroma, result);
 
@@ -115,6 +126,9 @@ FrameResult Model::compute(const Config& config, const Tables& tables, const Sta
   }
   for (const ByteRow& row : result.uv_rows()) {
     result.crc_uv = crc32_ieee(row.bytes.data(), row.bytes.size(), result.crc_uv);
+  }
+  for (const ByteRow& row : result.ir_rows()) {
+    result.crc_ir = crc32_ieee(row.bytes.data(), row.bytes.size(), result.crc_ir);
   }
   return result;
 }

@@ -49,12 +49,20 @@ test_model: $(MODEL_BUILD)/model_selftest
 	$(MODEL_BUILD)/model_selftest
 	@$(call unit_pass,$@)
 
-test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round
+# Channel of every site and PATTERN setting from the package's function
+$(MODEL_BUILD)/channel/Vtb_pkg_channel: $(REPO)/rtl/common/da_pkg.sv $(MODEL_TEST_DIR)/tb_pkg_channel.sv
+	@mkdir -p $(MODEL_BUILD)/channel
+	$(MODEL_VERILATOR) --binary -Wall -Wno-UNUSEDPARAM --top-module tb_pkg_channel \
+	  --Mdir $(MODEL_BUILD)/channel $^ -o Vtb_pkg_channel
+
+test_model_pkg: $(MODEL_BUILD)/pkg_round_check $(MODEL_BUILD)/pkg/Vtb_pkg_round $(MODEL_BUILD)/channel/Vtb_pkg_channel
 	@$(call unit_start,$@)
 	$(MODEL_BUILD)/pkg_round_check vectors > $(MODEL_BUILD)/pkg/vectors.txt
 	$(MODEL_BUILD)/pkg/Vtb_pkg_round +vectors=$(MODEL_BUILD)/pkg/vectors.txt \
 	  > $(MODEL_BUILD)/pkg/package.txt
 	$(MODEL_BUILD)/pkg_round_check check < $(MODEL_BUILD)/pkg/package.txt
+	$(MODEL_BUILD)/channel/Vtb_pkg_channel > $(MODEL_BUILD)/channel/package.txt
+	$(MODEL_BUILD)/pkg_round_check channels < $(MODEL_BUILD)/channel/package.txt
 	@$(call unit_pass,$@)
 
 UNIT_TESTS += test_model test_model_pkg
@@ -69,6 +77,10 @@ $(MODEL_BUILD)/model_resilience: $(MODEL_TEST_DIR)/model_resilience.cpp $(MODEL_
   $(MODEL_HEADERS) $(REPO)/dv/tests/cases/da_cases.h $(REPO)/dv/tests/cases/da_resilience_case.h
 	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_CASES_INC) $< $(MODEL_CASES_SRC) $(DA_MODEL_LIB) -o $@
 
-.PHONY: model-resilience
+.PHONY: model-resilience model-resilience-rgbir
 model-resilience: $(MODEL_BUILD)/model_resilience
 	$(MODEL_BUILD)/model_resilience $(MODEL_RESILIENCE_ARGS)
+
+# The same scene in both RGB-IR patterns with the IR plane written, seeds 1 to 10
+model-resilience-rgbir: $(MODEL_BUILD)/model_resilience
+	$(MODEL_BUILD)/model_resilience --rgbir-report --jobs 2

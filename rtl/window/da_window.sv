@@ -49,6 +49,7 @@ module da_window
   localparam int unsigned COLUMN_DELAY = LINE_STORE_LAT + 1 - COLUMN_LEAD;
 
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
+  typedef logic [1:0] phase_t;  // row or column mod 4
   typedef tap_t [STORE_ROWS:0][LANES-1:0] store_column_t;
   typedef tap_t [ROWS-1:0][LANES-1:0] tap_column_t;
   typedef logic [ROWS-1:0][LANES-1:0][PAYLOAD_W-1:0] payload_column_t;
@@ -119,7 +120,7 @@ module da_window
   flush_t     flush_row;
   beat_idx_t  row_last;
   row_count_t row_count;
-  logic       row_parity;
+  phase_t     row_phase;  // input row mod 4
   stamp_t     frame_stamp;
 
   logic       can_issue;
@@ -132,7 +133,7 @@ module da_window
   logic       issue;
   beat_idx_t  input_beat;
   row_count_t input_row;
-  logic       input_parity;
+  phase_t     input_phase;
   win_side_t  issue_side;
   /* verilator lint_off UNUSEDSIGNAL */
   mark_t      issue_mark;  // for the bound checkers
@@ -155,26 +156,28 @@ module da_window
   assign col_skid_ready = COLUMN && ((issue_input && need_col) || issue_flush);
 
   assign input_beat = take_sof ? '0 : beat_count;
-  assign input_parity = take_sof ? 1'b0 : row_parity;
+  assign input_phase = take_sof ? '0 : row_phase;
   assign row_last = beat_idx_t'(frame_cfg[frame_stamp.ctx].width >> 1) - 1'b1;
 
   always_comb begin
-    issue_side.stamp   = take_sof ? skid_beat.stamp : frame_stamp;
-    issue_side.odd_row = input_parity ^ REACH[0];
+    issue_side.stamp     = take_sof ? skid_beat.stamp : frame_stamp;
+    issue_side.row_phase = input_phase - phase_t'(REACH);
     if (flushing) begin
-      issue_side.emits = 1'b1;
-      issue_side.top   = 1'b0;
-      issue_side.last  = flush_row == flush_t'(REACH);
-      issue_side.flush = flush_row;
-      issue_side.first = flush_count == '0;
-      issue_side.eol   = flush_count == row_last;
+      issue_side.emits    = 1'b1;
+      issue_side.top      = 1'b0;
+      issue_side.last     = flush_row == flush_t'(REACH);
+      issue_side.flush    = flush_row;
+      issue_side.odd_beat = flush_count[0];
+      issue_side.first    = flush_count == '0;
+      issue_side.eol      = flush_count == row_last;
     end else begin
-      issue_side.emits = input_row >= row_count_t'(REACH);
-      issue_side.top   = input_row == row_count_t'(REACH);
-      issue_side.last  = 1'b0;
-      issue_side.flush = '0;
-      issue_side.first = input_beat == '0;
-      issue_side.eol   = skid_beat.mark.eol;
+      issue_side.emits    = input_row >= row_count_t'(REACH);
+      issue_side.top      = input_row == row_count_t'(REACH);
+      issue_side.last     = 1'b0;
+      issue_side.flush    = '0;
+      issue_side.odd_beat = input_beat[0];
+      issue_side.first    = input_beat == '0;
+      issue_side.eol      = skid_beat.mark.eol;
     end
   end
 
@@ -192,7 +195,7 @@ module da_window
       flush_count <= '0;
       flush_row   <= '0;
       row_count   <= '0;
-      row_parity  <= 1'b0;
+      row_phase   <= '0;
       frame_stamp <= '0;
     end else if (clear) begin
       frame_open  <= 1'b0;
@@ -202,7 +205,7 @@ module da_window
       flush_count <= '0;
       flush_row   <= '0;
       row_count   <= '0;
-      row_parity  <= 1'b0;
+      row_phase   <= '0;
     end else begin
       gap <= issue && issue_side.eol;
 
@@ -215,11 +218,11 @@ module da_window
         if (skid_beat.mark.eol) begin
           beat_count <= '0;
           row_count  <= (input_row == row_count_t'(REACH + 1)) ? input_row : input_row + 1'b1;
-          row_parity <= !input_parity;
+          row_phase  <= input_phase + 1'b1;
         end else begin
           beat_count <= input_beat + 1'b1;
           row_count  <= input_row;
-          row_parity <= input_parity;
+          row_phase  <= input_phase;
         end
         if (skid_beat.mark.eof) begin
           flushing    <= 1'b1;
@@ -231,7 +234,7 @@ module da_window
       if (issue_flush) begin
         if (issue_side.eol) begin
           flush_count <= '0;
-          row_parity  <= !row_parity;
+          row_phase   <= row_phase + 1'b1;
           flush_row   <= flush_row + 1'b1;
           if (issue_side.last) begin
             flushing   <= 1'b0;
@@ -361,9 +364,23 @@ module da_window
     return column;
   endfunction
 
+  // A row above the frame is one that the line store does not hold, and a row below it is one of
+  // the generated rows.
+  function automatic edge_taps_t rows_outside(input logic [STORE_ROWS:0] row_valid,
+                                              input flush_t flush);
+    edge_taps_t outside;
+    outside = '0;
+    for (int dy = 1; dy <= REACH; dy++) begin
+      outside[2-dy] = !row_valid[REACH+dy];
+      outside[2+dy] = int'(flush) > REACH - dy;
+    end
+    return outside;
+  endfunction
+
   logic        vert_valid;
   tap_column_t vert_column;
   win_side_t   vert_side;
+  edge_taps_t  vert_row_outside;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,8 +394,9 @@ module da_window
 
   always_ff @(posedge clk) begin
     if (store_out_valid) begin
-      vert_column <= mirror_rows(store_out_tap, store_out_row_valid, store_out_side.flush);
-      vert_side   <= store_out_side;
+      vert_column      <= mirror_rows(store_out_tap, store_out_row_valid, store_out_side.flush);
+      vert_side        <= store_out_side;
+      vert_row_outside <= rows_outside(store_out_row_valid, store_out_side.flush);
     end
   end
 
@@ -392,6 +410,7 @@ module da_window
   /* verilator lint_off UNUSEDSIGNAL */  // the generated-row count matters at the mirror only
   win_side_t       cur_side;
   /* verilator lint_on UNUSEDSIGNAL */
+  edge_taps_t      cur_row_outside;
   logic            cur_pending;
   logic            tail_pending;
   logic            emit;
@@ -413,11 +432,12 @@ module da_window
 
   always_ff @(posedge clk) begin
     if (vert_valid) begin
-      prev_column  <= cur_column;
-      cur_column   <= vert_column;
-      prev_payload <= cur_payload;
-      cur_payload  <= col_decoded;
-      cur_side     <= vert_side;
+      prev_column     <= cur_column;
+      cur_column      <= vert_column;
+      prev_payload    <= cur_payload;
+      cur_payload     <= col_decoded;
+      cur_side        <= vert_side;
+      cur_row_outside <= vert_row_outside;
     end
   end
 
@@ -465,12 +485,24 @@ module da_window
     end
   end
 
+  // FRAME POSITION
+  // Lane l of the last beat sits at column W - 2 + l.
   always_comb begin
-    emit_info.mark.sof = cur_side.first && cur_side.top;
-    emit_info.mark.eol = tail_pending;
-    emit_info.mark.eof = tail_pending && cur_side.last;
-    emit_info.stamp    = cur_side.stamp;
-    emit_info.odd_row  = cur_side.odd_row;
+    emit_info.mark.sof    = cur_side.first && cur_side.top;
+    emit_info.mark.eol    = tail_pending;
+    emit_info.mark.eof    = tail_pending && cur_side.last;
+    emit_info.stamp       = cur_side.stamp;
+    emit_info.odd_row     = cur_side.row_phase[0];
+    emit_info.row_phase   = cur_side.row_phase;
+    emit_info.col_phase   = {cur_side.odd_beat, 1'b0};
+    emit_info.row_outside = cur_row_outside;
+    emit_info.col_outside = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int dx = -int'(REACH); dx <= int'(REACH); dx++) begin
+        emit_info.col_outside[lane][2+dx] = (cur_side.first && lane + dx < 0)
+            || (cur_side.eol && lane + dx >= int'(LANES));
+      end
+    end
   end
 
   // WINDOW REGISTER

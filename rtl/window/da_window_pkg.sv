@@ -10,14 +10,15 @@ package da_window_pkg;
 
   // Carried through the line store beside each beat.
   typedef struct packed {
-    stamp_t stamp;
-    logic   emits;    // the beat completes an output beat
-    logic   top;      // centre row 0
-    logic   last;     // centre row H - 1
-    flush_t flush;    // generated rows so far, 0 for a row of the frame
-    logic   odd_row;  // centre row is odd
-    logic   first;    // first beat of the row
-    logic   eol;
+    stamp_t     stamp;
+    logic       emits;      // the beat completes an output beat
+    logic       top;        // centre row 0
+    logic       last;       // centre row H - 1
+    flush_t     flush;      // generated rows so far, 0 for a row of the frame
+    logic [1:0] row_phase;  // centre row mod 4
+    logic       odd_beat;
+    logic       first;      // first beat of the row
+    logic       eol;
   } win_side_t;
 
   // Taps of a 5 x 5 window outside the frame, bit i for offset i - 2; a 3 x 3 window uses

@@ -11,6 +11,7 @@ module da_line_store_checker #(
   input logic                                                     in_sof,
   input logic                                                     in_eol,
   input logic                                                     in_store,
+  input da_pkg::frame_cfg_t                                       in_frame,
   input da_pkg::beat_idx_t                                        beat_now,
   input logic                  [RAM_SEL_W-1:0]                    write_ram,
   input logic                                                     valid_s1,
@@ -51,6 +52,14 @@ module da_line_store_checker #(
   // ROWS OF AN EVEN NUMBER OF BEATS
   assert property (in_valid && in_eol |-> beat_now[0])
   else $error("da_line_store %m: row of odd length %0d", beat_now + 1);
+
+  // The row end is known two beats ahead from the frame width.
+  assert property (in_valid && in_eol |-> 32'(beat_now) + 1 == 32'(in_frame.width) / 2)
+  else $error("da_line_store %m: row of %0d beats in a frame %0d wide", beat_now + 1,
+                in_frame.width);
+
+  assert property (in_valid && in_eol |-> beat_now >= 3)
+  else $error("da_line_store %m: row of %0d beats, shorter than four", beat_now + 1);
 
   assert property (in_valid && !in_eol |-> 32'(beat_now) + 1 < da_pkg::MAX_BEATS)
   else $error("da_line_store %m: row longer than %0d beats", da_pkg::MAX_BEATS);

@@ -14,6 +14,9 @@ module da_line_store
     input  logic                                  in_sof,
     input  logic                                  in_eol,
     input  logic                                  in_store,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the width and the colour filter pattern
+    input  frame_cfg_t                            in_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                  out_valid,
     output tap_t          [    ROWS:0][LANES-1:0] out_tap,
     output logic          [    ROWS:0]            out_row_valid,
@@ -33,6 +36,7 @@ module da_line_store
   typedef logic [RAM_SEL_W-1:0] ram_sel_t;
   typedef logic [RAM_W-1:0] ram_word_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [ROWS:1][LANES-1:0] row_lane_t;
 
   typedef struct packed {
     hdr_t sample;
@@ -53,13 +57,33 @@ module da_line_store
   // BEAT POSITION, ROTATION AND STORED ROWS
   beat_idx_t            beat_count;
   beat_idx_t            beat_now;
+  logic      [     1:0] row_phase;  // row mod 4
+  logic      [     1:0] row_phase_now;
   ram_sel_t             write_ram;
   logic      [ROWS-1:0] ram_holds_row;
   logic      [ROWS-1:0] ram_holds_row_now;
   logic      [  ROWS:1] row_valid_now;
+  logic                 row_end_now;
+  row_lane_t            wide_now;
 
   assign beat_now = in_sof ? '0 : beat_count;
+  assign row_phase_now = in_sof ? '0 : row_phase;
   assign ram_holds_row_now = in_sof ? '0 : ram_holds_row;
+
+  // The last two beats of a row pick pixels of the next row.
+  assign row_end_now = in_eol || beat_now == beat_idx_t'(in_frame.width >> 1) - beat_idx_t'(2);
+
+  // R and B pixels of a 4x4 RGB-IR frame are concealed from two beats away.
+  always_comb begin
+    for (int unsigned distance = 1; distance <= ROWS; distance++) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        colour_e channel;
+        channel = site_channel(in_frame, row_phase_now - 2'(distance), {beat_now[0], 1'(lane)});
+        wide_now[distance][lane] = in_frame.pattern == PATTERN_RGBIR_4
+            && (channel == CH_R || channel == CH_B);
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
@@ -72,14 +96,17 @@ module da_line_store
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_count    <= '0;
+      row_phase     <= '0;
       write_ram     <= '0;
       ram_holds_row <= '0;
     end else if (clear) begin
       beat_count    <= '0;
+      row_phase     <= '0;
       write_ram     <= '0;
       ram_holds_row <= '0;
     end else if (in_valid) begin
       beat_count    <= in_eol ? '0 : beat_now + 1'b1;
+      row_phase     <= in_eol ? row_phase_now + 1'b1 : row_phase_now;
       ram_holds_row <= ram_holds_row_now;
       if (in_eol) begin
         ram_holds_row[write_ram] <= in_store;
@@ -94,6 +121,8 @@ module da_line_store
   logic      [SIDE_W-1:0] side_s1;
   beat_idx_t              beat_s1;
   logic                   eol_s1;
+  logic                   row_end_s1;
+  row_lane_t              wide_s1;
   logic                   store_s1;
   ram_sel_t               write_ram_s1;
   logic      [    ROWS:1] row_valid_s1;
@@ -112,6 +141,8 @@ module da_line_store
       side_s1      <= in_side;
       beat_s1      <= beat_now;
       eol_s1       <= in_eol;
+      row_end_s1   <= row_end_now;
+      wide_s1      <= wide_now;
       store_s1     <= in_store;
       write_ram_s1 <= write_ram;
       row_valid_s1 <= row_valid_now;
@@ -123,13 +154,11 @@ module da_line_store
   logic      [LANES-1:0][PROT_W-1:0] encoded_s1;
   logic      [LANES-1:0][PROT_W-1:0] held_encoded;
   ram_word_t                         write_word_s1;
-  ram_word_t                         first_word;
   logic                              next_in_range_s1;
   logic                              shift_s1;
   logic      [ ROWS-1:0]             ram_read_s1;
   logic      [ ROWS-1:0]             ram_write_s1;
   addr_t                             read_addr_s1;
-  logic      [ ROWS-1:0]             bypass_s1;
 
   assign odd_s1  = beat_s1[0];
   assign word_s1 = addr_t'(beat_s1 >> 1);
@@ -148,24 +177,17 @@ module da_line_store
 
   assign write_word_s1 = {encoded_s1, held_encoded};
 
-  // Word 0 of the row being written is kept, because its RAM is busy writing when the next row
-  // needs it.
-  always_ff @(posedge clk) begin
-    if (valid_s1 && odd_s1 && word_s1 == '0) first_word <= write_word_s1;
-  end
-
-  // Even beats read one word ahead in every RAM. The last beat of a row reads word 0 of the next
-  // row in every RAM but the one it writes.
+  // Even beats read one word ahead in every RAM, and the even beat before the last one of a row
+  // reads word 0 for the next row. Word 0 of the row being written went in with beat 1, so rows
+  // must be at least four beats long.
   assign next_in_range_s1 = 32'(word_s1) + 1 < RAM_DEPTH;
-  assign shift_s1 = valid_s1 && (!odd_s1 || eol_s1);
-  assign read_addr_s1 = odd_s1 ? '0 : word_s1 + 1'b1;
+  assign shift_s1 = valid_s1 && !odd_s1;
+  assign read_addr_s1 = row_end_s1 ? '0 : word_s1 + 1'b1;
 
   always_comb begin
     for (int unsigned ram = 0; ram < ROWS; ram++) begin
       ram_write_s1[ram] = valid_s1 && odd_s1 && store_s1 && ram_sel_t'(ram) == write_ram_s1;
-      ram_read_s1[ram]  = valid_s1 && (odd_s1 ? eol_s1 && ram_sel_t'(ram) != write_ram_s1
-                                              : next_in_range_s1);
-      bypass_s1[ram] = odd_s1 && ram_sel_t'(ram) == write_ram_s1;
+      ram_read_s1[ram]  = shift_s1 && (row_end_s1 || next_in_range_s1);
     end
   end
 
@@ -186,8 +208,8 @@ module da_line_store
   end
 
   // BEAT PIPELINE
-  // Stage 3 picks the stored pixel after the beat's own, stages 4 to 7 decode it, and stage 7
-  // forms the taps from a delay line over beats.
+  // Stage 3 picks the stored pixel two beats after the beat's own, stages 4 to 7 decode it, and
+  // stage 7 forms the taps from a delay line over beats.
   localparam int unsigned PICK_STAGE = 4;
   localparam int unsigned DECODED_STAGE = PICK_STAGE + SAMPLE_DEC_LAT;
   localparam int unsigned LAST_STAGE = DECODED_STAGE + 1;
@@ -198,16 +220,19 @@ module da_line_store
     );
   end
 
-  logic      [   LAST_STAGE:2] valid_pipe;
-  hdr_t      [      LANES-1:0] px_pipe       [              PICK_STAGE:2];
-  logic      [     SIDE_W-1:0] side_pipe     [           DECODED_STAGE:2];
-  logic      [         ROWS:1] row_valid_pipe[           DECODED_STAGE:2];
-  logic      [DECODED_STAGE:2] first_pipe;
-  logic      [DECODED_STAGE:2] last_pipe;
-  px_class_e [      LANES-1:0] cls_pipe      [DECODED_STAGE:PICK_STAGE+1];
-  logic      [            3:2] odd_pipe;
-  addr_t                       word_pipe     [                       3:2];
-  ram_sel_t                    write_ram_pipe[                       3:2];
+  logic [LAST_STAGE:2] valid_pipe;
+  hdr_t [LANES-1:0] px_pipe[PICK_STAGE:2];
+  logic [SIDE_W-1:0] side_pipe[DECODED_STAGE:2];
+  logic [ROWS:1] row_valid_pipe[DECODED_STAGE:2];
+  logic [DECODED_STAGE:2] first_pipe;
+  logic [DECODED_STAGE:2] last_pipe;
+  logic [DECODED_STAGE:2] start_pipe;  // one of the first two beats
+  logic [DECODED_STAGE:2] end_pipe;  // one of the last two beats
+  row_lane_t wide_pipe[DECODED_STAGE:2];
+  px_class_e [LANES-1:0] cls_pipe[DECODED_STAGE:PICK_STAGE+1];
+  logic [3:2] odd_pipe;
+  addr_t word_pipe[3:2];
+  ram_sel_t write_ram_pipe[3:2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,6 +251,9 @@ module da_line_store
       row_valid_pipe[2] <= row_valid_s1;
       first_pipe[2]     <= beat_s1 == '0;
       last_pipe[2]      <= eol_s1;
+      start_pipe[2]     <= beat_s1 <= beat_idx_t'(1);
+      end_pipe[2]       <= row_end_s1;
+      wide_pipe[2]      <= wide_s1;
       odd_pipe[2]       <= odd_s1;
       word_pipe[2]      <= word_s1;
       write_ram_pipe[2] <= write_ram_s1;
@@ -252,12 +280,14 @@ module da_line_store
         row_valid_pipe[stage] <= row_valid_pipe[stage-1];
         first_pipe[stage]     <= first_pipe[stage-1];
         last_pipe[stage]      <= last_pipe[stage-1];
+        start_pipe[stage]     <= start_pipe[stage-1];
+        end_pipe[stage]       <= end_pipe[stage-1];
+        wide_pipe[stage]      <= wide_pipe[stage-1];
       end
     end
   end
 
   // STAGE 2, READ DATA REGISTERED
-  logic      [ROWS-1:0] bypass_s2;
   logic                 shift_s2;
   logic                 shift_s3;
   ram_word_t [ROWS-1:0] read_word_s3;
@@ -276,18 +306,13 @@ module da_line_store
   end
 
   always_ff @(posedge clk) begin
-    if (shift_s1) bypass_s2 <= bypass_s1;
-    if (shift_s2) begin
-      for (int unsigned ram = 0; ram < ROWS; ram++) begin
-        read_word_s3[ram] <= bypass_s2[ram] ? first_word : read_word_s2[ram];
-      end
-    end
+    if (shift_s2) read_word_s3 <= read_word_s2;
   end
 
   // STAGE 3, DECODE AND PICK
-  // `window` holds the word that the last reading beat brought in. An even beat 2p finds word p
-  // there and an odd beat finds word p + 1. The last beat of a row picks pixel 0 of the next row
-  // from its own read of word 0.
+  // `window` holds the word that the last even beat brought in. An even beat 2p finds word p
+  // there and word p + 1 in its own read, and an odd beat finds word p + 1 there. The last two
+  // beats of a row pick pixels 0 and 1 of the next row from word 0.
   stored_word_t [ROWS-1:0] decoded_s3;
   stored_word_t [ROWS-1:0] window;
 
@@ -313,19 +338,19 @@ module da_line_store
   end
 
   ram_sel_t                       next_write_ram_s3;
+  ram_sel_t                       pick_ram_s3;
   stored_px_t [ROWS:1][LANES-1:0] pick_s3;
 
   assign next_write_ram_s3 = (32'(write_ram_pipe[3]) == ROWS - 1) ? '0 : write_ram_pipe[3] + 1'b1;
+  assign pick_ram_s3 = end_pipe[3] ? next_write_ram_s3 : write_ram_pipe[3];
 
   always_comb begin
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        if (last_pipe[3]) begin
-          pick_s3[distance][lane] = decoded_s3[ram_above(next_write_ram_s3, distance)][0][lane];
-        end else if (odd_pipe[3]) begin
-          pick_s3[distance][lane] = window[ram_above(write_ram_pipe[3], distance)][0][lane];
+        if (odd_pipe[3]) begin
+          pick_s3[distance][lane] = window[ram_above(pick_ram_s3, distance)][1][lane];
         end else begin
-          pick_s3[distance][lane] = window[ram_above(write_ram_pipe[3], distance)][1][lane];
+          pick_s3[distance][lane] = decoded_s3[ram_above(pick_ram_s3, distance)][0][lane];
         end
       end
     end
@@ -490,22 +515,24 @@ module da_line_store
   end
 
   // DELAY LINE OVER BEATS
-  // The decoder output of a beat is its right neighbour, and becomes the pixel itself one beat
-  // later and the left neighbour two beats later.
+  // The decoder output of a beat is the pixel two beats on, and becomes the next pixel, the pixel
+  // itself, the previous and the one two beats back in the beats that follow.
   typedef struct packed {
     flags_t flags;
     wide_t  wide;
     lin_t   lin;
   } line_px_t;
 
+  line_px_t [ROWS:1][LANES-1:0] ahead_px;
   line_px_t [ROWS:1][LANES-1:0] next_px;
   line_px_t [ROWS:1][LANES-1:0] self_px;
   line_px_t [ROWS:1][LANES-1:0] previous_px;
+  line_px_t [ROWS:1][LANES-1:0] behind_px;
 
   always_comb begin
     for (int unsigned distance = 1; distance <= ROWS; distance++) begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        next_px[distance][lane] = '{
+        ahead_px[distance][lane] = '{
             flags: flags_pipe[DECODED_STAGE][distance][lane],
             wide: decoded_wide[distance][lane],
             lin: decoded_lin[distance][lane]
@@ -516,8 +543,10 @@ module da_line_store
 
   always_ff @(posedge clk) begin
     if (valid_pipe[DECODED_STAGE]) begin
+      next_px     <= ahead_px;
       self_px     <= next_px;
       previous_px <= self_px;
+      behind_px   <= previous_px;
     end
   end
 
@@ -552,6 +581,8 @@ module da_line_store
         line_px_t  self;
         line_px_t  left;
         line_px_t  right;
+        logic      first;
+        logic      last;
         seen_px_t  seen;
         wide_sum_t sum;
         wide_sum_t lin_sum;
@@ -560,8 +591,17 @@ module da_line_store
         logic      single_serves;
         logic      any_serves;
         self = self_px[distance][lane];
-        left = previous_px[distance][lane];
-        right = next_px[distance][lane];
+        if (wide_pipe[DECODED_STAGE][distance][lane]) begin
+          left  = behind_px[distance][lane];
+          right = ahead_px[distance][lane];
+          first = start_pipe[DECODED_STAGE];
+          last  = end_pipe[DECODED_STAGE];
+        end else begin
+          left  = previous_px[distance][lane];
+          right = next_px[distance][lane];
+          first = first_pipe[DECODED_STAGE];
+          last  = last_pipe[DECODED_STAGE];
+        end
         seen = seen_pipe[DECODED_STAGE][distance][lane];
         sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide);
         lin_sum = wide_sum_t'(left.wide) + wide_sum_t'(right.wide) + MEAN_LIN_HALF;
@@ -572,11 +612,11 @@ module da_line_store
         };
 
         // Single serving neighbour, or the mirrored one at a row end
-        if (first_pipe[DECODED_STAGE]) begin
+        if (first) begin
           single        = '{cls: CLS_CONCEALED, wide: right.wide, lin: right.lin};
           single_serves = right.flags.serves;
           any_serves    = right.flags.serves;
-        end else if (last_pipe[DECODED_STAGE] || left.flags.serves) begin
+        end else if (last || left.flags.serves) begin
           single        = '{cls: CLS_CONCEALED, wide: left.wide, lin: left.lin};
           single_serves = left.flags.serves;
           any_serves    = left.flags.serves;
@@ -590,8 +630,7 @@ module da_line_store
           final_tap[distance][lane] = '0;
         end else if (self.flags.good) begin
           final_tap[distance][lane] = '{cls: self.flags.cls, wide: self.wide, lin: self.lin};
-        end else if (!first_pipe[DECODED_STAGE] && !last_pipe[DECODED_STAGE]
-                     && left.flags.serves && right.flags.serves) begin
+        end else if (!first && !last && left.flags.serves && right.flags.serves) begin
           final_tap[distance][lane] = mean;
         end else if (single_serves) begin
           final_tap[distance][lane] = single;

@@ -12,9 +12,7 @@ module da_window
     input logic             clk,
     input logic             rst_n,
     input logic             clear,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the width, which sets the length of the generated rows
     input frame_cfg_t [1:0] frame_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // BEATS AND COLUMNS IN
     input  logic                     in_valid,
@@ -257,6 +255,7 @@ module da_window
   logic                         store_in_sof;
   logic                         store_in_eol;
   logic                         store_in_store;
+  frame_cfg_t                   store_in_frame;
   logic          [COLUMN_W-1:0] store_in_col;
   logic                         store_out_valid;
   store_column_t                store_out_tap;
@@ -282,6 +281,8 @@ module da_window
     end
   end
 
+  assign store_in_frame = frame_cfg[store_in_side.stamp.ctx];
+
   da_line_store #(
       .ROWS  (STORE_ROWS),
       .SIDE_W(SIDE_W)
@@ -295,6 +296,7 @@ module da_window
       .in_sof       (store_in_sof),
       .in_eol       (store_in_eol),
       .in_store     (store_in_store),
+      .in_frame     (store_in_frame),
       .out_valid    (store_out_valid),
       .out_tap      (store_out_tap),
       .out_row_valid(store_out_row_valid),

@@ -28,6 +28,7 @@ module tb_line_store #(
   logic                                  in_sof = 1'b0;
   logic                                  in_eol = 1'b0;
   logic                                  in_store = 1'b0;
+  frame_cfg_t                            in_frame = '0;
   logic                                  out_valid;
   tap_t          [    ROWS:0][LANES-1:0] out_tap;
   logic          [    ROWS:0]            out_row_valid;
@@ -47,6 +48,7 @@ module tb_line_store #(
     .in_sof       (in_sof),
     .in_eol       (in_eol),
     .in_store     (in_store),
+    .in_frame     (in_frame),
     .out_valid    (out_valid),
     .out_tap      (out_tap),
     .out_row_valid(out_row_valid),
@@ -207,9 +209,39 @@ module tb_line_store #(
     return neighbour.good && neighbour.sample.cls != CLS_INVALID;
   endfunction
 
-  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2. A pixel counts
-  // as corrected at the first read that finds its head corrected, and as concealed or invalid at
-  // the first read that finds it lost.
+  // COLOUR FILTER PATTERN
+  // R and B sites of a 4x4 RGB-IR frame take their neighbours from x - 4 and x + 4.
+  typedef enum int {
+    TILE_R,
+    TILE_G,
+    TILE_IR,
+    TILE_B
+  } tile_colour_e;
+
+  localparam tile_colour_e TILE[4][4] = '{
+      '{TILE_B, TILE_G, TILE_R, TILE_G},
+      '{TILE_G, TILE_IR, TILE_G, TILE_IR},
+      '{TILE_R, TILE_G, TILE_B, TILE_G},
+      '{TILE_G, TILE_IR, TILE_G, TILE_IR}
+  };
+
+  pattern_e    frame_pattern = PATTERN_BAYER;
+  logic [3:0]  frame_phase = '0;
+  int unsigned next_row_phase = 0;  // the store's count of rows since the frame start, mod 4
+  int unsigned first_row_phase = 0;  // that count at row 0 of the frame being sent
+
+  function automatic bit far_neighbours(input int unsigned row, input int unsigned beat,
+                                        input int unsigned lane);
+    tile_colour_e colour;
+    if (frame_pattern != PATTERN_RGBIR_4) return 1'b0;
+    colour = TILE[(first_row_phase + row + int'(frame_phase[3:2])) % 4]
+        [(beat * LANES + lane + int'(frame_phase[1:0])) % 4];
+    return colour == TILE_R || colour == TILE_B;
+  endfunction
+
+  // Value delivered for stored row `row`, with concealment from x - 2 and x + 2, or x - 4 and
+  // x + 4. A pixel counts as corrected at the first read that finds its head corrected, and as
+  // concealed or invalid at the first read that finds it lost.
   function automatic tap_t delivered(input int unsigned row, input int unsigned beat,
                                      input int unsigned lane, inout int unsigned corrected,
                                      inout int unsigned concealed, inout int unsigned invalid);
@@ -221,6 +253,7 @@ module tb_line_store #(
     int unsigned beats;
     int unsigned index;
     bit          counted;
+    int unsigned step;
     beats = frame_rows[row].beats;
     index = beat * LANES + lane;
     self  = stored_px(row, beat, lane);
@@ -233,8 +266,9 @@ module tb_line_store #(
     end
     counted = !frame_rows[row].seen_lost[index];
     frame_rows[row].seen_lost[index] = 1'b1;
-    left = stored_px(row, (beat == 0) ? beat + 1 : beat - 1, lane);
-    right = stored_px(row, (beat == beats - 1) ? beat - 1 : beat + 1, lane);
+    step = far_neighbours(row, beat, lane) ? 2 : 1;
+    left = stored_px(row, (beat < step) ? beat + step : beat - step, lane);
+    right = stored_px(row, (beat + step >= beats) ? beat - step : beat + step, lane);
     left_serves = serves(left);
     right_serves = serves(right);
     if (left_serves && right_serves) begin
@@ -505,22 +539,32 @@ module tb_line_store #(
     begin
       int unsigned row;
       int unsigned lane;
+      int unsigned step;
       row  = $urandom_range(lowest, stored - 1);
       lane = $urandom_range(0, LANES - 1);
-      case (directed_case % 6)
+      step = far_neighbours(row, 0, lane) ? 2 : 1;
+      case (directed_case % 8)
         0: inject(row, 0, lane, 1);  // both neighbours of the first beat bad
         1: inject(row, frame_beats - 1, lane, 1);
         2: begin  // first beat and its only neighbour bad
           inject(row, 0, lane, 3);
-          inject(row, 1, lane, 5);
+          inject(row, step, lane, 5);
         end
         3: begin  // last beat and its only neighbour bad
           inject(row, frame_beats - 1, lane, 23);
-          inject(row, frame_beats - 2, lane, 22);
+          inject(row, frame_beats - 1 - step, lane, 22);
         end
         4: begin  // uncorrectable head
           inject(row, frame_beats / 2, lane, 0);
           inject(row, frame_beats / 2, lane, 4);
+        end
+        5: begin  // second beat and its neighbour on the right bad
+          inject(row, 1, lane, 7);
+          inject(row, 1 + step, lane, 9);
+        end
+        6: begin  // second last beat and its neighbour on the left bad
+          inject(row, frame_beats - 2, lane, 11);
+          inject(row, frame_beats - 2 - step, lane, 13);
         end
         default: inject(row, frame_beats / 2, lane, 2 * $urandom_range(0, 10));  // head corrected
       endcase
@@ -642,6 +686,11 @@ module tb_line_store #(
     pending_flips.delete();
     ram_of_row.delete();
     frame_beats = beats;
+    in_frame.width = 12'(beats * LANES);
+    in_frame.pattern = frame_pattern;
+    in_frame.phase = frame_phase;
+    if (frame_start) next_row_phase = 0;
+    first_row_phase = next_row_phase;
     for (frame_row = 0; frame_row < rows + flush_rows; frame_row++) begin
       logic store;
       store = frame_row < rows;
@@ -662,6 +711,7 @@ module tb_line_store #(
         send_beat(beat, frame_start && frame_row == 0 && beat == 0, store, gap);
       end
       ram_next = (ram_next + 1) % ROWS;
+      next_row_phase = (next_row_phase + 1) % 4;
 
       // Two flips in one codeword of a seen word
       if (int'(frame_row) + 1 == seen_lost_row) begin
@@ -739,6 +789,7 @@ module tb_line_store #(
     end
     expected_beats = kept;
     ram_next = 0;
+    next_row_phase = 0;
     idle(LATENCY + 80);
     dv_ram_clear();
     seen_corrected = 0;
@@ -801,12 +852,14 @@ module tb_line_store #(
     planned_flips = '{'{after: 1, row: 1, beat: 3, lane: 0, bit_index: 1}};
     run_planned(8, 7, 0, 1, 0);
 
-    // A flip in word 0 first shows at distance 2 and counts there once, also in rows of two
-    // beats sent back to back
+    // A flip in word 0 first shows at distance 2 and counts there once, also in the shortest rows
+    // sent back to back
     planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 1, bit_index: 1}};
-    run_planned(2, 7, 0, 1, 0);
+    planned_classes = '{'{row: 1, beat: 1, lane: 1, cls: CLS_VALID}};
+    run_planned(4, 7, 0, 1, 0);
+    planned_classes.delete();
     planned_flips = '{'{after: 2, row: 2, beat: 1, lane: 0, bit_index: 4}};
-    run_planned(2, 7, 1, 0, 0);
+    run_planned(4, 7, 1, 0, 0);
     planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 0, bit_index: 6}};
     run_planned(8, 7, 1, 0, 0);
 
@@ -888,11 +941,68 @@ module tb_line_store #(
     seen_lost_row = -1;
     planned_flips.delete();
 
-    // Random frames
+    // In a 4x4 RGB-IR frame of phase 0, lane 0 of an even row holds R and B. Beat 1 has only
+    // beat 3, which is stored invalid, beat 6 only beat 4, and G at beat 0 of lane 1 takes beat 1.
+    frame_pattern = PATTERN_RGBIR_4;
+    planned_classes = '{
+        '{row: 2, beat: 3, lane: 0, cls: CLS_INVALID},
+        '{row: 2, beat: 4, lane: 0, cls: CLS_SATURATED},
+        '{row: 2, beat: 5, lane: 0, cls: CLS_INVALID},
+        '{row: 2, beat: 7, lane: 0, cls: CLS_INVALID},
+        '{row: 2, beat: 1, lane: 1, cls: CLS_VALID}
+    };
+    planned_flips = '{
+        '{after: 2, row: 2, beat: 1, lane: 0, bit_index: 1},
+        '{after: 2, row: 2, beat: 6, lane: 0, bit_index: 3},
+        '{after: 2, row: 2, beat: 0, lane: 1, bit_index: 5}
+    };
+    run_planned(8, 7, 0, 2, 1);
+
+    // Odd rows hold G and IR only, and with a row phase of 1 the odd rows hold R and B. The
+    // neighbours that the other rule would take are stored invalid.
+    planned_flips = '{
+        '{after: 1, row: 1, beat: 2, lane: 0, bit_index: 1},
+        '{after: 1, row: 1, beat: 2, lane: 1, bit_index: 1}
+    };
+    planned_classes = '{
+        '{row: 1, beat: 0, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 1, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 3, lane: 0, cls: CLS_VALID},
+        '{row: 1, beat: 4, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 1, lane: 1, cls: CLS_VALID},
+        '{row: 1, beat: 3, lane: 1, cls: CLS_VALID}
+    };
+    run_planned(8, 6, 0, 2, 0);
+    frame_phase = 4'b0100;
+    planned_classes = '{
+        '{row: 1, beat: 0, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 1, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 3, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 4, lane: 0, cls: CLS_VALID},
+        '{row: 1, beat: 1, lane: 1, cls: CLS_VALID},
+        '{row: 1, beat: 3, lane: 1, cls: CLS_VALID}
+    };
+    run_planned(8, 6, 0, 2, 0);
+    planned_classes = '{
+        '{row: 1, beat: 0, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 1, lane: 0, cls: CLS_VALID},
+        '{row: 1, beat: 3, lane: 0, cls: CLS_VALID},
+        '{row: 1, beat: 4, lane: 0, cls: CLS_INVALID},
+        '{row: 1, beat: 1, lane: 1, cls: CLS_VALID},
+        '{row: 1, beat: 3, lane: 1, cls: CLS_VALID}
+    };
+    run_planned(8, 6, 0, 1, 1);
+    planned_classes.delete();
+    planned_flips.delete();
+    frame_phase = '0;
+
+    // Random frames of every pattern
     for (int unsigned frame = 0; frame < 120; frame++) begin
       int unsigned beats;
       int unsigned rows;
-      beats = 2 * $urandom_range(1, 24);
+      frame_pattern = pattern_e'(frame % 3);
+      frame_phase = 4'($urandom);
+      beats = 2 * $urandom_range(2, 24);
       if (frame % 10 == 9) beats = 2 * $urandom_range(25, 80);
       rows = $urandom_range(1, 9);
       run_frame(beats, rows, $urandom_range(0, 2), (frame % 17 == 5) ? $urandom_range(0, rows
@@ -900,7 +1010,9 @@ module tb_line_store #(
     end
 
     // Widest row, back to back
+    frame_pattern = PATTERN_RGBIR_4;
     run_frame(MAX_BEATS, 6, 2, 1000, 0, 1'b1);
+    frame_pattern = PATTERN_BAYER;
     run_frame(MAX_BEATS, 3, 0, 1000, 20, 1'b1);
 
     idle(20);

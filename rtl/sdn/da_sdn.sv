@@ -1,4 +1,4 @@
-// Spatial denoiser: edge-preserving 5 x 5 filter over same-colour Bayer taps.
+// Spatial denoiser: edge-preserving 5 x 5 filter over same-colour mosaic taps.
 module da_sdn
   import da_pkg::*;
   import da_window_pkg::*;
@@ -165,29 +165,36 @@ module da_sdn
   assign encode_advance = |stage_valid[BLEND_STAGE+:SAMPLE_ENC_LAT];
 
   // Settings of the frame that the beat belongs to.
-  logic frame_enable;
+  logic        frame_enable;
   table_bank_t frame_bank;
+  frame_cfg_t  frame;
+  logic        frame_tile;  // 4x4 RGB-IR
 
   assign frame_enable = regs_sdn_cfg[win_info.stamp.ctx].enable;
   assign frame_bank   = table_bank(win_info.stamp, TBL_SDN);
+  assign frame        = regs_all_frame[win_info.stamp.ctx];
+  assign frame_tile   = frame.pattern == PATTERN_RGBIR_4;
 
   // FILTER PER LANE
   hdr_t [LANES-1:0] lane_out;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     px_class_e                   class_s1;
+    logic                        diagonal_s1;
     weight_t                     weight_s1;
     wide_t                       base_s1;
     diff_t      [      TAPS-1:0] diff_s1;
     pair_t      [DIRECTIONS-1:0] pair_s1;
 
     px_class_e                   class_s2;
+    logic                        diagonal_s2;
     weight_t                     weight_s2;
     wide_t                       base_s2;
     grad_t      [DIRECTIONS-1:0] grad_s2;
     pair_t      [DIRECTIONS-1:0] pair_s2;
 
     px_class_e                   class_s3;
+    logic                        diagonal_s3;
     weight_t                     weight_s3;
     wide_t                       base_s3;
     grad_t      [           1:0] grad_s3;
@@ -220,15 +227,29 @@ module da_sdn
     // sample. A concealed centre has no code, so it counts as the sample its W rounds to.
     tap_t       [      TAPS-1:0] taps;
     tap_t                        centre;
+    colour_e                     channel;
+    logic                        diagonal;
     weight_t                     entry;
     logic                        bypass;
     lin_t       [      TAPS-1:0] tap_value;
 
+    // In 4x4 frames the edge mirror can land on the other of R and B, so a tap outside the frame
+    // takes its partner through the centre, which is always inside.
     always_comb begin
       for (int unsigned tap = 0; tap < TAPS; tap++) begin
-        taps[tap] = win_tap[2*(tap/3)][lane+2*(tap%3)];
+        logic outside;
+        outside = win_info.row_outside[2*(tap/3)] || win_info.col_outside[lane][2*(tap%3)];
+        if (frame_tile && outside) begin
+          taps[tap] = win_tap[2*(2-tap/3)][lane+2*(2-tap%3)];
+        end else begin
+          taps[tap] = win_tap[2*(tap/3)][lane+2*(tap%3)];
+        end
       end
     end
+
+    // R and B centres of a 4x4 frame have same-channel taps on the diagonals only.
+    assign channel = site_channel(frame, win_info.row_phase, win_info.col_phase + 2'(lane));
+    assign diagonal = frame_tile && (channel == CH_R || channel == CH_B);
 
     assign centre = taps[CENTRE];
     assign entry = regs_sdn_lut[frame_bank][rounded_exponent(centre.wide)];
@@ -247,7 +268,8 @@ module da_sdn
     // S1: DIFFERENCES AND PAIR SUMS
     always_ff @(posedge clk) begin
       if (stage_valid[0]) begin
-        class_s1  <= centre.cls;
+        class_s1    <= centre.cls;
+        diagonal_s1 <= diagonal;
         weight_s1 <= bypass ? '0 : (entry > WEIGHT_MAX) ? WEIGHT_MAX : entry;
         base_s1   <= bypass ? centre.wide : {centre.lin, GUARD_W'(0)};
         for (int unsigned tap = 0; tap < TAPS; tap++) begin
@@ -273,7 +295,8 @@ module da_sdn
 
     always_ff @(posedge clk) begin
       if (stage_valid[1]) begin
-        class_s2  <= class_s1;
+        class_s2    <= class_s1;
+        diagonal_s2 <= diagonal_s1;
         weight_s2 <= weight_s1;
         base_s2   <= base_s1;
         pair_s2   <= pair_s1;
@@ -286,7 +309,8 @@ module da_sdn
     // S3: LEAST GRADIENT OF EACH PAIR OF DIRECTIONS
     always_ff @(posedge clk) begin
       if (stage_valid[2]) begin
-        class_s3  <= class_s2;
+        class_s3    <= class_s2;
+        diagonal_s3 <= diagonal_s2;
         weight_s3 <= weight_s2;
         base_s3   <= base_s2;
         for (int unsigned half = 0; half < 2; half++) begin
@@ -307,7 +331,7 @@ module da_sdn
         class_s4  <= class_s3;
         weight_s4 <= weight_s3;
         base_s4   <= base_s3;
-        pair_s4   <= (grad_s3[0] <= grad_s3[1]) ? pair_s3[0] : pair_s3[1];
+        pair_s4   <= (!diagonal_s3 && grad_s3[0] <= grad_s3[1]) ? pair_s3[0] : pair_s3[1];
       end
     end
 

@@ -484,6 +484,8 @@ module tb_spatial;
     regs_all_frame[ctx].width = 12'(settings.width);
     regs_all_frame[ctx].height = 12'(settings.height);
     regs_all_frame[ctx].cfa = cfa_e'(settings.cfa);
+    regs_all_frame[ctx].pattern = settings.pattern;
+    regs_all_frame[ctx].phase = 4'(settings.phase);
     regs_sdn_cfg[ctx].enable = settings.sdn_enable;
     for (int entry = 0; entry < 16; entry++) begin
       regs_sdn_lut[{camera, bank}][entry] = 8'(settings.strength[entry]);
@@ -635,6 +637,54 @@ module tb_spatial;
     end
   endtask
 
+  // RGB-IR FRAMES
+  // R and B sites within two pixels of an edge take random classes, so that the taps which replace
+  // the edge mirror meet every class.
+  function automatic void flag_tile_edges(hdr_frame frame, frame_settings settings);
+    for (int y = 0; y < int'(frame.height); y++) begin
+      for (int x = 0; x < int'(frame.width); x++) begin
+        bit near_edge;
+        near_edge = x < 2 || y < 2 || x >= int'(frame.width) - 2 || y >= int'(frame.height) - 2;
+        if (near_edge && tile_channel(settings, x, y) inside {"R", "B"}) begin
+          hdr_t sample;
+          int   index;
+          index = y * int'(frame.width) + x;
+          sample = frame.px[index];
+          sample.cls = px_class_e'($urandom_range(3));
+          frame.px[index] = sample;
+        end
+      end
+    end
+  endfunction
+
+  // 2x2 frames, then 4x4 frames of all 16 phases with heights that end in every row of the tile.
+  task automatic send_rgbir_frames();
+    for (int unsigned count = 0; count < 4; count++) begin
+      frame_settings settings;
+      int unsigned   width;
+      width = 64 + 16 * (count % 2);
+      settings = make_settings(width, 16 + 2 * count, count, 1'b1, 1'b0);
+      settings.pattern = PATTERN_RGBIR_2;
+      settings.phase = $urandom_range(7);
+      send_frame(make_frame(pattern_e'(count + 1), width, settings.height), settings);
+    end
+    for (int unsigned phase = 0; phase < 16; phase++) begin
+      frame_settings settings;
+      hdr_frame      frame;
+      int unsigned   width;
+      int unsigned   height;
+      width = 64 + 16 * (phase % 3);
+      height = 16 + 2 * (phase % 4);
+      settings = make_settings(width, height, phase % 4, 1'b1, 1'b0);
+      settings.pattern = PATTERN_RGBIR_4;
+      settings.phase = phase;
+      frame = make_frame(pattern_e'(1 + phase % 4), width, height);
+      flag_tile_edges(frame, settings);
+      send_frame(frame, settings);
+    end
+    wait_drained();
+  endtask
+
   // SEQUENCE
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -692,6 +742,8 @@ module tb_spatial;
     end
     wait_drained();
     camera_mix = 1'b0;
+
+    send_rgbir_frames();
 
     abort_frame(128, 32);
     send_frame(make_frame(PATTERN_EDGE, 64, 16), make_settings(64, 16, 3, 1'b1, 1'b0));

@@ -48,6 +48,8 @@ package tb_spatial_ref;
     int unsigned cfa;
     stamp_t      stamp;
     bit          sdn_enable;
+    pattern_e    pattern = PATTERN_BAYER;
+    int unsigned phase = 0;  // PATTERN[11:8]
     int unsigned strength   [16];
     int          coef       [ 3] [3];
     int          offset     [ 3];
@@ -75,6 +77,20 @@ package tb_spatial_ref;
   endfunction
 
   // SPATIAL DENOISE
+  // Rows of the 4x4 tile, B G R G / G IR G IR / R G B G / G IR G IR, shifted by the phase.
+  function automatic byte tile_channel(frame_settings settings, int x, int y);
+    string tile[4] = '{"BGRG", "GIGI", "RGBG", "GIGI"};
+    int row;
+    int col;
+    row = (y + int'(settings.phase[3:2])) % 4;
+    col = (x + int'(settings.phase[1:0])) % 4;
+    return tile[row][col];
+  endfunction
+
+  function automatic bit in_frame(hdr_frame in, int x, int y);
+    return x >= 0 && x < int'(in.width) && y >= 0 && y < int'(in.height);
+  endfunction
+
   function automatic hdr_frame denoise(hdr_frame in, frame_settings settings);
     hdr_frame out;
     out = new(in.width, in.height);
@@ -98,7 +114,11 @@ package tb_spatial_ref;
     longint pair;
     longint weight;
     longint value;
+    bit tile;
+    bit diagonal;
     centre = in.at(x, y);
+    tile = settings.pattern == PATTERN_RGBIR_4;
+    diagonal = tile && tile_channel(settings, x, y) inside {"R", "B"};
     if (!settings.sdn_enable || settings.strength[centre.exponent] == 0
         || centre.cls == CLS_SATURATED || centre.cls == CLS_INVALID) begin
       return centre;
@@ -107,7 +127,15 @@ package tb_spatial_ref;
     for (int row = 0; row < 3; row++) begin
       for (int col = 0; col < 3; col++) begin
         hdr_t neighbour;
-        neighbour = in.at(x + 2 * col - 2, y + 2 * row - 2);
+        int   dx;
+        int   dy;
+        dx = 2 * col - 2;
+        dy = 2 * row - 2;
+        if (tile && !in_frame(in, x + dx, y + dy)) begin
+          dx = -dx;
+          dy = -dy;
+        end
+        neighbour = in.at(x + dx, y + dy);
         tap[row][col] = (neighbour.cls == CLS_INVALID) ? c : level(neighbour);
       end
     end
@@ -121,7 +149,7 @@ package tb_spatial_ref;
     b[3] = tap[2][0];
     best_grad = -1;
     pair = 0;
-    for (int dir = 0; dir < 4; dir++) begin
+    for (int dir = diagonal ? 2 : 0; dir < 4; dir++) begin
       grad = magnitude(a[dir] - c) + magnitude(b[dir] - c);
       if (best_grad < 0 || grad < best_grad) begin
         best_grad = grad;

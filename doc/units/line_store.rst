@@ -68,6 +68,11 @@ Ports
      - in
      - logic
      - keep this row (low for the rows a unit generates after the frame)
+   * - ``in_frame``
+     - in
+     - ``frame_cfg_t``
+     - configuration of the beat's frame, of which the store reads the width,
+       ``pattern`` and ``phase``
    * - ``out_valid``
      - out
      - logic
@@ -129,9 +134,13 @@ their classes as they came in.
 
 The caller must keep these rules, which the bound checker asserts:
 
-* every row has an even number of beats, from 2 to 1920,
-* every row of a frame has the same number of beats, flushed rows included,
+* every row has an even number of beats, from 4 to 1920,
+* every row of a frame has ``in_frame.width / 2`` beats, flushed rows
+  included,
 * ``in_store`` is the same on every beat of a row.
+
+The store needs the row length two beats before the row ends (see Storage),
+and takes it from the width, not from ``in_eol``.
 
 Storage
 -------
@@ -159,19 +168,20 @@ in "Protected word" of the interface specification.
 No RAM is read and written in the same cycle. Beat b of a row accesses the
 RAMs as follows:
 
-* an even beat b = 2p reads word p + 1 of every RAM, so that the right
-  neighbour of the following odd beat is at hand (no read when p + 1 is
+* an even beat b = 2p reads word p + 1 of every RAM, which holds the pixels
+  two beats ahead of it and of the odd beat after it (no read when p + 1 is
   960),
+* the even beat before the last one of a row reads word 0 of every RAM in
+  place of word p + 1, for the first two beats of the next row,
 * an odd beat b = 2p + 1 writes word p into the RAM of its row, if the row is
-  stored,
-* the last beat of a row also reads word 0 of every other RAM, for the first
-  beats of the next row.
+  stored.
 
-The RAM that is written during the last beat cannot be read then. Its word 0
-for the next row is taken from a copy kept in flops when the word was
-written. A flip in word 0 of the row directly above therefore first shows in
-the row after next, while a flip in any other word shows from the next read
-of that word.
+Word 0 of the row being written goes into its RAM with beat 1, well before
+the second-last beat reads it, so no copy of it is kept in flops. This is
+why rows must be at least four beats long. Because word 0 of every row is
+read before the row below starts, a flip that lands in word 0 after that
+read first shows in the row after next, while a flip in any other word shows
+from the next read of that word.
 
 The seen bits of the Events section are kept in one more single-port RAM of
 960 words. Seen word p holds beats 2p and 2p + 1 of the rows in all ROWS
@@ -198,8 +208,9 @@ The seen RAM follows the same schedule of even reads and odd writes:
 * an odd beat writes the oldest queued word.
 
 At most two words wait in the queue. The newest one is also forwarded to the
-next even beat when it reads the same word, which happens in rows of two
-beats, where a word is read again before its new value is written. A seen
+next even beat when it reads the same word, which can happen in short rows
+sent without gaps, where a word is read again before its new value is
+written. A seen
 word in which either codeword is uncorrectable reads as all clear.
 
 Correction and concealment
@@ -225,8 +236,16 @@ other of R and B. A neighbour outside the row is replaced by the one on the
 other side: in the first two beats of a row x - 4 by x + 4, and in the last
 two beats x + 4 by x - 4. G and IR pixels keep x +- 2. The channel comes
 from the row number, the column and the frame's ``PATTERN`` through
-``site_channel``, and the pattern from the frame's context (``stamp.ctx``). The concealed value is
-formed in W and is not rounded to a sample:
+``site_channel``, and the pattern from the frame's context (``stamp.ctx``).
+
+The store counts rows from the beat with ``in_sof``, which is row 0, and
+takes the channel of a stored pixel from that count minus its distance, mod
+4, and from column 2b + l mod 4 for beat b and lane l. Generated rows are
+counted too, so the count stays right while a unit flushes. The pattern and
+phase come from ``in_frame``, which the window takes from the frame's
+context. Bayer and 2x2 RGB-IR frames keep x - 2 and x + 2 for every pixel.
+
+The concealed value is formed in W and is not rounded to a sample:
 
 .. list-table::
    :header-rows: 1
@@ -302,11 +321,14 @@ A beat comes out exactly ``LINE_STORE_LAT`` cycles after the cycle in which
 with the present decoder.
 
 Each row has one ``da_sample_dec`` per lane, and so does the input beat. In
-every beat the decoder of a stored row takes the pixel of the next beat, and
-in the last beat of a row it takes pixel 0 of the next row, whose right
-neighbour is not needed. A delay line of two beats behind the decoder then
-holds the pixel itself and its left neighbour, and the decoder output is the
-right neighbour.
+every beat the decoder of a stored row takes the pixel two beats ahead, and
+in the last two beats of a row it takes pixels 0 and 1 of the next row,
+which no neighbour rule of those beats reads. A delay line of four beats
+behind the decoder then holds the next pixel, the pixel itself, the previous
+one and the one two beats back, and the decoder output is the pixel two
+beats ahead. A pixel takes its neighbours at x - 2 and x + 2 from the delay
+line's next and previous entries, and those at x - 4 and x + 4 from the
+decoder output and the oldest entry, so the latency is the same for both.
 
 .. list-table::
    :header-rows: 1
@@ -319,7 +341,7 @@ right neighbour.
      - RAM read data
    * - 3
      - read data registered, decode into a one-word window per RAM, pick the
-       pixel of the next beat, and the seen word decoded, updated and queued
+       pixel two beats ahead, and the seen word decoded, updated and queued
    * - 4
      - picked pixels and input pixels registered, and whether each picked
        pixel can serve as a neighbour

@@ -43,7 +43,8 @@ Ports
    * - ``regs_all_frame``
      - in
      - ``frame_cfg_t [1:0]``
-     - frame width per context, which sets the length of the generated rows
+     - frame width per context, which sets the length of the generated rows,
+       and the colour filter pattern and phase
    * - ``regs_sdn_cfg``
      - in
      - ``sdn_cfg_t [1:0]``
@@ -134,6 +135,33 @@ and the horizontal window. Its parameters are:
      - ``$bits(ref_decoded_t)``
      - decoded column, per row and lane
 
+With every window the block gives the position of its centre in the frame
+(``win_info_t`` in ``da_window_pkg``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``odd_row``
+     - centre row is odd
+   * - ``row_phase``
+     - centre row mod 4
+   * - ``col_phase``
+     - centre column of lane 0 mod 4, so always even. Lane 1 is one more
+   * - ``row_outside``
+     - bit i is set when row offset dy = i - 2 lies outside the frame
+   * - ``col_outside[l]``
+     - bit j is set when column offset dx = j - 2 lies outside the frame,
+       for the centre of lane l
+
+A 3 x 3 window uses bits 1 to 3 of the outside fields and leaves bits 0 and
+4 clear. Rows above the frame are those that the line store reports as not
+valid, and rows below it are the generated rows, so the fields agree with
+the taps that the vertical mirror replaced. Columns outside the frame are
+known from the first and last beat of the row. The bound checker counts the
+centre of every window from the marks and checks all five fields against it.
+
 The window hands the raw column to the unit COLUMN_LEAD cycles before the
 taps of the same beat leave the vertical mirror, and the unit presents it
 decoded in that cycle. The window then shifts it across beside the taps,
@@ -195,6 +223,14 @@ The four directions and their tap pairs (a, b) are:
 In 4x4 RGB-IR frames an R or B centre has no same-channel tap in the
 horizontal and vertical directions, so only directions 2 and 3 take part in
 the choice for it. Every other centre takes all four.
+
+The unit finds the centre's channel with ``site_channel`` from the window's
+``row_phase`` and ``col_phase`` (plus the lane) and the frame's pattern and
+phase. A tap outside the frame is found from ``row_outside`` and
+``col_outside``, and in 4x4 frames it is swapped for its partner before the
+invalid-tap rule is applied. The choice between the diagonals only is made
+in the last compare of the gradient tree, where the least of directions 0
+and 1 is passed over, so the tie rule between directions 2 and 3 is kept.
 
 The gradient of a direction is ``g = |a - c| + |b - c|``, an exact integer.
 The chosen direction has the smallest g. Among equal gradients the one with
@@ -304,3 +340,10 @@ camera, eight frames of random camera run back to back. Each frame's
 strengths go into its own physical bank, and the same bank of the other
 camera, which no frame in flight uses, is filled with random strengths, so
 a frame that ignores the camera differs from the reference.
+
+The RGB-IR frames are four 2x2 frames of random phase and 16 4x4 frames, one
+of each phase, whose heights of 16 to 22 rows end in every row of the tile.
+In the 4x4 frames the R and B sites within two pixels of an edge take random
+classes, so the partner taps meet saturated, concealed and invalid pixels
+at all four edges. The reference takes the partner tap and the diagonal rule
+from the tile itself, not from ``site_channel``.

@@ -171,17 +171,18 @@ RAMs as follows:
 * an even beat b = 2p reads word p + 1 of every RAM, which holds the pixels
   two beats ahead of it and of the odd beat after it (no read when p + 1 is
   960),
-* the even beat before the last one of a row reads word 0 of every RAM in
-  place of word p + 1, for the first two beats of the next row,
+* the even beat before the last one of a row reads word 0 of every RAM but
+  the one of its own row, in place of word p + 1, for the first two beats of
+  the next row,
 * an odd beat b = 2p + 1 writes word p into the RAM of its row, if the row is
   stored.
 
-Word 0 of the row being written goes into its RAM with beat 1, well before
-the second-last beat reads it, so no copy of it is kept in flops. This is
-why rows must be at least four beats long. Because word 0 of every row is
-read before the row below starts, a flip that lands in word 0 after that
-read first shows in the row after next, while a flip in any other word shows
-from the next read of that word.
+The RAM of the row being written is not read for the next row. Its word 0
+is taken from a copy kept in flops when beat 1 wrote it, which the
+second-last beat must find complete, so rows must be at least four beats
+long. A flip in word 0 of the row directly above therefore first shows in
+the row after next, while a flip in any other word shows from the next read
+of that word.
 
 The seen bits of the Events section are kept in one more single-port RAM of
 960 words. Seen word p holds beats 2p and 2p + 1 of the rows in all ROWS

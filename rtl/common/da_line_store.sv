@@ -154,11 +154,13 @@ module da_line_store
   logic      [LANES-1:0][PROT_W-1:0] encoded_s1;
   logic      [LANES-1:0][PROT_W-1:0] held_encoded;
   ram_word_t                         write_word_s1;
+  ram_word_t                         first_word;
   logic                              next_in_range_s1;
   logic                              shift_s1;
   logic      [ ROWS-1:0]             ram_read_s1;
   logic      [ ROWS-1:0]             ram_write_s1;
   addr_t                             read_addr_s1;
+  logic      [ ROWS-1:0]             bypass_s1;
 
   assign odd_s1  = beat_s1[0];
   assign word_s1 = addr_t'(beat_s1 >> 1);
@@ -177,9 +179,15 @@ module da_line_store
 
   assign write_word_s1 = {encoded_s1, held_encoded};
 
-  // Even beats read one word ahead in every RAM, and the even beat before the last one of a row
-  // reads word 0 for the next row. Word 0 of the row being written went in with beat 1, so rows
-  // must be at least four beats long.
+  // Word 0 of the row being written is kept in flops for the row below, so the row directly
+  // below never sees a flip in it, as in the fault model. The copy is taken with beat 1 and read
+  // with the second-last beat, so rows must be at least four beats long.
+  always_ff @(posedge clk) begin
+    if (valid_s1 && odd_s1 && word_s1 == '0) first_word <= write_word_s1;
+  end
+
+  // Even beats read one word ahead in every RAM. The even beat before the last one of a row reads
+  // word 0 of the next row in every RAM but the one of its own row.
   assign next_in_range_s1 = 32'(word_s1) + 1 < RAM_DEPTH;
   assign shift_s1 = valid_s1 && !odd_s1;
   assign read_addr_s1 = row_end_s1 ? '0 : word_s1 + 1'b1;
@@ -187,7 +195,9 @@ module da_line_store
   always_comb begin
     for (int unsigned ram = 0; ram < ROWS; ram++) begin
       ram_write_s1[ram] = valid_s1 && odd_s1 && store_s1 && ram_sel_t'(ram) == write_ram_s1;
-      ram_read_s1[ram]  = shift_s1 && (row_end_s1 || next_in_range_s1);
+      ram_read_s1[ram]  = shift_s1 && (row_end_s1 ? ram_sel_t'(ram) != write_ram_s1
+                                                  : next_in_range_s1);
+      bypass_s1[ram] = row_end_s1 && ram_sel_t'(ram) == write_ram_s1;
     end
   end
 
@@ -288,6 +298,7 @@ module da_line_store
   end
 
   // STAGE 2, READ DATA REGISTERED
+  logic      [ROWS-1:0] bypass_s2;
   logic                 shift_s2;
   logic                 shift_s3;
   ram_word_t [ROWS-1:0] read_word_s3;
@@ -306,7 +317,12 @@ module da_line_store
   end
 
   always_ff @(posedge clk) begin
-    if (shift_s2) read_word_s3 <= read_word_s2;
+    if (shift_s1) bypass_s2 <= bypass_s1;
+    if (shift_s2) begin
+      for (int unsigned ram = 0; ram < ROWS; ram++) begin
+        read_word_s3[ram] <= bypass_s2[ram] ? first_word : read_word_s2[ram];
+      end
+    end
   end
 
   // STAGE 3, DECODE AND PICK

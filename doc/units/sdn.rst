@@ -7,7 +7,9 @@ neighbours two rows or two columns away. For every pixel it finds the
 direction of least gradient, takes the mean of the two neighbours along that
 direction and moves the centre toward that mean by a strength that depends on
 the centre's level. Because the taps share one colour, the filter needs no
-knowledge of the CFA order.
+knowledge of the CFA order. Only in 4x4 RGB-IR frames does it look at the
+centre's channel and at the frame edges (see "Window and frame edges" and
+"Filter").
 
 The unit takes merged HDR samples and gives HDR samples of the same frame, two
 pixels per beat. Marks pass through in place, and the start-of-frame beat

@@ -800,17 +800,38 @@ module tb_line_store #(
     expected_invalid = 0;
   endtask
 
-  // Runs a frame with the planted flips and checks the totals that they must give.
+  // Runs a frame with the planted flips and checks the totals that they must give. The pixels up
+  // to two beats beside a flip are stored valid unless the test plans their class, so that the
+  // totals do not hang on the random classes of the simulator's random stream.
   task automatic run_planned(input int unsigned beats, input int unsigned rows,
                              input int unsigned corrected, input int unsigned concealed,
                              input int unsigned invalid);
     longint unsigned corrected_before;
     longint unsigned concealed_before;
     longint unsigned invalid_before;
+    planned_class_t  planned[$];
+    planned_class_t  beside[$];
+    planned = planned_classes;
+    foreach (planned_flips[i]) begin
+      for (int step = -2; step <= 2; step++) begin
+        int beat;
+        beat = int'(planned_flips[i].beat) + step;
+        if (step != 0 && beat >= 0 && beat < int'(beats)) begin
+          beside.push_back('{
+                           row: planned_flips[i].row,
+                           beat: beat,
+                           lane: planned_flips[i].lane,
+                           cls: CLS_VALID
+                           });
+        end
+      end
+    end
+    planned_classes = {beside, planned};
     corrected_before = total_corrected;
     concealed_before = total_concealed;
     invalid_before   = total_invalid;
     run_frame(beats, rows, 0, 1000, 0, 1'b0);
+    planned_classes = planned;
     if (total_corrected - corrected_before != 64'(corrected)
         || total_concealed - concealed_before != 64'(concealed)
         || total_invalid - invalid_before != 64'(invalid)) begin
@@ -855,9 +876,7 @@ module tb_line_store #(
     // A flip in word 0 first shows at distance 2 and counts there once, also in the shortest rows
     // sent back to back
     planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 1, bit_index: 1}};
-    planned_classes = '{'{row: 1, beat: 1, lane: 1, cls: CLS_VALID}};
     run_planned(4, 7, 0, 1, 0);
-    planned_classes.delete();
     planned_flips = '{'{after: 2, row: 2, beat: 1, lane: 0, bit_index: 4}};
     run_planned(4, 7, 1, 0, 0);
     planned_flips = '{'{after: 1, row: 1, beat: 0, lane: 0, bit_index: 6}};

@@ -165,15 +165,28 @@ module da_sdn
   assign encode_advance = |stage_valid[BLEND_STAGE+:SAMPLE_ENC_LAT];
 
   // Settings of the frame that the beat belongs to.
-  logic        frame_enable;
-  table_bank_t frame_bank;
-  frame_cfg_t  frame;
-  logic        frame_tile;  // 4x4 RGB-IR
+  logic              frame_enable;
+  table_bank_t       frame_bank;
+  frame_cfg_t        frame;
+  logic        [1:0] tile_by_ctx;  // 4x4 RGB-IR
+  logic              frame_tile;
 
   assign frame_enable = regs_sdn_cfg[win_info.stamp.ctx].enable;
   assign frame_bank   = table_bank(win_info.stamp, TBL_SDN);
   assign frame        = regs_all_frame[win_info.stamp.ctx];
-  assign frame_tile   = frame.pattern == PATTERN_RGBIR_4;
+  assign frame_tile   = tile_by_ctx[win_info.stamp.ctx];
+
+  // The pattern is registered because it selects the taps ahead of the first adders, and the
+  // settings arrive late at the ports. A context changes its settings only between its frames.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_by_ctx <= '0;
+    end else begin
+      for (int ctx = 0; ctx < 2; ctx++) begin
+        tile_by_ctx[ctx] <= regs_all_frame[ctx].pattern == PATTERN_RGBIR_4;
+      end
+    end
+  end
 
   // FILTER PER LANE
   hdr_t [LANES-1:0] lane_out;

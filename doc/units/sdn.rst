@@ -232,9 +232,9 @@ phase. A tap outside the frame is found from ``row_outside`` and
 ``col_outside``, and in 4x4 frames it is swapped for its partner before the
 invalid-tap rule is applied. Whether a context holds a 4x4 pattern is kept
 in a flop per context, because it selects the taps ahead of the first adders
-and the settings arrive late at the unit's ports. A context changes its
-settings only between its own frames, so the register is never stale for a
-window. The choice between the diagonals only is made
+and the settings arrive late at the unit's ports. A context is filled at
+the start of its frame, long before the frame's first window reaches the
+unit, so the flop is never stale for a window. The choice between the diagonals only is made
 in the last compare of the gradient tree, where the least of directions 0
 and 1 is passed over, so the tie rule between directions 2 and 3 is kept.
 

@@ -177,7 +177,7 @@ module da_sdn
   assign frame_tile   = tile_by_ctx[win_info.stamp.ctx];
 
   // The pattern is registered because it selects the taps ahead of the first adders, and the
-  // settings arrive late at the ports. A context changes its settings only between its frames.
+  // settings arrive late at the ports. A context is filled long before its frame gets here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tile_by_ctx <= '0;

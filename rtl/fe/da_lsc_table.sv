@@ -176,8 +176,10 @@ module da_lsc_table
   lsc_addr_t held_addr;
   table_word_t check_raw;
   lsc_gain_t [1:0] check_gain;
-  lsc_gain_t regs_encode_data;
+  ecc_status_t [1:0] check_status;
+  lsc_gain_t [1:0] regs_encode_data;  // [codeword B, A]
   table_word_t regs_encode_word;
+  table_word_t regs_other_mask;
 
   // SCRUB PIPELINE
   scrub_pos_t scrub_pos;
@@ -376,14 +378,24 @@ module da_lsc_table
   // The register port reads one RAM, so its return is picked by held_odd.
   assign check_raw = held_odd ? raw_odd_t2 : raw_even_t2;
   assign check_gain = held_odd ? odd_gain_t2 : even_gain_t2;
-  assign regs_encode_data = state == TBL_REGS_CHECK ? regs_lsc_req.wdata[LSC_GAIN_W-1:0] :
-      LSC_GAIN_DEFAULT;
+  assign check_status = held_odd ? odd_status_t2 : even_status_t2;
+  assign regs_other_mask = regs_channel[0] ? MASK_A : MASK_B;
+
+  // The other codeword is written from its corrected value, so that a write never puts back a
+  // flip that the scrubber repaired after the register read.
+  always_comb begin
+    regs_encode_data = {LSC_GAIN_DEFAULT, LSC_GAIN_DEFAULT};
+    if (state == TBL_REGS_CHECK) begin
+      regs_encode_data[regs_channel[0]]  = regs_lsc_req.wdata[LSC_GAIN_W-1:0];
+      regs_encode_data[!regs_channel[0]] = check_gain[!regs_channel[0]];
+    end
+  end
 
   da_ecc_pair_enc #(
       .DATA_W(LSC_GAIN_W)
   ) u_enc_regs (
-      .data_a(regs_encode_data),
-      .data_b(regs_encode_data),
+      .data_a(regs_encode_data[0]),
+      .data_b(regs_encode_data[1]),
       .word  (regs_encode_word)
   );
 
@@ -454,8 +466,9 @@ module da_lsc_table
     end
     if (state == TBL_REGS_CHECK) begin
       regs_rdata <= 32'(check_gain[regs_channel[0]]);
-      held_word  <= ((regs_channel[0] ? check_raw : regs_encode_word) & MASK_A) |
-          ((regs_channel[0] ? regs_encode_word : check_raw) & MASK_B);
+      // An uncorrectable neighbour is kept as read, so that its fault stays visible.
+      held_word <= check_status[!regs_channel[0]].uncorrectable ?
+          (regs_encode_word & ~regs_other_mask) | (check_raw & regs_other_mask) : regs_encode_word;
     end
   end
 

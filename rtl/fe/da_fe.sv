@@ -68,7 +68,9 @@ module da_fe
     stamp_t       stamp;
     logic         ctx;
     logic         four;         // four-exposure frame
-    logic         odd_row;      // centre row parity
+    logic         rgbir4;       // 4x4 RGB-IR frame
+    logic [3:0]   phase;        // pattern phase
+    logic [1:0]   row_phase;    // centre row mod 4
     beat_idx_t    beat;         // emitted beat
     up_source_e   up_source;
     down_source_e down_source;
@@ -86,11 +88,11 @@ module da_fe
   } column_t;
 
   typedef struct packed {
-    mark_t  mark;
-    stamp_t stamp;
-    logic   ctx;
-    logic   four;
-    logic   odd_row;
+    mark_t                 mark;
+    stamp_t                stamp;
+    logic                  ctx;
+    logic                  four;
+    logic [LANES-1:0][1:0] black_slot;
   } beat_info_t;
 
   // WINDOW PIXELS, [exposure][lane]
@@ -104,6 +106,8 @@ module da_fe
   logic flush_second;
   logic frame_ctx;
   logic frame_four;
+  logic frame_rgbir4;
+  logic [3:0] frame_phase;
   stamp_t frame_stamp;
   row_t step_row;  // input row of the step, H and H + 1 when flushing
   beat_idx_t step_beat;
@@ -143,11 +147,14 @@ module da_fe
   plane_t store_centre_s2;
   ecc_status_t [EXPOSURES-1:0][LANES-1:0] store_status_s2;
   column_t column_s2;
+  colour_e [LANES-1:0] channel_s2;
+  logic [LANES-1:0] blue_s2;
   logic valid_s3;
   /* verilator lint_off UNUSEDSIGNAL */
-  step_t step_s3;  // beat and row sources are spent by s2
+  step_t step_s3;  // beat and phase are spent by s2
   /* verilator lint_on UNUSEDSIGNAL */
   column_t column_s3;
+  colour_e [LANES-1:0] channel_s3;
   column_t centre_column;
   rows_t left_column;
   logic emit_s3;
@@ -162,6 +169,7 @@ module da_fe
   plane_t up_right_s4;
   plane_t down_left_s4;
   plane_t down_right_s4;
+  logic [EXPOSURES-1:0][LANES-1:0] lost_s3;
   logic [EXPOSURES-1:0][LANES-1:0] lost_s4;
   logic valid_s5;
   beat_info_t info_s5;
@@ -171,7 +179,7 @@ module da_fe
   beat_info_t info_s7;
   logic valid_s8;
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_info_t info_s8;  // context and row parity are spent by s7
+  beat_info_t info_s8;  // context and black slots are spent by s7
   /* verilator lint_on UNUSEDSIGNAL */
   logic valid_s9;
   fe_beat_t beat_s9;
@@ -228,18 +236,22 @@ module da_fe
     step_s0.stamp = frame_stamp;
     step_s0.ctx = frame_ctx;
     step_s0.four = frame_four;
-    step_s0.odd_row = step_centre_row[0];
+    step_s0.rgbir4 = frame_rgbir4;
+    step_s0.phase = frame_phase;
+    step_s0.row_phase = step_centre_row[1:0];
     step_s0.beat = step_beat_now - 1'b1;
+    // A 4x4 frame takes the row through the centre for a row outside; the column swap that
+    // completes the partner tap follows in s3.
     if (step_centre_row == row_t'(0)) begin
       step_s0.up_source = UP_FROM_DOWN;
     end else if (step_centre_row == row_t'(1)) begin
-      step_s0.up_source = UP_FROM_CENTRE;
+      step_s0.up_source = frame_rgbir4 ? UP_FROM_DOWN : UP_FROM_CENTRE;
     end else begin
       step_s0.up_source = UP_FROM_RAM;
     end
     if (step_state != STEP_FLUSH) begin
       step_s0.down_source = DOWN_FROM_INPUT;
-    end else if (flush_second) begin
+    end else if (flush_second || frame_rgbir4) begin
       step_s0.down_source = DOWN_FROM_UP;
     end else begin
       step_s0.down_source = DOWN_FROM_CENTRE;
@@ -256,6 +268,8 @@ module da_fe
       flush_second <= 1'b0;
       frame_ctx <= 1'b0;
       frame_four <= 1'b0;
+      frame_rgbir4 <= 1'b0;
+      frame_phase <= '0;
       frame_stamp <= '0;
       step_row <= '0;
       step_beat <= '0;
@@ -275,6 +289,8 @@ module da_fe
           frame_end_seen <= 1'b0;
           frame_ctx <= align_fe_beat.stamp.ctx;
           frame_four <= step_four_now;
+          frame_rgbir4 <= regs_all_frame[align_fe_beat.stamp.ctx].pattern == PATTERN_RGBIR_4;
+          frame_phase <= regs_all_frame[align_fe_beat.stamp.ctx].phase;
           frame_stamp <= align_fe_beat.stamp;
           step_row <= '0;
         end
@@ -397,10 +413,23 @@ module da_fe
     endcase
   end
 
+  // CHANNELS OF THE CENTRE PIXELS
+  always_comb begin
+    frame_cfg_t pattern;
+    pattern = '0;
+    pattern.pattern = PATTERN_RGBIR_4;
+    pattern.phase = step_s2.phase;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      channel_s2[lane] = site_channel(pattern, step_s2.row_phase, {step_s2.beat[0], 1'(lane)});
+      blue_s2[lane] = step_s2.rgbir4 && channel_s2[lane] == CH_B;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      step_s3   <= step_s2;
-      column_s3 <= column_s2;
+      step_s3    <= step_s2;
+      column_s3  <= column_s2;
+      channel_s3 <= channel_s2;
     end
   end
 
@@ -414,38 +443,68 @@ module da_fe
 
   assign emit_s3 = valid_s3 && step_s3.emit;
 
-  // Mirrors: column -2 is column 2 and -1 is 1; W is W - 2 and W + 1 is W - 3.
   always_ff @(posedge clk) begin
     if (emit_s3) begin
-      info_s4.mark <= step_s3.mark;
+      info_s4.mark  <= step_s3.mark;
       info_s4.stamp <= step_s3.stamp;
-      info_s4.ctx <= step_s3.ctx;
-      info_s4.four <= step_s3.four;
-      info_s4.odd_row <= step_s3.odd_row;
-      for (int unsigned exposure = 0; exposure < EXPOSURES; exposure++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          rows_t left;
-          rows_t right;
-          left  = left_column;
-          right = column_s3.rows;
-          if (step_s3.first) begin
-            left = (lane == 0) ? column_s3.rows : centre_column.rows;
-          end
-          if (step_s3.tail) begin
-            right = (lane == 0) ? centre_column.rows : left_column;
-          end
-          centre_s4[exposure][lane] <= centre_column.rows.centre[exposure][lane];
-          up_s4[exposure][lane] <= centre_column.rows.up[exposure][lane];
-          down_s4[exposure][lane] <= centre_column.rows.down[exposure][lane];
-          left_s4[exposure][lane] <= left.centre[exposure][lane];
-          up_left_s4[exposure][lane] <= left.up[exposure][lane];
-          down_left_s4[exposure][lane] <= left.down[exposure][lane];
-          right_s4[exposure][lane] <= right.centre[exposure][lane];
-          up_right_s4[exposure][lane] <= right.up[exposure][lane];
-          down_right_s4[exposure][lane] <= right.down[exposure][lane];
-          lost_s4[exposure][lane] <= centre_column.status[exposure][lane].uncorrectable;
-        end
+      info_s4.ctx   <= step_s3.ctx;
+      info_s4.four  <= step_s3.four;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        info_s4.black_slot[lane] <=
+            step_s3.rgbir4 ? 2'(channel_s3[lane]) : {step_s3.row_phase[0], 1'(lane)};
       end
+      lost_s4 <= lost_s3;
+    end
+  end
+
+  // WINDOW TAPS
+  for (genvar exposure = 0; exposure < EXPOSURES; exposure++) begin : g_taps
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      tap_column_t tap_left;
+      tap_column_t tap_centre;
+      tap_column_t tap_right;
+
+      assign lost_s3[exposure][lane] = centre_column.status[exposure][lane].uncorrectable;
+      assign tap_left = '{
+              left_column.up[exposure][lane],
+              left_column.centre[exposure][lane],
+              left_column.down[exposure][lane]
+          };
+      assign tap_centre = '{
+              centre_column.rows.up[exposure][lane],
+              centre_column.rows.centre[exposure][lane],
+              centre_column.rows.down[exposure][lane]
+          };
+      assign tap_right = '{
+              column_s3.rows.up[exposure][lane],
+              column_s3.rows.centre[exposure][lane],
+              column_s3.rows.down[exposure][lane]
+          };
+
+      da_fe_taps #(
+          .LANE(1'(lane))
+      ) u_taps (
+          .clk                (clk),
+          .tap_enable_s3      (emit_s3),
+          .tap_rgbir4_s3      (step_s3.rgbir4),
+          .tap_diagonal_s3    (step_s3.rgbir4 && channel_s3[lane] inside {CH_R, CH_B}),
+          .tap_up_out_s3      (step_s3.up_source != UP_FROM_RAM),
+          .tap_down_out_s3    (step_s3.down_source != DOWN_FROM_INPUT),
+          .tap_left_out_s3    (step_s3.first),
+          .tap_right_out_s3   (step_s3.tail),
+          .tap_left_s3        (tap_left),
+          .tap_centre_s3      (tap_centre),
+          .tap_right_s3       (tap_right),
+          .pixel_centre_s4    (centre_s4[exposure][lane]),
+          .pixel_up_s4        (up_s4[exposure][lane]),
+          .pixel_down_s4      (down_s4[exposure][lane]),
+          .pixel_left_s4      (left_s4[exposure][lane]),
+          .pixel_right_s4     (right_s4[exposure][lane]),
+          .pixel_up_left_s4   (up_left_s4[exposure][lane]),
+          .pixel_up_right_s4  (up_right_s4[exposure][lane]),
+          .pixel_down_left_s4 (down_left_s4[exposure][lane]),
+          .pixel_down_right_s4(down_right_s4[exposure][lane])
+      );
     end
   end
 
@@ -498,7 +557,7 @@ module da_fe
           .pixel_lost_s4(lost_s4[exposure][lane]),
           .cfg_dpc_enable_s5(regs_fe_cfg[info_s5.ctx].dpc_enable),
           .cfg_dpc_threshold_s5(regs_fe_cfg[info_s5.ctx].dpc_threshold),
-          .cfg_black_s6(regs_fe_cfg[info_s6.ctx].black[exposure][{info_s6.odd_row, 1'(lane)}]),
+          .cfg_black_s6(regs_fe_cfg[info_s6.ctx].black[exposure][info_s6.black_slot[lane]]),
           .cfg_white_s6(regs_fe_cfg[info_s6.ctx].white[exposure]),
           .dpc_replaced_s6(replaced_s6[exposure][lane]),
           .dpc_level_s7(level_s7[exposure][lane]),
@@ -529,9 +588,10 @@ module da_fe
       .lsc_fe_row_ready        (lsc_row_ready),
       .fe_lsc_valid_s2         (valid_s2 && step_s2.emit),
       .fe_lsc_beat_s2          (step_s2.beat),
-      .fe_lsc_odd_row_s2       (step_s2.odd_row),
+      .fe_lsc_row_s2           (step_s2.row_phase),
       .fe_lsc_ctx_s2           (step_s2.ctx),
       .fe_lsc_eol_s2           (step_s2.tail),
+      .fe_lsc_blue_s2          (blue_s2),
       .lsc_fe_gain_s7          (gain_s7)
   );
 

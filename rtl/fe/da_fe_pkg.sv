@@ -43,6 +43,13 @@ package da_fe_pkg;
 
   localparam logic [SHADING_GAIN_W-1:0] GAIN_ONE = SHADING_GAIN_W'(1) << GAIN_FRAC_W;
 
+  // One window column of a lane: rows y - 2, y and y + 2.
+  typedef struct packed {
+    raw_t up;
+    raw_t centre;
+    raw_t down;
+  } tap_column_t;
+
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [SHADING_GAIN_W-1:0] shading_gain_t;
   typedef logic [GAINED_W-1:0] gained_t;

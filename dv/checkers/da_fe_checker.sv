@@ -36,8 +36,17 @@ module da_fe_checker
     input lsc_addr_t       table_write_addr,
     input logic            table_scrub_push,
     input logic      [2:0] table_queue_count,
-    input logic      [2:0] table_in_flight
+    input logic      [2:0] table_in_flight,
+
+    // LSC ROW-PAIR FETCH
+    input logic       lsc_row_start,
+    input logic       lsc_row_ready,
+    input logic [2:0] lsc_rows_ready,
+    input logic [1:0] lsc_slots_free,
+    input logic       lsc_fetch_start
 );
+
+  localparam int unsigned PAIR_SLOTS = 2;
 
   localparam int unsigned SCRUB_QUEUE_DEPTH = 4;
 
@@ -106,6 +115,17 @@ module da_fe_checker
     !(guard_odd ? table_scrub_odd : table_scrub_even))
   else $error("da_fe: scrub write-back over a newer register write");
 
+  // ROW GAINS ARE FETCHED BEFORE THEIR ROW STARTS
+  assert property (@(posedge clk) disable iff (!rst_n) lsc_row_start |-> lsc_row_ready)
+  else $error("da_fe: row started before its shading gains were fetched");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lsc_slots_free <= 2'(PAIR_SLOTS) && lsc_rows_ready <= 3'(2 * PAIR_SLOTS))
+  else $error("da_fe: more fetched rows or free pair slots than the buffers hold");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lsc_fetch_start |-> lsc_slots_free != '0)
+  else $error("da_fe: pair fetch started without a free slot");
+
   // EXPOSURE 3 IDLE IN THREE-EXPOSURE FRAMES
   // A frame start never enables a window RAM, so the mode of the open frame covers every enable.
   assert property (@(posedge clk) disable iff (!rst_n) shortest_ram_en != '0 |-> frame_four)
@@ -149,5 +169,10 @@ bind da_fe da_fe_checker u_fe_checker (
     .table_write_addr  (u_lsc.u_table.head.addr),
     .table_scrub_push  (u_lsc.u_table.scrub_push),
     .table_queue_count (u_lsc.u_table.queue_count),
-    .table_in_flight   (u_lsc.u_table.scrub_in_flight)
+    .table_in_flight   (u_lsc.u_table.scrub_in_flight),
+    .lsc_row_start     (u_lsc.fe_lsc_row_start),
+    .lsc_row_ready     (u_lsc.lsc_fe_row_ready),
+    .lsc_rows_ready    (u_lsc.rows_ready),
+    .lsc_slots_free    (u_lsc.slots_free),
+    .lsc_fetch_start   (u_lsc.fetch_start)
 );

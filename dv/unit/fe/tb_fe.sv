@@ -47,6 +47,7 @@ module tb_fe;
   logic [11:0] raw[EXPOSURES][MAX_H][MAX_W];
   bit flag[EXPOSURES][MAX_H][MAX_W];
   bit lost_extra[EXPOSURES][MAX_H][MAX_W];  // uncorrectable in the window by injection
+  bit model_replaced[EXPOSURES][MAX_H][MAX_W];  // replaced in the last modelled frame
   int lsc_table[TABLE_BANKS][LSC_ENTRIES];  // physical bank 2 * camera + bank
 
   fe_beat_t expected[$];
@@ -70,14 +71,69 @@ module tb_fe;
   endfunction
 
   // REFERENCE MODEL
+  function automatic frame_cfg_t frame_settings(logic [11:0] width, logic [11:0] height, cfa_e cfa,
+                                                bit four, pattern_e pattern = PATTERN_BAYER,
+                                                logic [3:0] phase = '0);
+    frame_cfg_t frame;
+    frame = '0;
+    frame.width = width;
+    frame.height = height;
+    frame.cfa = cfa;
+    frame.four_exposures = four;
+    frame.pattern = pattern;
+    frame.phase = phase;
+    return frame;
+  endfunction
+
+  // Channel of a 4x4 site, written out from the tile rather than taken from the package.
+  function automatic int tile_channel(frame_cfg_t frame, int y, int x);
+    int tile[4][4] = '{
+        '{CH_B, CH_G, CH_R, CH_G},
+        '{CH_G, CH_IR, CH_G, CH_IR},
+        '{CH_R, CH_G, CH_B, CH_G},
+        '{CH_G, CH_IR, CH_G, CH_IR}
+    };
+    return tile[(y+int'(frame.phase[3:2]))%4][(x+int'(frame.phase[1:0]))%4];
+  endfunction
+
+  function automatic bit pattern4(frame_cfg_t frame);
+    return frame.pattern == PATTERN_RGBIR_4;
+  endfunction
+
   function automatic int mirror(int coordinate, int size);
     if (coordinate < 0) return -coordinate;
     if (coordinate >= size) return 2 * size - 2 - coordinate;
     return coordinate;
   endfunction
 
-  function automatic int tap(int exposure, int y, int x, int width, int height);
-    return int'(raw[exposure][mirror(y, height)][mirror(x, width)]);
+  function automatic bit inside_frame(int y, int x, int width, int height);
+    return y >= 0 && y < height && x >= 0 && x < width;
+  endfunction
+
+  // Tap (dy, dx) of centre (y, x). Bayer and 2x2 mirror about the edge. In 4x4 frames a tap
+  // outside takes its partner through the centre, and where the partner is outside too, the tap
+  // mirrored through the centre in its outside direction only.
+  function automatic int tap(frame_cfg_t frame, int exposure, int y, int x, int dy, int dx);
+    int width;
+    int height;
+    int row;
+    int column;
+    width = int'(frame.width);
+    height = int'(frame.height);
+    if (!pattern4(frame)) begin
+      row = mirror(y + dy, height);
+      column = mirror(x + dx, width);
+    end else if (inside_frame(y + dy, x + dx, width, height)) begin
+      row = y + dy;
+      column = x + dx;
+    end else if (inside_frame(y - dy, x - dx, width, height)) begin
+      row = y - dy;
+      column = x - dx;
+    end else begin
+      row = (y + dy < 0 || y + dy >= height) ? y - dy : y + dy;
+      column = (x + dx < 0 || x + dx >= width) ? x - dx : x + dx;
+    end
+    return int'(raw[exposure][row][column]);
   endfunction
 
   function automatic int cell_log2(logic [2:0] field);
@@ -88,7 +144,12 @@ module tb_fe;
     return longint'(lsc_table[bank][289*channel+17*j+i]);
   endfunction
 
-  function automatic longint shading_gain(fe_cfg_t cfg, cfa_e cfa, int bank, int x, int y);
+  function automatic int gain_channel(frame_cfg_t frame, int y, int x);
+    if (pattern4(frame)) return tile_channel(frame, y, x);
+    return (2 * (y % 2) + (x % 2)) ^ int'(frame.cfa);
+  endfunction
+
+  function automatic longint shading_gain(fe_cfg_t cfg, frame_cfg_t frame, int bank, int x, int y);
     int kx;
     int ky;
     int channel;
@@ -106,7 +167,7 @@ module tb_fe;
     if (!cfg.lsc_enable) return 65536;
     kx = cell_log2(cfg.lsc_cell_log2_x);
     ky = cell_log2(cfg.lsc_cell_log2_y);
-    channel = (2 * (y % 2) + (x % 2)) ^ int'(cfa);
+    channel = gain_channel(frame, y, x);
     j = y >> ky;
     fy = y - (j << ky);
     i = x >> kx;
@@ -124,8 +185,11 @@ module tb_fe;
   endfunction
 
   // Exposure 3 of a three-exposure frame stays zero.
-  task automatic build_expected(int width, int height, fe_cfg_t cfg, cfa_e cfa, bit four,
-                                int bank, stamp_t stamp);
+  task automatic build_expected(fe_cfg_t cfg, frame_cfg_t frame, int bank, stamp_t stamp);
+    int width;
+    int height;
+    width  = int'(frame.width);
+    height = int'(frame.height);
     for (int y = 0; y < height; y++) begin
       for (int beat = 0; beat < width / 2; beat++) begin
         fe_beat_t out;
@@ -134,26 +198,31 @@ module tb_fe;
         out.mark.eol = beat == width / 2 - 1;
         out.mark.eof = out.mark.eol && y == height - 1;
         out.stamp = stamp;
-        for (int exposure = 0; exposure < (four ? 4 : 3); exposure++) begin
+        for (int exposure = 0; exposure < (frame.four_exposures ? 4 : 3); exposure++) begin
           for (int lane = 0; lane < 2; lane++) begin
             int x;
+            int channel;
             int centre;
             int neighbour_max;
             int neighbour_min;
             int corrected;
             int black;
             int level;
+            bit diagonal;
             bit lost;
             bit outlier;
             x = 2 * beat + lane;
-            centre = tap(exposure, y, x, width, height);
+            channel = pattern4(frame) ? tile_channel(frame, y, x) : 2 * (y % 2) + (x % 2);
+            diagonal = pattern4(frame) && (channel == CH_R || channel == CH_B);
+            centre = tap(frame, exposure, y, x, 0, 0);
             neighbour_max = -1;
             neighbour_min = 1 << 20;
             for (int dy = -2; dy <= 2; dy += 2) begin
               for (int dx = -2; dx <= 2; dx += 2) begin
                 int value;
                 if (dy == 0 && dx == 0) continue;
-                value = tap(exposure, y + dy, x + dx, width, height);
+                if (diagonal && (dy == 0 || dx == 0)) continue;
+                value = tap(frame, exposure, y, x, dy, dx);
                 if (value > neighbour_max) neighbour_max = value;
                 if (value < neighbour_min) neighbour_min = value;
               end
@@ -162,19 +231,25 @@ module tb_fe;
             outlier = centre > neighbour_max + int'(cfg.dpc_threshold) ||
                 centre + int'(cfg.dpc_threshold) < neighbour_min;
             corrected = centre;
+            model_replaced[exposure][y][x] = lost || (cfg.dpc_enable && outlier);
             if (lost || (cfg.dpc_enable && outlier)) begin
-              corrected =
-                  (tap(exposure, y - 2, x, width, height) + tap(exposure, y + 2, x, width, height) +
-                   tap(exposure, y, x - 2, width, height) + tap(exposure, y, x + 2, width, height) +
-                   2) >> 2;
+              if (diagonal) begin
+                corrected = (tap(frame, exposure, y, x, -2, -2) + tap(frame, exposure, y, x, -2, 2) +
+                             tap(frame, exposure, y, x, 2, -2) + tap(frame, exposure, y, x, 2, 2) +
+                             2) >> 2;
+              end else begin
+                corrected = (tap(frame, exposure, y, x, -2, 0) + tap(frame, exposure, y, x, 2, 0) +
+                             tap(frame, exposure, y, x, 0, -2) + tap(frame, exposure, y, x, 0, 2) +
+                             2) >> 2;
+              end
               expect_replaced++;
             end
-            black = int'(cfg.black[exposure][2*(y%2)+(x%2)]);
+            black = int'(cfg.black[exposure][channel]);
             level = (corrected > black) ? corrected - black : 0;
             out.px[exposure][lane].sat = corrected >= int'(cfg.white[exposure]);
             out.px[exposure][lane].level = level_t'(level);
             out.px[exposure][lane].gained =
-                gained_t'(longint'(level) * shading_gain(cfg, cfa, bank, x, y));
+                gained_t'(longint'(level) * shading_gain(cfg, frame, bank, x, y));
             if (lost) expect_uncorrectable++;
           end
         end
@@ -455,8 +530,7 @@ module tb_fe;
     stamp.ctx = ctx;
     stamp.camera = bank[1];
     stamp.bank[TBL_LSC] = bank[0];
-    build_expected(width, height, regs_fe_cfg[ctx], regs_all_frame[ctx].cfa,
-                   regs_all_frame[ctx].four_exposures, bank, stamp);
+    build_expected(regs_fe_cfg[ctx], regs_all_frame[ctx], bank, stamp);
     send_frame(width, height, ctx, bank);
   endtask
 
@@ -542,6 +616,67 @@ module tb_fe;
     raw[3][0][0] = 12'd4095;
     flag[3][0][2] = 1'b1;
     flag[3][height-2][width-1] = 1'b1;
+  endtask
+
+  // Hot and cold sites of the last call, {exposure, y, x}
+  int planted_sites[$][3];
+
+  // R and B sites of a 4x4 frame within two pixels of an edge, every third one hot, cold or
+  // flagged in turn, and a few inside. Returns the number of hot and cold sites.
+  task automatic plant_rb_defects(frame_cfg_t frame, output int planted);
+    int width;
+    int height;
+    int site;
+    width = int'(frame.width);
+    height = int'(frame.height);
+    planted = 0;
+    site = 0;
+    planted_sites.delete();
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        int channel;
+        int exposure;
+        bit near_edge;
+        channel = tile_channel(frame, y, x);
+        if (channel != CH_R && channel != CH_B) continue;
+        near_edge = y < 2 || y >= height - 2 || x < 2 || x >= width - 2;
+        // Inside sites keep four pixels from the edges, so that no two defects share a diagonal.
+        if (!near_edge && !(inside_frame(y - 4, x - 4, width - 8, height - 8) &&
+                            ((x % 16 == 5 && y % 4 == 2) || (x % 16 == 10 && y % 4 == 1)))) begin
+          continue;
+        end
+        site++;
+        if (site % 3 != 0) continue;
+        exposure = (site / 3) % (frame.four_exposures ? 4 : 3);
+        case ((site / 3) % 3)
+          0: raw[exposure][y][x] = 12'd4095;
+          1: raw[exposure][y][x] = 12'd0;
+          default: flag[exposure][y][x] = 1'b1;
+        endcase
+        if ((site / 3) % 3 != 2) begin
+          planted++;
+          planted_sites.push_back('{exposure, y, x});
+        end
+      end
+    end
+  endtask
+
+  // A mosaic with one level per channel (R, G, IR, B) and little noise.
+  task automatic fill_channels(frame_cfg_t frame, int levels[4]);
+    for (int exposure = 0; exposure < EXPOSURES; exposure++) begin
+      for (int y = 0; y < MAX_H; y++) begin
+        for (int x = 0; x < MAX_W; x++) begin
+          int quad[2][2] = '{'{CH_G, CH_R}, '{CH_B, CH_IR}};
+          int channel;
+          channel = quad[(y+int'(frame.phase[1]))%2][(x+int'(frame.phase[0]))%2];
+          if (frame.phase[2] && channel == CH_R) channel = CH_B;
+          else if (frame.phase[2] && channel == CH_B) channel = CH_R;
+          raw[exposure][y][x] = 12'(levels[channel] + rand_range(-8, 8));
+          flag[exposure][y][x] = 1'b0;
+          lost_extra[exposure][y][x] = 1'b0;
+        end
+      end
+    end
   endtask
 
   // SCRUB OBSERVATION
@@ -671,8 +806,8 @@ module tb_fe;
     last_fault_cycle = -100;
     regs_lsc_req = '0;
     ctrl_lsc_bank_in_use = 4'b0001;
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB, four_exposures: 1'b0};
-    regs_all_frame[1] = '{width: 12'd64, height: 12'd16, cfa: CFA_GBRG, four_exposures: 1'b0};
+    regs_all_frame[0] = frame_settings(12'd64, 12'd16, CFA_RGGB, 1'b0);
+    regs_all_frame[1] = frame_settings(12'd64, 12'd16, CFA_GBRG, 1'b0);
     regs_fe_cfg[0] = random_cfg(1'b1, 1'b0);
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b0);
     for (int bank = 0; bank < TABLE_BANKS; bank++) begin
@@ -744,12 +879,7 @@ module tb_fe;
     // Largest gain on the corner pixel: past node 16 in both directions
     width = 64;
     height = 40;
-    regs_all_frame[1] = '{
-        width: 12'(width),
-        height: 12'(height),
-        cfa: CFA_BGGR,
-        four_exposures: 1'b0
-    };
+    regs_all_frame[1] = frame_settings(12'(width), 12'(height), CFA_BGGR, 1'b0);
     regs_fe_cfg[1] = random_cfg(1'b0, 1'b1);
     regs_fe_cfg[1].lsc_cell_log2_x = 3'd1;
     regs_fe_cfg[1].lsc_cell_log2_y = 3'd1;
@@ -761,8 +891,8 @@ module tb_fe;
     table_write(1'b0, 289 * channel + 17 * 16 + 16, 'hfff);
     fill_frame(width, height, 4095, 0);
     run_frame("largest gain corner", width, height, 1'b1, 1'b0);
-    if (longint'(u_dut.u_lsc.row_gain[1][1][16]) != 64'd4095 * 256) begin
-      $error("tb_fe: last node row gain %0d", u_dut.u_lsc.row_gain[1][1][16]);
+    if (longint'(u_dut.u_lsc.row_gain[1][1][1][16]) != 64'd4095 * 256) begin
+      $error("tb_fe: last node row gain %0d", u_dut.u_lsc.row_gain[1][1][1][16]);
       errors++;
     end
 
@@ -782,12 +912,7 @@ module tb_fe;
     // Four exposures: exposure 3's own levels, defects, flags and lens shading
     width = 64;
     height = 16;
-    regs_all_frame[1] = '{
-        width: 12'(width),
-        height: 12'(height),
-        cfa: CFA_GRBG,
-        four_exposures: 1'b1
-    };
+    regs_all_frame[1] = frame_settings(12'(width), 12'(height), CFA_GRBG, 1'b1);
     regs_fe_cfg[1] = random_cfg(1'b1, 1'b1);
     regs_fe_cfg[1].black[3] = '{12'd400, 12'd300, 12'd200, 12'd100};
     regs_fe_cfg[1].white[3] = 12'd1250;
@@ -811,12 +936,8 @@ module tb_fe;
     for (int frame = 0; frame < 5; frame++) begin
       bit ctx;
       ctx = frame[0];
-      regs_all_frame[ctx] = '{
-          width: 12'(width),
-          height: 12'(height),
-          cfa: cfa_e'(frame % 4),
-          four_exposures: 1'(frame / 2 + ctx)
-      };
+      regs_all_frame[ctx] =
+          frame_settings(12'(width), 12'(height), cfa_e'(frame % 4), 1'(frame / 2 + ctx));
       regs_fe_cfg[ctx] = random_cfg(1'b1, frame[1]);
       fill_frame(width, height, rand_range(300, 3000), rand_range(0, 200));
       plant_defects(width, height);
@@ -835,23 +956,104 @@ module tb_fe;
       ctx = frame[0];
       width = 16 * rand_range(4, 8);
       height = 2 * rand_range(8, 20);
-      regs_all_frame[ctx] = '{
-          width: 12'(width),
-          height: 12'(height),
-          cfa: cfa_e'(rand_range(0, 3)),
-          four_exposures: 1'($urandom)
-      };
+      regs_all_frame[ctx] = frame_settings(12'(width), 12'(height), cfa_e'(rand_range(0, 3)),
+                                           1'($urandom));
       regs_fe_cfg[ctx] = random_cfg(1'($urandom), 1'($urandom));
       fill_frame(width, height, rand_range(100, 3800), rand_range(0, 300));
       plant_defects(width, height);
       run_frame($sformatf("random frame %0d", frame), width, height, ctx, frame[1]);
     end
 
+    // RGB-IR FRAMES
+    // Every 4x4 phase on a 64 x 18 frame, so that the last row lies on the other tile-row parity
+    // than the first. Hot, cold and flagged R and B sites sit on all four edges, DPC and shading
+    // are on, and bank 1 holds its own random value in every entry, so each channel has its own
+    // grid. Phases 8 to 15 carry four exposures.
+    for (int phase = 0; phase < 16; phase++) begin
+      bit ctx;
+      int planted;
+      ctx = phase[0];
+      width = 64;
+      height = 18;
+      regs_all_frame[ctx] = frame_settings(12'(width), 12'(height), cfa_e'(phase % 4),
+                                           1'(phase / 8), PATTERN_RGBIR_4, 4'(phase));
+      regs_fe_cfg[ctx] = random_cfg(1'b1, 1'b1);
+      regs_fe_cfg[ctx].lsc_cell_log2_x = 3'(1 + phase % 3);
+      regs_fe_cfg[ctx].lsc_cell_log2_y = 3'(1 + (phase / 4) % 2);
+      fill_frame(width, height, 1200, 60);
+      plant_rb_defects(regs_all_frame[ctx], planted);
+      run_frame($sformatf("4x4 phase %0d", phase), width, height, ctx, 1);
+      foreach (planted_sites[index]) begin
+        if (!model_replaced[planted_sites[index][0]][planted_sites[index][1]][planted_sites[index][2]])
+        begin
+          $error("tb_fe: 4x4 phase %0d: planted defect at exposure %0d (%0d, %0d) not replaced",
+                 phase, planted_sites[index][0], planted_sites[index][2], planted_sites[index][1]);
+          errors++;
+        end
+      end
+    end
+
+    // 2x2 frames with IR at ten times G and DPC on. The taps at distance two hold the centre's
+    // channel, so no pixel is replaced.
+    for (int phase = 0; phase < 8; phase += 3) begin
+      bit ctx;
+      longint replaced_before;
+      longint counted_before;
+      ctx = phase[0];
+      regs_all_frame[ctx] = frame_settings(12'd64, 12'd16, cfa_e'(phase % 4), 1'(phase / 4),
+                                           PATTERN_RGBIR_2, 4'(phase));
+      regs_fe_cfg[ctx] = random_cfg(1'b1, 1'b1);
+      regs_fe_cfg[ctx].dpc_threshold = 12'd40;
+      fill_channels(regs_all_frame[ctx], '{600, 250, 2500, 900});
+      replaced_before = expect_replaced;
+      counted_before  = count_replaced;
+      run_frame($sformatf("2x2 phase %0d, IR at ten times G", phase), 64, 16, ctx, 1);
+      if (expect_replaced != replaced_before || count_replaced != counted_before) begin
+        $error("tb_fe: 2x2 phase %0d: %0d pixels replaced in a frame without defects", phase,
+               count_replaced - counted_before);
+        errors++;
+      end
+    end
+
+    // Back-to-back frames of all three patterns, so that beats of two patterns share the pipeline
+    for (int frame = 0; frame < 6; frame++) begin
+      bit ctx;
+      pattern_e pattern;
+      int planted;
+      ctx = frame[0];
+      pattern = pattern_e'(frame % 3);
+      regs_all_frame[ctx] = frame_settings(12'd64, 12'd18, cfa_e'(frame % 4), 1'(frame / 3),
+                                           pattern, 4'(5 * frame + 3));
+      regs_fe_cfg[ctx] = random_cfg(1'b1, 1'b1);
+      fill_frame(64, 18, rand_range(300, 3000), rand_range(0, 200));
+      if (pattern == PATTERN_RGBIR_4) plant_rb_defects(regs_all_frame[ctx], planted);
+      else plant_defects(64, 18);
+      queue_frame(64, 18, ctx, 1);
+    end
+    wait_idle(200000);
+    check_counts("mixed patterns");
+
+    // Random RGB-IR frames, with the gaps and stalls of the run
+    for (int frame = 0; frame < 3; frame++) begin
+      bit ctx;
+      int planted;
+      ctx = frame[0];
+      width = 16 * rand_range(4, 8);
+      height = 2 * rand_range(8, 20);
+      regs_all_frame[ctx] = frame_settings(12'(width), 12'(height), cfa_e'(rand_range(0, 3)),
+                                           1'($urandom), pattern_e'(rand_range(1, 2)),
+                                           4'(rand_range(0, 15)));
+      regs_fe_cfg[ctx] = random_cfg(1'b1, 1'($urandom));
+      fill_frame(width, height, rand_range(100, 3800), rand_range(0, 300));
+      plant_rb_defects(regs_all_frame[ctx], planted);
+      run_frame($sformatf("random RGB-IR frame %0d", frame), width, height, ctx, frame[1]);
+    end
+
     // Scrubber: a single flip in bank 0 is repaired and counted once. Even-RAM
     // word 40 is node (6, 4) of pair 0, so codeword A is entry 74.
     inject_table(40, 14);
     fill_frame(64, 16, 700, 20);
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB, four_exposures: 1'b0};
+    regs_all_frame[0] = frame_settings(12'd64, 12'd16, CFA_RGGB, 1'b0);
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b0);
     scrub_frame("scrub single flip", 1'b0);
     if (count_table_corrected != 1) begin
@@ -1002,12 +1204,7 @@ module tb_fe;
     for (int bank = 0; bank < TABLE_BANKS; bank++) begin
       bit ctx;
       ctx = bank[0];
-      regs_all_frame[ctx] = '{
-          width: 12'd64,
-          height: 12'd34,
-          cfa: cfa_e'(bank),
-          four_exposures: 1'b0
-      };
+      regs_all_frame[ctx] = frame_settings(12'd64, 12'd34, cfa_e'(bank), 1'b0);
       regs_fe_cfg[ctx] = random_cfg(1'b0, 1'b1);
       regs_fe_cfg[ctx].lsc_cell_log2_x = 3'd2;
       regs_fe_cfg[ctx].lsc_cell_log2_y = 3'd1;
@@ -1049,7 +1246,7 @@ module tb_fe;
     ctrl_lsc_bank_in_use = 4'b1001;
     inject_table(936, 0);
     inject_table(936, 4);
-    regs_all_frame[0] = '{width: 12'd64, height: 12'd16, cfa: CFA_RGGB, four_exposures: 1'b0};
+    regs_all_frame[0] = frame_settings(12'd64, 12'd16, CFA_RGGB, 1'b0);
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
     regs_fe_cfg[0].lsc_cell_log2_y = 3'd2;
     fill_frame(64, 16, 300, 0);
@@ -1066,69 +1263,40 @@ module tb_fe;
     ctrl_lsc_bank_in_use = 4'b0001;
 
     // SCRUB RACE
-    // Even word 40 holds entries 74 (A) and 363 (B) of bank 0. Codeword A takes a flip just before
-    // the scrubber reads the word, and a write of entry 74 lands at a different distance from that
-    // read in each round. A write 1 to 4 cycles after the read cancels the write-back, an earlier
-    // one is read by the scrubber, and a later one follows the repair.
-    begin
-      bit offset_seen[int];
-      race_address = 40;
-      for (int delay = 0; delay < 20; delay++) begin
-        longint corrected_before;
-        int cancels_before;
-        int value;
-        int offset;
-        bit in_window;
-        value = 'h200 + 41 * delay;
-        wait_scrub_read(28);
-        inject_table(40, 0);
-        race_read_cycle = -1;
-        corrected_before = count_table_corrected;
-        cancels_before = cancel_count;
-        repeat (delay) @(posedge clk);
-        table_write(1'b0, 74, value);
-        repeat (12) @(posedge clk);
-        offset = int'(race_write_cycle - race_read_cycle);
-        in_window = offset >= 1 && offset <= HOLD_CYCLES;
-        offset_seen[offset] = 1'b1;
-        if (stored_even_word(40) !== table_word(lsc_table[0][74], lsc_table[0][363])) begin
-          $error("tb_fe: race at offset %0d: stored word %09x, expected %09x", offset,
-                 stored_even_word(40), table_word(lsc_table[0][74], lsc_table[0][363]));
-          errors++;
-        end
-        if (count_table_corrected - corrected_before != ((offset > HOLD_CYCLES) ? 1 : 0)) begin
-          $error("tb_fe: race at offset %0d: %0d repairs", offset,
-                 count_table_corrected - corrected_before);
-          errors++;
-        end
-        if (cancel_count - cancels_before != (in_window ? 1 : 0)) begin
-          $error("tb_fe: race at offset %0d: %0d cancelled write-backs", offset,
-                 cancel_count - cancels_before);
-          errors++;
-        end
-        table_check(1'b0, 74);
-        table_check(1'b0, 363);
-      end
-      // A register write comes 3 cycles after its own read, and neither shares a RAM cycle with a
-      // scrub read, so offsets 0 and 3 cannot occur.
-      for (int offset = -2; offset <= HOLD_CYCLES + 3; offset++) begin
-        if (offset != 0 && offset != 3 && !offset_seen.exists(offset)) begin
-          $error("tb_fe: race never wrote at offset %0d from the scrub read", offset);
-          errors++;
-        end
-      end
-      begin
-        string offsets;
-        offsets = "";
-        foreach (offset_seen[offset]) offsets = {offsets, $sformatf(" %0d", offset)};
-        $display("tb_fe: scrub race: writes at offsets%s, %0d cancelled write-backs", offsets,
-                 cancel_count);
-      end
-      race_address = -1;
-    end
+    // Even word 40 holds entries 74 (A) and 363 (B) of bank 0. One codeword takes a flip just
+    // before the scrubber reads the word, and a write of entry 74 lands at a different distance
+    // from that read in each round. A write 1 to 4 cycles after the read cancels the write-back,
+    // an earlier one is read by the scrubber, and a later one follows the repair. With the flip in
+    // codeword B the write must keep B corrected, whether the scrubber has repaired it yet or not.
+    scrub_race("scrub race", 0);
+    scrub_race("scrub race, flip in the other codeword", 7);
     if (faults.size() != 0) begin
       $error("tb_fe: scrub race raised %0d faults", faults.size());
       errors++;
+    end
+
+    // An uncorrectable codeword beside a written entry is kept as read, so its fault stays. Even
+    // word 41 holds entries 75 (A) and 364 (B) of bank 0.
+    begin
+      logic [35:0] flips;
+      logic [35:0] want;
+      wait_scrub_read(100);
+      inject_table(41, 3);
+      inject_table(41, 5);
+      flips = 36'b101000;
+      table_write(1'b0, 75, 'h2a5);
+      want = table_word(lsc_table[0][75], lsc_table[0][364]) ^ flips;
+      if (stored_even_word(41) !== want) begin
+        $error("tb_fe: write beside an uncorrectable codeword stored %09x, expected %09x",
+               stored_even_word(41), want);
+        errors++;
+      end
+      repeat (SWEEP_CYCLES) @(posedge clk);
+      check_fault(CAUSE_TABLE_FATAL, 364, "uncorrectable neighbour");
+      table_write(1'b0, 364, lsc_table[0][364]);
+      table_check(1'b0, 75);
+      table_check(1'b0, 364);
+      faults.delete();
     end
 
     // Single and adjacent double flips in many words, adjacent ones among them, and both RAMs at
@@ -1198,12 +1366,7 @@ module tb_fe;
     faults.delete();
 
     // A tall frame keeps the fetch busy through whole sweeps.
-    regs_all_frame[0] = '{
-        width: 12'd64,
-        height: 12'd96,
-        cfa: CFA_RGGB,
-        four_exposures: 1'b0
-    };
+    regs_all_frame[0] = frame_settings(12'd64, 12'd96, CFA_RGGB, 1'b0);
     regs_fe_cfg[0] = random_cfg(1'b0, 1'b1);
     fill_frame(64, 96, 1000, 200);
     run_frame("sweep under fetch load", 64, 96, 1'b0, 1'b0);
@@ -1225,8 +1388,7 @@ module tb_fe;
     fill_frame(64, 16, 1500, 100);
     regs_all_frame[0].width  = 12'd64;
     regs_all_frame[0].height = 12'd16;
-    build_expected(64, 16, regs_fe_cfg[0], regs_all_frame[0].cfa, regs_all_frame[0].four_exposures,
-                   0, '0);
+    build_expected(regs_fe_cfg[0], regs_all_frame[0], 0, '0);
     fork
       send_frame(64, 16, 1'b0, 1'b0);
       begin
@@ -1262,6 +1424,65 @@ module tb_fe;
     if (errors != 0) $fatal(1, "tb_fe: FAILED");
     $finish;
   end
+
+  // Register writes of entry 74 at 20 distances from the scrub read of its word, which has a
+  // flip at word bit flip_bit.
+  task automatic scrub_race(string name, int flip_bit);
+    bit offset_seen[int];
+    race_address = 40;
+    for (int delay = 0; delay < 20; delay++) begin
+      longint corrected_before;
+      int cancels_before;
+      int value;
+      int offset;
+      bit in_window;
+      value = 'h200 + 41 * delay;
+      wait_scrub_read(28);
+      inject_table(40, flip_bit);
+      race_read_cycle = -1;
+      corrected_before = count_table_corrected;
+      cancels_before = cancel_count;
+      repeat (delay) @(posedge clk);
+      table_write(1'b0, 74, value);
+      repeat (12) @(posedge clk);
+      offset = int'(race_write_cycle - race_read_cycle);
+      in_window = offset >= 1 && offset <= HOLD_CYCLES;
+      offset_seen[offset] = 1'b1;
+      if (stored_even_word(40) !== table_word(lsc_table[0][74], lsc_table[0][363])) begin
+        $error("tb_fe: %s at offset %0d: stored word %09x, expected %09x", name, offset,
+               stored_even_word(40), table_word(lsc_table[0][74], lsc_table[0][363]));
+        errors++;
+      end
+      if (count_table_corrected - corrected_before != ((offset > HOLD_CYCLES) ? 1 : 0)) begin
+        $error("tb_fe: %s at offset %0d: %0d repairs", name, offset,
+               count_table_corrected - corrected_before);
+        errors++;
+      end
+      if (cancel_count - cancels_before != (in_window ? 1 : 0)) begin
+        $error("tb_fe: %s at offset %0d: %0d cancelled write-backs", name, offset,
+               cancel_count - cancels_before);
+        errors++;
+      end
+      table_check(1'b0, 74);
+      table_check(1'b0, 363);
+    end
+    // A register write comes 3 cycles after its own read, and neither shares a RAM cycle with a
+    // scrub read, so offsets 0 and 3 cannot occur.
+    for (int offset = -2; offset <= HOLD_CYCLES + 3; offset++) begin
+      if (offset != 0 && offset != 3 && !offset_seen.exists(offset)) begin
+        $error("tb_fe: %s never wrote at offset %0d from the scrub read", name, offset);
+        errors++;
+      end
+    end
+    begin
+      string offsets;
+      offsets = "";
+      foreach (offset_seen[offset]) offsets = {offsets, $sformatf(" %0d", offset)};
+      $display("tb_fe: %s: writes at offsets%s, %0d cancelled write-backs", name, offsets,
+               cancel_count);
+    end
+    race_address = -1;
+  endtask
 
   // A frame for the fetch to share the RAMs with, then one whole sweep.
   task automatic scrub_frame(string name, bit ctx);

@@ -39,7 +39,8 @@ Ports
    * - ``regs_all_frame``
      - in
      - ``frame_cfg_t [1:0]``
-     - frame settings per context (height, CFA order and exposure mode)
+     - frame settings per context (height, CFA order, exposure mode, pattern and
+       phase)
    * - ``regs_fe_cfg``
      - in
      - ``fe_cfg_t [1:0]``
@@ -151,6 +152,12 @@ CFA phase of pixel (x, y) is p = 2 (y mod 2) + (x mod 2). Every step below
 runs once per exposure e of the frame on that exposure's own codes, except the
 gain, which depends on the position alone.
 
+The unit reads ``pattern`` and ``phase`` from ``regs_all_frame`` of the
+frame's context with the sof beat and keeps them for the whole frame, as it
+does with the exposure mode. Frames of different patterns can therefore
+follow each other back to back. The 2x2 RGB-IR pattern runs exactly as Bayer
+in this unit, so the rules below name only the 4x4 pattern where they differ.
+
 Window and frame edges
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -165,8 +172,16 @@ itself. This holds for Bayer and 2x2 RGB-IR frames.
 In 4x4 RGB-IR frames the edge mirror would move a tap to the other of R and B,
 so every tap outside the frame takes the code of its partner through the
 centre, R(-dy, -dx), which holds the same channel as R(dy, dx) for every tap
-that the rules below use. The partner of a tap outside the frame always lies
-inside it, because frames are at least 64 x 16.
+that the rules below use.
+
+Near a corner the partner can lie outside as well. This happens for the two
+diagonal taps that are outside in one direction only, when the centre is
+within two pixels of both edges. Such a tap is mirrored through the centre in
+its outside direction only, so R(-2, 2) with its row above the frame reads
+R(2, 2), and R(2, -2) with its column left of the frame reads R(2, 2) as
+well. That tap is inside, because frames are at least 64 x 16, and it holds
+the tap's channel, because all four diagonals of a site do. At centre (0, 0)
+of an R site, for example, all four diagonals read R(2, 2).
 
 A pixel is lost when the aligner passed it on flagged (``raw_px_t.flag``) or
 when its window word is uncorrectable when it is read as the centre (see
@@ -304,10 +319,11 @@ Layout
 ~~~~~~
 
 The table holds 4 physical banks x 1,156 entries, two banks per camera,
-with physical bank b = 2 * camera + bank. A row of pixels uses two channels,
-R and Gr or Gb and B, so a RAM word holds one node of such a channel pair.
-Codeword A is channel 2h and codeword B is channel 2h + 1, with h = 0 for R
-and Gr and h = 1 for Gb and B. The rows of nodes are split by parity over
+with physical bank b = 2 * camera + bank. A Bayer row of pixels uses two
+channels, R and Gr or Gb and B, so a RAM word holds one node of such a
+channel pair. Codeword A is channel 2h and codeword B is channel 2h + 1, with
+h = 0 for R and Gr and h = 1 for Gb and B. With the channel codes of a 4x4
+frame, pair 0 holds R and G and pair 1 holds IR and B. The rows of nodes are split by parity over
 two single-port RAMs, so that node rows j and j + 1 are read in the same
 cycle.
 
@@ -344,17 +360,45 @@ in the same codeword at one read, which is why they are not used here.
 Per-row fetch
 ~~~~~~~~~~~~~
 
-For each output row the unit reads the 17 node pairs (i, j0) and (i, j1) of
-the row's two channels, one node per cycle from both RAMs at once, and keeps
-the 17 values V(i) per lane in a flop buffer. Two buffers alternate, so row
-y + 1 is fetched while row y runs. When j0 = j1 = 16 only the even RAM is
-read. A row is not started before its buffer is full, which at widths of 64
-and more never holds up a row. The fetch has every RAM cycle it asks for, and
-it stops after row H - 1 of the frame.
+The fetch works on pairs of rows, 2k and 2k + 1. Cells are at least two rows
+high and begin on even rows, so both rows of a pair use the same node rows
+j0 and j1 and differ only in fy. A 4x4 row needs nodes of both channel pairs
+(R, G and B, or G and IR), and a fetch per row would take 34 RAM cycles, one
+more than a 64-pixel row lasts. One fetch per pair takes the same 34 cycles
+and serves both rows.
+
+The fetch of a pair makes two passes over the 17 nodes, pass h reading the
+words of channel pair h. Each cycle reads node (i, j0) and node (i, j1) from
+both RAMs at once. The read addresses count in flops from bases that are set
+up when the pair starts. Three interpolators compute V(i) from the returned
+words, each with the weights of one row of the pair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Pass 0 (words of R and Gr, or R and G)
+     - Pass 1 (words of Gb and B, or IR and B)
+   * - Bayer and 2x2
+     - both channels of the row that uses pair 0
+     - both channels of the other row
+   * - 4x4
+     - R and G of the row of R and B sites, G of the row of IR sites
+     - B of the row of R and B sites, IR of the row of IR sites
+
+The values go to a flop buffer that holds one array of 17 values per row and
+lane, and a third array for B in the row of R and B sites, whose R and B lane
+changes channel from beat to beat. The pixel path picks the lane's array
+from the lane's channel at every beat. Two pair slots of 5 x 17 values of
+20 bits alternate, so pair k + 1 is fetched while pair k runs. When j0 = j1 =
+16 only the even RAM is read. Row 2k is not started before its pair is
+fetched, which at widths of 64 and more never holds up a row. The fetch has
+every RAM cycle it asks for, and it stops after the pair of rows H - 2 and
+H - 1.
 
 A fetch read that decodes uncorrectable raises a fault (see Faults), and its
 codes are used as read. A corrected fetch read is used corrected and is not
-counted, because every row reads the same words again. The scrubber counts
+counted, because every pair reads the same words again. The scrubber counts
 and repairs it.
 
 Register access
@@ -366,8 +410,10 @@ splits the index into c, j and i (j = floor(n * 241 / 4096) for the node
 index n = i + 17j, which is exact below 289), reads the word and answers a read with the
 entry's corrected value in ``rdata[11:0]`` and zeros above. A write replaces
 the entry's codeword with a freshly encoded ``wdata[11:0]`` and writes the
-word back with the other codeword exactly as it was read, so that a write
-never hides an error in its neighbour entry. ``lsc_regs_rsp.ready`` is high
+other codeword re-encoded from its corrected value. The scrubber may have
+repaired a flip in that codeword after the register port read the word, and
+a copy as read would put the flip back. An uncorrectable other codeword is
+written back as read, so that a write never hides its error. ``lsc_regs_rsp.ready`` is high
 for one cycle when the request is done, at the earliest 7 cycles after it
 was raised for a read and 8 for a write. The scrubber never delays a request,
 so while the fetch is quiet every access takes exactly that long. Indices of
@@ -434,7 +480,7 @@ A sweep takes 1,224 free cycles plus one for every write-back. An
 uncorrectable word found can add a few cycles while its fault waits to be
 sent. With the fetch quiet and no repair
 a sweep takes exactly 1,224 cycles. Under full fetch load, 64-pixel rows at
-full rate, the fetch holds the RAMs for 17 of a row's 33 cycles, so a sweep
+full rate, the fetch holds the RAMs for 34 of a row pair's 66 cycles, so a sweep
 takes 1,224 x 33 / 16, or about 2,525 cycles. A 3840 x 2160 frame of about
 4.1 million cycles has sweeps of about 1,235 cycles and sees every word more
 than 3,000 times.
@@ -471,9 +517,8 @@ gives the stored or the corrected value:
    * - register write before the scrub read
      - the scrubber reads the new word
    * - scrub write-back between the read and the write of a register write
-     - the register write stores the new codeword and the other one as it
-       read it, which holds the same value, with the flip that the next
-       sweep repairs
+     - the register write stores the new codeword and the other one
+       re-encoded from its corrected value, so the repair stays
    * - register write while the word is in flight
      - the new word is stored and the write-back is dropped
 
@@ -490,7 +535,7 @@ for a cycle in which the fetch sends none. The cause is ``TABLE_FATAL`` when
 bank, ``exposure`` is 0 and ``line`` holds the entry index of the
 uncorrectable codeword, that of A when both are. A fetch fault takes the
 bank of the frame, a scrub fault the bank the sweep is in. The fetch raises the fault
-again on every row that reads the word, and the scrubber on every sweep.
+again on every row pair that reads the word, and the scrubber on every sweep.
 
 An uncorrectable word therefore raises its fault once a sweep until it is
 rewritten, which in a bank that no frame uses sets ``TABLE_UNUSED_BANK``
@@ -535,7 +580,9 @@ Verification
 
 The unit testbench drives the front end alone and checks every output beat
 against its own frame-level model of the black level, white level, DPC and
-shading arithmetic, with the model's copy of the four LSC banks. It drives
+shading arithmetic, with the model's copy of the four LSC banks. The model
+covers all three patterns and the edge rules above, and it takes the channels
+of a 4x4 frame from its own copy of the tile. It drives
 codes and flags on exposure 3 in three-exposure frames as well, and expects
 them to leave no trace. It runs at full rate, with gaps and stalls, and with
 heavy stalls. The bound checker asserts that nothing is taken before init or
@@ -544,7 +591,9 @@ a request is raised, and that in three-exposure frames lane 3 enables no
 window RAM and emits zero pixels. It also asserts that the scrubber uses
 only cycles that the fetch and the register port leave free, that its retire
 queue never overflows, and that no scrub write-back lands on a word that the
-register port wrote after the scrub read.
+register port wrote after the scrub read. For the pair fetch it asserts that
+no row starts before its gains are fetched and that a fetch starts only into
+a free pair slot.
 The testbench follows the scrubber through signals of ``da_lsc_table``:
 ``scrub_read`` and ``scrub_pos.addr`` for the word read, ``scrub_write`` for a
 write-back, ``regs_write`` for a register write and ``scrub_cancelled`` for a
@@ -597,11 +646,17 @@ write-back that a register write cancelled.
    * - scrub race
      - a flip in codeword A of a word just before the scrubber reads it,
        and a register write of that entry at 20 distances from the scrub
-       read, from 6 cycles before to 15 after
+       read, from 6 cycles before to 15 after, then the same with the flip in
+       codeword B
      - the stored word equals the testbench's own encoding of the new value
        and the old codeword B, every entry reads back, a write 1, 2 or 4
        cycles after the read cancels the write-back and counts no repair, a
-       later one follows the repair
+       later one follows the repair, an earlier one leaves no repair
+   * - uncorrectable neighbour
+     - a register write of entry 75 while codeword B of its word holds a
+       double flip
+     - codeword B stored as it was read, ``TABLE_FATAL`` for entry 364 in the
+       next sweep
    * - many flips
      - single and adjacent double flips in 22 words of both RAMs, adjacent
        addresses and both RAMs at one address among them
@@ -619,8 +674,24 @@ write-back that a register write cancelled.
    * - fetch faults
      - uncorrectable words read by the fetch in both RAMs of bank 0, and in
        bank 3 for a frame of camera 1
-     - ``TABLE_FATAL`` on every row that reads the word, with the bank's
-       camera
+     - ``TABLE_FATAL`` on every row pair that reads the word, with the
+       bank's camera
    * - access during fetch, abort
      - table reads and writes while rows fetch, an abort in mid-frame
      - accesses wait for the fetch, clean frame after the abort
+   * - 4x4 phases
+     - all 16 phases on 64 x 18 frames, four exposures in phases 8 to 15, DPC
+       and shading on bank 1 with a random value in every entry, hot, cold
+       and flagged R and B sites within two pixels of every edge and inside
+     - every beat and count matches the model, every hot and cold site
+       replaced, at full rate no beat refused but the one after each row
+   * - 2x2 with bright IR
+     - three 2x2 phases with IR at ten times G and DPC on
+     - no pixel replaced
+   * - mixed patterns
+     - six back-to-back frames of Bayer, 2x2 and 4x4 over both contexts
+     - every beat and count matches the model
+   * - random RGB-IR frames
+     - three frames of random size, pattern, phase and exposure mode, with
+       the gaps and stalls of the run
+     - every beat and count matches the model

@@ -318,13 +318,13 @@ Lens-shading table
 Layout
 ~~~~~~
 
-The table holds 4 physical banks x 1,156 entries, two banks per camera,
-with physical bank b = 2 * camera + bank. A Bayer row of pixels uses two
-channels, R and Gr or Gb and B, so a RAM word holds one node of such a
-channel pair. Codeword A is channel 2h and codeword B is channel 2h + 1, with
-h = 0 for R and Gr and h = 1 for Gb and B. With the channel codes of a 4x4
-frame, pair 0 holds R and G and pair 1 holds IR and B. The rows of nodes are split by parity over
-two single-port RAMs, so that node rows j and j + 1 are read in the same
+The table holds 4 physical banks x 1,156 entries, two banks per camera, with
+physical bank b = 2 * camera + bank. A Bayer row of pixels uses two channels,
+R and Gr or Gb and B, so a RAM word holds one node of such a channel pair.
+Codeword A is channel 2h and codeword B is channel 2h + 1, with h = 0 for R
+and Gr and h = 1 for Gb and B. With the channel codes of a 4x4 frame, pair 0
+holds R and G and pair 1 holds IR and B. The rows of nodes are split by parity
+over two single-port RAMs, so that node rows j and j + 1 are read in the same
 cycle.
 
 .. list-table::
@@ -404,20 +404,21 @@ and repairs it.
 Register access
 ~~~~~~~~~~~~~~~
 
-A request on ``regs_lsc_req`` names the camera of its window, the bank and
-the entry index, and reaches physical bank 2 * camera + bank. The unit
-splits the index into c, j and i (j = floor(n * 241 / 4096) for the node
-index n = i + 17j, which is exact below 289), reads the word and answers a read with the
-entry's corrected value in ``rdata[11:0]`` and zeros above. A write replaces
-the entry's codeword with a freshly encoded ``wdata[11:0]`` and writes the
-other codeword re-encoded from its corrected value. The scrubber may have
-repaired a flip in that codeword after the register port read the word, and
-a copy as read would put the flip back. An uncorrectable other codeword is
-written back as read, so that a write never hides its error. ``lsc_regs_rsp.ready`` is high
-for one cycle when the request is done, at the earliest 7 cycles after it
-was raised for a read and 8 for a write. The scrubber never delays a request,
-so while the fetch is quiet every access takes exactly that long. Indices of
-1,156 and more read zero and ignore writes.
+A request on ``regs_lsc_req`` names the camera of its window, the bank and the
+entry index, and reaches physical bank 2 * camera + bank. The unit splits the
+index into c, j and i (j = floor(n * 241 / 4096) for the node index
+n = i + 17j, which is exact below 289), reads the word and answers a read with
+the entry's corrected value in ``rdata[11:0]`` and zeros above. A write
+replaces the entry's codeword with a freshly encoded ``wdata[11:0]`` and
+writes the other codeword re-encoded from its corrected value. The scrubber
+may have repaired a flip in that codeword after the register port read the
+word, and a copy as read would put the flip back. An uncorrectable other
+codeword is written back as read, so that a write never hides its error.
+``lsc_regs_rsp.ready`` is high for one cycle when the request is done, at the
+earliest 7 cycles after it was raised for a read and 8 for a write. The
+scrubber never delays a request, so while the fetch is quiet every access
+takes exactly that long. Indices of 1,156 and more read zero and ignore
+writes.
 
 Init and scrub
 ~~~~~~~~~~~~~~
@@ -478,12 +479,11 @@ Sweep time
 
 A sweep takes 1,224 free cycles plus one for every write-back. An
 uncorrectable word found can add a few cycles while its fault waits to be
-sent. With the fetch quiet and no repair
-a sweep takes exactly 1,224 cycles. Under full fetch load, 64-pixel rows at
-full rate, the fetch holds the RAMs for 34 of a row pair's 66 cycles, so a sweep
-takes 1,224 x 33 / 16, or about 2,525 cycles. A 3840 x 2160 frame of about
-4.1 million cycles has sweeps of about 1,235 cycles and sees every word more
-than 3,000 times.
+sent. With the fetch quiet and no repair a sweep takes exactly 1,224 cycles.
+Under full fetch load, 64-pixel rows at full rate, the fetch holds the RAMs
+for 34 of a row pair's 66 cycles, so a sweep takes 1,224 x 33 / 16, or about
+2,525 cycles. A 3840 x 2160 frame of about 4.1 million cycles has sweeps of
+about 1,235 cycles and sees every word more than 3,000 times.
 
 Scrub hazards
 ~~~~~~~~~~~~~

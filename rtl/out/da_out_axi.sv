@@ -1,4 +1,4 @@
-// AXI4 write master shared by the Y and UV writers.
+// AXI4 write master shared by the Y, UV and IR writers.
 module da_out_axi
   import da_pkg::*;
   import da_out_pkg::*;
@@ -8,13 +8,17 @@ module da_out_axi
     input logic ctrl_all_abort,
 
     // WRITERS, INDEXED BY PLANE
-    input logic [1:0] burst_valid,
-    input burst_t [1:0] burst,
-    output logic [1:0] burst_ready,
-    input logic [1:0] word_valid,
-    input word_t [1:0] word,
-    input ecc_status_t [1:0][1:0] word_status,
-    output logic [1:0] word_ready,
+    input logic [PLANES-1:0] burst_valid,
+    input burst_t [PLANES-1:0] burst,
+    output logic [PLANES-1:0] burst_ready,
+    input logic [PLANES-1:0] word_valid,
+    input word_t [PLANES-1:0] word,
+    input ecc_status_t [PLANES-1:0][1:0] word_status,
+    output logic [PLANES-1:0] word_ready,
+
+    // FRAMES WHOSE LAST BEAT HAS ENTERED
+    input logic frame_end_valid,
+    input logic frame_end_ir,  // the frame writes an IR plane
 
     // WRITE ADDRESS
     output logic  [3:0] m_out_awid,
@@ -71,6 +75,8 @@ module da_out_axi
   logic issue;
   plane_e grant;
   plane_e last_grant;
+  plane_e grant_first;
+  plane_e grant_second;
   logic response;
 
   data_job_t data_job;
@@ -93,10 +99,11 @@ module da_out_axi
   logic beat_flagged;
   logic word_taken;
 
-  final_count_t y_final;
-  final_count_t uv_final;
-  logic y_final_seen;
-  logic uv_final_seen;
+  final_count_t [PLANES-1:0] finals;
+  logic [PLANES-1:0] final_seen;
+  logic [PLANES-1:0] final_taken;
+  logic frame_ir_valid;
+  logic frame_ir;
   logic frame_complete;
   logic frame_done_q;
 
@@ -105,6 +112,8 @@ module da_out_axi
   logic response_in_ready;
   logic [$clog2(MAX_OUTSTANDING+1)-1:0] data_count;
   logic [$clog2(MAX_OUTSTANDING+1)-1:0] response_count;
+  logic frame_in_ready;  // at most two frames in flight
+  logic [1:0] frame_count;
   logic [3:0] bid_unused;  // every burst uses ID 0
   logic okay_bit_unused;  // SLVERR and DECERR both have bit 1 set
   /* verilator lint_on UNUSEDSIGNAL */
@@ -124,13 +133,20 @@ module da_out_axi
   // ADDRESS ISSUE
   // An address goes out only when its burst is whole in the writer, and an
   // address already presented stays through an abort until awready.
+  function automatic plane_e plane_after(input plane_e plane);
+    return (plane == PLANE_IR) ? PLANE_Y : plane_e'(plane + 1'b1);
+  endfunction
+
+  assign grant_first  = plane_after(last_grant);
+  assign grant_second = plane_after(grant_first);
+
   always_comb begin
-    if (burst_valid[PLANE_Y] && burst_valid[PLANE_UV]) begin
-      grant = (last_grant == PLANE_Y) ? PLANE_UV : PLANE_Y;
-    end else if (burst_valid[PLANE_UV]) begin
-      grant = PLANE_UV;
+    if (burst_valid[grant_first]) begin
+      grant = grant_first;
+    end else if (burst_valid[grant_second]) begin
+      grant = grant_second;
     end else begin
-      grant = PLANE_Y;
+      grant = last_grant;
     end
   end
 
@@ -138,13 +154,15 @@ module da_out_axi
                  (!m_out_awvalid || m_out_awready) &&
                  (outstanding != out_count_t'(MAX_OUTSTANDING));
 
-  assign burst_ready[PLANE_Y] = issue && (grant == PLANE_Y);
-  assign burst_ready[PLANE_UV] = issue && (grant == PLANE_UV);
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_grant
+    assign burst_ready[plane] = issue && (grant == plane_e'(plane));
+    assign word_ready[plane]  = word_taken && (beat_plane == plane_e'(plane));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_out_awvalid <= 1'b0;
-      last_grant    <= PLANE_UV;
+      last_grant    <= PLANE_IR;
     end else if (issue) begin
       m_out_awvalid <= 1'b1;
       last_grant    <= grant;
@@ -210,8 +228,6 @@ module da_out_axi
   assign beat_load = beat_ready && (!m_out_wvalid || m_out_wready);
   assign data_pop = beat_load && !burst_open;
 
-  assign word_ready[PLANE_Y] = beat_load && !ctrl_all_abort && (beat_plane == PLANE_Y);
-  assign word_ready[PLANE_UV] = beat_load && !ctrl_all_abort && (beat_plane == PLANE_UV);
   assign word_taken = beat_load && !ctrl_all_abort;
 
   assign beat_status = word_status[beat_plane];
@@ -295,24 +311,48 @@ module da_out_axi
   end
 
   // FRAME COMPLETION
-  // Y and UV end their frames in either order, so each plane counts its
-  // final responses and a frame is done once both planes have one.
-  assign y_final_seen   = response && response_head.frame_last && (response_head.plane == PLANE_Y);
-  assign uv_final_seen  = response && response_head.frame_last && (response_head.plane == PLANE_UV);
-  assign frame_complete = (y_final != '0) && (uv_final != '0);
+  // The planes end their frames in any order, so each plane counts its final
+  // responses. A frame is done once Y and UV have one, and IR too when the
+  // frame writes an IR plane, as its entry in the frame queue tells.
+  da_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_frames (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (ctrl_all_abort),
+      .in_valid (frame_end_valid && !ctrl_all_abort),
+      .in_ready (frame_in_ready),
+      .in_data  (frame_end_ir),
+      .out_valid(frame_ir_valid),
+      .out_ready(frame_complete),
+      .out_data (frame_ir),
+      .count    (frame_count)
+  );
+
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_final
+    assign final_seen[plane] = response && response_head.frame_last &&
+                               (response_head.plane == plane_e'(plane));
+  end
+
+  assign frame_complete = frame_ir_valid && (finals[PLANE_Y] != '0) && (finals[PLANE_UV] != '0) &&
+                          (!frame_ir || (finals[PLANE_IR] != '0));
+  assign final_taken[PLANE_Y] = frame_complete;
+  assign final_taken[PLANE_UV] = frame_complete;
+  assign final_taken[PLANE_IR] = frame_complete && frame_ir;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      y_final      <= '0;
-      uv_final     <= '0;
+      finals       <= '0;
       frame_done_q <= 1'b0;
     end else if (ctrl_all_abort) begin
-      y_final      <= '0;
-      uv_final     <= '0;
+      finals       <= '0;
       frame_done_q <= 1'b0;
     end else begin
-      y_final <= y_final + final_count_t'(y_final_seen) - final_count_t'(frame_complete);
-      uv_final <= uv_final + final_count_t'(uv_final_seen) - final_count_t'(frame_complete);
+      for (int unsigned plane = 0; plane < PLANES; plane++) begin
+        finals[plane] <= finals[plane] + final_count_t'(final_seen[plane]) -
+                         final_count_t'(final_taken[plane]);
+      end
       frame_done_q <= frame_complete;
     end
   end

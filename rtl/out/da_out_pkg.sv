@@ -6,7 +6,7 @@ package da_out_pkg;
   localparam int unsigned DATA_W = 128;
   localparam int unsigned STRB_W = DATA_W / 8;
   localparam int unsigned SAMPLES_PER_WORD = 8;
-  localparam int unsigned ITEMS_PER_WORD = 4;  // two samples per item
+  localparam int unsigned ITEMS_PER_WORD = 4;  // Y and UV items of two samples
   localparam int unsigned BURST_LEN_W = 4;  // awlen of up to 16 beats
   localparam int unsigned MAX_OUTSTANDING = 16;
 
@@ -27,10 +27,13 @@ package da_out_pkg;
     logic                   frame_last;  // last burst of its plane in the frame
   } burst_t;
 
-  typedef enum logic {
-    PLANE_Y  = 1'b0,
-    PLANE_UV = 1'b1
+  typedef enum logic [1:0] {
+    PLANE_Y  = 2'd0,
+    PLANE_UV = 2'd1,
+    PLANE_IR = 2'd2
   } plane_e;
+
+  localparam int unsigned PLANES = 3;
 
   // PLANE SIGNATURES
   localparam int unsigned CRC_W = 32;
@@ -38,16 +41,5 @@ package da_out_pkg;
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
 
   typedef logic [CRC_W-1:0] crc_t;
-
-  // Advances a reflected CRC-32 by four bytes, lowest byte first and each
-  // byte from its least significant bit, so bit 0 of data goes in first.
-  function automatic crc_t crc_step(input crc_t crc, input logic [31:0] data);
-    crc_t state;
-    state = crc ^ data;
-    for (int unsigned index = 0; index < 32; index++) begin
-      state = state[0] ? ((state >> 1) ^ CRC_POLY_REFLECTED) : (state >> 1);
-    end
-    return state;
-  endfunction
 
 endpackage

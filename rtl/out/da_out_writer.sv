@@ -3,22 +3,25 @@ module da_out_writer
   import da_pkg::*;
   import da_out_pkg::*;
 #(
-    parameter int unsigned LINE_FIRST  = 0,   // fault line of the plane's first row
-    parameter int unsigned LINE_STEP   = 1,   // fault lines per plane row
-    parameter int unsigned WORD_DEPTH  = 32,
-    parameter int unsigned BURST_DEPTH = 16
+    parameter int unsigned LINE_FIRST   = 0,   // fault line of the plane's first row
+    parameter int unsigned LINE_STEP    = 1,   // fault lines per plane row
+    parameter int unsigned ITEM_SAMPLES = 2,
+    parameter int unsigned WORD_DEPTH   = 32,
+    parameter int unsigned BURST_DEPTH  = 16
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,
 
     // SAMPLES
-    input logic              in_valid,
-    input item_t             in_item,
-    input mark_t             in_mark,
-    input logic              in_ctx,
-    input addr_t [1:0]       cfg_base,
-    input logic  [1:0][15:0] cfg_stride,
+    input logic in_valid,
+    input yuv_t [ITEM_SAMPLES-1:0] in_item,
+    input mark_t in_mark,
+    input logic in_ctx,
+    input logic in_row_end,  // a row without items ended, eof in in_mark
+    input logic in_hold_row_end,  // the frame may end at the next row end
+    input addr_t [1:0] cfg_base,
+    input logic [1:0][15:0] cfg_stride,
 
     // BURSTS AND WORDS
     output logic              burst_valid,
@@ -31,9 +34,11 @@ module da_out_writer
 );
 
   localparam int unsigned WORD_BYTES = DATA_W / 8;
-  localparam int unsigned LANE_W = $clog2(ITEMS_PER_WORD);
+  localparam int unsigned ITEMS = SAMPLES_PER_WORD / ITEM_SAMPLES;
+  localparam int unsigned LANE_W = $clog2(ITEMS);
 
   typedef logic [LANE_W-1:0] lane_t;
+  typedef yuv_t [ITEM_SAMPLES-1:0] sample_group_t;
 
   // Bursts end at 256-byte boundaries, so they never reach 4 KB ones.
   localparam int unsigned BOUNDARY_LSB = $clog2(WORD_BYTES);
@@ -45,7 +50,7 @@ module da_out_writer
 
   lane_t lane;
   lane_t item_lane;
-  item_t [ITEMS_PER_WORD-2:0] packed_items;
+  sample_group_t [ITEMS-2:0] packed_items;
   addr_t word_addr;
   addr_t item_word_addr;
   addr_t row_addr;
@@ -66,6 +71,9 @@ module da_out_writer
   word_t word_next;
   logic burst_push;
   burst_t burst_next;
+  logic hold;
+  logic held;
+  logic release_held;
   logic [STORED_W-1:0] stored_next;
   logic [STORED_W-1:0] stored_word;
 
@@ -86,7 +94,7 @@ module da_out_writer
   assign burst_start    = (item_count == '0) ? item_word_addr : burst_addr;
   assign next_row_addr  = item_row_addr + addr_t'(cfg_stride[item_ctx]);
 
-  assign word_done      = (item_lane == lane_t'(ITEMS_PER_WORD - 1));
+  assign word_done      = (item_lane == lane_t'(ITEMS - 1));
   assign burst_done     = word_done && (in_mark.eol || (&item_word_addr[BOUNDARY_LSB+:BOUNDARY_W]));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,25 +135,36 @@ module da_out_writer
     if (in_valid && !word_done) packed_items[item_lane] <= in_item;
   end
 
+  // ROW END HOLD
+  // When a row without items may end the frame, the last burst of the row
+  // before waits until the next row end or item, which tells whether it ends
+  // the frame. The first item of a row is never a burst end, so a release and
+  // a new burst never meet.
+  assign hold = in_valid && in_hold_row_end && burst_done && in_mark.eol && !in_mark.eof;
+  assign release_held = held && (in_valid || in_row_end);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_push  <= 1'b0;
       burst_push <= 1'b0;
+      held       <= 1'b0;
     end else if (clear) begin
       word_push  <= 1'b0;
       burst_push <= 1'b0;
+      held       <= 1'b0;
     end else begin
       word_push  <= in_valid && word_done;
-      burst_push <= in_valid && burst_done;
+      burst_push <= (in_valid && burst_done && !hold) || release_held;
+      held       <= hold || (held && !release_held);
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid && word_done) begin
-      for (int unsigned item = 0; item < ITEMS_PER_WORD - 1; item++) begin
-        word_next.sample[2*item+:2] <= packed_items[item];
+      for (int unsigned item = 0; item < ITEMS - 1; item++) begin
+        word_next.sample[ITEM_SAMPLES*item+:ITEM_SAMPLES] <= packed_items[item];
       end
-      word_next.sample[2*ITEMS_PER_WORD-2+:2] <= in_item;
+      word_next.sample[ITEM_SAMPLES*(ITEMS-1)+:ITEM_SAMPLES] <= in_item;
     end
     if (in_valid && burst_done) begin
       burst_next <= '{
@@ -154,6 +173,8 @@ module da_out_writer
           line: item_line,
           frame_last: in_mark.eof
       };
+    end else if (release_held) begin
+      burst_next.frame_last <= in_row_end && in_mark.eof;
     end
   end
 

@@ -188,13 +188,18 @@ module da_axi_frame_checker (
     input logic       clk,
     input logic       rst_n,
     input logic       ctrl_all_abort,
-    input logic [1:0] burst_valid,
-    input logic [1:0] burst_ready,
-    input logic [1:0] burst_final,  // last burst of its plane in the frame
+    input logic [2:0] burst_valid,
+    input logic [2:0] burst_ready,
+    input logic [2:0] burst_final,      // last burst of its plane in the frame
+    input logic       frame_end_valid,
+    input logic       frame_end_ir,     // the frame writes an IR plane
     input logic       m_out_bvalid,
     input logic       m_out_bready,
     input logic       out_ctrl_frame_done
 );
+
+  localparam int PLANES = 3;
+  localparam int PLANE_IR = 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -203,38 +208,50 @@ module da_axi_frame_checker (
 
   // RESPONSES IN ISSUE ORDER
   // Every issued burst keeps its final flags per plane until its response,
-  // and each plane counts the final responses since the last abort.
-  logic [1:0] issued[$];
+  // and each plane counts the final responses since the last abort. Frames
+  // that write an IR plane also count their IR final among the done frames.
+  logic [2:0] issued[$];
+  logic       frame_ir[$];
   logic       response;
-  int unsigned answered[2];
+  int unsigned answered[PLANES];
   int unsigned dones;
+  int unsigned ir_dones;
+  logic        done_needs_ir;
 
   assign response = m_out_bvalid && m_out_bready;
+  assign done_needs_ir = frame_ir.size() != 0 && frame_ir[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued.delete();
-      answered[0] <= 0;
-      answered[1] <= 0;
-      dones       <= 0;
+      frame_ir.delete();
+      for (int plane = 0; plane < PLANES; plane++) answered[plane] <= 0;
+      dones    <= 0;
+      ir_dones <= 0;
     end else begin
       if (response && issued.size() != 0) begin
-        for (int plane = 0; plane < 2; plane++) begin
+        for (int plane = 0; plane < PLANES; plane++) begin
           if (issued[0][plane] && !ctrl_all_abort) answered[plane] <= answered[plane] + 1;
         end
         void'(issued.pop_front());
       end
-      for (int plane = 0; plane < 2; plane++) begin
+      for (int plane = 0; plane < PLANES; plane++) begin
         if (burst_valid[plane] && burst_ready[plane]) begin
-          issued.push_back(burst_final[plane] ? 2'(1 << plane) : 2'b00);
+          issued.push_back(burst_final[plane] ? 3'(1 << plane) : 3'b000);
         end
       end
       if (ctrl_all_abort) begin
-        answered[0] <= 0;
-        answered[1] <= 0;
-        dones       <= 0;
-      end else if (out_ctrl_frame_done) begin
-        dones <= dones + 1;
+        for (int plane = 0; plane < PLANES; plane++) answered[plane] <= 0;
+        dones    <= 0;
+        ir_dones <= 0;
+        frame_ir.delete();
+      end else begin
+        if (out_ctrl_frame_done) begin
+          dones <= dones + 1;
+          if (done_needs_ir) ir_dones <= ir_dones + 1;
+        end
+        if (out_ctrl_frame_done && frame_ir.size() != 0) void'(frame_ir.pop_front());
+        if (frame_end_valid) frame_ir.push_back(frame_end_ir);
       end
     end
   end
@@ -244,8 +261,14 @@ module da_axi_frame_checker (
   else $error("write response with no burst issued");
 
   a_done_after_responses :
-  assert property (out_ctrl_frame_done |-> dones < answered[0] && dones < answered[1])
-  else $error("frame done before the final bursts of both planes were answered");
+  assert property (out_ctrl_frame_done && !ctrl_all_abort |->
+                   dones < answered[0] && dones < answered[1] &&
+                   (!done_needs_ir || ir_dones < answered[PLANE_IR]))
+  else $error("frame done before the final bursts of its planes were answered");
+
+  a_done_of_ended_frame :
+  assert property (out_ctrl_frame_done && !ctrl_all_abort |-> frame_ir.size() != 0)
+  else $error("frame done for a frame whose last beat never entered");
 
   a_no_done_in_abort :
   assert property (ctrl_all_abort && $past(ctrl_all_abort) |-> !out_ctrl_frame_done)
@@ -259,7 +282,9 @@ bind da_out_axi da_axi_frame_checker u_axi_frame_checker (
     .ctrl_all_abort     (ctrl_all_abort),
     .burst_valid        (burst_valid),
     .burst_ready        (burst_ready),
-    .burst_final        ({burst[1].frame_last, burst[0].frame_last}),
+    .burst_final        ({burst[2].frame_last, burst[1].frame_last, burst[0].frame_last}),
+    .frame_end_valid    (frame_end_valid),
+    .frame_end_ir       (frame_end_ir),
     .m_out_bvalid       (m_out_bvalid),
     .m_out_bready       (m_out_bready),
     .out_ctrl_frame_done(out_ctrl_frame_done)

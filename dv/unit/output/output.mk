@@ -25,12 +25,15 @@ TONE_RUNS := +seed=1 \
   +seed=4+hold=20 \
   +seed=5+gap=10+stall=20+hold=10
 
-# Runs: scenarios at three input gap rates, then the wide strip at full rate.
+# Runs: scenarios at three input gap rates, then the wide strip at full rate, with and
+# without an IR plane. Three planes at their peak stall the input at times with responses
+# delayed by up to 400 cycles, hence 350 there.
 OUT_RUNS := +seed=1 \
   +seed=2+gap=30 \
   +seed=3+gap=60 \
-  +seed=4+throughput \
-  +seed=5+throughput+bdelay=400
+  +seed=4+throughput+ir \
+  +seed=5+throughput+bdelay=400 \
+  +seed=6+throughput+ir+bdelay=350
 
 OUTPUT_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 

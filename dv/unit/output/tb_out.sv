@@ -10,6 +10,7 @@ module tb_out;
   int unsigned     seed = 1;
   int unsigned     gap_percent = 0;  // input cycles left idle
   bit              throughput = 0;  // one wide strip at full rate instead of the scenarios
+  bit              throughput_ir = 0;  // the strip writes an IR plane
   int unsigned     b_delay_limit = 40;
 
   // CLOCK AND RESET
@@ -108,6 +109,17 @@ module tb_out;
     if (errors <= 20) $display("tb_out: ERROR at cycle %0d: %s", cycle, message);
   endfunction
 
+  // Every IR plane of the tests lies within 1 MB of its base, away from the other planes.
+  function automatic bit is_ir_addr(input addr_t addr);
+    foreach (regs_out_cfg[ctx]) begin
+      if (addr >= addr_t'(regs_out_cfg[ctx].ir_base) &&
+          addr < addr_t'(regs_out_cfg[ctx].ir_base) + 40'h10_0000) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // AXI SLAVE
   typedef struct {
     addr_t addr;
@@ -127,10 +139,12 @@ module tb_out;
 
   int unsigned aw_ready_percent = 100;
   int unsigned w_ready_percent = 100;
+  int unsigned b_delay_min = 0;
   int unsigned b_delay_max = 0;
   bit aw_waits_for_w = 0;  // awready only once the burst's first W beat was presented
   bit aw_hold = 0;  // awready held low
   int unsigned error_burst[int unsigned];  // burst number to response code
+  int unsigned error_ir_burst[int unsigned];  // IR burst number to response code
 
   aw_entry_t aw_queue[$];
   w_entry_t w_queue[$];
@@ -138,6 +152,8 @@ module tb_out;
   byte unsigned memory[addr_t];
   int unsigned bursts_accepted = 0;
   int unsigned bursts_written = 0;
+  int unsigned ir_bursts_accepted = 0;
+  int unsigned ir_bursts_written = 0;
   int unsigned w_bursts_seen = 0;
   bit w_mid_burst = 0;
   int unsigned zero_strobe_beats = 0;
@@ -167,6 +183,7 @@ module tb_out;
       if (m_out_awvalid && m_out_awready) begin
         aw_queue.push_back('{addr: addr_t'(m_out_awaddr), beats: int'(m_out_awlen) + 1});
         bursts_accepted++;
+        if (is_ir_addr(addr_t'(m_out_awaddr))) ir_bursts_accepted++;
       end
       if (m_out_wvalid && m_out_wready) begin
         w_queue.push_back('{data: m_out_wdata, strb: m_out_wstrb, last: m_out_wlast});
@@ -190,11 +207,18 @@ module tb_out;
             if (word.strb[lane]) memory[burst.addr+16*beat+lane] = word.data[8*lane+:8];
           end
         end
-        response.due  = cycle + $urandom_range(b_delay_max);
+        response.due  = cycle + $urandom_range(b_delay_max, b_delay_min);
         response.resp = 2'b00;
         if (error_burst.exists(bursts_written)) begin
           response.resp = 2'(error_burst[bursts_written]);
           error_addr.push_back(burst.addr);
+        end
+        if (is_ir_addr(burst.addr)) begin
+          if (error_ir_burst.exists(ir_bursts_written)) begin
+            response.resp = 2'(error_ir_burst[ir_bursts_written]);
+            error_addr.push_back(burst.addr);
+          end
+          ir_bursts_written++;
         end
         b_queue.push_back(response);
         bursts_written++;
@@ -214,6 +238,7 @@ module tb_out;
   int unsigned input_stalls = 0;
   int unsigned aborted_frames = 0;
   int unsigned crc_checked = 0;
+  int unsigned ir_frames_checked = 0;
   bit          stop_input = 0;
 
   function automatic void check_image(frame_image image, input bit partial);
@@ -240,15 +265,19 @@ module tb_out;
   endfunction
 
   function automatic void check_crc(frame_image image);
-    if (out_ctrl_crc.y != image.crc_y || out_ctrl_crc.uv != image.crc_uv) begin
+    if (out_ctrl_crc.y != image.crc_y || out_ctrl_crc.uv != image.crc_uv ||
+        out_ctrl_crc.ir != image.crc_ir) begin
       fail($sformatf(
-           "plane CRCs %08h %08h, expected %08h %08h",
+           "plane CRCs %08h %08h %08h, expected %08h %08h %08h",
            out_ctrl_crc.y,
            out_ctrl_crc.uv,
+           out_ctrl_crc.ir,
            image.crc_y,
-           image.crc_uv
+           image.crc_uv,
+           image.crc_ir
            ));
     end
+    if (image.ir_plane) ir_frames_checked++;
     crc_checked++;
   endfunction
 
@@ -275,9 +304,12 @@ module tb_out;
   end
 
   // STIMULUS
+  // The IR plane lies 8 MB above the UV plane unless given.
   function automatic out_cfg_t default_cfg(input addr_t y_base, input addr_t uv_base,
                                            input int unsigned y_stride,
-                                           input int unsigned uv_stride);
+                                           input int unsigned uv_stride,
+                                           input addr_t ir_base = 0,
+                                           input int unsigned ir_stride = 0);
     out_cfg_t cfg;
     cfg.coef[0] = {16'sd591, 16'sd5859, 16'sd1742};
     cfg.coef[1] = {16'sd4096, -16'sd3157, -16'sd939};
@@ -287,14 +319,19 @@ module tb_out;
     cfg.uv_base = 40'(uv_base);
     cfg.y_stride = 16'(y_stride);
     cfg.uv_stride = 16'(uv_stride);
+    cfg.ir_base = 40'((ir_base != 0) ? ir_base : uv_base + 40'h80_0000);
+    cfg.ir_stride = 16'((ir_stride != 0) ? ir_stride : uv_stride);
+    cfg.ir_enable = 1'b1;
     return cfg;
   endfunction
 
   function automatic out_cfg_t random_cfg(input addr_t y_base, input addr_t uv_base,
                                           input int unsigned y_stride,
-                                          input int unsigned uv_stride);
+                                          input int unsigned uv_stride,
+                                          input addr_t ir_base = 0,
+                                          input int unsigned ir_stride = 0);
     out_cfg_t cfg;
-    cfg = default_cfg(y_base, uv_base, y_stride, uv_stride);
+    cfg = default_cfg(y_base, uv_base, y_stride, uv_stride, ir_base, ir_stride);
     for (int row = 0; row < 3; row++) begin
       for (int column = 0; column < 3; column++) begin
         if ($urandom_range(3) == 0) cfg.coef[row][column] = 16'($urandom);
@@ -317,10 +354,24 @@ module tb_out;
     return px;
   endfunction
 
+  function automatic int unsigned random_ir();
+    case ($urandom_range(
+        7
+    ))
+      0: return 1023;
+      1: return 0;
+      default: return $urandom_range(1023);
+    endcase
+  endfunction
+
   // Sends one frame. abort_at >= 0 starts an abort with that beat instead.
+  // ir_rows gives the rows with IR samples (0 even, 1 odd, -1 none), and
+  // ir_plane the stamp's flag; IR samples of a frame without it are dropped.
   task automatic send_frame(input logic ctx, input int unsigned width, input int unsigned height,
-                            input lost_t lost, input int abort_at, input bit full_rate);
+                            input lost_t lost, input int abort_at, input bit full_rate,
+                            input int ir_rows = -1, input bit ir_plane = 1'b0);
     rgb_disp_t   pixels[][];
+    int unsigned ir[][];
     frame_image  image;
     int unsigned index;
     pixels = new[height];
@@ -328,7 +379,13 @@ module tb_out;
       pixels[row] = new[width];
       for (int unsigned column = 0; column < width; column++) pixels[row][column] = random_pixel();
     end
-    image = build_image(regs_out_cfg[ctx], pixels, width, height, lost);
+    ir = new[height / 2];
+    for (int unsigned ir_row = 0; ir_row < height / 2; ir_row++) begin
+      ir[ir_row] = new[width / 2];
+      foreach (ir[ir_row][column]) ir[ir_row][column] = random_ir();
+    end
+    image = build_image(regs_out_cfg[ctx], pixels, width, height, lost, ir,
+                        ir_plane && ir_rows >= 0);
 
     // At most two frames are in flight.
     while (pending.size() >= 2) @(negedge clk);
@@ -361,8 +418,11 @@ module tb_out;
         data.mark.eof = (row == height - 1) && data.mark.eol;
         data.stamp = stamp_t'($urandom);
         data.stamp.ctx = ctx;
+        if (data.mark.sof) data.stamp.ir_plane = ir_plane;
         data.px[0] = pixels[row][2*beat];
         data.px[1] = pixels[row][2*beat+1];
+        data.ir.valid = (ir_rows >= 0) && (int'(row % 2) == ir_rows);
+        data.ir.value = data.ir.valid ? 10'(ir[row/2][beat]) : 10'($urandom);
         tone_out_valid = 1'b1;
         tone_out_beat = data;
         while (!out_tone_ready) @(negedge clk);
@@ -373,7 +433,7 @@ module tb_out;
     tone_out_valid = 1'b0;
   endtask
 
-  // Both signatures of the frame are queued when the abort comes, and its
+  // The signatures of the frame are queued when the abort comes, and its
   // last address is held, so no frame-done can take them first. The queue
   // must drop them for the next frame-done.
   task automatic abort_after_last_beat();
@@ -383,12 +443,12 @@ module tb_out;
     done_before = frames_done;
     image = pending[$];
     waited = 0;
-    while (u_out.crc_valid != 2'b11 && waited < 20000) begin
+    while (u_out.crc_valid != 3'b111 && waited < 20000) begin
       @(negedge clk);
       waited++;
     end
     aw_hold = 1'b1;
-    if (u_out.crc_valid != 2'b11) fail("signatures of the frame never queued");
+    if (u_out.crc_valid != 3'b111) fail("signatures of the frame never queued");
     repeat (40) @(negedge clk);
     if (frames_done != done_before) fail("frame done with its last address held");
     ctrl_all_abort = 1'b1;
@@ -400,7 +460,7 @@ module tb_out;
       waited++;
     end
     if (!out_ctrl_idle) fail("not idle after the abort drained");
-    if (u_out.crc_valid != 2'b00) fail("signatures left queued after the abort");
+    if (u_out.crc_valid != 3'b000) fail("signatures left queued after the abort");
     ctrl_all_abort = 1'b0;
     @(negedge clk);
     aborted_frames++;
@@ -507,20 +567,28 @@ module tb_out;
 
   int unsigned buffer_flips = 0;
 
-  function automatic int unsigned buffer_count(input bit plane);
-    return plane ? int'(u_out.u_uv_writer.u_words.count) : int'(u_out.u_y_writer.u_words.count);
+  function automatic int unsigned buffer_count(input int unsigned plane);
+    case (plane)
+      0: return int'(u_out.u_y_writer.u_words.count);
+      1: return int'(u_out.u_uv_writer.u_words.count);
+      default: return int'(u_out.u_ir_writer.u_words.count);
+    endcase
   endfunction
 
-  function automatic int unsigned buffer_pushes(input bit plane);
-    return plane ? int'(u_out.u_uv_writer.u_words.write_ptr) :
-        int'(u_out.u_y_writer.u_words.write_ptr);
+  function automatic int unsigned buffer_pushes(input int unsigned plane);
+    case (plane)
+      0: return int'(u_out.u_y_writer.u_words.write_ptr);
+      1: return int'(u_out.u_uv_writer.u_words.write_ptr);
+      default: return int'(u_out.u_ir_writer.u_words.write_ptr);
+    endcase
   endfunction
 
   // Flips `bits` adjacent bits from `first` in the newest word of a plane's
-  // buffer (0 Y, 1 UV), then waits for the next word so that flips never
+  // buffer (0 Y, 1 UV, 2 IR), then waits for the next word so that flips never
   // share a word. The newest word is taken only behind another one, because
   // the FIFO checker holds a presented head stable.
-  task automatic flip_buffer(input bit plane, input int unsigned first, input int unsigned bits);
+  task automatic flip_buffer(input int unsigned plane, input int unsigned first,
+                             input int unsigned bits);
     stored_t mask;
     int unsigned slot;
     int unsigned pushes;
@@ -529,16 +597,27 @@ module tb_out;
     while (buffer_count(plane) < 2) @(negedge clk);
     pushes = buffer_pushes(plane);
     slot   = (pushes + WORD_DEPTH - 1) % WORD_DEPTH;
-    if (plane) begin
-      u_out.u_uv_writer.u_words.slots[slot] <= u_out.u_uv_writer.u_words.slots[slot] ^ mask;
-    end else begin
-      u_out.u_y_writer.u_words.slots[slot] <= u_out.u_y_writer.u_words.slots[slot] ^ mask;
-    end
+    case (plane)
+      0: u_out.u_y_writer.u_words.slots[slot] <= u_out.u_y_writer.u_words.slots[slot] ^ mask;
+      1: u_out.u_uv_writer.u_words.slots[slot] <= u_out.u_uv_writer.u_words.slots[slot] ^ mask;
+      default:
+      u_out.u_ir_writer.u_words.slots[slot] <= u_out.u_ir_writer.u_words.slots[slot] ^ mask;
+    endcase
     buffer_flips++;
     while (buffer_pushes(plane) == pushes && !ctrl_all_abort) @(negedge clk);
   endtask
 
+  // Planes lie in the order Y, UV, IR in memory.
+  function automatic int unsigned plane_of(input out_cfg_t cfg, input addr_t addr);
+    if (addr >= addr_t'(cfg.ir_base)) return 2;
+    if (addr >= addr_t'(cfg.uv_base)) return 1;
+    return 0;
+  endfunction
+
   function automatic int unsigned plane_line(input out_cfg_t cfg, input addr_t addr);
+    if (addr >= addr_t'(cfg.ir_base)) begin
+      return 2 * int'((addr - addr_t'(cfg.ir_base)) / cfg.ir_stride) + 1;
+    end
     if (addr >= addr_t'(cfg.uv_base)) begin
       return 2 * int'((addr - addr_t'(cfg.uv_base)) / cfg.uv_stride) + 1;
     end
@@ -585,6 +664,7 @@ module tb_out;
     void'($value$plusargs("gap=%d", gap_percent));
     void'($value$plusargs("bdelay=%d", b_delay_limit));
     throughput = $test$plusargs("throughput");
+    throughput_ir = $test$plusargs("ir");
     void'($urandom(seed));
 
     // CRC REFERENCE AGAINST THE KNOWN VECTOR
@@ -603,9 +683,11 @@ module tb_out;
 
     if (throughput) begin
       // WIDE STRIP AT FULL RATE
-      regs_out_cfg[0] = default_cfg(40'h40_0000_0000, 40'h40_1000_0000, 7680, 7680);
+      // IR samples on the odd rows, with the UV pairs, give the peak of all three planes.
+      regs_out_cfg[0] = default_cfg(40'h40_0000_0000, 40'h40_1000_0000, 7680, 7680,
+                                    40'h40_2000_0000, 3840);
       random_slave(75);
-      send_frame(1'b0, 3840, 64, none, -1, 1'b1);
+      send_frame(1'b0, 3840, 64, none, -1, 1'b1, throughput_ir ? 1 : -1, throughput_ir);
       frames++;
       wait_done(frames);
       if (input_stalls != 0) fail($sformatf("input stalled in %0d cycles", input_stalls));
@@ -716,7 +798,6 @@ module tb_out;
       // The word goes out with zero strobes and is reported uncorrectable.
       begin
         int unsigned corrected_before;
-        int unsigned line;
         bit plane;
         corrected_before = buffer_corrected;
         plane = 1'($urandom_range(1));
@@ -737,8 +818,9 @@ module tb_out;
                zero_strobe_addr.size()
                ));
         end else begin
-          line = plane_line(regs_out_cfg[1], zero_strobe_addr[0]);
-          if ((line % 2 == 1) != plane) fail("flagged beat written in the other plane");
+          if (plane_of(regs_out_cfg[1], zero_strobe_addr[0]) != int'(plane)) begin
+            fail("flagged beat written in the other plane");
+          end
         end
         if (buffer_corrected != corrected_before + 1) begin
           fail($sformatf(
@@ -764,6 +846,153 @@ module tb_out;
       send_frame(1'b0, 128, 18, none, -1, 1'b0);
       frames++;
       wait_done(frames);
+
+      // IR PLANES MIXED WITH FRAMES WITHOUT ONE
+      // IR rows on either phase, rows across 4 KB, IR samples dropped in a
+      // frame whose stamp has no IR plane, two frames in flight.
+      regs_out_cfg[0] = random_cfg(40'hB0_0000_0FC0, 40'hB0_0004_0F00, 512, 512,
+                                   40'hB0_0100_0F80, 272);
+      regs_out_cfg[1] = random_cfg(40'h03_0000_0000, 40'h03_0010_0000, 256, 256,
+                                   40'h03_0020_0FD0, 1040);
+      send_frame(1'b0, 64, 16, none, -1, 1'b0, 1, 1'b1);
+      send_frame(1'b1, 128, 20, none, -1, 1'b0, 0, 1'b1);
+      send_frame(1'b0, 128, 16, none, -1, 1'b0, 1, 1'b0);
+      send_frame(1'b1, 64, 16, none, -1, 1'b0, -1, 1'b0);
+      send_frame(1'b0, 256, 18, none, -1, 1'b0, 0, 1'b1);
+      send_frame(1'b1, 128, 16, none, -1, 1'b0, 0, 1'b0);
+      send_frame(1'b0, 192, 16, none, -1, 1'b0, 1, 1'b1);
+      frames += 7;
+      wait_done(frames);
+
+      // ERROR RESPONSES ON IR BURSTS
+      faults.delete();
+      error_addr.delete();
+      error_ir_burst[ir_bursts_written+1] = 2;
+      error_ir_burst[ir_bursts_written+6] = 3;
+      send_frame(1'b1, 128, 16, none, -1, 1'b0, 1, 1'b1);
+      frames++;
+      wait_done(frames);
+      if (faults.size() != 2 || error_addr.size() != 2) begin
+        fail($sformatf("%0d faults for 2 IR error responses", faults.size()));
+      end else begin
+        foreach (faults[index]) begin
+          int unsigned line;
+          line = plane_line(regs_out_cfg[1], error_addr[index]);
+          if (plane_of(regs_out_cfg[1], error_addr[index]) != 2) fail("error response off the IR plane");
+          if (faults[index].cause != CAUSE_OUT_WRITE || faults[index].line != row_t'(line) ||
+              faults[index].exposure != '0) begin
+            fail($sformatf(
+                 "IR fault %0d is cause %0d line %0d, expected line %0d",
+                 index,
+                 faults[index].cause,
+                 faults[index].line,
+                 line
+                 ));
+          end
+        end
+      end
+      error_ir_burst.delete();
+      faults.delete();
+
+      // IR BURST BUFFER FLIPS
+      begin
+        int unsigned corrected_before;
+        int unsigned flips_before;
+        corrected_before = buffer_corrected;
+        flips_before = buffer_flips;
+        fork
+          send_frame(1'b0, 128, 16, none, -1, 1'b0, 0, 1'b1);
+          begin
+            repeat ($urandom_range(200, 20)) @(negedge clk);
+            flip_buffer(2, $urandom_range(STORED_W - 1), 1);
+            flip_buffer(2, $urandom_range(STORED_W - 2), 2);
+          end
+        join
+        frames++;
+        wait_done(frames);
+        if (buffer_flips != flips_before + 2 || buffer_corrected != corrected_before + 3 ||
+            buffer_faults != 0) begin
+          fail($sformatf(
+               "IR buffer flips gave %0d corrected codewords and %0d faults, expected 3 and 0",
+               buffer_corrected - corrected_before,
+               buffer_faults
+               ));
+        end
+      end
+
+      // FLAGGED IR BURST BUFFER WORD
+      watch_zero_strobes = 1'b1;
+      fork
+        send_frame(1'b1, 128, 16, none, -1, 1'b0, 1, 1'b1);
+        begin
+          repeat ($urandom_range(200, 20)) @(negedge clk);
+          flip_buffer(2, $urandom_range(STORED_W - 3), 3);
+        end
+        abort_on_buffer_fault(0);
+      join
+      watch_zero_strobes = 1'b0;
+      if (buffer_faults != 1 || zero_strobe_addr.size() == 0) begin
+        fail($sformatf(
+             "%0d burst-buffer faults and %0d zero-strobe beats for one flagged IR word",
+             buffer_faults,
+             zero_strobe_addr.size()
+             ));
+      end else if (plane_of(regs_out_cfg[1], zero_strobe_addr[0]) != 2) begin
+        fail("flagged IR beat written in another plane");
+      end
+      if (faults.size() != 0) fail("write fault without an error response");
+      buffer_faults = 0;
+      zero_strobe_addr.delete();
+
+      // ABORT WITH IR BURSTS OUTSTANDING, THEN CLEAN FRAMES
+      // Responses wait at least 300 cycles, so the IR bursts that went out
+      // are still outstanding when the abort starts.
+      b_delay_min = 300;
+      b_delay_max = 600;
+      begin
+        int unsigned ir_before;
+        int unsigned waited;
+        frame_image  image;
+        ir_before = ir_bursts_accepted;
+        fork
+          send_frame(1'b0, 256, 16, none, -1, 1'b0, 0, 1'b1);
+          begin
+            waited = 0;
+            while (ir_bursts_accepted < ir_before + 3 && waited < 20000) begin
+              @(negedge clk);
+              waited++;
+            end
+            if (ir_bursts_accepted < ir_before + 3) fail("no IR burst went out before the abort");
+            if (b_queue.size() == 0 && aw_queue.size() == 0) fail("no burst outstanding at the abort");
+            stop_input = 1'b1;
+            ctrl_all_abort = 1'b1;
+            waited = 0;
+            while ((!out_ctrl_idle || waited < 16) && waited < 20000) begin
+              @(negedge clk);
+              waited++;
+            end
+            if (!out_ctrl_idle) fail("not idle after the abort drained");
+            if (b_queue.size() != 0 || aw_queue.size() != 0 || w_queue.size() != 0) begin
+              fail("slave still holds work after the abort");
+            end
+            if (u_out.crc_valid != 3'b000) fail("signatures left queued after the abort");
+            ctrl_all_abort = 1'b0;
+            @(negedge clk);
+            stop_input = 1'b0;
+          end
+        join
+        aborted_frames++;
+        image = pending[$];
+        pending.pop_back();
+        check_image(image, 1'b1);
+      end
+      random_slave(75);
+      send_frame(1'b0, 128, 16, none, -1, 1'b0, 0, 1'b1);
+      send_frame(1'b1, 64, 16, none, -1, 1'b0, -1, 1'b0);
+      frames += 2;
+      wait_done(frames);
+      if (faults.size() != 0) fail("write fault after the IR abort");
+      if (ir_frames_checked == 0) fail("no IR plane checked");
     end
 
     if (crc_checked != frames_done) begin

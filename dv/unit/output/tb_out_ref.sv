@@ -10,12 +10,16 @@ package tb_out_ref;
     byte unsigned bytes[addr_t];
     addr_t y_base;
     addr_t uv_base;
+    addr_t ir_base;
     int unsigned y_stride;
     int unsigned uv_stride;
+    int unsigned ir_stride;
     int unsigned width;
     int unsigned height;
+    bit ir_plane;
     int unsigned crc_y;
     int unsigned crc_uv;
+    int unsigned crc_ir;
   endclass
 
   // CRC-32 OF IEEE 802.3
@@ -94,20 +98,27 @@ package tb_out_ref;
   // Lost stored sums, by UV row and beat: bit 0 for U, bit 1 for V.
   typedef bit [1:0] lost_t[int unsigned][int unsigned];
 
+  // ir holds the IR plane, height / 2 rows of width / 2 samples, and is
+  // written only when ir_plane is set.
   function automatic frame_image build_image(input out_cfg_t cfg, input rgb_disp_t pixels[][],
                                              input int unsigned width, input int unsigned height,
-                                             input lost_t lost);
+                                             input lost_t lost, input int unsigned ir[][],
+                                             input bit ir_plane);
     frame_image image;
     int unsigned yuv[][][];
     int unsigned crc_y;
     int unsigned crc_uv;
+    int unsigned crc_ir;
     image = new();
     image.y_base = addr_t'(cfg.y_base);
     image.uv_base = addr_t'(cfg.uv_base);
+    image.ir_base = addr_t'(cfg.ir_base);
     image.y_stride = cfg.y_stride;
     image.uv_stride = cfg.uv_stride;
+    image.ir_stride = cfg.ir_stride;
     image.width = width;
     image.height = height;
+    image.ir_plane = ir_plane;
 
     yuv = new[height];
     for (int unsigned row = 0; row < height; row++) begin
@@ -158,9 +169,22 @@ package tb_out_ref;
       end
     end
 
+    // INFRARED
+    crc_ir = 32'hFFFFFFFF;
+    if (ir_plane) begin
+      for (int unsigned ir_row = 0; ir_row < height / 2; ir_row++) begin
+        for (int unsigned column = 0; column < width / 2; column++) begin
+          put_sample(image, image.ir_base + addr_t'(ir_row) * image.ir_stride + 2 * column,
+                     ir[ir_row][column]);
+          crc_ir = crc_add_sample(crc_ir, ir[ir_row][column]);
+        end
+      end
+    end
+
     // SIGNATURES
     image.crc_y  = crc_final(crc_y);
     image.crc_uv = crc_final(crc_uv);
+    image.crc_ir = crc_final(crc_ir);
     return image;
   endfunction
 

@@ -1,3 +1,7 @@
+[tasks]
+yuv
+ir
+
 [options]
 mode prove
 timeout 600
@@ -6,7 +10,8 @@ timeout 600
 abc pdr
 
 [script]
-read_slang -D FORMAL --top out_writer_proof da_pkg.sv da_out_pkg.sv da_secded_enc.sv da_secded_dec.sv da_ecc_pair_enc.sv da_ecc_pair_dec.sv da_fifo.sv da_out_writer.sv out_writer_proof.sv
+yuv: read_slang -D FORMAL --top out_writer_proof da_pkg.sv da_out_pkg.sv da_secded_enc.sv da_secded_dec.sv da_ecc_pair_enc.sv da_ecc_pair_dec.sv da_fifo.sv da_out_writer.sv out_writer_proof.sv
+ir: read_slang -D FORMAL -D IR_WRITER --top out_writer_proof da_pkg.sv da_out_pkg.sv da_secded_enc.sv da_secded_dec.sv da_ecc_pair_enc.sv da_ecc_pair_dec.sv da_fifo.sv da_out_writer.sv out_writer_proof.sv
 prep -top out_writer_proof
 
 [files]

@@ -5,8 +5,9 @@ The output writer turns display RGB into 10-bit YUV 4:2:0 and writes the Y and
 UV planes to memory through the AXI4 write master. Every pixel is converted
 by a programmable matrix. Chroma is then averaged over 2 x 2 pixels with the
 help of one row buffer, and two writers pack Y rows and UV rows into bursts.
-The memory layout is the one of "Output frames" in the interface
-specification.
+In frames of an RGB-IR pattern a third writer packs the IR samples that the
+tone unit passes beside the pixels into an IR plane. The memory layout is the
+one of "Output frames" in the interface specification.
 
 The unit takes ``disp_beat_t`` beats, two pixels per beat. The frame's
 context is taken from ``stamp.ctx`` of the start-of-frame beat and holds for
@@ -46,7 +47,7 @@ Ports
    * - ``tone_out_valid``, ``tone_out_beat``, ``out_tone_ready``
      - in, in, out
      - ``disp_beat_t``
-     - input beats
+     - input beats, with the IR sample in ``ir``
    * - ``m_out_aw*``, ``m_out_w*``, ``m_out_b*``
      - out/in
      - AXI4
@@ -62,8 +63,8 @@ Ports
    * - ``out_ctrl_crc``
      - out
      - ``plane_crc_t``
-     - the Y and UV CRCs of the frame of ``out_ctrl_frame_done``, valid with
-       the pulse
+     - the Y, UV and IR CRCs of the frame of ``out_ctrl_frame_done``, valid
+       with the pulse
    * - ``out_ctrl_fault``
      - out
      - ``fault_t``
@@ -200,10 +201,8 @@ boundary, whichever comes first. A burst therefore has 1 to 16 beats of
 
 A writer holds up to 32 words. Its address goes out only once the whole burst
 is in its buffer, so the W beats of a burst follow each other without waiting
-for input. Within a plane bursts go out in address order. When both writers
-have a burst ready, they take turns on the address channel, and the W beats
-follow the order of the addresses. At most 16 bursts are outstanding, from
-the cycle their ``awvalid`` rises to their B response.
+for input. Within a plane bursts go out in address order. At most 16 bursts
+are outstanding, from the cycle their ``awvalid`` rises to their B response.
 
 The first W beat of a burst is presented no earlier than the cycle after its
 ``awvalid`` rises, and W beats never wait for ``awready``. ``bready`` is high
@@ -219,11 +218,35 @@ where r counts the rows with IR sites from 0. It packs eight samples into a
 16-byte word, holds up to 32 words like the other writers and splits row r,
 which starts at ``IR_BASE + r * IR_PLANE.stride``, into bursts by the same
 rules. IR samples of a frame without ``ir_plane`` are dropped, and such a
-frame has no IR burst.
+frame has no IR burst. The unit reads ``ir_plane`` and ``ctx`` from the
+stamp of the start-of-frame beat only.
+
+The IR writer is the Y and UV writer (``da_out_writer``) with items of one
+sample instead of two. Its line for a write fault is 2r + 1, as for UV. The
+IR rows are either the even or the odd rows of the frame, and the writer is
+fed straight from the input stage, five cycles ahead of the Y writer:
+
+* The first IR sample of a frame starts the IR plane, even when the frame's
+  first row has no IR sites.
+* An odd IR row carries the frame's end when it is the last row, so its last
+  burst goes out at once with the right final flag.
+* After an even IR row the frame can only end with the next row, which has
+  no IR samples. The writer holds the last burst of an even IR row until the
+  next row end (or the next IR sample) and then releases it, marked final if
+  that row end was the frame's end. The burst's words stay in the buffer
+  meanwhile, which costs nothing because no IR sample arrives in that row.
+
+Arbitration
+~~~~~~~~~~~
 
 The three writers share the address channel by whole bursts in round-robin
-order among those with a burst ready, and the W beats follow the order of the
-addresses. The 16 outstanding bursts are shared by the three planes.
+order (Y, UV, IR) among those with a burst ready, starting after the plane
+that was granted last. An address can go out in every cycle in which
+``awvalid`` is low or ``awready`` is high, so no cycle is lost between bursts
+of different planes. The W beats follow the order of the addresses and never
+interleave, and the next burst's first beat follows the last beat of the one
+before without a gap when its words are present. The 16 outstanding bursts
+are shared by the three planes.
 
 Burst buffers
 -------------
@@ -258,21 +281,24 @@ final XOR 0xFFFFFFFF) over the bytes of its plane in address order, as they
 enter its burst buffer: the Y writer four bytes per beat (Y(2k) low byte,
 high byte, then Y(2k + 1)), the UV writer four bytes per odd-row beat (U low,
 U high, V low, V high), the IR writer two bytes per IR sample. A frame
-without an IR plane has an IR CRC of 0x00000000, the CRC of no bytes. A sample s is the little-endian container s << 6.
-The CRC restarts at the start-of-frame beat. When the frame's last beat has
-entered, the three CRCs are queued for the frame and leave with that frame's
-``out_ctrl_frame_done`` pulse on ``out_ctrl_crc``. An abort clears the
-queue.
+without an IR plane has an IR CRC of 0x00000000, the CRC of no bytes. A
+sample s is the little-endian container s << 6. The CRC restarts at the
+start-of-frame beat. When the frame's last beat has entered, the three CRCs
+are queued for the frame and leave with that frame's ``out_ctrl_frame_done``
+pulse on ``out_ctrl_crc``. An abort clears the queues.
 
 We compute the CRC where the writer takes its item, so every item advances
-it by four bytes in one cycle, bit 0 of the little-endian 32-bit item first.
+it in one cycle, bit 0 of the little-endian item first. A Y or UV item is
+four bytes and an IR item two. The IR CRC sees every beat of the frame,
+because its start and end marks need not fall on beats with an IR sample,
+and it advances only on those that carry one.
 The register holds the CRC before the final XOR. A beat that later goes out
 with ``wstrb`` zero because its burst-buffer word is uncorrectable has
 already been counted as packed, as the interface specification requires.
 
 Each plane has a queue of two CRCs. Two are enough, because at most two
 frames are in flight and a frame's entry leaves with its frame-done pulse.
-``out_ctrl_crc`` shows the oldest entry of both queues in every cycle and is
+``out_ctrl_crc`` shows the oldest entry of the three queues in every cycle and is
 meaningful only with ``out_ctrl_frame_done``. A frame whose last beat has
 entered, but whose last response has not arrived before an abort, loses its
 entry with the abort, so the next frame-done after the abort carries the
@@ -290,8 +316,10 @@ Responses return in address order, because every burst uses ID 0.
   cycle.
 * ``out_ctrl_frame_done`` pulses once the last Y burst, the last UV burst
   and, in a frame with an IR plane, the last IR burst of the frame have
-  their responses, whatever the response codes. Frames
-  complete in order.
+  their responses, whatever the response codes. Frames complete in order.
+  The master learns whether a frame has an IR plane from a queue of two
+  entries, which takes the stamp's ``ir_plane`` when the frame's last beat
+  leaves the input stage.
 * ``out_ctrl_sof_passed`` pulses in the cycle after a start-of-frame beat is
   taken from the tone unit outside an abort.
 
@@ -300,8 +328,9 @@ Abort
 
 While ``ctrl_all_abort`` is high the unit:
 
-* takes no beat, clears its skid buffer, pipeline, chroma state, both
-  writers' buffers and both CRC queues, and issues no new address,
+* takes no beat, clears its skid buffer, pipeline, chroma state, the three
+  writers' buffers (a held IR burst included), the three CRC queues and the
+  frame queue, and issues no new address,
 * keeps an address whose ``awvalid`` is high, with its payload, until
   ``awready``,
 * keeps a W beat that is already presented until ``wready``, and sends every
@@ -319,9 +348,10 @@ Timing
 ------
 
 The pipeline does not stall. A beat is taken from the input skid buffer only
-while both writers have room for it and every beat in flight. Each beat holds
-one of the 128 item places of the Y writer, and an odd-row beat one of the UV
-writer, until its word has left on W.
+while every writer has room for it and every beat in flight. Each beat holds
+one of the 128 item places of the Y writer, an odd-row beat one of the UV
+writer and a beat with an IR sample in a frame with an IR plane one of the
+256 places of the IR writer, until its word has left on W.
 
 .. list-table::
    :header-rows: 1
@@ -332,13 +362,42 @@ writer, until its word has left on W.
      - 6
    * - input handshake to UV writer
      - 11
+   * - input handshake to IR writer
+     - 1
    * - last sample of a burst into its writer to ``awvalid``, idle channel
      - 3
 
-At one beat per cycle on a 3840-wide frame, with ``wready`` low in 25 % of
-the cycles, ``awready`` low in 40 % and B responses delayed by up to 400
-cycles at random, the input never stalls. With delays of up to 800 cycles it
-stalls at times, because 16 bursts are then outstanding.
+At one beat per cycle on a 3840-wide frame the Y plane needs 0.25 W beats
+per cycle and the UV plane 0.25 in odd rows. An IR plane adds 0.125 in its
+rows, so with IR on the odd rows the peak is 0.625 beats per cycle. The
+results below were measured with ``wready`` low in 25 % of the cycles (0.75
+beats per cycle available), ``awready`` low in 40 % and B responses delayed
+at random and returned in order, on a strip of 3840 x 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planes
+     - B delay up to
+     - Input
+   * - Y and UV
+     - 400 cycles
+     - never stalls
+   * - Y and UV
+     - 800 cycles
+     - stalls at times
+   * - Y, UV and IR on the odd rows
+     - 350 cycles
+     - never stalls
+   * - Y, UV and IR on the odd rows
+     - 400 cycles
+     - stalls for 3 to 14 cycles per strip (seeds 5 to 7)
+
+The stalls come from the outstanding limit. The responses return in order,
+so a burst keeps its place until every earlier response is back, and with
+three planes at their peak 16 bursts are then outstanding for long enough
+that the UV writer fills. The arbiter loses no cycle in these runs, because
+W idles only while all 16 places are taken.
 
 Bus timeout watcher
 -------------------

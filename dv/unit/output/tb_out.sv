@@ -143,6 +143,7 @@ module tb_out;
   int unsigned b_delay_max = 0;
   bit aw_waits_for_w = 0;  // awready only once the burst's first W beat was presented
   bit aw_hold = 0;  // awready held low
+  int hold_aw_row = -1;  // send_frame holds awready low from this row on
   int unsigned error_burst[int unsigned];  // burst number to response code
   int unsigned error_ir_burst[int unsigned];  // IR burst number to response code
 
@@ -398,6 +399,7 @@ module tb_out;
           aw_hold = 1'b1;
           w_ready_percent = 0;
         end
+        if (int'(row) == hold_aw_row && beat == 0) aw_hold = 1'b1;
         if (int'(index) == abort_at) begin
           tone_out_valid = 1'b0;
           abort_with_held_address(image);
@@ -658,6 +660,7 @@ module tb_out;
   initial begin
     lost_t none;
     lost_t lost;
+    out_cfg_t saved_cfg;
     int unsigned expected_faults;
     int unsigned frames;
     void'($value$plusargs("seed=%d", seed));
@@ -863,6 +866,29 @@ module tb_out;
       send_frame(1'b0, 192, 16, none, -1, 1'b0, 1, 1'b1);
       frames += 7;
       wait_done(frames);
+
+      // IR FINAL AFTER Y AND UV
+      // Addresses wait from the last row on, which holds IR samples, and every
+      // IR row is split into two bursts. After the release two Y bursts, one
+      // UV burst and two IR bursts wait, so the round-robin issues the last
+      // IR burst after the last Y and UV bursts in two of three grant states.
+      saved_cfg = regs_out_cfg[0];
+      regs_out_cfg[0] = default_cfg(40'h05_0000_0000, 40'h05_0010_0000, 128, 128,
+                                    40'h05_0020_0FE0, 256);
+      random_slave(100);
+      aw_ready_percent = 100;
+      b_delay_max = 0;
+      for (int frame = 0; frame < 4; frame++) begin
+        hold_aw_row = 15;
+        send_frame(1'b0, 64, 16, none, -1, 1'b0, 1, 1'b1);
+        hold_aw_row = -1;
+        repeat (40) @(negedge clk);
+        aw_hold = 1'b0;
+        frames++;
+        wait_done(frames);
+      end
+      regs_out_cfg[0] = saved_cfg;
+      random_slave(75);
 
       // ERROR RESPONSES ON IR BURSTS
       faults.delete();

@@ -10,7 +10,7 @@ TONE_FILES := -f rtl/common/common.f -f rtl/tone/tone.f $(OUTPUT_CHECKERS) \
   dv/checkers/da_tone_checker.sv dv/unit/output/tb_tone.sv
 
 OUT_FILES := -f rtl/common/common.f -f rtl/out/out.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv $(OUTPUT_CHECKERS) \
-  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_axi_write_checker.sv dv/checkers/da_out_crc_checker.sv \
+  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_axi_write_checker.sv dv/checkers/da_out_crc_checker.sv dv/checkers/da_out_writer_checker.sv \
   dv/unit/output/tb_out_ref.sv dv/unit/output/tb_out.sv
 
 TONE_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/tone/*.sv $(REPO)/rtl/tone/*.f) \

@@ -113,7 +113,7 @@ module tb_out;
   function automatic bit is_ir_addr(input addr_t addr);
     foreach (regs_out_cfg[ctx]) begin
       if (addr >= addr_t'(regs_out_cfg[ctx].ir_base) &&
-          addr < addr_t'(regs_out_cfg[ctx].ir_base) + 40'h10_0000) begin
+          addr < addr_t'(regs_out_cfg[ctx].ir_base) + 64'h10_0000) begin
         return 1'b1;
       end
     end

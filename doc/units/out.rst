@@ -396,8 +396,8 @@ at random and returned in order, on a strip of 3840 x 64.
 The stalls come from the outstanding limit. The responses return in order,
 so a burst keeps its place until every earlier response is back, and with
 three planes at their peak 16 bursts are then outstanding for long enough
-that the UV writer fills. The arbiter loses no cycle in these runs, because
-W idles only while all 16 places are taken.
+that the UV writer fills. In the stalls we traced, W was idle only while all
+16 places were taken.
 
 Bus timeout watcher
 -------------------

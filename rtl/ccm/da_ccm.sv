@@ -1,4 +1,4 @@
-// Colour matrix: signed 3 x 3 matrix with offsets on linear RGB.
+// Colour matrix: signed 3 x 3 matrix with offsets on linear RGB, and an IR column for RGB-IR.
 module da_ccm
   import da_pkg::*;
 #(
@@ -13,18 +13,19 @@ module da_ccm
     input ccm_cfg_t [1:0] regs_ccm_cfg,
 
     // BEATS
-    input  logic      dms_ccm_valid,
-    input  rgb_beat_t dms_ccm_beat,
-    output logic      ccm_dms_ready,
-    output logic      ccm_tone_valid,
-    output rgb_beat_t ccm_tone_beat,
-    input  logic      tone_ccm_ready,
+    input  logic       dms_ccm_valid,
+    input  rgbi_beat_t dms_ccm_beat,
+    output logic       ccm_dms_ready,
+    output logic       ccm_tone_valid,
+    output rgb_beat_t  ccm_tone_beat,
+    input  logic       tone_ccm_ready,
 
     output ecc_status_t ccm_regs_buffer
 );
 
-  localparam int unsigned STAGES = 6;
+  localparam int unsigned STAGES = 7;
   localparam int unsigned CHANNELS = 3;
+  localparam int unsigned INPUTS = 4;  // R, G, B and the IR estimate
   localparam int unsigned COEF_W = 16;
   localparam int unsigned COEF_FRAC_W = 12;
   localparam int unsigned PART_W = 13;  // each half of a 26-bit value
@@ -38,19 +39,13 @@ module da_ccm
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef lin_t [CHANNELS-1:0] channels_t;  // [0] R, [1] G, [2] B
+  typedef lin_t [INPUTS-1:0] inputs_t;  // [3] IR
 
   typedef struct packed {
-    mark_t  mark;
-    stamp_t stamp;
+    mark_t   mark;
+    stamp_t  stamp;
+    ir_lin_t ir;
   } info_t;
-
-  function automatic channels_t unpack_rgb(input rgb_lin_t px);
-    channels_t value;
-    value[0] = px.r;
-    value[1] = px.g;
-    value[2] = px.b;
-    return value;
-  endfunction
 
   function automatic partial_t times(input coef_t coef, input logic [PART_W-1:0] part);
     logic signed [PART_W:0] part_signed;
@@ -59,12 +54,12 @@ module da_ccm
   endfunction
 
   // INPUT SKID
-  logic      skid_valid;
-  logic      skid_ready;
-  rgb_beat_t skid_beat;
+  logic       skid_valid;
+  logic       skid_ready;
+  rgbi_beat_t skid_beat;
 
   da_skid #(
-      .WIDTH($bits(rgb_beat_t))
+      .WIDTH($bits(rgbi_beat_t))
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -101,7 +96,7 @@ module da_ccm
   info_t [STAGES:0] stage_info;
 
   assign stage_valid[0] = take;
-  assign stage_info[0]  = '{mark: skid_beat.mark, stamp: skid_beat.stamp};
+  assign stage_info[0]  = '{mark: skid_beat.mark, stamp: skid_beat.stamp, ir: skid_beat.ir};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,36 +118,56 @@ module da_ccm
   logic [CHANNELS-1:0][COEF_W-1:0] offset_s1;
   logic [CHANNELS-1:0][COEF_W-1:0] offset_s2;
   logic [CHANNELS-1:0][COEF_W-1:0] offset_s3;
+  logic [CHANNELS-1:0][COEF_W-1:0] offset_s4;
+  logic [CHANNELS-1:0][COEF_W-1:0] offset_s5;
+  logic                            ir_column;
+
+  assign ir_column = regs_ccm_cfg[beat_ctx].ir_column;
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) offset_s1 <= regs_ccm_cfg[beat_ctx].offset;
     if (stage_valid[1]) offset_s2 <= offset_s1;
     if (stage_valid[2]) offset_s3 <= offset_s2;
+    if (stage_valid[3]) offset_s4 <= offset_s3;
+    if (stage_valid[4]) offset_s5 <= offset_s4;
   end
 
   // MATRIX PER LANE
   rgb_lin_t [LANES-1:0] lane_out;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    channels_t                                          pixel_s1;
+    inputs_t                                            pixel_s1;
     (* keep *)
-    logic      [CHANNELS-1:0][CHANNELS-1:0][COEF_W-1:0] coef_s1;
-    partial_t  [CHANNELS-1:0][CHANNELS-1:0]             high_s2;
-    partial_t  [CHANNELS-1:0][CHANNELS-1:0]             low_s2;
-    prod_t     [CHANNELS-1:0][CHANNELS-1:0]             prod_s3;
+    logic      [CHANNELS-1:0][  INPUTS-1:0][COEF_W-1:0] coef_s1;
+    partial_t  [CHANNELS-1:0][  INPUTS-1:0]             high_s2;
+    partial_t  [CHANNELS-1:0][  INPUTS-1:0]             low_s2;
+    prod_t     [CHANNELS-1:0][  INPUTS-1:0]             prod_s3;
     sum_t      [CHANNELS-1:0]                           first_s4;
     sum_t      [CHANNELS-1:0]                           second_s4;
     sum_t      [CHANNELS-1:0]                           total_s5;
-    channels_t                                          out_s6;
+    sum_t      [CHANNELS-1:0]                           rounded_s6;
+    channels_t                                          out_s7;
+    logic      [  STAGES-1:1][CHANNELS-1:0]             saturate;  // per stage
 
     // Each lane loads its own copy of the coefficients, kept apart in synthesis, so that
-    // no register drives the multipliers of both lanes.
+    // no register drives the multipliers of both lanes. Bayer frames load a zero IR column.
     always_ff @(posedge clk) begin
       if (stage_valid[0]) begin
-        pixel_s1 <= unpack_rgb(skid_beat.px[lane]);
+        pixel_s1 <= {
+          skid_beat.px[lane].ir, skid_beat.px[lane].b, skid_beat.px[lane].g, skid_beat.px[lane].r
+        };
         for (int unsigned row = 0; row < CHANNELS; row++) begin
-          coef_s1[row] <= regs_ccm_cfg[beat_ctx].coef[row][CHANNELS-1:0];
+          coef_s1[row][CHANNELS-1:0] <= regs_ccm_cfg[beat_ctx].coef[row][CHANNELS-1:0];
+          coef_s1[row][3] <= ir_column ? regs_ccm_cfg[beat_ctx].coef[row][3] : '0;
+          saturate[1][row] <= ir_column && skid_beat.px[lane].ir_saturated
+              && regs_ccm_cfg[beat_ctx].coef[row][3] != '0;
         end
+      end
+    end
+
+    for (genvar stage = 2; stage < STAGES; stage++) begin : g_saturate
+      always_ff @(posedge clk) begin
+        if (stage_valid[stage-1]) saturate[stage] <= saturate[stage-1];
       end
     end
 
@@ -160,7 +175,7 @@ module da_ccm
     always_ff @(posedge clk) begin
       if (stage_valid[1]) begin
         for (int unsigned row = 0; row < CHANNELS; row++) begin
-          for (int unsigned col = 0; col < CHANNELS; col++) begin
+          for (int unsigned col = 0; col < INPUTS; col++) begin
             high_s2[row][col] <= times($signed(coef_s1[row][col]), pixel_s1[col][LIN_W-1:PART_W]);
             low_s2[row][col]  <= times($signed(coef_s1[row][col]), pixel_s1[col][PART_W-1:0]);
           end
@@ -172,27 +187,24 @@ module da_ccm
     always_ff @(posedge clk) begin
       if (stage_valid[2]) begin
         for (int unsigned row = 0; row < CHANNELS; row++) begin
-          for (int unsigned col = 0; col < CHANNELS; col++) begin
+          for (int unsigned col = 0; col < INPUTS; col++) begin
             prod_s3[row][col] <= (prod_t'(high_s2[row][col]) <<< PART_W) + prod_t'(low_s2[row][col]);
           end
         end
       end
     end
 
-    // S4: PAIR SUMS, OFFSET AND ROUNDING BIAS
-    // The offset and the half-step bias share no bits, so they join without an adder.
+    // S4: PAIR SUMS
     always_ff @(posedge clk) begin
       if (stage_valid[3]) begin
         for (int unsigned row = 0; row < CHANNELS; row++) begin
-          first_s4[row] <= sum_t'(prod_s3[row][0]) + sum_t'(prod_s3[row][1]);
-          second_s4[row] <= sum_t'(prod_s3[row][2]) + sum_t'($signed(
-              {offset_s3[row], OFFSET_SHIFT'(1) << (COEF_FRAC_W - 1)}
-          ));
+          first_s4[row]  <= sum_t'(prod_s3[row][0]) + sum_t'(prod_s3[row][1]);
+          second_s4[row] <= sum_t'(prod_s3[row][2]) + sum_t'(prod_s3[row][3]);
         end
       end
     end
 
-    // S5: TOTAL
+    // S5: PRODUCT SUM
     always_ff @(posedge clk) begin
       if (stage_valid[4]) begin
         for (int unsigned row = 0; row < CHANNELS; row++) begin
@@ -201,7 +213,18 @@ module da_ccm
       end
     end
 
-    // S6: SCALE AND CLAMP
+    // S6: OFFSET AND ROUNDING BIAS
+    // The offset and the half-step bias share no bits, so they join without an adder.
+    always_ff @(posedge clk) begin
+      if (stage_valid[5]) begin
+        for (int unsigned row = 0; row < CHANNELS; row++) begin
+          rounded_s6[row] <= total_s5[row] +
+              sum_t'($signed({offset_s5[row], OFFSET_SHIFT'(1) << (COEF_FRAC_W - 1)}));
+        end
+      end
+    end
+
+    // S7: SCALE AND CLAMP
     function automatic lin_t clamp(input sum_t total);
       sum_t scaled;
       scaled = total >>> COEF_FRAC_W;
@@ -211,14 +234,14 @@ module da_ccm
     endfunction
 
     always_ff @(posedge clk) begin
-      if (stage_valid[5]) begin
+      if (stage_valid[6]) begin
         for (int unsigned row = 0; row < CHANNELS; row++) begin
-          out_s6[row] <= clamp(total_s5[row]);
+          out_s7[row] <= saturate[6][row] ? LIN_MAX : clamp(rounded_s6[row]);
         end
       end
     end
 
-    assign lane_out[lane] = '{r: out_s6[0], g: out_s6[1], b: out_s6[2]};
+    assign lane_out[lane] = '{r: out_s7[0], g: out_s7[1], b: out_s7[2]};
   end
 
   // OUTPUT BUFFER
@@ -227,7 +250,7 @@ module da_ccm
   assign buffer_in_beat.mark  = stage_info[STAGES].mark;
   assign buffer_in_beat.stamp = stage_info[STAGES].stamp;
   assign buffer_in_beat.px    = lane_out;
-  assign buffer_in_beat.ir    = '0;
+  assign buffer_in_beat.ir    = stage_info[STAGES].ir;
 
   da_elastic #(
       .WIDTH($bits(rgb_beat_t)),

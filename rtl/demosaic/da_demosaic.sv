@@ -1,9 +1,9 @@
-// Gradient-corrected bilinear demosaic from Bayer samples to linear RGB.
+// Demosaic to linear RGB and IR: gradient-corrected bilinear for Bayer, ring means for RGB-IR.
 module da_demosaic
   import da_pkg::*;
   import da_window_pkg::*;
 #(
-    parameter int unsigned BUFFER_DEPTH = 24
+    parameter int unsigned BUFFER_DEPTH = 28
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -14,18 +14,18 @@ module da_demosaic
     input frame_cfg_t [1:0] regs_all_frame,
 
     // BEATS
-    input  logic      sdn_dms_valid,
-    input  hdr_beat_t sdn_dms_beat,
-    output logic      dms_sdn_ready,
-    output logic      dms_ccm_valid,
-    output rgb_beat_t dms_ccm_beat,
-    input  logic      ccm_dms_ready,
+    input  logic       sdn_dms_valid,
+    input  hdr_beat_t  sdn_dms_beat,
+    output logic       dms_sdn_ready,
+    output logic       dms_ccm_valid,
+    output rgbi_beat_t dms_ccm_beat,
+    input  logic       ccm_dms_ready,
 
     output store_events_t dms_regs_store,
     output ecc_status_t   dms_regs_buffer
 );
 
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 11;
   localparam int unsigned CREDIT_LOOP = LINE_STORE_LAT + STAGES + 5;  // issue to credit return
   localparam int unsigned ACC_W = LIN_W + 8;  // filter sums in sixteenths, signed
   localparam int unsigned FRAC_W = 4;
@@ -36,7 +36,7 @@ module da_demosaic
     COLOUR_R = 2'd0,
     COLOUR_G = 2'd1,
     COLOUR_B = 2'd2
-  } colour_e;
+  } cfa_colour_e;
 
   typedef enum logic [1:0] {
     CENTRE_R  = 2'd0,
@@ -46,7 +46,7 @@ module da_demosaic
   } centre_e;
 
   // Colours of the four CFA phases, 2 * (y mod 2) + (x mod 2), per CFA order.
-  localparam colour_e CFA_COLOURS[4][4] = '{
+  localparam cfa_colour_e CFA_COLOURS[4][4] = '{
       '{COLOUR_R, COLOUR_G, COLOUR_G, COLOUR_B},
       '{COLOUR_G, COLOUR_R, COLOUR_B, COLOUR_G},
       '{COLOUR_G, COLOUR_B, COLOUR_R, COLOUR_G},
@@ -55,8 +55,8 @@ module da_demosaic
 
   function automatic centre_e centre_kind(input cfa_e cfa, input logic odd_row,
                                           input logic odd_col);
-    colour_e own;
-    colour_e beside;
+    cfa_colour_e own;
+    cfa_colour_e beside;
     own    = CFA_COLOURS[cfa][{odd_row, odd_col}];
     beside = CFA_COLOURS[cfa][{odd_row, !odd_col}];
     if (own == COLOUR_R) return CENTRE_R;
@@ -140,72 +140,85 @@ module da_demosaic
     );
   end
 
-  cfa_e frame_cfa;
+  frame_cfg_t frame_cfg;
+  cfa_e       frame_cfa;
 
-  assign frame_cfa = regs_all_frame[win_info.stamp.ctx].cfa;
+  assign frame_cfg = regs_all_frame[win_info.stamp.ctx];
+  assign frame_cfa = frame_cfg.cfa;
 
   // FILTERS PER LANE
-  rgb_lin_t [LANES-1:0] lane_out;
+  rgbi_lin_t [LANES-1:0] lane_out;
+  logic      [LANES-1:0] lane_rgbir;
+  logic      [LANES-1:0] lane_ir_site;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned COL = lane + 2;
 
-    centre_e              kind_s1;
-    lin_t                 centre_s1;
-    logic     [  LIN_W:0] h1_s1;
-    logic     [  LIN_W:0] v1_s1;
-    logic     [  LIN_W:0] h2_s1;
-    logic     [  LIN_W:0] v2_s1;
-    logic     [  LIN_W:0] diag_a_s1;
-    logic     [  LIN_W:0] diag_b_s1;
+    centre_e               kind_s1;
+    lin_t                  centre_s1;
+    logic      [  LIN_W:0] h1_s1;
+    logic      [  LIN_W:0] v1_s1;
+    logic      [  LIN_W:0] h2_s1;
+    logic      [  LIN_W:0] v2_s1;
+    logic      [  LIN_W:0] diag_a_s1;
+    logic      [  LIN_W:0] diag_b_s1;
 
-    centre_e              kind_s2;
-    lin_t                 centre_s2;
-    logic     [  LIN_W:0] h1_s2;
-    logic     [  LIN_W:0] v1_s2;
-    logic     [  LIN_W:0] h2_s2;
-    logic     [  LIN_W:0] v2_s2;
-    logic     [LIN_W+1:0] d1_s2;
-    logic     [LIN_W+1:0] hv1_s2;
-    logic     [LIN_W+1:0] hv2_s2;
+    centre_e               kind_s2;
+    lin_t                  centre_s2;
+    logic      [  LIN_W:0] h1_s2;
+    logic      [  LIN_W:0] v1_s2;
+    logic      [  LIN_W:0] h2_s2;
+    logic      [  LIN_W:0] v2_s2;
+    logic      [LIN_W+1:0] d1_s2;
+    logic      [LIN_W+1:0] hv1_s2;
+    logic      [LIN_W+1:0] hv2_s2;
 
-    centre_e              kind_s3;
-    lin_t                 centre_s3;
-    acc_t                 green_a_s3;
-    acc_t                 green_b_s3;
-    acc_t                 centre10_s3;
-    acc_t                 centre12_s3;
-    acc_t                 row_a_s3;
-    acc_t                 row_b_s3;
-    acc_t                 col_a_s3;
-    acc_t                 col_b_s3;
-    acc_t                 diag_a_s3;
-    acc_t                 diag_b_s3;
+    centre_e               kind_s3;
+    lin_t                  centre_s3;
+    acc_t                  green_a_s3;
+    acc_t                  green_b_s3;
+    acc_t                  centre10_s3;
+    acc_t                  centre12_s3;
+    acc_t                  row_a_s3;
+    acc_t                  row_b_s3;
+    acc_t                  col_a_s3;
+    acc_t                  col_b_s3;
+    acc_t                  diag_a_s3;
+    acc_t                  diag_b_s3;
 
-    centre_e              kind_s4;
-    lin_t                 centre_s4;
-    acc_t                 green_s4;
-    acc_t                 centre10_s4;
-    acc_t                 centre12_s4;
-    acc_t                 row_s4;
-    acc_t                 col_s4;
-    acc_t                 diag_s4;
+    centre_e               kind_s4;
+    lin_t                  centre_s4;
+    acc_t                  green_s4;
+    acc_t                  centre10_s4;
+    acc_t                  centre12_s4;
+    acc_t                  row_s4;
+    acc_t                  col_s4;
+    acc_t                  diag_s4;
 
-    centre_e              kind_s5;
-    lin_t                 centre_s5;
-    acc_t                 green_s5;
-    acc_t                 row_s5;
-    acc_t                 col_s5;
-    acc_t                 diag_s5;
+    centre_e               kind_s5;
+    lin_t                  centre_s5;
+    acc_t                  green_s5;
+    acc_t                  row_s5;
+    acc_t                  col_s5;
+    acc_t                  diag_s5;
 
-    acc_t                 red_s6;
-    acc_t                 green_s6;
-    acc_t                 blue_s6;
+    acc_t                  red_s6;
+    acc_t                  green_s6;
+    acc_t                  blue_s6;
 
-    rgb_lin_t             out_s7;
+    rgb_lin_t              out_s7;
+    rgb_lin_t              out_s8;
+    rgb_lin_t              out_s9;
+    rgb_lin_t              out_s10;
+    rgbi_lin_t             rgbir_s10;
+    logic                  rgbir_frame_s10;
+    logic                  ir_site_s10;
+    rgbi_lin_t             out_s11;
+    logic                  rgbir_frame_s11;
+    logic                  ir_site_s11;
 
     // CFA PHASE
-    centre_e              kind_s0;
+    centre_e               kind_s0;
 
     assign kind_s0 = centre_kind(frame_cfa, win_info.odd_row, lane == 1);
 
@@ -364,19 +377,64 @@ module da_demosaic
       end
     end
 
-    assign lane_out[lane] = out_s7;
+    // S8 TO S10: BAYER RESULT WAITS FOR THE RGB-IR PATH
+    always_ff @(posedge clk) begin
+      if (stage_valid[7]) out_s8 <= out_s7;
+      if (stage_valid[8]) out_s9 <= out_s8;
+      if (stage_valid[9]) out_s10 <= out_s9;
+    end
+
+    // RGB-IR PATH
+    tap_t [4:0][4:0] lane_tap;
+
+    for (genvar row = 0; row < 5; row++) begin : g_row
+      assign lane_tap[row] = win_tap[row][COL+2:COL-2];
+    end
+
+    da_demosaic_rgbir u_rgbir (
+        .clk        (clk),
+        .stage_valid(stage_valid[9:0]),
+        .frame      (frame_cfg),
+        .tap        (lane_tap),
+        .row_phase  (win_info.row_phase),
+        .col_phase  (win_info.col_phase + 2'(lane)),
+        .row_outside(win_info.row_outside),
+        .col_outside(win_info.col_outside[lane]),
+        .out_px     (rgbir_s10),
+        .out_rgbir  (rgbir_frame_s10),
+        .out_ir_site(ir_site_s10)
+    );
+
+    // S11: FRAME KIND
+    always_ff @(posedge clk) begin
+      if (stage_valid[10]) begin
+        if (rgbir_frame_s10) begin
+          out_s11 <= rgbir_s10;
+        end else begin
+          out_s11 <= '{r: out_s10.r, g: out_s10.g, b: out_s10.b, ir: '0, ir_saturated: 1'b0};
+        end
+        rgbir_frame_s11 <= rgbir_frame_s10;
+        ir_site_s11     <= ir_site_s10;
+      end
+    end
+
+    assign lane_out[lane]     = out_s11;
+    assign lane_rgbir[lane]   = rgbir_frame_s11;
+    assign lane_ir_site[lane] = ir_site_s11;
   end
 
   // OUTPUT BUFFER
-  rgb_beat_t buffer_in_beat;
+  // Rows with IR sites hold one per beat, in lane 0 or lane 1.
+  rgbi_beat_t buffer_in_beat;
 
-  assign buffer_in_beat.mark  = stage_info[STAGES].mark;
-  assign buffer_in_beat.stamp = stage_info[STAGES].stamp;
-  assign buffer_in_beat.px    = lane_out;
-  assign buffer_in_beat.ir    = '0;
+  assign buffer_in_beat.mark     = stage_info[STAGES].mark;
+  assign buffer_in_beat.stamp    = stage_info[STAGES].stamp;
+  assign buffer_in_beat.px       = lane_out;
+  assign buffer_in_beat.ir.valid = |(lane_rgbir & lane_ir_site);
+  assign buffer_in_beat.ir.value = lane_ir_site[0] ? lane_out[0].ir : lane_out[1].ir;
 
   da_elastic #(
-      .WIDTH($bits(rgb_beat_t)),
+      .WIDTH($bits(rgbi_beat_t)),
       .DEPTH(BUFFER_DEPTH)
   ) u_buffer (
       .clk          (clk),

@@ -181,7 +181,7 @@ module da_top
   hdr_beat_t sdn_dms_beat;
   logic dms_sdn_ready;
   logic dms_ccm_valid;
-  rgb_beat_t dms_ccm_beat;
+  rgbi_beat_t dms_ccm_beat;
   logic ccm_dms_ready;
   logic ccm_tone_valid;
   rgb_beat_t ccm_tone_beat;

@@ -1,0 +1,485 @@
+// RGB-IR interpolation of one lane from ring candidates of the 5 x 5 window.
+module da_demosaic_rgbir
+  import da_pkg::*;
+  import da_window_pkg::*;
+(
+    input logic clk,
+
+    input logic [9:0] stage_valid,  // beat in stage 0 to 9
+
+    input frame_cfg_t            frame,
+    input tap_t       [4:0][4:0] tap,          // [row][column], centre at [2][2]
+    input logic       [1:0]      row_phase,
+    input logic       [1:0]      col_phase,    // of this lane's centre
+    input edge_taps_t            row_outside,
+    input edge_taps_t            col_outside,
+
+    output rgbi_lin_t out_px,      // stage 10
+    output logic      out_rgbir,
+    output logic      out_ir_site
+);
+
+  localparam int unsigned TAPS = 25;
+  localparam int unsigned CENTRE = 12;
+  localparam int unsigned RINGS = 5;
+  localparam int unsigned ENGINES = 3;  // the channels other than the centre's
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned PAIR_W = LIN_W + 1;
+  localparam int unsigned SUM_W = LIN_W + 3;
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned Q_W = 30;
+  localparam int unsigned HALF_W = 15;
+  localparam int unsigned MEAN_SHIFT = 29;
+
+  typedef logic [TAPS-1:0] tap_mask_t;
+  typedef logic [RINGS-1:0] ring_mask_t;
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic [Q_W-1:0] q_t;
+  typedef logic signed [PAIR_W:0] diff_t;
+
+  typedef struct packed {
+    logic sat;
+    lin_t lin;
+  } value_t;
+
+  // RINGS
+  // Squared distances 1, 2, 4, 5 and 8, as masks over [row][column] taps.
+  function automatic tap_mask_t ring_taps(input logic [2:0] ring);
+    tap_mask_t mask;
+    int distance;
+    int rings[RINGS] = '{1, 2, 4, 5, 8};
+    mask = '0;
+    for (int p = 0; p < TAPS; p++) begin
+      distance = (p / 5 - 2) * (p / 5 - 2) + (p % 5 - 2) * (p % 5 - 2);
+      mask[p]  = distance == rings[ring];
+    end
+    return mask;
+  endfunction
+
+  localparam tap_mask_t RING_TAPS[RINGS] = '{
+      ring_taps(3'd0),
+      ring_taps(3'd1),
+      ring_taps(3'd2),
+      ring_taps(3'd3),
+      ring_taps(3'd4)
+  };
+
+  // Ring 5 splits into the taps at |dy| = 1 (low) and at |dy| = 2 (high).
+  localparam tap_mask_t RING5_LOW = tap_mask_t'((1 << 5) | (1 << 9) | (1 << 15) | (1 << 19));
+  localparam tap_mask_t RING5_HIGH = tap_mask_t'((1 << 1) | (1 << 3) | (1 << 21) | (1 << 23));
+
+  // Slots of a ring: pair A (wins a tie) in slots 0 and 1, pair B in 2 and 3.
+  typedef int unsigned quad_t[4];
+  localparam quad_t QUAD_RING1 = '{7, 17, 11, 13};
+  localparam quad_t QUAD_RING2 = '{6, 18, 8, 16};
+  localparam quad_t QUAD_RING4 = '{2, 22, 10, 14};
+  localparam quad_t QUAD_LOW = '{5, 19, 9, 15};
+  localparam quad_t QUAD_HIGH = '{1, 23, 3, 21};
+  localparam quad_t QUAD_RING8 = '{0, 24, 4, 20};
+
+  // Q[n] at 2^29, four times the Q[n] of the mean at 2^27 for n up to 4.
+  localparam q_t Q_TABLE[9] = '{
+      q_t'(0),
+      q_t'(1 << 29),
+      q_t'(1 << 28),
+      q_t'(178956972),
+      q_t'(1 << 27),
+      q_t'(107374183),
+      q_t'(89478486),
+      q_t'(76695845),
+      q_t'(1 << 26)
+  };
+
+  function automatic q_t mean_factor(input logic [COUNT_W-1:0] count);
+    return (count > COUNT_W'(8)) ? '0 : Q_TABLE[count];
+  endfunction
+
+  function automatic colour_e engine_channel(input colour_e own, input int unsigned engine);
+    return colour_e'(engine + ((engine >= int'(own)) ? 1 : 0));
+  endfunction
+
+  // S1: SITES AND POSITIONS
+  logic      rgbir_s0;
+  logic      tile_s0;
+  colour_e   channel_s0 [TAPS];
+  tap_mask_t outside_s0;
+
+  assign rgbir_s0 = frame.pattern != PATTERN_BAYER;
+  assign tile_s0  = frame.pattern == PATTERN_RGBIR_4;
+
+  always_comb begin
+    for (int p = 0; p < TAPS; p++) begin
+      channel_s0[p] = site_channel(frame, row_phase + 2'(p / 5 + 2), col_phase + 2'(p % 5 + 2));
+      outside_s0[p] = row_outside[p/5] || col_outside[p%5];
+    end
+  end
+
+  value_t     [   TAPS-1:0] tap_s1;
+  value_t                   centre_s1;
+  logic                     valid_s1                                         [TAPS];
+  colour_e                  own_s1;
+  logic                     rgbir_s1;
+  tap_mask_t  [ENGINES-1:0] site_s1;
+  tap_mask_t  [ENGINES-1:0] placed_s1;  // sites left after the position rule
+  ring_mask_t [ENGINES-1:0] quad_s1;
+  logic       [ENGINES-1:0] high_first_s1;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      rgbir_s1  <= rgbir_s0;
+      own_s1    <= channel_s0[CENTRE];
+      centre_s1 <= '{sat: tap[2][2].cls == CLS_SATURATED, lin: tap[2][2].lin};
+      for (int p = 0; p < TAPS; p++) begin
+        // A 4x4 tap outside the frame is read through the centre. It only counts when the
+        // partner is a site of the same channel, which the masks below decide.
+        if (tile_s0 && outside_s0[p]) begin
+          tap_s1[p]   <= '{sat: tap[4-p/5][4-p%5].cls == CLS_SATURATED, lin: tap[4-p/5][4-p%5].lin};
+          valid_s1[p] <= tap[4-p/5][4-p%5].cls != CLS_INVALID;
+        end else begin
+          tap_s1[p]   <= '{sat: tap[p/5][p%5].cls == CLS_SATURATED, lin: tap[p/5][p%5].lin};
+          valid_s1[p] <= tap[p/5][p%5].cls != CLS_INVALID;
+        end
+      end
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        for (int p = 0; p < TAPS; p++) begin
+          site_s1[engine][p] <= p != CENTRE && channel_s0[p] == engine_channel(
+              channel_s0[CENTRE], engine
+          );
+          placed_s1[engine][p] <= p != CENTRE && channel_s0[p] == engine_channel(
+              channel_s0[CENTRE], engine
+          ) && !(tile_s0 && outside_s0[p] && channel_s0[TAPS-1-p] != engine_channel(
+              channel_s0[CENTRE], engine
+          ));
+        end
+      end
+    end
+  end
+
+  // Quad rings are precomputed from the sites only.
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (ring == 3) begin
+          quad_s1[engine][ring] = (site_s1[engine] & RING_TAPS[3]) == RING5_LOW
+              || (site_s1[engine] & RING_TAPS[3]) == RING5_HIGH;
+        end else begin
+          quad_s1[engine][ring] = (site_s1[engine] & RING_TAPS[ring]) == RING_TAPS[ring];
+        end
+      end
+      high_first_s1[engine] = (site_s1[engine] & RING5_LOW) == '0;
+    end
+  end
+
+  // S2: CLASS RULE AND RING CHOICE
+  value_t     [   TAPS-1:0] tap_s2;
+  value_t                   centre_s2;
+  colour_e                  own_s2;
+  logic                     rgbir_s2;
+  tap_mask_t  [ENGINES-1:0] use_s2;
+  ring_mask_t [ENGINES-1:0] ring_s2;
+  logic       [ENGINES-1:0] full_s2;
+  logic       [ENGINES-1:0] high_first_s2;
+
+  tap_mask_t  [ENGINES-1:0] kept;
+  ring_mask_t [ENGINES-1:0] ring_left;
+  ring_mask_t [ENGINES-1:0] ring_pick;
+  tap_mask_t  [ENGINES-1:0] pick_taps;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int p = 0; p < TAPS; p++) kept[engine][p] = placed_s1[engine][p] && valid_s1[p];
+      for (int ring = 0; ring < RINGS; ring++) begin
+        ring_left[engine][ring] = |(kept[engine] & RING_TAPS[ring]);
+      end
+      ring_pick[engine] = ring_left[engine] & ~(ring_left[engine] - 1'b1);
+      pick_taps[engine] = '0;
+      for (int ring = 0; ring < RINGS; ring++) begin
+        if (ring_pick[engine][ring]) pick_taps[engine] = RING_TAPS[ring];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      tap_s2        <= tap_s1;
+      centre_s2     <= centre_s1;
+      own_s2        <= own_s1;
+      rgbir_s2      <= rgbir_s1;
+      high_first_s2 <= high_first_s1;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        use_s2[engine] <= kept[engine] & pick_taps[engine];
+        ring_s2[engine] <= ring_pick[engine];
+        full_s2[engine] <= |(quad_s1[engine] & ring_pick[engine])
+            && ((kept[engine] ^ site_s1[engine]) & pick_taps[engine]) == '0;
+      end
+    end
+  end
+
+  // S3: SLOTS OF THE CHOSEN RING
+  value_t  [ENGINES-1:0][SLOTS-1:0] slot_s3;
+  logic    [ENGINES-1:0][SLOTS-1:0] slot_used_s3;
+  logic    [ENGINES-1:0]            full_s3;
+  value_t                           centre_s3;
+  colour_e                          own_s3;
+  logic                             rgbir_s3;
+
+  function automatic int unsigned slot_tap(input ring_mask_t ring, input logic high_first,
+                                           input int unsigned slot);
+    if (slot >= 4) return (ring[3] && !high_first) ? QUAD_HIGH[slot-4] : CENTRE;
+    unique case (1'b1)
+      ring[0]: return QUAD_RING1[slot];
+      ring[1]: return QUAD_RING2[slot];
+      ring[2]: return QUAD_RING4[slot];
+      ring[3]: return high_first ? QUAD_HIGH[slot] : QUAD_LOW[slot];
+      ring[4]: return QUAD_RING8[slot];
+      default: return CENTRE;
+    endcase
+  endfunction
+
+  function automatic value_t masked(input value_t value, input logic used);
+    return used ? value : '0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[2]) begin
+      centre_s3 <= centre_s2;
+      own_s3    <= own_s2;
+      rgbir_s3  <= rgbir_s2;
+      full_s3   <= full_s2;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          int unsigned p;
+          p = slot_tap(ring_s2[engine], high_first_s2[engine], slot);
+          slot_s3[engine][slot]      <= masked(tap_s2[p], use_s2[engine][p]);
+          slot_used_s3[engine][slot] <= use_s2[engine][p];
+        end
+      end
+    end
+  end
+
+  // S4: PAIR SUMS AND DIFFERENCES
+  logic    [ENGINES-1:0][        3:0][PAIR_W-1:0] pair_s4;
+  diff_t   [ENGINES-1:0][        1:0]             forward_s4;
+  diff_t   [ENGINES-1:0][        1:0]             backward_s4;
+  logic    [ENGINES-1:0][  SLOTS-1:0]             sat_s4;
+  logic    [ENGINES-1:0][COUNT_W-1:0]             count_s4;
+  logic    [ENGINES-1:0]                          full_s4;
+  value_t                                         centre_s4;
+  colour_e                                        own_s4;
+  logic                                           rgbir_s4;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[3]) begin
+      centre_s4 <= centre_s3;
+      own_s4    <= own_s3;
+      rgbir_s4  <= rgbir_s3;
+      full_s4   <= full_s3;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        for (int pair = 0; pair < 4; pair++) begin
+          pair_s4[engine][pair] <= PAIR_W'(slot_s3[engine][2*pair].lin)
+              + PAIR_W'(slot_s3[engine][2*pair+1].lin);
+        end
+        for (int pair = 0; pair < 2; pair++) begin
+          forward_s4[engine][pair] <= $signed(
+              {2'b00, slot_s3[engine][2*pair].lin}
+          ) - $signed(
+              {2'b00, slot_s3[engine][2*pair+1].lin}
+          );
+          backward_s4[engine][pair] <= $signed(
+              {2'b00, slot_s3[engine][2*pair+1].lin}
+          ) - $signed(
+              {2'b00, slot_s3[engine][2*pair].lin}
+          );
+        end
+        for (int slot = 0; slot < SLOTS; slot++) sat_s4[engine][slot] <= slot_s3[engine][slot].sat;
+        count_s4[engine] <= COUNT_W'($countones(slot_used_s3[engine]));
+      end
+    end
+  end
+
+  // S5: QUAD SUMS AND PAIR CHOICE
+  logic    [ENGINES-1:0][        1:0][PAIR_W-1:0] pair_s5;
+  logic    [ENGINES-1:0][        1:0][  PAIR_W:0] quad_s5;
+  logic    [ENGINES-1:0]                          first_pair_s5;
+  logic    [ENGINES-1:0][        2:0]             sat_s5;  // pair A, pair B, every slot
+  logic    [ENGINES-1:0][COUNT_W-1:0]             count_s5;
+  logic    [ENGINES-1:0]                          full_s5;
+  value_t                                         centre_s5;
+  colour_e                                        own_s5;
+  logic                                           rgbir_s5;
+
+  diff_t   [ENGINES-1:0][        1:0]             spread;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int pair = 0; pair < 2; pair++) begin
+        spread[engine][pair] = forward_s4[engine][pair][PAIR_W] ? backward_s4[engine][pair]
+            : forward_s4[engine][pair];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[4]) begin
+      centre_s5 <= centre_s4;
+      own_s5    <= own_s4;
+      rgbir_s5  <= rgbir_s4;
+      full_s5   <= full_s4;
+      count_s5  <= count_s4;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        pair_s5[engine][0] <= pair_s4[engine][0];
+        pair_s5[engine][1] <= pair_s4[engine][1];
+        for (int quad = 0; quad < 2; quad++) begin
+          quad_s5[engine][quad] <= (PAIR_W + 1)'(pair_s4[engine][2*quad])
+              + (PAIR_W + 1)'(pair_s4[engine][2*quad+1]);
+        end
+        first_pair_s5[engine] <= spread[engine][0] <= spread[engine][1];
+        sat_s5[engine][0] <= sat_s4[engine][0] || sat_s4[engine][1];
+        sat_s5[engine][1] <= sat_s4[engine][2] || sat_s4[engine][3];
+        sat_s5[engine][2] <= |sat_s4[engine];
+      end
+    end
+  end
+
+  // S6: SUM AND COUNT OF THE ESTIMATE
+  sum_t    [ENGINES-1:0] sum_s6;
+  q_t      [ENGINES-1:0] q_s6;
+  logic    [ENGINES-1:0] sat_s6;
+  value_t                centre_s6;
+  colour_e               own_s6;
+  logic                  rgbir_s6;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[5]) begin
+      centre_s6 <= centre_s5;
+      own_s6    <= own_s5;
+      rgbir_s6  <= rgbir_s5;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (full_s5[engine]) begin
+          sum_s6[engine] <= sum_t'(pair_s5[engine][first_pair_s5[engine]?0 : 1]);
+          q_s6[engine]   <= Q_TABLE[2];
+          sat_s6[engine] <= sat_s5[engine][first_pair_s5[engine]?0 : 1];
+        end else begin
+          sum_s6[engine] <= sum_t'(quad_s5[engine][0]) + sum_t'(quad_s5[engine][1]);
+          q_s6[engine]   <= mean_factor(count_s5[engine]);
+          sat_s6[engine] <= sat_s5[engine][2];
+        end
+      end
+    end
+  end
+
+  // S7: PARTIAL PRODUCTS OF THE MEAN
+  localparam int unsigned SUM_HIGH_W = SUM_W - HALF_W;
+  localparam int unsigned Q_HIGH_W = Q_W - HALF_W;
+
+  logic    [ENGINES-1:0][           2*HALF_W-1:0] low_low_s7;
+  logic    [ENGINES-1:0][    HALF_W+Q_HIGH_W-1:0] low_high_s7;
+  logic    [ENGINES-1:0][  SUM_HIGH_W+HALF_W-1:0] high_low_s7;
+  logic    [ENGINES-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_high_s7;
+  logic    [ENGINES-1:0]                          sat_s7;
+  value_t                                         centre_s7;
+  colour_e                                        own_s7;
+  logic                                           rgbir_s7;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[6]) begin
+      centre_s7 <= centre_s6;
+      own_s7    <= own_s6;
+      rgbir_s7  <= rgbir_s6;
+      sat_s7    <= sat_s6;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        low_low_s7[engine] <= (2 * HALF_W)'(sum_s6[engine][HALF_W-1:0])
+            * (2 * HALF_W)'(q_s6[engine][HALF_W-1:0]);
+        low_high_s7[engine] <= (HALF_W + Q_HIGH_W)'(sum_s6[engine][HALF_W-1:0])
+            * (HALF_W + Q_HIGH_W)'(q_s6[engine][Q_W-1:HALF_W]);
+        high_low_s7[engine] <= (SUM_HIGH_W + HALF_W)'(sum_s6[engine][SUM_W-1:HALF_W])
+            * (SUM_HIGH_W + HALF_W)'(q_s6[engine][HALF_W-1:0]);
+        high_high_s7[engine] <= (SUM_HIGH_W + Q_HIGH_W)'(sum_s6[engine][SUM_W-1:HALF_W])
+            * (SUM_HIGH_W + Q_HIGH_W)'(q_s6[engine][Q_W-1:HALF_W]);
+      end
+    end
+  end
+
+  // S8: MIDDLE TERMS AND ROUNDING BIAS
+  localparam int unsigned MID_W = 2 * HALF_W + 1;
+
+  logic    [ENGINES-1:0][              MID_W-1:0] middle_s8;
+  logic    [ENGINES-1:0][              MID_W-1:0] low_s8;
+  logic    [ENGINES-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_s8;
+  logic    [ENGINES-1:0]                          sat_s8;
+  value_t                                         centre_s8;
+  colour_e                                        own_s8;
+  logic                                           rgbir_s8;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[7]) begin
+      centre_s8 <= centre_s7;
+      own_s8    <= own_s7;
+      rgbir_s8  <= rgbir_s7;
+      sat_s8    <= sat_s7;
+      high_s8   <= high_high_s7;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        middle_s8[engine] <= MID_W'(low_high_s7[engine]) + MID_W'(high_low_s7[engine]);
+        low_s8[engine]    <= MID_W'(low_low_s7[engine]) + (MID_W'(1) << (MEAN_SHIFT - 1));
+      end
+    end
+  end
+
+  // S9: CARRY OF THE LOW HALF
+  logic    [ENGINES-1:0][                MID_W:0] upper_s9;
+  logic    [ENGINES-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_s9;
+  logic    [ENGINES-1:0]                          sat_s9;
+  value_t                                         centre_s9;
+  colour_e                                        own_s9;
+  logic                                           rgbir_s9;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[8]) begin
+      centre_s9 <= centre_s8;
+      own_s9    <= own_s8;
+      rgbir_s9  <= rgbir_s8;
+      sat_s9    <= sat_s8;
+      high_s9   <= high_s8;
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        upper_s9[engine] <= (MID_W + 1)'(middle_s8[engine])
+            + (MID_W + 1)'(low_s8[engine][MID_W-1:HALF_W]);
+      end
+    end
+  end
+
+  // S10: MEANS AND CHANNEL ORDER
+  lin_t [ENGINES-1:0] mean;
+  lin_t [        3:0] channel_value;
+  logic               ir_saturated;
+
+  always_comb begin
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      mean[engine] = lin_t'({high_s9[engine], 1'b0} + (SUM_HIGH_W + Q_HIGH_W + 1)'(
+          upper_s9[engine][MID_W:MEAN_SHIFT-HALF_W]));
+    end
+    ir_saturated = centre_s9.sat;
+    for (int channel = 0; channel < 4; channel++) begin
+      if (colour_e'(channel) == own_s9) begin
+        channel_value[channel] = centre_s9.lin;
+      end else begin
+        channel_value[channel] = mean[channel-((channel>int'(own_s9))?1 : 0)];
+        if (colour_e'(channel) == CH_IR) begin
+          ir_saturated = sat_s9[channel-((channel>int'(own_s9))?1 : 0)];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[9]) begin
+      out_px.r            <= channel_value[CH_R];
+      out_px.g            <= channel_value[CH_G];
+      out_px.b            <= channel_value[CH_B];
+      out_px.ir           <= channel_value[CH_IR];
+      out_px.ir_saturated <= ir_saturated;
+      out_rgbir           <= rgbir_s9;
+      out_ir_site         <= own_s9 == CH_IR;
+    end
+  end
+
+endmodule

@@ -247,6 +247,7 @@ module tb_spatial;
   // DEMOSAIC OUTPUT
   rgb_frame    demosaiced;
   int unsigned demosaiced_beat;
+  int unsigned rgbir_frames_checked[2] = '{0, 0};  // 2x2, 4x4
 
   always @(posedge clk) begin
     if (rst_n && !ctrl_all_abort && dms_ccm_valid && ccm_dms_ready) begin
@@ -268,11 +269,17 @@ module tb_spatial;
           demosaiced.r[2*demosaiced_beat+lane] = longint'(dms_ccm_beat.px[lane].r);
           demosaiced.g[2*demosaiced_beat+lane] = longint'(dms_ccm_beat.px[lane].g);
           demosaiced.b[2*demosaiced_beat+lane] = longint'(dms_ccm_beat.px[lane].b);
+          demosaiced.ir[2*demosaiced_beat+lane] = longint'(dms_ccm_beat.px[lane].ir);
+          demosaiced.ir_sat[2*demosaiced_beat+lane] = dms_ccm_beat.px[lane].ir_saturated;
         end
+        demosaiced.ir_beat[demosaiced_beat] = dms_ccm_beat.ir;
         demosaiced_beat++;
         if (demosaiced_beat == settings.width * settings.height / 2) begin
           if (denoised_q.size() == 0) begin
             fail("demosaic frame ended before its input");
+          end else if (settings.pattern != 0) begin
+            check_rgb("demosaic", 1, demosaic_rgbir(denoised_q.pop_front(), settings), demosaiced);
+            rgbir_frames_checked[settings.pattern-1]++;
           end else begin
             check_rgb("demosaic", 1, demosaic(denoised_q.pop_front(), settings), demosaiced);
           end
@@ -286,6 +293,41 @@ module tb_spatial;
 
   function automatic void check_rgb(string unit, int unsigned which, rgb_frame expected,
                                     rgb_frame got);
+    // IR estimates and the IR sample of each beat; ir.value only counts where ir.valid is set
+    for (int unsigned index = 0; which == 1 && index < got.r.size(); index++) begin
+      if (got.ir[index] != expected.ir[index] || got.ir_sat[index] != expected.ir_sat[index]) begin
+        fail($sformatf(
+             "%s frame %0d (%0d, %0d): IR estimate %0d saturated %0b, expected %0d %0b",
+             unit,
+             frames_checked[which],
+             index % got.width,
+             index / got.width,
+             got.ir[index],
+             got.ir_sat[index],
+             expected.ir[index],
+             expected.ir_sat[index]
+             ));
+      end
+    end
+    foreach (got.ir_beat[beat]) begin
+      if (got.ir_beat[beat].valid != expected.ir_beat[beat].valid
+          || (got.ir_beat[beat].valid && got.ir_beat[beat].value != expected.ir_beat[beat].value))
+      begin
+        fail($sformatf(
+             "%s frame %0d beat %0d: IR sample %0b/%0d, expected %0b/%0d",
+             unit,
+             frames_checked[which],
+             beat,
+             got.ir_beat[beat].valid,
+             got.ir_beat[beat].value,
+             expected.ir_beat[beat].valid,
+             expected.ir_beat[beat].value
+             ));
+      end
+      if (which == 2 && got.ir_beat[beat] != expected.ir_beat[beat]) begin
+        fail($sformatf("%s frame %0d beat %0d: IR field changed", unit, frames_checked[which], beat));
+      end
+    end
     for (int unsigned index = 0; index < got.r.size(); index++) begin
       if (got.r[index] != expected.r[index] || got.g[index] != expected.g[index]
           || got.b[index] != expected.b[index]) begin
@@ -331,6 +373,7 @@ module tb_spatial;
           matrixed.g[2*matrixed_beat+lane] = longint'(ccm_tone_beat.px[lane].g);
           matrixed.b[2*matrixed_beat+lane] = longint'(ccm_tone_beat.px[lane].b);
         end
+        matrixed.ir_beat[matrixed_beat] = ccm_tone_beat.ir;
         matrixed_beat++;
         if (matrixed_beat == settings.width * settings.height / 2) begin
           if (demosaiced_q.size() == 0) begin
@@ -454,6 +497,8 @@ module tb_spatial;
         else settings.coef[row][col] = int'($urandom_range(65535)) - 32768;
       end
       settings.offset[row] = identity ? 0 : int'($urandom_range(65535)) - 32768;
+      settings.coef_ir[row] = (identity || $urandom_range(2) == 0) ? 0 :
+          int'($urandom_range(65535)) - 32768;
     end
     return settings;
   endfunction
@@ -484,6 +529,8 @@ module tb_spatial;
     regs_all_frame[ctx].width = 12'(settings.width);
     regs_all_frame[ctx].height = 12'(settings.height);
     regs_all_frame[ctx].cfa = cfa_e'(settings.cfa);
+    regs_all_frame[ctx].pattern = da_pkg::pattern_e'(2'(settings.pattern));
+    regs_all_frame[ctx].phase = 4'(settings.phase);
     regs_sdn_cfg[ctx].enable = settings.sdn_enable;
     for (int entry = 0; entry < 16; entry++) begin
       regs_sdn_lut[{camera, bank}][entry] = 8'(settings.strength[entry]);
@@ -498,8 +545,10 @@ module tb_spatial;
     for (int row = 0; row < 3; row++) begin
       for (int col = 0; col < 3; col++)
       regs_ccm_cfg[ctx].coef[row][col] = 16'(settings.coef[row][col]);
+      regs_ccm_cfg[ctx].coef[row][3] = 16'(settings.coef_ir[row]);
       regs_ccm_cfg[ctx].offset[row] = 16'(settings.offset[row]);
     end
+    regs_ccm_cfg[ctx].ir_column = settings.pattern != 0;
 
     for (int unit = 0; unit < 3; unit++) settings_q[unit].push_back(settings);
     sent_q.push_back(frame);
@@ -635,6 +684,63 @@ module tb_spatial;
     end
   endtask
 
+  // RGB-IR FRAMES
+  // Random levels with a given share of invalid pixels, so that whole rings drop out, and
+  // one pixel in ten saturated.
+  function automatic hdr_frame make_holes_frame(int unsigned width, int unsigned height,
+                                                int unsigned invalid_percent);
+    hdr_frame frame;
+    frame = new(width, height);
+    for (int unsigned index = 0; index < width * height; index++) begin
+      px_class_e   cls;
+      int unsigned choice;
+      choice = $urandom_range(99);
+      if (choice < invalid_percent) cls = CLS_INVALID;
+      else if (choice < invalid_percent + 10) cls = CLS_SATURATED;
+      else if (choice < invalid_percent + 15) cls = CLS_CONCEALED;
+      else cls = CLS_VALID;
+      frame.px[index] = sample_of(random_level(), cls);
+    end
+    return frame;
+  endfunction
+
+  function automatic frame_settings make_rgbir_settings(int unsigned width, int unsigned height,
+                                                        int unsigned pattern, int unsigned phase);
+    frame_settings settings;
+    settings = make_settings(width, height, $urandom_range(3), 1'($urandom_range(1)), 1'b0);
+    settings.pattern = pattern;
+    settings.phase   = phase;
+    return settings;
+  endfunction
+
+  // Every 2x2 arrangement and every 4x4 phase, with heights that end on either tile row
+  // parity, then frames with dense holes for the ring fallback.
+  task automatic rgbir_frames();
+    for (int unsigned phase = 0; phase < 8; phase++) begin
+      int unsigned height;
+      height = 16 + 2 * (phase % 4);
+      send_frame(make_frame(pattern_e'(phase % 5), 64, height),
+                 make_rgbir_settings(64, height, 1, phase));
+    end
+    for (int unsigned phase = 0; phase < 16; phase++) begin
+      int unsigned height;
+      height = 16 + 2 * ((phase + phase / 4) % 4);
+      send_frame(make_frame(pattern_e'(phase % 5), 64, height),
+                 make_rgbir_settings(64, height, 2, phase));
+    end
+    for (int unsigned count = 0; count < 6; count++) begin
+      int unsigned pattern;
+      int unsigned phase;
+      pattern = 1 + count % 2;
+      phase = (pattern == 1) ? $urandom_range(7) : $urandom_range(15);
+      send_frame(make_holes_frame(64, 18, 30 + 10 * count),
+                 make_rgbir_settings(64, 18, pattern, phase));
+    end
+    wait_drained();
+    $display("tb_spatial: RGB-IR frames checked, 2x2 %0d, 4x4 %0d", rgbir_frames_checked[0],
+             rgbir_frames_checked[1]);
+  endtask
+
   // SEQUENCE
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -692,6 +798,8 @@ module tb_spatial;
     end
     wait_drained();
     camera_mix = 1'b0;
+
+    rgbir_frames();
 
     abort_frame(128, 32);
     send_frame(make_frame(PATTERN_EDGE, 64, 16), make_settings(64, 16, 3, 1'b1, 1'b0));

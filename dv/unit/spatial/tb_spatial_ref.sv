@@ -31,6 +31,9 @@ package tb_spatial_ref;
     longint      r      [];
     longint      g      [];
     longint      b      [];
+    longint      ir     [];  // IR estimate, 0 in Bayer frames
+    bit          ir_sat [];
+    ir_lin_t     ir_beat[];  // IR sample of each beat
 
     function new(int unsigned width, int unsigned height);
       this.width = width;
@@ -38,6 +41,9 @@ package tb_spatial_ref;
       r = new[width * height];
       g = new[width * height];
       b = new[width * height];
+      ir = new[width * height];
+      ir_sat = new[width * height];
+      ir_beat = new[width * height / 2];
     endfunction
   endclass
 
@@ -46,11 +52,14 @@ package tb_spatial_ref;
     int unsigned width;
     int unsigned height;
     int unsigned cfa;
+    int unsigned pattern;   // PATTERN code, 0 Bayer
+    int unsigned phase;     // PATTERN.phase
     stamp_t      stamp;
     bit          sdn_enable;
     int unsigned strength   [16];
     int          coef       [ 3] [3];
     int          offset     [ 3];
+    int          coef_ir    [ 3];
   endclass
 
   // EDGES
@@ -200,6 +209,165 @@ package tb_spatial_ref;
         out.r[index] = red;
         out.g[index] = green;
         out.b[index] = blue;
+        out.ir[index] = 0;
+        out.ir_sat[index] = 0;
+      end
+    end
+    foreach (out.ir_beat[beat]) out.ir_beat[beat] = '0;
+    return out;
+  endfunction
+
+  // RGB-IR DEMOSAIC
+  // Channel letters of the 2x2 cell and the 4x4 tile, row by row, before the phase shift.
+  function automatic byte rgbir_channel(frame_settings settings, int x, int y);
+    string cell_letters = "GRBI";
+    string tile_letters = "BGRGGIGIRGBGGIGI";
+    int    row;
+    int    col;
+    byte   letter;
+    if (settings.pattern == 1) begin
+      row = (y + int'((settings.phase >> 1) & 1)) % 2;
+      col = (x + int'(settings.phase & 1)) % 2;
+      letter = cell_letters[2*row+col];
+      if (settings.phase[2] && letter == "R") letter = "B";
+      else if (settings.phase[2] && letter == "B") letter = "R";
+      return letter;
+    end
+    row = (y + int'((settings.phase >> 2) & 3)) % 4;
+    col = (x + int'(settings.phase & 3)) % 4;
+    return tile_letters[4*row+col];
+  endfunction
+
+  // Mean of n taps with the sum S: Q[n] of the specification up to n = 4, and at 2^29 with
+  // Q[n] = ceil(2^29 / n) above, which only 4x4 G from the eight sites of ring 5 needs.
+  function automatic longint ring_mean(longint sum, int n);
+    longint q27[5] = '{0, 64'd1 << 27, 64'd1 << 26, 64'd44739243, 64'd1 << 25};
+    if (n <= 4) return (sum * q27[n] + (64'd1 << 26)) >>> 27;
+    return (sum * (((64'd1 << 29) + longint'(n) - 1) / longint'(n)) + (64'd1 << 28)) >>> 29;
+  endfunction
+
+  function automatic bit outside(hdr_frame in, int x, int y);
+    return x < 0 || y < 0 || x >= int'(in.width) || y >= int'(in.height);
+  endfunction
+
+  // Estimate of channel k at (x, y); returns the mean and sets saturated.
+  function automatic longint ring_estimate(hdr_frame in, frame_settings settings, int x, int y,
+                                           byte k, output bit saturated);
+    int rings[5] = '{1, 2, 4, 5, 8};
+    saturated = 0;
+    foreach (rings[ring]) begin
+      int    site_dy[$];
+      int    site_dx[$];
+      hdr_t  tap    [$];
+      int    tap_dy [$];
+      int    tap_dx [$];
+      bit    left_out;
+      bit    symmetric;
+      longint sum;
+      left_out = 0;
+      for (int dy = -2; dy <= 2; dy++) begin
+        for (int dx = -2; dx <= 2; dx++) begin
+          if (dy * dy + dx * dx == rings[ring] && rgbir_channel(settings, x + dx + 8, y + dy + 8) == k)
+          begin
+            site_dy.push_back(dy);
+            site_dx.push_back(dx);
+          end
+        end
+      end
+      if (site_dy.size() == 0) continue;
+      symmetric = 1;
+      foreach (site_dy[i]) begin
+        bit partner;
+        hdr_t sample;
+        partner = 0;
+        foreach (site_dy[j]) partner |= site_dy[j] == -site_dy[i] && site_dx[j] == -site_dx[i];
+        symmetric &= partner;
+        if (settings.pattern == 2 && outside(in, x + site_dx[i], y + site_dy[i])) begin
+          if (!partner) begin
+            left_out = 1;
+            continue;
+          end
+          sample = in.at(x - site_dx[i], y - site_dy[i]);
+        end else begin
+          sample = in.at(x + site_dx[i], y + site_dy[i]);
+        end
+        if (sample.cls == CLS_INVALID) begin
+          left_out = 1;
+          continue;
+        end
+        tap.push_back(sample);
+        tap_dy.push_back(site_dy[i]);
+        tap_dx.push_back(site_dx[i]);
+      end
+      if (tap.size() == 0) continue;
+
+      // Two pairs through the centre, none left out: the pair of the smaller difference.
+      // The first site in raster order belongs to the pair that wins a tie.
+      if (site_dy.size() == 4 && symmetric && !left_out) begin
+        int     first;
+        int     second;
+        longint spread[2];
+        int     pick;
+        for (int pair = 0; pair < 2; pair++) begin
+          first = (pair == 0) ? 0 : 1;
+          while (pair == 1 && (tap_dy[first] == -tap_dy[0] && tap_dx[first] == -tap_dx[0])) first++;
+          for (second = 0; second < 4; second++) begin
+            if (tap_dy[second] == -tap_dy[first] && tap_dx[second] == -tap_dx[first]) break;
+          end
+          spread[pair] = magnitude(level(tap[first]) - level(tap[second]));
+        end
+        pick = (spread[1] < spread[0]) ? 1 : 0;
+        first = (pick == 0) ? 0 : 1;
+        while (pick == 1 && (tap_dy[first] == -tap_dy[0] && tap_dx[first] == -tap_dx[0])) first++;
+        for (second = 0; second < 4; second++) begin
+          if (tap_dy[second] == -tap_dy[first] && tap_dx[second] == -tap_dx[first]) break;
+        end
+        saturated = tap[first].cls == CLS_SATURATED || tap[second].cls == CLS_SATURATED;
+        return ring_mean(level(tap[first]) + level(tap[second]), 2);
+      end
+
+      sum = 0;
+      foreach (tap[i]) begin
+        sum += level(tap[i]);
+        saturated |= tap[i].cls == CLS_SATURATED;
+      end
+      return ring_mean(sum, tap.size());
+    end
+    return 0;
+  endfunction
+
+  function automatic rgb_frame demosaic_rgbir(hdr_frame in, frame_settings settings);
+    rgb_frame out;
+    out = new(in.width, in.height);
+    out.stamp = in.stamp;
+    for (int y = 0; y < int'(in.height); y++) begin
+      for (int x = 0; x < int'(in.width); x++) begin
+        byte    own;
+        hdr_t   centre;
+        longint value[4];
+        bit     saturated[4];
+        string  letters = "RGBI";
+        int     index;
+        own = rgbir_channel(settings, x, y);
+        centre = in.at(x, y);
+        foreach (value[k]) begin
+          if (letters[k] == own) begin
+            value[k] = level(centre);
+            saturated[k] = centre.cls == CLS_SATURATED;
+          end else begin
+            value[k] = ring_estimate(in, settings, x, y, letters[k], saturated[k]);
+          end
+        end
+        index = y * int'(in.width) + x;
+        out.r[index] = value[0];
+        out.g[index] = value[1];
+        out.b[index] = value[2];
+        out.ir[index] = value[3];
+        out.ir_sat[index] = saturated[3];
+        if (own == "I") begin
+          out.ir_beat[index/2].valid = 1'b1;
+          out.ir_beat[index/2].value = lin_t'(value[3]);
+        end
       end
     end
     return out;
@@ -222,14 +390,19 @@ package tb_spatial_ref;
         for (int col = 0; col < 3; col++) begin
           total += longint'(settings.coef[row][col]) * x[col];
         end
+        if (settings.pattern != 0) total += longint'(settings.coef_ir[row]) * in.ir[index];
         y[row] = (total + 2048) >>> 12;
         if (y[row] < 0) y[row] = 0;
         if (y[row] > LEVEL_MAX) y[row] = LEVEL_MAX;
+        if (settings.pattern != 0 && in.ir_sat[index] && settings.coef_ir[row] != 0) begin
+          y[row] = LEVEL_MAX;
+        end
       end
       out.r[index] = y[0];
       out.g[index] = y[1];
       out.b[index] = y[2];
     end
+    out.ir_beat = in.ir_beat;
     return out;
   endfunction
 

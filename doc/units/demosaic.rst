@@ -5,8 +5,10 @@ The demosaic turns the Bayer frame into full linear RGB with the 5 x 5
 gradient-corrected bilinear filters of Malvar, He and Cutler. Each missing
 colour is the bilinear estimate plus a fraction of the Laplacian of the
 centre's own colour, which sharpens the estimate along edges. The filters are
-fixed. The colour matrix that follows is a programmable signed 3 x 3 matrix
-with an offset per channel.
+fixed. Frames of an RGB-IR pattern take ring means in their place and give an
+IR estimate beside R, G and B. The colour matrix that follows is a
+programmable signed 3 x 3 matrix with an offset per channel, with a fourth
+column for the IR estimate in RGB-IR frames.
 
 Both units work on u20.6 linear values (``lin_t``, 26 bits, units of 2^-6) and
 keep the frame as it came, with the same size, two pixels per beat, marks in
@@ -34,15 +36,15 @@ Ports
    * - ``regs_all_frame``
      - in
      - ``frame_cfg_t [1:0]``
-     - CFA order (``STAGGER.cfa``) and frame width per context
+     - CFA order (``STAGGER.cfa``), pattern, phase and frame width per context
    * - ``sdn_dms_valid``, ``sdn_dms_beat``, ``dms_sdn_ready``
      - in, in, out
      - ``hdr_beat_t``
      - samples from the spatial denoiser
    * - ``dms_ccm_valid``, ``dms_ccm_beat``, ``ccm_dms_ready``
      - out, out, in
-     - ``rgb_beat_t``
-     - demosaic RGB to the colour matrix
+     - ``rgbi_beat_t``
+     - demosaic RGB, IR estimate and IR sample to the colour matrix
    * - ``dms_regs_store``
      - out
      - ``store_events_t``
@@ -59,11 +61,11 @@ Ports
    * - ``regs_ccm_cfg``
      - in
      - ``ccm_cfg_t [1:0]``
-     - matrix and offsets per context
+     - matrix, IR column and offsets per context
    * - ``ccm_tone_valid``, ``ccm_tone_beat``, ``tone_ccm_ready``
      - out, out, in
      - ``rgb_beat_t``
-     - corrected RGB to the tone curve
+     - corrected RGB and the IR sample to the tone curve
    * - ``ccm_regs_buffer``
      - out
      - ``ecc_status_t``
@@ -212,6 +214,19 @@ The mean of n taps with the sum S of their lin values is
 so n = 1, 2 and 4 round half up, and n = 3 gives exactly v for three taps
 of the value v. The result never exceeds LIN_MAX.
 
+In 4x4 frames every site of ring 5 around an R, B or IR pixel is G, so that
+ring holds eight candidates. It is reached only when all four G taps of
+ring 1 are invalid. The eight sites are four pairs, so the pair choice does
+not apply, and for n from 5 to 8 the mean is
+
+.. code-block:: text
+
+   mean = (S * R[n] + 2^28) >> 29
+   R[5] = 107374183, R[6] = 89478486, R[7] = 76695845, R[8] = 2^26
+
+R[n] is 2^29 / n rounded up. As with n = 3, n taps of the value v give
+exactly v, and the result never exceeds LIN_MAX.
+
 The IR estimate is saturated when the centre is an IR site of class
 saturated, or when a tap that went into the estimate has class saturated.
 The flag rides with the estimate to the colour matrix. Bayer frames give IR
@@ -222,6 +237,36 @@ form one pair (the row or column through the centre) or two pairs (the
 diagonals). In 4x4 frames a G site between R and B has one candidate of each
 in ring 1, and if that one lies outside the frame or is invalid, the two
 sites of ring 5 take its place.
+
+RGB-IR datapath
+~~~~~~~~~~~~~~~
+
+Each lane has three estimators, one for each channel other than the
+centre's, beside the Bayer filters. The candidate sets depend only on the
+pattern, the centre's phase and the window's edge flags (``row_phase``,
+``col_phase``, ``row_outside`` and ``col_outside`` of the beat information),
+so the first stage computes the channel of all 24 taps, marks the sites of
+each channel and applies the position rule. In 4x4 frames it also replaces
+every tap outside the frame by its partner through the centre, which is
+harmless for a site that the position rule leaves out. The stages that
+follow are:
+
+* the class rule and the choice of the ring,
+* the taps of the chosen ring in eight slots, with the two pairs of a
+  four-site ring in slots 0 to 3 and the pair that wins a tie first,
+* pair sums and both differences of each pair,
+* the sums of four and the pair choice,
+* the sum S and the factor of the mean, taken from a table by n,
+* the four partial products of S (29 bits) and the factor (30 bits), split
+  at bit 15,
+* two stages of carries,
+* the mean, and the channel order with the centre's own value.
+
+Every mean is formed at 2^29, with 4 * Q[n] as the factor for n up to 4,
+which gives the same result as the formula at 2^27. A ring with no
+candidate left gives n = 0 and the factor 0. The Bayer result waits in
+three registers, and the last stage picks the result of the frame's
+pattern and forms the IR sample of the beat.
 
 IR plane sample
 ~~~~~~~~~~~~~~~
@@ -261,9 +306,16 @@ not zero, y[i] = LIN_MAX. In Bayer frames the fourth column is not applied,
 and the result is that of the 3 x 3 matrix above in every bit. The IR sample
 of the beat passes through unchanged.
 
+A Bayer frame (``ir_column`` clear) loads the fourth column as zero, so the
+same datapath gives the 3 x 3 result. The saturation rule is decided per
+output as the beat is taken and replaces the clamped value in the last
+stage.
+
 Each product of a 26-bit value and a 16-bit coefficient is built from two
 partial products of the value's upper and lower 13 bits, which are added one
-stage later. Each lane loads its own copy of the coefficients with the beat,
+stage later. The four products of an output are added in pairs, then the
+pair sums, and the offset with the rounding bias follows in a stage of its
+own. Each lane loads its own copy of the coefficients with the beat,
 and synthesis keeps the two copies apart, so that no register drives the
 multiplies of both lanes.
 
@@ -271,16 +323,18 @@ Flow and latency
 ----------------
 
 The demosaic moves beats as the spatial denoiser does (see "Flow and
-latency" in the spatial denoise chapter), with 7 filter stages after the
-window in place of 15 and an elastic output buffer of 24 entries. A credit
-comes back LINE_STORE_LAT + 12 cycles after it was taken, 20 with the present
-line store. Its latency from an input beat to the output beat that it
-completes is LINE_STORE_LAT + 13 cycles, 21 with the present line store.
+latency" in the spatial denoise chapter), with 11 filter stages after the
+window in place of 15 and an elastic output buffer of 28 entries. Bayer and
+RGB-IR frames take the same stages. A credit comes back LINE_STORE_LAT + 16
+cycles after it was taken, 24 with the present line store. Its latency from
+an input beat to the output beat that it completes is LINE_STORE_LAT + 17
+cycles, 25 with the present line store. The buffer holds four entries more
+than the credit loop, because one only as deep as the loop stalls the input.
 
 The colour matrix has no window. It takes a beat on every cycle in which its
-elastic output buffer of 12 entries has room for every beat in flight, and a beat leaves 9
-cycles after it was taken: one in the input skid buffer, six in the matrix
-and two in the output FIFO and skid buffer.
+elastic output buffer of 12 entries has room for every beat in flight, and a
+beat leaves 10 cycles after it was taken: one in the input skid buffer,
+seven in the matrix and two in the output FIFO and skid buffer.
 
 While ``ctrl_all_abort`` is high both units drop every beat and clear their
 buffers, and each raises its idle output in the cycle after.

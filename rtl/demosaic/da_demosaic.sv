@@ -154,71 +154,62 @@ module da_demosaic
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned COL = lane + 2;
 
-    centre_e               kind_s1;
-    lin_t                  centre_s1;
-    logic      [  LIN_W:0] h1_s1;
-    logic      [  LIN_W:0] v1_s1;
-    logic      [  LIN_W:0] h2_s1;
-    logic      [  LIN_W:0] v2_s1;
-    logic      [  LIN_W:0] diag_a_s1;
-    logic      [  LIN_W:0] diag_b_s1;
+    centre_e              kind_s1;
+    lin_t                 centre_s1;
+    logic     [  LIN_W:0] h1_s1;
+    logic     [  LIN_W:0] v1_s1;
+    logic     [  LIN_W:0] h2_s1;
+    logic     [  LIN_W:0] v2_s1;
+    logic     [  LIN_W:0] diag_a_s1;
+    logic     [  LIN_W:0] diag_b_s1;
 
-    centre_e               kind_s2;
-    lin_t                  centre_s2;
-    logic      [  LIN_W:0] h1_s2;
-    logic      [  LIN_W:0] v1_s2;
-    logic      [  LIN_W:0] h2_s2;
-    logic      [  LIN_W:0] v2_s2;
-    logic      [LIN_W+1:0] d1_s2;
-    logic      [LIN_W+1:0] hv1_s2;
-    logic      [LIN_W+1:0] hv2_s2;
+    centre_e              kind_s2;
+    lin_t                 centre_s2;
+    logic     [  LIN_W:0] h1_s2;
+    logic     [  LIN_W:0] v1_s2;
+    logic     [  LIN_W:0] h2_s2;
+    logic     [  LIN_W:0] v2_s2;
+    logic     [LIN_W+1:0] d1_s2;
+    logic     [LIN_W+1:0] hv1_s2;
+    logic     [LIN_W+1:0] hv2_s2;
 
-    centre_e               kind_s3;
-    lin_t                  centre_s3;
-    acc_t                  green_a_s3;
-    acc_t                  green_b_s3;
-    acc_t                  centre10_s3;
-    acc_t                  centre12_s3;
-    acc_t                  row_a_s3;
-    acc_t                  row_b_s3;
-    acc_t                  col_a_s3;
-    acc_t                  col_b_s3;
-    acc_t                  diag_a_s3;
-    acc_t                  diag_b_s3;
+    centre_e              kind_s3;
+    lin_t                 centre_s3;
+    acc_t                 green_a_s3;
+    acc_t                 green_b_s3;
+    acc_t                 centre10_s3;
+    acc_t                 centre12_s3;
+    acc_t                 row_a_s3;
+    acc_t                 row_b_s3;
+    acc_t                 col_a_s3;
+    acc_t                 col_b_s3;
+    acc_t                 diag_a_s3;
+    acc_t                 diag_b_s3;
 
-    centre_e               kind_s4;
-    lin_t                  centre_s4;
-    acc_t                  green_s4;
-    acc_t                  centre10_s4;
-    acc_t                  centre12_s4;
-    acc_t                  row_s4;
-    acc_t                  col_s4;
-    acc_t                  diag_s4;
+    centre_e              kind_s4;
+    lin_t                 centre_s4;
+    acc_t                 green_s4;
+    acc_t                 centre10_s4;
+    acc_t                 centre12_s4;
+    acc_t                 row_s4;
+    acc_t                 col_s4;
+    acc_t                 diag_s4;
 
-    centre_e               kind_s5;
-    lin_t                  centre_s5;
-    acc_t                  green_s5;
-    acc_t                  row_s5;
-    acc_t                  col_s5;
-    acc_t                  diag_s5;
+    centre_e              kind_s5;
+    lin_t                 centre_s5;
+    acc_t                 green_s5;
+    acc_t                 row_s5;
+    acc_t                 col_s5;
+    acc_t                 diag_s5;
 
-    acc_t                  red_s6;
-    acc_t                  green_s6;
-    acc_t                  blue_s6;
+    acc_t                 red_s6;
+    acc_t                 green_s6;
+    acc_t                 blue_s6;
 
-    rgb_lin_t              out_s7;
-    rgb_lin_t              out_s8;
-    rgb_lin_t              out_s9;
-    rgb_lin_t              out_s10;
-    rgbi_lin_t             rgbir_s10;
-    logic                  rgbir_frame_s10;
-    logic                  ir_site_s10;
-    rgbi_lin_t             out_s11;
-    logic                  rgbir_frame_s11;
-    logic                  ir_site_s11;
+    rgb_lin_t             out_s7;
 
     // CFA PHASE
-    centre_e               kind_s0;
+    centre_e              kind_s0;
 
     assign kind_s0 = centre_kind(frame_cfa, win_info.odd_row, lane == 1);
 
@@ -378,6 +369,16 @@ module da_demosaic
     end
 
     // S8 TO S10: BAYER RESULT WAITS FOR THE RGB-IR PATH
+    rgb_lin_t  out_s8;
+    rgb_lin_t  out_s9;
+    rgb_lin_t  out_s10;
+    rgbi_lin_t rgbir_s10;
+    logic      rgbir_frame_s10;
+    logic      ir_site_s10;
+    rgbi_lin_t out_s11;
+    logic      rgbir_frame_s11;
+    logic      ir_site_s11;
+
     always_ff @(posedge clk) begin
       if (stage_valid[7]) out_s8 <= out_s7;
       if (stage_valid[8]) out_s9 <= out_s8;

@@ -22,7 +22,7 @@ module da_demosaic_rgbir
   localparam int unsigned TAPS = 25;
   localparam int unsigned CENTRE = 12;
   localparam int unsigned RINGS = 5;
-  localparam int unsigned ENGINES = 3;  // the channels other than the centre's
+  localparam int unsigned ESTIMATORS = 3;  // one per channel other than the centre's
   localparam int unsigned SLOTS = 8;
   localparam int unsigned PAIR_W = LIN_W + 1;
   localparam int unsigned SUM_W = LIN_W + 3;
@@ -38,7 +38,7 @@ module da_demosaic_rgbir
   typedef logic signed [PAIR_W:0] diff_t;
 
   typedef struct packed {
-    logic sat;
+    logic saturated;
     lin_t lin;
   } value_t;
 
@@ -94,8 +94,8 @@ module da_demosaic_rgbir
     return (count > COUNT_W'(8)) ? '0 : Q_TABLE[count];
   endfunction
 
-  function automatic colour_e engine_channel(input colour_e own, input int unsigned engine);
-    return colour_e'(engine + ((engine >= int'(own)) ? 1 : 0));
+  function automatic colour_e estimator_channel(input colour_e own, input int unsigned estimator);
+    return colour_e'(estimator + ((estimator >= int'(own)) ? 1 : 0));
   endfunction
 
   // S1: SITES AND POSITIONS
@@ -114,87 +114,90 @@ module da_demosaic_rgbir
     end
   end
 
-  value_t     [   TAPS-1:0] tap_s1;
-  value_t                   centre_s1;
-  logic                     valid_s1                                         [TAPS];
-  colour_e                  own_s1;
-  logic                     rgbir_s1;
-  tap_mask_t  [ENGINES-1:0] site_s1;
-  tap_mask_t  [ENGINES-1:0] placed_s1;  // sites left after the position rule
-  ring_mask_t [ENGINES-1:0] quad_s1;
-  logic       [ENGINES-1:0] high_first_s1;
+  value_t     [      TAPS-1:0] tap_s1;
+  value_t                      centre_s1;
+  tap_mask_t                   valid_s1;
+  colour_e                     own_s1;
+  logic                        rgbir_s1;
+  tap_mask_t  [ESTIMATORS-1:0] site_s1;
+  tap_mask_t  [ESTIMATORS-1:0] placed_s1;  // sites left after the position rule
+  ring_mask_t [ESTIMATORS-1:0] quad_s1;
+  logic       [ESTIMATORS-1:0] high_first_s1;  // slots 0 to 3 take the high half of ring 5
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       rgbir_s1  <= rgbir_s0;
       own_s1    <= channel_s0[CENTRE];
-      centre_s1 <= '{sat: tap[2][2].cls == CLS_SATURATED, lin: tap[2][2].lin};
+      centre_s1 <= '{saturated: tap[2][2].cls == CLS_SATURATED, lin: tap[2][2].lin};
       for (int p = 0; p < TAPS; p++) begin
         // A 4x4 tap outside the frame is read through the centre. It only counts when the
         // partner is a site of the same channel, which the masks below decide.
         if (tile_s0 && outside_s0[p]) begin
-          tap_s1[p]   <= '{sat: tap[4-p/5][4-p%5].cls == CLS_SATURATED, lin: tap[4-p/5][4-p%5].lin};
+          tap_s1[p] <= '{
+              saturated: tap[4-p/5][4-p%5].cls == CLS_SATURATED,
+              lin: tap[4-p/5][4-p%5].lin
+          };
           valid_s1[p] <= tap[4-p/5][4-p%5].cls != CLS_INVALID;
         end else begin
-          tap_s1[p]   <= '{sat: tap[p/5][p%5].cls == CLS_SATURATED, lin: tap[p/5][p%5].lin};
+          tap_s1[p]   <= '{saturated: tap[p/5][p%5].cls == CLS_SATURATED, lin: tap[p/5][p%5].lin};
           valid_s1[p] <= tap[p/5][p%5].cls != CLS_INVALID;
         end
       end
-      for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
         for (int p = 0; p < TAPS; p++) begin
-          site_s1[engine][p] <= p != CENTRE && channel_s0[p] == engine_channel(
-              channel_s0[CENTRE], engine
+          site_s1[estimator][p] <= p != CENTRE && channel_s0[p] == estimator_channel(
+              channel_s0[CENTRE], estimator
           );
-          placed_s1[engine][p] <= p != CENTRE && channel_s0[p] == engine_channel(
-              channel_s0[CENTRE], engine
-          ) && !(tile_s0 && outside_s0[p] && channel_s0[TAPS-1-p] != engine_channel(
-              channel_s0[CENTRE], engine
+          placed_s1[estimator][p] <= p != CENTRE && channel_s0[p] == estimator_channel(
+              channel_s0[CENTRE], estimator
+          ) && !(tile_s0 && outside_s0[p] && channel_s0[TAPS-1-p] != estimator_channel(
+              channel_s0[CENTRE], estimator
           ));
         end
       end
     end
   end
 
-  // Quad rings are precomputed from the sites only.
+  // RINGS OF TWO FULL PAIRS
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
+    for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
       for (int ring = 0; ring < RINGS; ring++) begin
         if (ring == 3) begin
-          quad_s1[engine][ring] = (site_s1[engine] & RING_TAPS[3]) == RING5_LOW
-              || (site_s1[engine] & RING_TAPS[3]) == RING5_HIGH;
+          quad_s1[estimator][ring] = (site_s1[estimator] & RING_TAPS[3]) == RING5_LOW
+              || (site_s1[estimator] & RING_TAPS[3]) == RING5_HIGH;
         end else begin
-          quad_s1[engine][ring] = (site_s1[engine] & RING_TAPS[ring]) == RING_TAPS[ring];
+          quad_s1[estimator][ring] = (site_s1[estimator] & RING_TAPS[ring]) == RING_TAPS[ring];
         end
       end
-      high_first_s1[engine] = (site_s1[engine] & RING5_LOW) == '0;
+      high_first_s1[estimator] = (site_s1[estimator] & RING5_LOW) == '0;
     end
   end
 
   // S2: CLASS RULE AND RING CHOICE
-  value_t     [   TAPS-1:0] tap_s2;
-  value_t                   centre_s2;
-  colour_e                  own_s2;
-  logic                     rgbir_s2;
-  tap_mask_t  [ENGINES-1:0] use_s2;
-  ring_mask_t [ENGINES-1:0] ring_s2;
-  logic       [ENGINES-1:0] full_s2;
-  logic       [ENGINES-1:0] high_first_s2;
+  value_t     [      TAPS-1:0] tap_s2;
+  value_t                      centre_s2;
+  colour_e                     own_s2;
+  logic                        rgbir_s2;
+  tap_mask_t  [ESTIMATORS-1:0] use_s2;
+  ring_mask_t [ESTIMATORS-1:0] ring_s2;
+  logic       [ESTIMATORS-1:0] full_s2;
+  logic       [ESTIMATORS-1:0] high_first_s2;
 
-  tap_mask_t  [ENGINES-1:0] kept;
-  ring_mask_t [ENGINES-1:0] ring_left;
-  ring_mask_t [ENGINES-1:0] ring_pick;
-  tap_mask_t  [ENGINES-1:0] pick_taps;
+  tap_mask_t  [ESTIMATORS-1:0] kept;
+  ring_mask_t [ESTIMATORS-1:0] ring_left;
+  ring_mask_t [ESTIMATORS-1:0] ring_pick;
+  tap_mask_t  [ESTIMATORS-1:0] pick_taps;
 
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      for (int p = 0; p < TAPS; p++) kept[engine][p] = placed_s1[engine][p] && valid_s1[p];
+    for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+      for (int p = 0; p < TAPS; p++) kept[estimator][p] = placed_s1[estimator][p] && valid_s1[p];
       for (int ring = 0; ring < RINGS; ring++) begin
-        ring_left[engine][ring] = |(kept[engine] & RING_TAPS[ring]);
+        ring_left[estimator][ring] = |(kept[estimator] & RING_TAPS[ring]);
       end
-      ring_pick[engine] = ring_left[engine] & ~(ring_left[engine] - 1'b1);
-      pick_taps[engine] = '0;
+      ring_pick[estimator] = ring_left[estimator] & ~(ring_left[estimator] - 1'b1);
+      pick_taps[estimator] = '0;
       for (int ring = 0; ring < RINGS; ring++) begin
-        if (ring_pick[engine][ring]) pick_taps[engine] = RING_TAPS[ring];
+        if (ring_pick[estimator][ring]) pick_taps[estimator] = RING_TAPS[ring];
       end
     end
   end
@@ -206,22 +209,22 @@ module da_demosaic_rgbir
       own_s2        <= own_s1;
       rgbir_s2      <= rgbir_s1;
       high_first_s2 <= high_first_s1;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        use_s2[engine] <= kept[engine] & pick_taps[engine];
-        ring_s2[engine] <= ring_pick[engine];
-        full_s2[engine] <= |(quad_s1[engine] & ring_pick[engine])
-            && ((kept[engine] ^ site_s1[engine]) & pick_taps[engine]) == '0;
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+        use_s2[estimator] <= kept[estimator] & pick_taps[estimator];
+        ring_s2[estimator] <= ring_pick[estimator];
+        full_s2[estimator] <= |(quad_s1[estimator] & ring_pick[estimator])
+            && ((kept[estimator] ^ site_s1[estimator]) & pick_taps[estimator]) == '0;
       end
     end
   end
 
   // S3: SLOTS OF THE CHOSEN RING
-  value_t  [ENGINES-1:0][SLOTS-1:0] slot_s3;
-  logic    [ENGINES-1:0][SLOTS-1:0] slot_used_s3;
-  logic    [ENGINES-1:0]            full_s3;
-  value_t                           centre_s3;
-  colour_e                          own_s3;
-  logic                             rgbir_s3;
+  value_t  [ESTIMATORS-1:0][SLOTS-1:0] slot_s3;
+  logic    [ESTIMATORS-1:0][SLOTS-1:0] slot_used_s3;
+  logic    [ESTIMATORS-1:0]            full_s3;
+  value_t                              centre_s3;
+  colour_e                             own_s3;
+  logic                                rgbir_s3;
 
   function automatic int unsigned slot_tap(input ring_mask_t ring, input logic high_first,
                                            input int unsigned slot);
@@ -246,27 +249,27 @@ module da_demosaic_rgbir
       own_s3    <= own_s2;
       rgbir_s3  <= rgbir_s2;
       full_s3   <= full_s2;
-      for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
           int unsigned p;
-          p = slot_tap(ring_s2[engine], high_first_s2[engine], slot);
-          slot_s3[engine][slot]      <= masked(tap_s2[p], use_s2[engine][p]);
-          slot_used_s3[engine][slot] <= use_s2[engine][p];
+          p = slot_tap(ring_s2[estimator], high_first_s2[estimator], slot);
+          slot_s3[estimator][slot]      <= masked(tap_s2[p], use_s2[estimator][p]);
+          slot_used_s3[estimator][slot] <= use_s2[estimator][p];
         end
       end
     end
   end
 
   // S4: PAIR SUMS AND DIFFERENCES
-  logic    [ENGINES-1:0][        3:0][PAIR_W-1:0] pair_s4;
-  diff_t   [ENGINES-1:0][        1:0]             forward_s4;
-  diff_t   [ENGINES-1:0][        1:0]             backward_s4;
-  logic    [ENGINES-1:0][  SLOTS-1:0]             sat_s4;
-  logic    [ENGINES-1:0][COUNT_W-1:0]             count_s4;
-  logic    [ENGINES-1:0]                          full_s4;
-  value_t                                         centre_s4;
-  colour_e                                        own_s4;
-  logic                                           rgbir_s4;
+  logic    [ESTIMATORS-1:0][        3:0][PAIR_W-1:0] pair_s4;
+  diff_t   [ESTIMATORS-1:0][        1:0]             forward_s4;
+  diff_t   [ESTIMATORS-1:0][        1:0]             backward_s4;
+  logic    [ESTIMATORS-1:0][  SLOTS-1:0]             saturated_s4;
+  logic    [ESTIMATORS-1:0][COUNT_W-1:0]             count_s4;
+  logic    [ESTIMATORS-1:0]                          full_s4;
+  value_t                                            centre_s4;
+  colour_e                                           own_s4;
+  logic                                              rgbir_s4;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
@@ -274,47 +277,48 @@ module da_demosaic_rgbir
       own_s4    <= own_s3;
       rgbir_s4  <= rgbir_s3;
       full_s4   <= full_s3;
-      for (int engine = 0; engine < ENGINES; engine++) begin
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
         for (int pair = 0; pair < 4; pair++) begin
-          pair_s4[engine][pair] <= PAIR_W'(slot_s3[engine][2*pair].lin)
-              + PAIR_W'(slot_s3[engine][2*pair+1].lin);
+          pair_s4[estimator][pair] <= PAIR_W'(slot_s3[estimator][2*pair].lin)
+              + PAIR_W'(slot_s3[estimator][2*pair+1].lin);
         end
         for (int pair = 0; pair < 2; pair++) begin
-          forward_s4[engine][pair] <= $signed(
-              {2'b00, slot_s3[engine][2*pair].lin}
+          forward_s4[estimator][pair] <= $signed(
+              {2'b00, slot_s3[estimator][2*pair].lin}
           ) - $signed(
-              {2'b00, slot_s3[engine][2*pair+1].lin}
+              {2'b00, slot_s3[estimator][2*pair+1].lin}
           );
-          backward_s4[engine][pair] <= $signed(
-              {2'b00, slot_s3[engine][2*pair+1].lin}
+          backward_s4[estimator][pair] <= $signed(
+              {2'b00, slot_s3[estimator][2*pair+1].lin}
           ) - $signed(
-              {2'b00, slot_s3[engine][2*pair].lin}
+              {2'b00, slot_s3[estimator][2*pair].lin}
           );
         end
-        for (int slot = 0; slot < SLOTS; slot++) sat_s4[engine][slot] <= slot_s3[engine][slot].sat;
-        count_s4[engine] <= COUNT_W'($countones(slot_used_s3[engine]));
+        for (int slot = 0; slot < SLOTS; slot++)
+        saturated_s4[estimator][slot] <= slot_s3[estimator][slot].saturated;
+        count_s4[estimator] <= COUNT_W'($countones(slot_used_s3[estimator]));
       end
     end
   end
 
   // S5: QUAD SUMS AND PAIR CHOICE
-  logic    [ENGINES-1:0][        1:0][PAIR_W-1:0] pair_s5;
-  logic    [ENGINES-1:0][        1:0][  PAIR_W:0] quad_s5;
-  logic    [ENGINES-1:0]                          first_pair_s5;
-  logic    [ENGINES-1:0][        2:0]             sat_s5;  // pair A, pair B, every slot
-  logic    [ENGINES-1:0][COUNT_W-1:0]             count_s5;
-  logic    [ENGINES-1:0]                          full_s5;
-  value_t                                         centre_s5;
-  colour_e                                        own_s5;
-  logic                                           rgbir_s5;
+  logic    [ESTIMATORS-1:0][        1:0][PAIR_W-1:0] pair_s5;
+  logic    [ESTIMATORS-1:0][        1:0][  PAIR_W:0] quad_s5;
+  logic    [ESTIMATORS-1:0]                          first_pair_s5;
+  logic    [ESTIMATORS-1:0][        2:0]             saturated_s5;  // pair A, pair B, every slot
+  logic    [ESTIMATORS-1:0][COUNT_W-1:0]             count_s5;
+  logic    [ESTIMATORS-1:0]                          full_s5;
+  value_t                                            centre_s5;
+  colour_e                                           own_s5;
+  logic                                              rgbir_s5;
 
-  diff_t   [ENGINES-1:0][        1:0]             spread;
+  diff_t   [ESTIMATORS-1:0][        1:0]             spread;
 
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
+    for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
       for (int pair = 0; pair < 2; pair++) begin
-        spread[engine][pair] = forward_s4[engine][pair][PAIR_W] ? backward_s4[engine][pair]
-            : forward_s4[engine][pair];
+        spread[estimator][pair] = forward_s4[estimator][pair][PAIR_W] ? backward_s4[estimator][pair]
+            : forward_s4[estimator][pair];
       end
     end
   end
@@ -326,43 +330,43 @@ module da_demosaic_rgbir
       rgbir_s5  <= rgbir_s4;
       full_s5   <= full_s4;
       count_s5  <= count_s4;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        pair_s5[engine][0] <= pair_s4[engine][0];
-        pair_s5[engine][1] <= pair_s4[engine][1];
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+        pair_s5[estimator][0] <= pair_s4[estimator][0];
+        pair_s5[estimator][1] <= pair_s4[estimator][1];
         for (int quad = 0; quad < 2; quad++) begin
-          quad_s5[engine][quad] <= (PAIR_W + 1)'(pair_s4[engine][2*quad])
-              + (PAIR_W + 1)'(pair_s4[engine][2*quad+1]);
+          quad_s5[estimator][quad] <= (PAIR_W + 1)'(pair_s4[estimator][2*quad])
+              + (PAIR_W + 1)'(pair_s4[estimator][2*quad+1]);
         end
-        first_pair_s5[engine] <= spread[engine][0] <= spread[engine][1];
-        sat_s5[engine][0] <= sat_s4[engine][0] || sat_s4[engine][1];
-        sat_s5[engine][1] <= sat_s4[engine][2] || sat_s4[engine][3];
-        sat_s5[engine][2] <= |sat_s4[engine];
+        first_pair_s5[estimator]   <= spread[estimator][0] <= spread[estimator][1];
+        saturated_s5[estimator][0] <= saturated_s4[estimator][0] || saturated_s4[estimator][1];
+        saturated_s5[estimator][1] <= saturated_s4[estimator][2] || saturated_s4[estimator][3];
+        saturated_s5[estimator][2] <= |saturated_s4[estimator];
       end
     end
   end
 
   // S6: SUM AND COUNT OF THE ESTIMATE
-  sum_t    [ENGINES-1:0] sum_s6;
-  q_t      [ENGINES-1:0] q_s6;
-  logic    [ENGINES-1:0] sat_s6;
-  value_t                centre_s6;
-  colour_e               own_s6;
-  logic                  rgbir_s6;
+  sum_t    [ESTIMATORS-1:0] sum_s6;
+  q_t      [ESTIMATORS-1:0] factor_s6;
+  logic    [ESTIMATORS-1:0] saturated_s6;
+  value_t                   centre_s6;
+  colour_e                  own_s6;
+  logic                     rgbir_s6;
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
       centre_s6 <= centre_s5;
       own_s6    <= own_s5;
       rgbir_s6  <= rgbir_s5;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        if (full_s5[engine]) begin
-          sum_s6[engine] <= sum_t'(pair_s5[engine][first_pair_s5[engine]?0 : 1]);
-          q_s6[engine]   <= Q_TABLE[2];
-          sat_s6[engine] <= sat_s5[engine][first_pair_s5[engine]?0 : 1];
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+        if (full_s5[estimator]) begin
+          sum_s6[estimator] <= sum_t'(pair_s5[estimator][first_pair_s5[estimator]?0 : 1]);
+          factor_s6[estimator] <= Q_TABLE[2];
+          saturated_s6[estimator] <= saturated_s5[estimator][first_pair_s5[estimator]?0 : 1];
         end else begin
-          sum_s6[engine] <= sum_t'(quad_s5[engine][0]) + sum_t'(quad_s5[engine][1]);
-          q_s6[engine]   <= mean_factor(count_s5[engine]);
-          sat_s6[engine] <= sat_s5[engine][2];
+          sum_s6[estimator] <= sum_t'(quad_s5[estimator][0]) + sum_t'(quad_s5[estimator][1]);
+          factor_s6[estimator] <= mean_factor(count_s5[estimator]);
+          saturated_s6[estimator] <= saturated_s5[estimator][2];
         end
       end
     end
@@ -372,30 +376,30 @@ module da_demosaic_rgbir
   localparam int unsigned SUM_HIGH_W = SUM_W - HALF_W;
   localparam int unsigned Q_HIGH_W = Q_W - HALF_W;
 
-  logic    [ENGINES-1:0][           2*HALF_W-1:0] low_low_s7;
-  logic    [ENGINES-1:0][    HALF_W+Q_HIGH_W-1:0] low_high_s7;
-  logic    [ENGINES-1:0][  SUM_HIGH_W+HALF_W-1:0] high_low_s7;
-  logic    [ENGINES-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_high_s7;
-  logic    [ENGINES-1:0]                          sat_s7;
-  value_t                                         centre_s7;
-  colour_e                                        own_s7;
-  logic                                           rgbir_s7;
+  logic    [ESTIMATORS-1:0][           2*HALF_W-1:0] low_low_s7;
+  logic    [ESTIMATORS-1:0][    HALF_W+Q_HIGH_W-1:0] low_high_s7;
+  logic    [ESTIMATORS-1:0][  SUM_HIGH_W+HALF_W-1:0] high_low_s7;
+  logic    [ESTIMATORS-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_high_s7;
+  logic    [ESTIMATORS-1:0]                          saturated_s7;
+  value_t                                            centre_s7;
+  colour_e                                           own_s7;
+  logic                                              rgbir_s7;
 
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
       centre_s7 <= centre_s6;
       own_s7    <= own_s6;
       rgbir_s7  <= rgbir_s6;
-      sat_s7    <= sat_s6;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        low_low_s7[engine] <= (2 * HALF_W)'(sum_s6[engine][HALF_W-1:0])
-            * (2 * HALF_W)'(q_s6[engine][HALF_W-1:0]);
-        low_high_s7[engine] <= (HALF_W + Q_HIGH_W)'(sum_s6[engine][HALF_W-1:0])
-            * (HALF_W + Q_HIGH_W)'(q_s6[engine][Q_W-1:HALF_W]);
-        high_low_s7[engine] <= (SUM_HIGH_W + HALF_W)'(sum_s6[engine][SUM_W-1:HALF_W])
-            * (SUM_HIGH_W + HALF_W)'(q_s6[engine][HALF_W-1:0]);
-        high_high_s7[engine] <= (SUM_HIGH_W + Q_HIGH_W)'(sum_s6[engine][SUM_W-1:HALF_W])
-            * (SUM_HIGH_W + Q_HIGH_W)'(q_s6[engine][Q_W-1:HALF_W]);
+      saturated_s7    <= saturated_s6;
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+        low_low_s7[estimator] <= (2 * HALF_W)'(sum_s6[estimator][HALF_W-1:0])
+            * (2 * HALF_W)'(factor_s6[estimator][HALF_W-1:0]);
+        low_high_s7[estimator] <= (HALF_W + Q_HIGH_W)'(sum_s6[estimator][HALF_W-1:0])
+            * (HALF_W + Q_HIGH_W)'(factor_s6[estimator][Q_W-1:HALF_W]);
+        high_low_s7[estimator] <= (SUM_HIGH_W + HALF_W)'(sum_s6[estimator][SUM_W-1:HALF_W])
+            * (SUM_HIGH_W + HALF_W)'(factor_s6[estimator][HALF_W-1:0]);
+        high_high_s7[estimator] <= (SUM_HIGH_W + Q_HIGH_W)'(sum_s6[estimator][SUM_W-1:HALF_W])
+            * (SUM_HIGH_W + Q_HIGH_W)'(factor_s6[estimator][Q_W-1:HALF_W]);
       end
     end
   end
@@ -403,71 +407,69 @@ module da_demosaic_rgbir
   // S8: MIDDLE TERMS AND ROUNDING BIAS
   localparam int unsigned MID_W = 2 * HALF_W + 1;
 
-  logic    [ENGINES-1:0][              MID_W-1:0] middle_s8;
-  logic    [ENGINES-1:0][              MID_W-1:0] low_s8;
-  logic    [ENGINES-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_s8;
-  logic    [ENGINES-1:0]                          sat_s8;
-  value_t                                         centre_s8;
-  colour_e                                        own_s8;
-  logic                                           rgbir_s8;
+  logic    [ESTIMATORS-1:0][              MID_W-1:0] middle_s8;
+  logic    [ESTIMATORS-1:0][              MID_W-1:0] low_s8;
+  logic    [ESTIMATORS-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_s8;
+  logic    [ESTIMATORS-1:0]                          saturated_s8;
+  value_t                                            centre_s8;
+  colour_e                                           own_s8;
+  logic                                              rgbir_s8;
 
   always_ff @(posedge clk) begin
     if (stage_valid[7]) begin
       centre_s8 <= centre_s7;
       own_s8    <= own_s7;
       rgbir_s8  <= rgbir_s7;
-      sat_s8    <= sat_s7;
+      saturated_s8    <= saturated_s7;
       high_s8   <= high_high_s7;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        middle_s8[engine] <= MID_W'(low_high_s7[engine]) + MID_W'(high_low_s7[engine]);
-        low_s8[engine]    <= MID_W'(low_low_s7[engine]) + (MID_W'(1) << (MEAN_SHIFT - 1));
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+        middle_s8[estimator] <= MID_W'(low_high_s7[estimator]) + MID_W'(high_low_s7[estimator]);
+        low_s8[estimator]    <= MID_W'(low_low_s7[estimator]) + (MID_W'(1) << (MEAN_SHIFT - 1));
       end
     end
   end
 
   // S9: CARRY OF THE LOW HALF
-  logic    [ENGINES-1:0][                MID_W:0] upper_s9;
-  logic    [ENGINES-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_s9;
-  logic    [ENGINES-1:0]                          sat_s9;
-  value_t                                         centre_s9;
-  colour_e                                        own_s9;
-  logic                                           rgbir_s9;
+  logic    [ESTIMATORS-1:0][                MID_W:0] upper_s9;
+  logic    [ESTIMATORS-1:0][SUM_HIGH_W+Q_HIGH_W-1:0] high_s9;
+  logic    [ESTIMATORS-1:0]                          saturated_s9;
+  value_t                                            centre_s9;
+  colour_e                                           own_s9;
+  logic                                              rgbir_s9;
 
   always_ff @(posedge clk) begin
     if (stage_valid[8]) begin
       centre_s9 <= centre_s8;
       own_s9    <= own_s8;
       rgbir_s9  <= rgbir_s8;
-      sat_s9    <= sat_s8;
+      saturated_s9    <= saturated_s8;
       high_s9   <= high_s8;
-      for (int engine = 0; engine < ENGINES; engine++) begin
-        upper_s9[engine] <= (MID_W + 1)'(middle_s8[engine])
-            + (MID_W + 1)'(low_s8[engine][MID_W-1:HALF_W]);
+      for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+        upper_s9[estimator] <= (MID_W + 1)'(middle_s8[estimator])
+            + (MID_W + 1)'(low_s8[estimator][MID_W-1:HALF_W]);
       end
     end
   end
 
   // S10: MEANS AND CHANNEL ORDER
-  lin_t [ENGINES-1:0] mean;
-  lin_t [        3:0] channel_value;
-  logic               ir_saturated;
+  lin_t [ESTIMATORS-1:0] mean;
+  lin_t [           3:0] channel_value;
+  logic                  ir_saturated;
 
   always_comb begin
-    for (int engine = 0; engine < ENGINES; engine++) begin
-      mean[engine] = lin_t'({high_s9[engine], 1'b0} + (SUM_HIGH_W + Q_HIGH_W + 1)'(
-          upper_s9[engine][MID_W:MEAN_SHIFT-HALF_W]));
+    for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+      mean[estimator] = lin_t'({high_s9[estimator], 1'b0} + (SUM_HIGH_W + Q_HIGH_W + 1)'(
+          upper_s9[estimator][MID_W:MEAN_SHIFT-HALF_W]));
     end
-    ir_saturated = centre_s9.sat;
-    for (int channel = 0; channel < 4; channel++) begin
-      if (colour_e'(channel) == own_s9) begin
-        channel_value[channel] = centre_s9.lin;
-      end else begin
-        channel_value[channel] = mean[channel-((channel>int'(own_s9))?1 : 0)];
-        if (colour_e'(channel) == CH_IR) begin
-          ir_saturated = sat_s9[channel-((channel>int'(own_s9))?1 : 0)];
-        end
+    channel_value = '0;
+    ir_saturated  = centre_s9.saturated;
+    for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+      channel_value[estimator_channel(own_s9, estimator)] = mean[estimator];
+      if (estimator_channel(own_s9, estimator) == CH_IR) begin
+        ir_saturated = saturated_s9[estimator];
       end
     end
+    channel_value[own_s9] = centre_s9.lin;
   end
 
   always_ff @(posedge clk) begin

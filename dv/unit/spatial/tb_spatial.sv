@@ -293,20 +293,23 @@ module tb_spatial;
 
   function automatic void check_rgb(string unit, int unsigned which, rgb_frame expected,
                                     rgb_frame got);
-    // IR estimates and the IR sample of each beat; ir.value only counts where ir.valid is set
-    for (int unsigned index = 0; which == 1 && index < got.r.size(); index++) begin
-      if (got.ir[index] != expected.ir[index] || got.ir_sat[index] != expected.ir_sat[index]) begin
-        fail($sformatf(
-             "%s frame %0d (%0d, %0d): IR estimate %0d saturated %0b, expected %0d %0b",
-             unit,
-             frames_checked[which],
-             index % got.width,
-             index / got.width,
-             got.ir[index],
-             got.ir_sat[index],
-             expected.ir[index],
-             expected.ir_sat[index]
-             ));
+    // IR estimates, then the IR sample of each beat, whose value only counts where it is valid
+    if (which == 1) begin
+      for (int unsigned index = 0; index < got.r.size(); index++) begin
+        if (got.ir[index] != expected.ir[index] || got.ir_sat[index] != expected.ir_sat[index])
+        begin
+          fail($sformatf(
+               "%s frame %0d (%0d, %0d): IR estimate %0d saturated %0b, expected %0d %0b",
+               unit,
+               frames_checked[which],
+               index % got.width,
+               index / got.width,
+               got.ir[index],
+               got.ir_sat[index],
+               expected.ir[index],
+               expected.ir_sat[index]
+               ));
+        end
       end
     end
     foreach (got.ir_beat[beat]) begin

@@ -78,20 +78,18 @@ module da_demosaic_rgbir
   localparam quad_t QUAD_RING8 = '{0, 24, 4, 20};
 
   // Q[n] at 2^29, four times the Q[n] of the mean at 2^27 for n up to 4.
-  localparam q_t Q_TABLE[9] = '{
-      q_t'(0),
-      q_t'(1 << 29),
-      q_t'(1 << 28),
-      q_t'(178956972),
-      q_t'(1 << 27),
-      q_t'(107374183),
-      q_t'(89478486),
-      q_t'(76695845),
-      q_t'(1 << 26)
-  };
-
   function automatic q_t mean_factor(input logic [COUNT_W-1:0] count);
-    return (count > COUNT_W'(8)) ? '0 : Q_TABLE[count];
+    case (count)
+      COUNT_W'(1): return q_t'(1 << 29);
+      COUNT_W'(2): return q_t'(1 << 28);
+      COUNT_W'(3): return q_t'(178956972);
+      COUNT_W'(4): return q_t'(1 << 27);
+      COUNT_W'(5): return q_t'(107374183);
+      COUNT_W'(6): return q_t'(89478486);
+      COUNT_W'(7): return q_t'(76695845);
+      COUNT_W'(8): return q_t'(1 << 26);
+      default:     return '0;
+    endcase
   endfunction
 
   function automatic colour_e estimator_channel(input colour_e own, input int unsigned estimator);
@@ -226,35 +224,49 @@ module da_demosaic_rgbir
   colour_e                             own_s3;
   logic                                rgbir_s3;
 
-  function automatic int unsigned slot_tap(input ring_mask_t ring, input logic high_first,
-                                           input int unsigned slot);
-    if (slot >= 4) return (ring[3] && !high_first) ? QUAD_HIGH[slot-4] : CENTRE;
-    unique case (1'b1)
-      ring[0]: return QUAD_RING1[slot];
-      ring[1]: return QUAD_RING2[slot];
-      ring[2]: return QUAD_RING4[slot];
-      ring[3]: return high_first ? QUAD_HIGH[slot] : QUAD_LOW[slot];
-      ring[4]: return QUAD_RING8[slot];
-      default: return CENTRE;
-    endcase
-  endfunction
+  value_t  [ESTIMATORS-1:0][SLOTS-1:0] slot_value;
+  logic    [ESTIMATORS-1:0][SLOTS-1:0] slot_used;
 
-  function automatic value_t masked(input value_t value, input logic used);
-    return used ? value : '0;
-  endfunction
+  // Slots 4 to 7 only hold the high half of ring 5 when its low half comes first.
+  always_comb begin
+    for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        if (ring_s2[estimator][0]) begin
+          slot_value[estimator][slot] = tap_s2[QUAD_RING1[slot]];
+          slot_used[estimator][slot]  = use_s2[estimator][QUAD_RING1[slot]];
+        end else if (ring_s2[estimator][1]) begin
+          slot_value[estimator][slot] = tap_s2[QUAD_RING2[slot]];
+          slot_used[estimator][slot]  = use_s2[estimator][QUAD_RING2[slot]];
+        end else if (ring_s2[estimator][2]) begin
+          slot_value[estimator][slot] = tap_s2[QUAD_RING4[slot]];
+          slot_used[estimator][slot]  = use_s2[estimator][QUAD_RING4[slot]];
+        end else if (ring_s2[estimator][3] && high_first_s2[estimator]) begin
+          slot_value[estimator][slot] = tap_s2[QUAD_HIGH[slot]];
+          slot_used[estimator][slot]  = use_s2[estimator][QUAD_HIGH[slot]];
+        end else if (ring_s2[estimator][3]) begin
+          slot_value[estimator][slot] = tap_s2[QUAD_LOW[slot]];
+          slot_used[estimator][slot]  = use_s2[estimator][QUAD_LOW[slot]];
+        end else begin
+          slot_value[estimator][slot] = tap_s2[QUAD_RING8[slot]];
+          slot_used[estimator][slot] = ring_s2[estimator][4] && use_s2[estimator][QUAD_RING8[slot]];
+        end
+        slot_value[estimator][slot+4] = tap_s2[QUAD_HIGH[slot]];
+        slot_used[estimator][slot+4] = ring_s2[estimator][3] && !high_first_s2[estimator]
+            && use_s2[estimator][QUAD_HIGH[slot]];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      centre_s3 <= centre_s2;
-      own_s3    <= own_s2;
-      rgbir_s3  <= rgbir_s2;
-      full_s3   <= full_s2;
+      centre_s3    <= centre_s2;
+      own_s3       <= own_s2;
+      rgbir_s3     <= rgbir_s2;
+      full_s3      <= full_s2;
+      slot_used_s3 <= slot_used;
       for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
-          int unsigned p;
-          p = slot_tap(ring_s2[estimator], high_first_s2[estimator], slot);
-          slot_s3[estimator][slot]      <= masked(tap_s2[p], use_s2[estimator][p]);
-          slot_used_s3[estimator][slot] <= use_s2[estimator][p];
+          slot_s3[estimator][slot] <= slot_used[estimator][slot] ? slot_value[estimator][slot] : '0;
         end
       end
     end
@@ -361,7 +373,7 @@ module da_demosaic_rgbir
       for (int estimator = 0; estimator < ESTIMATORS; estimator++) begin
         if (full_s5[estimator]) begin
           sum_s6[estimator] <= sum_t'(pair_s5[estimator][first_pair_s5[estimator]?0 : 1]);
-          factor_s6[estimator] <= Q_TABLE[2];
+          factor_s6[estimator] <= mean_factor(COUNT_W'(2));
           saturated_s6[estimator] <= saturated_s5[estimator][first_pair_s5[estimator]?0 : 1];
         end else begin
           sum_s6[estimator] <= sum_t'(quad_s5[estimator][0]) + sum_t'(quad_s5[estimator][1]);

@@ -205,7 +205,7 @@ Every other channel k is interpolated from candidate taps of channel k in the
    differences the pair whose tap with the smaller (dy, dx), compared first
    by dy and then by dx, comes first in that order is taken.
 #. Otherwise the estimate is the mean of the n candidates that are left
-   (n from 1 to 4).
+   (n from 1 to 8).
 
 The mean of n taps with the sum S of their lin values is
 

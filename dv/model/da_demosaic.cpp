@@ -44,9 +44,12 @@ const int kRingStart[6] = {0, 4, 8, 12, 20, 24};
 
 namespace {
 
-// Mean of n taps, Q[n] = 2^27 / n with 1/3 rounded up
+// Mean of n taps: Q[n] = 2^27 / n with 1/3 rounded up for n up to 4, and
+// R[n] = 2^29 / n rounded up for the five to eight G taps of ring 5
 uint32_t tap_mean(uint64_t sum, int n) {
   static const uint64_t kQ[5] = {0, uint64_t(1) << 27, uint64_t(1) << 26, 44739243, uint64_t(1) << 25};
+  static const uint64_t kR[9] = {0, 0, 0, 0, 0, 107374183, 89478486, 76695845, uint64_t(1) << 26};
+  if (n > 4) return uint32_t((sum * kR[n] + (uint64_t(1) << 28)) >> 29);
   return uint32_t((sum * kQ[n] + (uint64_t(1) << 26)) >> 27);
 }
 
@@ -87,7 +90,7 @@ void rgbir_demosaic(const Cfg& cfg, const Plane<Sample>& input, const StoreView&
           if (k == kChannelIr) ir_saturated = centre.cls == kClassSaturated;
           continue;
         }
-        Offset taps[4];
+        Offset taps[8];
         int n = rgbir_taps(cfg, x, y, width, height, k, invalid, value, taps);
         uint64_t sum = 0;
         for (int i = 0; i < n; ++i) {

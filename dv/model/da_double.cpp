@@ -81,7 +81,7 @@ void rgbir_double(const Cfg& cfg, const FrameResult& fixed, const std::vector<do
           estimate[k] = filtered[i];
           continue;
         }
-        Offset taps[4];
+        Offset taps[8];
         int n = rgbir_taps(cfg, x, y, width, height, k, invalid, value, taps);
         double sum = 0;
         for (int t = 0; t < n; ++t) sum += filtered[index(taps[t].dy, taps[t].dx)];

@@ -105,13 +105,14 @@ extern const Offset kRingOffsets[24];
 extern const int kRingStart[6];
 
 // Taps that form the estimate of channel k at (x, y) of an RGB-IR frame:
-// up to four window offsets after the position rule, so each names the tap
+// up to eight window offsets after the position rule (ring 5 of a 4x4 R, B
+// or IR site holds eight G sites), so each names the tap
 // that is read. invalid(dy, dx) and value(dy, dx) read the tap at such an
 // offset, after the edge mirror in 2x2 frames. Returns the count, 0 where no
 // ring is left.
 template <typename Invalid, typename Value>
 int rgbir_taps(const Cfg& cfg, int x, int y, int width, int height, int k,
-               const Invalid& invalid, const Value& value, Offset taps[4]) {
+               const Invalid& invalid, const Value& value, Offset taps[8]) {
   const bool four_by_four = cfg.pattern == kPatternRgbIr4;
   for (int ring = 0; ring < 5; ++ring) {
     Offset site[8];

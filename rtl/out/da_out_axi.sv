@@ -75,8 +75,6 @@ module da_out_axi
   logic issue;
   plane_e grant;
   plane_e last_grant;
-  plane_e grant_first;
-  plane_e grant_second;
   logic response;
 
   data_job_t data_job;
@@ -96,6 +94,9 @@ module da_out_axi
   logic [BURST_LEN_W-1:0] beats_left;
   logic [DATA_W-1:0] beat_data;
   ecc_status_t [1:0] beat_status;
+  logic beat_word_valid;
+  burst_t granted;
+  word_t beat_word;
   logic beat_flagged;
   logic word_taken;
 
@@ -133,21 +134,26 @@ module da_out_axi
   // ADDRESS ISSUE
   // An address goes out only when its burst is whole in the writer, and an
   // address already presented stays through an abort until awready.
-  function automatic plane_e plane_after(input plane_e plane);
-    return (plane == PLANE_IR) ? PLANE_Y : plane_e'(plane + 1'b1);
-  endfunction
-
-  assign grant_first  = plane_after(last_grant);
-  assign grant_second = plane_after(grant_first);
-
+  // Round robin from the plane after the last grant, written out per plane so that no read
+  // passes the end of the plane arrays.
   always_comb begin
-    if (burst_valid[grant_first]) begin
-      grant = grant_first;
-    end else if (burst_valid[grant_second]) begin
-      grant = grant_second;
-    end else begin
-      grant = last_grant;
-    end
+    case (last_grant)
+      PLANE_Y: begin
+        if (burst_valid[PLANE_UV]) grant = PLANE_UV;
+        else if (burst_valid[PLANE_IR]) grant = PLANE_IR;
+        else grant = PLANE_Y;
+      end
+      PLANE_UV: begin
+        if (burst_valid[PLANE_IR]) grant = PLANE_IR;
+        else if (burst_valid[PLANE_Y]) grant = PLANE_Y;
+        else grant = PLANE_UV;
+      end
+      default: begin
+        if (burst_valid[PLANE_Y]) grant = PLANE_Y;
+        else if (burst_valid[PLANE_UV]) grant = PLANE_UV;
+        else grant = PLANE_IR;
+      end
+    endcase
   end
 
   assign issue = !ctrl_all_abort && (|burst_valid) &&
@@ -173,17 +179,26 @@ module da_out_axi
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      m_out_awaddr <= burst[grant].addr;
-      m_out_awlen  <= 8'(burst[grant].len);
+      m_out_awaddr <= granted.addr;
+      m_out_awlen  <= 8'(granted.len);
     end
   end
 
   // QUEUES OF ISSUED BURSTS
+  // Grant code 3 never occurs and selects Y, so that no read passes the end of the burst array.
+  always_comb begin
+    case (grant)
+      PLANE_UV: granted = burst[PLANE_UV];
+      PLANE_IR: granted = burst[PLANE_IR];
+      default:  granted = burst[PLANE_Y];
+    endcase
+  end
+
   assign data_job.plane          = grant;
-  assign data_job.len            = burst[grant].len;
+  assign data_job.len            = granted.len;
   assign response_job.plane      = grant;
-  assign response_job.line       = burst[grant].line;
-  assign response_job.frame_last = burst[grant].frame_last;
+  assign response_job.line       = granted.line;
+  assign response_job.frame_last = granted.frame_last;
 
   da_fifo #(
       .WIDTH($bits(data_job_t)),
@@ -223,20 +238,39 @@ module da_out_axi
   // its payload until wready. A word that decodes uncorrectable also goes
   // out with zero strobes, so its bad samples never reach memory.
   assign beat_plane = burst_open ? open_plane : data_head.plane;
-  assign beat_last = burst_open ? (beats_left == '0) : (data_head.len == '0);
-  assign beat_ready = (burst_open || data_head_valid) && (ctrl_all_abort || word_valid[beat_plane]);
-  assign beat_load = beat_ready && (!m_out_wvalid || m_out_wready);
-  assign data_pop = beat_load && !burst_open;
+  assign beat_last  = burst_open ? (beats_left == '0) : (data_head.len == '0);
+  assign beat_ready = (burst_open || data_head_valid) && (ctrl_all_abort || beat_word_valid);
+  assign beat_load  = beat_ready && (!m_out_wvalid || m_out_wready);
+  assign data_pop   = beat_load && !burst_open;
 
   assign word_taken = beat_load && !ctrl_all_abort;
 
-  assign beat_status = word_status[beat_plane];
+  // Plane code 3 never occurs. It selects Y, so that no read passes the end of the plane arrays.
+  always_comb begin
+    case (beat_plane)
+      PLANE_UV: begin
+        beat_word_valid = word_valid[PLANE_UV];
+        beat_word = word[PLANE_UV];
+        beat_status = word_status[PLANE_UV];
+      end
+      PLANE_IR: begin
+        beat_word_valid = word_valid[PLANE_IR];
+        beat_word = word[PLANE_IR];
+        beat_status = word_status[PLANE_IR];
+      end
+      default: begin
+        beat_word_valid = word_valid[PLANE_Y];
+        beat_word = word[PLANE_Y];
+        beat_status = word_status[PLANE_Y];
+      end
+    endcase
+  end
   assign beat_flagged = beat_status[0].uncorrectable || beat_status[1].uncorrectable;
 
   always_comb begin
     for (int unsigned sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
       beat_data[sample*CONTAINER_W+:CONTAINER_W] = {
-        word[beat_plane].sample[sample], (CONTAINER_W - YUV_W)'(0)
+        beat_word.sample[sample], (CONTAINER_W - YUV_W)'(0)
       };
     end
   end

@@ -14,7 +14,10 @@ plan added four. A review of the rest scrub and the pipelined table
 scrubber, after two cameras missed their resilience target at two seeds,
 added five. The same review recomputed the budgets of the four-exposure plan
 and found them sound (see Four exposures below). Building the aligner's
-four-exposure pool added one case. The table keeps
+four-exposure pool added one case. A review of the RGB-IR plan, which first
+placed a remosaic unit with its own line store after merge, added five, and
+the plan was changed to pattern-aware taps in the units that exist (see
+RGB-IR patterns below). The table keeps
 every case that held, with its fix, or the reason for none, and the test or
 run that covers it. Test
 names are those of ``make test`` (unit tests by their make target, top-level
@@ -478,6 +481,61 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - ``test_align`` (``four_stagger``, ``four_peak``, ``four_stall``:
        peak at most 3 * D3 - D1 - D2 + 6, a 7,600-cycle output stall at
        the peak without ``tready`` low); ``exposures_corner_pool_peak``
+   * - In a 4x4 RGB-IR frame whose row 0 is ``G I G I``, the IR site at
+       (0, 1) takes its colours from (-1, 2) and (1, 0). The edge mirror
+       gives (1, 2), the other of R and B, and one period back, (3, 2), is a
+       row that a five-row window does not yet hold when row 0 is made, so R
+       and B swap along the top edge. The same holds at the bottom and
+       right edges and in the front-end and spatial-denoise windows.
+     - high
+     - In 4x4 frames a tap outside the frame takes its partner through the
+       centre, and near a corner, where that partner is outside too, the tap
+       mirrored about the centre in its outside coordinate. The demosaic
+       leaves out a candidate whose partner is not a candidate inside the
+       frame and takes the mean over the rest. Concealment at plus or minus
+       four takes the other side at a row end.
+     - ``rgbir_phases_4x4`` (all 16 phases at heights that end on an odd
+       tile row), ``rgbir_edge_flags_4x4`` (flagged R and B pixels at all
+       four edges); ``test_fe``, ``test_spatial``, ``common_line_store``
+   * - RGB-IR support through a new unit with its own line store would add
+       about 2.2 % concealed words per frame to Bayer frames at F1 = 4 %, and
+       a commit that changes only the CFA order now restarts history, so
+       Bayer frames would not be bit exact with the release before.
+     - medium
+     - No unit and no store is added, so Bayer frames pass the stores they
+       passed before. The no-history rule for a change of the CFA order is
+       stated as new in the interface specification.
+     - every earlier top-level test, unchanged; ``rgbir_cfa_change_history``
+   * - The plan's description said that DPC uses the 5 x 5 same-colour
+       neighbours, which for a Bayer G pixel includes the four at (+-1,
+       +-1). In 2x2 RGB-IR those sites hold IR, so a G pixel under strong IR
+       would look like an outlier and be replaced from IR values.
+     - high if built that way
+     - DPC and the spatial denoiser use the eight neighbours at a distance
+       of two, which hold the centre's channel in Bayer, in 2x2 and for G
+       and IR in 4x4. R and B in 4x4 use the four diagonals (the two
+       diagonal directions in the spatial denoiser).
+     - ``rgbir_dpc_bright_ir_2x2`` (IR at ten times G, DPC on, no G
+       replaced), ``rgbir_hot_pixels_4x4``; ``test_fe``, ``test_spatial``
+   * - IR output enabled, then a commit switches the camera to Bayer. No IR
+       sample comes, the frame's done waits for IR writes that never arrive,
+       and the watchdog aborts every frame of that camera.
+     - high
+     - The stamp's IR-plane flag is the camera's IR enable and a pattern
+       that is not Bayer, and the output unit waits for IR writes only in
+       frames that carry it.
+     - ``rgbir_to_bayer_ir_enabled`` (the Bayer frame completes, writes no
+       IR plane, ``CRC_IR`` reads 0); ``test_ctrl``, ``test_out``
+   * - The IR plane has no resilience budget. Every IR sample is read from
+       protected stores with no averaging after them, so about 2.2 % per
+       store and frame are concealed at F1 = 4 %.
+     - medium
+     - IR pixels pass the temporal denoiser, the spatial denoiser and the
+       demosaic like the colours. The model measured the IR plane's output
+       MRED under the resilience flips before the RTL was merged, and the
+       interface specification records it (at most 0.095 % at 4 %).
+     - ``rgbir_resilience_4pct``, ``rgbir_resilience_1pct``;
+       ``make model-resilience-rgbir``
 
 Four exposures
 --------------
@@ -499,3 +557,20 @@ denoiser off and on with history, three- and four-exposure strips back to
 back, two cameras in both modes, ``tready`` never low),
 ``exposures_corner_pool_peak`` and ``test_merge`` (no refused cycle at full
 rate).
+
+RGB-IR patterns
+---------------
+
+The review of the RGB-IR plan recomputed its budgets and found them sound:
+
+* ``m_out`` carries Y 480, UV 240 and IR 120 beats per input line time
+  against 4,320 cycles, a peak of 0.625 beats per cycle against 0.75 at 25 %
+  W backpressure.
+* The IR plane adds 0.124 GB/s at 30 frames per second.
+* A 3840 x 64 strip's end drains in about 20,000 of its 368,640 cycles.
+
+They are covered by ``rgbir_throughput_2x2``, ``rgbir_throughput_4x4`` and
+``rgbir_throughput_mixed`` (``tready`` never low). The output unit's own run
+of three planes at their peak holds up to B responses 350 cycles late and
+stalls a few cycles at 400 (output chapter).
+

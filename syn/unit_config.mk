@@ -29,6 +29,12 @@ export PLACE_DENSITY    ?= 0.60
 # The register block alone has 8,009 pins, so pins take every track of the edge
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
+# The register block's 20,386 pins, the IR table's 6,144 outputs among them, need an edge of
+# at least 979 um, so its core is laid out at a lower utilization
+ifeq ($(UNIT),regs)
+export CORE_UTILIZATION = 28
+endif
+
 # Hold is repaired with a small margin, because the fast corner is timed after extraction
 export HOLD_SLACK_MARGIN ?= 10
 

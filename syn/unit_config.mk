@@ -26,7 +26,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
-# The register block alone has 8,009 pins, so pins take every track of the edge
+# The register block has by far the most pins, so pins take every track of the edge
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
 # The register block's 20,386 pins, the IR table's 6,144 outputs among them, need an edge of

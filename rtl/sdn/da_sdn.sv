@@ -247,13 +247,26 @@ module da_sdn
     lin_t       [      TAPS-1:0] tap_value;
 
     // In 4x4 frames the edge mirror can land on the other of R and B, so a tap outside the frame
-    // takes its partner through the centre, which is always inside.
+    // takes its partner through the centre. Near a corner the partner of a diagonal tap can be
+    // outside too, and then only the outside coordinate is mirrored about the centre.
     always_comb begin
       for (int unsigned tap = 0; tap < TAPS; tap++) begin
-        logic outside;
-        outside = win_info.row_outside[2*(tap/3)] || win_info.col_outside[lane][2*(tap%3)];
-        if (frame_tile && outside) begin
+        logic row_out;
+        logic col_out;
+        logic partner_out;
+        logic mirror_row;
+        logic mirror_col;
+        row_out = win_info.row_outside[2*(tap/3)];
+        col_out = win_info.col_outside[lane][2*(tap%3)];
+        partner_out = win_info.row_outside[2*(2-tap/3)] || win_info.col_outside[lane][2*(2-tap%3)];
+        mirror_row = frame_tile && (row_out || (col_out && !partner_out));
+        mirror_col = frame_tile && (col_out || (row_out && !partner_out));
+        if (mirror_row && mirror_col) begin
           taps[tap] = win_tap[2*(2-tap/3)][lane+2*(2-tap%3)];
+        end else if (mirror_row) begin
+          taps[tap] = win_tap[2*(2-tap/3)][lane+2*(tap%3)];
+        end else if (mirror_col) begin
+          taps[tap] = win_tap[2*(tap/3)][lane+2*(2-tap%3)];
         end else begin
           taps[tap] = win_tap[2*(tap/3)][lane+2*(tap%3)];
         end

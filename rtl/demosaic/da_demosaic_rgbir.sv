@@ -99,8 +99,9 @@ module da_demosaic_rgbir
   // S1: SITES AND POSITIONS
   logic      rgbir_s0;
   logic      tile_s0;
-  colour_e   channel_s0 [TAPS];
+  colour_e   channel_s0  [TAPS];
   tap_mask_t outside_s0;
+  tap_mask_t stranded_s0;
 
   assign rgbir_s0 = frame.pattern != PATTERN_BAYER;
   assign tile_s0  = frame.pattern == PATTERN_RGBIR_4;
@@ -109,6 +110,10 @@ module da_demosaic_rgbir
     for (int p = 0; p < TAPS; p++) begin
       channel_s0[p] = site_channel(frame, row_phase + 2'(p / 5 + 2), col_phase + 2'(p % 5 + 2));
       outside_s0[p] = row_outside[p/5] || col_outside[p%5];
+    end
+    // 4x4 taps outside the frame whose partner is outside too
+    for (int p = 0; p < TAPS; p++) begin
+      stranded_s0[p] = tile_s0 && outside_s0[p] && outside_s0[TAPS-1-p];
     end
   end
 
@@ -129,7 +134,7 @@ module da_demosaic_rgbir
       centre_s1 <= '{saturated: tap[2][2].cls == CLS_SATURATED, lin: tap[2][2].lin};
       for (int p = 0; p < TAPS; p++) begin
         // A 4x4 tap outside the frame is read through the centre. It only counts when the
-        // partner is a site of the same channel, which the masks below decide.
+        // partner is a site of the same channel inside the frame, which the masks below decide.
         if (tile_s0 && outside_s0[p]) begin
           tap_s1[p] <= '{
               saturated: tap[4-p/5][4-p%5].cls == CLS_SATURATED,
@@ -146,7 +151,8 @@ module da_demosaic_rgbir
           site_s1[estimator][p] <= p != CENTRE && channel_s0[p] == estimator_channel(
               channel_s0[CENTRE], estimator
           );
-          placed_s1[estimator][p] <= p != CENTRE && channel_s0[p] == estimator_channel(
+          placed_s1[estimator][p] <= p != CENTRE && !stranded_s0[p]
+              && channel_s0[p] == estimator_channel(
               channel_s0[CENTRE], estimator
           ) && !(tile_s0 && outside_s0[p] && channel_s0[TAPS-1-p] != estimator_channel(
               channel_s0[CENTRE], estimator

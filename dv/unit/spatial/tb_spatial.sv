@@ -523,7 +523,7 @@ module tb_spatial;
     settings.stamp = '0;
     settings.stamp.tag = frames_sent[3:0];
     settings.stamp.ctx = ctx;
-    settings.stamp.bank = 4'($urandom_range(15));
+    settings.stamp.bank = TABLES'($urandom);
     settings.stamp.bank[TBL_SDN] = bank;
     settings.stamp.camera = camera;
     settings.stamp.no_history = 1'($urandom_range(1));
@@ -790,6 +790,11 @@ module tb_spatial;
     wait_drained();
     $display("tb_spatial: RGB-IR frames checked, 2x2 %0d, 4x4 %0d", rgbir_frames_checked[0],
              rgbir_frames_checked[1]);
+    $display("tb_spatial: 4x4 corners, sdn taps %0d, demosaic partners %0d, stranded %0d",
+             corner_taps, corner_partners, stranded_candidates);
+    if (corner_taps == 0 || corner_partners == 0 || stranded_candidates == 0) begin
+      fail("4x4 corner cases not met");
+    end
   endtask
 
   // SEQUENCE

@@ -6,6 +6,11 @@ package tb_spatial_ref;
 
   localparam longint LEVEL_MAX = 64'd4095 << 14;
 
+  // 4x4 corner cases met by the models
+  int unsigned corner_taps = 0;  // denoiser taps mirrored in one coordinate
+  int unsigned corner_partners = 0;  // demosaic candidates at a corner that take the partner
+  int unsigned stranded_candidates = 0;  // demosaic candidates left out with the partner outside
+
   // FRAMES
   class hdr_frame;
     int unsigned width;
@@ -138,9 +143,17 @@ package tb_spatial_ref;
         int   dy;
         dx = 2 * col - 2;
         dy = 2 * row - 2;
+        // Outside taps of a 4x4 frame take the partner, or near a corner the tap mirrored in
+        // the outside coordinate.
         if (tile && !in_frame(in, x + dx, y + dy)) begin
-          dx = -dx;
-          dy = -dy;
+          if (in_frame(in, x - dx, y - dy)) begin
+            dx = -dx;
+            dy = -dy;
+          end else begin
+            corner_taps++;
+            if (!in_frame(in, x + dx, y)) dx = -dx;
+            if (!in_frame(in, x, y + dy)) dy = -dy;
+          end
         end
         neighbour = in.at(x + dx, y + dy);
         tap[row][col] = (neighbour.cls == CLS_INVALID) ? c : level(neighbour);
@@ -276,6 +289,10 @@ package tb_spatial_ref;
     return x < 0 || y < 0 || x >= int'(in.width) || y >= int'(in.height);
   endfunction
 
+  function automatic bit near_corner(hdr_frame in, int x, int y);
+    return (x < 2 || x >= int'(in.width) - 2) && (y < 2 || y >= int'(in.height) - 2);
+  endfunction
+
   // Estimate of channel k at (x, y); returns the mean and sets saturated.
   function automatic longint ring_estimate(hdr_frame in, frame_settings settings, int x, int y,
                                            byte k, output bit saturated);
@@ -309,10 +326,12 @@ package tb_spatial_ref;
         foreach (site_dy[j]) partner |= site_dy[j] == -site_dy[i] && site_dx[j] == -site_dx[i];
         symmetric &= partner;
         if (settings.pattern == 2 && outside(in, x + site_dx[i], y + site_dy[i])) begin
-          if (!partner) begin
+          if (!partner || outside(in, x - site_dx[i], y - site_dy[i])) begin
+            if (partner) stranded_candidates++;
             left_out = 1;
             continue;
           end
+          if (near_corner(in, x, y)) corner_partners++;
           sample = in.at(x - site_dx[i], y - site_dy[i]);
         end else begin
           sample = in.at(x + site_dx[i], y + site_dy[i]);

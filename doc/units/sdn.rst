@@ -233,7 +233,10 @@ The unit finds the centre's channel with ``site_channel`` from the window's
 ``row_phase`` and ``col_phase`` (plus the lane) and the frame's pattern and
 phase. A tap outside the frame is found from ``row_outside`` and
 ``col_outside``, and in 4x4 frames it is swapped for its partner before the
-invalid-tap rule is applied. Whether a context holds a 4x4 pattern is kept
+invalid-tap rule is applied. When the partner is outside as well, only the
+outside coordinate is mirrored about the centre. The choice among the four
+taps of a position depends only on the registered edge flags and the
+registered 4x4 flag. Whether a context holds a 4x4 pattern is kept
 in a flop per context, because it selects the taps ahead of the first adders
 and the settings arrive late at the unit's ports. A context is filled at
 the start of its frame, long before the frame's first window reaches the
@@ -356,3 +359,11 @@ In the 4x4 frames the R and B sites within two pixels of an edge take random
 classes, so the partner taps meet saturated, concealed and invalid pixels
 at all four edges. The reference takes the partner tap and the diagonal rule
 from the tile itself, not from ``site_channel``.
+
+Every 4x4 frame has centres within two pixels of two edges, where a diagonal
+tap and its partner both lie outside. The reference counts these corner taps
+of the denoiser, the demosaic candidates at a corner that take their
+partner's tap and those that are left out because the partner is outside
+too. The test fails if any of the three counts is zero. A denoiser that
+always takes the partner, or a demosaic that keeps a candidate whose partner
+is outside, fails the comparison with the reference.

@@ -280,8 +280,10 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        forwarded, so a pixel in word 0 can count twice.
      - low
      - None needed at the ports: a frame is at least 64 pixels, 32 beats,
-       wide. Rows of two beats occur only in the line store's own test.
-     - ``common_line_store`` (rows of two beats)
+       wide. Since the line store reaches two beats ahead for the 4x4
+       concealment, it needs rows of at least four beats, so rows of two
+       beats no longer occur, not even in its own test.
+     - ``common_line_store`` (rows of four beats and more)
    * - A stored invalid pixel (W = 0) serves as a good neighbour for
        concealment, so a pixel beside it is concealed at half its level.
      - low

@@ -1,8 +1,9 @@
 # Darmstadt-ISP
 
 Darmstadt-ISP is a camera pipeline for automotive front cameras. It takes
-three or four line-interleaved RAW exposures over AXI4-Stream, merges them into one
-HDR frame, filters it and writes 10-bit YUV 4:2:0 to DRAM. Two cameras can
+three or four line-interleaved RAW exposures over AXI4-Stream from a Bayer or
+an RGB-IR sensor, merges them into one HDR frame, filters it and writes
+10-bit YUV 4:2:0 to DRAM, and for an RGB-IR sensor an IR plane too. Two cameras can
 share it one whole frame at a time, in any order, and every frame runs on
 its own camera's settings, tables, reference frames and zone gains. It is sized for
 3840 x 2160 at 30 frames per second, moves two pixels per clock and runs on
@@ -15,9 +16,10 @@ interrupt.
    │     camera index per frame)                          settings, tables, commit, busy,
    │                                                      buffer selects per camera
  align ─ fe ─ merge ─ tnr ─ sdn ─ demosaic ─ ccm ─ tone ─── out ──> m_out (AXI4 128 bit)
- stagger  DPC  HDR     3x3   5x5    5x5       3x3   local     YUV 4:2:0, Y and UV
- pool     LSC  sample  temp. denoise                gain,     writers, CRC-32
-                        │                           curve
+ stagger  DPC  HDR     3x3   5x5    5x5       3x4   local     YUV 4:2:0 and IR plane,
+ pool     LSC  sample  temp. denoise  Bayer or  RGB  gain,     Y, UV and IR writers,
+          pattern-aware taps          RGB-IR  +IR  curve,     CRC-32 each
+                        │                           IR curve
                         │                             │
                         │                           stats: AE histogram, AWB zones,
                         │                                  zone gains for the camera's next frame,
@@ -28,15 +30,17 @@ interrupt.
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
-Release 1.3 adds four-exposure frames, the second item of later work, to
-release 1.2, which brought two cameras time-multiplexed frame by frame to
+Release 1.4 adds RGB-IR sensors, the third item of later work, to release
+1.3, which added four-exposure frames to release 1.2, which brought two cameras time-multiplexed frame by frame to
 release 1.1, the release with every feature of the customer's first release
 and all of its targets met. Each camera chooses three or four exposures with
 a commit, and frames of both modes follow each other in any order. A
 camera's reference that rests while the other camera streams is swept and
 repaired in DRAM, and the lens-shading table is scrubbed by a pipelined
-scrubber. The known issues are listed at the end, and none of them is a
-silent data corruption or a hang.
+scrubber. A camera chooses a Bayer pattern, a 2x2 RGB-IR pattern in any of
+its eight arrangements or a 4x4 RGB-IR pattern in any of its 16 phases, and
+an RGB-IR frame leaves with an IR plane beside Y and UV. The known issues are
+listed at the end, and none of them is a silent data corruption or a hang.
 
 ## Features
 
@@ -99,6 +103,21 @@ silent data corruption or a hang.
   `BUFFER_UNCORRECTABLE`.
 - 5x5 Bayer edge-preserving denoise, gradient-corrected demosaic for all four
   CFA orders, 3x3 colour matrix, log-indexed global tone curve.
+- RGB-IR patterns, chosen per camera with `PATTERN` and taken with a commit:
+  2x2 (one R, G, B and IR pixel per cell, eight arrangements) and 4x4 (Bayer's
+  green checkerboard with IR on every second row and column, 16 phases). The
+  mosaic stays as it is through merge and the denoisers, which take
+  same-channel taps from the pattern: black level and lens-shading grid by
+  channel, DPC and the spatial denoiser on the four diagonals at R and B sites
+  of 4x4 frames, line-store concealment from x +- 4 there, and in 4x4 frames
+  taps outside the frame taken through the centre so that they keep their
+  channel. The demosaic gives R, G, B and an IR estimate at every pixel from
+  the nearest ring of each channel's sites, the colour matrix removes the IR
+  leak with a fourth column, and the IR sites leave through an IR curve as a
+  W/2 x H/2 plane with its own writer, burst buffer under interleaved SEC-DED
+  and CRC-32 (`CRC_IR`). A change of pattern, phase or CFA order gives the
+  next frame no history. Bayer frames are bit exact with release 1.3, except
+  that a change of the CFA order alone now restarts history.
 - Local tone mapping: a per-pixel gain interpolated bilinearly between the
   zone centres of a grid of up to 16 x 16 zones (32 to 256 pixels a side),
   built from the previous frame's statistics as a target over the zone mean,
@@ -111,9 +130,10 @@ silent data corruption or a hang.
   level, the luminance sum and the pixel count. Results of the last completed
   frame of each camera are read over APB from that camera's two result banks
   under interleaved SEC-DED.
-- RGB to YUV, 4:2:0 with a protected chroma row, and Y and UV writers with
-  burst buffers under interleaved SEC-DED, up to 16 bursts outstanding and no
-  burst across 4 KB. A CRC-32 per plane per frame is readable at frame done.
+- RGB to YUV, 4:2:0 with a protected chroma row, and Y, UV and IR writers
+  with burst buffers under interleaved SEC-DED, sharing `m_out` by whole
+  bursts in round-robin order, up to 16 bursts outstanding and no burst
+  across 4 KB. A CRC-32 per plane per frame is readable at frame done.
 - APB4 registers with a shadow set per camera, two contexts, double-banked
   tables per camera switched only when written, event counters, an error log
   and one interrupt.
@@ -340,7 +360,7 @@ timing repair added fewer buffers. The front end's hold slack at BC is
 - The ghost, SDN, tone and noise tables (two banks per camera), the control
   registers, the skid registers between units, the output writers' burst
   descriptors, the live histogram, the zone-row sums, the zone-gain grids and
-  the one seen word that a line store passes on in flops for rows of two beats
+  the one seen word that a line store forwards in flops in short rows
   carry no code. The fault model and the resilience tests cover RAM and DRAM
   words only, so none of these takes a flip in the tests.
 - The per-frame random flip drawing has no statistical rate check of its
@@ -422,15 +442,9 @@ timing repair added fewer buffers. The front end's hold slack at BC is
   resting frame has at most about 2.4 times its pixels. Beyond it the frame's
   done waits for the sweep, as specified, and `cameras_scrub_size_limit`
   checks that case bit exact.
-- A register write to an LSC word can write back a flip that the scrubber
-  has just repaired in the word's other codeword, because the write keeps
-  that codeword as the register port read it. The value is unchanged and the
-  next sweep repairs the flip.
 - `table_scrub_write_race` checks the new gains at the output and hits the
   cancelled write-back by construction. That the cancel happened is shown by
   its cover point in `make coverage` only, not by the test itself.
-- `rtl/ctrl/da_regs.sv` holds about 840 lines, past the size at which a file
-  is split, and was not split.
 - The sequential proof of mutant M93 (`dv/mutants/protocol/M93.sv`) runs PDR
   beside seven mutant copies, and its time varies widely with the load: it
   finished in under two minutes in one `.ci/run` and had not finished after

@@ -261,7 +261,7 @@ Software uses `sw/da_isp_regs.h`.
 | Cover points of the test plan | every point hit | 121 of 121 points hit, those of the two exposure modes, the mode switches, the four-exposure pool peak and the exposure-3 stream faults among them | `make coverage` |
 | Proofs | complete or with a stated depth | 24 tasks pass, 17 complete and 7 bounded (depths 11 to 24) | `make formal` |
 | Mutants | every row killed, proved or waived | 82 rows: 76 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 114 ps to spare, 693,897 cells, 149,808 registers, worst path in the temporal denoiser's blend | `make synth` |
+| Clock, slow ASAP7 corner, whole design | 600 MHz | met with 41 ps to spare, 840,105 cells, 181,460 registers, worst path in the RGB-IR demosaic's pair choice | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
 | Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,996 cycles, on the netlist of this tree | `make gls` (`gls_frame_64x16_rggb`) |
@@ -271,13 +271,18 @@ Against release 1.1 (589,287 cells, 126,531 registers, met with 88 ps), the
 second camera brought the design to 642,462 cells and 139,208 registers, met
 with 101 ps. The rest scrub and the pipelined table scrubber bring it to
 657,652 cells and 142,759 registers, met with 92 ps. Four exposures bring it
-to 693,897 cells and 149,808 registers, met with 114 ps (`make synth`). The
+to 693,897 cells and 149,808 registers, met with 114 ps. RGB-IR brings it to
+840,105 cells and 181,460 registers, met with 41 ps, with the latest path in
+the RGB-IR demosaic's pair choice (`make synth`). The
 two-camera growth is mostly in the register file, which holds the settings
 of both cameras, in the tone unit, which keeps the next zone-gain grid of
 each camera, and in the reference DMA with its scrub engine, write arbiter
 and scrub buffer. The four-exposure growth is in the aligner's 17 more pool
 RAMs and their selects, the front end's fourth lane and the merge's fourth
-lane and cascade stage (layout table below).
+lane and cascade stage. The RGB-IR growth is in the demosaic's
+interpolation, the register file's IR table, the output unit's third writer
+and burst buffer, the front end's row-pair fetch and the tone unit's IR
+curve (layout table below).
 
 Synthesis aims at 95 % of the period, so the slack above leaves room for
 layout. The per-instance lines that `make synth` also prints come from a
@@ -300,37 +305,39 @@ and end cells, slacks are in ps, and DRC is the router's count.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|
-| regs with the controller | 108,823 | 0 | 15,289 | 44.7 | 17.9 | 319.9 | 9.3 | 0 | yes | yes |
-| align | 32,480 | 57 | 197,176 | 193.0 | 30.1 | 568.0 | 7.7 | 0 | yes | yes |
-| fe | 98,207 | 194 | 86,530 | 45.2 | 30.5 | 364.6 | 2.7 | 0 | yes | yes |
-| merge | 77,318 | 0 | 9,835 | 80.8 | 31.7 | 459.0 | 7.1 | 0 | yes | yes |
-| tnr | 132,646 | 28 | 26,257 | 69.9 | 41.4 | 590.6 | 8.9 | 0 | yes | yes |
-| ref_dma | 69,542 | 93 | 37,617 | 70.0 | 19.9 | 353.1 | 7.3 | 0 | yes | yes |
-| sdn | 66,994 | 56 | 28,217 | 82.5 | 58.7 | 652.1 | 4.4 | 0 | yes | yes |
-| demosaic | 82,845 | 56 | 30,280 | 123.4 | 55.1 | 656.8 | 5.6 | 0 | yes | yes |
-| ccm | 48,395 | 0 | 6,341 | 61.4 | 43.1 | 710.7 | 7.1 | 0 | yes | yes |
-| tone | 108,471 | 0 | 13,998 | 74.1 | 50.5 | 396.4 | 8.5 | 0 | yes | yes |
-| stats | 73,803 | 58 | 30,393 | 84.1 | 31.3 | 367.8 | 4.3 | 0 | yes | yes |
-| out | 67,955 | 8 | 11,753 | 67.1 | 27.6 | 577.6 | 7.8 | 0 | yes | yes |
+| regs with the controller | 158,838 | 0 | 21,892 | 32.9 | 25.0 | 345.4 | 5.4 | 0 | yes | yes |
+| align | 31,930 | 57 | 197,118 | 148.8 | 30.7 | 533.4 | 8.8 | 0 | yes | yes |
+| fe | 114,681 | 194 | 88,719 | 51.9 | 17.6 | 340.8 | 13.8 | 0 | yes | yes |
+| merge | 77,265 | 0 | 9,868 | 82.1 | 32.4 | 414.1 | 3.8 | 0 | yes | yes |
+| tnr | 135,036 | 28 | 26,767 | 94.0 | 39.6 | 587.9 | 11.7 | 0 | yes | yes |
+| ref_dma | 72,194 | 93 | 37,866 | 84.6 | 24.2 | 355.4 | 6.0 | 0 | yes | yes |
+| sdn | 71,614 | 56 | 28,749 | 113.3 | 33.8 | 619.5 | 5.7 | 0 | yes | yes |
+| demosaic | 165,573 | 56 | 41,074 | 70.4 | 13.0 | 611.1 | 4.6 | 0 | yes | yes |
+| ccm | 63,235 | 0 | 8,246 | 64.9 | 38.0 | 671.3 | 8.0 | 0 | yes | yes |
+| tone | 123,201 | 0 | 15,500 | 81.8 | 17.4 | 364.4 | 2.9 | 0 | yes | yes |
+| stats | 74,221 | 58 | 30,437 | 72.7 | 21.0 | 444.1 | 5.8 | 0 | yes | yes |
+| out | 87,380 | 8 | 14,395 | 74.0 | 30.6 | 591.8 | 7.7 | 0 | yes | yes |
 | bus watcher, `m_out` | 444 | 0 | 62 | 263.9 | 41.6 | 735.2 | 9.5 | 0 | yes | yes |
 | bus watcher, `m_ref` | 725 | 0 | 99 | 362.7 | 28.0 | 716.0 | 10.1 | 0 | yes | yes |
 
 The equivalence check is strict. Every x of the RTL is a free value that the
 netlist must match, and a read past the end of an array, an undriven net, a z
 or a case without a match fails the unit before the proof. Every unit was
-laid out again on this tree, four or five at a time in two jobs of three cores
-each: the aligner, the front end, the merge and the register file, whose RTL
-changed for four exposures, in 367 s and 318 s of wall time
-(`make pnr UNITS="align fe"`, `make pnr UNITS="merge regs"`), and the other
-ten, whose own files did not change but whose frame-settings port is one bit
-wider where they take it, in 546 s and 677 s (`make pnr UNITS="tnr sdn
-demosaic out_timeout ref_timeout"`, `make pnr UNITS="ref_dma tone stats out
-ccm"`). Each passed on its first run with the settings of release 1.2. The
-aligner holds 17 more pool macros, and the front end 48 more window macros
-for its fourth lane. The register file holds six more words per camera and
-yet has fewer cells after layout than in release 1.2 (112,117), because
-timing repair added fewer buffers. The front end's hold slack at BC is
-2.7 ps, the smallest of any unit.
+laid out again on this tree, in three jobs of three cores each
+(`make pnr UNITS="regs fe tnr out_timeout ref_timeout"`, 719 s of wall time,
+`make pnr UNITS="align merge ref_dma tone stats out ccm"`, 1,502 s, and
+`make pnr UNITS="regs sdn demosaic"`, 894 s, the first two running side by
+side and the third beside the second). The register file failed the first
+job at pin placement, because its 20,386 pins, the IR table's 6,144 outputs
+among them, need an edge of 979 um against the 799 um that 45 %
+utilization gives. It is now laid out at 28 % utilization
+(`syn/unit_config.mk`) and passed in the third job. Every other unit passed
+on its first run with the settings of release 1.3. The register file has
+the least setup slack at WC, 32.9 ps, and the tone unit the least hold
+slack at BC, 2.9 ps. The demosaic grew from 82,845 to 165,573 cells with
+the RGB-IR interpolation beside the Bayer filters, and the front end holds
+about 2,000 more registers for the row-pair fetch of the 4x4 lens-shading
+grids.
 
 ## Known issues
 

@@ -2,23 +2,23 @@
 module harness (
   input logic          clk,
   input logic          ctrl_all_abort,
-  input logic [  53:0] regs_all_frame,
+  input logic [  65:0] regs_all_frame,
   input logic [ 265:0] regs_merge_cfg,
   input logic [2047:0] regs_merge_ghost,
   input logic          fe_merge_valid,
-  input logic [ 360:0] fe_merge_beat,
+  input logic [ 362:0] fe_merge_beat,
   input logic          tnr_merge_ready,
   input logic          buffer_room,
   input logic          buffer_idle,
   input logic          buffer_out_valid,
-  input logic [  50:0] buffer_out_data,
+  input logic [  52:0] buffer_out_data,
   input logic          buffer_corrected,
   input logic          buffer_uncorrectable,
   input logic [   1:0] lane_ghost,
   input logic [   1:0][16:0] lane_sample
 );
 
-  localparam int unsigned SOF_BIT = 360;  // mark.sof, the top bit of fe_beat_t
+  localparam int unsigned SOF_BIT = 362;  // mark.sof, the top bit of fe_beat_t
 
   // RESET IN THE FIRST CYCLE
   logic started = 1'b0;
@@ -31,13 +31,13 @@ module harness (
   logic                       gold_idle;
   logic                       gold_ready;
   logic                       gold_out_valid;
-  logic [ 50:0]               gold_out_beat;
+  logic [ 52:0]               gold_out_beat;
   logic [  3:0]               gold_ghost;
   logic [  1:0]               gold_buffer_status;
   logic                       gold_buffer_clear;
   logic                       gold_buffer_reserve;
   logic                       gold_buffer_in_valid;
-  logic [ 50:0]               gold_buffer_in_data;
+  logic [ 52:0]               gold_buffer_in_data;
   logic                       gold_buffer_out_ready;
   logic [  1:0]               gold_lane_abort;
   logic [  1:0][ 265:0]       gold_lane_regs_cfg;
@@ -52,13 +52,13 @@ module harness (
   logic                       gate_idle;
   logic                       gate_ready;
   logic                       gate_out_valid;
-  logic [ 50:0]               gate_out_beat;
+  logic [ 52:0]               gate_out_beat;
   logic [  3:0]               gate_ghost;
   logic [  1:0]               gate_buffer_status;
   logic                       gate_buffer_clear;
   logic                       gate_buffer_reserve;
   logic                       gate_buffer_in_valid;
-  logic [ 50:0]               gate_buffer_in_data;
+  logic [ 52:0]               gate_buffer_in_data;
   logic                       gate_buffer_out_ready;
   logic [  1:0]               gate_lane_abort;
   logic [  1:0][ 265:0]       gate_lane_regs_cfg;

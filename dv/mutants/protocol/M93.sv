@@ -5,7 +5,7 @@ module harness (
   input logic [ 3:0] s_axis_tuser,
   input logic        s_axis_tlast,
   input logic        s_axis_tvalid,
-  input logic [53:0] regs_all_frame,
+  input logic [65:0] regs_all_frame,
   input logic [61:0] regs_align_cfg,
   input logic        ctrl_align_ctx,
   input logic        ctrl_align_enable,

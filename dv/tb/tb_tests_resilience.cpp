@@ -34,17 +34,11 @@ std::string hex(uint32_t value) {
 }
 
 // MACRO MAP
-enum class Store {
-  kPool, kWindow, kSdn, kDms, kChroma, kLsc, kTnr, kCache, kStats, kSdnSeen, kDmsSeen, kTnrSeen, kScrub, kOther
-};
-constexpr int kStoreCount = 13;
-
 // Statistics RAMs, as Macro::ram gives them
 // Result banks 2 * camera + b of each kind
 constexpr int kResultBanks = 2 * da::kCameras;
 enum StatsRam { kLiveZones = 0, kZoneBank0 = 1, kHistBank0 = kZoneBank0 + kResultBanks };
 constexpr int kStatsValueBits = 44;  // one 32-bit value as two interleaved (22,16) codewords
-constexpr int kZoneRecordBits = 7 * kStatsValueBits;
 constexpr int kCacheLanes = 4;  // reference words per tile-cache RAM word
 
 struct Macro {
@@ -56,6 +50,8 @@ struct Macro {
   int column = 0;
   int width = 0;
   int depth = 0;
+  int data_bits = 0;  // of the whole RAM word
+  int word_bits = 0;  // of the stored word
 };
 
 int index_after(const std::string& path, const std::string& key) {
@@ -71,171 +67,45 @@ Macro classify(int handle) {
   macro.depth = dv_ram_depth(handle);
   macro.tile_row = index_after(path, "gen_macros.gen_row[");
   macro.column = index_after(path, ".gen_column[");
-  if (path.find("u_align.g_slot[") != std::string::npos) {
-    macro.store = Store::kPool;
-    macro.ram = index_after(path, "g_slot[");
-  } else if (path.find("u_fe.g_store[") != std::string::npos) {
-    macro.store = Store::kWindow;
-    macro.exposure = index_after(path, "g_store[");
-    macro.ram = index_after(path, "u_store.g_row[");
-  } else if (path.find(".u_line_store.u_seen.") != std::string::npos) {
-    if (path.find("u_sdn.u_window.") != std::string::npos) macro.store = Store::kSdnSeen;
-    if (path.find("u_demosaic.u_window.") != std::string::npos) macro.store = Store::kDmsSeen;
-    if (path.find("u_tnr.u_window.") != std::string::npos) macro.store = Store::kTnrSeen;
-  } else if (path.find("u_sdn.u_window.u_line_store") != std::string::npos) {
-    macro.store = Store::kSdn;
-    macro.ram = index_after(path, "gen_ram[");
-  } else if (path.find("u_demosaic.u_window.u_line_store") != std::string::npos) {
-    macro.store = Store::kDms;
-    macro.ram = index_after(path, "gen_ram[");
-  } else if (path.find("u_out.u_chroma") != std::string::npos) {
-    macro.store = Store::kChroma;
-  } else if (path.find("u_lsc.u_table") != std::string::npos) {
-    macro.store = Store::kLsc;
-    macro.ram = path.find("u_ram_odd") != std::string::npos ? 1 : 0;
-  } else if (path.find("u_tnr.u_window.u_line_store") != std::string::npos) {
-    macro.store = Store::kTnr;
-    macro.ram = index_after(path, "gen_ram[");
-  } else if (path.find("u_ref_dma.u_cache") != std::string::npos) {
-    macro.store = Store::kCache;
-    macro.ram = index_after(path, "gen_slot[");
-  } else if (path.find("u_ref_dma.u_scrub.u_buffer") != std::string::npos) {
-    macro.store = Store::kScrub;
-  } else if (path.find("u_stats.u_store") != std::string::npos) {
-    macro.store = Store::kStats;
-    int bank = std::max(0, index_after(path, "gen_bank["));
-    if (path.find(".u_live_ram.") != std::string::npos) {
-      macro.ram = kLiveZones;
-    } else if (path.find(".u_zone_ram.") != std::string::npos) {
-      macro.ram = kZoneBank0 + bank;
-    } else if (path.find(".u_hist_ram.") != std::string::npos) {
-      macro.ram = kHistBank0 + bank;
-    } else {
-      macro.store = Store::kOther;
+  const StoreGroup* group = store_group(path);
+  if (!group) return macro;
+  macro.store = group->store;
+  macro.data_bits = group->data_bits;
+  macro.word_bits = group->word_bits;
+  switch (macro.store) {
+    case Store::kPool:
+      macro.ram = index_after(path, "g_slot[");
+      break;
+    case Store::kWindow:
+      macro.exposure = index_after(path, "g_store[");
+      macro.ram = index_after(path, "u_store.g_row[");
+      break;
+    case Store::kSdn:
+    case Store::kDms:
+    case Store::kTnr:
+      macro.ram = index_after(path, "gen_ram[");
+      break;
+    case Store::kLsc:
+      macro.ram = path.find("u_ram_odd") != std::string::npos ? 1 : 0;
+      break;
+    case Store::kCache:
+      macro.ram = index_after(path, "gen_slot[");
+      break;
+    case Store::kStats: {
+      int bank = std::max(0, index_after(path, "gen_bank["));
+      if (path.find(".u_live_ram.") != std::string::npos) {
+        macro.ram = kLiveZones;
+      } else if (path.find(".u_zone_ram.") != std::string::npos) {
+        macro.ram = kZoneBank0 + bank;
+      } else {
+        macro.ram = kHistBank0 + bank;
+      }
+      break;
     }
+    default:
+      break;
   }
   return macro;
-}
-
-// Word bits that hold data, by store. The rest of a tile is padding.
-int data_bits(Store store) {
-  switch (store) {
-    case Store::kSdnSeen:
-    case Store::kDmsSeen:
-      return 44;
-    case Store::kTnrSeen:
-      return 26;
-    case Store::kPool:
-    case Store::kLsc:
-      return 36;
-    case Store::kWindow:
-      return 72;
-    case Store::kTnr:
-    case Store::kSdn:
-    case Store::kDms:
-      return 96;
-    case Store::kChroma:
-      return 64;
-    case Store::kCache:
-      return kCacheLanes * da::kCacheWordBits;
-    case Store::kScrub:
-      return kScrubBufferBits;
-    case Store::kStats:
-      return kZoneRecordBits;
-    default:
-      return 0;
-  }
-}
-
-int data_bits(const Macro& macro) {
-  if (macro.store == Store::kStats && macro.ram >= kHistBank0) return kStatsValueBits;
-  return data_bits(macro.store);
-}
-
-// Bits of the word that one code protects: the interleaved pair of the pool,
-// window, chroma row and LSC words, the protected word of the line stores
-// and the reference word of the tile cache
-int stored_word_bits(Store store) {
-  switch (store) {
-    case Store::kSdnSeen:
-    case Store::kDmsSeen:
-      return 44;
-    case Store::kTnrSeen:
-      return 26;
-    case Store::kPool:
-    case Store::kWindow:
-    case Store::kLsc:
-      return 36;
-    case Store::kTnr:
-    case Store::kSdn:
-    case Store::kDms:
-      return 24;
-    case Store::kChroma:
-      return 32;
-    case Store::kCache:
-      return da::kCacheWordBits;
-    case Store::kScrub:
-      return kScrubStoredBits;
-    case Store::kStats:
-      return kStatsValueBits;
-    default:
-      return 0;
-  }
-}
-
-const char* store_path(Store store) {
-  switch (store) {
-    case Store::kSdnSeen:
-      return "u_sdn.u_window.u_line_store.u_seen.";
-    case Store::kDmsSeen:
-      return "u_demosaic.u_window.u_line_store.u_seen.";
-    case Store::kTnrSeen:
-      return "u_tnr.u_window.u_line_store.u_seen.";
-    case Store::kPool:
-      return "u_align.g_slot[";
-    case Store::kWindow:
-      return "u_fe.g_store[";
-    case Store::kSdn:
-      return "u_sdn.u_window.u_line_store";
-    case Store::kDms:
-      return "u_demosaic.u_window.u_line_store";
-    case Store::kChroma:
-      return "u_out.u_chroma";
-    case Store::kLsc:
-      return "u_lsc.u_table";
-    case Store::kTnr:
-      return "u_tnr.u_window.u_line_store";
-    case Store::kCache:
-      return "u_ref_dma.u_cache";
-    case Store::kScrub:
-      return "u_ref_dma.u_scrub.u_buffer";
-    case Store::kStats:
-      return "u_stats.u_store";
-    default:
-      return "";
-  }
-}
-
-// The line-store paths also match the seen RAMs, so the seen stores come
-// after them and their widths are declared last.
-constexpr Store kStores[kStoreCount] = {Store::kPool,    Store::kWindow,   Store::kSdn,     Store::kDms,
-                                         Store::kChroma,  Store::kLsc,      Store::kTnr,     Store::kCache,
-                                         Store::kStats,   Store::kSdnSeen,  Store::kDmsSeen, Store::kTnrSeen,
-                                         Store::kScrub};
-const char* const kStoreNames[kStoreCount] = {"pool",      "window",   "sdn_store", "dms_store",
-                                              "chroma",    "lsc",      "tnr_store", "tile_cache",
-                                              "statistics", "sdn_seen", "dms_seen",  "tnr_seen",
-                                              "scrub_buffer"};
-
-// The histogram banks hold one value per word, the zone RAMs a record of seven
-void declare_stored_words() {
-  for (Store store : kStores) {
-    if (store == Store::kStats) continue;
-    dv_ram_stored_words(store_path(store), data_bits(store), stored_word_bits(store));
-  }
-  dv_ram_stored_words("u_stats.u_store.u_live_ram.", kZoneRecordBits, kStatsValueBits);
-  dv_ram_stored_words(".u_zone_ram.", kZoneRecordBits, kStatsValueBits);
-  dv_ram_stored_words(".u_hist_ram.", kStatsValueBits, kStatsValueBits);
 }
 
 // Flipped data bits of a landed flip, numbered in the whole RAM word
@@ -244,7 +114,7 @@ std::vector<int> word_bits(const Macro& macro, const dv_ram_landed_flip& flip) {
   for (int bit = 0; bit < 64 && flip.low + bit < macro.width; bit++) {
     if (!((flip.mask >> bit) & 1u)) continue;
     int word_bit = macro.column * macro.width + flip.low + bit;
-    if (word_bit < data_bits(macro)) bits.push_back(word_bit);
+    if (word_bit < macro.data_bits) bits.push_back(word_bit);
   }
   return bits;
 }
@@ -276,7 +146,7 @@ struct FlipTally {
 
   void add(const std::vector<Macro>& macros, const dv_ram_landed_flip& flip) {
     const Macro& macro = macros[static_cast<size_t>(flip.handle)];
-    int width = stored_word_bits(macro.store);
+    int width = macro.word_bits;
     if (width == 0) return;
     std::string path = dv_ram_path(flip.handle);
     std::set<int> stored_words;
@@ -526,14 +396,8 @@ void Resilience::run() {
   bench_.enable(true);
 
   // MACROS AND LIMITS
-  dv_ram_clear();
-  for (int handle = 0; handle < dv_ram_count(); handle++) {
-    Macro macro = classify(handle);
-    macros_.push_back(macro);
-    if (macro.store == Store::kOther) problem(std::string("macro of no known store: ") + dv_ram_path(handle));
-    int used = std::min(macro.width, std::max(0, data_bits(macro) - macro.column * macro.width));
-    if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
-  }
+  for (const std::string& path : limit_store_bits()) problem("macro of no known store: " + path);
+  for (int handle = 0; handle < dv_ram_count(); handle++) macros_.push_back(classify(handle));
   declare_stored_words();
   dv_ram_hold_until_read("u_lsc.u_table");
   dv_ram_track(1);
@@ -557,13 +421,13 @@ void Resilience::run() {
   for (int store = 0; store < kStoreCount; store++) {
     long words = 0;
     int macros = 0;
-    for (int handle : handles(kStores[store], false)) {
+    for (int handle : handles(static_cast<Store>(store), false)) {
       int used = dv_ram_words_in_use_of(handle);
       const Macro& macro = macros_[static_cast<size_t>(handle)];
-      if (macro.column == 0) words += used * (data_bits(macro) / stored_word_bits(macro.store));
+      if (macro.column == 0) words += used * (macro.data_bits / macro.word_bits);
       macros += used > 0;
     }
-    bench_.report(std::string("stored_words_in_use_") + kStoreNames[store],
+    bench_.report(std::string("stored_words_in_use_") + store_name(static_cast<Store>(store)),
                   std::to_string(words) + " in " + std::to_string(macros) + " macros");
   }
 
@@ -1317,15 +1181,9 @@ void flip_rate(Bench& bench, const Rates& rates) {
   bench.commit();
   bench.enable(true);
 
+  for (const std::string& path : limit_store_bits()) bench.check(false, "macro of no known store: " + path);
   std::vector<Macro> macros;
-  dv_ram_clear();
-  for (int handle = 0; handle < dv_ram_count(); handle++) {
-    Macro macro = classify(handle);
-    macros.push_back(macro);
-    bench.check(macro.store != Store::kOther, std::string("macro of no known store: ") + dv_ram_path(handle));
-    int used = std::min(macro.width, std::max(0, data_bits(macro) - macro.column * macro.width));
-    if (used < macro.width) dv_ram_limit_bits(dv_ram_path(handle), used);
-  }
+  for (int handle = 0; handle < dv_ram_count(); handle++) macros.push_back(classify(handle));
   dv_ram_hold_until_read("u_lsc.u_table");
   dv_ram_track(1);
   // The frames only mark the words in use, so their output is not compared.
@@ -1343,7 +1201,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
     const Macro& macro = macros[handle];
     if (macro.store == Store::kOther || macro.column != 0) continue;
     words[static_cast<size_t>(macro.store)].words += static_cast<unsigned long long>(
-        dv_ram_words_in_use_of(static_cast<int>(handle)) * (data_bits(macro) / stored_word_bits(macro.store)));
+        dv_ram_words_in_use_of(static_cast<int>(handle)) * (macro.data_bits / macro.word_bits));
   }
 
   // Per macro word, as the macros alone would draw: reported only
@@ -1361,7 +1219,7 @@ void flip_rate(Bench& bench, const Rates& rates) {
     std::snprintf(text, sizeof text, "single %.4f %%, adjacent %.4f %%, crowded %ld of %.0f",
                   trials ? 100.0 * counts.single / trials : 0.0, trials ? 100.0 * counts.adjacent / trials : 0.0,
                   counts.crowded, trials);
-    bench.report(std::string("per_macro_") + kStoreNames[store], text);
+    bench.report(std::string("per_macro_") + store_name(static_cast<Store>(store)), text);
   }
 
   // Per stored word: checked against the rates
@@ -1384,11 +1242,11 @@ void flip_rate(Bench& bench, const Rates& rates) {
     std::snprintf(text, sizeof text, "single %.4f %%, adjacent %.4f %%, crowded %ld of %.0f",
                   trials ? 100.0 * counts.single / trials : 0.0, trials ? 100.0 * counts.adjacent / trials : 0.0,
                   counts.crowded, trials);
-    bench.report(std::string("per_stored_word_") + kStoreNames[store], text);
-    std::string name = kStoreNames[store];
+    bench.report(std::string("per_stored_word_") + store_name(static_cast<Store>(store)), text);
+    std::string name = store_name(static_cast<Store>(store));
     // One camera never sweeps, so the scrub buffer holds no word here. Its draws are those of every
     // other store, and the camera resilience tests flip it.
-    if (kStores[store] == Store::kScrub) {
+    if (static_cast<Store>(store) == Store::kScrub) {
       bench.check(counts.words == 0 && counts.single == 0 && counts.adjacent == 0,
                   "the scrub buffer holds words with one camera");
       continue;

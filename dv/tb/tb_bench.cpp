@@ -192,6 +192,7 @@ void Bench::expect_state() {
   if (model_.results_known()) {
     expect_register(reg::kCrcY, "CRC_Y");
     expect_register(reg::kCrcUv, "CRC_UV");
+    if (rgbir_seen_) expect_register(reg::kCrcIr, "CRC_IR");
   }
   if (env_.irq() != model_.irq()) {
     env_.fail(std::string("irq is ") + (env_.irq() ? "high" : "low") + ", model " +
@@ -207,12 +208,18 @@ void Bench::expect_camera_state(int camera) {
   if (model_.results_known(camera)) {
     expect_register(reg::camera(camera, reg::kCrcY), "CRC_Y" + window);
     expect_register(reg::camera(camera, reg::kCrcUv), "CRC_UV" + window);
+    if (rgbir_seen_) expect_register(reg::camera(camera, reg::kCrcIr), "CRC_IR" + window);
   }
 }
 
-// The words of four-exposure frames are written only where they change, so
-// that a three-exposure test keeps the bus traffic of release 1.2.
+// The words of four-exposure and RGB-IR frames are written only where they
+// change, so that a three-exposure Bayer test keeps the bus traffic of
+// release 1.2. CRC_IR is read only once a test has set an RGB-IR pattern, for
+// the same reason.
 void Bench::load_config(const da::Config& config, int camera) {
+  if ((config.word[reg::kPattern] & DA_ISP_PATTERN_KIND_MASK) || (config.word[reg::kIrPlane] & reg::kIrPlaneEnable)) {
+    rgbir_seen_ = true;
+  }
   for (int word = 0; word < da::kCfgWords; word++) {
     if (word >= reg::kExposures && model_.shadow(camera).word[word] == config.word[word]) continue;
     write(reg::camera(camera, reg::shadow(word)), config.word[word]);
@@ -234,8 +241,8 @@ void Bench::commit(int camera) {
 
 void Bench::program_camera(int camera, const da::Config& config, const da::Tables& tables) {
   load_config(config, camera);
-  const std::vector<uint16_t>* values[da::kTables] = {&tables.lsc, &tables.ghost, &tables.sdn, &tables.tone,
-                                                      &tables.noise};
+  const std::vector<uint16_t>* values[da::kTables] = {&tables.lsc,  &tables.ghost, &tables.sdn,
+                                                      &tables.tone, &tables.noise, &tables.ir};
   for (int table = 0; table < da::kTables; table++) {
     if (!values[table]->empty()) load_table(table, *values[table], camera);
   }
@@ -374,10 +381,13 @@ void Bench::compare_results(int camera) {
   if (model_.results_known(camera)) {
     uint32_t crc_y = env_.read(reg::camera(camera, reg::kCrcY));
     uint32_t crc_uv = env_.read(reg::camera(camera, reg::kCrcUv));
-    if (crc_y != model_.result_crc_y(camera) || crc_uv != model_.result_crc_uv(camera)) {
+    uint32_t crc_ir = rgbir_seen_ ? env_.read(reg::camera(camera, reg::kCrcIr)) : model_.result_crc_ir(camera);
+    if (crc_y != model_.result_crc_y(camera) || crc_uv != model_.result_crc_uv(camera) ||
+        crc_ir != model_.result_crc_ir(camera)) {
       env_.fail("frame " + std::to_string(model_.result_frame(camera)) + window + ": CRC_Y " + hex32(crc_y) +
-                " CRC_UV " + hex32(crc_uv) + ", model " + hex32(model_.result_crc_y(camera)) + " and " +
-                hex32(model_.result_crc_uv(camera)));
+                " CRC_UV " + hex32(crc_uv) + " CRC_IR " + hex32(crc_ir) + ", model " +
+                hex32(model_.result_crc_y(camera)) + ", " + hex32(model_.result_crc_uv(camera)) + " and " +
+                hex32(model_.result_crc_ir(camera)));
     }
   }
   if (statistics_check_ && model_.results_known(camera)) {
@@ -606,12 +616,13 @@ FrameCompare Bench::compare_memory(const da::FrameResult& expected, bool must_ma
   };
   check_rows(expected.y_rows(), "Y");
   check_rows(expected.uv_rows(), "UV");
+  check_rows(expected.ir_rows(), "IR");
   env_.out_memory.for_each_written([&](uint64_t address, uint8_t) {
     if (!inside.count(address)) {
       result.stray_bytes++;
       if (first.empty()) {
         char text[96];
-        std::snprintf(text, sizeof text, "byte 0x%llx outside both planes was written",
+        std::snprintf(text, sizeof text, "byte 0x%llx outside the planes was written",
                       static_cast<unsigned long long>(address));
         first = text;
       }
@@ -631,6 +642,28 @@ std::vector<uint16_t> Bench::dut_plane(const da::FrameResult& layout, bool luma,
   for (const da::ByteRow& row : rows) {
     for (size_t byte = luma ? 0 : 2 * static_cast<size_t>(component); byte + 1 < row.bytes.size();
          byte += luma ? 2 : 4) {
+      uint8_t low = 0, high = 0;
+      env_.out_memory.read_byte(row.addr + byte, &low);
+      env_.out_memory.read_byte(row.addr + byte + 1, &high);
+      plane.push_back(static_cast<uint16_t>(((high << 8) | low) >> 6));
+    }
+  }
+  return plane;
+}
+
+std::vector<da::ByteRow> Bench::ir_plane_rows(const da::FrameResult& layout) const {
+  std::vector<da::ByteRow> rows(static_cast<size_t>(layout.height / 2));
+  for (size_t row = 0; row < rows.size(); row++) {
+    rows[row].addr = layout.ir_base + row * layout.ir_stride;
+    rows[row].bytes.resize(static_cast<size_t>(layout.width / 2) * 2);
+  }
+  return rows;
+}
+
+std::vector<uint16_t> Bench::dut_ir_plane(const da::FrameResult& layout) {
+  std::vector<uint16_t> plane;
+  for (const da::ByteRow& row : ir_plane_rows(layout)) {
+    for (size_t byte = 0; byte + 1 < row.bytes.size(); byte += 2) {
       uint8_t low = 0, high = 0;
       env_.out_memory.read_byte(row.addr + byte, &low);
       env_.out_memory.read_byte(row.addr + byte + 1, &high);

@@ -135,9 +135,14 @@ class Bench {
   void compare_fe(const da::FrameResult& expected, size_t capture);
   std::string fe_gained_note(const da::FrameResult& expected, size_t capture, size_t index);
   std::vector<uint16_t> dut_plane(const da::FrameResult& layout, bool luma, int component);
+  // IR plane as written, at the places of the model's IR rows
+  std::vector<uint16_t> dut_ir_plane(const da::FrameResult& layout);
+  // IR plane rows of the layout as an RGB-IR frame would place them, whether
+  // or not its stamp asks for the plane
+  std::vector<da::ByteRow> ir_plane_rows(const da::FrameResult& layout) const;
 
   // RESULTS OF THE LAST COMPLETED FRAME
-  // RESULT_FRAME, CRC_Y, CRC_UV and STATUS.results_valid against the model,
+  // RESULT_FRAME, CRC_Y, CRC_UV, CRC_IR and STATUS.results_valid against the model,
   // after every compared frame. The statistics windows (2,304 reads) only
   // where a test turns them on.
   void compare_results(int camera = 0);
@@ -156,6 +161,7 @@ class Bench {
   int long_holds_ = 0;
   uint32_t bus_timeout_before_hold_ = 0;
   bool statistics_check_ = false;
+  bool rgbir_seen_ = false;
 };
 
 // TEST REGISTRY

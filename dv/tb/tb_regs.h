@@ -18,6 +18,7 @@ constexpr uint32_t kErrLine = DA_ISP_ERR_LINE;
 constexpr uint32_t kResultFrame = DA_ISP_RESULT_FRAME;
 constexpr uint32_t kCrcY = DA_ISP_CRC_Y;
 constexpr uint32_t kCrcUv = DA_ISP_CRC_UV;
+constexpr uint32_t kCrcIr = DA_ISP_CRC_IR;
 constexpr uint32_t kWatchdog = DA_ISP_WATCHDOG;
 constexpr uint32_t kAbortLimit = DA_ISP_ABORT_LIMIT;
 constexpr uint32_t kBusTimeout = DA_ISP_BUS_TIMEOUT;
@@ -85,11 +86,11 @@ inline const char* counter_name(int index) {
 
 inline uint32_t shadow(int word) { return DA_ISP_CFG_ADDR(static_cast<uint32_t>(word)); }
 
-constexpr uint32_t kTableBase[5] = {DA_ISP_TBL_LSC_BASE, DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
-                                    DA_ISP_TBL_TONE_BASE, DA_ISP_TBL_NOISE_BASE};
-constexpr uint32_t kTableEntries[5] = {DA_ISP_TBL_LSC_ENTRIES, DA_ISP_TBL_GHOST_ENTRIES,
-                                       DA_ISP_TBL_SDN_ENTRIES, DA_ISP_TBL_TONE_ENTRIES,
-                                       DA_ISP_TBL_NOISE_ENTRIES};
+constexpr uint32_t kTableBase[6] = {DA_ISP_TBL_LSC_BASE,  DA_ISP_TBL_GHOST_BASE, DA_ISP_TBL_SDN_BASE,
+                                    DA_ISP_TBL_TONE_BASE, DA_ISP_TBL_NOISE_BASE, DA_ISP_TBL_IR_BASE};
+constexpr uint32_t kTableEntries[6] = {DA_ISP_TBL_LSC_ENTRIES,  DA_ISP_TBL_GHOST_ENTRIES,
+                                       DA_ISP_TBL_SDN_ENTRIES,  DA_ISP_TBL_TONE_ENTRIES,
+                                       DA_ISP_TBL_NOISE_ENTRIES, DA_ISP_TBL_IR_ENTRIES};
 
 inline uint32_t table(int table_index, int entry) {
   return DA_ISP_TBL_ADDR(kTableBase[table_index], static_cast<uint32_t>(entry));
@@ -142,5 +143,14 @@ constexpr int kMergeKnee2 = (DA_ISP_MERGE_KNEE2 - DA_ISP_CFG_BASE) / 4;
 constexpr uint32_t kStaggerD3Shift = DA_ISP_STAGGER_D3_SHIFT;
 constexpr uint32_t kStaggerD3Mask = DA_ISP_STAGGER_D3_MASK;
 constexpr int kCfgWords = DA_ISP_CFG_WORDS;
+
+// Shadow words of RGB-IR frames
+constexpr int kPattern = (DA_ISP_PATTERN - DA_ISP_CFG_BASE) / 4;
+constexpr int kCcmIr0 = (DA_ISP_CCM_IR_0 - DA_ISP_CFG_BASE) / 4;
+constexpr int kCcmIr1 = (DA_ISP_CCM_IR_1 - DA_ISP_CFG_BASE) / 4;
+constexpr int kIrBaseLo = (DA_ISP_IR_BASE_LO - DA_ISP_CFG_BASE) / 4;
+constexpr int kIrBaseHi = (DA_ISP_IR_BASE_HI - DA_ISP_CFG_BASE) / 4;
+constexpr int kIrPlane = (DA_ISP_IR_PLANE - DA_ISP_CFG_BASE) / 4;
+constexpr uint32_t kIrPlaneEnable = DA_ISP_IR_PLANE_ENABLE_MASK;
 
 }  // namespace tb::reg

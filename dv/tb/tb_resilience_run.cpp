@@ -61,7 +61,7 @@ LiveFrame run_live_frame(Bench& bench, int index, const std::string& name, uint6
 void run_resilience(Bench& bench, da::Model& clean, const ResiliencePlan& plan) {
   Env& env = bench.env();
   const cases::Geometry& geometry = plan.geometry;
-  std::vector<double> reference[3], measured[3];  // Y, U, V
+  std::vector<double> reference[4], measured[4];  // Y, U, V, IR
   ResilienceCounts counts;
   uint64_t period = 0;
   for (int index = 0; index < plan.frames; index++) {
@@ -107,9 +107,11 @@ void run_resilience(Bench& bench, da::Model& clean, const ResiliencePlan& plan) 
 
     // Output against the fault-free model
     long differing = 0;
-    const std::vector<uint16_t>* planes[3] = {&fault_free.y, &fault_free.u, &fault_free.v};
-    for (int plane = 0; plane < 3; plane++) {
-      std::vector<uint16_t> got = bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
+    const std::vector<uint16_t>* planes[4] = {&fault_free.y, &fault_free.u, &fault_free.v, &fault_free.ir};
+    int plane_count = fault_free.ir_rows().empty() ? 3 : 4;
+    for (int plane = 0; plane < plane_count; plane++) {
+      std::vector<uint16_t> got = plane == 3 ? bench.dut_ir_plane(expected)
+                                             : bench.dut_plane(expected, plane == 0, plane == 0 ? 0 : plane - 1);
       for (size_t i = 0; i < got.size() && i < planes[plane]->size(); i++) {
         if (index >= 1) {
           reference[plane].push_back((*planes[plane])[i]);
@@ -137,8 +139,10 @@ void run_resilience(Bench& bench, da::Model& clean, const ResiliencePlan& plan) 
   if (plan.frame_reports) plan.frame_reports(counts);
 
   bench.check(!reference[0].empty(), "no measured frame completed");
-  const char* const names[3] = {"y", "u", "v"};
-  for (int plane = 0; plane < 3; plane++) {
+  if (!plan.aborts_allowed) bench.check(counts.aborted == 0, std::to_string(counts.aborted) + " frames aborted");
+  const char* const names[4] = {"y", "u", "v", "ir"};
+  for (int plane = 0; plane < 4; plane++) {
+    if (plane == 3 && reference[plane].empty()) continue;
     da::RedStats stats = da::red(reference[plane], measured[plane]);
     bench.report(std::string("mred_") + names[plane] + "_percent", stats.mred);
     bench.report(std::string("max_red_") + names[plane] + "_percent", stats.max_red);

@@ -41,11 +41,13 @@ struct ResiliencePlan {
   std::function<da::RawFrame(int index)> next_frame;
   std::function<void()> flip_reports;                          // after the flip counts
   std::function<void(const ResilienceCounts&)> frame_reports;  // after the frame counts
+  bool aborts_allowed = true;
 };
 
 // RAM flips from frame 1 and DRAM reference flips in every frame with
 // history. The output of every completed frame from frame 1 is measured
-// against clean, a fault-free model with the same settings and tables.
+// against clean, a fault-free model with the same settings and tables, with
+// the IR plane as a fourth plane in frames that write one.
 void run_resilience(Bench& bench, da::Model& clean, const ResiliencePlan& plan);
 
 }  // namespace tb

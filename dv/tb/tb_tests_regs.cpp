@@ -113,12 +113,12 @@ Registrar registers([] {
       bench.write(reg::shadow(word), 0xffffffffu);
       bench.expect_register(reg::shadow(word), "shadow word " + std::to_string(word) + " after all ones");
     }
-    for (int table = 0; table < 4; table++) {
+    for (int table : {da::kTableLsc, da::kTableGhost, da::kTableSdn, da::kTableTone, da::kTableIr}) {
       for (uint32_t entry : {0u, 1u, reg::kTableEntries[table] / 2, reg::kTableEntries[table] - 1}) {
         bench.expect_register(reg::table(table, static_cast<int>(entry)), "default table entry");
       }
     }
-    const uint32_t unlisted[] = {0x0038, 0x003c, 0x00ac, 0x00fc, 0x01c4, 0x0400, 0x9300,
+    const uint32_t unlisted[] = {0x003c, 0x00ac, 0x00fc, 0x01c4, 0x0400, 0x9300,
                                  0xa080, 0xa140, 0xa480, 0xb400, 0xe000, 0xfffc};
     for (uint32_t address : unlisted) {
       bench.write(address, 0xffffffffu);
@@ -135,7 +135,7 @@ Registrar registers([] {
     const std::pair<uint32_t, const char*> read_only[] = {
         {reg::kId, "ID"},           {reg::kStatus, "STATUS"},         {reg::kErrCause, "ERR_CAUSE"},
         {reg::kErrFrame, "ERR_FRAME"}, {reg::kErrLine, "ERR_LINE"},     {reg::kResultFrame, "RESULT_FRAME"},
-        {reg::kCrcY, "CRC_Y"},      {reg::kCrcUv, "CRC_UV"}};
+        {reg::kCrcY, "CRC_Y"},      {reg::kCrcUv, "CRC_UV"},          {reg::kCrcIr, "CRC_IR"}};
     for (const auto& entry : read_only) {
       bench.write(entry.first, 0xffffffffu);
       bench.expect_register(entry.first, std::string(entry.second) + " after a write of all ones");
@@ -230,7 +230,7 @@ Registrar registers([] {
     bench.load_table(da::kTableTone, cases::random_tone_table(bench.random()));
     bench.commit();
     run(bench, geometry);
-    for (int table = 0; table < 4; table++) {
+    for (int table : {da::kTableLsc, da::kTableGhost, da::kTableSdn, da::kTableTone, da::kTableIr}) {
       for (int entry : {0, 3, 15}) bench.expect_register(reg::table(table, entry), "shadow bank entry");
     }
     bench.expect_state();

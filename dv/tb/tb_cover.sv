@@ -13,13 +13,16 @@ module tb_cover
     input logic        s_axis_tready,
 
     // OUTPUT MASTER
-    input logic m_out_awvalid,
-    input logic m_out_awready,
-    input logic m_out_wvalid,
-    input logic m_out_wready,
-    input logic m_out_wlast,
-    input logic m_out_bvalid,
-    input logic m_out_bready,
+    input logic [ 39:0] m_out_awaddr,
+    input logic         m_out_awvalid,
+    input logic         m_out_awready,
+    input logic [ 15:0] m_out_wstrb,
+    input logic         m_out_wvalid,
+    input logic         m_out_wready,
+    input logic         m_out_wlast,
+    input logic [  1:0] m_out_bresp,
+    input logic         m_out_bvalid,
+    input logic         m_out_bready,
 
     // REFERENCE MASTER
     input logic         m_ref_awvalid,
@@ -70,6 +73,7 @@ module tb_cover
     input align_cfg_t      [1:0] regs_align_cfg,
     input tnr_cfg_t        [1:0] regs_tnr_cfg,
     input fe_cfg_t         [1:0] regs_fe_cfg,
+    input out_cfg_t        [1:0] regs_out_cfg,
     input logic                  tone_stats_valid,
     input rgb_beat_t             tone_stats_beat,
     input logic                  out_ctrl_sof_passed,
@@ -587,6 +591,109 @@ module tb_cover
     end
   end
 
+  // RGB-IR FRAMES
+  // Sampled with the frame settings. The 4x4 edge bins mark an odd tile row or column, the
+  // rows and columns of G and IR sites, as the first or last of the frame.
+  logic         rgbir_odd_top;
+  logic         rgbir_odd_bottom;
+  logic         rgbir_odd_left;
+  logic         rgbir_odd_right;
+  logic         bayer_ir_enable;
+  frame_cfg_t   rgbir_frame;
+
+  covergroup cg_rgbir_frame;
+    cp_pattern: coverpoint rgbir_frame.pattern {
+      bins bayer = {PATTERN_BAYER};
+      bins rgbir_2x2 = {PATTERN_RGBIR_2};
+      bins rgbir_4x4 = {PATTERN_RGBIR_4};
+    }
+    cp_odd_tile_row_top: coverpoint rgbir_odd_top {bins seen = {1'b1};}
+    cp_odd_tile_row_bottom: coverpoint rgbir_odd_bottom {bins seen = {1'b1};}
+    cp_odd_tile_column_left: coverpoint rgbir_odd_left {bins seen = {1'b1};}
+    cp_odd_tile_column_right: coverpoint rgbir_odd_right {bins seen = {1'b1};}
+    cp_bayer_ir_enable: coverpoint bayer_ir_enable {bins seen = {1'b1};}
+  endgroup
+  cg_rgbir_frame rgbir_frame_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n && start_delay[SETTLE_CYCLES-1]) begin
+      rgbir_frame      = regs_all_frame[start_stamp.ctx];
+      rgbir_odd_top    = rgbir_frame.pattern == PATTERN_RGBIR_4 && rgbir_frame.phase[2];
+      rgbir_odd_left   = rgbir_frame.pattern == PATTERN_RGBIR_4 && rgbir_frame.phase[0];
+      rgbir_odd_bottom = rgbir_frame.pattern == PATTERN_RGBIR_4 && !(rgbir_frame.height[0] ^ rgbir_frame.phase[2]);
+      rgbir_odd_right  = rgbir_frame.pattern == PATTERN_RGBIR_4 && !(rgbir_frame.width[0] ^ rgbir_frame.phase[0]);
+      bayer_ir_enable  = rgbir_frame.pattern == PATTERN_BAYER && regs_out_cfg[start_stamp.ctx].ir_enable;
+      rgbir_frame_points.sample();
+    end
+  end
+
+  // IR WRITER FAULTS
+  // Every m_out burst uses ID 0, so W beats and B responses follow the address order. A burst is
+  // an IR burst when its address lies in the IR plane of a context with an RGB-IR pattern and
+  // the plane enabled. A W beat can come before its burst's address is accepted, and then
+  // belongs to the address on the bus.
+  localparam int unsigned OUT_BURST_SLOTS = 32;
+
+  logic [OUT_BURST_SLOTS-1:0] out_burst_ir;
+  logic [4:0]                 out_aw_number;
+  logic [4:0]                 out_w_number;
+  logic [4:0]                 out_b_number;
+  logic                       aw_is_ir;
+  logic                       w_is_ir;
+  logic                       ir_error_response;
+  logic                       ir_bus_timeout;
+  logic                       ir_zero_strobe_beat;
+
+  function automatic logic in_ir_plane(input out_cfg_t out, input frame_cfg_t frame, input logic [39:0] address);
+    logic [47:0] plane_end;
+    plane_end = 48'(out.ir_base) + 48'(frame.height >> 1) * 48'(out.ir_stride);
+    return frame.pattern != PATTERN_BAYER && out.ir_enable && 48'(address) >= 48'(out.ir_base)
+           && 48'(address) < plane_end;
+  endfunction
+
+  assign aw_is_ir = in_ir_plane(regs_out_cfg[0], regs_all_frame[0], m_out_awaddr)
+                    || in_ir_plane(regs_out_cfg[1], regs_all_frame[1], m_out_awaddr);
+  assign w_is_ir = out_w_number == out_aw_number ? m_out_awvalid && aw_is_ir : out_burst_ir[out_w_number];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_burst_ir  <= '0;
+      out_aw_number <= '0;
+      out_w_number  <= '0;
+      out_b_number  <= '0;
+    end else begin
+      if (m_out_awvalid && m_out_awready) begin
+        out_burst_ir[out_aw_number] <= aw_is_ir;
+        out_aw_number <= out_aw_number + 5'd1;
+      end
+      if (m_out_wvalid && m_out_wready && m_out_wlast) out_w_number <= out_w_number + 5'd1;
+      if (m_out_bvalid && m_out_bready) out_b_number <= out_b_number + 5'd1;
+    end
+  end
+
+  covergroup cg_ir_writer;
+    cp_error_response: coverpoint ir_error_response {bins seen = {1'b1};}
+    cp_bus_timeout: coverpoint ir_bus_timeout {bins seen = {1'b1};}
+    cp_uncorrectable_word: coverpoint ir_zero_strobe_beat {bins seen = {1'b1};}
+  endgroup
+  cg_ir_writer ir_writer_points = new();
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      ir_error_response = m_out_bvalid && m_out_bready && m_out_bresp[1] && out_burst_ir[out_b_number];
+      ir_zero_strobe_beat = m_out_wvalid && m_out_wready && m_out_wstrb == '0 && !ctrl_all_abort && w_is_ir;
+      ir_bus_timeout = 1'b0;
+      if (out_ctrl_timeout_fault.valid) begin
+        unique case (out_ctrl_timeout_fault.line)
+          0: ir_bus_timeout = m_out_awvalid && aw_is_ir;
+          1: ir_bus_timeout = w_is_ir;
+          default: ir_bus_timeout = out_b_number != out_aw_number && out_burst_ir[out_b_number];
+        endcase
+      end
+      if (ir_error_response || ir_zero_strobe_beat || ir_bus_timeout) ir_writer_points.sample();
+    end
+  end
+
   // EXPOSURE MODES
   // A mode switch compares the accepted start with the one before it, also across an abort.
   localparam int unsigned POOL_PEAK_FOUR = 53;  // 3 * D3 - D1 - D2 + 5 at D1 = D2 = 0, D3 = 16
@@ -1025,11 +1132,14 @@ bind da_top tb_cover u_cover (
     .s_axis_tlast           (s_axis_tlast),
     .s_axis_tvalid          (s_axis_tvalid),
     .s_axis_tready          (s_axis_tready),
+    .m_out_awaddr           (m_out_awaddr),
     .m_out_awvalid          (m_out_awvalid),
     .m_out_awready          (m_out_awready),
+    .m_out_wstrb            (m_out_wstrb),
     .m_out_wvalid           (m_out_wvalid),
     .m_out_wready           (m_out_wready),
     .m_out_wlast            (m_out_wlast),
+    .m_out_bresp            (m_out_bresp),
     .m_out_bvalid           (m_out_bvalid),
     .m_out_bready           (m_out_bready),
     .m_ref_awvalid          (m_ref_awvalid),
@@ -1076,6 +1186,7 @@ bind da_top tb_cover u_cover (
     .regs_align_cfg         (regs_align_cfg),
     .regs_tnr_cfg           (regs_tnr_cfg),
     .regs_fe_cfg            (regs_fe_cfg),
+    .regs_out_cfg           (regs_out_cfg),
     .tone_stats_valid       (tone_stats_valid),
     .tone_stats_beat        (tone_stats_beat),
     .out_ctrl_sof_passed    (out_ctrl_sof_passed),

@@ -566,10 +566,16 @@ void mixed_throughput(Bench& bench) {
     bench.compare_merge(expected[index], index);
     seen[camera] = true;
   }
-  // Both cameras' last frames wrote their planes into memory that the
-  // earlier frames of the same camera overwrote.
-  bench.compare_memory(expected[2], false);
-  bench.compare_memory(expected[3], false);
+  // Memory holds the planes of both cameras, so each camera's last frame is
+  // checked for wrong and missing bytes only, and the other camera's planes
+  // count as its strays.
+  for (size_t index = 2; index < 4; index++) {
+    FrameCompare memory = bench.compare_memory(expected[index], false);
+    bench.check(memory.wrong_bytes == 0 && memory.missing_bytes == 0,
+                "frame " + std::to_string(index) + ": " + std::to_string(memory.wrong_bytes) + " wrong and " +
+                    std::to_string(memory.missing_bytes) + " missing bytes of " +
+                    std::to_string(memory.expected_bytes));
+  }
   for (int camera = 0; camera < 2; camera++) {
     bench.compare_reference(expected[2 + static_cast<size_t>(camera)]);
     bench.compare_results(camera);

@@ -171,6 +171,8 @@ void pattern_sweep(Bench& bench, int kind) {
       bench.load_config(config);
       bench.commit();
     }
+    bench.report("frame" + std::to_string(phase), pattern_name(kind, phase) + ", " + std::to_string(geometry.width) +
+                                                     " x " + std::to_string(geometry.height));
     da::RawFrame frame = rgbir_scene(geometry, scene, config, random, 0.3 + random.uniform());
     da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
     expect_ir_plane(bench, expected, true, pattern_name(kind, phase));
@@ -263,9 +265,9 @@ void edge_flags(Bench& bench) {
     }
   }
 
+  bench.report("phase", phase);
   da::RawFrame frame = rgbir_scene(geometry, scene, config, random);
   bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, true, injection);
-  bench.report("phase", phase);
   bench.report("flags_placed", placed);
   bench.report("flipped_bits", static_cast<double>(dv_ram_flipped_bits()));
   bench.check(dv_ram_flipped_bits() == static_cast<unsigned long long>(placed),
@@ -294,6 +296,7 @@ void dpc_bright_ir(Bench& bench) {
   config.word[cases::kDpc] = 0x80000000u | 200u;
   Traffic traffic = busy_traffic();
   bring_up(bench, config, traffic);
+  bench.report("phase", phase);
   for (int index = 0; index < 2; index++) {
     da::RawFrame grey = cases::hdr_scene(geometry.width, geometry.height, scene, random);
     da::RawFrame frame = ir_over_green(grey, config, 10.0, kBlack);
@@ -301,7 +304,6 @@ void dpc_bright_ir(Bench& bench) {
     bench.report("frame" + std::to_string(index) + "_model_dpc_replaced",
                  expected.events.count[reg::kCounterDpcReplaced]);
   }
-  bench.report("phase", phase);
   bench.report("CNT_DPC_REPLACED", bench.counter(reg::kCounterDpcReplaced));
   bench.check(bench.counter(reg::kCounterDpcReplaced) == 0,
               "DPC replaced " + std::to_string(bench.counter(reg::kCounterDpcReplaced)) +
@@ -350,9 +352,9 @@ void hot_pixels(Bench& bench) {
       if (done) break;
     }
   }
-  da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
   bench.report("phase", phase);
   bench.report("hot_sites", hot);
+  da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
   bench.report("CNT_DPC_REPLACED", bench.counter(reg::kCounterDpcReplaced));
   bench.check(expected.events.count[reg::kCounterDpcReplaced] > 0, "test error: the model replaced no hot site");
   bench.wait_idle(20000);
@@ -373,6 +375,7 @@ void history_after_change(Bench& bench, bool rgbir) {
   set_reference(config, geometry.width);
   Traffic traffic = busy_traffic();
   bring_up(bench, config, traffic);
+  bench.report("pattern", pattern_name(settings.pattern, phase));
 
   da::RawFrame frame = still_rgbir(geometry, config, random);
   for (int index = 0; index < 2; index++) {
@@ -499,8 +502,10 @@ void throughput(Bench& bench, int kind) {
   Random& random = bench.random();
   cases::Geometry geometry{3840, 64, 0, 8, random.range(0, 3)};
   cases::SceneSettings scene;
-  da::Config config = rgbir_config(geometry, scene, pattern(kind, random.range(0, kind == kPatternRgbIr2 ? 7 : 15)));
+  int phase = random.range(0, kind == kPatternRgbIr2 ? 7 : 15);
+  da::Config config = rgbir_config(geometry, scene, pattern(kind, phase));
   set_reference(config, geometry.width);
+  bench.report("pattern", pattern_name(kind, phase));
   Traffic traffic = strip_traffic();
   bring_up(bench, config, traffic, ir_curve(random));
 

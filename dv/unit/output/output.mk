@@ -10,7 +10,7 @@ TONE_FILES := -f rtl/common/common.f -f rtl/tone/tone.f $(OUTPUT_CHECKERS) \
   dv/checkers/da_tone_checker.sv dv/unit/output/tb_tone.sv
 
 OUT_FILES := -f rtl/common/common.f -f rtl/out/out.f -f dv/ram/dv_ram.f dv/ram/dv_ram_pkg.sv $(OUTPUT_CHECKERS) \
-  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_axi_write_checker.sv dv/checkers/da_out_crc_checker.sv \
+  dv/checkers/da_ram_sp_checker.sv dv/checkers/da_axi_write_checker.sv dv/checkers/da_out_crc_checker.sv dv/checkers/da_out_writer_checker.sv \
   dv/unit/output/tb_out_ref.sv dv/unit/output/tb_out.sv
 
 TONE_SOURCES := $(wildcard $(REPO)/rtl/common/*.sv $(REPO)/rtl/tone/*.sv $(REPO)/rtl/tone/*.f) \
@@ -25,12 +25,15 @@ TONE_RUNS := +seed=1 \
   +seed=4+hold=20 \
   +seed=5+gap=10+stall=20+hold=10
 
-# Runs: scenarios at three input gap rates, then the wide strip at full rate.
+# Runs: scenarios at three input gap rates, then the wide strip at full rate, with and
+# without an IR plane. Three planes at their peak stall the input at times with responses
+# delayed by up to 400 cycles, hence 350 there.
 OUT_RUNS := +seed=1 \
   +seed=2+gap=30 \
   +seed=3+gap=60 \
-  +seed=4+throughput \
-  +seed=5+throughput+bdelay=400
+  +seed=4+throughput+ir \
+  +seed=5+throughput+bdelay=400 \
+  +seed=6+throughput+ir+bdelay=350
 
 OUTPUT_VERILATOR = $(VERILATOR) --binary --timing --assert -Wno-fatal -j 2
 

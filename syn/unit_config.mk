@@ -26,8 +26,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
-# The register block alone has 8,009 pins, so pins take every track of the edge
+# The register block has by far the most pins, so pins take every track of the edge
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
+# The register block's 20,386 pins, the IR table's 6,144 outputs among them, need an edge of
+# at least 979 um, so its core is laid out at a lower utilization
+ifeq ($(UNIT),regs)
+export CORE_UTILIZATION = 28
+endif
 
 # Hold is repaired with a small margin, because the fast corner is timed after extraction
 export HOLD_SLACK_MARGIN ?= 10

@@ -252,6 +252,16 @@ Software uses `sw/da_isp_regs.h`.
 | Interrupt after every stream fault on an exposure-3 line and after exposure index 3 in a three-exposure frame, then the first frame after the next clean start | within 5,760 cycles, then bit exact | 1 cycle, 2 for a beat gap; bit exact | `make test` (`exposures_recovery_*`) |
 | A commit that switches `EXPOSURES` with the temporal denoiser on, three to four and back | history kept | every pixel of the next frame blended with its reference, bit exact | `make test` (`exposures_history_across_switch`) |
 | Pool peak, four exposures, D1 = D2 = 0, D3 = 16 | 57 slots hold it | 54 lines, 55 slots with the reserved one; a 7,600-cycle output stall there without TREADY low | `make test` (`test_align`) |
+| RGB-IR frames bit exact against the model: every 2x2 arrangement and every 4x4 phase, at heights that end on both tile-row parities and phases that put odd tile rows and columns at the top and left; flagged R and B pixels at all four edges of a 4x4 frame; 2x2 with IR at ten times G and DPC on; 4x4 hot pixels on R and B sites at the edges | as the model | bit exact, DRAM planes, IR plane and CRCs; no G replaced in the bright-IR frames (`CNT_DPC_REPLACED` 0) | `make test` (`rgbir_arrangements_2x2`, `rgbir_phases_4x4`, `rgbir_edge_flags_4x4`, `rgbir_dpc_bright_ir_2x2`, `rgbir_hot_pixels_4x4`) |
+| A change of 4x4 phase and a change of the CFA order in Bayer with the temporal denoiser on; RGB-IR to Bayer with the IR plane left enabled | no history on the next frame; the Bayer frame completes without an IR plane | no history, bit exact; no IR write, `CRC_IR` 0 | `make test` (`rgbir_phase_change_history`, `rgbir_cfa_change_history`, `rgbir_to_bayer_ir_enabled`) |
+| Two cameras with 2x2 and 4x4 patterns in irregular order; RGB-IR with four exposures | as the model, IR CRC per camera | bit exact | `make test` (`rgbir_two_cameras`, `rgbir_four_exposures`) |
+| Throughput, 3840 x 64 strips of 2x2 and of 4x4 with the IR plane written, temporal denoiser on with history, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters; the same mixed with Bayer frames, two cameras and four exposures | TREADY never low | 0 low cycles in every strip | `make test` (`rgbir_throughput_2x2`, `rgbir_throughput_4x4`, `rgbir_throughput_mixed`) |
+| RGB-IR, merged values on unsaturated pixels against the double-precision model | MRED at most 0.05 %, MaxRED at most 0.1 % | 2x2: MRED 0.018 %, MaxRED 0.090 %; 4x4: 0.018 %, 0.090 % | `make test` (`rgbir_accuracy_2x2`, `rgbir_accuracy_4x4`) |
+| RGB-IR, 10-bit PSNR of Y, U, V and the IR plane against the double-precision model | at least 48 dB | 71.3 dB or more | `make test` (`rgbir_accuracy_2x2`, `rgbir_accuracy_4x4`) |
+| RGB-IR, output MRED against the fault-free output, every unit on, flips in every RAM and DRAM reference word, 2x2 at F1 = 4 %, F2 = 0.08 % and 4x4 at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane, the IR plane included | seeds 1 to 10, 2x2 at 4 %: Y 0.111 % at most (mean 0.073 %), U 0.024 %, V 0.019 %, IR 0.189 % at most (mean 0.097 %); 4x4 at 1 %: Y 0.030 %, U 0.019 %, V 0.005 %, IR 0.030 % at most; no frame aborted | `make test` (`rgbir_resilience_4pct`, `rgbir_resilience_1pct`); `make seeds SEED_TESTS="rgbir_resilience_4pct rgbir_resilience_1pct"` |
+| The IR plane's output MRED in the model alone, 2x2 and 4x4 at 4 % and 1 %, seeds 1 to 10 | at most 0.5 % | at most 0.095 % | `make model-resilience-rgbir` |
+| Faults on IR bursts: SLVERR, a hung slave; an abort and a reset with IR writes outstanding | interrupt within 5,760 cycles, then the first frame after the next clean start bit exact | 1 cycle after SLVERR, 4,096 cycles into the stall; bit exact after each | `make test` (`rgbir_ir_write_slverr`, `rgbir_ir_bus_timeout`, `rgbir_abort_ir_outstanding`, `rgbir_reset_ir_outstanding`) |
+| An uncorrectable IR burst-buffer word | fatal `BUFFER_UNCORRECTABLE`, zero strobes | as specified, in the unit test only (known issues) | `make test` (`test_out`) |
 | Interrupt after a hung slave on a scrub read or a scrub write | within 5,760 cycles | 4,096 cycles from the first cycle of the stall, then bit exact | `make test` (`cameras_scrub_hang_read`, `cameras_scrub_hang_write`) |
 | LSC table word written over APB while the scrubber holds it, then committed | the new gain at the output | as the model; the cancel cover point hit 21 times at the default seed | `make test` (`table_scrub_write_race`), `make coverage` |
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |

@@ -462,6 +462,26 @@ grids.
 - `table_scrub_write_race` checks the new gains at the output and hits the
   cancelled write-back by construction. That the cancel happened is shown by
   its cover point in `make coverage` only, not by the test itself.
+- The IR writer's burst buffer is built in flops, which the top-level bench
+  cannot flip, so an uncorrectable IR buffer word is checked in `test_out`
+  only, and its cover point is excluded at the top level with that reason
+  (`dv/coverage_exclusions.txt`).
+- In 4x4 frames a channel whose candidates and their partners through the
+  centre all lie outside the frame has no tap left and is 0, as the
+  specification says. This happens at the frame corners, for example the R
+  or B estimate of an IR site in a corner, so a few corner pixels of every
+  4x4 frame carry a wrong colour. The model and the design agree on it.
+- With all three planes at their peak rate, 25 % W backpressure and B
+  responses delayed by 400 cycles, the output unit's own run stalls its
+  input for 3 to 14 cycles per 3840 x 64 strip, because the 16 outstanding
+  bursts are shared by the three planes. Up to 350 cycles of delay it never
+  stalls (`test_out`). The top-level throughput tests do not delay B
+  responses that far and see no stall.
+- The top-level RGB-IR resilience tests run 2x2 frames at F1 = 4 % and 4x4
+  frames at F1 = 1 %. The other two pairings ran in the model alone
+  (`make model-resilience-rgbir`), which flips the line stores, the tile
+  cache and the DRAM reference words but not the RAM words whose codes
+  correct every single and adjacent double flip.
 - The sequential proof of mutant M93 (`dv/mutants/protocol/M93.sv`) runs PDR
   beside seven mutant copies, and its time varies widely with the load: it
   finished in under two minutes in one `.ci/run` and had not finished after

@@ -353,7 +353,7 @@ module da_tone
 
   // A beat without an IR sample leaves with a zero value, so Bayer beats keep their bits.
   assign ir_sample.valid = side_q[IR_STAGES-1].ir_valid;
-  assign ir_sample.value = ir_sample.valid ? ir_display : '0;
+  assign ir_sample.value = side_q[IR_STAGES-1].ir_valid ? ir_display : '0;
 
   always_ff @(posedge clk) begin
     if (valid_q[IR_STAGES-1]) ir_q[IR_STAGES] <= ir_sample;

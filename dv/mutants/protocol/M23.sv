@@ -1,4 +1,4 @@
-// Y writer with the burst count set to ones by a clear, against the original.
+// Plane writer with the burst count set to ones by a clear, against the original.
 module harness (
   input logic        clk,
   input logic        clear,
@@ -6,13 +6,15 @@ module harness (
   input logic [19:0] in_item,
   input logic [ 2:0] in_mark,
   input logic        in_ctx,
+  input logic        in_row_end,
+  input logic        in_hold_row_end,
   input logic [79:0] cfg_base,
   input logic [31:0] cfg_stride,
   input logic        burst_ready,
   input logic        word_ready,
   input logic        words_in_ready,
   input logic        words_out_valid,
-  input logic [79:0] words_out_data,
+  input logic [93:0] words_out_data,
   input logic [ 5:0] words_count,
   input logic        bursts_in_ready,
   input logic        bursts_out_valid,
@@ -42,8 +44,8 @@ module harness (
   // values, which is sound as long as both copies push the same entries.
   logic        gold_word_push;
   logic        gate_word_push;
-  logic [79:0] gold_word_data;
-  logic [79:0] gate_word_data;
+  logic [93:0] gold_word_data;
+  logic [93:0] gate_word_data;
   logic        gold_burst_push;
   logic        gate_burst_push;
   logic [56:0] gold_burst_data;
@@ -57,6 +59,8 @@ module harness (
     .in_item             (in_item),
     .in_mark             (in_mark),
     .in_ctx              (in_ctx),
+    .in_row_end          (in_row_end),
+    .in_hold_row_end     (in_hold_row_end),
     .cfg_base            (cfg_base),
     .cfg_stride          (cfg_stride),
     .burst_valid         (),
@@ -64,6 +68,7 @@ module harness (
     .burst_ready         (burst_ready),
     .word_valid          (),
     .word                (),
+    .word_status         (),
     .word_ready          (word_ready),
     .\u_words.clk        (),
     .\u_words.rst_n      (),
@@ -95,6 +100,8 @@ module harness (
     .in_item             (in_item),
     .in_mark             (in_mark),
     .in_ctx              (in_ctx),
+    .in_row_end          (in_row_end),
+    .in_hold_row_end     (in_hold_row_end),
     .cfg_base            (cfg_base),
     .cfg_stride          (cfg_stride),
     .burst_valid         (),
@@ -102,6 +109,7 @@ module harness (
     .burst_ready         (burst_ready),
     .word_valid          (),
     .word                (),
+    .word_status         (),
     .word_ready          (word_ready),
     .\u_words.clk        (),
     .\u_words.rst_n      (),

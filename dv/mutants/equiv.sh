@@ -41,6 +41,11 @@ awk -v original="$(cd "$repo" && pwd)/$file" -v mutant="$work/$module.sv" \
 # and asserts that the outputs agree. Registers without a reset start at zero
 # in both copies. Commands in protocol/ID.ys run on both copies before they are
 # flattened, to cut out a submodule that the harness then stands in for.
+# The harness is flattened and split into single-bit cells before the proof,
+# so that registers which both copies load alike merge and PDR is left with
+# those that differ. The unroll limit is raised for the tone unit's output
+# buffer, whose SEC-DED decoder places each data bit with a loop over the
+# codeword.
 harness=$here/protocol/$id.sv
 if [ -f "$harness" ]; then
   cd "$work"
@@ -48,7 +53,7 @@ if [ -f "$harness" ]; then
   [ -f "$here/protocol/$id.ys" ] && cut=$(cat "$here/protocol/$id.ys")
   for side in gold gate; do
     cat > "$side.ys" << SCRIPT
-read_slang --keep-hierarchy --empty-blackboxes -f $side.f --top $module
+read_slang --keep-hierarchy --empty-blackboxes --unroll-limit=100000 -f $side.f --top $module
 hierarchy -top $module
 proc
 $cut
@@ -71,7 +76,10 @@ abc pdr
 read_rtlil gold.il
 read_rtlil gate.il
 read_verilog -formal -sv $(basename "$harness")
-prep -top harness
+prep -flatten -top harness
+opt -keepdc
+simplemap
+opt -keepdc
 
 [files]
 $work/gold.il

@@ -386,12 +386,15 @@ grids.
 - The reference base and stride registers ignore their low 8 bits, so
   software that programs a base or stride that is not a multiple of 256 gets
   the address rounded down rather than an error.
-- Seven proofs are bounded (`dv/formal/README.rst`): `align_pool` at depth
-  14, `out_axi_beats` 11, `out_axi_frames` 13, `out_axi_limits` 24,
-  `ref_read_limits` 24, `ref_read_tiles` 14 and `ref_warb` 12, the last with
+- Eight proofs are bounded (`dv/formal/README.rst`): `align_pool` at depth
+  14, `out_axi_beats` 11, `out_axi_order` 11, `out_axi_frames` 13,
+  `out_axi_limits` 24, `ref_read_limits` 24, `ref_read_tiles` 14 and
+  `ref_warb` 12, the last with
   bursts of at most 4 beats. The AR side of the rest scrub (owner queue,
   frame reads first) is checked in simulation only. At depth 11,
-  `out_axi_beats` sees only bursts cut short, not a full 16-beat burst. The
+  `out_axi_beats` and `out_axi_order` see only bursts cut short, not a full
+  16-beat burst, and the three output writers' proofs run on buffers of two
+  words and two bursts. The
   elastic-buffer proof takes one codeword pair and no flips, the reference
   read proof frames of at most 64 x 8 pixels, the bus-watcher proof limits of
   5 and up, and the sequencer proof frame starts at least three cycles apart.

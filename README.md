@@ -393,7 +393,7 @@ grids.
   bursts of at most 4 beats. The AR side of the rest scrub (owner queue,
   frame reads first) is checked in simulation only. At depth 11,
   `out_axi_beats` and `out_axi_order` see only bursts cut short, not a full
-  16-beat burst, and the three output writers' proofs run on buffers of two
+  16-beat burst, and the output writer's proofs run on buffers of two
   words and two bursts. The
   elastic-buffer proof takes one codeword pair and no flips, the reference
   read proof frames of at most 64 x 8 pixels, the bus-watcher proof limits of

@@ -267,9 +267,9 @@ Software uses `sw/da_isp_regs.h`.
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
-| Line and branch coverage of the RTL | at least 90 % | 99.6 % of 4,717 lines, 99.6 % of 2,022 branches, after 9 listed exclusions | `make coverage` |
-| Cover points of the test plan | every point hit | 121 of 121 points hit, those of the two exposure modes, the mode switches, the four-exposure pool peak and the exposure-3 stream faults among them | `make coverage` |
-| Proofs | complete or with a stated depth | 24 tasks pass, 17 complete and 7 bounded (depths 11 to 24) | `make formal` |
+| Line and branch coverage of the RTL | at least 90 % | 99.3 % of 5,256 lines, 99.1 % of 2,222 branches, after 9 listed exclusions | `make coverage` |
+| Cover points of the test plan | every point hit | 131 of 132 points hit, each pattern, each odd tile row or column at each 4x4 edge, an IR write error, an IR bus timeout and a Bayer frame with the IR plane enabled among them; the uncorrectable IR buffer word is excluded at the top level with its reason (known issues) | `make coverage` |
+| Proofs | complete or with a stated depth | 26 tasks pass, 18 complete and 8 bounded (depths 11 to 24), the output master's with three writers: whole bursts, nothing lost or duplicated, each plane's bursts in order | `make formal` |
 | Mutants | every row killed, proved or waived | 82 rows: 76 killed, 4 proved equivalent, 2 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 41 ps to spare, 840,105 cells, 181,460 registers, worst path in the RGB-IR demosaic's pair choice | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |

@@ -31,9 +31,9 @@ interrupt.
 ```
 
 Release 1.4 adds RGB-IR sensors, the third item of later work, to release
-1.3, which added four-exposure frames to release 1.2, which brought two cameras time-multiplexed frame by frame to
-release 1.1, the release with every feature of the customer's first release
-and all of its targets met. Each camera chooses three or four exposures with
+1.3, which added four-exposure frames to release 1.2, which brought two
+cameras time-multiplexed frame by frame to release 1.1, the release with
+every feature of the customer's first release and all of its targets met. Each camera chooses three or four exposures with
 a commit, and frames of both modes follow each other in any order. A
 camera's reference that rests while the other camera streams is swept and
 repaired in DRAM, and the lens-shading table is scrubbed by a pipelined

@@ -185,10 +185,10 @@ formatter, SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 step.
 
 On the eight-core machine, on a clean clone of this tree before its last
-README, aligner-testbench and mutant-limit commits, with an empty HOME and no
-other load, `.ci/run` took 39 min 40 s: 1,485 s for the first call (lint,
-elaboration, 24 proofs, the unit tests, 317 top-level tests and the coverage
-report) and 895 s for the 82 mutant rows. The test stage records the seconds of every unit
+README commits, with an empty HOME and no other load, `.ci/run` took
+55 min 20 s: 2,082 s for the first call (lint, elaboration, 26 proofs, the
+unit tests, 338 top-level tests and the coverage report) and 1,238 s for the
+87 mutant rows. The test stage records the seconds of every unit
 test that passes, and the mutant step takes its unmodified runs from those
 records instead of running each unit test again. Mutant copies are built
 without coverage counters. The coverage build compiles the model at `-O2` and
@@ -270,7 +270,7 @@ Software uses `sw/da_isp_regs.h`.
 | Line and branch coverage of the RTL | at least 90 % | 99.3 % of 5,256 lines, 99.1 % of 2,222 branches, after 9 listed exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 131 of 132 points hit, each pattern, each odd tile row or column at each 4x4 edge, an IR write error, an IR bus timeout and a Bayer frame with the IR plane enabled among them; the uncorrectable IR buffer word is excluded at the top level with its reason (known issues) | `make coverage` |
 | Proofs | complete or with a stated depth | 26 tasks pass, 18 complete and 8 bounded (depths 11 to 24), the output master's with three writers: whole bursts, nothing lost or duplicated, each plane's bursts in order | `make formal` |
-| Mutants | every row killed, proved or waived | 82 rows: 76 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Mutants | every row killed, proved or waived | 87 rows: 78 killed, 7 proved equivalent, 2 waived | `make mutants` |
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 41 ps to spare, 840,105 cells, 181,460 registers, worst path in the RGB-IR demosaic's pair choice | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
@@ -485,19 +485,19 @@ grids.
   (`make model-resilience-rgbir`), which flips the line stores, the tile
   cache and the DRAM reference words but not the RAM words whose codes
   correct every single and adjacent double flip.
-- The sequential proof of mutant M93 (`dv/mutants/protocol/M93.sv`) runs PDR
-  beside seven mutant copies, and its time varies widely with the load: it
-  finished in under two minutes in one `.ci/run` and had not finished after
-  15 minutes, the limit then, in the next, which failed that run with M93
-  counted as survived and took 56 min. The limit is now 30 minutes, so a slow
-  proof can take `.ci/run` past 60 minutes, and a proof that runs out of time
-  still fails the run.
-- `.ci/run` took 39 min 40 s on the eight-core machine, above the 30 minutes
-  that it aims at and below the 60 that it must stay under. The release
-  before took 42 min 23 s. Four exposures added 28 top-level tests, five
-  aligner runs and nine mutant rows, yet both steps ran faster on this run
-  (1,485 s against 1,516 s, 895 s against 1,028 s). No cut within the rules
-  was made.
+- The sequential proofs of the mutant harnesses (`dv/mutants/protocol/`)
+  run PDR beside seven mutant copies, and their time varies with the load.
+  M93's took from under two minutes to over 15 in earlier runs, and had not
+  finished after 35 minutes with the harness script of release 1.3 on a
+  loaded machine while this tree was built. The script now flattens and maps the harness before
+  the proof, and M93 took 3 minutes on a loaded machine. A proof that runs
+  past its 30-minute limit still fails the run.
+- `.ci/run` took 55 min 20 s on the eight-core machine, above the 30 minutes
+  that it aims at and close to the 60 that it must stay under. The release
+  before took 39 min 40 s. RGB-IR added 21 top-level tests and twelve mutant
+  rows. The first call took 2,082 s against 1,485 s and the mutants 1,238 s
+  against 895 s. Where the added time goes was not measured. No cut within
+  the rules was made.
 
 ## Repository
 

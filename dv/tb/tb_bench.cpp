@@ -683,4 +683,25 @@ void add_test(const std::string& name, TestBody body, uint64_t watchdog) {
   test_registry().push_back({name, std::move(body), watchdog});
 }
 
+int queue_frame(Bench& bench, const da::RawFrame& frame, const cases::Geometry& geometry,
+                const GapSettings& gaps, std::vector<da::FrameResult>& expected, int camera) {
+  da::Stamp stamp;
+  if (!bench.model().frame_start(camera, &stamp)) bench.check(false, "test error: the model does not accept the frame start");
+  expected.push_back(bench.model().process(stamp, frame));
+  bench.model().frame_passed_last_unit();
+  bench.model().frame_done();
+  int id = bench.env().stream.last_frame_id() + 1;
+  bench.env().stream.push_frame(frame, geometry.stagger(), gaps, {}, id, camera);
+  return id;
+}
+
+void expect_full_rate(Bench& bench, int id, const std::string& name) {
+  const FrameTraffic& stream = bench.env().stream.traffic(id);
+  bench.report(name + "_tready_low_cycles", static_cast<double>(stream.ready_low));
+  bench.report(name + "_cycles", static_cast<double>(stream.last_cycle - stream.first_cycle + 1));
+  bench.check(stream.finished, "test error: " + name + " never finished on the stream");
+  bench.check(stream.ready_low == 0,
+              "s_axis_tready was low for " + std::to_string(stream.ready_low) + " cycles during " + name);
+}
+
 }  // namespace tb

@@ -180,4 +180,12 @@ struct Registrar {
   explicit Registrar(const std::function<void()>& enroll) { enroll(); }
 };
 
+// FRAMES BACK TO BACK
+// A frame through the model, then onto the stream; returns its stream number
+int queue_frame(Bench& bench, const da::RawFrame& frame, const cases::Geometry& geometry,
+                const GapSettings& gaps, std::vector<da::FrameResult>& expected, int camera = 0);
+
+// Reports a queued frame's cycles and fails the test if tready was ever low during it
+void expect_full_rate(Bench& bench, int id, const std::string& name);
+
 }  // namespace tb

@@ -194,28 +194,6 @@ uint16_t& code(da::RawFrame& frame, int exposure, int row, int col) {
   return frame.raw[exposure][static_cast<size_t>(row) * frame.width + col];
 }
 
-// FRAMES BACK TO BACK
-// A frame through the model, then onto the stream; returns its stream number
-int queue(Bench& bench, const da::RawFrame& frame, const cases::Geometry& geometry, const GapSettings& gaps,
-          std::vector<da::FrameResult>& expected, int camera = 0) {
-  da::Stamp stamp;
-  if (!bench.model().frame_start(camera, &stamp)) bench.check(false, "test error: the model does not accept the frame start");
-  expected.push_back(bench.model().process(stamp, frame));
-  bench.model().frame_passed_last_unit();
-  bench.model().frame_done();
-  int id = bench.env().stream.last_frame_id() + 1;
-  bench.env().stream.push_frame(frame, geometry.stagger(), gaps, {}, id, camera);
-  return id;
-}
-
-void expect_full_rate(Bench& bench, int id, const std::string& name) {
-  const FrameTraffic& stream = bench.env().stream.traffic(id);
-  bench.report(name + "_tready_low_cycles", static_cast<double>(stream.ready_low));
-  bench.report(name + "_cycles", static_cast<double>(stream.last_cycle - stream.first_cycle + 1));
-  bench.check(stream.finished, "test error: " + name + " never finished on the stream");
-  bench.check(stream.ready_low == 0,
-              "s_axis_tready was low for " + std::to_string(stream.ready_low) + " cycles during " + name);
-}
 
 // Busy of the camera clears once its frame passed the last unit, so its
 // shadow set takes writes again
@@ -244,7 +222,7 @@ void throughput(Bench& bench, int d1, int d2) {
   bring_up(bench, config, traffic);
 
   std::vector<da::FrameResult> expected;
-  int plain = queue(bench, cases::random_frame(geometry.width, geometry.height, bench.random(), 4), geometry,
+  int plain = queue_frame(bench, cases::random_frame(geometry.width, geometry.height, bench.random(), 4), geometry,
                     traffic.gaps, expected);
   bench.wait_counter(reg::kCounterFrameDone, 1, 3'000'000);
   bench.wait_bus_quiet(20000);
@@ -259,7 +237,7 @@ void throughput(Bench& bench, int d1, int d2) {
   std::vector<int> ids;
   for (int index = 1; index <= 2; index++) {
     da::RawFrame frame = still_frame(geometry.width, geometry.height, 4, bench.random());
-    ids.push_back(queue(bench, frame, geometry, traffic.gaps, expected));
+    ids.push_back(queue_frame(bench, frame, geometry, traffic.gaps, expected));
   }
   bench.wait_counter(reg::kCounterFrameDone, 3, 3'000'000);
   bench.wait_bus_quiet(20000);
@@ -295,7 +273,7 @@ void mode_switch_throughput(Bench& bench) {
       bench.commit();
     }
     da::RawFrame frame = still_frame(geometry.width, geometry.height, geometry.exposures, bench.random());
-    ids.push_back(queue(bench, frame, geometry, traffic.gaps, expected));
+    ids.push_back(queue_frame(bench, frame, geometry, traffic.gaps, expected));
   }
   bench.wait_counter(reg::kCounterFrameDone, 4, 4'000'000);
   bench.wait_bus_quiet(20000);
@@ -330,7 +308,7 @@ void two_camera_throughput(Bench& bench) {
   for (int camera : order) {
     const cases::Geometry& geometry = geometries[camera];
     da::RawFrame frame = still_frame(geometry.width, geometry.height, geometry.exposures, bench.random());
-    ids.push_back(queue(bench, frame, geometry, traffic.gaps, expected, camera));
+    ids.push_back(queue_frame(bench, frame, geometry, traffic.gaps, expected, camera));
   }
   bench.wait_counter(reg::kCounterFrameDone, 5, 10'000'000);
   bench.wait_bus_quiet(20000);

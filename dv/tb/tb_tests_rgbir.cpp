@@ -118,27 +118,6 @@ da::RawFrame still_rgbir(const cases::Geometry& geometry, const da::Config& conf
   return with_ir(frame, config, 0.5, 0);
 }
 
-// FRAMES BACK TO BACK
-int queue(Bench& bench, const da::RawFrame& frame, const cases::Geometry& geometry, const GapSettings& gaps,
-          std::vector<da::FrameResult>& expected, int camera = 0) {
-  da::Stamp stamp;
-  if (!bench.model().frame_start(camera, &stamp)) bench.check(false, "test error: the model does not accept the frame start");
-  expected.push_back(bench.model().process(stamp, frame));
-  bench.model().frame_passed_last_unit();
-  bench.model().frame_done();
-  int id = bench.env().stream.last_frame_id() + 1;
-  bench.env().stream.push_frame(frame, geometry.stagger(), gaps, {}, id, camera);
-  return id;
-}
-
-void expect_full_rate(Bench& bench, int id, const std::string& name) {
-  const FrameTraffic& stream = bench.env().stream.traffic(id);
-  bench.report(name + "_tready_low_cycles", static_cast<double>(stream.ready_low));
-  bench.report(name + "_cycles", static_cast<double>(stream.last_cycle - stream.first_cycle + 1));
-  bench.check(stream.finished, "test error: " + name + " never finished on the stream");
-  bench.check(stream.ready_low == 0,
-              "s_axis_tready was low for " + std::to_string(stream.ready_low) + " cycles during " + name);
-}
 
 void expect_ir_plane(Bench& bench, const da::FrameResult& expected, bool written, const std::string& name) {
   bench.check(expected.stamp.ir_plane == written,
@@ -512,7 +491,7 @@ void throughput(Bench& bench, int kind) {
   std::vector<da::FrameResult> expected;
   std::vector<int> ids;
   for (int index = 0; index < 2; index++) {
-    ids.push_back(queue(bench, still_rgbir(geometry, config, random), geometry, traffic.gaps, expected));
+    ids.push_back(queue_frame(bench, still_rgbir(geometry, config, random), geometry, traffic.gaps, expected));
   }
   bench.wait_counter(reg::kCounterFrameDone, 2, 3'000'000);
   bench.wait_bus_quiet(20000);
@@ -557,7 +536,7 @@ void mixed_throughput(Bench& bench) {
   std::vector<int> ids;
   for (int camera : order) {
     const cases::Geometry& geometry = geometries[camera];
-    ids.push_back(queue(bench, still_rgbir(geometry, configs[camera], random), geometry, traffic.gaps, expected,
+    ids.push_back(queue_frame(bench, still_rgbir(geometry, configs[camera], random), geometry, traffic.gaps, expected,
                         camera));
   }
   bench.wait_counter(reg::kCounterFrameDone, 4, 6'000'000);

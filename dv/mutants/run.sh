@@ -16,10 +16,10 @@ EQUIV_TIMEOUT=1800
 MAX_WAIVERS=2
 BUILD_JOBS=1
 
-# A copy builds its unit at -O0, which compiles several times faster than -O1, because most
-# rows are killed within seconds of their run. The tests below run for minutes at -O1 and
-# would run for far longer at -O0, so their copies keep -O1.
-LONG_TESTS="common_codec test_stats test_tone"
+# A copy builds its unit at -O0 where that saves more build time than the slower run costs.
+# The tests below run several times longer at -O0 than the -O1 build adds, so their copies
+# keep -O1. A waived or surviving row runs the whole target, which decides test_align.
+LONG_TESTS="common_codec test_align test_ref test_stats test_tone"
 
 # Copies share one compiler cache, so a copy compiles little more than the mutated unit.
 OBJCACHE=

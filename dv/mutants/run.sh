@@ -250,6 +250,11 @@ broken=$(awk -F'\t' '$6 == "no-build" || $6 == "line-gone" { print $1 }' "$out/r
 if [ -n "$broken" ]; then
   echo "rows that must leave the table (no build or line gone): $broken"
 fi
+failures=$(awk -F'\t' 'NR > 1 && $6 !~ /^(killed|equivalent|waived|no-build|line-gone)$/ { print $1 " " $6 }' \
+  "$out/results.tsv" | paste -sd ',' -)
+if [ -n "$failures" ]; then
+  echo "failed rows: $failures"
+fi
 echo "mutants took ${elapsed} s with $jobs jobs"
 echo "$killed passed, $failed failed, $skipped skipped"
 [ "$failed" -eq 0 ] && [ -z "$broken" ]

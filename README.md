@@ -30,10 +30,9 @@ interrupt.
  bus watchers on m_out and m_ref: timeouts on every channel
 ```
 
-Release 1.4 adds RGB-IR sensors, the third item of later work, to release
-1.3, which added four-exposure frames to release 1.2, which brought two
-cameras time-multiplexed frame by frame to release 1.1, the release with
-every feature of the customer's first release and all of its targets met. Each camera chooses three or four exposures with
+This is release 1.4. It adds RGB-IR sensors to the four-exposure frames of
+release 1.3, the two cameras time-multiplexed frame by frame of release 1.2,
+and the features and targets of release 1.1. Each camera chooses three or four exposures with
 a commit, and frames of both modes follow each other in any order. A
 camera's reference that rests while the other camera streams is swept and
 repaired in DRAM, and the lens-shading table is scrubbed by a pipelined
@@ -65,7 +64,7 @@ listed at the end, and none of them is a silent data corruption or a hang.
   cascaded weights that sum to a power of two, and ghost fallback against a
   noise table, into a 17-bit HDR sample. Three-exposure frames give the
   same samples as before the fourth exposure was added. Exponent 0 has a linear part from 0 to 1 and 80 segments from 1 to
-  32, so rounding costs at most 0.093 % of a value from 1 up. One encoder and
+  32, so rounding costs at most 0.094 % of a value from 1 up. One encoder and
   one decoder block serve every unit.
 - Protected line stores: exponent and class under SEC-DED, mantissa under two
   interleaved parity bits. Each stored pixel is decoded once on its way out,
@@ -202,6 +201,7 @@ its start-up code at `-O0`, split into up to 64 files.
 | `make test` | unit tests and the top-level C++ testbench against the reference model |
 | `make coverage` | `make test` with coverage counters, then line, branch and cover-point figures (`dv/coverage.rst`) |
 | `make test-sim` | the same tests in the second simulator |
+| `make model-resilience`, `make model-resilience-rgbir` | flips through the bit-accurate model alone, Bayer and RGB-IR scenes, outside CI |
 | `make seeds` | top-level tests `SEED_TESTS` once per seed of `SEEDS` (1 to 10 unless set), outside CI |
 | `make mutants` | planted RTL faults run against their tests (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing estimate of the whole design at the slow ASAP7 corner |
@@ -263,7 +263,7 @@ Software uses `sw/da_isp_regs.h`.
 | Faults on IR bursts: SLVERR, a hung slave; an abort and a reset with IR writes outstanding | interrupt within 5,760 cycles, then the first frame after the next clean start bit exact | 1 cycle after SLVERR, 4,096 cycles into the stall; bit exact after each | `make test` (`rgbir_ir_write_slverr`, `rgbir_ir_bus_timeout`, `rgbir_abort_ir_outstanding`, `rgbir_reset_ir_outstanding`) |
 | An uncorrectable IR burst-buffer word | fatal `BUFFER_UNCORRECTABLE`, zero strobes | as specified, in the unit test only (known issues) | `make test` (`test_out`) |
 | Interrupt after a hung slave on a scrub read or a scrub write | within 5,760 cycles | 4,096 cycles from the first cycle of the stall, then bit exact | `make test` (`cameras_scrub_hang_read`, `cameras_scrub_hang_write`) |
-| LSC table word written over APB while the scrubber holds it, then committed | the new gain at the output | as the model; the cancel cover point hit 21 times at the default seed | `make test` (`table_scrub_write_race`), `make coverage` |
+| LSC table word written over APB while the scrubber holds it, then committed | the new gain at the output | as the model in `make test` (`table_scrub_write_race`); the cancel cover point hit 21 times at the default seed in `make coverage` | `make test`, `make coverage` |
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |
@@ -421,8 +421,9 @@ grids.
 - Only two top-level tests (`store_tnr_history`, `store_dms_many_concealed`)
   see a change of concealment from the unrounded mean to a rounded one. The
   line store's unit test checks the unrounded value directly.
-- The decoding rework and the tile-cache code were reviewed from the
-  chapters alone after they were built, not before.
+- The decoding rework and the tile-cache code were built before their
+  chapters were written, and the code was checked against the chapters
+  afterwards, not the other way round.
 - No flip pattern of the fault model breaks the head of a reference word,
   because no two adjacent bits of a word both belong to the head. The tile
   fallback on a broken word is therefore reached only by the directed tests
@@ -490,8 +491,17 @@ grids.
   M93's took from under two minutes to over 15 in earlier runs, and had not
   finished after 35 minutes with the harness script of release 1.3 on a
   loaded machine while this tree was built. The script now flattens and maps the harness before
-  the proof, and M93 took 3 minutes on a loaded machine. A proof that runs
-  past its 30-minute limit still fails the run.
+  the proof. On this tree M93's proof took 4 to 7 minutes in three runs, at
+  two clone paths, with the same model and the same PDR frames each time.
+  A proof that runs past its 30-minute limit still fails the run.
+- One `.ci/run` of this tree before its last testbench commit failed after
+  74 min 13 s (first call 1,930 s, mutants 2,523 s): one mutant row ended
+  neither killed nor skipped. The part of the output that was kept does not
+  name the row. From the counts it was one of M01, M15, M23, M83 and M93,
+  and the added 1,285 s match a proof that ran into its 30-minute limit.
+  Rerun alone, the proofs of M15, M23 and M93 passed in 10 s, 27 s and 4
+  minutes. The cause was not found. The mutant summary now names every
+  failed row and its result on one of its last lines.
 - `.ci/run` took 55 min 20 s on the eight-core machine, above the 30 minutes
   that it aims at and close to the 60 that it must stay under. The release
   before took 39 min 40 s. RGB-IR added 21 top-level tests and twelve mutant

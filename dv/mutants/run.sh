@@ -228,6 +228,7 @@ elapsed=$(($(date +%s) - start))
 # RESULTS
 killed=0
 failed=0
+failures=
 skipped=0
 printf 'id\tfile\tline\tkind\ttest\tresult\tseconds\n' > "$out/results.tsv"
 while IFS=$'\t' read -r id file line kind _ _ target; do
@@ -239,7 +240,10 @@ while IFS=$'\t' read -r id file line kind _ _ target; do
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     equivalent | waived | no-build | line-gone) skipped=$((skipped + 1)) ;;
-    *) failed=$((failed + 1)) ;;
+    *)
+      failed=$((failed + 1))
+      failures="${failures:+$failures, }$id $result"
+      ;;
   esac
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$kind" "$target" "$result" "$seconds" \
     >> "$out/results.tsv"
@@ -250,8 +254,6 @@ broken=$(awk -F'\t' '$6 == "no-build" || $6 == "line-gone" { print $1 }' "$out/r
 if [ -n "$broken" ]; then
   echo "rows that must leave the table (no build or line gone): $broken"
 fi
-failures=$(awk -F'\t' 'NR > 1 && $6 !~ /^(killed|equivalent|waived|no-build|line-gone)$/ { print $1 " " $6 }' \
-  "$out/results.tsv" | paste -sd ',' -)
 if [ -n "$failures" ]; then
   echo "failed rows: $failures"
 fi

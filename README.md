@@ -491,22 +491,23 @@ grids.
   M93's took from under two minutes to over 15 in earlier runs, and had not
   finished after 35 minutes with the harness script of release 1.3 on a
   loaded machine while this tree was built. The script now flattens and maps the harness before
-  the proof. On this tree M93's proof took 4 to 7 minutes in three runs, at
-  two clone paths, with the same model and the same PDR frames each time.
-  A proof that runs past its 30-minute limit still fails the run.
-- One `.ci/run` of this tree before its last testbench commit failed after
+  the proof. On this tree the same model of M93 was proved by PDR in 167 s
+  and 252 s in two runs and was still unproved after 25 minutes in a third,
+  which had followed the same frames for its first 160 s. The proof time is
+  not repeatable from run to run, so a run of `.ci/run` can fail on this
+  row. A proof that runs past its 30-minute limit still fails the run.
+- One `.ci/run` of this RTL, before the mutant commits of this tree, failed after
   74 min 13 s (first call 1,930 s, mutants 2,523 s): one mutant row ended
   neither killed nor skipped. The part of the output that was kept does not
   name the row. From the counts it was one of M01, M15, M23, M83 and M93,
   and the added 1,285 s match a proof that ran into its 30-minute limit.
-  Rerun alone, the proofs of M15, M23 and M93 passed in 10 s, 27 s and 4
-  minutes. The cause was not found. The mutant summary now names every
+  Rerun alone, the proofs of M15 and M23 passed in 10 s and 27 s, and M93's
+  as in the item above, which is the likely cause. The mutant summary now names every
   failed row and its result on one of its last lines.
 - `.ci/run` took 42 min 39 s on the eight-core machine, above the 30 minutes
   that it aims at. An earlier run of the same RTL took 55 min 20 s (first
   call 2,082 s, mutants 1,238 s), before the mutant copies of `test_align`
-  and `test_ref` were built at `-O1` and while other jobs shared the
-  machine. The release before took 39 min 40 s. Where the time of the
+  and `test_ref` were built at `-O1`. The release before took 39 min 40 s. Where the time of the
   top-level tests goes was not profiled.
 
 ## Repository

@@ -371,7 +371,7 @@ When an age reaches or passes the limit, the sequencer raises a one-cycle
 ``WATCHDOG`` fault (exposure and line zero) at the next edge, and the error
 log and the abort follow at the edge after. With a limit of N, a frame whose
 start pulse came in cycle c therefore raises ``ctrl_all_abort`` and
-``ERR_STATUS[9]`` in cycle c + N + 2. A limit written below a running age
+``ERR_STATUS[10]`` in cycle c + N + 2. A limit written below a running age
 raises them in the third cycle after the write ends. A hit in the cycle in
 which another fatal fault starts an abort still gives the fault pulse, which
 then sets the cause bit during the abort.
@@ -383,7 +383,7 @@ The sequencer counts the cycles of every abort. The count is 1 in the first
 cycle in which ``ctrl_all_abort`` is high. In a cycle in which the count has
 reached ``ABORT_LIMIT`` (not zero) and the abort does not end,
 ``STATUS.bus_hang`` is set at the edge, a one-cycle ``BUS_HANG`` fault
-(exposure and line zero) follows in the next cycle, and ``ERR_STATUS[11]`` and
+(exposure and line zero) follows in the next cycle, and ``ERR_STATUS[12]`` and
 ``irq`` one edge later. Because an abort lasts at least 16 cycles, a limit of
 16 or less always hangs, so software keeps it well above that.
 
@@ -462,7 +462,7 @@ Error log
   (0 with none) for every other cause.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
-  left ``ERR_STATUS[11:0]`` empty.
+  left ``ERR_STATUS[12:0]`` empty.
 
 Rest scrub counters
 -------------------
@@ -538,10 +538,10 @@ Latencies
        ``CRC_IR``, ``STATUS.results_valid``
      - 0; 1
    * - age reaching ``WATCHDOG``
-     - ``WATCHDOG`` fault pulse; ``ERR_STATUS[9]``, ``ctrl_all_abort``
+     - ``WATCHDOG`` fault pulse; ``ERR_STATUS[10]``, ``ctrl_all_abort``
      - 1; 2
    * - abort count reaching ``ABORT_LIMIT``
-     - ``STATUS.bus_hang``; ``ERR_STATUS[11]``, ``irq``
+     - ``STATUS.bus_hang``; ``ERR_STATUS[12]``, ``irq``
      - 1; 2
    * - ``BUS_TIMEOUT`` write ending
      - ``regs_all_timeout``
@@ -654,7 +654,7 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - ``BUS_TIMEOUT`` of each master, both in one cycle, behind a buffer fault
        and a write fault, ``WATCHDOG`` ahead of timeouts and behind a buffer
-       fault, rearm by ``ERR_STATUS[10]``, timeout during an abort
+       fault, rearm by ``ERR_STATUS[11]``, timeout during an abort
      - pass
    * - camera windows: header names against the register map, reset values
        of camera 1's shadow set, CTRL, STATUS, results and counter offsets,

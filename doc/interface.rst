@@ -948,10 +948,11 @@ The no-history flag is set in the stamp of a frame of camera c when it is
 c's first accepted frame after reset, after ``CTRL.enable`` is set or after
 an abort completes, and when its commit changed c's ``FRAME_SIZE``,
 ``TNR_CTRL.enable``, ``REF_BASE_0``, ``REF_BASE_1``, ``REF_STRIDE``,
-``PATTERN`` (pattern or phase, compared after code 3 is taken as Bayer and
-phase bit 3 of a 2x2 setting as 0) or
-``STAGGER.cfa`` (compared with c's active set). A change of pattern, phase or CFA order moves the channels, so the
-reference no longer lines up with the frame. The no-history rule for a
+``PATTERN`` (pattern or phase, the phase in Bayer settings too, compared
+after code 3 is taken as Bayer and phase bit 3 of a 2x2 setting as 0) or
+``STAGGER.cfa`` (compared with c's active set). A change of pattern, RGB-IR
+phase or CFA order moves the channels, so the reference no longer lines up
+with the frame. The no-history rule for a
 change of ``STAGGER.cfa`` alone is new in this release; before it, such a
 commit kept the history. Such a frame does not use the reference
 frame, because no earlier frame of c wrote one that fits it. A frame whose

@@ -215,10 +215,12 @@ No-history flag
 
 For each camera the register file compares the next shadow set with the next
 active set in every cycle and keeps the result in a flop. The fields compared are the
-frame width and height, ``STAGGER.cfa``, the pattern and phase of ``PATTERN``,
-``TNR_CTRL.enable``, both reference bases and ``REF_STRIDE``. Pattern and
-phase are compared as ``cfg_from_words`` gives them, so code 3 counts as
-Bayer and ``PATTERN.phase[3]`` of a 2x2 pattern is left out. A change of
+frame width and height, ``STAGGER.cfa``, the pattern and phase of ``PATTERN``
+(the phase in Bayer settings too), ``TNR_CTRL.enable``, both reference bases
+and ``REF_STRIDE``. Pattern and phase are compared as ``cfg_from_words`` gives
+them, so code 3 counts as Bayer and ``PATTERN.phase[3]`` of a 2x2 pattern is
+left out. The phase of a Bayer setting moves no channel, so a change of it
+restarts the history although the reference would still fit. A change of
 ``STAGGER.cfa`` alone is a new rule in this release, because the CFA order
 moves the channels as a pattern does. Before it such a commit kept the
 history. The stamp's no-history bit is that flop ANDed with the pending

@@ -56,8 +56,7 @@ event.
    * - refused write (busy)
      - 0 once init is done for a table window
    * - statistics windows, read
-     - one more than the cycles the statistics unit takes to raise
-       ``stats_regs_rsp.ready``
+     - 4
    * - statistics windows, write
      - 0
 
@@ -81,7 +80,8 @@ and ``regs_lsc_req.camera`` names that camera. Write data and
 read data are masked to the 12 bits of an entry.
 
 A read of the statistics windows raises ``regs_stats_req`` in the cycle after
-the setup cycle and holds it until ``stats_regs_rsp.ready``. The index is
+the setup cycle and holds it until ``stats_regs_rsp.ready``, and
+``apb_pready`` follows at the next edge. The index is
 the histogram bin (0 to 255) or 256 plus the zone word number
 ((address - 0xC000) / 4). ``regs_stats_req.camera`` is the window's camera and
 ``regs_stats_req.bank`` names that camera's result bank that was visible in the

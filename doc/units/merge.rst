@@ -98,9 +98,9 @@ r_3 = ``cfg.ratio3`` (u8.8). The normalized value n_e is u20.14, 34 bits:
    n_e    = f_e >> 2                                       u20.14
 
 NMAX is the largest sample value in u20.14. The ghost check works on n_e,
-and the blend on the finer f_e. Software keeps every ratio times the largest
-gain at or below 256, so clip_e is set only by a setting that breaks that
-rule.
+and the blend on the finer f_e. The flag clip_e is set only when a ratio times
+the largest gain is above 256, which the rules of "Values below 1.0"
+exclude.
 
 Weights
 ~~~~~~~
@@ -197,24 +197,29 @@ exposure has no weight, so the ghost check does not see it.
 Values below 1.0
 ~~~~~~~~~~~~~~~~
 
-The exponent-0 segments hold the accuracy target from a value of 1 up, so we
-keep every valid merged value that is not zero at 1.0 or above. This holds
-when software keeps these rules:
+The exponent-0 segments hold the accuracy target from a value of 1 up. Below
+1.0 the sample has a linear step of 2^-7, so a value there can be off by up
+to 2^-8. That is 0.39 % of a value just below 1, and more for smaller
+values, so the target holds only while every valid merged value that is not
+zero is 1.0 or above. No spacing of the codes would do much better. The
+11-bit mantissa of the 24-bit protected word gives exponent 0 its 2,048
+codes below 32. Half the gap stays within 0.1 % of the value only while
+neighbouring codes differ by a factor of at most 1.001 / 0.999, so even an
+ideal logarithmic spacing reaches down from 32 only to about 0.53 in 2,047
+steps.
 
-* Levels are integers. Black-level subtraction gives integer codes, and DPC
-  replaces a pixel with an integer level.
+Levels are integers, because black-level subtraction gives integer codes and
+DPC replaces a pixel with an integer level. Every valid merged value that is
+not zero is then at least 1.0 while software keeps these rules:
+
 * Every LSC table entry is at least 1.0 (1024), so g is at least 1.0.
 * Every ratio of the frame's exposures is at least 1.0 (256), and every
   ratio times the largest gain is at most 256, so no exposure clips.
+* Either every slope is 0 and ghost detection is off, so that every pixel
+  takes a single exposure, or ghost detection is on with GHOST[0] <= 3,
+  GHOST[12] <= 3 and GHOST[13] <= 7, with any knees and slopes.
 
-and uses one of these weight settings:
-
-* both slopes 0 and ghost detection off, so that every pixel takes a single
-  exposure, or
-* ghost detection on with GHOST[0] <= 3, GHOST[12] <= 3 and GHOST[13] <= 7,
-  with any knees and slopes.
-
-Under the rules every f_e is 0 or at least 1.0. In the second setting an
+Under the rules every f_e is 0 or at least 1.0. With ghost detection on, an
 exposure with a weight that reads 0 differs from a reference of 1.0 to 4.0
 by more than T, so the pixel falls back to the reference. From a reference
 of 4.0 up, the reference weight of at least 1366 (three exposures) or 1024
@@ -222,6 +227,19 @@ of 4.0 up, the reference weight of at least 1366 (three exposures) or 1024
 reference that reads 0 falls back to 0 against any exposure of 1.0 or more.
 Note that such small entries make the fallback frequent in dark areas above
 the knee.
+
+Every register value is legal, and the rules are the condition under which
+the accuracy target holds, not a limit of the register map. Outside them,
+valid merged values between 0 and 1 occur and miss the 0.1 % MaxRED target,
+for example:
+
+* Reset merge settings and LSC on with an interpolated g of 922/1024
+  (0.9004), exposure 0 at level 1: v = 14752 (0.90039) rounds to the code
+  m = 115 (0.89844), an error of 0.22 %.
+* Gains of 1.0, ghost detection off, knee_0 = 64 with slope_0 = 0xFFFF,
+  exposure 0 at level 80 and exposure 1 at level 0 with a ratio of 16.0:
+  w_0 = 1 and w_1 = 4095 give v = 320 (0.0195), midway between the codes at
+  W = 256 and 384, an error of 20 %.
 
 Ghost table defaults
 --------------------
@@ -271,9 +289,9 @@ the fixed-point path must keep the rest of the 0.1 %. The gain is off by at
 most 2^-17 in absolute value, which is at most 2^-17 of the value for gains
 of 1 and more. The normalization floor loses less than 2^-16 of a linear
 unit and the rounded blend at most 2^-15. From a value of 1 up these add at
-most 7 * 2^-17 (0.0053 %), so every valid pixel of 1 and more stays below
-0.1 %, and valid values between 0 and 1 do not occur under the rules of
-"Values below 1.0".
+most 7 * 2^-17 (0.0053 %). Under the rules of "Values below 1.0" every
+valid value that is not zero is 1 or more and g is at least 1, so every
+valid pixel stays below 0.1 %.
 
 Under storage faults the output is measured against the fault-free output of
 the same input, not against the double-precision model. A 10-bit output
@@ -382,4 +400,5 @@ which must not show in any output. Four-exposure frames cover:
   flight, and ``four_exposures`` of a context flipped after its frame's sof
   was taken.
 
-The accuracy measurement runs over the random frames of both modes.
+The accuracy measurement takes the valid values of zero and of 1 and above
+in the random frames of both modes.

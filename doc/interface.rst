@@ -1407,15 +1407,17 @@ reserved, read as zero and must be written as zero.
      - 0 (cells of 256 x 256, disabled)
    * - 13
      - ``MERGE_RATIO``
-     - [15:0] exposure 1 ratio, [31:16] exposure 2 ratio, u8.8
+     - [15:0] exposure 1 ratio, [31:16] exposure 2 ratio, u8.8; see Merge
+       accuracy rules
      - 0x0100, 0x0100
    * - 14, 15
      - ``MERGE_KNEE0``, ``MERGE_KNEE1``
-     - for exposure 0 and 1: [11:0] knee level, [31:16] slope
+     - for exposure 0 and 1: [11:0] knee level, [31:16] slope; see Merge
+       accuracy rules
      - 4095, 0
    * - 16
      - ``MERGE_CTRL``
-     - [0] ghost detection enable
+     - [0] ghost detection enable; see Merge accuracy rules
      - 0
    * - 17
      - ``SDN_CTRL``
@@ -1502,7 +1504,7 @@ reserved, read as zero and must be written as zero.
      - 3
    * - 50
      - ``MERGE_RATIO3``
-     - [15:0] exposure 3 ratio, u8.8
+     - [15:0] exposure 3 ratio, u8.8; see Merge accuracy rules
      - 0x0100
    * - 51, 52
      - ``BLACK_3_01``, ``BLACK_3_23``
@@ -1516,7 +1518,7 @@ reserved, read as zero and must be written as zero.
    * - 54
      - ``MERGE_KNEE2``
      - for exposure 2: [11:0] knee level, [31:16] slope, used in
-       four-exposure frames only
+       four-exposure frames only; see Merge accuracy rules
      - 4095, 0
    * - 55
      - ``PATTERN``
@@ -1548,6 +1550,29 @@ frames give the same output whatever they hold. In 4x4 frames the
 black-level slots of ``BLACK_e_01`` and ``BLACK_e_23`` are the channels
 (slot 0 R, 1 G, 2 IR, 3 B) in place of the CFA phases.
 
+Merge accuracy rules
+~~~~~~~~~~~~~~~~~~~~
+
+Every value of the merge registers, the ``LSC`` table and the ``GHOST``
+table is legal. The merged values meet the MRED and MaxRED targets (see
+Accuracy in the merge chapter) only while software keeps these rules for
+each camera:
+
+* With ``LSC.enable`` set, every ``LSC`` table entry is at least 0x400
+  (1.0).
+* Every ratio in ``MERGE_RATIO``, and in ``MERGE_RATIO3`` for four-exposure
+  frames, is at least 0x0100 (1.0). Each ratio times the largest gain is at
+  most 256, that is the ratio field times the largest ``LSC`` entry is at
+  most 2^26 (the largest gain is 1.0 with ``LSC.enable`` clear).
+* Either every slope in ``MERGE_KNEE0``, ``MERGE_KNEE1`` and, for
+  four-exposure frames, ``MERGE_KNEE2`` is 0 and ``MERGE_CTRL`` ghost
+  detection is off, or ghost detection is on with ``GHOST`` entries 0 and
+  12 at most 3 and entry 13 at most 7, with any knees and slopes.
+
+Outside these rules, valid merged values between 0 and 1 occur. The sample
+has a step of 2^-7 there, so such a value can be off by up to 2^-8, far
+beyond the 0.1 % MaxRED target (see Values below 1.0 in the merge chapter).
+
 Table windows
 ~~~~~~~~~~~~~
 
@@ -1568,12 +1593,12 @@ waits with ``pready`` low.
      - ``LSC``
      - 1156: entry 289c + 17j + i is node (i, j) of CFA channel c (0 R,
        1 Gr, 2 Gb, 3 B); in 4x4 frames of channel c (0 R, 1 G, 2 IR, 3 B)
-     - [11:0] gain u2.10
+     - [11:0] gain u2.10; see Merge accuracy rules
      - 0x400 (unity)
    * - 0xA000
      - ``GHOST``
      - 32
-     - [15:0] threshold
+     - [15:0] threshold; see Merge accuracy rules
      - see the merge chapter
    * - 0xA100
      - ``SDN``

@@ -286,6 +286,7 @@
 #define DA_ISP_LSC_ENABLE_SHIFT       31u
 #define DA_ISP_LSC_ENABLE_MASK        0x80000000u
 
+/* Merge accuracy: ratios 0x0100 and up, ratio * largest LSC entry <= 1 << 26 */
 #define DA_ISP_MERGE_RATIO_RATIO1_SHIFT 0u
 #define DA_ISP_MERGE_RATIO_RATIO1_MASK  0x0000FFFFu
 #define DA_ISP_MERGE_RATIO_RATIO2_SHIFT 16u
@@ -293,11 +294,13 @@
 #define DA_ISP_MERGE_RATIO3_RATIO3_SHIFT 0u
 #define DA_ISP_MERGE_RATIO3_RATIO3_MASK  0x0000FFFFu
 
+/* Merge accuracy: slopes 0 unless ghost detection is on */
 #define DA_ISP_MERGE_KNEE_LEVEL_SHIFT 0u
 #define DA_ISP_MERGE_KNEE_LEVEL_MASK  0x00000FFFu
 #define DA_ISP_MERGE_KNEE_SLOPE_SHIFT 16u
 #define DA_ISP_MERGE_KNEE_SLOPE_MASK  0xFFFF0000u
 
+/* Merge accuracy: ghost detection off only with every slope 0 */
 #define DA_ISP_MERGE_CTRL_GHOST_ENABLE_SHIFT 0u
 #define DA_ISP_MERGE_CTRL_GHOST_ENABLE_MASK  0x00000001u
 #define DA_ISP_SDN_CTRL_ENABLE_SHIFT  0u
@@ -365,6 +368,7 @@
 #define DA_ISP_REF_STRIDE_MASK        0x0000FF00u
 
 /* TABLE WINDOWS */
+/* Merge accuracy: entries 0x400 and up */
 #define DA_ISP_TBL_LSC_BASE           0x8000u
 #define DA_ISP_TBL_LSC_ENTRIES        1156u
 #define DA_ISP_TBL_LSC_ENTRY_MASK     0x00000FFFu
@@ -372,6 +376,7 @@
 #define DA_ISP_TBL_LSC_INDEX(channel, j, i) \
   (DA_ISP_TBL_LSC_NODES * DA_ISP_TBL_LSC_NODES * (channel) + DA_ISP_TBL_LSC_NODES * (j) + (i))
 
+/* Merge accuracy with ghost detection on: entries 0 and 12 <= 3, entry 13 <= 7 */
 #define DA_ISP_TBL_GHOST_BASE         0xA000u
 #define DA_ISP_TBL_GHOST_ENTRIES      32u
 #define DA_ISP_TBL_GHOST_ENTRY_MASK   0x0000FFFFu

@@ -189,12 +189,12 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        error is about 0.8 %.
      - medium
      - Exposure 0 keeps full weight up to its knee, and the knee never goes
-       below 64 codes. Levels and DPC replacements are integers and the
-       shading gains start at 1.0, and the merge chapter states the weight
-       and ghost settings under which every nonzero valid merged value is
-       at least 1.0.
+       below 64 codes. Levels and DPC replacements are integers, and the
+       merge chapter states the gain, ratio, weight and ghost settings under
+       which every nonzero valid merged value is at least 1.0. The accuracy
+       target holds under those rules only.
      - ``sample_dark`` (level 1, 0, 0 under gains from 1.0 to 1.1);
-       ``accuracy_*`` (settings drawn from the whole stated range);
+       ``accuracy_*`` (settings drawn over the whole range of those rules);
        ``test_merge``
    * - A third frame could start while the oldest still used one of the two
        contexts, so a late burst of frame N took frame N + 2's settings.

@@ -952,9 +952,7 @@ an abort completes, and when its commit changed c's ``FRAME_SIZE``,
 after code 3 is taken as Bayer and phase bit 3 of a 2x2 setting as 0) or
 ``STAGGER.cfa`` (compared with c's active set). A change of pattern, RGB-IR
 phase or CFA order moves the channels, so the reference no longer lines up
-with the frame. The no-history rule for a
-change of ``STAGGER.cfa`` alone is new in this release; before it, such a
-commit kept the history. Such a frame does not use the reference
+with the frame. Such a frame does not use the reference
 frame, because no earlier frame of c wrote one that fits it. A frame whose
 camera's previous frame had a reference write error does not use the
 reference either, although its stamp does not say so (see Reference

@@ -221,9 +221,8 @@ and ``REF_STRIDE``. Pattern and phase are compared as ``cfg_from_words`` gives
 them, so code 3 counts as Bayer and ``PATTERN.phase[3]`` of a 2x2 pattern is
 left out. The phase of a Bayer setting moves no channel, so a change of it
 restarts the history although the reference would still fit. A change of
-``STAGGER.cfa`` alone is a new rule in this release, because the CFA order
-moves the channels as a pattern does. Before it such a commit kept the
-history. The stamp's no-history bit is that flop ANDed with the pending
+``STAGGER.cfa`` alone restarts it too, because the CFA order moves the
+channels as a pattern does. The stamp's no-history bit is that flop ANDed with the pending
 request, ORed with the sequencer's own flag of that camera for its first frame after
 reset, after ``CTRL.enable`` is set and after an abort. A word that is written and
 then restored before the commit therefore changes nothing, and a commit that

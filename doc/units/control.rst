@@ -56,8 +56,7 @@ event.
    * - refused write (busy)
      - 0 once init is done for a table window
    * - statistics windows, read
-     - one more than the cycles the statistics unit takes to raise
-       ``stats_regs_rsp.ready``
+     - 4
    * - statistics windows, write
      - 0
 
@@ -81,7 +80,8 @@ and ``regs_lsc_req.camera`` names that camera. Write data and
 read data are masked to the 12 bits of an entry.
 
 A read of the statistics windows raises ``regs_stats_req`` in the cycle after
-the setup cycle and holds it until ``stats_regs_rsp.ready``. The index is
+the setup cycle and holds it until ``stats_regs_rsp.ready``, and
+``apb_pready`` follows at the next edge. The index is
 the histogram bin (0 to 255) or 256 plus the zone word number
 ((address - 0xC000) / 4). ``regs_stats_req.camera`` is the window's camera and
 ``regs_stats_req.bank`` names that camera's result bank that was visible in the
@@ -215,13 +215,14 @@ No-history flag
 
 For each camera the register file compares the next shadow set with the next
 active set in every cycle and keeps the result in a flop. The fields compared are the
-frame width and height, ``STAGGER.cfa``, the pattern and phase of ``PATTERN``,
-``TNR_CTRL.enable``, both reference bases and ``REF_STRIDE``. Pattern and
-phase are compared as ``cfg_from_words`` gives them, so code 3 counts as
-Bayer and ``PATTERN.phase[3]`` of a 2x2 pattern is left out. A change of
-``STAGGER.cfa`` alone is a new rule in this release, because the CFA order
-moves the channels as a pattern does. Before it such a commit kept the
-history. The stamp's no-history bit is that flop ANDed with the pending
+frame width and height, ``STAGGER.cfa``, the pattern and phase of ``PATTERN``
+(the phase in Bayer settings too), ``TNR_CTRL.enable``, both reference bases
+and ``REF_STRIDE``. Pattern and phase are compared as ``cfg_from_words`` gives
+them, so code 3 counts as Bayer and ``PATTERN.phase[3]`` of a 2x2 pattern is
+left out. The phase of a Bayer setting moves no channel, so a change of it
+restarts the history although the reference would still fit. A change of
+``STAGGER.cfa`` alone restarts it too, because the CFA order moves the
+channels as a pattern does. The stamp's no-history bit is that flop ANDed with the pending
 request, ORed with the sequencer's own flag of that camera for its first frame after
 reset, after ``CTRL.enable`` is set and after an abort. A word that is written and
 then restored before the commit therefore changes nothing, and a commit that
@@ -371,7 +372,7 @@ When an age reaches or passes the limit, the sequencer raises a one-cycle
 ``WATCHDOG`` fault (exposure and line zero) at the next edge, and the error
 log and the abort follow at the edge after. With a limit of N, a frame whose
 start pulse came in cycle c therefore raises ``ctrl_all_abort`` and
-``ERR_STATUS[9]`` in cycle c + N + 2. A limit written below a running age
+``ERR_STATUS[10]`` in cycle c + N + 2. A limit written below a running age
 raises them in the third cycle after the write ends. A hit in the cycle in
 which another fatal fault starts an abort still gives the fault pulse, which
 then sets the cause bit during the abort.
@@ -383,7 +384,7 @@ The sequencer counts the cycles of every abort. The count is 1 in the first
 cycle in which ``ctrl_all_abort`` is high. In a cycle in which the count has
 reached ``ABORT_LIMIT`` (not zero) and the abort does not end,
 ``STATUS.bus_hang`` is set at the edge, a one-cycle ``BUS_HANG`` fault
-(exposure and line zero) follows in the next cycle, and ``ERR_STATUS[11]`` and
+(exposure and line zero) follows in the next cycle, and ``ERR_STATUS[12]`` and
 ``irq`` one edge later. Because an abort lasts at least 16 cycles, a limit of
 16 or less always hangs, so software keeps it well above that.
 
@@ -462,7 +463,7 @@ Error log
   (0 with none) for every other cause.
 * An ``ERR_STATUS`` clear and a new cause in the same cycle act as if the clear
   came first. The cause stays set, and a fatal cause is logged if the clear
-  left ``ERR_STATUS[11:0]`` empty.
+  left ``ERR_STATUS[12:0]`` empty.
 
 Rest scrub counters
 -------------------
@@ -538,10 +539,10 @@ Latencies
        ``CRC_IR``, ``STATUS.results_valid``
      - 0; 1
    * - age reaching ``WATCHDOG``
-     - ``WATCHDOG`` fault pulse; ``ERR_STATUS[9]``, ``ctrl_all_abort``
+     - ``WATCHDOG`` fault pulse; ``ERR_STATUS[10]``, ``ctrl_all_abort``
      - 1; 2
    * - abort count reaching ``ABORT_LIMIT``
-     - ``STATUS.bus_hang``; ``ERR_STATUS[11]``, ``irq``
+     - ``STATUS.bus_hang``; ``ERR_STATUS[12]``, ``irq``
      - 1; 2
    * - ``BUS_TIMEOUT`` write ending
      - ``regs_all_timeout``
@@ -654,7 +655,7 @@ reference announcements, the abort rules and the bus-hang rules in every run.
      - pass
    * - ``BUS_TIMEOUT`` of each master, both in one cycle, behind a buffer fault
        and a write fault, ``WATCHDOG`` ahead of timeouts and behind a buffer
-       fault, rearm by ``ERR_STATUS[10]``, timeout during an abort
+       fault, rearm by ``ERR_STATUS[11]``, timeout during an abort
      - pass
    * - camera windows: header names against the register map, reset values
        of camera 1's shadow set, CTRL, STATUS, results and counter offsets,

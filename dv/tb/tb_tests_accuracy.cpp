@@ -37,15 +37,18 @@ std::vector<uint16_t> shading_table(Random& random) {
 // with no exposure clipping, and either single-exposure weights or any knees
 // and slopes with the three smallest ghost entries held low.
 struct MergeSettings {
+  cases::Geometry geometry;
+  da::Config config;
   std::vector<uint16_t> lsc;
   std::vector<uint16_t> ghost;
   bool ghost_enable = false;
 };
 
-MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, da::Config& config, bool force_ghost) {
+MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, int width, int height, bool force_ghost) {
   Random& random = bench.random();
   MergeSettings settings;
   settings.lsc = shading_table(random);
+  int smallest_gain = *std::min_element(settings.lsc.begin(), settings.lsc.end());
   int largest_gain = *std::max_element(settings.lsc.begin(), settings.lsc.end());
   int ratio_limit = std::min(65535, (256 * 256 * 1024) / largest_gain);
   auto draw_ratio = [&] {
@@ -57,8 +60,9 @@ MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, da:
   scene.ratio2 = ratio2 / 256.0;
   scene.black = random.range(0, 240);
 
-  cases::Geometry geometry{256, 64, 2, 6, random.range(0, 3)};
-  config = cases::scene_config(geometry, scene);
+  settings.geometry = cases::Geometry{width, height, 2, 6, random.range(0, 3)};
+  da::Config& config = settings.config;
+  config = cases::scene_config(settings.geometry, scene);
   config.word[cases::kLsc] = 0x80000404u;  // cells of 16 x 16, enabled
   config.word[cases::kMergeRatio] = static_cast<uint32_t>(ratio1 | (ratio2 << 16));
   int dpc_threshold = random.chance(0.5) ? random.range(100, 1200) : 0;
@@ -83,55 +87,84 @@ MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, da:
     settings.ghost[13] = static_cast<uint16_t>(random.range(0, 7));
   }
 
-  char text[200];
+  char text[240];
   std::snprintf(text, sizeof text,
-                "ratios 0x%04x 0x%04x, largest gain %.4f, black %d, DPC threshold %d, knees %d %d, slopes %d %d, "
-                "ghost %s",
-                ratio1, ratio2, largest_gain / 1024.0, scene.black, dpc_threshold, knee0, knee1, slope0, slope1,
-                settings.ghost_enable ? "on" : "off");
+                "ratios 0x%04x 0x%04x, smallest gain %.4f, largest gain %.4f, black %d, DPC threshold %d, "
+                "knees %d %d, slopes %d %d, ghost %s",
+                ratio1, ratio2, smallest_gain / 1024.0, largest_gain / 1024.0, scene.black, dpc_threshold, knee0,
+                knee1, slope0, slope1, settings.ghost_enable ? "on" : "off");
   bench.report("settings", text);
   return settings;
 }
 
-// Merged values and YUV against the double-precision model.
-void accuracy(Bench& bench, cases::SceneSettings scene, bool force_ghost) {
-  da::Config config;
-  MergeSettings settings = draw_merge_settings(bench, scene, config, force_ghost);
-  int width = 256, height = 64, d1 = 2, d2 = 6;
-  Traffic traffic = busy_traffic();
-  bench.power_up();
-  bench.apply_traffic(traffic);
+void program(Bench& bench, const da::Config& config, const std::vector<uint16_t>& lsc,
+             const std::vector<uint16_t>& ghost) {
   bench.load_config(config);
-  bench.load_table(da::kTableLsc, settings.lsc);
-  if (settings.ghost_enable) bench.load_table(da::kTableGhost, settings.ghost);
+  bench.load_table(da::kTableLsc, lsc);
+  if (!ghost.empty()) bench.load_table(da::kTableGhost, ghost);
   bench.commit();
-  bench.enable(true);
+}
 
-  da::RawFrame frame = cases::hdr_scene(width, height, scene, bench.random());
-  size_t capture = bench.env().merge_frames().size();
-  // Accuracy is measured against the double-precision model alone. Bit
-  // exactness against the fixed-point model is the frame tests' business.
-  da::FrameResult expected = bench.run_frame(frame, d1, d2, traffic.gaps, false);
-  da::DoubleResult reference = bench.model().run_double(frame);
-
-  bench.check(capture < bench.env().merge_frames().size(), "no merged frame was captured");
-  const MergeCapture& merged = bench.env().merge_frames()[capture];
-  bench.check(merged.samples.size() == reference.merged.size(), "the merged frame has the wrong size");
+// MERGED VALUES
+// Gathered over the frames of a test and measured against the
+// double-precision model on unsaturated pixels
+struct MergedValues {
+  std::vector<double> reference;
   std::vector<double> measured;
   std::vector<uint8_t> mask;
   long below_one = 0;
+};
+
+void add_merged(Bench& bench, size_t capture, const da::DoubleResult& precise, MergedValues& values) {
+  bench.check(capture < bench.env().merge_frames().size(), "no merged frame was captured");
+  const MergeCapture& merged = bench.env().merge_frames()[capture];
+  bench.check(merged.samples.size() == precise.merged.size(), "the merged frame has the wrong size");
   for (size_t index = 0; index < merged.samples.size(); index++) {
     da::Sample sample = da::Sample::from_bits(merged.samples[index]);
-    measured.push_back(sample.value());
-    mask.push_back(reference.saturated[index] ? 0 : 1);
-    if (sample.cls == da::kClassValid && sample.value() > 0 && sample.value() < 1.0) below_one++;
+    values.reference.push_back(precise.merged[index]);
+    values.measured.push_back(sample.value());
+    values.mask.push_back(precise.saturated[index] ? 0 : 1);
+    if (sample.cls == da::kClassValid && sample.value() > 0 && sample.value() < 1.0) values.below_one++;
   }
-  da::RedStats stats = da::red(reference.merged, measured, mask);
+}
+
+da::RedStats report_merged(Bench& bench, const MergedValues& values) {
+  da::RedStats stats = da::red(values.reference, values.measured, values.mask);
   bench.report("mred_percent", stats.mred);
   bench.report("maxred_percent", stats.max_red);
   bench.report("unsaturated_pixels", static_cast<double>(stats.count));
   bench.report("zero_reference_pixels", static_cast<double>(stats.zero_ref));
-  bench.report("valid_values_below_1", static_cast<double>(below_one));
+  bench.report("valid_values_below_1", static_cast<double>(values.below_one));
+  return stats;
+}
+
+std::string red_misses(const da::RedStats& stats) {
+  std::string misses;
+  if (stats.mred > kMredLimit) misses += " MRED " + std::to_string(stats.mred) + " %";
+  if (stats.max_red > kMaxRedLimit) misses += " MaxRED " + std::to_string(stats.max_red) + " %";
+  return misses;
+}
+
+// Merged values and YUV against the double-precision model.
+void accuracy(Bench& bench, cases::SceneSettings scene, bool force_ghost) {
+  MergeSettings settings = draw_merge_settings(bench, scene, 256, 64, force_ghost);
+  const cases::Geometry& geometry = settings.geometry;
+  Traffic traffic = busy_traffic();
+  bench.power_up();
+  bench.apply_traffic(traffic);
+  program(bench, settings.config, settings.lsc, settings.ghost);
+  bench.enable(true);
+
+  da::RawFrame frame = cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
+  size_t capture = bench.env().merge_frames().size();
+  // Accuracy is measured against the double-precision model alone. Bit
+  // exactness against the fixed-point model is the frame tests' business.
+  da::FrameResult expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false);
+  da::DoubleResult reference = bench.model().run_double(frame);
+
+  MergedValues values;
+  add_merged(bench, capture, reference, values);
+  da::RedStats stats = report_merged(bench, values);
   bench.report("ghost_pixels", bench.counter(reg::kCounterGhost));
 
   double psnr_y = da::psnr10(reference.y, bench.dut_plane(expected, true, 0));
@@ -141,10 +174,8 @@ void accuracy(Bench& bench, cases::SceneSettings scene, bool force_ghost) {
   bench.report("psnr_u_db", psnr_u);
   bench.report("psnr_v_db", psnr_v);
 
-  std::string misses;
-  if (stats.mred > kMredLimit) misses += " MRED " + std::to_string(stats.mred) + " %";
-  if (stats.max_red > kMaxRedLimit) misses += " MaxRED " + std::to_string(stats.max_red) + " %";
-  if (below_one) misses += " " + std::to_string(below_one) + " valid values between 0 and 1";
+  std::string misses = red_misses(stats);
+  if (values.below_one) misses += " " + std::to_string(values.below_one) + " valid values between 0 and 1";
   if (psnr_y < kPsnrLimit) misses += " PSNR Y " + std::to_string(psnr_y) + " dB";
   if (psnr_u < kPsnrLimit) misses += " PSNR U " + std::to_string(psnr_u) + " dB";
   if (psnr_v < kPsnrLimit) misses += " PSNR V " + std::to_string(psnr_v) + " dB";

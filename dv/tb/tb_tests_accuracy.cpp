@@ -35,7 +35,8 @@ std::vector<uint16_t> shading_table(Random& random) {
 // Merge settings drawn from the whole range under which the merge chapter
 // keeps every valid value at 1.0 or above: gains and ratios of at least 1.0
 // with no exposure clipping, and either single-exposure weights or any knees
-// and slopes with the three smallest ghost entries held low.
+// and slopes with the three smallest ghost entries held low. Without the
+// rules every field is drawn over its register range.
 struct MergeSettings {
   cases::Geometry geometry;
   da::Config config;
@@ -44,20 +45,46 @@ struct MergeSettings {
   bool ghost_enable = false;
 };
 
-MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, int width, int height, bool force_ghost) {
+std::vector<uint16_t> band_table(Random& random, int low, int high) {
+  std::vector<uint16_t> table(4 * 17 * 17);
+  for (uint16_t& entry : table) entry = static_cast<uint16_t>(random.range(low, high));
+  return table;
+}
+
+// Entries from low to high, below 1.0 or not with equal chance
+std::vector<uint16_t> straddling_table(Random& random, int low, int high) {
+  std::vector<uint16_t> table(4 * 17 * 17);
+  for (uint16_t& entry : table) {
+    entry = static_cast<uint16_t>(random.chance(0.5) ? random.range(low, 1023) : random.range(1024, high));
+  }
+  return table;
+}
+
+MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, int width, int height, bool force_ghost,
+                                  bool rules) {
   Random& random = bench.random();
   MergeSettings settings;
-  settings.lsc = shading_table(random);
+  if (rules) {
+    settings.lsc = shading_table(random);
+  } else {
+    int low = random.range(0, 1023);
+    int high = random.range(1024, 4095);
+    settings.lsc = straddling_table(random, low, high);
+  }
   int smallest_gain = *std::min_element(settings.lsc.begin(), settings.lsc.end());
   int largest_gain = *std::max_element(settings.lsc.begin(), settings.lsc.end());
-  int ratio_limit = std::min(65535, (256 * 256 * 1024) / largest_gain);
+  int ratio_low = rules ? 256 : 1;
+  int ratio_limit = rules ? std::min(65535, (256 * 256 * 1024) / largest_gain) : 65535;
   auto draw_ratio = [&] {
-    return static_cast<int>(std::floor(256.0 * std::pow(ratio_limit / 256.0, random.uniform())));
+    if (!rules && random.chance(0.05)) return 0;
+    double span = static_cast<double>(ratio_limit) / ratio_low;
+    return static_cast<int>(std::floor(ratio_low * std::pow(span, random.uniform())));
   };
   int ratio1 = draw_ratio();
   int ratio2 = draw_ratio();
-  scene.ratio1 = ratio1 / 256.0;
-  scene.ratio2 = ratio2 / 256.0;
+  // A zero ratio has no scene of its own, so the exposure is shot at 1.0
+  scene.ratio1 = ratio1 ? ratio1 / 256.0 : 1.0;
+  scene.ratio2 = ratio2 ? ratio2 / 256.0 : 1.0;
   scene.black = random.range(0, 240);
 
   settings.geometry = cases::Geometry{width, height, 2, 6, random.range(0, 3)};
@@ -69,9 +96,8 @@ MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, int
   config.word[cases::kDpc] = dpc_threshold ? 0x80000000u | static_cast<uint32_t>(dpc_threshold) : 0;
 
   settings.ghost_enable = force_ghost || random.chance(0.5);
-  auto draw_slope = [&] {
-    return settings.ghost_enable ? static_cast<int>(std::floor(std::pow(65536.0, random.uniform()))) - 1 : 0;
-  };
+  auto draw_wide = [&] { return static_cast<int>(std::floor(std::pow(65536.0, random.uniform()))) - 1; };
+  auto draw_slope = [&] { return settings.ghost_enable || !rules ? draw_wide() : 0; };
   int knee0 = random.chance(0.3) ? random.range(0, 63) : random.range(0, 4095);
   int knee1 = random.range(0, 4095);
   // A ghost run needs exposure 0 to share its weight, or no pixel meets the check
@@ -80,11 +106,14 @@ MergeSettings draw_merge_settings(Bench& bench, cases::SceneSettings& scene, int
   config.word[cases::kMergeKnee0] = static_cast<uint32_t>(knee0 | (slope0 << 16));
   config.word[cases::kMergeKnee1] = static_cast<uint32_t>(knee1 | (slope1 << 16));
   config.word[cases::kMergeCtrl] = settings.ghost_enable ? 1 : 0;
-  if (settings.ghost_enable) {
+  if (settings.ghost_enable && rules) {
     settings.ghost = cases::random_ghost_table(random, scene.ratio2);
     settings.ghost[0] = static_cast<uint16_t>(random.range(0, 3));
     settings.ghost[12] = static_cast<uint16_t>(random.range(0, 3));
     settings.ghost[13] = static_cast<uint16_t>(random.range(0, 7));
+  } else if (settings.ghost_enable) {
+    settings.ghost.resize(32);
+    for (uint16_t& entry : settings.ghost) entry = static_cast<uint16_t>(draw_wide());
   }
 
   char text[240];
@@ -147,7 +176,7 @@ std::string red_misses(const da::RedStats& stats) {
 
 // Merged values and YUV against the double-precision model.
 void accuracy(Bench& bench, cases::SceneSettings scene, bool force_ghost) {
-  MergeSettings settings = draw_merge_settings(bench, scene, 256, 64, force_ghost);
+  MergeSettings settings = draw_merge_settings(bench, scene, 256, 64, force_ghost, true);
   const cases::Geometry& geometry = settings.geometry;
   Traffic traffic = busy_traffic();
   bench.power_up();
@@ -180,6 +209,116 @@ void accuracy(Bench& bench, cases::SceneSettings scene, bool force_ghost) {
   if (psnr_u < kPsnrLimit) misses += " PSNR U " + std::to_string(psnr_u) + " dB";
   if (psnr_v < kPsnrLimit) misses += " PSNR V " + std::to_string(psnr_v) + " dB";
   bench.check(misses.empty(), "accuracy target missed:" + misses);
+}
+
+// OUTSIDE THE RULES OF "VALUES BELOW 1.0"
+// These frames are compared bit for bit with the fixed-point model before
+// they are measured, so a missed target is the design's and the model's
+// alike.
+void measure_frame(Bench& bench, const da::RawFrame& frame, const cases::Geometry& geometry, const Traffic& traffic,
+                   MergedValues& values) {
+  size_t capture = bench.env().merge_frames().size();
+  bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps);
+  add_merged(bench, capture, bench.model().run_double(frame), values);
+}
+
+void expect_targets(Bench& bench, const MergedValues& values) {
+  std::string misses = red_misses(report_merged(bench, values));
+  bench.check(misses.empty(), "accuracy target missed:" + misses);
+}
+
+// Exposure 0 at levels of 0 to 63, the others at those levels over their ratios
+da::RawFrame dark_levels(int width, int height, const cases::SceneSettings& scene, Random& random) {
+  da::RawFrame frame;
+  frame.width = width;
+  frame.height = height;
+  frame.exposures = 3;
+  const double ratio[3] = {1.0, scene.ratio1, scene.ratio2};
+  for (int exposure = 0; exposure < 3; exposure++) frame.raw[exposure].resize(static_cast<size_t>(width) * height);
+  for (size_t index = 0; index < frame.raw[0].size(); index++) {
+    int level = random.range(0, 63);
+    for (int exposure = 0; exposure < 3; exposure++) {
+      long code = scene.black + std::lround(level / ratio[exposure]);
+      frame.raw[exposure][index] = static_cast<uint16_t>(std::min(code, 4095L));
+    }
+  }
+  return frame;
+}
+
+// Merge at reset, shading gains of 0.85 to 1.25
+void shading_below_unity(Bench& bench) {
+  Random& random = bench.random();
+  cases::Geometry geometry{128, 24, 2, 6, random.range(0, 3)};
+  da::Config config = cases::basic_config(geometry, 0x10000000, 0x18000000);
+  config.word[cases::kLsc] = 0x80000404u;
+  std::vector<uint16_t> lsc = band_table(random, 870, 1280);
+  Traffic traffic = busy_traffic();
+  bench.power_up();
+  bench.apply_traffic(traffic);
+  program(bench, config, lsc, {});
+  bench.enable(true);
+  bench.report("settings", "merge at reset, LSC entries 870 to 1280, CFA order " + std::to_string(geometry.cfa));
+
+  cases::SceneSettings scene;
+  scene.ratio1 = 1.0;
+  scene.ratio2 = 1.0;
+  scene.black = 0;
+  MergedValues values;
+  measure_frame(bench, dark_levels(geometry.width, geometry.height, scene, random), geometry, traffic, values);
+  expect_targets(bench, values);
+}
+
+// A dark and a mixed frame, each on settings over the register ranges
+void register_range(Bench& bench) {
+  Traffic traffic = busy_traffic();
+  bench.power_up();
+  bench.apply_traffic(traffic);
+  bench.enable(true);
+
+  MergedValues values;
+  for (bool dark : {true, false}) {
+    cases::SceneSettings scene;
+    MergeSettings settings = draw_merge_settings(bench, scene, 128, 24, false, false);
+    bench.wait_idle(20000);
+    program(bench, settings.config, settings.lsc, settings.ghost);
+    const cases::Geometry& geometry = settings.geometry;
+    da::RawFrame frame = dark ? dark_levels(geometry.width, geometry.height, scene, bench.random())
+                              : cases::hdr_scene(geometry.width, geometry.height, scene, bench.random());
+    measure_frame(bench, frame, geometry, traffic, values);
+  }
+  bench.report("ghost_pixels", bench.counter(reg::kCounterGhost));
+  expect_targets(bench, values);
+}
+
+// Exposure 0 at levels 64 to 95 above a knee of 64 with slope 0xFFFF, so its
+// weight falls from 4096 to 0 over 17 codes, and exposures 1 and 2 at zero.
+// Level 80 leaves exposure 0 a weight of 1, a value of 80 / 4096.
+void steep_slope(Bench& bench) {
+  cases::Geometry geometry{64, 16, 2, 6, 0};
+  da::Config config = cases::basic_config(geometry, 0x10000000, 0x18000000);
+  config.word[cases::kMergeRatio] = 0x40001000u;  // 16.0 and 64.0
+  config.word[cases::kMergeKnee0] = 0xffff0040u;
+  Traffic traffic = busy_traffic();
+  bench.power_up();
+  bench.apply_traffic(traffic);
+  bench.load_config(config);
+  bench.commit();
+  bench.enable(true);
+
+  da::RawFrame frame;
+  frame.width = geometry.width;
+  frame.height = geometry.height;
+  frame.exposures = 3;
+  for (int exposure = 0; exposure < 3; exposure++) {
+    frame.raw[exposure].assign(static_cast<size_t>(geometry.width) * geometry.height, 0);
+  }
+  for (size_t index = 0; index < frame.raw[0].size(); index++) {
+    frame.raw[0][index] = static_cast<uint16_t>(64 + index % 32);
+  }
+
+  MergedValues values;
+  measure_frame(bench, frame, geometry, traffic, values);
+  expect_targets(bench, values);
 }
 
 // RAM flips through the macro models. Outputs are compared with the
@@ -362,6 +501,9 @@ Registrar accuracy_tests([] {
     scene.motion = 3;
     accuracy(bench, scene, true);
   });
+  add_test("accuracy_shading_below_unity", shading_below_unity);
+  add_test("accuracy_register_range", register_range);
+  add_test("accuracy_steep_slope", steep_slope);
 
   // Lists the macro models and their paths, for choosing injection targets.
   add_test("ram_macros", [](Bench& bench) {

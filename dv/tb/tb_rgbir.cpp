@@ -15,6 +15,17 @@ uint16_t clamp_code(double value) {
 
 int cfa_of(const da::Config& config) { return static_cast<int>((config.word[cases::kStagger] >> 16) & 3); }
 
+constexpr uint32_t kTnrOn = 0x401;  // enable, HMAX 4
+
+uint64_t y_base(int camera) { return 0x0100000000ull + 0x0100000000ull * static_cast<uint64_t>(camera); }
+uint64_t uv_base(int camera) { return y_base(camera) + 0x01000000ull; }
+uint64_t ir_base(int camera) { return y_base(camera) + 0x02000000ull; }
+uint64_t reference_base(int camera, int buffer) {
+  return 0x0800000000ull + 0x0100000000ull * static_cast<uint64_t>(camera) +
+         0x0040000000ull * static_cast<uint64_t>(buffer);
+}
+uint32_t ref_stride(int width) { return (4u * static_cast<uint32_t>(width) + 255u) & ~255u; }
+
 }  // namespace
 
 void set_pattern(da::Config& config, const PatternSettings& settings, int width) {
@@ -54,6 +65,44 @@ std::vector<uint16_t> ir_curve(Random& random) {
 
 void draw_ir_column(PatternSettings& settings, Random& random) {
   for (int& coefficient : settings.ir_column) coefficient = -random.range(0, 1600);
+}
+
+PatternSettings pattern(int kind, int phase, int camera) {
+  PatternSettings settings;
+  settings.pattern = kind;
+  settings.phase = phase;
+  settings.ir_base = ir_base(camera);
+  return settings;
+}
+
+da::Config rgbir_config(const cases::Geometry& geometry, const cases::SceneSettings& scene,
+                        const PatternSettings& settings, int camera) {
+  da::Config config = cases::scene_config(geometry, scene);
+  uint32_t row_bytes = 2 * static_cast<uint32_t>(geometry.width);
+  cases::set_bases(config, y_base(camera), uv_base(camera), row_bytes, row_bytes);
+  set_pattern(config, settings, geometry.width);
+  return config;
+}
+
+void set_reference(da::Config& config, int width, int camera) {
+  config.word[reg::kTnrCtrl] = kTnrOn;
+  for (int buffer = 0; buffer < 2; buffer++) {
+    uint64_t base = reference_base(camera, buffer);
+    config.word[reg::kRefBase0Lo + 2 * buffer] = static_cast<uint32_t>(base);
+    config.word[reg::kRefBase0Hi + 2 * buffer] = static_cast<uint32_t>(base >> 32);
+  }
+  config.word[reg::kRefStride] = ref_stride(width);
+}
+
+std::string pattern_name(int kind, int phase) {
+  return std::string(kind == kPatternRgbIr2 ? "2x2" : kind == kPatternRgbIr4 ? "4x4" : "bayer") + " phase " +
+         std::to_string(phase);
+}
+
+void expect_ir_plane(Bench& bench, const da::FrameResult& expected, bool written, const std::string& name) {
+  bench.check(expected.stamp.ir_plane == written,
+              "test error: the model's stamp of " + name + (written ? " has no" : " has an") + " IR plane");
+  bench.check(written == !expected.ir_rows().empty(), "test error: the model's IR rows of " + name);
 }
 
 da::RawFrame with_ir(const da::RawFrame& frame, const da::Config& config, double factor, int black) {
@@ -109,6 +158,12 @@ da::RawFrame coloured(const da::RawFrame& grey, const da::Config& config, const 
     }
   }
   return result;
+}
+
+da::RawFrame rgbir_scene(const cases::Geometry& geometry, const cases::SceneSettings& scene, const da::Config& config,
+                         Random& random, double ir_factor) {
+  da::RawFrame grey = cases::hdr_scene(geometry.width, geometry.height, scene, random);
+  return with_ir(grey, config, ir_factor, scene.black);
 }
 
 }  // namespace tb

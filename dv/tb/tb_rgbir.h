@@ -1,10 +1,12 @@
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "da_cases.h"
 #include "da_model.h"
+#include "tb_bench.h"
 #include "tb_random.h"
 
 namespace tb {
@@ -34,6 +36,19 @@ std::vector<uint16_t> ir_curve(Random& random);
 // A negative IR column that removes some of the IR share from R, G and B
 void draw_ir_column(PatternSettings& settings, Random& random);
 
+// FRAME SET-UP
+// Each camera has its own planes, IR plane and reference buffers, far from
+// the other camera's.
+PatternSettings pattern(int kind, int phase, int camera = 0);
+// scene_config with the camera's planes and the pattern settings
+da::Config rgbir_config(const cases::Geometry& geometry, const cases::SceneSettings& scene,
+                        const PatternSettings& settings, int camera = 0);
+// Temporal filter on (HMAX 4) with the camera's reference buffers
+void set_reference(da::Config& config, int width, int camera = 0);
+std::string pattern_name(int kind, int phase);
+// Whether the model's result of a frame has an IR plane, as the test meant
+void expect_ir_plane(Bench& bench, const da::FrameResult& expected, bool written, const std::string& name);
+
 // RGB-IR SCENES
 // Every IR site of the frame takes factor times its code above black, in
 // every exposure. The other sites keep their codes.
@@ -47,5 +62,9 @@ da::RawFrame ir_over_green(const da::RawFrame& frame, const da::Config& config, 
 // Coloured HDR scene: the grey scene of hdr_scene with a gain per channel
 // (R, G, IR, B as the channel codes number them) on the code above black
 da::RawFrame coloured(const da::RawFrame& grey, const da::Config& config, const double gain[4], int black);
+
+// hdr_scene with its IR sites at ir_factor times their code above black
+da::RawFrame rgbir_scene(const cases::Geometry& geometry, const cases::SceneSettings& scene, const da::Config& config,
+                         Random& random, double ir_factor = 0.6);
 
 }  // namespace tb

@@ -18,54 +18,15 @@ namespace {
 
 constexpr uint64_t kLineTime = 5760;  // irq target after any fault, cycles
 constexpr uint64_t kTimeoutIrqCycles = 4100;
-constexpr uint32_t kTnrOn = 0x401;  // enable, HMAX 4
 constexpr double kMredLimit = 0.05;   // percent
 constexpr double kMaxRedLimit = 0.1;  // percent
 constexpr double kPsnrLimit = 48.0;   // dB
 constexpr int kBlack = 64;
 
-// Planes, IR plane and reference buffers of camera c, far from the other's
-uint64_t y_base(int camera) { return 0x0100000000ull + 0x0100000000ull * static_cast<uint64_t>(camera); }
-uint64_t uv_base(int camera) { return y_base(camera) + 0x01000000ull; }
-uint64_t ir_base(int camera) { return y_base(camera) + 0x02000000ull; }
-uint64_t reference_base(int camera, int buffer) {
-  return 0x0800000000ull + 0x0100000000ull * static_cast<uint64_t>(camera) +
-         0x0040000000ull * static_cast<uint64_t>(buffer);
-}
-uint32_t ref_stride(int width) { return (4u * static_cast<uint32_t>(width) + 255u) & ~255u; }
-
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
   return text;
-}
-
-// SETTINGS
-PatternSettings pattern(int kind, int phase, int camera = 0) {
-  PatternSettings settings;
-  settings.pattern = kind;
-  settings.phase = phase;
-  settings.ir_base = ir_base(camera);
-  return settings;
-}
-
-da::Config rgbir_config(const cases::Geometry& geometry, const cases::SceneSettings& scene,
-                        const PatternSettings& settings, int camera = 0) {
-  da::Config config = cases::scene_config(geometry, scene);
-  uint32_t row_bytes = 2 * static_cast<uint32_t>(geometry.width);
-  cases::set_bases(config, y_base(camera), uv_base(camera), row_bytes, row_bytes);
-  set_pattern(config, settings, geometry.width);
-  return config;
-}
-
-void set_reference(da::Config& config, int width, int camera = 0) {
-  config.word[reg::kTnrCtrl] = kTnrOn;
-  for (int buffer = 0; buffer < 2; buffer++) {
-    uint64_t base = reference_base(camera, buffer);
-    config.word[reg::kRefBase0Lo + 2 * buffer] = static_cast<uint32_t>(base);
-    config.word[reg::kRefBase0Hi + 2 * buffer] = static_cast<uint32_t>(base >> 32);
-  }
-  config.word[reg::kRefStride] = ref_stride(width);
 }
 
 void bring_up(Bench& bench, const da::Config& config, const Traffic& traffic,
@@ -87,19 +48,6 @@ Traffic strip_traffic() {
   return traffic;
 }
 
-std::string pattern_name(int kind, int phase) {
-  return std::string(kind == kPatternRgbIr2 ? "2x2" : kind == kPatternRgbIr4 ? "4x4" : "bayer") + " phase " +
-         std::to_string(phase);
-}
-
-// SCENES
-// hdr_scene with its IR sites at ir_factor times their code above black
-da::RawFrame rgbir_scene(const cases::Geometry& geometry, const cases::SceneSettings& scene, const da::Config& config,
-                         Random& random, double ir_factor = 0.6) {
-  da::RawFrame grey = cases::hdr_scene(geometry.width, geometry.height, scene, random);
-  return with_ir(grey, config, ir_factor, scene.black);
-}
-
 // A still texture with fresh noise, IR at half the code, one exposure count
 da::RawFrame still_rgbir(const cases::Geometry& geometry, const da::Config& config, Random& random) {
   da::RawFrame frame;
@@ -116,13 +64,6 @@ da::RawFrame still_rgbir(const cases::Geometry& geometry, const da::Config& conf
   }
   for (int exposure = 0; exposure < frame.exposures; exposure++) frame.raw[exposure] = codes;
   return with_ir(frame, config, 0.5, 0);
-}
-
-
-void expect_ir_plane(Bench& bench, const da::FrameResult& expected, bool written, const std::string& name) {
-  bench.check(expected.stamp.ir_plane == written,
-              "test error: the model's stamp of " + name + (written ? " has no" : " has an") + " IR plane");
-  bench.check(written == !expected.ir_rows().empty(), "test error: the model's IR rows of " + name);
 }
 
 // PATTERNS AND PHASES

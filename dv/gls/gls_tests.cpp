@@ -35,10 +35,11 @@ void port_frame(Bench& bench, cases::Geometry geometry) {
   check_at_ports(bench, expected);
 }
 
-// RGB-IR FRAME
+// RGB-IR FRAMES
 // Shading on with cells of 4 x 2 pixels, so the gain fetch moves to a new
-// row pair on every pair of rows. The temporal filter is on, so the frame
-// also writes a reference.
+// row pair on every pair of rows. The temporal filter is on, so the first
+// frame writes a reference and the second reads it back over m_ref and
+// blends with its history.
 void rgbir_port_frame(Bench& bench, cases::Geometry geometry, int kind) {
   Random& random = bench.random();
   cases::SceneSettings scene;
@@ -66,6 +67,13 @@ void rgbir_port_frame(Bench& bench, cases::Geometry geometry, int kind) {
   long ir_bytes = 0;
   for (const da::ByteRow& row : expected.ir_rows()) ir_bytes += static_cast<long>(row.bytes.size());
   bench.report("ir_bytes", static_cast<double>(ir_bytes));
+  check_at_ports(bench, expected);
+
+  // History frame
+  frame = rgbir_scene(geometry, scene, config, random);
+  expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false);
+  expect_ir_plane(bench, expected, true, "the history frame");
+  bench.check(expected.uses_reference, "test error: the model's second frame reads no reference");
   check_at_ports(bench, expected);
 }
 

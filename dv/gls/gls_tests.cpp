@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <vector>
 
 #include "tb_bench.h"
@@ -74,6 +75,10 @@ void rgbir_port_frame(Bench& bench, cases::Geometry geometry, int kind) {
   expected = bench.run_frame(frame, geometry.d1, geometry.d2, traffic.gaps, false);
   expect_ir_plane(bench, expected, true, "the history frame");
   bench.check(expected.uses_reference, "test error: the model's second frame reads no reference");
+  long blended = std::count_if(expected.tnr_weight.begin(), expected.tnr_weight.end(),
+                               [](uint16_t weight) { return weight != 0; });
+  bench.report("pixels_blended", static_cast<double>(blended));
+  bench.check(blended > 0, "test error: the model's second frame blends no pixel");
   check_at_ports(bench, expected);
 }
 

@@ -206,7 +206,7 @@ its start-up code at `-O0`, split into up to 64 files.
 | `make mutants` | planted RTL faults run against their tests (`dv/mutants/README.rst`) |
 | `make synth` | synthesis and timing estimate of the whole design at the slow ASAP7 corner |
 | `make pnr` | synthesis, layout and equivalence check of each unit, outside CI |
-| `make gls` | the synthesized netlist from X in the simulator, and one frame in the C++ testbench, outside CI |
+| `make gls` | the synthesized netlist from X in the simulator, and a Bayer frame and two frames of each RGB-IR pattern in the C++ testbench, outside CI |
 
 The specification is `doc/interface.rst` with the unit chapters in
 `doc/units/`. `doc/architecture.rst` describes the design, and
@@ -274,8 +274,9 @@ Software uses `sw/da_isp_regs.h`.
 | Clock, slow ASAP7 corner, whole design | 600 MHz | met with 41 ps to spare, 840,105 cells, 181,460 registers, worst path in the RGB-IR demosaic's pair choice | `make synth` |
 | Layout of every unit at 600 MHz, WC and BC | every net routed, no DRC, no negative slack | met by every unit (table below) | `make pnr` |
 | Routed netlist of every unit equal to its RTL | proved | proved for all 14 units, every x of the RTL free and no read past an array's end | `make pnr` |
-| Synthesized netlist, one 64 x 16 frame | bit exact at the ports | bit exact, DRAM planes, reference frame, CRCs and result registers, 3,996 cycles, on the netlist of this tree | `make gls` (`gls_frame_64x16_rggb`) |
-| Synthesized netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset, on the netlist of this tree | `make gls` (`gls-reset`) |
+| Synthesized netlist of this tree (840,105 cells), one 64 x 16 Bayer frame at the reset settings | bit exact at the ports | bit exact, Y and UV planes and CRCs, result registers, 3,996 cycles; the temporal denoiser is off at reset, so this frame writes no reference | `make gls` (`gls_frame_64x16_rggb`) |
+| The same netlist, two 64 x 16 frames of a 2x2 and of a 4x4 RGB-IR pattern with shading on 4 x 2 cells, the IR table and column, the IR plane and the temporal denoiser on | bit exact at the ports | bit exact, Y, UV and IR planes, the three CRCs, result registers and the reference written by each frame; the second frame reads the first's reference over `m_ref` and blends all 1,024 pixels; 20,570 and 20,504 cycles | `make gls` (`gls_frame_64x16_rgbir_2x2`, `gls_frame_64x16_rgbir_4x4`) |
+| The same netlist from X, control outputs after reset | every one known | known on all 200 cycles after reset | `make gls` (`gls-reset`) |
 
 Against release 1.1 (589,287 cells, 126,531 registers, met with 88 ps), the
 second camera brought the design to 642,462 cells and 139,208 registers, met
@@ -306,11 +307,11 @@ SDC (`syn/unit.sdc`), because the design is far past 40,000 cells. Every unit
 instanced in `da_top` is laid out whole, at full size. Port delays are 550 ps
 maximum and 50 ps minimum against the clock at the unit's own registers.
 Hold is repaired with a margin of 10 ps, and of 20 ps for the front end and
-the temporal denoiser, which missed hold by up to 5.5 ps with 10 ps. Setup
-is repaired with a margin of 20 ps in the front end, because its hold
-buffers on the LSC fetch address (the cell size at the unit's port to
-`fetch_even_base`) left setup at WC 10.6 ps short without one
-(`make pnr UNITS=fe`). Cells are counted after layout without fill, tap
+the temporal denoiser, whose hold repair at 10 ps fell short in earlier
+layouts. Setup is repaired with a margin of 20 ps in the front end, because
+the hold buffers on its LSC fetch address (the cell size at the unit's port
+to `fetch_even_base`) take setup time that the repair must win back. These
+margins were not tried at other values on this tree. Cells are counted after layout without fill, tap
 and end cells, slacks are in ps, and DRC is the router's count.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Routed | Equivalent |
@@ -333,16 +334,13 @@ and end cells, slacks are in ps, and DRC is the router's count.
 The equivalence check is strict. Every x of the RTL is a free value that the
 netlist must match, and a read past the end of an array, an undriven net, a z
 or a case without a match fails the unit before the proof. Every unit was
-laid out again on this tree, in three jobs of three cores each
-(`make pnr UNITS="regs fe tnr out_timeout ref_timeout"`, 719 s of wall time,
-`make pnr UNITS="align merge ref_dma tone stats out ccm"`, 1,502 s, and
-`make pnr UNITS="regs sdn demosaic"`, 894 s, the first two running side by
-side and the third beside the second). The register file failed the first
-job at pin placement, because its 20,386 pins, the IR table's 6,144 outputs
-among them, need an edge of 979 um against the 799 um that 45 %
-utilization gives. It is now laid out at 28 % utilization
-(`syn/unit_config.mk`) and passed in the third job. Every other unit passed
-on its first run with the settings of release 1.3. The register file has
+laid out on this tree, in two jobs of three cores each that ran side by side
+(`make pnr UNITS="regs fe tnr out_timeout ref_timeout sdn demosaic"`,
+1,028 s of wall time, and `make pnr UNITS="align merge ref_dma tone stats
+out ccm"`, 883 s). The register file is laid out at 28 % utilization
+(`syn/unit_config.mk`), because its 20,386 pins, the IR table's 6,144
+outputs among them, need an edge of 979 um against the 799 um that 45 %
+gives. The register file has
 the least setup slack at WC, 32.9 ps, and the tone unit the least hold
 slack at BC, 2.9 ps. The demosaic grew from 82,845 to 165,573 cells with
 the RGB-IR interpolation beside the Bayer filters, and the front end holds
@@ -351,6 +349,25 @@ grids.
 
 ## Known issues
 
+- The merged accuracy target (MRED at most 0.05 %, MaxRED at most 0.1 % on
+  unsaturated pixels) is met only while software keeps the merge accuracy
+  rules of the interface specification (LSC entries and ratios of 1.0 and
+  more, ratio times the largest gain at most 256, and either every slope 0
+  with ghost detection off or ghost detection on with `GHOST` entries 0 and
+  12 at most 3 and entry 13 at most 7). The register map allows every other
+  value too, and then valid merged values between 0 and 1 occur. The 24-bit
+  word gives them a step of 2^-7, and even an ideal spacing of its 2,048
+  exponent-0 codes holds 0.1 % only down to about 0.53, so the target is
+  missed there. Three top-level tests measure it and are listed known failures
+  (`dv/tests/known_failures.txt`): `accuracy_shading_below_unity` (reset merge
+  settings, LSC gains of 0.85 to 1.25, a dark frame) MRED 0.026 % to 0.027 %,
+  MaxRED 0.33 % to 0.40 % over seeds 1 to 10; `accuracy_register_range`
+  (every merge setting over its register range) MRED 0.022 % to 0.032 %,
+  MaxRED 0.43 % to 1.7 % over seeds 1 to 20; `accuracy_steep_slope`
+  (`MERGE_KNEE0` 64 with slope 0xFFFF, ghost detection off) MRED 0.64 %,
+  MaxRED 20 %. Design and model agree bit for bit in each. By reasoning, not
+  by a test, gains below about 0.28 can also take values of 1 and more past
+  0.1 %, through the rounding of the interpolated gain.
 - The reference model does not run the watchdog, the bus timeouts or the bus
   hang. The top-level tests of those check `ERR_STATUS`, `ERR_CAUSE`,
   `ERR_LINE` and `STATUS.bus_hang` against the interface specification
@@ -452,10 +469,11 @@ grids.
   whole, so the balance of clock delay between units that the port timing
   assumes is not checked, the reset synchronizer is not laid out, and no GDS
   was merged or checked with KLayout's DRC and LVS.
-- The gate-level frame test is a variant of `frame_64x16_rggb` checked at
-  the ports only, because the bench's taps and bound checkers need RTL nets
-  that the flat netlist lacks. It ran at one seed, on a three-exposure
-  frame, so no four-exposure frame and no rest scrub ran at gate level.
+- The gate-level frame tests are checked at the ports only, because the
+  bench's taps and bound checkers need RTL nets that the flat netlist lacks.
+  Each ran at one seed on three-exposure frames of one camera, so no
+  four-exposure frame, no second camera and no rest scrub ran at gate level,
+  and no gate-level frame takes a fault.
 - The rest scrub swept 6.35 bytes a cycle in the unit test on a 3840 x 8
   buffer at 256 cycles of read latency (`test_ref`), below the 8 bytes a cycle
   on which the specification's size limit of 2.5 rests. At that rate a

@@ -220,34 +220,35 @@ Software uses `sw/da_isp_regs.h`.
 | Throughput, 3840 x 64 strip, D2 = 16, D1 = 0, 8, 16, 25 % W backpressure, temporal denoiser off | TREADY never low | 0 low cycles in each | `make test` (`throughput_d1_*`) |
 | Throughput, 3840 x 64 strips back to back, temporal denoiser on with history, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters, D2 = 0 and 16 | TREADY never low | 0 low cycles in each | `make test` (`temporal_throughput_d2_*`) |
 | Interrupt after a stream fault (every kind) or an output write error | within 5,760 cycles | 1 cycle, 2 for a beat gap | `make test` (`recovery_*`, `recovery_latency_*`) |
-| Interrupt after a reference read or write error | within 5,760 cycles | 2 and 1 cycles | `make test` (`recovery_latency_ref_read`, `recovery_latency_ref_write`) |
+| Interrupt after a reference read or write error | within 5,760 cycles | 3 and 1 cycles | `make test` (`recovery_latency_ref_read`, `recovery_latency_ref_write`) |
 | Interrupt after a watchdog expiry, input stopped mid-frame | within 5,760 cycles | 2 cycles after the limit | `make test` (`recovery_latency_watchdog`, `watchdog_*`) |
 | Interrupt after a hung slave on any channel of either master, reset bus timeout | within 5,760 cycles | 4,096 cycles from the first cycle of the stall | `make test` (`bus_timeout_out_*`, `bus_timeout_ref_*`) |
 | First frame after the next clean start | bit exact | bit exact in every recovery, watchdog and bus-timeout test, CRCs and result frame included | `make test` (`recovery_*`, `bus_timeout_*`, `watchdog_*`, `corner_abort_no_history`) |
-| Merged values, MRED on unsaturated pixels | at most 0.05 % | 0.009 % to 0.034 % | `make test` (`accuracy_*`) |
-| Merged values, MaxRED on unsaturated pixels | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % from 1 up across every exponent-0 segment edge | `make test` (`accuracy_*`, `sample_edges`, `sample_dark`) |
-| 10-bit YUV output PSNR per plane | at least 48 dB | 70.25 dB or more | `make test` (`accuracy_*`) |
+| Merged values, MRED on unsaturated pixels, settings drawn within the merge accuracy rules of the interface specification | at most 0.05 % | 0.0088 % to 0.034 % | `make test` (`accuracy_mixed`, `_dark`, `_bright`, `_ghost`) |
+| Merged values, MaxRED on unsaturated pixels, the same settings | at most 0.1 % | 0.025 % to 0.093 %; 0.094 % from 1 up across every exponent-0 segment edge | `make test` (`accuracy_mixed`, `_dark`, `_bright`, `_ghost`, `sample_edges`, `sample_dark`) |
+| Merged values with legal settings outside the merge accuracy rules: LSC gains of 0.85 to 1.25 with the merge at reset; every merge setting over its register range; `MERGE_KNEE0` 64 with slope 0xFFFF | MRED at most 0.05 %, MaxRED at most 0.1 % | missed (known issues): MaxRED 0.40 %, 0.52 % and 20 %, MRED 0.027 %, 0.025 % and 0.64 % at the default seeds; design and model agree bit for bit | `make test` (`accuracy_shading_below_unity`, `accuracy_register_range`, `accuracy_steep_slope`) |
+| 10-bit YUV output PSNR per plane, the same settings | at least 48 dB | 70.25 dB or more | `make test` (`accuracy_mixed`, `_dark`, `_bright`, `_ghost`) |
 | The same with the temporal denoiser on, six frames with motion | at least 48 dB | Y 71.3, U 77.5, V 77.9 dB | `make test` (`temporal_accuracy`) |
 | The same with local tone mapping on, gains at both limits | at least 48 dB | 69.0 dB or more | `make test` (`tone_ltm_psnr`) |
-| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.13 %, U 0.016 %, V 0.012 %; seeds 1 to 10, each run alone: Y 0.051 % to 0.11 %, U 0.0064 % to 0.015 %, V 0.0058 % to 0.011 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.020 %, U 0.0019 %, V 0.0027 %; seeds 1 to 10: Y 0.0085 % to 0.035 % | `make test` (`resilience_all_units_1pct`) |
+| Output MRED against the fault-free output, every unit on (LSC, DPC, ghost, temporal denoiser with history, sdn, CCM, local tone mapping, curve), eight frames with motion, flips in every RAM and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.056 %, U 0.0094 %, V 0.0056 %; seeds 1 to 10: Y 0.058 % to 0.10 %, U 0.0072 % to 0.013 %, V 0.0056 % to 0.011 %. No frame aborted, output equal to the model under the same flips, every changed word traced to a counted event | `make test` (`resilience_all_units_4pct`) |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.033 %, U 0.0027 %, V 0.0021 %; seeds 1 to 10: Y 0.0085 % to 0.061 % | `make test` (`resilience_all_units_1pct`); `make seeds SEED_TESTS="resilience_all_units_4pct resilience_all_units_1pct"` |
 | The same with the reset settings and the temporal denoiser on, seven frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.051 / 0.017 %, U 0.0095 / 0.0031 %, V 0.0085 / 0.0039 % | `make test` (`temporal_resilience_4pct`, `temporal_resilience_1pct`) |
-| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.030 %, U 0.0046 / 0.00088 %, V 0.0022 / 0.0015 %; ten seeds: Y 0.073 % to 0.13 % / 0.015 % to 0.042 % | `make test` (`resilience_4pct`, `resilience_1pct`) |
+| The same with the temporal denoiser off, eight frames, F1 = 4 % / 1 % | at most 0.5 % per plane | Y 0.11 / 0.034 %, U 0.0077 / 0.0022 %, V 0.0034 / 0.0011 %; seeds 1 to 10: Y 0.073 % to 0.12 % / 0.012 % to 0.042 % | `make test` (`resilience_4pct`, `resilience_1pct`); `make seeds SEED_TESTS="resilience_4pct resilience_1pct"` |
 | Throughput, two cameras, 3840 x 64 strips back to back in alternating and irregular order (A B A A A B B A, three sweeping frames), temporal denoiser on with history for both, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters | TREADY never low | 0 low cycles in every frame | `make test` (`cameras_throughput_alternating`, `cameras_throughput_irregular`) |
 | Interrupt after `CAMERA_INDEX` mid-frame, then the first frame of each camera after the next clean start | within 5,760 cycles, then bit exact without history | 1 cycle; bit exact without history | `make test` (`cameras_fault_camera_index`, `cameras_fault_camera_and_exposure_index`) |
-| Output MRED per camera and plane, two cameras in A B A B with every unit on, flips in every RAM at F1 = 4 %, each frame period's DRAM flips landed in every resting reference between frames | at most 0.5 % | A: Y 0.32 %, U 0.021 %, V 0.024 %; B: Y 0.12 %, U 0.012 %, V 0.015 %; no sweep, no abort; seeds 1 to 20: A Y 0.19 % to 0.40 %, B Y 0.079 % to 0.41 %, U and V at most 0.052 %, no abort | `make test` (`cameras_resilience_abab_4pct`) |
-| The same at F1 = 1 % | at most 0.5 % | A: Y 0.062 %, U 0.0031 %, V 0.0043 %; B: Y 0.0061 %, U 0.0010 %, V 0.00080 %; seeds 1 to 20: Y at most 0.12 %, no abort | `make test` (`cameras_resilience_abab_1pct`) |
-| The same in A A A B at F1 = 4 %, B's reference swept in the second and third A | at most 0.5 % | A: Y 0.14 %, U 0.016 %, V 0.017 %; B: Y 0.22 %, U 0.052 %, V 0.044 %; B's sweeps wrote back 1,109 words, as the model; seeds 1 to 20: A Y 0.066 % to 0.21 %, B Y 0.081 % to 0.41 %, U and V at most 0.078 %, no abort | `make test` (`cameras_resilience_aaab_4pct`) |
-| The same in A A A B at F1 = 1 % | at most 0.5 % | A: Y 0.047 %, U 0.0031 %, V 0.0059 %; B: Y 0.023 %, U 0.0014 %, V 0.0023 %; seeds 1 to 20: Y at most 0.10 %, no abort | `make test` (`cameras_resilience_aaab_1pct`) |
-| The same with seven frames of A before each B at F1 = 4 %, six sweeps of B's reference per rest | at most 0.5 % | A: Y 0.19 %, U 0.020 %, V 0.020 %; B: Y 0.19 %, U 0.0096 %, V 0.014 %; seeds 1 to 20: A Y 0.067 % to 0.16 %, B Y 0.066 % to 0.27 %, U and V at most 0.047 %, no abort | `make test` (`cameras_resilience_long_rest_4pct`) |
+| Output MRED per camera and plane, two cameras in A B A B with every unit on, flips in every RAM at F1 = 4 %, each frame period's DRAM flips landed in every resting reference between frames | at most 0.5 % | A: Y 0.21 %, U 0.023 %, V 0.022 %; B: Y 0.13 %, U 0.010 %, V 0.0084 %; no sweep, no abort; seeds 1 to 20: A Y 0.19 % to 0.40 %, B Y 0.079 % to 0.41 %, U and V at most 0.052 %, no abort | `make test` (`cameras_resilience_abab_4pct`); `make seeds SEED_TESTS=cameras_resilience_abab_4pct` with `SEEDS` 1 to 20 |
+| The same at F1 = 1 % | at most 0.5 % | A: Y 0.062 %, U 0.0031 %, V 0.0043 %; B: Y 0.0061 %, U 0.0010 %, V 0.00080 %; seeds 1 to 20: Y at most 0.12 %, no abort | `make test` (`cameras_resilience_abab_1pct`); `make seeds SEED_TESTS=cameras_resilience_abab_1pct` with `SEEDS` 1 to 20 |
+| The same in A A A B at F1 = 4 %, B's reference swept in the second and third A | at most 0.5 % | A: Y 0.19 %, U 0.019 %, V 0.014 %; B: Y 0.45 %, U 0.037 %, V 0.021 %; B's sweeps wrote back 1,109 words, as the model; seeds 1 to 20: A Y 0.066 % to 0.21 %, B Y 0.081 % to 0.41 %, U and V at most 0.078 %, no abort | `make test` (`cameras_resilience_aaab_4pct`); `make seeds SEED_TESTS=cameras_resilience_aaab_4pct` with `SEEDS` 1 to 20 |
+| The same in A A A B at F1 = 1 % | at most 0.5 % | A: Y 0.047 %, U 0.0031 %, V 0.0059 %; B: Y 0.023 %, U 0.0014 %, V 0.0023 %; seeds 1 to 20: Y at most 0.10 %, no abort | `make test` (`cameras_resilience_aaab_1pct`); `make seeds SEED_TESTS=cameras_resilience_aaab_1pct` with `SEEDS` 1 to 20 |
+| The same with seven frames of A before each B at F1 = 4 %, six sweeps of B's reference per rest | at most 0.5 % | A: Y 0.19 %, U 0.020 %, V 0.020 %; B: Y 0.19 %, U 0.0096 %, V 0.014 %; seeds 1 to 20: A Y 0.067 % to 0.16 %, B Y 0.066 % to 0.27 %, U and V at most 0.047 %, no abort | `make test` (`cameras_resilience_long_rest_4pct`); `make seeds SEED_TESTS=cameras_resilience_long_rest_4pct` with `SEEDS` 1 to 20 |
 | Rest scrub: flips landed in a resting reference corrected and counted, one complete sweep per sweeping frame (A A A B, seven A then B, B A A A), none in A B A B, scrub and frame bursts interleaved under 25 % backpressure on every `m_ref` channel | DRAM and counters as the model, W beats in AW order | as the model, both cameras' references compared after every frame; no W beat before its AW | `make test` (`cameras_scrub_*`) |
 | Rest scrub: read and write errors, an abort mid-sweep, a commit to the resting camera, a resting frame of six times the streaming frame's pixels | outcome as specified, first frame after the next clean start bit exact | as specified; bit exact | `make test` (`cameras_scrub_read_error`, `_write_error`, `_abort`, `_commit_stops`, `_size_limit`) |
 | Throughput, four exposures, 3840 x 64 strips, D3 = 16 and (D1, D2) = (0, 0), (0, 8), (8, 16), (16, 16), one strip with the temporal denoiser off, then two with it on (the second with history), 256-cycle reads on `m_ref`, 25 % W backpressure on both masters | TREADY never low | 0 low cycles in every strip | `make test` (`exposures_throughput_d0_0`, `_d0_8`, `_d8_16`, `_d16_16`) |
 | The same with three- and four-exposure strips back to back (3 4 3 4, each commit written while the strip before streams), and with two cameras in A B A A B, A in four exposures and B in three, temporal denoiser on | TREADY never low | 0 low cycles in every strip | `make test` (`exposures_throughput_mode_switch`, `exposures_throughput_two_cameras`) |
-| Four exposures, merged values on unsaturated pixels against the double-precision model, settings drawn over the legal range (ratios, knees and slopes of exposures 0 to 2, ghost on and off, D1 <= D2 <= D3 <= 16), dark, bright, mixed and ghost scenes | MRED at most 0.05 %, MaxRED at most 0.1 % | MRED 0.0088 % to 0.038 %, MaxRED 0.025 % to 0.094 %, no valid value between 0 and 1; 96 ghost fallbacks in the ghost scene | `make test` (`exposures_accuracy_*`) |
+| Four exposures, merged values on unsaturated pixels against the double-precision model, settings drawn within the merge accuracy rules (ratios, knees and slopes of exposures 0 to 2, ghost on and off, D1 <= D2 <= D3 <= 16), dark, bright, mixed and ghost scenes | MRED at most 0.05 %, MaxRED at most 0.1 % | MRED 0.0088 % to 0.038 %, MaxRED 0.025 % to 0.094 %, no valid value between 0 and 1; 96 ghost fallbacks in the ghost scene | `make test` (`exposures_accuracy_*`) |
 | Four exposures, 10-bit YUV output PSNR per plane | at least 48 dB | 70.3 dB or more | `make test` (`exposures_accuracy_*`) |
 | Four exposures, output MRED against the fault-free output, every unit on, eight frames with motion, flips in every RAM (the 57 pool slots and the fourth front-end lane included) and every DRAM reference word at F1 = 4 %, F2 = 0.08 % | at most 0.5 % per plane | Y 0.12 %, U 0.012 %, V 0.012 %, no frame aborted; seeds 1 to 10: Y 0.063 % to 0.19 %, U 0.0071 % to 0.019 %, V 0.0087 % to 0.019 %, no frame aborted | `make test` (`exposures_resilience_4pct`); `make seeds SEED_TESTS=exposures_resilience_4pct` |
-| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.017 %, U 0.0022 %, V 0.0033 %, no frame aborted; seeds 1 to 10: Y 0.0075 % to 0.037 %, U 0.0013 % to 0.0056 %, V 0.0012 % to 0.0052 %, no frame aborted | `make test` (`exposures_resilience_1pct`); `make seeds SEED_TESTS=exposures_resilience_1pct` |
+| The same at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane | Y 0.017 %, U 0.0022 %, V 0.0033 %, no frame aborted; seeds 1 to 10: Y 0.0075 % to 0.037 %, U 0.0013 % to 0.0056 %, V 0.00094 % to 0.0052 %, no frame aborted | `make test` (`exposures_resilience_1pct`); `make seeds SEED_TESTS=exposures_resilience_1pct` |
 | Four exposures, corner cases: exposure 0 saturated while exposure 3 reads zero, a ghost across row D3, exposure 3 beyond the stagger depth, the pool at its peak (D1 = D2 = 0, D3 = 16) with the output held | as the model; a fault within 5,760 cycles where one is due | bit exact; 5,214 pixels merged to a valid zero; ghost pixels on both sides of row D3; no fault at the pool peak; `LINE_ORDER` on exposure 3 line 0 after 1 cycle, then bit exact | `make test` (`exposures_corner_*`) |
 | Interrupt after every stream fault on an exposure-3 line and after exposure index 3 in a three-exposure frame, then the first frame after the next clean start | within 5,760 cycles, then bit exact | 1 cycle, 2 for a beat gap; bit exact | `make test` (`exposures_recovery_*`) |
 | A commit that switches `EXPOSURES` with the temporal denoiser on, three to four and back | history kept | every pixel of the next frame blended with its reference, bit exact | `make test` (`exposures_history_across_switch`) |
@@ -256,14 +257,14 @@ Software uses `sw/da_isp_regs.h`.
 | A change of 4x4 phase and a change of the CFA order in Bayer with the temporal denoiser on; RGB-IR to Bayer with the IR plane left enabled | no history on the next frame; the Bayer frame completes without an IR plane | no history, bit exact; no IR write, `CRC_IR` 0 | `make test` (`rgbir_phase_change_history`, `rgbir_cfa_change_history`, `rgbir_to_bayer_ir_enabled`) |
 | Two cameras with 2x2 and 4x4 patterns in irregular order; RGB-IR with four exposures | as the model, IR CRC per camera | bit exact | `make test` (`rgbir_two_cameras`, `rgbir_four_exposures`) |
 | Throughput, 3840 x 64 strips of 2x2 and of 4x4 with the IR plane written, temporal denoiser on with history, 256-cycle reads on `m_ref`, 25 % W backpressure on both masters; the same mixed with Bayer frames, two cameras and four exposures | TREADY never low | 0 low cycles in every strip | `make test` (`rgbir_throughput_2x2`, `rgbir_throughput_4x4`, `rgbir_throughput_mixed`) |
-| RGB-IR, merged values on unsaturated pixels against the double-precision model | MRED at most 0.05 %, MaxRED at most 0.1 % | 2x2: MRED 0.018 %, MaxRED 0.090 %; 4x4: 0.018 %, 0.090 % | `make test` (`rgbir_accuracy_2x2`, `rgbir_accuracy_4x4`) |
+| RGB-IR, merged values on unsaturated pixels against the double-precision model, at the tests' fixed settings (LSC off, ratios 8 and 64, knees 1000 with slope 0x200, ghost detection off) | MRED at most 0.05 %, MaxRED at most 0.1 % | 2x2: MRED 0.018 %, MaxRED 0.090 %; 4x4: 0.018 %, 0.090 % | `make test` (`rgbir_accuracy_2x2`, `rgbir_accuracy_4x4`) |
 | RGB-IR, 10-bit PSNR of Y, U, V and the IR plane against the double-precision model | at least 48 dB | 71.3 dB or more | `make test` (`rgbir_accuracy_2x2`, `rgbir_accuracy_4x4`) |
 | RGB-IR, output MRED against the fault-free output, every unit on, flips in every RAM and DRAM reference word, 2x2 at F1 = 4 %, F2 = 0.08 % and 4x4 at F1 = 1 %, F2 = 0.02 % | at most 0.5 % per plane, the IR plane included | seeds 1 to 10, 2x2 at 4 %: Y 0.111 % at most (mean 0.073 %), U 0.024 %, V 0.019 %, IR 0.189 % at most (mean 0.097 %); 4x4 at 1 %: Y 0.030 %, U 0.019 %, V 0.005 %, IR 0.030 % at most; no frame aborted | `make test` (`rgbir_resilience_4pct`, `rgbir_resilience_1pct`); `make seeds SEED_TESTS="rgbir_resilience_4pct rgbir_resilience_1pct"` |
 | The IR plane's output MRED in the model alone, 2x2 and 4x4 at 4 % and 1 %, seeds 1 to 10 | at most 0.5 % | at most 0.095 % | `make model-resilience-rgbir` |
 | Faults on IR bursts: SLVERR, a hung slave; an abort and a reset with IR writes outstanding | interrupt within 5,760 cycles, then the first frame after the next clean start bit exact | 1 cycle after SLVERR, 4,096 cycles into the stall; bit exact after each | `make test` (`rgbir_ir_write_slverr`, `rgbir_ir_bus_timeout`, `rgbir_abort_ir_outstanding`, `rgbir_reset_ir_outstanding`) |
 | An uncorrectable IR burst-buffer word | fatal `BUFFER_UNCORRECTABLE`, zero strobes | as specified, in the unit test only (known issues) | `make test` (`test_out`) |
 | Interrupt after a hung slave on a scrub read or a scrub write | within 5,760 cycles | 4,096 cycles from the first cycle of the stall, then bit exact | `make test` (`cameras_scrub_hang_read`, `cameras_scrub_hang_write`) |
-| LSC table word written over APB while the scrubber holds it, then committed | the new gain at the output | as the model in `make test` (`table_scrub_write_race`); the cancel cover point hit 21 times at the default seed in `make coverage` | `make test`, `make coverage` |
+| LSC table word written over APB while the scrubber holds it, then committed | the new gain at the output | as the model in `make test` (`table_scrub_write_race`); the cancel cover point hit 9 times at the default seed in `make coverage` | `make test`, `make coverage` |
 | LSC scrubber sweep of the four banks | about as many cycles as a RAM has words | 1,224 cycles idle, 2,346 in the busiest sweep measured under fetch load | `make test` (`test_fe`) |
 | Line-store event counts, flips between reads, in word 0, in the seen RAM, a loss after a correction, stored invalid, saturated and concealed neighbours | each stored pixel at most once as corrected and once as lost | as the model in every `store_*` test | `make test` (`store_*`, `store_*_corrected_then_lost`, `store_serving_neighbours`) |
 | Reference fallback, flips in DRAM and the tile cache of one word | bit exact | bit exact | `make test` (`temporal_faults_one_frame`, `temporal_cache_code`, `corner_flagged_tile_edges`) |

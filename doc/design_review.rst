@@ -108,7 +108,8 @@ tests by their name in ``dv/tb/tb_tests.txt``).
      - high
      - Exponent 0 covers 0 to 32 with fractional steps: 2^-7 below 1 and
        segments of about 0.185 % of the value above.
-     - ``accuracy_*``, ``sample_edges``
+     - ``accuracy_mixed``, ``accuracy_dark``, ``accuracy_bright``,
+       ``accuracy_ghost``, ``sample_edges``
    * - Flagging a whole reference tile for one bad mantissa would reset
        about 23 % of the tiles per frame at 4 % flips.
      - high
@@ -194,8 +195,11 @@ tests by their name in ``dv/tb/tb_tests.txt``).
        which every nonzero valid merged value is at least 1.0. The accuracy
        target holds under those rules only.
      - ``sample_dark`` (level 1, 0, 0 under gains from 1.0 to 1.1);
-       ``accuracy_*`` (settings drawn over the whole range of those rules);
-       ``test_merge``
+       ``accuracy_mixed``, ``accuracy_dark``, ``accuracy_bright`` and
+       ``accuracy_ghost`` (settings drawn over the whole range of those
+       rules); ``test_merge``; outside the rules the target is missed, which
+       ``accuracy_shading_below_unity``, ``accuracy_register_range`` and
+       ``accuracy_steep_slope`` measure as listed known failures
    * - A third frame could start while the oldest still used one of the two
        contexts, so a late burst of frame N took frame N + 2's settings.
      - high

@@ -46,6 +46,9 @@ awk -v original="$(cd "$repo" && pwd)/$file" -v mutant="$work/$module.sv" \
 # those that differ. The unroll limit is raised for the tone unit's output
 # buffer, whose SEC-DED decoder places each data bit with a loop over the
 # codeword.
+# PDR's time on one model varies from under two minutes to past the limit
+# from run to run, so four PDR engines with different SAT seeds run side by
+# side and the first to finish decides. Each engine's answer is a full proof.
 harness=$here/protocol/$id.sv
 if [ -f "$harness" ]; then
   cd "$work"
@@ -71,6 +74,9 @@ mode prove
 
 [engines]
 abc pdr
+abc pdr -S 1
+abc pdr -S 2
+abc pdr -S 3
 
 [script]
 read_rtlil gold.il

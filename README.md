@@ -183,11 +183,16 @@ formatter, SymbiYosys with eqy and ABC, g++, ccache and the synthesis tool.
 `tools/README.rst` lists the tools, their versions and which one runs each
 step.
 
-On the eight-core machine, on a clean clone of this tree before its two last
-README commits, with an empty HOME and no other load, `.ci/run` took
-42 min 39 s: 1,669 s for the first call (lint, elaboration, 26 proofs, the
-unit tests, 338 top-level tests and the coverage report) and 890 s for the
-87 mutant rows (78 killed, 7 proved equivalent, 2 waived). The test stage records the seconds of every unit
+On the eight-core machine, on a clean clone of this tree with an empty HOME
+and no other load, the first call of `.ci/run` took 1,958 s (lint,
+elaboration, 26 proofs, the unit tests, 341 top-level tests of which the
+three listed known failures fail, and the coverage report). Its mutant step
+failed on M93, whose proof then ran with one PDR engine and reached its
+30-minute limit, so that run ended after 69 min 59 s. With the four PDR
+engines of each proof, `make mutants` then ran again on the same clone in
+1,340 s (1,062 s for the 87 rows: 78 killed, 7 proved equivalent, 2 waived,
+the rest for the unmodified unit runs it repeated). A whole `.ci/run` of the
+final tree was not run. The test stage records the seconds of every unit
 test that passes, and the mutant step takes its unmodified runs from those
 records instead of running each unit test again. Mutant copies are built
 without coverage counters. The coverage build compiles the model at `-O2` and
@@ -505,28 +510,17 @@ grids.
   (`make model-resilience-rgbir`), which flips the line stores, the tile
   cache and the DRAM reference words but not the RAM words whose codes
   correct every single and adjacent double flip.
-- The sequential proofs of the mutant harnesses (`dv/mutants/protocol/`)
-  run PDR beside seven mutant copies, and their time varies with the load.
-  M93's took from under two minutes to over 15 in earlier runs, and had not
-  finished after 35 minutes with the harness script of release 1.3 on a
-  loaded machine while this tree was built. The script now flattens and maps the harness before
-  the proof. On this tree the same model of M93 was proved by PDR in 167 s
-  and 252 s in two runs and was still unproved after 25 minutes in a third,
-  which had followed the same frames for its first 160 s. The proof time is
-  not repeatable from run to run, so a run of `.ci/run` can fail on this
-  row. A proof that runs past its 30-minute limit still fails the run.
-- One `.ci/run` of this RTL, before the mutant commits of this tree, failed after
-  74 min 13 s (first call 1,930 s, mutants 2,523 s): one mutant row ended
-  neither killed nor skipped. The part of the output that was kept does not
-  name the row. From the counts it was one of M01, M15, M23, M83 and M93,
-  and the added 1,285 s match a proof that ran into its 30-minute limit.
-  Rerun alone, the proofs of M15 and M23 passed in 10 s and 27 s, and M93's
-  as in the item above, which is the likely cause. The mutant summary now names every
-  failed row and its result on one of its last lines.
-- `.ci/run` took 42 min 39 s on the eight-core machine, above the 30 minutes
-  that it aims at. An earlier run of the same RTL took 55 min 20 s (first
-  call 2,082 s, mutants 1,238 s), before the mutant copies of `test_align`
-  and `test_ref` were built at `-O1`. The release before took 39 min 40 s. Where the time of the
+- The time of one PDR run on the same mutant harness varies from about a
+  minute to past the 30-minute limit from run to run (M93 ran into the limit
+  in the `.ci/run` of this tree). Each harness proof (`dv/mutants/protocol/`)
+  therefore runs four PDR engines with different SAT seeds side by side, and
+  the first to finish decides. M93 was then proved in 143 s alone and in
+  384 s inside `make mutants`. How often all four engines run long was not
+  measured, so a run of `.ci/run` can still fail on such a row, and a proof
+  past its limit still fails the run.
+- `.ci/run` is above the 30 minutes that it aims at: the first call took
+  1,958 s and the mutant step 1,340 s on this tree, about 55 minutes
+  together, in two runs (see Build and test). Where the time of the
   top-level tests goes was not profiled.
 
 ## Repository
